@@ -1,0 +1,461 @@
+// Shared definitions of the Hawkesbury-DAQ pulse processor
+package hdq_pkg;
+
+  // Geometry
+  localparam int unsigned NUM_LANES = 4;
+  localparam int unsigned NUM_SLOTS = 4;
+  localparam int unsigned NUM_CHANNELS = NUM_LANES * NUM_SLOTS;
+  localparam int unsigned CHANNEL_WIDTH = $clog2(NUM_CHANNELS);
+  localparam int unsigned SLOT_WIDTH = $clog2(NUM_SLOTS);
+  localparam int unsigned NUM_PAIRS = 8;
+  localparam int unsigned PAIR_WIDTH = $clog2(NUM_PAIRS);
+
+  // Sample and filter widths
+  localparam int unsigned ADC_WIDTH = 14;
+  localparam int unsigned SAMPLE_WIDTH = 16;
+  localparam int unsigned TRIM_WIDTH = 14;
+  localparam int unsigned DIFF_WIDTH = 18;
+  localparam int unsigned TRAP_WIDTH = 40;
+  localparam int unsigned PZ_M_WIDTH = 16;
+  localparam int unsigned PZ_SHIFT_WIDTH = 4;
+  localparam int unsigned RISE_WIDTH = 8;
+  localparam int unsigned FLAT_WIDTH = 8;
+  localparam int unsigned MAX_RISE = 128;
+  localparam int unsigned MAX_FLAT = 128;
+  localparam int unsigned BASELINE_FRAC = 4;
+  localparam int unsigned BASELINE_WIDTH = SAMPLE_WIDTH + BASELINE_FRAC;
+  localparam int unsigned BASELINE_BLOCKS = 8;
+  localparam int unsigned ENERGY_WIDTH = 16;
+  localparam int unsigned FRACTION_WIDTH = 4;
+
+  // Time code
+  localparam int unsigned INDEX_WIDTH = 8;
+  localparam int unsigned HALF_TIME_WIDTH = 24;
+  localparam int unsigned TIME_WIDTH = 2 * HALF_TIME_WIDTH;
+  localparam int unsigned STIME_LSB_WIDTH = 4;
+  localparam int unsigned CYCLES_PER_SAMPLE = 4;
+  localparam int unsigned CYCLES_PER_WINDOW = 4500;
+  localparam int unsigned SAMPLES_PER_MS = 112_500;
+
+  // Event buffer
+  localparam int unsigned BUFFER_ENTRIES = 4096;
+  localparam int unsigned BUFFER_ADDR_WIDTH = $clog2(BUFFER_ENTRIES);
+  localparam int unsigned COUNT_WIDTH = BUFFER_ADDR_WIDTH + 1;
+  localparam int unsigned EVENT_WIDTH = 64;
+  localparam int unsigned ECC_WIDTH = 8;
+  localparam int unsigned TIME_FIFO_DEPTH = 32;
+
+  // Control
+  localparam int unsigned APB_ADDR_WIDTH = 12;
+  localparam int unsigned APB_DATA_WIDTH = 32;
+  localparam int unsigned COUNTER_WIDTH = 32;
+  localparam int unsigned COMMIT_TIMEOUT_SAMPLES = 131_072;
+  localparam int unsigned STREAM_WIDTH = 32;
+
+  // Channel modes and event classes
+  typedef enum logic {
+    MODE_BASELINE_SUB = 1'b0,
+    MODE_FIXED        = 1'b1
+  } trigger_mode_e;
+
+  typedef enum logic [1:0] {
+    CLASS_NORMAL    = 2'd0,
+    CLASS_ULTRAWIDE = 2'd1,
+    CLASS_SATURATED = 2'd2,
+    CLASS_RESERVED  = 2'd3
+  } event_class_e;
+
+  typedef enum logic [2:0] {
+    PACKET_CARRY = 3'd0,
+    PACKET_PPS   = 3'd1,
+    PACKET_UTC   = 3'd2,
+    PACKET_ENG   = 3'd3
+  } packet_type_e;
+
+  // Per-channel configuration, including each channel's copy of the lane-wide settings
+  typedef struct packed {
+    logic                           enable;
+    trigger_mode_e                  mode;
+    logic                           invert;
+    logic signed [TRIM_WIDTH-1:0]   trim;
+    logic signed [SAMPLE_WIDTH-1:0] thr_lo;
+    logic signed [SAMPLE_WIDTH-1:0] thr_hi;
+    logic [RISE_WIDTH-1:0]          rise;
+    logic [FLAT_WIDTH-1:0]          flat;
+    logic [PZ_M_WIDTH-1:0]          pz_m;
+    logic [PZ_SHIFT_WIDTH-1:0]      pz_shift;
+    logic [1:0]                     fast_shift;
+    logic [2:0]                     baseline_shift;
+    logic [15:0]                    baseline_slew;
+    logic [7:0]                     rise_qual;
+    logic [7:0]                     fall_qual;
+    logic [15:0]                    normal_deadtime;
+    logic [15:0]                    sat_holdoff;
+    logic [15:0]                    max_duration;
+    logic [9:0]                     peak_delay;
+    logic [7:0]                     pileup_guard;
+    logic [4:0]                     energy_shift;
+    logic [3:0]                     cfd_delay;
+    logic [2:0]                     cfd_fraction;
+    logic [7:0]                     cfd_window;
+    logic [9:0]                     veto_window;
+  } hdq_ch_cfg_t;
+
+  typedef struct packed {
+    logic                     enable;
+    logic [CHANNEL_WIDTH-1:0] hi_gain;
+    logic [CHANNEL_WIDTH-1:0] lo_gain;
+  } hdq_pair_cfg_t;
+
+  // Settings outside the lanes
+  typedef struct packed {
+    logic [NUM_CHANNELS-1:0]       cpd_mask;
+    logic                          veto_discard;
+    logic [7:0]                    pair_window;
+    hdq_pair_cfg_t [NUM_PAIRS-1:0] pairs;
+    logic [15:0]                   link_budget;
+    logic [15:0]                   budget_burst;
+    logic [8:0]                    min_reserve;
+    logic [11:0]                   share;
+    logic [3:0]                    ramp;
+    logic [15:0]                   lfsr_seed;
+    logic [9:0]                    eng_period_ms;
+  } hdq_sys_cfg_t;
+
+  // The one configuration struct
+  typedef struct packed {
+    hdq_ch_cfg_t [NUM_CHANNELS-1:0] ch;
+    hdq_sys_cfg_t                   sys;
+  } hdq_cfg_t;
+
+  // Direct controls and commands, outside shadow and commit
+  typedef struct packed {
+    logic                  acq_enable;
+    logic [NUM_LANES-1:0]  test_pattern;
+    logic                  realign;
+    logic                  flush;
+    logic                  time_set;
+    logic [TIME_WIDTH-1:0] time_load;
+  } hdq_command_t;
+
+  // Event flags and the 64-bit event image, in packet bit order
+  typedef struct packed {
+    logic piled_up;
+    logic paired;
+    logic gain_low;
+    logic veto;
+    logic no_cfd;
+    logic forced_close;
+  } hdq_flags_t;
+
+  typedef struct packed {
+    logic                       is_event;
+    logic [1:0]                 instance_id;
+    logic [CHANNEL_WIDTH-1:0]   channel;
+    event_class_e               event_class;
+    hdq_flags_t                 flags;
+    logic [16:0]                payload;
+    logic [STIME_LSB_WIDTH-1:0] stime_lsb;
+    logic [HALF_TIME_WIDTH-1:0] ptime;
+    logic [FRACTION_WIDTH-1:0]  fraction;
+  } hdq_event_t;
+
+  // Lane sample streams, one channel per cycle, slot equal to the common phase
+  typedef struct packed {
+    logic                           valid;
+    logic [SLOT_WIDTH-1:0]          slot;
+    logic [INDEX_WIDTH-1:0]         index;
+    logic signed [SAMPLE_WIDTH-1:0] x;
+    logic                           saturated;
+  } hdq_sample_t;
+
+  typedef struct packed {
+    logic                           valid;
+    logic [SLOT_WIDTH-1:0]          slot;
+    logic [INDEX_WIDTH-1:0]         index;
+    logic signed [SAMPLE_WIDTH-1:0] x;
+    logic signed [SAMPLE_WIDTH-1:0] y;
+    logic                           saturated;
+    logic                           settled;
+  } hdq_bl_sample_t;
+
+  typedef struct packed {
+    logic                           valid;
+    logic [SLOT_WIDTH-1:0]          slot;
+    logic [INDEX_WIDTH-1:0]         index;
+    logic signed [SAMPLE_WIDTH-1:0] fast;
+    logic signed [SAMPLE_WIDTH-1:0] fast_sub;
+    logic signed [TRAP_WIDTH-1:0]   trap;
+    logic                           saturated;
+    logic                           settled;
+  } hdq_shaped_t;
+
+  // Per-sample gate from the trigger back to the baseline
+  typedef struct packed {
+    logic                   valid;
+    logic [SLOT_WIDTH-1:0]  slot;
+    logic [INDEX_WIDTH-1:0] index;
+    logic                   gate;
+    logic                   holdoff;
+    logic                   reacquire;
+  } hdq_gate_t;
+
+  // Per-sample channel status from the trigger
+  typedef struct packed {
+    logic                   valid;
+    logic [SLOT_WIDTH-1:0]  slot;
+    logic [INDEX_WIDTH-1:0] index;
+    logic                   live;
+    logic                   idle;
+    logic                   schmitt_open;
+    logic                   event_open;
+    logic                   event_active;
+    logic                   event_saturated;
+  } hdq_ch_status_t;
+
+  typedef struct packed {
+    logic       valid;
+    hdq_event_t event_data;
+  } hdq_report_t;
+
+  // Trigger to pulse stage, one channel per cycle
+  typedef struct packed {
+    logic                                       valid;
+    logic [SLOT_WIDTH-1:0]                      slot;
+    logic [INDEX_WIDTH-1:0]                     index;
+    logic signed [TRAP_WIDTH-1:0]               trap;
+    logic                                       rise_start;
+    logic                                       rise_abort;
+    logic                                       open;
+    logic                                       close;
+    logic                                       forced_close;
+    logic                                       saturated;
+    logic                                       crossing;
+    logic                                       prior_crossing;
+    logic [15:0]                                duration;
+    logic [STIME_LSB_WIDTH+HALF_TIME_WIDTH-1:0] open_time;
+  } hdq_trig_t;
+
+  // Time base to the lanes
+  typedef struct packed {
+    logic                  locked;
+    logic [SLOT_WIDTH-1:0] phase;
+    logic                  sample_start;
+    logic [TIME_WIDTH-1:0] sample_count;
+  } hdq_time_t;
+
+  // Packet word streams into the serializer
+  typedef struct packed {
+    logic                    valid;
+    logic                    last;
+    logic [STREAM_WIDTH-1:0] data;
+  } hdq_word_t;
+
+  // Per-channel counter increments into the rates unit
+  typedef struct packed {
+    logic       flux;
+    logic [1:0] lost;
+    logic       sent;
+    logic       normal;
+    logic       ultrawide;
+    logic       saturated;
+    logic       pileup;
+  } hdq_count_inc_t;
+
+  // APB4 request and response
+  typedef struct packed {
+    logic                        psel;
+    logic                        penable;
+    logic                        pwrite;
+    logic [APB_ADDR_WIDTH-1:0]   paddr;
+    logic [APB_DATA_WIDTH-1:0]   pwdata;
+    logic [APB_DATA_WIDTH/8-1:0] pstrb;
+    logic [2:0]                  pprot;
+  } hdq_apb_req_t;
+
+  typedef struct packed {
+    logic [APB_DATA_WIDTH-1:0] prdata;
+    logic                      pready;
+    logic                      pslverr;
+  } hdq_apb_rsp_t;
+
+  // Counter bank read port, from control to rates
+  typedef struct packed {
+    logic                      valid;
+    logic [APB_ADDR_WIDTH-1:0] addr;
+  } hdq_cnt_req_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [APB_DATA_WIDTH-1:0] data;
+  } hdq_cnt_rsp_t;
+
+  // Event buffer enqueue and dequeue
+  typedef struct packed {
+    logic                     valid;
+    logic [CHANNEL_WIDTH-1:0] channel;
+    hdq_event_t               event_data;
+  } hdq_enq_req_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [CHANNEL_WIDTH-1:0] channel;
+  } hdq_deq_req_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [CHANNEL_WIDTH-1:0] channel;
+    logic                     uncorrectable;
+    hdq_event_t               event_data;
+  } hdq_deq_rsp_t;
+
+  // Status and error summary into control
+  typedef struct packed {
+    logic [NUM_LANES-1:0] lane_locked;
+    logic [NUM_LANES-1:0] align_error;
+    logic [NUM_LANES-1:0] pattern_error;
+    logic                 buffer_ready;
+    logic                 flush_busy;
+    logic                 single_error;
+    logic                 double_error;
+    logic                 time_fifo_drop;
+    logic                 eng_merged;
+    logic                 pipeline_empty;
+  } hdq_status_t;
+
+  // Register map
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_VERSION = 12'h004;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_COMMIT = 12'h00C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CMD = 12'h010;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_STATUS = 12'h014;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_COMMIT_PENDING = 12'h018;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_STATUS = 12'h01C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_IRQ_MASK = 12'h020;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_TIME_LOAD_HI = 12'h024;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_TIME_LOAD_LO = 12'h028;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_TIME_NOW_HI = 12'h02C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_TIME_NOW_LO = 12'h030;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_PPS_PERIOD = 12'h034;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ERROR_COUNTS = 12'h038;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_LANE_STATUS = 12'h03C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_PATTERN_ERRORS_BASE = 12'h040;
+
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_NORMAL_DEADTIME = 12'h080;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SAT_HOLDOFF = 12'h084;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_MAX_DURATION = 12'h088;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_QUAL = 12'h08C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_FILTER = 12'h090;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ENERGY = 12'h094;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CFD = 12'h098;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_VETO = 12'h09C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CPD_MASK = 12'h0A0;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_PAIR_WINDOW = 12'h0A4;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_LINK_BUDGET = 12'h0A8;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_BUDGET_BURST = 12'h0AC;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_MIN_RESERVE = 12'h0B0;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SHARE = 12'h0B4;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_RAMP = 12'h0B8;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_LFSR_SEED = 12'h0BC;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ENG_PERIOD = 12'h0C0;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_PAIR_BASE = 12'h0E0;
+
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CHANNEL_BASE = 12'h100;
+  localparam int unsigned CHANNEL_STRIDE = 'h20;
+  localparam int unsigned CH_THR_OFFSET = 'h00;
+  localparam int unsigned CH_MODE_OFFSET = 'h04;
+  localparam int unsigned CH_TRIM_OFFSET = 'h08;
+  localparam int unsigned CH_SHAPE_OFFSET = 'h0C;
+  localparam int unsigned CH_PZ_OFFSET = 'h10;
+
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_COUNTER_BASE = 12'h400;
+  localparam int unsigned COUNTER_STRIDE = 'h40;
+  localparam int unsigned CNT_FLUX = 0;
+  localparam int unsigned CNT_LOST = 1;
+  localparam int unsigned CNT_SENT = 2;
+  localparam int unsigned CNT_RESIDENT = 3;
+  localparam int unsigned CNT_LIVE = 4;
+  localparam int unsigned CNT_NORMAL = 5;
+  localparam int unsigned CNT_ULTRAWIDE = 6;
+  localparam int unsigned CNT_SATURATED = 7;
+  localparam int unsigned CNT_PILEUP = 8;
+  localparam int unsigned CNT_MERGED = 9;
+  localparam int unsigned CNT_VETOED = 10;
+  localparam int unsigned CNT_BASELINE = 11;
+  localparam int unsigned COUNTERS_PER_CHANNEL = 12;
+
+  localparam logic [31:0] ID_VALUE = 32'h4844_5141;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // Reset values of the configuration
+  localparam hdq_ch_cfg_t CH_CFG_RESET = '{
+      enable: 1'b1,
+      mode: MODE_BASELINE_SUB,
+      invert: 1'b0,
+      trim: '0,
+      thr_lo: 16'sd40,
+      thr_hi: 16'sd64,
+      rise: 8'd32,
+      flat: 8'd16,
+      pz_m: '0,
+      pz_shift: 4'd0,
+      fast_shift: 2'd2,
+      baseline_shift: 3'd4,
+      baseline_slew: 16'd16,
+      rise_qual: 8'd12,
+      fall_qual: 8'd12,
+      normal_deadtime: 16'd450,
+      sat_holdoff: 16'd7875,
+      max_duration: 16'd15750,
+      peak_delay: 10'd40,
+      pileup_guard: 8'd8,
+      energy_shift: 5'd6,
+      cfd_delay: 4'd4,
+      cfd_fraction: 3'd4,
+      cfd_window: 8'd16,
+      veto_window: 10'd0
+  };
+
+  localparam hdq_sys_cfg_t SYS_CFG_RESET = '{
+      cpd_mask: '0,
+      veto_discard: 1'b0,
+      pair_window: 8'd4,
+      pairs: '0,
+      link_budget: 16'd4500,
+      budget_burst: 16'd64,
+      min_reserve: 9'd16,
+      share: 12'd256,
+      ramp: 4'd6,
+      lfsr_seed: 16'hACE1,
+      eng_period_ms: 10'd1000
+  };
+
+  // Event payload helpers
+  localparam int unsigned COMPRESSED_WIDTH = 7;
+  localparam int unsigned DURATION_FIELD_WIDTH = 10;
+  localparam int unsigned DURATION_UNIT_SHIFT = 4;
+
+  // Four-bit exponent and three mantissa bits below the hidden leading one
+  function automatic logic [COMPRESSED_WIDTH-1:0] compress_energy(
+      input logic [ENERGY_WIDTH-1:0] energy);
+    logic [3:0] msb;
+    msb = 4'd0;
+    for (int bit_index = 0; bit_index < ENERGY_WIDTH; bit_index++) begin
+      if (energy[bit_index]) begin
+        msb = 4'(bit_index);
+      end
+    end
+    if (energy < 16'd8) begin
+      return {4'd0, energy[2:0]};
+    end
+    return {4'(msb - 4'd2), 3'(energy >> (msb - 4'd3))};
+  endfunction
+
+  function automatic logic [DURATION_FIELD_WIDTH-1:0] duration_field(input logic [15:0] duration);
+    logic [15:0] coarse;
+    coarse = duration >> DURATION_UNIT_SHIFT;
+    return (coarse > 16'd1023) ? 10'd1023 : coarse[DURATION_FIELD_WIDTH-1:0];
+  endfunction
+
+endpackage
