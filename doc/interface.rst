@@ -1,0 +1,995 @@
+Hawkesbury-DAQ interface specification
+======================================
+
+Hawkesbury-DAQ is one instance of a 16-channel pulse processor for SiPM-read
+scintillators. It samples 16 channels at 112.5 MSPS, finds pulses with a
+dual-threshold trigger, measures their energy with a trapezoidal filter, tags
+them with a 48-bit local time code and sends them as packets on a 32-bit
+AXI4-Stream, behind time and engineering packets. Flight software configures
+it over APB4. This document is the specification that the design and the
+verification environment are built from. What the block does at its ports
+and registers is given here completely, and where two requests meet on one
+resource the outcome is stated.
+
+The trigger, the event classes, the time code and the loss policy follow
+"The SiPM Array Data Acquisition Algorithm Applied to the GECAM Satellite
+Payload" (sections 3 and 4, Table 1). Everything else is the block's own.
+
+Clocking and sample periods
+---------------------------
+
+The block runs on one clock, ``clk``, at 450 MHz (2.222 ns). One sample period
+is four cycles. The 16 channels arrive on four lanes, and lane ``L`` carries
+channels ``4L+0`` to ``4L+3`` interleaved, one sample a cycle. Slot ``s`` of a
+lane is channel ``4L+s``. The frame marker ``adc_frame`` is high with slot 0.
+
+After the lanes are locked (see Frame lock), every sample period has an index
+``n``, counted by the 48-bit sample counter. Time code, block boundaries,
+dead times and every rule below are stated in sample indices.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 450 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset. Assertion acts at once. Release is
+       synchronized by two flops, so the logic leaves reset on the second
+       rising edge of ``clk`` after ``rst_n`` rises.
+   * - ``instance_id``
+     - in
+     - 2
+     - Tie-off, copied into bits 30:29 of every packet header
+   * - ``adc_data``
+     - in
+     - 4 x 14
+     - One unsigned 14-bit code per lane per cycle
+   * - ``adc_ovr``
+     - in
+     - 4
+     - ADC over-range, with the code of the same cycle
+   * - ``adc_frame``
+     - in
+     - 4
+     - Slot-0 marker of each lane
+   * - ``adc_valid``
+     - in
+     - 4
+     - Deserializer of the lane is locked
+   * - ``pps_async``
+     - in
+     - 1
+     - GNSS pulse per second, asynchronous, active on its rising edge, high
+       for at least 3 cycles
+   * - ``utc_valid``
+     - in
+     - 1
+     - One-cycle strobe of ``utc_word``
+   * - ``utc_word``
+     - in
+     - 32
+     - UTC broadcast word
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``,
+       ``pstrb[3:0]``, ``pprot[2:0]``
+     - in
+     -
+     - APB4 completer
+   * - ``prdata[31:0]``, ``pready``, ``pslverr``
+     - out
+     -
+     - APB4 completer
+   * - ``tdata[31:0]``, ``tvalid``, ``tlast``
+     - out
+     -
+     - AXI4-Stream manager. ``tlast`` marks the last word of every packet.
+   * - ``tready``
+     - in
+     - 1
+     - AXI4-Stream
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS & IRQ_MASK`` not zero
+
+Port timing
+~~~~~~~~~~~
+
+Every synchronous port is timed against ``clk``. Input delays are the time
+after the clock edge at which the input is stable (maximum) and the time
+until which the previous value holds (minimum). Output delays are the
+external setup (maximum) and hold (minimum) requirements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Min (ns)
+     - Max (ns)
+   * - ``adc_data``, ``adc_ovr``, ``adc_frame``, ``adc_valid`` (input)
+     - 0.10
+     - 0.70
+   * - APB inputs, ``utc_valid``, ``utc_word``, ``instance_id`` (input)
+     - 0.10
+     - 0.90
+   * - ``tready`` (input)
+     - 0.10
+     - 0.80
+   * - ``prdata``, ``pready``, ``pslverr``, ``irq`` (output)
+     - 0.00
+     - 0.90
+   * - ``tdata``, ``tvalid``, ``tlast`` (output)
+     - 0.00
+     - 0.80
+
+``rst_n`` and ``pps_async`` are asynchronous. Each enters through a
+synchronizer, so the paths from them to the first flop are false paths.
+
+Reset
+-----
+
+There is one clock domain and one reset. While the internal reset is asserted
+``pready`` and ``tvalid`` are low and no transfer is accepted. Reset clears
+all control state and counters and loads the reset value of every register.
+It does not clear RAM contents. After reset:
+
+* the lanes are unlocked until their frame markers are seen, and every
+  channel is not live;
+* ``CTRL.ACQ_EN`` is 0, so no event is opened until software sets it;
+* the event buffer rebuilds its free list for 4,096 cycles. Until
+  ``STATUS.BUFFER_READY`` is set, every report that reaches admission is
+  dropped and counted in LOST;
+* every channel restarts its baseline and shaping (see Restart).
+
+An APB access may start in the first cycle after the internal reset ends and
+completes normally.
+
+Frame lock
+----------
+
+The four lanes can be skewed by at most one cycle: the markers of one ADC
+sample arrive on the four lanes within two consecutive cycles.
+
+Lock starts at reset release and at every REALIGN command. It waits for a
+cycle in which ``adc_valid`` is high on all four lanes. From that cycle on,
+each lane records the cycle phase (cycle count modulo 4) of its first marker.
+When all four have been seen, the phases must form one value ``p`` or two
+consecutive values ``p`` and ``p+1`` (modulo 4). The latest of them defines
+slot 0 of the common sample period, and each earlier lane is delayed by one
+cycle. If the phases span more than two values, the lane status shows an
+alignment error and lock starts again with the next markers.
+
+The first sample whose latest marker arrives after the cycle in which lock
+completed is sample index 0 after reset. Example: all lanes valid from cycle
+100, lanes 0 and 1 show markers at cycle 103, lanes 2 and 3 at 104. Lock
+completes at cycle 104, slot 0 of the common period is at phases of cycle 104,
+lanes 0 and 1 are delayed by one cycle, and the samples whose latest markers
+are at cycle 108 have index 0.
+
+After lock, a marker on any lane at a phase other than its locked one sets
+that lane's bit in ``LANE_STATUS.ALIGN_ERROR`` and ``IRQ_STATUS.ALIGN_ERROR``.
+The lane keeps its lock, and REALIGN relocks. While a lane's ``adc_valid`` is
+low or the lane is not locked its samples are invalid and its channels are
+not live. During a relock the sample counter keeps counting on the old period
+boundaries, and the period in which the new lock takes hold can be shorter or
+longer than four cycles.
+
+Sample time
+~~~~~~~~~~~
+
+Sample period ``n`` covers the four port cycles that start with the latest
+marker of sample ``n``. The sample counter holds 0 until the first lock after
+reset and then counts sample periods. A cycle ``c`` at the ports therefore has
+a sample index and a phase 0 to 3, and port-level times (PPS, UTC) are given
+as index plus phase.
+
+Channel datapath
+----------------
+
+Every channel is processed with the settings of its own active configuration
+(see Configuration). The steps below are exact integer arithmetic.
+
+Input
+~~~~~
+
+For an ADC code ``a`` (0 to 16383) with over-range bit ``o``:
+
+* ``a' = 16383 - a`` when ``CH_MODE.INVERT`` is set, else ``a' = a``;
+* the trimmed sample is ``x = a' + CH_TRIM`` as a signed 16-bit value
+  (``CH_TRIM`` is signed 14-bit, so no overflow occurs);
+* the sample is saturated when ``o`` is set or ``a' = 16383``.
+
+In test-pattern mode (``CTRL.TEST_PATTERN`` bit of the lane set) the ADC is
+expected to send, on each channel, a code one higher (modulo 2^14) than the
+previous code of that channel. Every mismatch after the first sample adds one
+to ``PATTERN_ERRORS(L)`` (16 bits, saturating) and sets
+``IRQ_STATUS.PATTERN_ERROR``. The counter clears when the mode is switched on.
+Samples of a lane in test-pattern mode are invalid for the rest of the
+datapath.
+
+Baseline
+~~~~~~~~
+
+The baseline is computed per channel on ``x``. Samples are grouped in blocks
+of ``2^B`` samples (``B`` = ``FILTER.BASELINE_SHIFT``, 3 to 6), and a block
+starts at every index that is a multiple of ``2^B``. A block is accepted when
+all its samples are valid and none of them is gated. The baseline target is
+
+``target = (sum of the last 8 accepted block sums) >>> (B - 1)``
+
+in units of 1/16 ADC count (arithmetic shift). The baseline ``b`` (signed,
+16 integer and 4 fraction bits) follows the target at every accepted block:
+``b = target``, except during a slew-limited recovery, when ``b`` moves toward
+the target by at most ``FILTER.BASELINE_SLEW`` (in 1/16 counts). A recovery
+starts when a saturation hold-off ends and ends at the first accepted block
+whose step to the target is within the slew limit.
+
+The result of block ``j`` is used from the first sample of block ``j + 2`` on.
+The baseline-subtracted sample is
+
+``y = clip16(x - ((b + 8) >>> 4))``
+
+saturated to the signed 16-bit range.
+
+Gate. Sample ``n`` is gated when it is saturated, or the channel is not idle
+at ``n`` (see Trigger: in rise qualification, open, fall qualification, dead
+time or hold-off), or ``n`` lies within ``NORMAL_DEADTIME`` samples after the
+close of any Schmitt open, event or not (the undershoot guard).
+
+Reacquisition. After a restart, and after a forced close, the window of
+accepted blocks is emptied and refilled. While it holds fewer than 8 blocks,
+blocks are accepted whatever the trigger state (only valid, unsaturated samples
+outside a hold-off), the previous ``b`` is kept, and the channel is not
+settled. When the eighth block is accepted ``b`` takes the target at once.
+After reset ``b`` is 0.
+
+``BASELINE(n)`` reads the integer part ``(b + 8) >>> 4`` as a signed 16-bit
+value.
+
+Shaping
+~~~~~~~
+
+The trapezoid is computed on ``y`` with rise ``k = CH_SHAPE.RISE`` (1 to 128),
+flat top ``m = CH_SHAPE.FLAT`` (0 to 128), ``l = k + m``, pole-zero constant
+``M = CH_PZ.M`` and shift ``F = CH_SHAPE.PZ_SHIFT``:
+
+* ``d(n) = y(n) - y(n-k) - y(n-l) + y(n-k-l)``
+* ``p(n) = p(n-1) + d(n)``
+* ``s(n) = s(n-1) + p(n) * 2^F + M * d(n)``
+
+``s`` is kept modulo 2^40 as a signed value and is the trapezoid ``T(n)``.
+Samples before the channel's restart count as 0, and ``p`` and ``s`` are 0
+before it. The channel is not settled until ``2k + m`` samples have passed
+since the restart.
+
+Because the arithmetic is exact, ``T(n)`` equals, bit for bit, the output of
+the same recursion computed in float64 (for example with SciPy's ``lfilter``
+on ``y``, numerator ``(2^F + M) - M z^-1`` applied to ``d``, two integrators)
+as long as no intermediate exceeds 2^53. Against an ideal pole-zero correction
+with a real-valued ``M_ideal``, the height differs by at most
+``|M - M_ideal * 2^F| * (sum of |d|)`` over the pulse, which is the rounding
+bound that the shaping check uses (``M`` rounded to nearest gives at most
+``0.5 * sum |d|`` in units of ``T``).
+
+Fast filter. ``f(n) = floor((u(n) + ... + u(n - 2^S + 1)) / 2^S)`` with
+``S = FILTER.FAST_SHIFT`` (0 to 3) and ``u = x`` in FIXED mode, ``u = y`` in
+BASELINE_SUB mode. A second copy ``g(n)`` is always computed on ``y`` for the
+constant-fraction timing. Samples before the restart count as 0.
+
+Trigger
+~~~~~~~
+
+The Schmitt trigger runs on ``f`` of every valid sample, dead time included.
+``above(n)`` is ``f(n) > THR_HI`` and ``below(n)`` is ``f(n) < THR_LO``
+(signed compares, ``CH_THR``).
+
+* From CLOSED, an ``above`` sample starts a rise run. The run qualifies after
+  ``RISE_QUAL`` consecutive ``above`` samples; its first sample is the open
+  sample ``o``. A sample that is not ``above`` aborts the run.
+* While open, a ``below`` sample starts a fall run, and a sample that is not
+  ``below`` cancels it. The run qualifies after ``FALL_QUAL`` consecutive
+  ``below`` samples; its first sample is the close sample ``c`` and the
+  trigger is CLOSED after its last sample.
+* If any sample from ``o`` on has been saturated, no fall run starts before
+  sample ``o + SAT_HOLDOFF``.
+
+Each qualified rise is a Schmitt open. It is an event only if the channel was
+live at ``o``.
+
+Live. Sample ``n`` is live when all of these hold: the sample is valid, the
+channel is enabled (``CH_MODE.ENABLE``), ``CTRL.ACQ_EN`` is set, the baseline
+and shaping of the channel are settled, the trigger was CLOSED before ``n``,
+``n`` is past the dead time of the last event, no event of the channel
+awaits its report, and ``n`` is outside every saturation hold-off.
+``LIVE(ch)`` counts live samples.
+
+Idle. Sample ``n`` is idle when the trigger was CLOSED before ``n``,
+``above(n)`` is false, ``n`` is past the dead time of the last event and
+outside every hold-off. Idle does not depend on ACQ_EN, ENABLE or settling.
+
+Dead time. An event opened at ``o`` and closed at ``c`` keeps the channel dead
+up to but not including ``max(o + NORMAL_DEADTIME, c)``. A saturated event is
+also dead for at least ``SAT_HOLDOFF`` samples from ``o``. Because the channel
+is live again only once the trigger is CLOSED, a pulse that starts in dead
+time extends the dead time until it closes, and it is not an event.
+
+Hold-off. Every saturated sample ``n``, in an event or not, makes samples
+``n`` to ``n + SAT_HOLDOFF - 1`` a hold-off. A hold-off is dead time and gates
+the baseline.
+
+Forced close. An event still open at sample ``o + MAX_DURATION`` is closed
+there by force (``c = o + MAX_DURATION``) and reported with the FORCED flag.
+The trigger is then CLOSED and the baseline reacquires (see Baseline), and
+the channel is not live until the baseline has settled again.
+
+Duration. ``duration = c - o``, saturated to 16 bits.
+
+Pulse height and class
+~~~~~~~~~~~~~~~~~~~~~~
+
+Energy. ``E = clamp((T(o + PEAK_DELAY) - T(o - 1)) >>> ENERGY_SHIFT, 0, 65535)``,
+with the difference taken modulo 2^40 as a signed value.
+
+Class (Table 1 of the reference document):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Rule
+     - Dead time
+     - Payload
+   * - NORMAL (0)
+     - no saturated sample from ``o`` to the close, duration < NORMAL_DEADTIME
+     - ``NORMAL_DEADTIME`` from ``o``
+     - energy ``E``
+   * - ULTRAWIDE (1)
+     - no saturated sample, duration >= NORMAL_DEADTIME
+     - the duration
+     - compressed energy and duration
+   * - SATURATED (2)
+     - a saturated sample from ``o`` to the close
+     - the duration, at least SAT_HOLDOFF, and every hold-off
+     - compressed energy and duration
+
+Pile-up. An event is flagged PILED_UP when another rising crossing lies within
+its shaping response. A rising crossing is a sample where ``above(n)`` is true
+and ``f`` has been below ``THR_LO`` since the previous rising crossing (the
+first crossing after restart needs no re-arm). The event's own crossing is the
+one at ``o``. The flag is set when a rising crossing, in dead time or not,
+lies in ``[o - (2k + m + PILEUP_GUARD), o - 1]`` or in
+``[o + 1, o + PEAK_DELAY + PILEUP_GUARD]``.
+
+Report point. The event is reported after sample
+``R = max(cq, o + PEAK_DELAY + PILEUP_GUARD, o + VETO_WINDOW + RISE_QUAL - 1)``,
+where ``cq`` is the last sample of the qualified fall run (or the forced close
+sample). The last term is the sample at which a CPD open at
+``o + VETO_WINDOW`` is qualified, so the veto verdict is final by then. A
+channel has at most one event awaiting its report and is not live while it
+has one, so reports of one channel leave in the order of their opens.
+
+Timing. The constant-fraction timing is specified below but is not built yet.
+Until it is, every event carries fraction 0 and the NO_CFD flag, and its time
+is the open sample ``o``.
+
+CFD (not built yet). ``h(n) = g(n - CFD_DELAY) * CFD_FRACTION / 8 - g(n)``.
+The first zero crossing of ``h`` from negative to non-negative within
+``[o - CFD_WINDOW, o + CFD_WINDOW]`` gives the time ``n0 - 1 + q/16``, where
+``q = floor(16 * -h(n0 - 1) / (h(n0) - h(n0 - 1)))`` is found by a 4-step
+restoring division. Without a crossing the event keeps ``o``, fraction 0 and
+NO_CFD.
+
+Pairing and veto
+~~~~~~~~~~~~~~~~
+
+Veto. ``CPD_MASK`` marks charged-particle detector channels. An event on a
+channel outside the mask, opened at ``o``, is vetoed when a Schmitt open
+(event or not) of an enabled CPD channel has its open sample in
+``[o - VETO_WINDOW, o + VETO_WINDOW]``, with the event channel's
+``VETO_WINDOW``. A CPD open is known when its rise qualifies, so the verdict
+is final at ``o + VETO_WINDOW + RISE_QUAL - 1``, which the report point
+covers. With ``VETO.ACTION`` = 0 the VETO flag is set and the event goes on.
+With ``VETO.ACTION`` = 1 the event is discarded before admission: it counts in
+``VETOED`` and not in ``FLUX``. ``VETOED`` counts every vetoed event in both
+modes. Events of CPD channels are never vetoed. ``CPD_MASK`` and
+``VETO.ACTION`` in effect at the report apply.
+
+Pairing (not built yet). ``PAIR(p)`` names a high-gain and a low-gain
+channel. When both open within ``PAIR_WINDOW`` samples of each other, the
+first report of that pulse decides the gain kept: low gain if the high-gain
+event has saturated by then, else high gain. In a tie the high-gain report
+counts first. The kept report goes out under its own channel with PAIRED set
+and GAIN_LOW showing the gain. The other report is absorbed and counted in
+``MERGED`` of its channel. A report of a pulse that did not match goes out
+alone.
+
+Admission and the event buffer
+------------------------------
+
+Reports reach admission in report order, up to four in one cycle (one a lane),
+and within one cycle in lane order 0 to 3. Every report that reaches admission
+counts in ``FLUX`` of its channel and in its class counter (and ``PILEUP``
+when flagged).
+
+Counts used by admission. ``RESIDENT(ch) = FLUX - LOST - SENT`` and
+``free = 4096 - (sum of RESIDENT over all channels)``. An entry counts as
+used from its admission until its packet's last word is accepted on the
+stream. The decision in cycle ``t`` sees ``SENT`` up to the handshakes of
+cycle ``t - 1`` and the decisions of earlier lanes in cycle ``t``.
+
+Rule. A report of channel ``ch`` is admitted when all of these hold:
+
+* ``STATUS.BUFFER_READY`` is set and no flush is in progress;
+* ``free > 0``;
+* ``RESIDENT(ch) < MIN_RESERVE`` or ``free > unmet``, where ``unmet`` is the
+  sum over all channels of ``max(0, MIN_RESERVE - RESIDENT)``;
+* the random drop does not take it.
+
+Random drop. Each channel has a 16-bit Galois LFSR,
+``next = (lfsr >> 1) ^ (lfsr[0] ? 16'hB400 : 0)``, seeded with
+``LFSR_SEED ^ (16'h1111 * ch)`` (or ``16'h0001`` if that is zero) at reset and
+at every COMMIT that changes ``LFSR_SEED``. It steps once for every report of
+its channel that reaches admission, before the draw, and the draw is the low
+8 bits of the new value. With ``excess = RESIDENT(ch) - SHARE`` the report is
+dropped when ``excess > 0`` and ``draw < min(256, (excess << 8) >> RAMP)``.
+
+Every report not admitted counts in ``LOST``. An admitted report reserves its
+entry at once and waits in its lane's staging FIFO until the buffer writes it.
+The buffer therefore never refuses a write, and the staging FIFOs never
+overflow when every channel keeps ``NORMAL_DEADTIME`` of at least 16 samples
+(the legal range of the register).
+
+Buffer. 4,096 entries of the 64-bit event image with SECDED, one linked list a
+channel. A single-bit error in data, link or free RAM is corrected and counted
+(``ERROR_COUNTS.SINGLE``, ``IRQ_STATUS.SINGLE_ERROR``). A double-bit error in
+the data drops that event into ``LOST``. A double-bit error in the link or
+free RAM empties every list as a flush does and rebuilds the free list
+(``ERROR_COUNTS.DOUBLE``, ``IRQ_STATUS.DOUBLE_ERROR``).
+
+Flush. The FLUSH command removes every event in the lists and the event
+already dequeued ahead of the stream, counts each in ``LOST`` of its channel,
+and rebuilds the free list. A packet already started on the stream completes
+and counts in ``SENT``. While the flush and rebuild run, reports are dropped
+into ``LOST``.
+
+Scheduler and stream
+--------------------
+
+Packets are never interleaved. At each packet boundary the scheduler sends the
+oldest waiting time packet, else a pending engineering packet, else an event
+of the next channel with a resident event in round-robin order after the last
+channel served. Once no time or engineering packet waits, a channel with a
+resident event is served within 16 event packets.
+
+Budget. Event words are paid from a credit counter. Every cycle
+``LINK_BUDGET`` (0 to 4,500) is added to an accumulator, and each time the
+accumulator reaches 4,500 it gives up 4,500 for one credit, up to
+``BUDGET_BURST`` credits. The counter is 0 after reset. An event word is
+presented only with a credit in hand, and the credit is spent at its
+handshake. ``LINK_BUDGET`` = 4,500 removes the limit. Time and engineering
+packets are outside the budget.
+
+Stream. ``tvalid`` once raised stays high with the same ``tdata`` and
+``tlast`` until the handshake. With the budget unlimited and ``tready`` high,
+packets follow back to back at one word a cycle. ``SENT(ch)`` counts at the
+handshake of an event packet's last word.
+
+Engineering period. An engineering packet is requested every
+``ENG_PERIOD`` milliseconds (112,500 sample periods each, 1 to 1,000) after
+reset. A request that finds the previous one still waiting is merged into it
+and counted (``ERROR_COUNTS.ENG_MERGED`` and ``IRQ_STATUS.ENG_MERGED``). The
+counters in the packet are a snapshot taken in the cycle the packet is
+granted, so its ``SENT`` values count exactly the event packets before it on
+the stream.
+
+Packets
+-------
+
+Every packet starts with a header word. Bit 31 is 1 for an event packet and 0
+for the others, and bits 30:29 hold ``instance_id``. Other headers carry their
+type in bits 28:26.
+
+Event packet (2 words)
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31
+     - 1 (event)
+   * - 0
+     - 30:29
+     - ``instance_id``
+   * - 0
+     - 28:25
+     - channel
+   * - 0
+     - 24:23
+     - class (0 NORMAL, 1 ULTRAWIDE, 2 SATURATED)
+   * - 0
+     - 22
+     - PILED_UP
+   * - 0
+     - 21
+     - PAIRED
+   * - 0
+     - 20
+     - GAIN_LOW (the low-gain channel was kept)
+   * - 0
+     - 19
+     - VETO
+   * - 0
+     - 18
+     - NO_CFD (time is the open sample)
+   * - 0
+     - 17
+     - FORCED (closed at MAX_DURATION)
+   * - 0
+     - 16:0
+     - payload
+   * - 1
+     - 31:28
+     - STime bits 3:0 of the event time
+   * - 1
+     - 27:4
+     - PTime of the event time
+   * - 1
+     - 3:0
+     - fraction in 1/16 sample
+
+Payload. NORMAL: bits 15:0 hold ``E`` and bit 16 is 0. ULTRAWIDE and
+SATURATED: bits 16:10 hold the compressed energy and bits 9:0 hold
+``min(duration >> 4, 1023)``. The compressed energy of ``E`` is
+``{4'd0, E[2:0]}`` when ``E < 8``, else ``{msb - 2, E[msb-1:msb-3]}`` where
+``msb`` is the index of the highest set bit. It decodes to ``E`` below 8 and
+to ``(8 + mantissa) << (exponent - 1)`` above.
+
+The event time is the 28 low bits of the sample index of ``o`` (four STime
+bits and PTime). Software places an event by the last carry packet before it:
+the event belongs to the latest STime whose four low bits match and that is
+not later than the current STime, which works for events up to 16 wraps
+(2.38 s) late.
+
+Buffer entry. The buffer holds the 64-bit image ``{word 0, word 1}`` with
+bits 31:29 of word 0 zero. The serializer sets bit 31 and inserts
+``instance_id``.
+
+Time packets
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packet
+     - Type
+     - Word 0 bits 25:0
+     - Word 1
+     - Word 2
+   * - Carry
+     - 0
+     - bit 25 LOAD, bits 23:0 new STime
+     -
+     -
+   * - PPS
+     - 1
+     - bits 23:0 STime of the edge
+     - ``{4'd0, PTime, fraction}`` of the edge
+     - cycles since the previous PPS edge
+   * - UTC
+     - 2
+     - bits 23:0 STime at the strobe
+     - ``{4'd0, PTime, fraction}`` at the strobe
+     - ``utc_word``
+
+A carry packet is queued whenever PTime wraps to 0, with LOAD = 0, and after a
+TIME_SET, with LOAD = 1. The PPS edge time is the sample index and phase of the
+first cycle at which ``pps_async`` is sampled high at the port, with fraction
+``4 * phase``. The PPS count is the number of cycles between two such edges
+(0 for the first edge after reset). The UTC time is that of the cycle in which
+``utc_valid`` is high. When a wrap and a PPS edge fall in the same sample
+period, both carry the same counter value and the carry packet is queued
+first. Time packets wait in a FIFO of 32 packets. When it is full a new time
+packet is dropped and counted (``ERROR_COUNTS.TIME_DROPS``,
+``IRQ_STATUS.TIME_FIFO_DROP``).
+
+Engineering packet (189 words)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words
+     - Content
+   * - 0
+     - header, type 3, bits 15:0 sequence number (0 after reset, then +1)
+   * - 1
+     - STime of the snapshot (bits 23:0)
+   * - 2
+     - ``{4'd0, PTime, 4'd0}`` of the snapshot
+   * - 3 to 178
+     - for each channel 0 to 15 in turn: FLUX, LOST, SENT, RESIDENT, LIVE,
+       NORMAL, ULTRAWIDE, SATURATED, PILEUP, MERGED, VETOED
+   * - 179 to 186
+     - baselines, two a word, ``{BASELINE(2i+1), BASELINE(2i)}``
+   * - 187
+     - bits 31:16 free entries, bits 7:4 ALIGN_ERROR, bits 3:0 lane locked
+   * - 188
+     - ``ERROR_COUNTS``
+
+Accounting
+----------
+
+For every channel, at every moment:
+
+``FLUX - LOST - RESIDENT = SENT`` (modulo 2^32)
+
+which is the requirement that accepted events equal sent plus dropped plus
+resident. The counters move as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Moves when
+   * - FLUX
+     - a report reaches admission
+   * - LOST
+     - admission drops a report, a flush or a link or free error removes an
+       event, or a data error drops one
+   * - SENT
+     - the last word of an event packet is accepted
+   * - RESIDENT
+     - derived: ``FLUX - LOST - SENT``
+   * - LIVE
+     - a live sample is processed
+   * - NORMAL, ULTRAWIDE, SATURATED, PILEUP
+     - with FLUX, by class and flag
+   * - MERGED
+     - a paired report is absorbed
+   * - VETOED
+     - a report is vetoed
+
+All counters are 32 bits and wrap. Reading ``FLUX(ch)`` latches the whole group
+of channel ``ch`` in the cycle of the access. Until the next read of a
+``FLUX``, reads of the other counters of the same channel return the latched
+values. Reads of another channel's counters return live values. A group read
+therefore satisfies the identity above and ``SENT`` matches the packets on the
+stream up to the read.
+
+Configuration
+-------------
+
+Software writes a shadow set. A write to COMMIT copies the whole shadow set
+into a pending set and marks every channel pending in ``COMMIT_PENDING``.
+
+* Each channel takes the pending set at its first idle sample ``n``. Trigger
+  and pulse settings act from sample ``n + 1``. Settings used before the
+  trigger (ENABLE, MODE, INVERT, TRIM, RISE, FLAT, PZ, FAST_SHIFT,
+  BASELINE_SHIFT, BASELINE_SLEW) act within 8 samples after ``n``, and a
+  change of any of them restarts the channel (see Restart).
+* A commit in mid-pulse therefore acts after that pulse.
+* Settings outside the lanes (CPD_MASK, VETO.ACTION, PAIR, PAIR_WINDOW,
+  MIN_RESERVE, SHARE, RAMP, LFSR_SEED, ENG_PERIOD) act in the cycle after the
+  COMMIT write. LINK_BUDGET and BUDGET_BURST act at the next packet boundary.
+* A channel that has found no idle sample 131,072 sample periods after the
+  COMMIT takes the pending set by force: an open event is closed with FORCED,
+  the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
+  ``IRQ_STATUS.COMMIT_FORCED`` is set. The bound is longer than any legal
+  pulse and hold-off.
+* A second COMMIT while channels are pending copies the shadow again, marks
+  every channel pending and restarts the time-out.
+* When the last channel has applied the set, ``IRQ_STATUS.COMMIT_DONE`` is
+  set.
+
+Restart. After reset, after lock, and when an applied set changes a setting
+used before the trigger, the channel's baseline reacquires and its shaping
+restarts from a zero history. The channel is not live until both have settled
+(8 accepted blocks, and ``2k + m`` samples).
+
+Reads of a shadowed register return the shadow value.
+
+Triplication (not built yet). The shadow, pending and active sets are each
+held in three copies. Every bit used is the majority of its three copies, and
+a scrubber walks every word of the three sets, rewrites all copies with the
+voted value and counts each correction in ``ERROR_COUNTS.SCRUB``. A single
+upset in any set therefore never reaches a channel, even when that set is
+committed later.
+
+Commands
+~~~~~~~~
+
+``CMD`` bits act in the cycle after the write:
+
+* REALIGN restarts frame lock on every lane (see Frame lock).
+* FLUSH empties the buffer (see Flush).
+* TIME_SET loads ``{TIME_LOAD_HI, TIME_LOAD_LO}`` into the sample counter at
+  the next sample period and queues a carry packet with LOAD = 1. It is
+  accepted only while ``STATUS.STOPPED`` is set. Otherwise the write returns
+  PSLVERR and no bit of it acts. Because no event can be open or buffered
+  while the block is stopped, no event of the old time scale follows the
+  load's carry packet.
+
+``STATUS.STOPPED`` is set when ``CTRL.ACQ_EN`` is 0, no event is open or
+awaiting its report, no report is in flight to admission, and every channel's
+RESIDENT is 0, and it has been so for at least 64 cycles.
+
+APB access
+----------
+
+The completer takes every access in two or more cycles. Register reads and
+writes complete with ``pready`` in the access phase. Counter reads
+(``0x400`` to ``0x7FF``) add up to four wait states. ``pprot`` is ignored.
+``pstrb`` selects the bytes written. PSLVERR is returned, and nothing changes,
+for:
+
+* an address with no register, or not a multiple of 4;
+* a write to a read-only register;
+* a write whose resulting field value is outside the legal range given below;
+* a TIME_SET while the block is not stopped.
+
+Reads of write-only registers return 0.
+
+Registers
+---------
+
+Access: RO read-only, RW read-write, WO write-only, W1C write one to clear,
+SH shadowed read-write (acts through COMMIT).
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - 0x48445141
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+   * - 0x008
+     - CTRL
+     - RW
+     - 0 ACQ_EN (0), 7:4 TEST_PATTERN, one bit a lane (0)
+   * - 0x00C
+     - COMMIT
+     - WO
+     - 0 COMMIT: writing 1 commits
+   * - 0x010
+     - CMD
+     - WO
+     - 0 REALIGN, 1 FLUSH, 2 TIME_SET
+   * - 0x014
+     - STATUS
+     - RO
+     - 0 LOCKED (all lanes), 1 STOPPED, 2 BUFFER_READY, 3 FLUSH_BUSY,
+       4 COMMIT_BUSY
+   * - 0x018
+     - COMMIT_PENDING
+     - RO
+     - 15:0 one bit a channel
+   * - 0x01C
+     - IRQ_STATUS
+     - W1C
+     - 0 ALIGN_ERROR, 1 PATTERN_ERROR, 2 TIME_FIFO_DROP, 3 SINGLE_ERROR,
+       4 DOUBLE_ERROR, 5 COMMIT_DONE, 6 COMMIT_FORCED, 7 ENG_MERGED (all 0)
+   * - 0x020
+     - IRQ_MASK
+     - RW
+     - 7:0 (0)
+   * - 0x024
+     - TIME_LOAD_HI
+     - RW
+     - 23:0 STime to load (0)
+   * - 0x028
+     - TIME_LOAD_LO
+     - RW
+     - 23:0 PTime to load (0)
+   * - 0x02C
+     - TIME_NOW_HI
+     - RO
+     - 23:0 STime latched by the last read of TIME_NOW_LO
+   * - 0x030
+     - TIME_NOW_LO
+     - RO
+     - 23:0 PTime now, latches STime
+   * - 0x034
+     - PPS_PERIOD
+     - RO
+     - cycles between the last two PPS edges
+   * - 0x038
+     - ERROR_COUNTS
+     - RO
+     - 7:0 SINGLE, 15:8 DOUBLE, 23:16 TIME_DROPS, 31:24 ENG_MERGED, each
+       saturating
+   * - 0x03C
+     - LANE_STATUS
+     - RO
+     - 3:0 LOCKED, 7:4 ALIGN_ERROR (cleared by REALIGN)
+   * - 0x040 + 4L
+     - PATTERN_ERRORS(L)
+     - RO
+     - 15:0 mismatches in test-pattern mode, lane L
+
+Shadowed settings
+~~~~~~~~~~~~~~~~~
+
+The lane settings below are global registers, and each channel applies them
+with its own pending set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields (reset value, legal range)
+   * - 0x080
+     - NORMAL_DEADTIME
+     - 15:0 samples (450, 16 to 65535)
+   * - 0x084
+     - SAT_HOLDOFF
+     - 15:0 samples (7875, 1 to 65535)
+   * - 0x088
+     - MAX_DURATION
+     - 15:0 samples (15750, 16 to 65535)
+   * - 0x08C
+     - QUAL
+     - 7:0 RISE_QUAL (12, 1 to 255), 15:8 FALL_QUAL (12, 1 to 255)
+   * - 0x090
+     - FILTER
+     - 1:0 FAST_SHIFT (2), 6:4 BASELINE_SHIFT (4, 3 to 6), 31:16 BASELINE_SLEW
+       in 1/16 counts (16)
+   * - 0x094
+     - ENERGY
+     - 9:0 PEAK_DELAY (40, 1 to 1023), 23:16 PILEUP_GUARD (8), 28:24
+       ENERGY_SHIFT (6)
+   * - 0x098
+     - CFD
+     - 3:0 CFD_DELAY (4, 1 to 15), 6:4 CFD_FRACTION in eighths (4, 1 to 7),
+       15:8 CFD_WINDOW (16)
+   * - 0x09C
+     - VETO
+     - 9:0 VETO_WINDOW samples (0), 16 ACTION (0 flag, 1 discard)
+   * - 0x0A0
+     - CPD_MASK
+     - 15:0 (0)
+   * - 0x0A4
+     - PAIR_WINDOW
+     - 7:0 samples (4)
+   * - 0x0A8
+     - LINK_BUDGET
+     - 15:0 event words per 10 us (4500, 0 to 4500)
+   * - 0x0AC
+     - BUDGET_BURST
+     - 15:0 credits (64, 1 to 65535)
+   * - 0x0B0
+     - MIN_RESERVE
+     - 8:0 entries (16, 0 to 256)
+   * - 0x0B4
+     - SHARE
+     - 11:0 entries (256)
+   * - 0x0B8
+     - RAMP
+     - 3:0 (6, 0 to 12)
+   * - 0x0BC
+     - LFSR_SEED
+     - 15:0 (0xACE1)
+   * - 0x0C0
+     - ENG_PERIOD
+     - 9:0 milliseconds (1000, 1 to 1000)
+   * - 0x0E0 + 4p
+     - PAIR(p), p = 0 to 7
+     - 3:0 HI_GAIN, 7:4 LO_GAIN, 8 ENABLE (all 0)
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Channel ``ch`` has its registers at ``0x100 + 0x20 * ch``. All are shadowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields (reset value, legal range)
+   * - +0x00
+     - CH_THR(ch)
+     - 15:0 THR_LO signed (40), 31:16 THR_HI signed (64)
+   * - +0x04
+     - CH_MODE(ch)
+     - 0 MODE (0 BASELINE_SUB, 1 FIXED), 1 INVERT (0), 2 ENABLE (1)
+   * - +0x08
+     - CH_TRIM(ch)
+     - 13:0 signed offset (0)
+   * - +0x0C
+     - CH_SHAPE(ch)
+     - 7:0 RISE (32, 1 to 128), 15:8 FLAT (16, 0 to 128), 19:16 PZ_SHIFT (0)
+   * - +0x10
+     - CH_PZ(ch)
+     - 15:0 M (0)
+
+Counters
+~~~~~~~~
+
+Channel ``ch`` has its counters at ``0x400 + 0x40 * ch``, all RO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+   * - +0x00
+     - FLUX(ch), latches the group
+   * - +0x04
+     - LOST(ch)
+   * - +0x08
+     - SENT(ch)
+   * - +0x0C
+     - RESIDENT(ch)
+   * - +0x10
+     - LIVE(ch)
+   * - +0x14
+     - NORMAL(ch)
+   * - +0x18
+     - ULTRAWIDE(ch)
+   * - +0x1C
+     - SATURATED(ch)
+   * - +0x20
+     - PILEUP(ch)
+   * - +0x24
+     - MERGED(ch)
+   * - +0x28
+     - VETOED(ch)
+   * - +0x2C
+     - BASELINE(ch), signed 16 bits
+
+The C view of this map is ``sw/hdq_regs.h``.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A write to a shadowed register and a COMMIT
+     - APB carries one access at a time, so the COMMIT copies the shadow with
+       every earlier write in it.
+   * - A COMMIT and a pulse on a channel
+     - The channel applies the set at its first idle sample, after the pulse.
+   * - A FLUSH and a dequeue
+     - The dequeued event counts in LOST. A packet already on the stream
+       completes and counts in SENT.
+   * - Reports of several lanes in one cycle
+     - Admission decides them in lane order.
+   * - A counter increment and a group read in one cycle
+     - The read returns the values before that cycle's increments.
+   * - A PTime wrap and a PPS edge in one sample period
+     - The carry packet is queued first and both use the same count.
+   * - A period tick with an engineering packet still waiting
+     - The tick is merged and counted.
+   * - A time packet with the time FIFO full
+     - The new packet is dropped and counted.
+   * - A TIME_SET while not stopped
+     - PSLVERR, nothing acts.
