@@ -705,7 +705,7 @@ Reads of a shadowed register return the shadow value.
 Triplication (not built yet). The shadow, pending and active sets are each
 held in three copies. Every bit used is the majority of its three copies, and
 a scrubber walks every word of the three sets, rewrites all copies with the
-voted value and counts each correction in ``ERROR_COUNTS.SCRUB``. A single
+voted value and counts each correction. A single
 upset in any set therefore never reaches a channel, even when that set is
 committed later.
 
