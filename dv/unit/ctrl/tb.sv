@@ -1,0 +1,1042 @@
+// Control unit test against a cycle model of the register map and the commit
+module tb;
+  import hdq_pkg::*;
+
+  localparam longint unsigned TimeoutCycles = 64'(COMMIT_TIMEOUT_SAMPLES) * CYCLES_PER_SAMPLE;
+  localparam int unsigned WordCount = 1024;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.111 clk = ~clk;
+
+  // Design under test
+  hdq_apb_req_t                      apb_req;
+  hdq_apb_rsp_t                      apb_rsp;
+  hdq_status_t                       status;
+  hdq_ch_status_t [   NUM_LANES-1:0] lane_status;
+  logic           [  TIME_WIDTH-1:0] time_now;
+  logic           [            31:0] pps_period;
+  hdq_cnt_req_t                      cnt_req;
+  hdq_cnt_rsp_t                      cnt_rsp;
+  hdq_cfg_t                          cfg;
+  hdq_command_t                      command;
+  logic           [NUM_CHANNELS-1:0] ch_restart;
+  logic           [NUM_CHANNELS-1:0] force_apply;
+  logic                              irq;
+
+  hdq_ctrl #(
+      .apb_req_t(hdq_apb_req_t),
+      .apb_rsp_t(hdq_apb_rsp_t)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_req    (apb_req),
+      .apb_rsp    (apb_rsp),
+      .status     (status),
+      .lane_status(lane_status),
+      .time_now   (time_now),
+      .pps_period (pps_period),
+      .cnt_req    (cnt_req),
+      .cnt_rsp    (cnt_rsp),
+      .cfg        (cfg),
+      .command    (command),
+      .ch_restart (ch_restart),
+      .force_apply(force_apply),
+      .irq        (irq)
+  );
+
+  longint unsigned cycle = 0;
+  int unsigned     errors = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string message);
+    $error("cycle %0d: %s", cycle, message);
+    errors++;
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register map as the specification gives it
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    K_NONE,
+    K_RO,
+    K_RW,
+    K_WO,
+    K_W1C,
+    K_SHADOW,
+    K_REMOTE
+  } kind_e;
+
+  function automatic bit is_channel_reg(input int unsigned addr);
+    return addr >= 'h100 && addr < 'h300 && (addr & 'h1F) <= 'h10 && addr % 4 == 0;
+  endfunction
+
+  function automatic kind_e kind_of(input int unsigned addr);
+    if (addr % 4 != 0 || addr > 'hFFF) return K_NONE;
+    if (addr >= 'h400 && addr < 'h800) return ((addr & 'h3F) <= 'h2C) ? K_REMOTE : K_NONE;
+    if (is_channel_reg(addr)) return K_SHADOW;
+    if (addr >= 'h080 && addr <= 'h0C0) return K_SHADOW;
+    if (addr >= 'h0E0 && addr <= 'h0FC) return K_SHADOW;
+    if (addr >= 'h040 && addr <= 'h04C) return K_RO;
+    case (addr)
+      'h000, 'h004, 'h014, 'h018, 'h02C, 'h030, 'h034, 'h03C: return K_RO;
+      'h008, 'h020, 'h024, 'h028: return K_RW;
+      'h00C, 'h010: return K_WO;
+      'h01C: return K_W1C;
+      'h038: return K_REMOTE;
+      default: return K_NONE;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] field_mask(input int unsigned addr);
+    if (is_channel_reg(addr)) begin
+      case (addr & 'h1F)
+        'h00: return 32'hFFFF_FFFF;
+        'h04: return 32'h7;
+        'h08: return 32'h3FFF;
+        'h0C: return 32'hF_FFFF;
+        default: return 32'hFFFF;
+      endcase
+    end
+    if (addr >= 'h0E0 && addr <= 'h0FC) return 32'h1FF;
+    case (addr)
+      'h008: return 32'hF1;
+      'h01C, 'h020: return 32'hFF;
+      'h024, 'h028: return 32'hFF_FFFF;
+      'h080, 'h084, 'h088, 'h08C: return 32'hFFFF;
+      'h090: return 32'hFFFF_0073;
+      'h094: return 32'h1FFF_03FF;
+      'h098: return 32'hFF7F;
+      'h09C: return 32'h1_03FF;
+      'h0A0, 'h0A8, 'h0AC, 'h0BC: return 32'hFFFF;
+      'h0A4: return 32'hFF;
+      'h0B0: return 32'h1FF;
+      'h0B4: return 32'hFFF;
+      'h0B8: return 32'hF;
+      'h0C0: return 32'h3FF;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] reset_value(input int unsigned addr);
+    if (is_channel_reg(addr)) begin
+      case (addr & 'h1F)
+        'h00: return {16'd64, 16'd40};
+        'h04: return 32'h4;
+        'h0C: return {12'd0, 4'd0, 8'd16, 8'd32};
+        default: return 32'h0;
+      endcase
+    end
+    case (addr)
+      'h080:   return 450;
+      'h084:   return 7875;
+      'h088:   return 15750;
+      'h08C:   return {16'd0, 8'd12, 8'd12};
+      'h090:   return {16'd16, 9'd0, 3'd4, 2'd0, 2'd2};
+      'h094:   return {3'd0, 5'd6, 8'd8, 6'd0, 10'd40};
+      'h098:   return {16'd0, 8'd16, 1'b0, 3'd4, 4'd4};
+      'h0A4:   return 4;
+      'h0A8:   return 4500;
+      'h0AC:   return 64;
+      'h0B0:   return 16;
+      'h0B4:   return 256;
+      'h0B8:   return 6;
+      'h0BC:   return 32'hACE1;
+      'h0C0:   return 1000;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic bit legal(input int unsigned addr, input bit [31:0] value);
+    if (is_channel_reg(addr) && (addr & 'h1F) == 'h0C) begin
+      return value[7:0] >= 1 && value[7:0] <= 128 && value[15:8] <= 128;
+    end
+    case (addr)
+      'h080, 'h088: return value[15:0] >= 16;
+      'h084, 'h0AC: return value[15:0] >= 1;
+      'h08C: return value[7:0] >= 1 && value[15:8] >= 1;
+      'h090: return value[6:4] >= 3 && value[6:4] <= 6;
+      'h094: return value[9:0] >= 1;
+      'h098: return value[3:0] >= 1 && value[6:4] >= 1;
+      'h0A8: return value[15:0] <= 4500;
+      'h0B0: return value[8:0] <= 256;
+      'h0B8: return value[3:0] <= 12;
+      'h0C0: return value[9:0] >= 1 && value[9:0] <= 1000;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] merge(input bit [31:0] old_value, input bit [31:0] new_value,
+                                      input bit [3:0] strb);
+    bit [31:0] result = old_value;
+    for (int b = 0; b < 4; b++) if (strb[b]) result[8*b+:8] = new_value[8*b+:8];
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+  bit [31:0] m_shadow[WordCount];
+  bit [31:0] m_pending_words[WordCount];
+  hdq_ch_cfg_t m_active_ch[NUM_CHANNELS];
+  hdq_sys_cfg_t m_active_sys;
+  bit [NUM_CHANNELS-1:0] m_pending;
+  longint unsigned m_commit_cycle;
+  bit [NUM_CHANNELS-1:0] m_restart, m_force;
+  bit m_done_pulse, m_forced_pulse;
+  bit m_realign, m_flush, m_time_set;
+  bit m_acq;
+  bit [3:0] m_test_pattern;
+  bit [7:0] m_irq_status, m_irq_mask;
+  bit m_irq;
+  bit [23:0] m_load_hi, m_load_lo, m_now_hi;
+  bit [15:0] m_pattern[NUM_LANES];
+  int unsigned m_stop_count;
+  bit [NUM_CHANNELS-1:0] m_event_active;
+  bit [NUM_LANES-1:0] m_align_prev;
+
+  typedef struct {
+    bit              busy;
+    bit              write;
+    int unsigned     addr;
+    bit [31:0]       wdata;
+    bit [3:0]        strb;
+    bit              error;
+    bit [31:0]       rdata;
+    bit              remote;
+    bit              decoded;
+    longint unsigned setup;
+  } access_t;
+
+  access_t m_access;
+
+  // Remote answers given by the counter emulator, in order
+  bit [31:0] remote_data[$];
+
+  // Coverage of what the run went through
+  int unsigned n_apply_idle, n_apply_force, n_restart, n_no_restart, n_commit, n_recommit;
+  int unsigned n_done, n_error[K_REMOTE+1], n_range_error, n_time_set_error, n_time_set_ok;
+  int unsigned n_remote, n_max_wait, n_resets_mid, n_irq_rise, n_clear, n_strobe_partial;
+  int unsigned n_first_cycle;
+
+  function automatic hdq_ch_cfg_t compose_channel(input int unsigned channel);
+    hdq_ch_cfg_t c;
+    int unsigned base = 'h100 + 'h20 * channel;
+    bit [31:0] thr = m_pending_words[base/4];
+    bit [31:0] mode = m_pending_words[base/4+1];
+    bit [31:0] trim = m_pending_words[base/4+2];
+    bit [31:0] shape = m_pending_words[base/4+3];
+    bit [31:0] pz = m_pending_words[base/4+4];
+    c.thr_lo = thr[15:0];
+    c.thr_hi = thr[31:16];
+    c.mode = trigger_mode_e'(mode[0]);
+    c.invert = mode[1];
+    c.enable = mode[2];
+    c.trim = trim[13:0];
+    c.rise = shape[7:0];
+    c.flat = shape[15:8];
+    c.pz_shift = shape[19:16];
+    c.pz_m = pz[15:0];
+    c.normal_deadtime = m_pending_words['h080/4][15:0];
+    c.sat_holdoff = m_pending_words['h084/4][15:0];
+    c.max_duration = m_pending_words['h088/4][15:0];
+    c.rise_qual = m_pending_words['h08C/4][7:0];
+    c.fall_qual = m_pending_words['h08C/4][15:8];
+    c.fast_shift = m_pending_words['h090/4][1:0];
+    c.baseline_shift = m_pending_words['h090/4][6:4];
+    c.baseline_slew = m_pending_words['h090/4][31:16];
+    c.peak_delay = m_pending_words['h094/4][9:0];
+    c.pileup_guard = m_pending_words['h094/4][23:16];
+    c.energy_shift = m_pending_words['h094/4][28:24];
+    c.cfd_delay = m_pending_words['h098/4][3:0];
+    c.cfd_fraction = m_pending_words['h098/4][6:4];
+    c.cfd_window = m_pending_words['h098/4][15:8];
+    c.veto_window = m_pending_words['h09C/4][9:0];
+    return c;
+  endfunction
+
+  function automatic hdq_sys_cfg_t compose_system();
+    hdq_sys_cfg_t s;
+    s.cpd_mask = m_shadow['h0A0/4][15:0];
+    s.veto_discard = m_shadow['h09C/4][16];
+    s.pair_window = m_shadow['h0A4/4][7:0];
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      s.pairs[p].hi_gain = m_shadow['h0E0/4+p][3:0];
+      s.pairs[p].lo_gain = m_shadow['h0E0/4+p][7:4];
+      s.pairs[p].enable  = m_shadow['h0E0/4+p][8];
+    end
+    s.link_budget = m_shadow['h0A8/4][15:0];
+    s.budget_burst = m_shadow['h0AC/4][15:0];
+    s.min_reserve = m_shadow['h0B0/4][8:0];
+    s.share = m_shadow['h0B4/4][11:0];
+    s.ramp = m_shadow['h0B8/4][3:0];
+    s.lfsr_seed = m_shadow['h0BC/4][15:0];
+    s.eng_period_ms = m_shadow['h0C0/4][9:0];
+    return s;
+  endfunction
+
+  function automatic bit front_end_differs(input hdq_ch_cfg_t a, input hdq_ch_cfg_t b);
+    return a.enable != b.enable || a.mode != b.mode || a.invert != b.invert ||
+        a.trim != b.trim || a.rise != b.rise || a.flat != b.flat || a.pz_m != b.pz_m ||
+        a.pz_shift != b.pz_shift || a.fast_shift != b.fast_shift ||
+        a.baseline_shift != b.baseline_shift || a.baseline_slew != b.baseline_slew;
+  endfunction
+
+  function automatic void model_reset();
+    for (int w = 0; w < WordCount; w++) begin
+      m_shadow[w] = reset_value(w * 4);
+      m_pending_words[w] = m_shadow[w];
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) m_active_ch[ch] = compose_channel(ch);
+    m_active_sys = compose_system();
+    m_pending = '0;
+    m_commit_cycle = 0;
+    m_restart = '0;
+    m_force = '0;
+    m_done_pulse = 0;
+    m_forced_pulse = 0;
+    m_realign = 0;
+    m_flush = 0;
+    m_time_set = 0;
+    m_acq = 0;
+    m_test_pattern = '0;
+    m_irq_status = '0;
+    m_irq_mask = '0;
+    m_irq = 0;
+    m_load_hi = '0;
+    m_load_lo = '0;
+    m_now_hi = '0;
+    foreach (m_pattern[lane]) m_pattern[lane] = '0;
+    m_stop_count = 0;
+    m_event_active = '0;
+    m_align_prev = '0;
+    m_access = '{default: 0};
+    remote_data.delete();
+  endfunction
+
+  function automatic bit model_stopped();
+    return m_stop_count >= 64;
+  endfunction
+
+  // Value of a register as a read in the setup phase returns it
+  function automatic bit [31:0] read_value(input int unsigned addr);
+    if (kind_of(addr) == K_SHADOW) return m_shadow[addr/4];
+    if (addr >= 'h040 && addr <= 'h04C) return 32'(m_pattern[(addr-'h040)/4]);
+    case (addr)
+      'h000: return 32'h4844_5141;
+      'h004: return 32'h0001_0000;
+      'h008: return {24'd0, m_test_pattern, 3'd0, m_acq};
+      'h014:
+      return {
+        27'd0,
+        m_pending != 0,
+        status.flush_busy,
+        status.buffer_ready,
+        model_stopped(),
+        &status.lane_locked
+      };
+      'h018: return 32'(m_pending);
+      'h01C: return 32'(m_irq_status);
+      'h020: return 32'(m_irq_mask);
+      'h024: return 32'(m_load_hi);
+      'h028: return 32'(m_load_lo);
+      'h02C: return 32'(m_now_hi);
+      'h030: return 32'(time_now[23:0]);
+      'h034: return pps_period;
+      'h03C: return {24'd0, status.align_error, status.lane_locked};
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  // Compares the outputs of this cycle, then steps the model to the next cycle
+  task automatic model_step();
+    bit [NUM_CHANNELS-1:0] idle_seen, apply_idle, apply_force;
+    bit commit_now;
+    bit [7:0] irq_set, irq_clear;
+    bit [3:0] test_pattern_next;
+    bit stopped_now;
+    hdq_ch_cfg_t next_ch;
+    bit irq_next;
+
+    if (!rst_n) begin
+      if (apb_rsp.pready !== 1'b0) fail("PREADY high in reset");
+      model_reset();
+      return;
+    end
+
+    // Outputs of this cycle
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (cfg.ch[ch] !== m_active_ch[ch]) begin
+        fail($sformatf("cfg.ch[%0d] %h, expected %h", ch, cfg.ch[ch], m_active_ch[ch]));
+      end
+    end
+    if (cfg.sys !== m_active_sys) begin
+      fail($sformatf("cfg.sys %h, expected %h", cfg.sys, m_active_sys));
+    end
+    if (ch_restart !== m_restart) begin
+      fail($sformatf("ch_restart %h, expected %h", ch_restart, m_restart));
+    end
+    if (force_apply !== m_force) begin
+      fail($sformatf("force_apply %h, expected %h", force_apply, m_force));
+    end
+    if (command.acq_enable !== m_acq || command.test_pattern !== m_test_pattern ||
+        command.realign !== m_realign || command.flush !== m_flush ||
+        command.time_set !== m_time_set || command.time_load !== {m_load_hi, m_load_lo}) begin
+      fail($sformatf(
+           "command %h, expected acq %0d tp %h realign %0d flush %0d time_set %0d",
+           command,
+           m_acq,
+           m_test_pattern,
+           m_realign,
+           m_flush,
+           m_time_set
+           ));
+    end
+    if (irq !== m_irq) fail($sformatf("irq %0d, expected %0d", irq, m_irq));
+
+    irq_next = (m_irq_status & m_irq_mask) != 0;
+
+    // APB: decode a new access, or check its completion
+    commit_now = 0;
+    irq_clear = '0;
+    test_pattern_next = m_test_pattern;
+    m_realign = 0;
+    m_flush = 0;
+    m_time_set = 0;
+
+    if (apb_rsp.pready === 1'b1) begin
+      if (!m_access.busy) begin
+        fail("PREADY without an access");
+      end else begin
+        longint unsigned waits = cycle - m_access.setup - 1;
+        if (!m_access.remote && waits != 1) begin
+          fail($sformatf("register access at %03h took %0d wait states", m_access.addr, waits));
+        end
+        if (m_access.remote) begin
+          if (waits > 4) fail($sformatf("counter read took %0d wait states", waits));
+          if (waits == 4) n_max_wait++;
+          if (remote_data.size() == 0) begin
+            fail("counter read completed without an answer");
+          end else begin
+            m_access.rdata = remote_data.pop_front();
+          end
+        end
+        if (apb_rsp.pslverr !== m_access.error) begin
+          fail($sformatf(
+               "PSLVERR %0d at %03h (write %0d data %h strb %h), expected %0d",
+               apb_rsp.pslverr,
+               m_access.addr,
+               m_access.write,
+               m_access.wdata,
+               m_access.strb,
+               m_access.error
+               ));
+        end
+        if (!m_access.write && !m_access.error && apb_rsp.prdata !== m_access.rdata) begin
+          fail($sformatf(
+               "read of %03h gave %h, expected %h", m_access.addr, apb_rsp.prdata, m_access.rdata));
+        end
+
+        // Write effects, seen from the next cycle
+        if (m_access.write && !m_access.error) begin
+          int unsigned a = m_access.addr;
+          bit [31:0] d = m_access.wdata;
+          bit [3:0] s = m_access.strb;
+          case (kind_of(
+              a
+          ))
+            K_SHADOW: m_shadow[a/4] = merge(m_shadow[a/4], d, s) & field_mask(a);
+            K_RW: begin
+              bit [31:0] v = merge(read_value(a), d, s) & field_mask(a);
+              case (a)
+                'h008: begin
+                  test_pattern_next = v[7:4];
+                  m_acq = v[0];
+                end
+                'h020:   m_irq_mask = v[7:0];
+                'h024:   m_load_hi = v[23:0];
+                'h028:   m_load_lo = v[23:0];
+                default: ;
+              endcase
+            end
+            K_W1C: if (s[0]) irq_clear = d[7:0];
+            K_WO: begin
+              if (a == 'h00C && s[0] && d[0]) commit_now = 1;
+              if (a == 'h010 && s[0]) begin
+                m_realign = d[0];
+                m_flush = d[1];
+                m_time_set = d[2];
+              end
+            end
+            default: ;
+          endcase
+        end
+        m_access.busy = 0;
+      end
+    end else if (m_access.busy && !m_access.decoded) begin
+      // Register accesses are decoded in the first access cycle
+      int unsigned a = m_access.addr;
+      kind_e k = kind_of(a);
+      m_access.decoded = 1;
+      if (cycle != m_access.setup + 1) fail("decode cycle lost");
+      if (k == K_NONE) begin
+        m_access.error = 1;
+      end else if (m_access.write) begin
+        if (k == K_RO || k == K_REMOTE) begin
+          m_access.error = 1;
+        end else if (k == K_SHADOW) begin
+          m_access.error =
+              !legal(a, merge(m_shadow[a/4], m_access.wdata, m_access.strb) & field_mask(a));
+          if (m_access.error) n_range_error++;
+        end else if (a == 'h010 && m_access.strb[0] && m_access.wdata[2]) begin
+          m_access.error = !model_stopped();
+          if (m_access.error) n_time_set_error++;
+          else n_time_set_ok++;
+        end
+        if (m_access.strb != 4'hF && m_access.strb != 0) n_strobe_partial++;
+      end else if (k != K_WO) begin
+        m_access.rdata = read_value(a);
+        if (a == 'h030) m_now_hi = time_now[47:24];
+      end
+      if (m_access.error) n_error[k]++;
+    end else if (apb_req.psel && !m_access.busy) begin
+      int unsigned a = apb_req.paddr;
+      m_access.busy    = 1;
+      m_access.write   = apb_req.pwrite;
+      m_access.addr    = a;
+      m_access.wdata   = apb_req.pwdata;
+      m_access.strb    = apb_req.pstrb;
+      m_access.setup   = cycle;
+      m_access.remote  = !apb_req.pwrite && kind_of(a) == K_REMOTE;
+      m_access.decoded = m_access.remote;
+      m_access.error   = 0;
+      m_access.rdata   = 0;
+      if (m_access.remote) n_remote++;
+    end
+
+    // Commit and apply
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lane_status[lane].valid && lane_status[lane].idle) begin
+        idle_seen[lane*NUM_SLOTS+lane_status[lane].slot] = 1;
+      end
+    end
+    apply_idle = commit_now ? '0 : m_pending & idle_seen;
+    apply_force = (commit_now || m_pending == 0 || cycle != m_commit_cycle + TimeoutCycles) ?
+        '0 : m_pending & ~idle_seen;
+
+    m_restart = '0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (apply_idle[ch] || apply_force[ch]) begin
+        next_ch = compose_channel(ch);
+        m_restart[ch] = apply_force[ch] || front_end_differs(next_ch, m_active_ch[ch]);
+        if (apply_idle[ch]) begin
+          n_apply_idle++;
+          if (m_restart[ch]) n_restart++;
+          else n_no_restart++;
+        end
+        m_active_ch[ch] = next_ch;
+      end
+    end
+    m_force = apply_force;
+    if (apply_force != 0) n_apply_force++;
+
+    // Interrupt sources of this cycle
+    irq_set = '0;
+    irq_set[0] = (status.align_error & ~m_align_prev) != 0;
+    irq_set[1] = status.pattern_error != 0;
+    irq_set[2] = status.time_fifo_drop;
+    irq_set[3] = status.single_error;
+    irq_set[4] = status.double_error;
+    irq_set[5] = m_done_pulse;
+    irq_set[6] = m_forced_pulse;
+    irq_set[7] = status.eng_merged;
+    m_align_prev = status.align_error;
+
+    m_done_pulse = m_pending != 0 && (apply_idle | apply_force) != 0 &&
+        (m_pending & ~(apply_idle | apply_force)) == 0;
+    m_forced_pulse = apply_force != 0;
+    if (m_done_pulse) n_done++;
+
+    if (commit_now) begin
+      if (m_pending != 0) n_recommit++;
+      n_commit++;
+      m_pending_words = m_shadow;
+      m_active_sys = compose_system();
+      m_pending = '1;
+      m_commit_cycle = cycle;
+    end else begin
+      m_pending &= ~(apply_idle | apply_force);
+    end
+
+    m_irq = irq_next;
+    if ((irq_clear & m_irq_status) != 0) n_clear++;
+    if ((irq_set & m_irq_mask & ~m_irq_status) != 0) n_irq_rise++;
+    m_irq_status = (m_irq_status & ~irq_clear) | irq_set;
+
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (test_pattern_next[lane] && !m_test_pattern[lane]) begin
+        m_pattern[lane] = 0;
+      end else if (status.pattern_error[lane] && m_pattern[lane] != 16'hFFFF) begin
+        m_pattern[lane]++;
+      end
+    end
+    m_test_pattern = test_pattern_next;
+
+    stopped_now = !command.acq_enable && m_event_active == 0 && status.pipeline_empty;
+    m_stop_count = stopped_now ? ((m_stop_count < 64) ? m_stop_count + 1 : 64) : 0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lane_status[lane].valid) begin
+        m_event_active[lane*NUM_SLOTS+lane_status[lane].slot] = lane_status[lane].event_active;
+      end
+    end
+  endtask
+
+  always @(negedge clk) model_step();
+
+  // ---------------------------------------------------------------------------
+  // Counter read emulator, answering after one to three cycles
+  // ---------------------------------------------------------------------------
+  int unsigned emulator_countdown = 0;
+  bit [31:0] emulator_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_rsp <= '0;
+      emulator_countdown = 0;
+    end else begin
+      cnt_rsp.valid <= 1'b0;
+      if (emulator_countdown > 0) begin
+        emulator_countdown--;
+        if (emulator_countdown == 0) begin
+          cnt_rsp.valid <= 1'b1;
+          cnt_rsp.data  <= emulator_data;
+        end
+      end
+      if (cnt_req.valid) begin
+        automatic int unsigned delay = $urandom_range(1, 3);
+        if (emulator_countdown != 0) fail("counter request while one is open");
+        if (!m_access.busy || !m_access.remote || cnt_req.addr != m_access.addr[11:0]) begin
+          fail($sformatf("counter request for %03h, access at %03h", cnt_req.addr, m_access.addr));
+        end
+        emulator_data = $urandom;
+        remote_data.push_back(emulator_data);
+        if (delay == 1) begin
+          cnt_rsp.valid <= 1'b1;
+          cnt_rsp.data  <= emulator_data;
+        end else begin
+          emulator_countdown = delay - 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status and lane status sources
+  // ---------------------------------------------------------------------------
+  int unsigned idle_percent = 5;
+  bit [NUM_CHANNELS-1:0] idle_allowed = '1;
+  bit quiet = 0;
+  bit pattern_flood = 0;
+  int unsigned pulse_percent = 2;
+  bit [NUM_CHANNELS-1:0] src_event_active = '0;
+  bit [1:0] phase = 0;
+
+  always @(posedge clk) begin
+    phase <= phase + 1;
+    time_now <= time_now + 1;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      automatic int unsigned ch = lane * NUM_SLOTS + phase;
+      lane_status[lane] <= '0;
+      lane_status[lane].valid <= $urandom_range(99) < 90;
+      lane_status[lane].slot <= phase;
+      lane_status[lane].index <= 8'($urandom);
+      lane_status[lane].idle <= idle_allowed[ch] && $urandom_range(99) < idle_percent;
+      lane_status[lane].live <= $urandom_range(1);
+      lane_status[lane].event_active <= quiet ? 1'b0 : src_event_active[ch];
+    end
+    if ($urandom_range(999) < 5) src_event_active[$urandom_range(15)] <= $urandom_range(1);
+
+    status.single_error   <= $urandom_range(999) < pulse_percent;
+    status.double_error   <= $urandom_range(999) < pulse_percent;
+    status.time_fifo_drop <= $urandom_range(999) < pulse_percent;
+    status.eng_merged     <= $urandom_range(999) < pulse_percent;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      status.pattern_error[lane] <= pattern_flood || $urandom_range(999) < 3 * pulse_percent;
+    end
+    if ($urandom_range(999) < 3) status.align_error[$urandom_range(3)] <= 1'b1;
+    if (command.realign) status.align_error <= '0;
+    if ($urandom_range(999) < 4) status.lane_locked[$urandom_range(3)] <= $urandom_range(3) != 0;
+    if ($urandom_range(999) < 4) status.buffer_ready <= $urandom_range(3) != 0;
+    if ($urandom_range(999) < 4) status.flush_busy <= $urandom_range(3) == 0;
+    status.pipeline_empty <= quiet ? 1'b1 : $urandom_range(99) < 95;
+    if ($urandom_range(9999) < 3) pps_period <= $urandom;
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB master
+  // ---------------------------------------------------------------------------
+  task automatic apb_transfer(input bit write, input int unsigned addr, input bit [31:0] wdata,
+                              input bit [3:0] strb, output bit [31:0] rdata, output bit slverr);
+    @(posedge clk);
+    apb_req.psel    <= 1'b1;
+    apb_req.penable <= 1'b0;
+    apb_req.pwrite  <= write;
+    apb_req.paddr   <= addr[11:0];
+    apb_req.pwdata  <= write ? wdata : $urandom;
+    apb_req.pstrb   <= write ? strb : 4'h0;
+    apb_req.pprot   <= 3'($urandom);
+    @(posedge clk);
+    apb_req.penable <= 1'b1;
+    do @(posedge clk); while (apb_rsp.pready !== 1'b1);
+    rdata  = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    apb_req.psel    <= 1'b0;
+    apb_req.penable <= 1'b0;
+  endtask
+
+  task automatic write_reg(input int unsigned addr, input bit [31:0] data,
+                           input bit [3:0] strb = 4'hF);
+    bit [31:0] rdata;
+    bit slverr;
+    apb_transfer(1, addr, data, strb, rdata, slverr);
+  endtask
+
+  task automatic read_reg(input int unsigned addr, output bit [31:0] data);
+    bit slverr;
+    apb_transfer(0, addr, 0, 0, data, slverr);
+  endtask
+
+  task automatic idle_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // A value that is usually legal for the register
+  function automatic bit [31:0] pick_value(input int unsigned addr);
+    bit [31:0] v = $urandom;
+    if ($urandom_range(3) == 0) return v;
+    if (is_channel_reg(addr) && (addr & 'h1F) == 'h0C) begin
+      v[7:0]  = $urandom_range(128, 1);
+      v[15:8] = $urandom_range(128, 0);
+      return v;
+    end
+    case (addr)
+      'h080, 'h088: v[15:0] = $urandom_range(65535, 16);
+      'h084, 'h0AC: v[15:0] = $urandom_range(65535, 1);
+      'h08C: begin
+        v[7:0]  = $urandom_range(255, 1);
+        v[15:8] = $urandom_range(255, 1);
+      end
+      'h090: v[6:4] = $urandom_range(6, 3);
+      'h094: v[9:0] = $urandom_range(1023, 1);
+      'h098: begin
+        v[3:0] = $urandom_range(15, 1);
+        v[6:4] = $urandom_range(7, 1);
+      end
+      'h0A8: v[15:0] = $urandom_range(4500, 0);
+      'h0B0: v[8:0] = $urandom_range(256, 0);
+      'h0B8: v[3:0] = $urandom_range(12, 0);
+      'h0C0: v[9:0] = $urandom_range(1000, 1);
+      default: ;
+    endcase
+    return v;
+  endfunction
+
+  // Every mapped address, for the reset-value sweep and random traffic
+  int unsigned mapped  [$];
+  int unsigned unmapped[$];
+
+  function automatic void build_lists();
+    for (int unsigned a = 0; a < 'h1000; a += 4) begin
+      if (kind_of(a) != K_NONE) mapped.push_back(a);
+      else unmapped.push_back(a);
+    end
+  endfunction
+
+  function automatic int unsigned random_address();
+    int unsigned r = $urandom_range(99);
+    if (r < 4) return unmapped[$urandom_range(unmapped.size()-1)];
+    if (r < 7) return $urandom_range('hFFF, 0) | 1;
+    if (r < 10) return 'h00C;
+    if (r < 13) return 'h010;
+    if (r < 16) return 'h01C;
+    if (r < 20) return 'h008;
+    return mapped[$urandom_range(mapped.size()-1)];
+  endfunction
+
+  task automatic random_access();
+    int unsigned addr = random_address();
+    bit write = $urandom_range(1);
+    bit [31:0] data = pick_value(addr & ~3);
+    bit [3:0] strb = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
+    bit [31:0] rdata;
+    bit slverr;
+    if (addr == 'h00C) data[0] = $urandom_range(3) != 0;
+    if (addr == 'h010) data = 32'($urandom_range(7));
+    apb_transfer(write, addr, data, strb, rdata, slverr);
+    idle_cycles($urandom_range(3));
+  endtask
+
+  task automatic wait_stopped();
+    bit [31:0] value;
+    write_reg('h008, 32'(m_test_pattern) << 4);
+    quiet = 1;
+    idle_cycles(80);
+    read_reg('h014, value);
+    if (!value[1]) fail("STOPPED not set after 80 quiet cycles");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  bit [31:0] value;
+  bit        slverr;
+
+  initial begin
+    apb_req = '0;
+    status = '0;
+    status.lane_locked = '1;
+    status.buffer_ready = 1'b1;
+    lane_status = '0;
+    time_now = {24'h123456, 24'hFFFF00};
+    pps_period = 32'd450_000_000;
+    model_reset();
+    build_lists();
+
+    // An access in the first cycle after reset
+    idle_cycles(5);
+    fork
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join_none
+    apb_transfer(0, 'h000, 0, 0, value, slverr);
+    n_first_cycle++;
+    if (value != 32'h4844_5141) fail("first access after reset");
+
+    // Reset values of every register
+    foreach (mapped[i]) begin
+      read_reg(mapped[i], value);
+    end
+
+    // Errors: unmapped, unaligned, read-only writes, ranges
+    foreach (unmapped[i]) begin
+      if ($urandom_range(3) == 0)
+        apb_transfer($urandom_range(1), unmapped[i], $urandom, 4'hF, value, slverr);
+    end
+    for (int i = 0; i < 40; i++) begin
+      apb_transfer($urandom_range(1), mapped[$urandom_range(mapped.size()-1)] + $urandom_range(3, 1
+                   ), $urandom, 4'hF, value, slverr);
+    end
+    foreach (mapped[i]) begin
+      if (kind_of(mapped[i]) inside {K_RO, K_REMOTE} && $urandom_range(3) == 0) begin
+        write_reg(mapped[i], $urandom);
+      end
+    end
+    begin
+      automatic
+      int unsigned
+      ranged[$] = '{
+          'h080,
+          'h084,
+          'h088,
+          'h08C,
+          'h090,
+          'h094,
+          'h098,
+          'h0A8,
+          'h0AC,
+          'h0B0,
+          'h0B8,
+          'h0C0,
+          'h10C,
+          'h2EC
+      };
+      foreach (ranged[i]) begin
+        for (int k = 0; k < 12; k++) begin
+          automatic bit [31:0] v = pick_value(ranged[i]);
+          // Walk the edges of each field
+          case (k % 4)
+            0: v = 0;
+            1: v = 32'hFFFF_FFFF;
+            2: v = v ^ (32'h1 << $urandom_range(19));
+            default: ;
+          endcase
+          write_reg(ranged[i], v, ($urandom_range(1) == 0) ? 4'hF : 4'($urandom));
+        end
+      end
+      // Boundary values
+      write_reg('h080, 15);
+      write_reg('h080, 16);
+      write_reg('h088, 15);
+      write_reg('h088, 16);
+      write_reg('h0A8, 4501);
+      write_reg('h0A8, 4500);
+      write_reg('h0B0, 257);
+      write_reg('h0B0, 256);
+      write_reg('h0B8, 13);
+      write_reg('h0B8, 12);
+      write_reg('h0C0, 1001);
+      write_reg('h0C0, 1000);
+      write_reg('h090, 32'h20);
+      write_reg('h090, 32'h70);
+      write_reg('h090, 32'h60);
+      write_reg('h10C, 32'h0000_0081);
+      write_reg('h10C, 32'h0000_8180);
+      write_reg('h10C, 32'h0000_8080);
+    end
+
+    // TIME_SET while running, then while stopped
+    write_reg('h008, 32'h1);
+    write_reg('h010, 32'h4);
+    write_reg('h010, 32'h7);
+    write_reg('h024, 32'hABCDEF);
+    write_reg('h028, 32'h123456);
+    wait_stopped();
+    write_reg('h010, 32'h4);
+    write_reg('h010, 32'h3);
+    write_reg('h010, 32'h4, 4'h2);
+    quiet = 0;
+
+    // STOPPED around its 64-cycle edge, read in every phase
+    for (int offset = 0; offset < 6; offset++) begin
+      idle_cycles(20);
+      quiet = 1;
+      idle_cycles(offset);
+      for (int i = 0; i < 30; i++) read_reg('h014, value);
+      quiet = 0;
+    end
+
+    // Byte strobes
+    write_reg('h100 + 3 * 'h20, 32'hAAAA_5555, 4'b0011);
+    write_reg('h100 + 3 * 'h20, 32'h1234_5678, 4'b1000);
+    write_reg('h020, 32'hFFFF_FF5A, 4'b0000);
+    write_reg('h020, 32'hFFFF_FF5A, 4'b0001);
+    read_reg('h100 + 3 * 'h20, value);
+    read_reg('h020, value);
+
+    // Commit: every channel pending until its idle sample
+    idle_allowed = '0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      write_reg('h100 + 'h20 * ch, {16'(100 + ch), 16'(50 + ch)});
+      if (ch % 3 == 0) write_reg('h10C + 'h20 * ch, {12'd0, 4'd3, 8'd20, 8'(10 + ch)});
+    end
+    write_reg('h0A8, 1234);
+    write_reg('h00C, 1);
+    read_reg('h018, value);
+    if (value != 32'hFFFF) fail($sformatf("COMMIT_PENDING %h after COMMIT", value));
+    write_reg('h020, 32'hFF);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      idle_allowed[ch] = 1;
+      idle_percent = 50;
+      idle_cycles(12);
+      if (ch == 7) begin
+        // A second COMMIT while half the channels have applied
+        write_reg('h100 + 'h20 * 2, 32'h0070_0030);
+        write_reg('h08C, 32'h0505);
+        write_reg('h00C, 1);
+      end
+    end
+    idle_cycles(40);
+    read_reg('h018, value);
+    read_reg('h01C, value);
+    write_reg('h01C, value);
+    read_reg('h01C, value);
+
+    // Random traffic with idle samples and status events
+    idle_allowed = '1;
+    idle_percent = 5;
+    for (int i = 0; i < 4000; i++) begin
+      if (i % 500 == 250) begin
+        quiet = 1;
+        idle_cycles(70);
+      end
+      if (i % 500 == 300) quiet = 0;
+      random_access();
+    end
+
+    // Reset in the middle of traffic, each time followed by an access
+    for (int i = 0; i < 12; i++) begin
+      fork
+        begin
+          repeat (3) random_access();
+        end
+        begin
+          idle_cycles($urandom_range(12, 1));
+          rst_n <= 1'b0;
+          n_resets_mid++;
+          idle_cycles($urandom_range(4, 1));
+          rst_n <= 1'b1;
+        end
+      join
+      random_access();
+    end
+
+    // Commit time-out: channels 5 and 9 never report an idle sample
+    idle_allowed = '1;
+    idle_allowed[5] = 0;
+    idle_allowed[9] = 0;
+    idle_percent = 30;
+    write_reg('h020, 32'hFF);
+    write_reg('h100 + 'h20 * 5, 32'h0200_0100);
+    write_reg('h10C + 'h20 * 9, 32'h0000_0808);
+    write_reg('h00C, 1);
+    idle_cycles(200);
+    read_reg('h018, value);
+    if (value != 32'h0220) fail($sformatf("COMMIT_PENDING %h before the time-out", value));
+    write_reg('h01C, 32'hFF);
+
+    // Pattern counters saturate while the commit waits
+    pattern_flood = 1;
+    idle_cycles(70_000);
+    pattern_flood = 0;
+    for (int lane = 0; lane < NUM_LANES; lane++) read_reg('h040 + 4 * lane, value);
+    if (value != 32'hFFFF) fail($sformatf("PATTERN_ERRORS(3) %h after the flood", value));
+    write_reg('h008, 32'h50);
+    for (int lane = 0; lane < NUM_LANES; lane++) read_reg('h040 + 4 * lane, value);
+    write_reg('h008, 32'h00);
+    idle_cycles(int'(TimeoutCycles) - 300 - 70_000 - 60);
+    read_reg('h018, value);
+    if (value != 32'h0220) fail($sformatf("COMMIT_PENDING %h just before the time-out", value));
+    idle_cycles(200);
+    read_reg('h018, value);
+    if (value != 0) fail($sformatf("COMMIT_PENDING %h after the time-out", value));
+    read_reg('h01C, value);
+    if (value[6:5] != 2'b11) fail($sformatf("IRQ_STATUS %h after the time-out", value));
+
+    // A little more traffic to close
+    idle_allowed = '1;
+    for (int i = 0; i < 300; i++) random_access();
+    idle_cycles(10);
+
+    // Each scenario must have happened
+    if (n_first_cycle == 0 || n_apply_idle < 50 || n_apply_force == 0 || n_restart == 0 ||
+        n_no_restart == 0 || n_commit < 10 || n_recommit == 0 || n_done < 5 ||
+        n_error[K_NONE] == 0 || n_error[K_RO] == 0 || n_error[K_REMOTE] == 0 ||
+        n_range_error == 0 || n_time_set_error == 0 || n_time_set_ok == 0 || n_remote < 20 ||
+        n_resets_mid == 0 || n_irq_rise == 0 || n_clear == 0 || n_strobe_partial == 0) begin
+      fail("a scenario was not reached");
+    end
+    $display("applies %0d (restart %0d, none %0d), forced %0d, commits %0d (again %0d)",
+             n_apply_idle, n_restart, n_no_restart, n_apply_force, n_commit, n_recommit);
+    $display("errors: unmapped %0d, read-only %0d, counter %0d, range %0d, time-set %0d",
+             n_error[K_NONE], n_error[K_RO], n_error[K_REMOTE], n_range_error, n_time_set_error);
+    $display("counter reads %0d (4 wait states %0d), resets %0d, irq rises %0d, clears %0d",
+             n_remote, n_max_wait, n_resets_mid, n_irq_rise, n_clear);
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #5ms;
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,527 @@
+// APB4 register file, commands, status and interrupt of the block.
+// The APB inputs are registered in the setup phase and decoded in the first access
+// cycle, and the answer comes from flops one cycle later, so a register access takes
+// one wait state. Counter reads are recognized in the setup phase and passed to the
+// rates unit at once. The shadowed settings and the commit live in hdq_ctrl_config.
+module hdq_ctrl
+  import hdq_pkg::*;
+#(
+    parameter type apb_req_t = hdq_apb_req_t,
+    parameter type apb_rsp_t = hdq_apb_rsp_t,
+    parameter type cnt_req_t = hdq_cnt_req_t,
+    parameter type cnt_rsp_t = hdq_cnt_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  apb_req_t apb_req,
+    output apb_rsp_t apb_rsp,
+
+    input hdq_status_t                     status,
+    input hdq_ch_status_t [ NUM_LANES-1:0] lane_status,
+    input logic           [TIME_WIDTH-1:0] time_now,
+    input logic           [          31:0] pps_period,
+
+    output cnt_req_t cnt_req,
+    input  cnt_rsp_t cnt_rsp,
+
+    output hdq_cfg_t                        cfg,
+    output hdq_command_t                    command,
+    output logic         [NUM_CHANNELS-1:0] ch_restart,
+    output logic         [NUM_CHANNELS-1:0] force_apply,
+    output logic                            irq
+);
+
+  localparam int unsigned StrbWidth = APB_DATA_WIDTH / 8;
+  localparam int unsigned PatternCountWidth = 16;
+  localparam int unsigned StoppedHoldCycles = 64;
+  localparam int unsigned StoppedCountWidth = $clog2(StoppedHoldCycles + 1);
+  localparam int unsigned CounterRegionWidth = 2;
+  localparam logic [CounterRegionWidth-1:0] CounterRegion = REG_COUNTER_BASE[11:10];
+  localparam int unsigned CounterIndexWidth = 4;
+
+  typedef logic [APB_DATA_WIDTH-1:0] word_t;
+
+  // Register layouts
+  typedef struct packed {
+    logic [23:0]          reserved_high;
+    logic [NUM_LANES-1:0] test_pattern;
+    logic [2:0]           reserved_low;
+    logic                 acq_enable;
+  } ctrl_reg_t;
+
+  typedef struct packed {
+    logic [28:0] reserved;
+    logic        time_set;
+    logic        flush;
+    logic        realign;
+  } cmd_reg_t;
+
+  typedef struct packed {
+    logic [26:0] reserved;
+    logic        commit_busy;
+    logic        flush_busy;
+    logic        buffer_ready;
+    logic        stopped;
+    logic        locked;
+  } status_reg_t;
+
+  typedef struct packed {
+    logic eng_merged;
+    logic commit_forced;
+    logic commit_done;
+    logic double_error;
+    logic single_error;
+    logic time_fifo_drop;
+    logic pattern_error;
+    logic align_error;
+  } irq_bits_t;
+
+  typedef enum logic [2:0] {
+    KIND_NONE,
+    KIND_READ_ONLY,
+    KIND_READ_WRITE,
+    KIND_WRITE_ONLY,
+    KIND_CLEAR,
+    KIND_SHADOW,
+    KIND_COUNTER
+  } access_kind_e;
+
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_DECODE,
+    APB_COUNTER,
+    APB_RESPOND
+  } apb_state_e;
+
+  function automatic word_t merge_bytes(input word_t old_value, input word_t new_value,
+                                        input logic [StrbWidth-1:0] strb);
+    word_t merged;
+    merged = old_value;
+    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
+      if (strb[byte_index]) begin
+        merged[8*byte_index+:8] = new_value[8*byte_index+:8];
+      end
+    end
+    return merged;
+  endfunction
+
+  // Direct registers
+  ctrl_reg_t                                                 ctrl_reg;
+  irq_bits_t                                                 irq_status;
+  irq_bits_t                                                 irq_mask;
+  logic       [  HALF_TIME_WIDTH-1:0]                        time_load_hi;
+  logic       [  HALF_TIME_WIDTH-1:0]                        time_load_lo;
+  logic       [  HALF_TIME_WIDTH-1:0]                        time_now_hi;
+  logic       [        NUM_LANES-1:0][PatternCountWidth-1:0] pattern_errors;
+
+  // Access in flight
+  apb_state_e                                                state;
+  logic                                                      access_pwrite;
+  logic                                                      write_allowed;
+  logic       [   APB_ADDR_WIDTH-1:0]                        access_addr;
+  word_t                                                     access_wdata;
+  logic       [        StrbWidth-1:0]                        access_strb;
+  logic                                                      rsp_ready;
+  logic                                                      rsp_error;
+  word_t                                                     rsp_data;
+
+  // Status
+  logic       [     NUM_CHANNELS-1:0]                        channel_active;
+  logic       [StoppedCountWidth-1:0]                        stopped_count;
+  logic                                                      stopped;
+  logic       [        NUM_LANES-1:0]                        align_error_seen;
+
+  // Configuration
+  logic                                                      lookup_hit;
+  word_t                                                     lookup_rdata;
+  logic                                                      lookup_legal;
+  logic                                                      do_write;
+  logic                                                      commit;
+  logic       [     NUM_CHANNELS-1:0]                        pending;
+  logic                                                      commit_done;
+  logic                                                      commit_forced;
+
+  hdq_ctrl_config u_config (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_addr  (access_addr),
+      .lookup_wdata (access_wdata),
+      .lookup_strb  (access_strb),
+      .lookup_hit   (lookup_hit),
+      .lookup_rdata (lookup_rdata),
+      .lookup_legal (lookup_legal),
+      .write_valid  (do_write),
+      .write_addr   (access_addr),
+      .write_data   (access_wdata),
+      .write_strb   (access_strb),
+      .commit       (commit),
+      .lane_status  (lane_status),
+      .cfg          (cfg),
+      .pending      (pending),
+      .ch_restart   (ch_restart),
+      .force_apply  (force_apply),
+      .commit_done  (commit_done),
+      .commit_forced(commit_forced)
+  );
+
+  // Counter reads, known in the setup phase
+  logic counter_read;
+
+  assign counter_read = !apb_req.pwrite && apb_req.paddr[1:0] == 2'b00 &&
+      ((apb_req.paddr[11:10] == CounterRegion &&
+        apb_req.paddr[2+:CounterIndexWidth] < CounterIndexWidth'(COUNTERS_PER_CHANNEL)) ||
+       apb_req.paddr == REG_ERROR_COUNTS);
+
+  // Decode in the first access cycle
+  logic         [APB_ADDR_WIDTH-1:0] addr;
+  logic                              counter_hit;
+  access_kind_e                      kind;
+  word_t                             local_rdata;
+  logic                              access_error;
+  cmd_reg_t                          cmd_request;
+  status_reg_t                       status_word;
+
+  assign addr = access_addr;
+  assign counter_hit = addr[11:10] == CounterRegion &&
+      addr[2+:CounterIndexWidth] < CounterIndexWidth'(COUNTERS_PER_CHANNEL);
+  assign cmd_request = cmd_reg_t'(access_strb[0] ? access_wdata : '0);
+
+  always_comb begin
+    status_word              = '0;
+    status_word.locked       = &status.lane_locked;
+    status_word.stopped      = stopped;
+    status_word.buffer_ready = status.buffer_ready;
+    status_word.flush_busy   = status.flush_busy;
+    status_word.commit_busy  = pending != '0;
+  end
+
+  always_comb begin
+    kind        = KIND_NONE;
+    local_rdata = '0;
+    if (addr >= REG_PATTERN_ERRORS_BASE &&
+        addr < REG_PATTERN_ERRORS_BASE + APB_ADDR_WIDTH'(4 * NUM_LANES)) begin
+      kind        = KIND_READ_ONLY;
+      local_rdata = word_t'(pattern_errors[addr[2+:$clog2(NUM_LANES)]]);
+    end else if (counter_hit) begin
+      kind = KIND_COUNTER;
+    end else if (lookup_hit) begin
+      kind        = KIND_SHADOW;
+      local_rdata = lookup_rdata;
+    end else begin
+      case (addr)
+        REG_ID: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = ID_VALUE;
+        end
+        REG_VERSION: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = VERSION_VALUE;
+        end
+        REG_CTRL: begin
+          kind        = KIND_READ_WRITE;
+          local_rdata = ctrl_reg;
+        end
+        REG_COMMIT, REG_CMD: kind = KIND_WRITE_ONLY;
+        REG_STATUS: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = status_word;
+        end
+        REG_COMMIT_PENDING: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = word_t'(pending);
+        end
+        REG_IRQ_STATUS: begin
+          kind        = KIND_CLEAR;
+          local_rdata = word_t'(irq_status);
+        end
+        REG_IRQ_MASK: begin
+          kind        = KIND_READ_WRITE;
+          local_rdata = word_t'(irq_mask);
+        end
+        REG_TIME_LOAD_HI: begin
+          kind        = KIND_READ_WRITE;
+          local_rdata = word_t'(time_load_hi);
+        end
+        REG_TIME_LOAD_LO: begin
+          kind        = KIND_READ_WRITE;
+          local_rdata = word_t'(time_load_lo);
+        end
+        REG_TIME_NOW_HI: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = word_t'(time_now_hi);
+        end
+        REG_TIME_NOW_LO: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = word_t'(time_now[HALF_TIME_WIDTH-1:0]);
+        end
+        REG_PPS_PERIOD: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = pps_period;
+        end
+        REG_ERROR_COUNTS:    kind = KIND_COUNTER;
+        REG_LANE_STATUS: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = word_t'({status.align_error, status.lane_locked});
+        end
+        default:             kind = KIND_NONE;
+      endcase
+    end
+
+    if (addr[1:0] != 2'b00) begin
+      kind = KIND_NONE;
+    end
+  end
+
+  always_comb begin
+    access_error = 1'b0;
+    if (kind == KIND_NONE) begin
+      access_error = 1'b1;
+    end else if (access_pwrite) begin
+      case (kind)
+        KIND_READ_ONLY, KIND_COUNTER: access_error = 1'b1;
+        KIND_SHADOW: access_error = !lookup_legal;
+        KIND_WRITE_ONLY: access_error = addr == REG_CMD && cmd_request.time_set && !stopped;
+        default: access_error = 1'b0;
+      endcase
+    end
+  end
+
+  // Access sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= APB_IDLE;
+      access_pwrite <= 1'b0;
+      access_addr   <= '0;
+      access_wdata  <= '0;
+      access_strb   <= '0;
+      write_allowed <= 1'b0;
+      rsp_ready     <= 1'b0;
+      rsp_error     <= 1'b0;
+      rsp_data      <= '0;
+      cnt_req.valid <= 1'b0;
+      cnt_req.addr  <= '0;
+      time_now_hi   <= '0;
+    end else begin
+      cnt_req.valid <= 1'b0;
+      case (state)
+        APB_IDLE: begin
+          // A master that entered its access phase during reset is taken here as well,
+          // one cycle late, so it still completes after reset.
+          if (apb_req.psel) begin
+            access_pwrite <= apb_req.pwrite;
+            access_addr   <= apb_req.paddr;
+            access_wdata  <= apb_req.pwdata;
+            access_strb   <= apb_req.pstrb;
+            if (counter_read) begin
+              state         <= APB_COUNTER;
+              cnt_req.valid <= 1'b1;
+              cnt_req.addr  <= apb_req.paddr;
+            end else begin
+              state <= APB_DECODE;
+            end
+          end
+        end
+        APB_DECODE: begin
+          state         <= APB_RESPOND;
+          write_allowed <= access_pwrite && !access_error;
+          rsp_ready     <= 1'b1;
+          rsp_error     <= access_error;
+          rsp_data      <= (access_error || access_pwrite) ? '0 : local_rdata;
+          if (!access_pwrite && addr == REG_TIME_NOW_LO) begin
+            time_now_hi <= time_now[TIME_WIDTH-1:HALF_TIME_WIDTH];
+          end
+        end
+        APB_COUNTER: begin
+          if (cnt_rsp.valid) begin
+            state     <= APB_RESPOND;
+            rsp_ready <= 1'b1;
+            rsp_data  <= cnt_rsp.data;
+          end
+        end
+        default: begin
+          state         <= APB_IDLE;
+          write_allowed <= 1'b0;
+          rsp_ready     <= 1'b0;
+          rsp_error     <= 1'b0;
+          rsp_data      <= '0;
+        end
+      endcase
+    end
+  end
+
+  assign apb_rsp.pready  = rsp_ready;
+  assign apb_rsp.pslverr = rsp_error;
+  assign apb_rsp.prdata  = rsp_data;
+
+  // Writes at the end of the access phase
+  cmd_reg_t  cmd_write;
+  ctrl_reg_t ctrl_next;
+  irq_bits_t irq_clear;
+  irq_bits_t irq_set;
+  word_t     mask_merged;
+
+  assign do_write = state == APB_RESPOND && write_allowed;
+  assign commit = do_write && access_addr == REG_COMMIT && access_strb[0] && access_wdata[0];
+  assign cmd_write = cmd_reg_t'((do_write && access_addr == REG_CMD && access_strb[0]) ?
+                                    access_wdata : '0);
+  assign ctrl_next = (do_write && access_addr == REG_CTRL) ? ctrl_reg_t'(merge_bytes(
+      ctrl_reg, access_wdata, access_strb
+  )) : ctrl_reg;
+  assign mask_merged = merge_bytes(word_t'(irq_mask), access_wdata, access_strb);
+  assign irq_clear = (do_write && access_addr == REG_IRQ_STATUS && access_strb[0]) ?
+      irq_bits_t'(access_wdata[7:0]) : '0;
+
+  always_comb begin
+    irq_set                = '0;
+    irq_set.align_error    = (status.align_error & ~align_error_seen) != '0;
+    irq_set.pattern_error  = status.pattern_error != '0;
+    irq_set.time_fifo_drop = status.time_fifo_drop;
+    irq_set.single_error   = status.single_error;
+    irq_set.double_error   = status.double_error;
+    irq_set.commit_done    = commit_done;
+    irq_set.commit_forced  = commit_forced;
+    irq_set.eng_merged     = status.eng_merged;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_reg         <= '0;
+      irq_status       <= '0;
+      irq_mask         <= '0;
+      time_load_hi     <= '0;
+      time_load_lo     <= '0;
+      align_error_seen <= '0;
+      irq              <= 1'b0;
+    end else begin
+      ctrl_reg <= '{
+          test_pattern: ctrl_next.test_pattern,
+          acq_enable: ctrl_next.acq_enable,
+          default: '0
+      };
+
+      // An event in the clearing cycle stays set, so none is lost
+      irq_status <= (irq_status & ~irq_clear) | irq_set;
+      align_error_seen <= status.align_error;
+      irq <= (irq_status & irq_mask) != '0;
+
+      if (do_write && access_addr == REG_IRQ_MASK) begin
+        irq_mask <= irq_bits_t'(mask_merged[$bits(irq_bits_t)-1:0]);
+      end
+      if (do_write && access_addr == REG_TIME_LOAD_HI) begin
+        time_load_hi <=
+            HALF_TIME_WIDTH'(merge_bytes(word_t'(time_load_hi), access_wdata, access_strb));
+      end
+      if (do_write && access_addr == REG_TIME_LOAD_LO) begin
+        time_load_lo <=
+            HALF_TIME_WIDTH'(merge_bytes(word_t'(time_load_lo), access_wdata, access_strb));
+      end
+    end
+  end
+
+  // Commands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command.realign  <= 1'b0;
+      command.flush    <= 1'b0;
+      command.time_set <= 1'b0;
+    end else begin
+      command.realign  <= cmd_write.realign;
+      command.flush    <= cmd_write.flush;
+      command.time_set <= cmd_write.time_set;
+    end
+  end
+
+  assign command.acq_enable   = ctrl_reg.acq_enable;
+  assign command.test_pattern = ctrl_reg.test_pattern;
+  assign command.time_load    = {time_load_hi, time_load_lo};
+
+  // Test-pattern mismatches, cleared when the lane's pattern mode is switched on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pattern_errors <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (ctrl_next.test_pattern[lane] && !ctrl_reg.test_pattern[lane]) begin
+          pattern_errors[lane] <= '0;
+        end else if (status.pattern_error[lane] && pattern_errors[lane] != '1) begin
+          pattern_errors[lane] <= pattern_errors[lane] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stopped: the conditions held in each of the last 64 cycles
+  logic stopped_now;
+
+  assign stopped_now = !ctrl_reg.acq_enable && channel_active == '0 && status.pipeline_empty;
+  assign stopped = stopped_count == StoppedCountWidth'(StoppedHoldCycles);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      channel_active <= '0;
+      stopped_count  <= '0;
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (lane_status[channel/NUM_SLOTS].valid &&
+            lane_status[channel/NUM_SLOTS].slot == SLOT_WIDTH'(channel % NUM_SLOTS)) begin
+          channel_active[channel] <= lane_status[channel/NUM_SLOTS].event_active;
+        end
+      end
+      if (!stopped_now) begin
+        stopped_count <= '0;
+      end else if (!stopped) begin
+        stopped_count <= stopped_count + 1'b1;
+      end
+    end
+  end
+
+  logic unused_bits;
+  assign unused_bits = ^{
+    apb_req.pprot,
+    apb_req.penable,
+    cmd_request.reserved,
+    cmd_request.flush,
+    cmd_request.realign,
+    cmd_write.reserved,
+    ctrl_next.reserved_high,
+    ctrl_next.reserved_low,
+    mask_merged[APB_DATA_WIDTH-1:$bits(
+      irq_bits_t
+  )]};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_rsp.pready |-> apb_req.psel && apb_req.penable)
+  else $error("hdq_ctrl: PREADY outside an access phase");
+
+  assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pready |=> !apb_rsp.pready)
+  else $error("hdq_ctrl: PREADY held for two cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_req.valid |-> ##[1:3] cnt_rsp.valid)
+  else $error("hdq_ctrl: counter read answered late or not at all");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_rsp.valid |-> state == APB_COUNTER)
+  else $error("hdq_ctrl: counter answer without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == APB_DECODE |-> access_pwrite || kind != KIND_COUNTER)
+  else $error("hdq_ctrl: counter read missed in the setup phase");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state == APB_RESPOND |-> apb_rsp.pready)
+  else $error("hdq_ctrl: response state without PREADY");
+
+  assert property (@(posedge clk) disable iff (!rst_n) command.time_set |-> $past(
+      stopped, 2
+  ) && !$past(
+      ctrl_reg.acq_enable
+  ))
+  else $error("hdq_ctrl: TIME_SET while not stopped");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command.flush || command.realign || command.time_set |=>
+      !command.flush && !command.realign && !command.time_set)
+  else $error("hdq_ctrl: command longer than one cycle");
+`endif
+
+endmodule

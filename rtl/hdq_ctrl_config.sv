@@ -1,0 +1,639 @@
+// Shadow, pending and active configuration with the per-channel commit.
+// COMMIT copies the shadow registers into the pending set and marks every channel
+// pending. A channel takes the pending set in the cycle after the trigger reports an
+// idle sample for it, or by force once the commit has waited out its time-out. Every
+// setting in use lives here, so voting copies can later be added in this module alone.
+module hdq_ctrl_config
+  import hdq_pkg::*;
+#(
+    parameter int unsigned TIMEOUT_CYCLES = COMMIT_TIMEOUT_SAMPLES * CYCLES_PER_SAMPLE
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register lookup in the first access cycle
+    input  logic [  APB_ADDR_WIDTH-1:0] lookup_addr,
+    input  logic [  APB_DATA_WIDTH-1:0] lookup_wdata,
+    input  logic [APB_DATA_WIDTH/8-1:0] lookup_strb,
+    output logic                        lookup_hit,
+    output logic [  APB_DATA_WIDTH-1:0] lookup_rdata,
+    output logic                        lookup_legal,
+
+    // Register write and commit at the end of the access phase
+    input logic                        write_valid,
+    input logic [  APB_ADDR_WIDTH-1:0] write_addr,
+    input logic [  APB_DATA_WIDTH-1:0] write_data,
+    input logic [APB_DATA_WIDTH/8-1:0] write_strb,
+    input logic                        commit,
+
+    input hdq_ch_status_t [NUM_LANES-1:0] lane_status,
+
+    output hdq_cfg_t                    cfg,
+    output logic     [NUM_CHANNELS-1:0] pending,
+    output logic     [NUM_CHANNELS-1:0] ch_restart,
+    output logic     [NUM_CHANNELS-1:0] force_apply,
+    output logic                        commit_done,
+    output logic                        commit_forced
+);
+
+  localparam int unsigned StrbWidth = APB_DATA_WIDTH / 8;
+  localparam int unsigned GlobalWords = 32;
+  localparam int unsigned GlobalIndexWidth = $clog2(GlobalWords);
+  localparam int unsigned ChannelWords = 5;
+  localparam int unsigned ChannelIndexWidth = 3;
+  localparam int unsigned TimerWidth = $clog2(TIMEOUT_CYCLES);
+
+  typedef logic [APB_DATA_WIDTH-1:0] word_t;
+
+  function automatic int unsigned global_index(input logic [APB_ADDR_WIDTH-1:0] addr);
+    return (int'(addr) - int'(REG_NORMAL_DEADTIME)) >> 2;
+  endfunction
+
+  // Word index of each shadowed global register
+  localparam int unsigned GNormalDeadtime = global_index(REG_NORMAL_DEADTIME);
+  localparam int unsigned GSatHoldoff = global_index(REG_SAT_HOLDOFF);
+  localparam int unsigned GMaxDuration = global_index(REG_MAX_DURATION);
+  localparam int unsigned GQual = global_index(REG_QUAL);
+  localparam int unsigned GFilter = global_index(REG_FILTER);
+  localparam int unsigned GEnergy = global_index(REG_ENERGY);
+  localparam int unsigned GCfd = global_index(REG_CFD);
+  localparam int unsigned GVeto = global_index(REG_VETO);
+  localparam int unsigned GCpdMask = global_index(REG_CPD_MASK);
+  localparam int unsigned GPairWindow = global_index(REG_PAIR_WINDOW);
+  localparam int unsigned GLinkBudget = global_index(REG_LINK_BUDGET);
+  localparam int unsigned GBudgetBurst = global_index(REG_BUDGET_BURST);
+  localparam int unsigned GMinReserve = global_index(REG_MIN_RESERVE);
+  localparam int unsigned GShare = global_index(REG_SHARE);
+  localparam int unsigned GRamp = global_index(REG_RAMP);
+  localparam int unsigned GLfsrSeed = global_index(REG_LFSR_SEED);
+  localparam int unsigned GEngPeriod = global_index(REG_ENG_PERIOD);
+  localparam int unsigned GPair = global_index(REG_PAIR_BASE);
+
+  // The lane settings are the first words, and only they go through the pending set
+  localparam int unsigned LaneWords = GVeto + 1;
+
+  localparam int unsigned CThr = CH_THR_OFFSET >> 2;
+  localparam int unsigned CMode = CH_MODE_OFFSET >> 2;
+  localparam int unsigned CTrim = CH_TRIM_OFFSET >> 2;
+  localparam int unsigned CShape = CH_SHAPE_OFFSET >> 2;
+  localparam int unsigned CPz = CH_PZ_OFFSET >> 2;
+
+  // Legal ranges
+  localparam int unsigned MinDeadtime = 16;
+  localparam int unsigned MinMaxDuration = 16;
+  localparam int unsigned MinBaselineShift = 3;
+  localparam int unsigned MaxBaselineShift = 6;
+  localparam int unsigned MaxLinkBudget = CYCLES_PER_WINDOW;
+  localparam int unsigned MaxMinReserve = BUFFER_ENTRIES / NUM_CHANNELS;
+  localparam int unsigned MaxRamp = BUFFER_ADDR_WIDTH;
+  localparam int unsigned MaxEngPeriodMs = 1000;
+
+  // Register layouts
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [7:0]  fall_qual;
+    logic [7:0]  rise_qual;
+  } qual_reg_t;
+
+  typedef struct packed {
+    logic [15:0] baseline_slew;
+    logic [8:0]  reserved_high;
+    logic [2:0]  baseline_shift;
+    logic [1:0]  reserved_low;
+    logic [1:0]  fast_shift;
+  } filter_reg_t;
+
+  typedef struct packed {
+    logic [2:0] reserved_high;
+    logic [4:0] energy_shift;
+    logic [7:0] pileup_guard;
+    logic [5:0] reserved_low;
+    logic [9:0] peak_delay;
+  } energy_reg_t;
+
+  typedef struct packed {
+    logic [15:0] reserved_high;
+    logic [7:0]  cfd_window;
+    logic        reserved_low;
+    logic [2:0]  cfd_fraction;
+    logic [3:0]  cfd_delay;
+  } cfd_reg_t;
+
+  typedef struct packed {
+    logic [14:0] reserved_high;
+    logic        action;
+    logic [5:0]  reserved_low;
+    logic [9:0]  veto_window;
+  } veto_reg_t;
+
+  typedef struct packed {
+    logic [22:0]              reserved;
+    logic                     enable;
+    logic [CHANNEL_WIDTH-1:0] lo_gain;
+    logic [CHANNEL_WIDTH-1:0] hi_gain;
+  } pair_reg_t;
+
+  typedef struct packed {
+    logic signed [SAMPLE_WIDTH-1:0] thr_hi;
+    logic signed [SAMPLE_WIDTH-1:0] thr_lo;
+  } thr_reg_t;
+
+  typedef struct packed {
+    logic [28:0]   reserved;
+    logic          enable;
+    logic          invert;
+    trigger_mode_e mode;
+  } mode_reg_t;
+
+  typedef struct packed {
+    logic [11:0]               reserved;
+    logic [PZ_SHIFT_WIDTH-1:0] pz_shift;
+    logic [FLAT_WIDTH-1:0]     flat;
+    logic [RISE_WIDTH-1:0]     rise;
+  } shape_reg_t;
+
+  // The register layouts carry reserved bits that no setting reads, so the decoding
+  // functions below leave bits of their locals unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Writable bits of each register
+  function automatic word_t global_mask(input int unsigned index);
+    case (index)
+      GNormalDeadtime, GSatHoldoff, GMaxDuration, GCpdMask, GLinkBudget, GBudgetBurst, GLfsrSeed:
+      return word_t'(16'hFFFF);
+      GQual: return qual_reg_t'{reserved: '0, fall_qual: '1, rise_qual: '1};
+      GFilter:
+      return filter_reg_t'{baseline_slew: '1, baseline_shift: '1, fast_shift: '1, default: '0};
+      GEnergy:
+      return energy_reg_t'{energy_shift: '1, pileup_guard: '1, peak_delay: '1, default: '0};
+      GCfd: return cfd_reg_t'{cfd_window: '1, cfd_fraction: '1, cfd_delay: '1, default: '0};
+      GVeto: return veto_reg_t'{action: 1'b1, veto_window: '1, default: '0};
+      GPairWindow: return word_t'(8'hFF);
+      GMinReserve: return word_t'(9'h1FF);
+      GShare: return word_t'(12'hFFF);
+      GRamp: return word_t'(4'hF);
+      GEngPeriod: return word_t'(10'h3FF);
+      default: begin
+        if (index >= GPair && index < GPair + NUM_PAIRS) begin
+          return pair_reg_t'{enable: 1'b1, lo_gain: '1, hi_gain: '1, default: '0};
+        end
+        return '0;
+      end
+    endcase
+  endfunction
+
+  function automatic word_t channel_mask(input int unsigned index);
+    case (index)
+      CThr: return '1;
+      CMode: return mode_reg_t'{enable: 1'b1, invert: 1'b1, mode: MODE_FIXED, default: '0};
+      CTrim: return word_t'({TRIM_WIDTH{1'b1}});
+      CShape: return shape_reg_t'{pz_shift: '1, flat: '1, rise: '1, default: '0};
+      CPz: return word_t'({PZ_M_WIDTH{1'b1}});
+      default: return '0;
+    endcase
+  endfunction
+
+  // Reset values, taken from the package's reset configuration
+  function automatic word_t global_reset(input int unsigned index);
+    case (index)
+      GNormalDeadtime: return word_t'(CH_CFG_RESET.normal_deadtime);
+      GSatHoldoff: return word_t'(CH_CFG_RESET.sat_holdoff);
+      GMaxDuration: return word_t'(CH_CFG_RESET.max_duration);
+      GQual:
+      return qual_reg_t
+'{reserved: '0, fall_qual: CH_CFG_RESET.fall_qual, rise_qual: CH_CFG_RESET.rise_qual}
+      ;
+      GFilter:
+      return filter_reg_t
+'{
+          baseline_slew: CH_CFG_RESET.baseline_slew,
+          baseline_shift: CH_CFG_RESET.baseline_shift,
+          fast_shift: CH_CFG_RESET.fast_shift,
+          default: '0
+      }
+      ;
+      GEnergy:
+      return energy_reg_t
+'{
+          energy_shift: CH_CFG_RESET.energy_shift,
+          pileup_guard: CH_CFG_RESET.pileup_guard,
+          peak_delay: CH_CFG_RESET.peak_delay,
+          default: '0
+      }
+      ;
+      GCfd:
+      return cfd_reg_t
+'{
+          cfd_window: CH_CFG_RESET.cfd_window,
+          cfd_fraction: CH_CFG_RESET.cfd_fraction,
+          cfd_delay: CH_CFG_RESET.cfd_delay,
+          default: '0
+      }
+      ;
+      GVeto:
+      return veto_reg_t
+'{action: SYS_CFG_RESET.veto_discard, veto_window: CH_CFG_RESET.veto_window, default: '0}
+      ;
+      GCpdMask: return word_t'(SYS_CFG_RESET.cpd_mask);
+      GPairWindow: return word_t'(SYS_CFG_RESET.pair_window);
+      GLinkBudget: return word_t'(SYS_CFG_RESET.link_budget);
+      GBudgetBurst: return word_t'(SYS_CFG_RESET.budget_burst);
+      GMinReserve: return word_t'(SYS_CFG_RESET.min_reserve);
+      GShare: return word_t'(SYS_CFG_RESET.share);
+      GRamp: return word_t'(SYS_CFG_RESET.ramp);
+      GLfsrSeed: return word_t'(SYS_CFG_RESET.lfsr_seed);
+      GEngPeriod: return word_t'(SYS_CFG_RESET.eng_period_ms);
+      default: begin
+        if (index >= GPair && index < GPair + NUM_PAIRS) begin
+          return pair_reg_t
+'{
+              enable: SYS_CFG_RESET.pairs[index-GPair].enable,
+              lo_gain: SYS_CFG_RESET.pairs[index-GPair].lo_gain,
+              hi_gain: SYS_CFG_RESET.pairs[index-GPair].hi_gain,
+              default: '0
+          }
+          ;
+        end
+        return '0;
+      end
+    endcase
+  endfunction
+
+  function automatic word_t channel_reset(input int unsigned index);
+    case (index)
+      CThr: return thr_reg_t'{thr_hi: CH_CFG_RESET.thr_hi, thr_lo: CH_CFG_RESET.thr_lo};
+      CMode:
+      return mode_reg_t
+'{enable: CH_CFG_RESET.enable, invert: CH_CFG_RESET.invert, mode: CH_CFG_RESET.mode, default: '0}
+      ;
+      CTrim: return word_t'(unsigned'(CH_CFG_RESET.trim));
+      CShape:
+      return shape_reg_t
+'{pz_shift: CH_CFG_RESET.pz_shift, flat: CH_CFG_RESET.flat, rise: CH_CFG_RESET.rise, default: '0}
+      ;
+      CPz: return word_t'(CH_CFG_RESET.pz_m);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Legal field values of a whole register word
+  function automatic logic global_legal(input int unsigned index, input word_t value);
+    qual_reg_t   qual;
+    filter_reg_t filter;
+    energy_reg_t energy;
+    cfd_reg_t    cfd;
+    qual   = qual_reg_t'(value);
+    filter = filter_reg_t'(value);
+    energy = energy_reg_t'(value);
+    cfd    = cfd_reg_t'(value);
+    case (index)
+      GNormalDeadtime: return value[15:0] >= 16'(MinDeadtime);
+      GMaxDuration: return value[15:0] >= 16'(MinMaxDuration);
+      GSatHoldoff, GBudgetBurst: return value[15:0] != '0;
+      GQual: return qual.rise_qual != '0 && qual.fall_qual != '0;
+      GFilter:
+      return filter.baseline_shift >= 3'(MinBaselineShift) &&
+          filter.baseline_shift <= 3'(MaxBaselineShift);
+      GEnergy: return energy.peak_delay != '0;
+      GCfd: return cfd.cfd_delay != '0 && cfd.cfd_fraction != '0;
+      GLinkBudget: return value[15:0] <= 16'(MaxLinkBudget);
+      GMinReserve: return value[8:0] <= 9'(MaxMinReserve);
+      GRamp: return value[3:0] <= 4'(MaxRamp);
+      GEngPeriod: return value[9:0] != '0 && value[9:0] <= 10'(MaxEngPeriodMs);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic logic shape_legal(input word_t value);
+    shape_reg_t shape;
+    shape = shape_reg_t'(value);
+    return shape.rise != '0 && shape.rise <= RISE_WIDTH'(MAX_RISE) &&
+        shape.flat <= FLAT_WIDTH'(MAX_FLAT);
+  endfunction
+
+  // Channel blocks are 32 bytes and the base is aligned to them, so the channel number is
+  // a narrow difference of the block bits.
+  function automatic logic [CHANNEL_WIDTH-1:0] channel_of(input logic [APB_ADDR_WIDTH-1:0] addr);
+    return addr[5+:CHANNEL_WIDTH] - REG_CHANNEL_BASE[5+:CHANNEL_WIDTH];
+  endfunction
+
+  function automatic word_t merge_bytes(input word_t old_value, input word_t new_value,
+                                        input logic [StrbWidth-1:0] strb);
+    word_t merged;
+    merged = old_value;
+    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
+      if (strb[byte_index]) begin
+        merged[8*byte_index+:8] = new_value[8*byte_index+:8];
+      end
+    end
+    return merged;
+  endfunction
+
+  // Register words to settings
+  function automatic hdq_ch_cfg_t compose_channel(input word_t [LaneWords-1:0] lane,
+                                                  input word_t [ChannelWords-1:0] words);
+    hdq_ch_cfg_t result;
+    qual_reg_t   qual;
+    filter_reg_t filter;
+    energy_reg_t energy;
+    cfd_reg_t    cfd;
+    veto_reg_t   veto;
+    thr_reg_t    thr;
+    mode_reg_t   mode;
+    shape_reg_t  shape;
+    qual                   = qual_reg_t'(lane[GQual]);
+    filter                 = filter_reg_t'(lane[GFilter]);
+    energy                 = energy_reg_t'(lane[GEnergy]);
+    cfd                    = cfd_reg_t'(lane[GCfd]);
+    veto                   = veto_reg_t'(lane[GVeto]);
+    thr                    = thr_reg_t'(words[CThr]);
+    mode                   = mode_reg_t'(words[CMode]);
+    shape                  = shape_reg_t'(words[CShape]);
+
+    result.enable          = mode.enable;
+    result.mode            = mode.mode;
+    result.invert          = mode.invert;
+    result.trim            = words[CTrim][TRIM_WIDTH-1:0];
+    result.thr_lo          = thr.thr_lo;
+    result.thr_hi          = thr.thr_hi;
+    result.rise            = shape.rise;
+    result.flat            = shape.flat;
+    result.pz_m            = words[CPz][PZ_M_WIDTH-1:0];
+    result.pz_shift        = shape.pz_shift;
+    result.fast_shift      = filter.fast_shift;
+    result.baseline_shift  = filter.baseline_shift;
+    result.baseline_slew   = filter.baseline_slew;
+    result.rise_qual       = qual.rise_qual;
+    result.fall_qual       = qual.fall_qual;
+    result.normal_deadtime = lane[GNormalDeadtime][15:0];
+    result.sat_holdoff     = lane[GSatHoldoff][15:0];
+    result.max_duration    = lane[GMaxDuration][15:0];
+    result.peak_delay      = energy.peak_delay;
+    result.pileup_guard    = energy.pileup_guard;
+    result.energy_shift    = energy.energy_shift;
+    result.cfd_delay       = cfd.cfd_delay;
+    result.cfd_fraction    = cfd.cfd_fraction;
+    result.cfd_window      = cfd.cfd_window;
+    result.veto_window     = veto.veto_window;
+    return result;
+  endfunction
+
+  function automatic hdq_sys_cfg_t compose_system(input word_t [GlobalWords-1:0] words);
+    hdq_sys_cfg_t result;
+    veto_reg_t    veto;
+    pair_reg_t    pair;
+    veto                = veto_reg_t'(words[GVeto]);
+    result.cpd_mask     = words[GCpdMask][NUM_CHANNELS-1:0];
+    result.veto_discard = veto.action;
+    result.pair_window  = words[GPairWindow][7:0];
+    for (int pair_index = 0; pair_index < NUM_PAIRS; pair_index++) begin
+      pair                             = pair_reg_t'(words[GPair+pair_index]);
+      result.pairs[pair_index].enable  = pair.enable;
+      result.pairs[pair_index].hi_gain = pair.hi_gain;
+      result.pairs[pair_index].lo_gain = pair.lo_gain;
+    end
+    result.link_budget   = words[GLinkBudget][15:0];
+    result.budget_burst  = words[GBudgetBurst][15:0];
+    result.min_reserve   = words[GMinReserve][8:0];
+    result.share         = words[GShare][11:0];
+    result.ramp          = words[GRamp][3:0];
+    result.lfsr_seed     = words[GLfsrSeed][15:0];
+    result.eng_period_ms = words[GEngPeriod][9:0];
+    return result;
+  endfunction
+
+  // Fields whose change restarts the channel's baseline and shaping
+  function automatic logic front_end_changed(input hdq_ch_cfg_t next, input hdq_ch_cfg_t now);
+    return next.enable != now.enable || next.mode != now.mode || next.invert != now.invert ||
+        next.trim != now.trim || next.rise != now.rise || next.flat != now.flat ||
+        next.pz_m != now.pz_m || next.pz_shift != now.pz_shift ||
+        next.fast_shift != now.fast_shift || next.baseline_shift != now.baseline_shift ||
+        next.baseline_slew != now.baseline_slew;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Storage
+  word_t        [      GlobalWords-1:0]                   shadow_global;
+  word_t        [     NUM_CHANNELS-1:0][ChannelWords-1:0] shadow_channel;
+  word_t        [        LaneWords-1:0]                   pending_lane;
+  word_t        [     NUM_CHANNELS-1:0][ChannelWords-1:0] pending_channel;
+  hdq_ch_cfg_t  [     NUM_CHANNELS-1:0]                   active_channel;
+  hdq_sys_cfg_t                                           active_system;
+  logic         [       TimerWidth-1:0]                   timer;
+
+  // Register lookup
+  logic                                                   lookup_global;
+  logic                                                   lookup_channel_region;
+  logic         [ GlobalIndexWidth-1:0]                   lookup_global_index;
+  logic         [    CHANNEL_WIDTH-1:0]                   lookup_channel;
+  logic         [ChannelIndexWidth-1:0]                   lookup_channel_index;
+  logic         [      GlobalWords-1:0]                   global_ok;
+  logic         [     NUM_CHANNELS-1:0]                   shape_ok;
+
+  assign lookup_global = lookup_addr >= REG_NORMAL_DEADTIME && lookup_addr < REG_CHANNEL_BASE;
+  assign lookup_channel_region = lookup_addr >= REG_CHANNEL_BASE &&
+      lookup_addr < REG_CHANNEL_BASE + APB_ADDR_WIDTH'(NUM_CHANNELS * CHANNEL_STRIDE);
+  assign lookup_global_index = lookup_addr[2+:GlobalIndexWidth];
+  assign lookup_channel = channel_of(lookup_addr);
+  assign lookup_channel_index = lookup_addr[2+:ChannelIndexWidth];
+
+  // Each register's merged value is checked on its own, so the checks run beside the
+  // address decode rather than after it.
+  always_comb begin
+    for (int index = 0; index < GlobalWords; index++) begin
+      global_ok[index] = global_legal(
+          index, merge_bytes(shadow_global[index], lookup_wdata, lookup_strb) & global_mask(index));
+    end
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      shape_ok[channel] =
+          shape_legal(merge_bytes(shadow_channel[channel][CShape], lookup_wdata, lookup_strb));
+    end
+  end
+
+  always_comb begin
+    lookup_hit   = 1'b0;
+    lookup_rdata = '0;
+    lookup_legal = 1'b1;
+    if (lookup_global) begin
+      lookup_hit   = global_mask(int'(lookup_global_index)) != '0;
+      lookup_rdata = shadow_global[lookup_global_index];
+      lookup_legal = global_ok[lookup_global_index];
+    end else if (lookup_channel_region && lookup_channel_index < ChannelIndexWidth'(ChannelWords)) begin
+      lookup_hit = 1'b1;
+      for (int index = 0; index < ChannelWords; index++) begin
+        if (lookup_channel_index == ChannelIndexWidth'(index)) begin
+          lookup_rdata = shadow_channel[lookup_channel][index];
+        end
+      end
+      if (lookup_channel_index == ChannelIndexWidth'(CShape)) begin
+        lookup_legal = shape_ok[lookup_channel];
+      end
+    end
+  end
+
+  // Shadow writes
+  logic                         write_global;
+  logic                         write_channel_region;
+  logic [ GlobalIndexWidth-1:0] write_global_index;
+  logic [    CHANNEL_WIDTH-1:0] write_channel;
+  logic [ChannelIndexWidth-1:0] write_channel_index;
+
+  assign write_global = write_valid && write_addr >= REG_NORMAL_DEADTIME &&
+      write_addr < REG_CHANNEL_BASE;
+  assign write_channel_region = write_valid && write_addr >= REG_CHANNEL_BASE &&
+      write_addr < REG_CHANNEL_BASE + APB_ADDR_WIDTH'(NUM_CHANNELS * CHANNEL_STRIDE);
+  assign write_global_index = write_addr[2+:GlobalIndexWidth];
+  assign write_channel = channel_of(write_addr);
+  assign write_channel_index = write_addr[2+:ChannelIndexWidth];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < GlobalWords; index++) begin
+        shadow_global[index] <= global_reset(index);
+      end
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        for (int index = 0; index < ChannelWords; index++) begin
+          shadow_channel[channel][index] <= channel_reset(index);
+        end
+      end
+    end else begin
+      for (int index = 0; index < GlobalWords; index++) begin
+        if (write_global && write_global_index == GlobalIndexWidth'(index)) begin
+          shadow_global[index] <= merge_bytes(shadow_global[index], write_data, write_strb) &
+              global_mask(index);
+        end
+      end
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        for (int index = 0; index < ChannelWords; index++) begin
+          if (write_channel_region && write_channel == CHANNEL_WIDTH'(channel) &&
+              write_channel_index == ChannelIndexWidth'(index)) begin
+            shadow_channel[channel][index] <= merge_bytes(
+                shadow_channel[channel][index], write_data, write_strb) & channel_mask(index);
+          end
+        end
+      end
+    end
+  end
+
+  // Apply decisions
+  hdq_ch_cfg_t [NUM_CHANNELS-1:0] next_channel;
+  logic        [NUM_CHANNELS-1:0] idle_seen;
+  logic        [NUM_CHANNELS-1:0] apply_idle;
+  logic        [NUM_CHANNELS-1:0] apply_force;
+  logic        [NUM_CHANNELS-1:0] applied;
+  logic                           timed_out;
+
+  assign timed_out = timer == TimerWidth'(TIMEOUT_CYCLES - 1);
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      next_channel[channel] = compose_channel(pending_lane, pending_channel[channel]);
+      idle_seen[channel] = lane_status[channel/NUM_SLOTS].valid &&
+          lane_status[channel/NUM_SLOTS].idle &&
+          lane_status[channel/NUM_SLOTS].slot == SLOT_WIDTH'(channel % NUM_SLOTS);
+    end
+  end
+
+  // A COMMIT re-marks every channel, so nothing applies in its cycle and the old pending
+  // set is never taken after the new one was copied.
+  assign apply_idle  = commit ? '0 : pending & idle_seen;
+  assign apply_force = (commit || !timed_out) ? '0 : pending & ~idle_seen;
+  assign applied     = apply_idle | apply_force;
+
+  // Pending set, timer and the active set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < LaneWords; index++) begin
+        pending_lane[index] <= global_reset(index);
+      end
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        for (int index = 0; index < ChannelWords; index++) begin
+          pending_channel[channel][index] <= channel_reset(index);
+        end
+        active_channel[channel] <= CH_CFG_RESET;
+      end
+      active_system <= SYS_CFG_RESET;
+      pending       <= '0;
+      timer         <= '0;
+      ch_restart    <= '0;
+      force_apply   <= '0;
+      commit_done   <= 1'b0;
+      commit_forced <= 1'b0;
+    end else begin
+      if (commit) begin
+        pending_lane    <= shadow_global[LaneWords-1:0];
+        pending_channel <= shadow_channel;
+        active_system   <= compose_system(shadow_global);
+        pending         <= '1;
+        timer           <= '0;
+      end else begin
+        pending <= pending & ~applied;
+        if (pending != '0 && !timed_out) begin
+          timer <= timer + 1'b1;
+        end
+      end
+
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (applied[channel]) begin
+          active_channel[channel] <= next_channel[channel];
+        end
+        ch_restart[channel] <= apply_force[channel] || (apply_idle[channel] && front_end_changed(
+            next_channel[channel], active_channel[channel]
+        ));
+      end
+
+      force_apply   <= apply_force;
+      commit_done   <= pending != '0 && applied != '0 && (pending & ~applied) == '0;
+      commit_forced <= apply_force != '0;
+    end
+  end
+
+  assign cfg.ch  = active_channel;
+  assign cfg.sys = active_system;
+
+`ifndef SYNTHESIS
+  // Reset words must decode back to the reset configuration
+  initial begin
+    word_t [ GlobalWords-1:0] reset_global;
+    word_t [ChannelWords-1:0] reset_channel;
+    for (int index = 0; index < GlobalWords; index++) begin
+      reset_global[index] = global_reset(index);
+    end
+    for (int index = 0; index < ChannelWords; index++) begin
+      reset_channel[index] = channel_reset(index);
+    end
+    assert (compose_channel(reset_global[LaneWords-1:0], reset_channel) == CH_CFG_RESET)
+    else $error("hdq_ctrl_config: channel reset words do not match CH_CFG_RESET");
+    assert (compose_system(reset_global) == SYS_CFG_RESET)
+    else $error("hdq_ctrl_config: system reset words do not match SYS_CFG_RESET");
+  end
+
+  property p_active_changes_only_on_apply(int channel);
+    @(posedge clk) disable iff (!rst_n) !applied[channel] |=> $stable(
+        active_channel[channel]
+    );
+  endproperty
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_assert
+    assert property (p_active_changes_only_on_apply(channel))
+    else $error("hdq_ctrl_config: channel %0d changed without an apply", channel);
+
+    assert property (@(posedge clk) disable iff (!rst_n) force_apply[channel] |-> ch_restart[channel])
+    else $error("hdq_ctrl_config: forced apply without restart on channel %0d", channel);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !commit |=> $stable(active_system))
+  else $error("hdq_ctrl_config: system settings changed without a commit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (applied & ~pending) == '0)
+  else $error("hdq_ctrl_config: a channel applied without being pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n) timed_out && !commit |=> pending == '0)
+  else $error("hdq_ctrl_config: a channel is still pending after the time-out");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit && (write_global || write_channel_region)))
+  else $error("hdq_ctrl_config: register write and commit in one cycle");
+`endif
+
+endmodule

@@ -1,0 +1,458 @@
+// Per-channel counters, the counter read port and the engineering packet.
+// Increments are registered on entry, and RESIDENT is a counter of its own that moves
+// by flux - lost - sent, so no read needs a subtraction. A read of FLUX latches the
+// channel's group. At an engineering grant we load a bank of words that shifts out in
+// packet order, its counter words taken two cycles later, once they hold the grant
+// cycle's increments.
+module hdq_rates
+  import hdq_pkg::*;
+#(
+    parameter type cnt_req_t = hdq_cnt_req_t,
+    parameter type cnt_rsp_t = hdq_cnt_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input hdq_cfg_t  cfg,
+    input hdq_time_t time_code,
+
+    // Increments
+    input hdq_count_inc_t [NUM_CHANNELS-1:0]                   count_inc,
+    input logic           [NUM_CHANNELS-1:0]                   merged_inc,
+    input logic           [NUM_CHANNELS-1:0]                   vetoed_inc,
+    input hdq_ch_status_t [   NUM_LANES-1:0]                   lane_status,
+    input logic           [NUM_CHANNELS-1:0][SAMPLE_WIDTH-1:0] baseline,
+    input hdq_status_t                                         status,
+    input logic           [ COUNT_WIDTH-1:0]                   free_count,
+
+    // Counter reads from control
+    input  cnt_req_t cnt_req,
+    output cnt_rsp_t cnt_rsp,
+
+    // Engineering packet
+    output logic      eng_pending,
+    input  logic      eng_grant,
+    output hdq_word_t eng_word,
+    input  logic      eng_ready,
+    output logic      eng_merged
+);
+
+  localparam int unsigned ChannelFields = CNT_VETOED + 1;
+  localparam int unsigned FieldWidth = 4;
+  localparam int unsigned CounterStrideShift = $clog2(COUNTER_STRIDE);
+  localparam int unsigned ErrorCountWidth = 8;
+  localparam int unsigned BaselineWords = NUM_CHANNELS / 2;
+  localparam int unsigned TimeWords = 2;
+  localparam int unsigned TailWords = 2;
+  localparam int unsigned BankWords = TimeWords + NUM_CHANNELS * ChannelFields + BaselineWords +
+      TailWords;
+  localparam int unsigned PacketWords = 1 + BankWords;
+  localparam int unsigned WordIndexWidth = $clog2(PacketWords);
+  localparam int unsigned BankCounterBase = TimeWords;
+  localparam int unsigned BankBaselineBase = BankCounterBase + NUM_CHANNELS * ChannelFields;
+  localparam int unsigned BankStatusWord = BankBaselineBase + BaselineWords;
+  localparam int unsigned BankErrorWord = BankStatusWord + 1;
+  localparam int unsigned SampleCountWidth = $clog2(SAMPLES_PER_MS);
+  localparam int unsigned PeriodWidth = $bits(cfg.sys.eng_period_ms);
+  localparam int unsigned SequenceWidth = 16;
+  localparam int unsigned FreeFieldWidth = 16;
+
+  localparam int unsigned DeltaWidth = 4;
+
+  typedef logic [COUNTER_WIDTH-1:0] counter_t;
+  typedef logic [STREAM_WIDTH-1:0] word_t;
+
+  typedef struct packed {
+    counter_t flux;
+    counter_t lost;
+    counter_t sent;
+    counter_t resident;
+    counter_t live;
+    counter_t normal;
+    counter_t ultrawide;
+    counter_t saturated;
+    counter_t pileup;
+    counter_t merged;
+    counter_t vetoed;
+  } counter_group_t;
+
+  typedef struct packed {
+    logic [ErrorCountWidth-1:0] eng_merged;
+    logic [ErrorCountWidth-1:0] time_drops;
+    logic [ErrorCountWidth-1:0] double_error;
+    logic [ErrorCountWidth-1:0] single_error;
+  } error_counts_t;
+
+  typedef struct packed {
+    logic                     is_event;
+    logic [1:0]               instance_id;
+    packet_type_e             packet_type;
+    logic [9:0]               reserved;
+    logic [SequenceWidth-1:0] sequence_number;
+  } eng_header_t;
+
+  typedef struct packed {
+    logic [FreeFieldWidth-1:0] free_entries;
+    logic [7:0]                reserved;
+    logic [NUM_LANES-1:0]      align_error;
+    logic [NUM_LANES-1:0]      lane_locked;
+  } eng_status_t;
+
+  function automatic logic [ErrorCountWidth-1:0] saturating_inc(
+      input logic [ErrorCountWidth-1:0] count, input logic increment);
+    return (increment && count != '1) ? count + 1'b1 : count;
+  endfunction
+
+  function automatic logic is_counter_word(input int unsigned index);
+    return index >= BankCounterBase && index < BankBaselineBase;
+  endfunction
+
+  // Counters in packet order
+  function automatic counter_t [ChannelFields-1:0] group_words(input counter_group_t group);
+    counter_t [ChannelFields-1:0] words;
+    words[CNT_FLUX]      = group.flux;
+    words[CNT_LOST]      = group.lost;
+    words[CNT_SENT]      = group.sent;
+    words[CNT_RESIDENT]  = group.resident;
+    words[CNT_LIVE]      = group.live;
+    words[CNT_NORMAL]    = group.normal;
+    words[CNT_ULTRAWIDE] = group.ultrawide;
+    words[CNT_SATURATED] = group.saturated;
+    words[CNT_PILEUP]    = group.pileup;
+    words[CNT_MERGED]    = group.merged;
+    words[CNT_VETOED]    = group.vetoed;
+    return words;
+  endfunction
+
+  // Change of RESIDENT in one cycle, from -4 to +1
+  function automatic counter_t resident_delta(input logic flux, input logic [1:0] lost,
+                                              input logic sent);
+    logic signed [DeltaWidth-1:0] delta;
+    delta = signed'(DeltaWidth'(flux)) - signed'(DeltaWidth'(lost)) - signed'(DeltaWidth'(sent));
+    return counter_t'(delta);
+  endfunction
+
+  // Increments enter through a register, so each counter adder has a whole cycle
+  // even when an increment comes from a stream handshake late in its cycle.
+  hdq_count_inc_t [NUM_CHANNELS-1:0] count_inc_q;
+  logic           [NUM_CHANNELS-1:0] merged_inc_q;
+  logic           [NUM_CHANNELS-1:0] vetoed_inc_q;
+  logic           [NUM_CHANNELS-1:0] live_inc;
+  logic           [NUM_CHANNELS-1:0] live_inc_q;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      live_inc[channel] = lane_status[channel/NUM_SLOTS].valid &&
+          lane_status[channel/NUM_SLOTS].live &&
+          lane_status[channel/NUM_SLOTS].slot == SLOT_WIDTH'(channel % NUM_SLOTS);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_inc_q  <= '0;
+      merged_inc_q <= '0;
+      vetoed_inc_q <= '0;
+      live_inc_q   <= '0;
+    end else begin
+      count_inc_q  <= count_inc;
+      merged_inc_q <= merged_inc;
+      vetoed_inc_q <= vetoed_inc;
+      live_inc_q   <= live_inc;
+    end
+  end
+
+  // Counters
+  counter_group_t [NUM_CHANNELS-1:0] counters;
+  counter_group_t [NUM_CHANNELS-1:0] counters_next;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      counters_next[channel].flux = counters[channel].flux + counter_t'(count_inc_q[channel].flux);
+      counters_next[channel].lost = counters[channel].lost + counter_t'(count_inc_q[channel].lost);
+      counters_next[channel].sent = counters[channel].sent + counter_t'(count_inc_q[channel].sent);
+      counters_next[channel].resident = counters[channel].resident + resident_delta(
+          count_inc_q[channel].flux, count_inc_q[channel].lost, count_inc_q[channel].sent);
+      counters_next[channel].live = counters[channel].live + counter_t'(live_inc_q[channel]);
+      counters_next[channel].normal = counters[channel].normal +
+          counter_t'(count_inc_q[channel].normal);
+      counters_next[channel].ultrawide = counters[channel].ultrawide +
+          counter_t'(count_inc_q[channel].ultrawide);
+      counters_next[channel].saturated = counters[channel].saturated +
+          counter_t'(count_inc_q[channel].saturated);
+      counters_next[channel].pileup = counters[channel].pileup +
+          counter_t'(count_inc_q[channel].pileup);
+      counters_next[channel].merged = counters[channel].merged + counter_t'(merged_inc_q[channel]);
+      counters_next[channel].vetoed = counters[channel].vetoed + counter_t'(vetoed_inc_q[channel]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counters <= '0;
+    end else begin
+      counters <= counters_next;
+    end
+  end
+
+  // Engineering period and request
+  logic [SampleCountWidth-1:0] sample_in_ms;
+  logic [     PeriodWidth-1:0] ms_in_period;
+  logic                        ms_end;
+  logic                        period_tick;
+  logic                        merge_now;
+
+  assign ms_end = time_code.sample_start && sample_in_ms == SampleCountWidth'(SAMPLES_PER_MS - 1);
+  assign period_tick = ms_end && {1'b0, ms_in_period} + 1'b1 >= {1'b0, cfg.sys.eng_period_ms};
+  assign merge_now = period_tick && eng_pending && !eng_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_in_ms <= '0;
+      ms_in_period <= '0;
+      eng_pending  <= 1'b0;
+      eng_merged   <= 1'b0;
+    end else begin
+      if (time_code.sample_start) begin
+        sample_in_ms <= ms_end ? '0 : sample_in_ms + 1'b1;
+      end
+      if (ms_end) begin
+        ms_in_period <= period_tick ? '0 : ms_in_period + 1'b1;
+      end
+      eng_pending <= period_tick || (eng_pending && !eng_grant);
+      eng_merged  <= merge_now;
+    end
+  end
+
+  // Error counts
+  error_counts_t error_counts;
+  error_counts_t error_counts_next;
+
+  always_comb begin
+    error_counts_next.single_error = saturating_inc(error_counts.single_error, status.single_error);
+    error_counts_next.double_error = saturating_inc(error_counts.double_error, status.double_error);
+    error_counts_next.time_drops = saturating_inc(error_counts.time_drops, status.time_fifo_drop);
+    error_counts_next.eng_merged = saturating_inc(error_counts.eng_merged, merge_now);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_counts <= '0;
+    end else begin
+      error_counts <= error_counts_next;
+    end
+  end
+
+  // Counter reads, stage 0: channel, group latch and counter
+  logic                               request_counter;
+  logic           [CHANNEL_WIDTH-1:0] request_channel;
+  logic           [   FieldWidth-1:0] request_field;
+  logic                               latch_valid;
+  logic           [CHANNEL_WIDTH-1:0] latch_channel;
+  counter_group_t                     latch_group;
+  logic           [ SAMPLE_WIDTH-1:0] latch_baseline;
+  logic                               use_latch;
+  counter_group_t                     read_group;
+  logic           [ SAMPLE_WIDTH-1:0] read_baseline;
+  counter_t                           read_value;
+
+  assign request_counter = cnt_req.addr[11:10] == REG_COUNTER_BASE[11:10];
+  assign request_channel = cnt_req.addr[CounterStrideShift+:CHANNEL_WIDTH];
+  assign request_field = cnt_req.addr[2+:FieldWidth];
+  assign use_latch = latch_valid && latch_channel == request_channel &&
+      request_field != FieldWidth'(CNT_FLUX);
+  assign read_group = use_latch ? latch_group : counters[request_channel];
+  assign read_baseline = use_latch ? latch_baseline : baseline[request_channel];
+
+  always_comb begin
+    read_value = '0;
+    if (!request_counter) begin
+      read_value = (cnt_req.addr == REG_ERROR_COUNTS) ? counter_t'(error_counts) : '0;
+    end else begin
+      case (int'(request_field))
+        CNT_FLUX: read_value = read_group.flux;
+        CNT_LOST: read_value = read_group.lost;
+        CNT_SENT: read_value = read_group.sent;
+        CNT_RESIDENT: read_value = read_group.resident;
+        CNT_LIVE: read_value = read_group.live;
+        CNT_NORMAL: read_value = read_group.normal;
+        CNT_ULTRAWIDE: read_value = read_group.ultrawide;
+        CNT_SATURATED: read_value = read_group.saturated;
+        CNT_PILEUP: read_value = read_group.pileup;
+        CNT_MERGED: read_value = read_group.merged;
+        CNT_VETOED: read_value = read_group.vetoed;
+        CNT_BASELINE: read_value = counter_t'(signed'(read_baseline));
+        default: read_value = '0;
+      endcase
+    end
+  end
+
+  // The answer is registered once more, because the counter bank is wide and lies
+  // far from control.
+  logic     stage_valid;
+  counter_t stage_value;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latch_valid    <= 1'b0;
+      latch_channel  <= '0;
+      latch_group    <= '0;
+      latch_baseline <= '0;
+      stage_valid    <= 1'b0;
+      stage_value    <= '0;
+      cnt_rsp.valid  <= 1'b0;
+      cnt_rsp.data   <= '0;
+    end else begin
+      if (cnt_req.valid && request_counter && request_field == FieldWidth'(CNT_FLUX)) begin
+        latch_valid    <= 1'b1;
+        latch_channel  <= request_channel;
+        latch_group    <= counters[request_channel];
+        latch_baseline <= baseline[request_channel];
+      end
+
+      stage_valid   <= cnt_req.valid;
+      stage_value   <= read_value;
+      cnt_rsp.valid <= stage_valid;
+      cnt_rsp.data  <= stage_value;
+    end
+  end
+
+  // Engineering snapshot, in packet order without the header. The counter words are
+  // loaded two cycles after the grant, the others in the grant cycle.
+  word_t       [BankWords-1:0] snapshot;
+  eng_status_t                 snapshot_status;
+
+  always_comb begin
+    snapshot_status              = '0;
+    snapshot_status.free_entries = FreeFieldWidth'(free_count);
+    snapshot_status.align_error  = status.align_error;
+    snapshot_status.lane_locked  = status.lane_locked;
+
+    snapshot[0]                  = word_t'(time_code.sample_count[TIME_WIDTH-1:HALF_TIME_WIDTH]);
+    snapshot[1]                  = {4'd0, time_code.sample_count[HALF_TIME_WIDTH-1:0], 4'd0};
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      snapshot[BankCounterBase+channel*ChannelFields+:ChannelFields] =
+          group_words(counters[channel]);
+    end
+    for (int pair = 0; pair < BaselineWords; pair++) begin
+      snapshot[BankBaselineBase+pair] = {baseline[2*pair+1], baseline[2*pair]};
+    end
+    snapshot[BankStatusWord] = snapshot_status;
+    snapshot[BankErrorWord]  = error_counts_next;
+  end
+
+  // Packet serializer
+  word_t       [     BankWords-1:0] bank;
+  logic                             waiting;
+  logic                             loading;
+  logic                             streaming;
+  logic        [WordIndexWidth-1:0] word_index;
+  logic        [ SequenceWidth-1:0] sequence_number;
+  logic                             advance;
+  eng_header_t                      header;
+
+  assign advance = !eng_word.valid || eng_ready;
+
+  always_comb begin
+    header                 = '0;
+    header.packet_type     = PACKET_ENG;
+    header.sequence_number = sequence_number;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank            <= '0;
+      waiting         <= 1'b0;
+      loading         <= 1'b0;
+      streaming       <= 1'b0;
+      word_index      <= '0;
+      sequence_number <= '0;
+      eng_word        <= '0;
+    end else if (eng_grant) begin
+      for (int index = 0; index < BankWords; index++) begin
+        if (!is_counter_word(index)) begin
+          bank[index] <= snapshot[index];
+        end
+      end
+      waiting <= 1'b1;
+    end else if (waiting) begin
+      waiting <= 1'b0;
+      loading <= 1'b1;
+    end else if (loading) begin
+      for (int index = 0; index < BankWords; index++) begin
+        if (is_counter_word(index)) begin
+          bank[index] <= snapshot[index];
+        end
+      end
+      loading         <= 1'b0;
+      streaming       <= 1'b1;
+      word_index      <= WordIndexWidth'(1);
+      sequence_number <= sequence_number + 1'b1;
+      eng_word.valid  <= 1'b1;
+      eng_word.last   <= 1'b0;
+      eng_word.data   <= header;
+    end else if (advance) begin
+      eng_word.valid <= streaming;
+      eng_word.last  <= streaming && word_index == WordIndexWidth'(PacketWords - 1);
+      eng_word.data  <= streaming ? bank[0] : '0;
+      if (streaming) begin
+        bank[BankWords-2:0] <= bank[BankWords-1:1];
+        bank[BankWords-1]   <= '0;
+        word_index          <= word_index + 1'b1;
+        streaming           <= word_index != WordIndexWidth'(PacketWords - 1);
+      end
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    cfg.ch,
+    cfg.sys.cpd_mask,
+    cfg.sys.veto_discard,
+    cfg.sys.pair_window,
+    cfg.sys.pairs,
+    cfg.sys.link_budget,
+    cfg.sys.budget_burst,
+    cfg.sys.min_reserve,
+    cfg.sys.share,
+    cfg.sys.ramp,
+    cfg.sys.lfsr_seed,
+    time_code.locked,
+    time_code.phase,
+    status.pattern_error,
+    status.buffer_ready,
+    status.flush_busy,
+    status.eng_merged,
+    status.pipeline_empty
+  };
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (PacketWords == 189)
+    else $error("hdq_rates: engineering packet of %0d words", PacketWords);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_word.valid && !eng_ready && !eng_grant |=> $stable(
+      eng_word
+  ))
+  else $error("hdq_rates: engineering word changed before its handshake");
+
+  assert property (@(posedge clk) disable iff (!rst_n) eng_grant |-> eng_pending)
+  else $error("hdq_rates: grant without a pending request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) eng_grant |-> !waiting && !loading && !streaming && advance)
+  else $error("hdq_rates: grant while a packet is still streaming");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_req.valid |-> ##2 cnt_rsp.valid)
+  else $error("hdq_rates: counter read not answered in two cycles");
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_resident_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+        counters[channel].resident ==
+        counters[channel].flux - counters[channel].lost - counters[channel].sent)
+    else $error("hdq_rates: RESIDENT of channel %0d left FLUX - LOST - SENT", channel);
+  end
+`endif
+
+endmodule
