@@ -1,0 +1,3 @@
+rtl/hdq_pkg.sv
+rtl/hdq_pairveto.sv
+dv/unit/pairveto/tb.sv

@@ -1,0 +1,268 @@
+// Anticoincidence veto across the sixteen channels.
+// We collect every Schmitt open of one sample period from the four lanes, keep for each
+// channel the periods since its last open, and give each new event a verdict: vetoed
+// if a CPD channel opened within VETO_WINDOW before it, or opens while its countdown
+// runs. Reports wait a fixed number of cycles so the verdict is final when they pass.
+module hdq_pairveto
+  import hdq_pkg::*;
+#(
+    // Cycles a report waits; covers the verdict pipeline behind the trigger's status
+    parameter int unsigned REPORT_DELAY = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input hdq_cfg_t cfg,
+
+    input hdq_report_t    [NUM_LANES-1:0] lane_report,
+    input hdq_ch_status_t [NUM_LANES-1:0] lane_status,
+
+    output hdq_report_t [   NUM_LANES-1:0] admit_report,
+    output logic        [NUM_CHANNELS-1:0] merged_inc,
+    output logic        [NUM_CHANNELS-1:0] vetoed_inc
+);
+
+  localparam int unsigned SinceWidth = 11;
+  localparam logic [SinceWidth-1:0] SinceMax = '1;
+  localparam int unsigned WindowWidth = 10;
+
+  // Opens of one sample period
+  logic [NUM_CHANNELS-1:0] collect_open;
+  logic [NUM_CHANNELS-1:0] collect_event;
+  logic                    period_done;
+  logic [NUM_CHANNELS-1:0] period_open;
+  logic [NUM_CHANNELS-1:0] period_event;
+  logic                    last_slot;
+
+  always_comb begin
+    last_slot = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lane_status[lane].valid && lane_status[lane].slot == SLOT_WIDTH'(NUM_SLOTS - 1)) begin
+        last_slot = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collect_open  <= '0;
+      collect_event <= '0;
+      period_done   <= 1'b0;
+      period_open   <= '0;
+      period_event  <= '0;
+    end else begin
+      logic [NUM_CHANNELS-1:0] open_now;
+      logic [NUM_CHANNELS-1:0] event_now;
+      open_now  = collect_open;
+      event_now = collect_event;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_status[lane].valid && lane_status[lane].schmitt_open) begin
+          open_now[lane*NUM_SLOTS+32'(lane_status[lane].slot)]  = 1'b1;
+          event_now[lane*NUM_SLOTS+32'(lane_status[lane].slot)] = lane_status[lane].event_open;
+        end
+      end
+
+      period_done <= last_slot;
+      if (last_slot) begin
+        period_open   <= open_now;
+        period_event  <= event_now;
+        collect_open  <= '0;
+        collect_event <= '0;
+      end else begin
+        collect_open  <= open_now;
+        collect_event <= event_now;
+      end
+    end
+  end
+
+  // Periods since each channel's last open, and the CPD view of them
+  logic [NUM_CHANNELS-1:0][SinceWidth-1:0] since;
+  logic [NUM_CHANNELS-1:0][SinceWidth-1:0] cpd_since;
+  logic [NUM_CHANNELS-1:0]                 cpd_active;
+  logic                                    cpd_open;
+  logic                                    since_done;
+  logic [NUM_CHANNELS-1:0]                 since_event;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      cpd_active[channel] = cfg.sys.cpd_mask[channel] && cfg.ch[channel].enable;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since       <= {NUM_CHANNELS{SinceMax}};
+      cpd_since   <= {NUM_CHANNELS{SinceMax}};
+      cpd_open    <= 1'b0;
+      since_done  <= 1'b0;
+      since_event <= '0;
+    end else begin
+      since_done <= period_done;
+      if (period_done) begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          logic [SinceWidth-1:0] next_since;
+          if (period_open[channel]) begin
+            next_since = '0;
+          end else if (since[channel] != SinceMax) begin
+            next_since = since[channel] + 1'b1;
+          end else begin
+            next_since = SinceMax;
+          end
+          since[channel]     <= next_since;
+          cpd_since[channel] <= cpd_active[channel] ? next_since : SinceMax;
+        end
+        cpd_open    <= |(period_open & cpd_active);
+        since_event <= period_event;
+      end
+    end
+  end
+
+  // Nearest CPD open, two tree levels a stage
+  logic [             3:0][SinceWidth-1:0] min_quarter;
+  logic [  SinceWidth-1:0]                 min_since;
+  logic                                    quarter_done;
+  logic                                    min_done;
+  logic                                    quarter_cpd_open;
+  logic                                    min_cpd_open;
+  logic [NUM_CHANNELS-1:0]                 quarter_event;
+  logic [NUM_CHANNELS-1:0]                 min_event;
+
+  function automatic logic [SinceWidth-1:0] min2(input logic [SinceWidth-1:0] a,
+                                                 input logic [SinceWidth-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_quarter      <= '0;
+      min_since        <= SinceMax;
+      quarter_done     <= 1'b0;
+      min_done         <= 1'b0;
+      quarter_cpd_open <= 1'b0;
+      min_cpd_open     <= 1'b0;
+      quarter_event    <= '0;
+      min_event        <= '0;
+    end else begin
+      quarter_done     <= since_done;
+      quarter_cpd_open <= cpd_open;
+      quarter_event    <= since_event;
+      for (int quarter = 0; quarter < 4; quarter++) begin
+        min_quarter[quarter] <= min2(
+            min2(
+                cpd_since[4*quarter], cpd_since[4*quarter+1]
+            ),
+            min2(
+                cpd_since[4*quarter+2], cpd_since[4*quarter+3])
+        );
+      end
+
+      min_done <= quarter_done;
+      min_cpd_open <= quarter_cpd_open;
+      min_event <= quarter_event;
+      min_since <= min2(min2(min_quarter[0], min_quarter[1]), min2(min_quarter[2], min_quarter[3]));
+    end
+  end
+
+  // Verdict of each channel's current event
+  logic [NUM_CHANNELS-1:0]                  veto_state;
+  logic [NUM_CHANNELS-1:0][WindowWidth-1:0] countdown;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      veto_state <= '0;
+      countdown  <= '0;
+    end else if (min_done) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (min_event[channel]) begin
+          veto_state[channel] <= SinceWidth'(cfg.ch[channel].veto_window) >= min_since;
+          countdown[channel]  <= cfg.ch[channel].veto_window;
+        end else if (countdown[channel] != '0) begin
+          countdown[channel] <= countdown[channel] - 1'b1;
+          if (min_cpd_open) begin
+            veto_state[channel] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Reports wait for the verdict
+  logic       [REPORT_DELAY:0][NUM_LANES-1:0] delay_valid;
+  hdq_event_t [REPORT_DELAY:0][NUM_LANES-1:0] delay_event;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_delay_in
+    assign delay_valid[0][lane] = lane_report[lane].valid;
+    assign delay_event[0][lane] = lane_report[lane].event_data;
+  end
+
+  for (genvar stage = 0; stage < REPORT_DELAY; stage++) begin : g_report_pipe
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        delay_valid[stage+1] <= '0;
+        delay_event[stage+1] <= '0;
+      end else begin
+        delay_valid[stage+1] <= delay_valid[stage];
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (delay_valid[stage][lane]) begin
+            delay_event[stage+1][lane] <= delay_event[stage][lane];
+          end
+        end
+      end
+    end
+  end
+
+  // Flag or discard
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_report <= '0;
+      vetoed_inc   <= '0;
+    end else begin
+      vetoed_inc <= '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        logic                           incoming;
+        hdq_event_t                     incoming_event;
+        logic       [CHANNEL_WIDTH-1:0] channel;
+        logic                           vetoed;
+        incoming       = delay_valid[REPORT_DELAY][lane];
+        incoming_event = delay_event[REPORT_DELAY][lane];
+        channel        = incoming_event.channel;
+        vetoed         = incoming && veto_state[channel] && !cfg.sys.cpd_mask[channel];
+
+        admit_report[lane].valid <= incoming && !(vetoed && cfg.sys.veto_discard);
+        if (incoming) begin
+          admit_report[lane].event_data <= incoming_event;
+          admit_report[lane].event_data.flags.veto <= vetoed;
+        end
+        if (vetoed) begin
+          vetoed_inc[channel] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pairing is not built yet, so no report is absorbed
+  assign merged_inc = '0;
+
+`ifndef SYNTHESIS
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert
+    a_report_lane_channel :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_report[lane].valid |->
+        lane_report[lane].event_data.channel[CHANNEL_WIDTH-1:SLOT_WIDTH] == SLOT_WIDTH'(lane))
+    else $error("hdq_pairveto: report on lane %0d names a channel of another lane", lane);
+
+    a_status_slots_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_status[lane].valid && lane_status[0].valid |->
+        lane_status[lane].slot == lane_status[0].slot)
+    else $error("hdq_pairveto: lane %0d status out of step", lane);
+  end
+
+  a_fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) admit_report[0].valid |-> $past(
+      lane_report[0].valid, REPORT_DELAY + 1
+  ))
+  else $error("hdq_pairveto: report latency changed");
+`endif
+
+endmodule
