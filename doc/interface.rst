@@ -663,8 +663,10 @@ resident. The counters move as follows.
    * - VETOED
      - a report is vetoed
 
-All counters are 32 bits and wrap. Reading ``FLUX(ch)`` latches the whole group
-of channel ``ch`` in the cycle of the access. Until the next read of a
+All counters are 32 bits and wrap. A counter moves two cycles after the cycle
+of the event that moves it (for SENT, the handshake of the last word).
+Reading ``FLUX(ch)`` latches the whole group of channel ``ch``, BASELINE
+included, in the first cycle of the access phase. Until the next read of a
 ``FLUX``, reads of the other counters of the same channel return the latched
 values. Reads of another channel's counters return live values. A group read
 therefore satisfies the identity above and ``SENT`` matches the packets on the
@@ -684,12 +686,13 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 * A commit in mid-pulse therefore acts after that pulse.
 * Settings outside the lanes (CPD_MASK, VETO.ACTION, PAIR, PAIR_WINDOW,
   MIN_RESERVE, SHARE, RAMP, LFSR_SEED, ENG_PERIOD) act in the cycle after the
-  COMMIT write. LINK_BUDGET and BUDGET_BURST act at the next packet boundary.
-* A channel that has found no idle sample 131,072 sample periods after the
-  COMMIT takes the pending set by force: an open event is closed with FORCED,
+  COMMIT access completes. No channel applies a set in that cycle, so a
+  channel idle then takes the new set at its next idle sample. LINK_BUDGET and BUDGET_BURST act at the next packet boundary.
+* A channel that has found no idle sample 131,072 sample periods (524,288
+  cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
   the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
-  ``IRQ_STATUS.COMMIT_FORCED`` is set. The bound is longer than any legal
-  pulse and hold-off.
+  ``IRQ_STATUS.COMMIT_FORCED`` is set, and with the last channel
+  ``COMMIT_DONE`` too. The bound is longer than any legal pulse and hold-off.
 * A second COMMIT while channels are pending copies the shadow again, marks
   every channel pending and restarts the time-out.
 * When the last channel has applied the set, ``IRQ_STATUS.COMMIT_DONE`` is
@@ -730,9 +733,11 @@ RESIDENT is 0, and it has been so for at least 64 cycles.
 APB access
 ----------
 
-The completer takes every access in two or more cycles. Register reads and
-writes complete with ``pready`` in the access phase. Counter reads
-(``0x400`` to ``0x7FF``) add up to four wait states. ``pprot`` is ignored.
+Register reads and writes take one wait state, so ``pready`` rises in the
+second cycle of the access phase. Counter reads (``0x400`` to ``0x7FF``) and
+``ERROR_COUNTS`` take three wait states. A read takes its value, and a group
+read latches its group, in the first cycle of the access phase. ``pprot`` is
+ignored.
 ``pstrb`` selects the bytes written. PSLVERR is returned, and nothing changes,
 for:
 
@@ -747,7 +752,9 @@ Registers
 ---------
 
 Access: RO read-only, RW read-write, WO write-only, W1C write one to clear,
-SH shadowed read-write (acts through COMMIT).
+SH shadowed read-write (acts through COMMIT). A status event sets its
+``IRQ_STATUS`` bit in the next cycle and ``irq`` one cycle later. An event in
+the cycle of a clearing write leaves the bit set.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -961,7 +968,7 @@ Channel ``ch`` has its counters at ``0x400 + 0x40 * ch``, all RO.
    * - +0x28
      - VETOED(ch)
    * - +0x2C
-     - BASELINE(ch), signed 16 bits
+     - BASELINE(ch), signed 16 bits, sign-extended to 32
 
 The C view of this map is ``sw/hdq_regs.h``.
 
@@ -983,8 +990,9 @@ Where requests meet
        completes and counts in SENT.
    * - Reports of several lanes in one cycle
      - Admission decides them in lane order.
-   * - A counter increment and a group read in one cycle
-     - The read returns the values before that cycle's increments.
+   * - A counter increment and a group read
+     - A read in cycle ``t`` sees every increment of cycle ``t - 2`` and
+       earlier, and none later.
    * - A PTime wrap and a PPS edge in one sample period
      - The carry packet is queued first and both use the same count.
    * - A period tick with an engineering packet still waiting
