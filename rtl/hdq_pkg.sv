@@ -222,18 +222,16 @@ package hdq_pkg;
   typedef struct packed {
     logic                                       valid;
     logic [SLOT_WIDTH-1:0]                      slot;
-    logic [INDEX_WIDTH-1:0]                     index;
+    logic signed [SAMPLE_WIDTH-1:0]             fast_sub;
     logic signed [TRAP_WIDTH-1:0]               trap;
-    logic                                       rise_start;
-    logic                                       rise_abort;
-    logic                                       open;
-    logic                                       close;
+    logic [STIME_LSB_WIDTH+HALF_TIME_WIDTH-1:0] sample_time;
+    logic                                       record_start;
+    logic                                       peak;
+    logic                                       report;
     logic                                       forced_close;
     logic                                       saturated;
-    logic                                       crossing;
-    logic                                       prior_crossing;
+    logic                                       piled_up;
     logic [15:0]                                duration;
-    logic [STIME_LSB_WIDTH+HALF_TIME_WIDTH-1:0] open_time;
   } hdq_trig_t;
 
   // Time base to the lanes
