@@ -1,0 +1,3 @@
+rtl/hdq_pkg.sv
+rtl/hdq_baseline.sv
+dv/unit/baseline/tb.sv

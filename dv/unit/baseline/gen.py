@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+"""Random baseline stimulus for the four channels of one lane, with the expected output."""
+
+import argparse
+import pathlib
+import random
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import model  # noqa: E402
+
+SLOTS = 4
+SAMPLES = 4000
+SHIFTS = (3, 4, 5, 6)
+SLEWS = (0, 4, 16, 64, 300, 4000, 65535)
+
+
+def channel_stimulus(rng, samples):
+    shift = rng.choice(SHIFTS)
+    current_shift = shift
+    slew = rng.choice(SLEWS)
+    level = rng.randint(300, 6000)
+    noise = rng.choice((0, 2, 8, 30))
+    rows = []
+    pulse_left = 0
+    pulse_height = 0
+    pulse_length = 1
+    guard_left = 0
+    holdoff_left = 0
+    holdoff_length = 0
+    step_after_holdoff = 0
+    invalid_left = 0
+    reacquire_armed = False
+    pending_restart = None
+
+    for index in range(samples):
+        row = {"restart": False, "shift": 0, "slew": 0, "restart_delay": -1}
+
+        # Restarts with new settings. A third come in the cycle after a block's first
+        # sample was taken, with B kept, so that block straddles the restart. Another
+        # third come just before a block start, while the window clear is still on its way.
+        if pending_restart is None and index > 20 and rng.random() < 0.001:
+            kind = rng.choice(("straddle", "before_start", "anywhere"))
+            if kind == "straddle":
+                pending_restart = (current_shift, rng.choice(SLEWS), 3, 1)
+            elif kind == "before_start":
+                pending_restart = (rng.choice(SHIFTS), rng.choice(SLEWS), rng.randint(0, 3),
+                                   -rng.randint(0, 2))
+            else:
+                pending_restart = (rng.choice(SHIFTS), rng.choice(SLEWS), rng.randint(0, 3), None)
+        if pending_restart is not None:
+            new_shift, new_slew, delay, offset = pending_restart
+            if offset is None or (index - offset) % (1 << current_shift) == 0:
+                row["restart"] = True
+                row["shift"], row["slew"], row["restart_delay"] = new_shift, new_slew, delay
+                current_shift = new_shift
+                pending_restart = None
+
+        # Slow drift and, rarely, an ungated step
+        if index % 50 == 0:
+            level += rng.randint(-3, 3)
+        if rng.random() < 0.001:
+            level += rng.randint(-40, 40)
+
+        # Pulses: gated while they last and for a guard after them, saturating ones hold off
+        if pulse_left == 0 and guard_left == 0 and holdoff_left == 0 and rng.random() < 0.01:
+            pulse_length = rng.randint(10, 200)
+            pulse_left = pulse_length
+            saturating = rng.random() < 0.25
+            pulse_height = 30000 if saturating else rng.randint(100, 8000)
+            holdoff_length = rng.randint(20, 300) if saturating else 0
+            step_after_holdoff = rng.randint(-400, 400) if saturating else 0
+            reacquire_armed = rng.random() < 0.15
+        x = level + (rng.randint(-noise, noise) if noise else 0)
+        saturated = False
+        gate = False
+        reacquire = False
+        if pulse_left > 0:
+            age = pulse_length - pulse_left
+            height = pulse_height * (age + 1) // 4 if age < 4 else pulse_height * pulse_left // pulse_length
+            x += height
+            gate = True
+            if x >= 24000:
+                x = 24574
+                saturated = True
+                holdoff_left = holdoff_length
+            if reacquire_armed and rng.random() < 0.05:
+                reacquire = True
+                reacquire_armed = False
+            pulse_left -= 1
+            if pulse_left == 0:
+                guard_left = rng.randint(0, 60)
+        elif guard_left > 0:
+            x -= pulse_height // 50
+            gate = True
+            guard_left -= 1
+
+        holdoff = holdoff_left > 0
+        if holdoff:
+            gate = True
+            holdoff_left -= 1
+            if holdoff_left == 0:
+                level += step_after_holdoff
+        # A lone over-range sample that the trigger did not gate
+        stray = rng.random() < 0.003
+        if stray:
+            saturated = True
+
+        # Short invalid stretches
+        if invalid_left == 0 and rng.random() < 0.002:
+            invalid_left = rng.randint(1, 20)
+        valid = invalid_left == 0
+        if invalid_left > 0:
+            invalid_left -= 1
+
+        row.update({
+            "valid": valid,
+            "x": max(min(x, 32767), -32768),
+            "saturated": saturated,
+            "gate": gate or (saturated and not stray),
+            "holdoff": holdoff,
+            "reacquire": reacquire,
+        })
+        rows.append(row)
+    return shift, slew, rows
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", type=pathlib.Path, required=True)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    gate_latency = {0: 24, 1: 1}.get(args.seed % 3, rng.randint(1, 24))
+    gates_for_invalid = rng.random() < 0.5
+    shifts = []
+    slews = []
+    samples = []
+    for _ in range(SLOTS):
+        shift, slew, rows = channel_stimulus(rng, SAMPLES)
+        for row in rows:
+            row["gate_sent"] = row["valid"] or gates_for_invalid
+        shifts.append(shift)
+        slews.append(slew)
+        samples.append(rows)
+
+    results, stats = model.run(samples, shifts, slews, gate_latency)
+
+    args.out.mkdir(parents=True, exist_ok=True)
+    with open(args.out / "stimulus.txt", "w") as handle:
+        handle.write(f"{gate_latency} {SAMPLES} {int(gates_for_invalid)}\n")
+        for slot in range(SLOTS):
+            handle.write(f"{shifts[slot]} {slews[slot]}\n")
+        for index in range(SAMPLES):
+            for slot in range(SLOTS):
+                row = samples[slot][index]
+                handle.write(
+                    f"{int(row['valid'])} {row['x']} {int(row['saturated'])} {int(row['gate'])} "
+                    f"{int(row['holdoff'])} {int(row['reacquire'])} {int(row['gate_sent'])} "
+                    f"{row['restart_delay']} {row['shift']} {row['slew']}\n")
+    with open(args.out / "expected.txt", "w") as handle:
+        for index in range(SAMPLES):
+            for slot in range(SLOTS):
+                y, settled, level = results[slot][index]
+                handle.write(f"{y} {int(settled)} {level}\n")
+
+    settled = sum(result[1] for channel in results for result in channel)
+    print(f"gate latency {gate_latency}, gates for invalid samples {gates_for_invalid}, "
+          f"shifts {shifts}, slews {slews}, {settled} settled samples of {SLOTS * SAMPLES}")
+    print(" ".join(f"{name} {count}" for name, count in stats.items()))
+
+    # A run that never settles or never restarts tests too little
+    if stats["completed"] < SLOTS or stats["restarted"] == 0 or stats["cleared"] == 0:
+        print("stimulus too weak for this seed", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
