@@ -1,0 +1,106 @@
+// Fast filters of one lane: floor of the mean of the last 2^S samples, on the
+// trigger input and on the baseline-subtracted sample
+module hdq_shaper_fast
+  import hdq_pkg::*;
+(
+    input logic clk,
+
+    // Sample of one channel, with its settings
+    input logic [  SLOT_WIDTH-1:0] slot,
+    input logic                    restart,
+    input logic [             1:0] shift,
+    input logic [SAMPLE_WIDTH-1:0] trigger_input,
+    input logic [SAMPLE_WIDTH-1:0] sub_input,
+
+    // Filter outputs, two cycles later
+    output logic [SAMPLE_WIDTH-1:0] fast,
+    output logic [SAMPLE_WIDTH-1:0] fast_sub
+);
+
+  localparam int unsigned NumFilters = 2;
+  localparam int unsigned MaxShift = 3;
+  localparam int unsigned WindowLength = 2 ** MaxShift;
+  localparam int unsigned PairWidth = SAMPLE_WIDTH + 1;
+  localparam int unsigned SumWidth = SAMPLE_WIDTH + MaxShift;
+
+  logic [SAMPLE_WIDTH-1:0] filter_input [NumFilters];
+  logic [SAMPLE_WIDTH-1:0] filter_output[NumFilters];
+
+  assign filter_input[0] = trigger_input;
+  assign filter_input[1] = sub_input;
+  assign fast = filter_output[0];
+  assign fast_sub = filter_output[1];
+
+  logic [1:0] shift_s2;
+
+  always_ff @(posedge clk) begin
+    shift_s2 <= shift;
+  end
+
+  for (genvar f = 0; f < NumFilters; f++) begin : g_filter
+
+    // Per-channel history, newest first
+    logic signed [SAMPLE_WIDTH-1:0] history[NUM_SLOTS][WindowLength-1];
+    logic signed [SAMPLE_WIDTH-1:0] window[WindowLength];
+
+    always_comb begin
+      window[0] = $signed(filter_input[f]);
+      for (int i = 1; i < WindowLength; i++) begin
+        window[i] = restart ? '0 : history[slot][i-1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int i = 0; i < WindowLength - 1; i++) begin
+        history[slot][i] <= window[i];
+      end
+    end
+
+    // Stage 2: pair sums
+    logic signed [SAMPLE_WIDTH-1:0] newest_s2;
+    logic signed [   PairWidth-1:0] pair_s2  [WindowLength/2];
+
+    always_ff @(posedge clk) begin
+      newest_s2 <= window[0];
+      for (int i = 0; i < WindowLength / 2; i++) begin
+        pair_s2[i] <= PairWidth'(window[2*i]) + PairWidth'(window[2*i+1]);
+      end
+    end
+
+    // Stage 3: wider sums and the shift
+    logic signed [SumWidth-1:0] quad_newer;
+    logic signed [SumWidth-1:0] quad_older;
+    logic signed [SumWidth-1:0] total;
+    logic signed [SumWidth-1:0] selected;
+    logic signed [SumWidth-1:0] mean;
+
+    always_comb begin
+      quad_newer = SumWidth'(pair_s2[0]) + SumWidth'(pair_s2[1]);
+      quad_older = SumWidth'(pair_s2[2]) + SumWidth'(pair_s2[3]);
+      total = quad_newer + quad_older;
+      unique case (shift_s2)
+        2'd0: selected = SumWidth'(newest_s2);
+        2'd1: selected = SumWidth'(pair_s2[0]);
+        2'd2: selected = quad_newer;
+        default: selected = total;
+      endcase
+      mean = selected >>> shift_s2;
+    end
+
+    always_ff @(posedge clk) begin
+      filter_output[f] <= mean[SAMPLE_WIDTH-1:0];
+    end
+
+    // The mean of 16-bit samples fits in 16 bits
+    logic unused_mean;
+    assign unused_mean = ^mean[SumWidth-1:SAMPLE_WIDTH];
+
+  end
+
+`ifndef SYNTHESIS
+  a_control_known :
+  assert property (@(posedge clk) !$isunknown({slot, restart}))
+  else $error("hdq_shaper_fast: unknown slot or restart");
+`endif
+
+endmodule
