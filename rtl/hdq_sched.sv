@@ -1,0 +1,497 @@
+// Downlink scheduler: admits reports into the event buffer and sends packets on the stream.
+// Admitted events wait in per-lane staging FIFOs for an enqueue slot. Up to three events are
+// dequeued ahead, round robin over the channels with resident events, so event packets run
+// back to back. At each packet boundary a time packet goes first, then a pending engineering
+// packet, then an event paid from the word budget.
+module hdq_sched
+  import hdq_pkg::*;
+#(
+    parameter int unsigned ENTRIES = BUFFER_ENTRIES,
+    parameter int unsigned CHANNELS = NUM_CHANNELS,
+    parameter type enq_req_t = hdq_enq_req_t,
+    parameter type deq_req_t = hdq_deq_req_t,
+    parameter type deq_rsp_t = hdq_deq_rsp_t,
+    localparam int unsigned CountWidth = $clog2(ENTRIES) + 1
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input hdq_cfg_t                    cfg,
+    input logic        [          1:0] instance_id,
+    input logic                        flush,
+    input hdq_report_t [NUM_LANES-1:0] report,
+
+    output hdq_count_inc_t [CHANNELS-1:0] count_inc,
+
+    // Event buffer
+    output enq_req_t                                  enq_req,
+    input  logic                                      enq_ready,
+    output deq_req_t                                  deq_req,
+    input  logic                                      deq_ready,
+    input  deq_rsp_t                                  deq_rsp,
+    output logic                                      buffer_flush,
+    input  logic                                      buffer_ready,
+    input  logic     [CountWidth-1:0]                 free_count,
+    input  logic     [  CHANNELS-1:0][CountWidth-1:0] list_count,
+    input  logic                                      list_reset,
+
+    // Priority packets
+    input  hdq_word_t time_word,
+    output logic      time_ready,
+    input  logic      eng_pending,
+    output logic      eng_grant,
+    input  hdq_word_t eng_word,
+    output logic      eng_ready,
+
+    output logic idle,
+    output logic flush_busy,
+
+    // AXI4-Stream
+    output logic [STREAM_WIDTH-1:0] tdata,
+    output logic                    tvalid,
+    input  logic                    tready,
+    output logic                    tlast
+);
+
+  localparam int unsigned Lanes = NUM_LANES;
+  localparam int unsigned ChannelWidth = $clog2(CHANNELS);
+  localparam int unsigned LaneWidth = $clog2(Lanes);
+  // A channel's opens are at least NORMAL_DEADTIME (16 samples) apart and its reports leave
+  // in open order, so any three of its reports span more than 64 cycles. A lane then brings
+  // at most 8 reports in any 64 cycles, and round robin gives a waiting lane one enqueue slot
+  // in 8 cycles, which bounds a lane's backlog near 10. We take 16.
+  localparam int unsigned StageDepth = 16;
+
+  // Two cycles of dequeue latency plus the event being taken keep two-word packets back to back
+  localparam int unsigned AheadDepth = 3;
+  localparam int unsigned AheadCountWidth = $clog2(AheadDepth + 1);
+  localparam int unsigned BudgetWidth = $bits(cfg.sys.link_budget);
+  localparam int unsigned AccumWidth = BudgetWidth + 1;
+  localparam logic [AccumWidth-1:0] Window = AccumWidth'(CYCLES_PER_WINDOW);
+  localparam int unsigned HeaderTypeBit = 31;
+  localparam int unsigned InstanceLsb = 29;
+
+  typedef enum logic [1:0] {
+    SEND_NONE,
+    SEND_TIME,
+    SEND_ENG,
+    SEND_EVENT
+  } send_e;
+
+  // Flush and list reset
+  logic purge;
+  logic busy;
+  logic empty;
+
+  // Admission and staging
+  logic [Lanes-1:0] admit;
+  hdq_event_t [Lanes-1:0] admit_event;
+  logic [CHANNELS-1:0][CountWidth-1:0] resident;
+  hdq_event_t [Lanes-1:0] stage_head;
+  logic [Lanes-1:0] stage_empty;
+  logic [Lanes-1:0] stage_full;
+  logic [Lanes-1:0] stage_pop;
+  logic [Lanes-1:0] stage_push;
+  hdq_event_t [Lanes-1:0] stage_item;
+  logic [Lanes-1:0][$clog2(StageDepth + 1)-1:0] stage_level;
+  logic [LaneWidth-1:0] last_lane;
+  logic [LaneWidth-1:0] enq_lane;
+  logic enq_any;
+  logic enq_fire;
+
+  // Dequeue ahead
+  logic [CHANNELS-1:0] list_nonempty;
+  logic pick_valid;
+  logic [ChannelWidth-1:0] pick;
+  logic deq_fire;
+  logic [AheadCountWidth-1:0] outstanding;
+  logic ahead_push;
+  logic ahead_pop;
+  hdq_event_t ahead_head;
+  logic ahead_empty;
+  logic ahead_full;
+  logic [AheadCountWidth-1:0] ahead_count;
+  logic data_loss;
+
+  // Budget
+  logic [BudgetWidth-1:0] link_budget;
+  logic [BudgetWidth-1:0] budget_burst;
+  logic [AccumWidth-1:0] accumulator;
+  logic [AccumWidth-1:0] accumulated;
+  logic credit_gain;
+  logic credit_spend;
+  logic credit_ok;
+  logic [BudgetWidth-1:0] credits;
+  logic [BudgetWidth-1:0] credits_next;
+  logic [BudgetWidth-1:0] credits_up;
+  logic [BudgetWidth-1:0] credits_down;
+  logic at_burst;
+  logic over_burst;
+
+  // Serializer
+  send_e packet;
+  logic out_event;
+  logic [ChannelWidth-1:0] event_channel;
+  logic [STREAM_WIDTH-1:0] event_low;
+  logic event_active;
+  logic handshake;
+  logic can_load;
+  logic boundary;
+  logic stream_quiet;
+  logic eng_header;
+  logic sent_valid;
+  logic load_time;
+  logic load_eng;
+  logic load_event_high;
+  logic load_event_low;
+  logic start_eng;
+
+  assign purge = flush || list_reset;
+  assign buffer_flush = flush;
+
+  // Admission
+  hdq_sched_admit #(
+      .ENTRIES (ENTRIES),
+      .CHANNELS(CHANNELS)
+  ) u_admit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .min_reserve   (cfg.sys.min_reserve),
+      .share         (cfg.sys.share),
+      .ramp          (cfg.sys.ramp),
+      .lfsr_seed     (cfg.sys.lfsr_seed),
+      .report        (report),
+      .buffer_ready  (buffer_ready),
+      .purge         (purge),
+      .sent_valid    (sent_valid),
+      .sent_channel  (event_channel),
+      .drop_valid    (data_loss),
+      .drop_channel  (ChannelWidth'(deq_rsp.channel)),
+      .stream_valid  (event_active && !sent_valid),
+      .stream_channel(event_channel),
+      .admit         (admit),
+      .admit_event   (admit_event),
+      .count_inc     (count_inc),
+      .busy          (busy),
+      .empty         (empty),
+      .resident      (resident)
+  );
+
+  // Staging, one FIFO a lane, written the cycle after the decision to keep the decision off the
+  // FIFO's write enables
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_push <= '0;
+    end else begin
+      stage_push <= admit & ~{Lanes{purge}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (admit[lane]) begin
+        stage_item[lane] <= admit_event[lane];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_stage
+    hdq_sched_fifo #(
+        .DEPTH (StageDepth),
+        .item_t(hdq_event_t)
+    ) u_stage (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (purge),
+        .push     (stage_push[lane]),
+        .push_item(stage_item[lane]),
+        .pop      (stage_pop[lane]),
+        .head     (stage_head[lane]),
+        .empty    (stage_empty[lane]),
+        .full     (stage_full[lane]),
+        .count    (stage_level[lane])
+    );
+  end
+
+  // Enqueue, round robin over the lanes
+  always_comb begin
+    enq_any  = 1'b0;
+    enq_lane = '0;
+    for (int step = Lanes; step >= 1; step--) begin
+      logic [LaneWidth-1:0] lane;
+      lane = LaneWidth'(32'(last_lane) + step);
+      if (!stage_empty[lane]) begin
+        enq_any  = 1'b1;
+        enq_lane = lane;
+      end
+    end
+  end
+
+  always_comb begin
+    enq_req            = '0;
+    enq_req.valid      = enq_any && !purge;
+    enq_req.channel    = stage_head[enq_lane].channel;
+    enq_req.event_data = stage_head[enq_lane];
+  end
+
+  assign enq_fire = enq_req.valid && enq_ready;
+
+  always_comb begin
+    stage_pop = '0;
+    stage_pop[enq_lane] = enq_fire;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_lane <= LaneWidth'(Lanes - 1);
+    end else if (enq_fire) begin
+      last_lane <= enq_lane;
+    end
+  end
+
+  // Dequeue ahead of the stream
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      list_nonempty[channel] = list_count[channel] != '0;
+    end
+  end
+
+  hdq_sched_poll #(
+      .CHANNELS(CHANNELS)
+  ) u_poll (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (list_nonempty),
+      .grant     (deq_fire),
+      .pick_valid(pick_valid),
+      .pick      (pick)
+  );
+
+  always_comb begin
+    deq_req = '0;
+    deq_req.valid = pick_valid && !purge && !busy && 32'(outstanding) < AheadDepth;
+    deq_req.channel = CHANNEL_WIDTH'(pick);
+  end
+
+  assign deq_fire   = deq_req.valid && deq_ready;
+  assign data_loss  = deq_rsp.valid && deq_rsp.uncorrectable && !purge;
+  assign ahead_push = deq_rsp.valid && !deq_rsp.uncorrectable && !purge;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else if (purge) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + AheadCountWidth'(deq_fire) - AheadCountWidth'(ahead_pop) -
+          AheadCountWidth'(data_loss);
+    end
+  end
+
+  hdq_sched_fifo #(
+      .DEPTH (AheadDepth),
+      .item_t(hdq_event_t)
+  ) u_ahead (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (purge),
+      .push     (ahead_push),
+      .push_item(deq_rsp.event_data),
+      .pop      (ahead_pop),
+      .head     (ahead_head),
+      .empty    (ahead_empty),
+      .full     (ahead_full),
+      .count    (ahead_count)
+  );
+
+  // Word budget, settings taken between packets. A credit earned in one cycle is usable from
+  // the next, which delays it by a cycle but keeps the rate exact.
+  assign accumulated = accumulator + AccumWidth'(link_budget);
+  assign credit_spend = handshake && out_event;
+  assign credit_ok = credits > BudgetWidth'(credit_spend) || credit_gain;
+  assign credits_up = credits + BudgetWidth'(1);
+  assign credits_down = credits - BudgetWidth'(1);
+  assign at_burst = credits >= budget_burst;
+  assign over_burst = credits > budget_burst;
+
+  always_comb begin
+    if (credit_gain && !credit_spend) begin
+      credits_next = at_burst ? budget_burst : credits_up;
+    end else if (!credit_gain && credit_spend) begin
+      credits_next = over_burst ? budget_burst : credits_down;
+    end else begin
+      credits_next = over_burst ? budget_burst : credits;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_budget  <= SYS_CFG_RESET.link_budget;
+      budget_burst <= SYS_CFG_RESET.budget_burst;
+      accumulator  <= '0;
+      credit_gain  <= 1'b0;
+      credits      <= '0;
+    end else begin
+      if (boundary && (!tvalid || (tready && tlast))) begin
+        link_budget  <= cfg.sys.link_budget;
+        budget_burst <= cfg.sys.budget_burst;
+      end
+      credit_gain <= accumulated >= Window;
+      accumulator <= (accumulated >= Window) ? accumulated - Window : accumulated;
+      credits <= credits_next;
+    end
+  end
+
+  // Serializer
+  assign handshake = tvalid && tready;
+  assign can_load = !tvalid || tready;
+  assign boundary = packet == SEND_NONE;
+  assign sent_valid = handshake && tlast && out_event;
+
+  assign load_time = can_load && time_word.valid && (packet == SEND_TIME || boundary);
+  assign start_eng = boundary && !time_word.valid && eng_pending && stream_quiet && !tvalid;
+  assign load_eng = can_load && eng_word.valid && packet == SEND_ENG;
+  assign load_event_high = can_load && boundary && !time_word.valid && !eng_pending &&
+      !ahead_empty && credit_ok && !purge;
+  assign load_event_low = can_load && packet == SEND_EVENT && credit_ok;
+
+  assign time_ready = load_time;
+  assign eng_ready = load_eng;
+  assign eng_grant = start_eng;
+  assign ahead_pop = load_event_high;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet        <= SEND_NONE;
+      tvalid        <= 1'b0;
+      tdata         <= '0;
+      tlast         <= 1'b0;
+      out_event     <= 1'b0;
+      event_active  <= 1'b0;
+      event_channel <= '0;
+      event_low     <= '0;
+      eng_header    <= 1'b0;
+      stream_quiet  <= 1'b0;
+    end else begin
+      stream_quiet <= !tvalid;
+      if (sent_valid) begin
+        event_active <= 1'b0;
+      end
+
+      if (load_time) begin
+        tvalid    <= 1'b1;
+        tdata     <= time_word.data;
+        tlast     <= time_word.last;
+        out_event <= 1'b0;
+        packet    <= time_word.last ? SEND_NONE : SEND_TIME;
+        if (boundary) begin
+          tdata[InstanceLsb+:2] <= instance_id;
+        end
+      end else if (start_eng) begin
+        packet     <= SEND_ENG;
+        eng_header <= 1'b1;
+      end else if (load_eng) begin
+        tvalid     <= 1'b1;
+        tdata      <= eng_word.data;
+        tlast      <= eng_word.last;
+        out_event  <= 1'b0;
+        eng_header <= 1'b0;
+        packet     <= eng_word.last ? SEND_NONE : SEND_ENG;
+        if (eng_header) begin
+          tdata[InstanceLsb+:2] <= instance_id;
+        end
+      end else if (load_event_high) begin
+        tvalid                <= 1'b1;
+        tdata                 <= ahead_head[EVENT_WIDTH-1-:STREAM_WIDTH];
+        tdata[HeaderTypeBit]  <= 1'b1;
+        tdata[InstanceLsb+:2] <= instance_id;
+        tlast                 <= 1'b0;
+        out_event             <= 1'b1;
+        packet                <= SEND_EVENT;
+        event_active          <= 1'b1;
+        event_channel         <= ChannelWidth'(ahead_head.channel);
+        event_low             <= ahead_head[STREAM_WIDTH-1:0];
+      end else if (load_event_low) begin
+        tvalid    <= 1'b1;
+        tdata     <= event_low;
+        tlast     <= 1'b1;
+        out_event <= 1'b1;
+        packet    <= SEND_NONE;
+      end else if (handshake) begin
+        tvalid <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    idle = empty;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      idle &= !report[lane].valid;
+    end
+  end
+
+  assign flush_busy = busy || buffer_flush;
+
+  // Settings of other units, and levels that only the assertions read
+  logic unused;
+  assign unused = ^{
+    cfg.ch,
+    cfg.sys.cpd_mask,
+    cfg.sys.veto_discard,
+    cfg.sys.pair_window,
+    cfg.sys.pairs,
+    cfg.sys.eng_period_ms,
+    stage_level,
+    stage_full,
+    ahead_count,
+    free_count,
+    resident,
+    ahead_full
+  };
+
+`ifndef SYNTHESIS
+  a_tvalid_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tlast
+  ))
+  else $error("hdq_sched: tvalid or tdata changed before the handshake");
+  a_event_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && out_event |-> credits != '0)
+  else $error("hdq_sched: event word presented without a credit");
+  a_stage_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (stage_push & stage_full & ~stage_pop) == '0)
+  else $error("hdq_sched: staging FIFO overflow");
+  a_ahead_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_count <= outstanding)
+  else $error("hdq_sched: more events dequeued ahead than room for them");
+  a_deq_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_req.valid |-> list_nonempty[pick])
+  else $error("hdq_sched: dequeue request for an empty list");
+  logic lists_within;
+  logic [31:0] listed_total;
+  always_comb begin
+    lists_within = 1'b1;
+    listed_total = '0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      lists_within &= list_count[channel] <= resident[channel];
+      listed_total += 32'(list_count[channel]);
+    end
+  end
+
+  a_lists_within_resident :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy && buffer_ready |-> lists_within)
+  else $error("hdq_sched: a buffer list is longer than its channel's resident count");
+  a_buffer_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_ready |-> 32'(free_count) + listed_total == ENTRIES)
+  else $error("hdq_sched: buffer free count and lists disagree");
+  a_no_rsp_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && !purge |-> !deq_rsp.valid)
+  else $error("hdq_sched: dequeue response during a flush");
+  a_grant_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_grant |=> !eng_grant)
+  else $error("hdq_sched: engineering grant longer than a cycle");
+`endif
+
+endmodule
