@@ -1,0 +1,4 @@
+rtl/hdq_pkg.sv
+rtl/hdq_trigger.sv
+rtl/hdq_pulse.sv
+dv/unit/trigger/tb.sv

@@ -1,0 +1,235 @@
+// Pulse height, class and event report for the four channels of a lane.
+// For each channel we keep the trapezoid of the sample before the open and at the
+// flat-top sample, captured on the trigger's record and peak strobes. When the
+// trigger marks the report point, the energy, class and payload are formed over
+// three more stages and the report leaves the lane.
+module hdq_pulse
+  import hdq_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  hdq_cfg_t    cfg,
+    input  hdq_trig_t   trig,
+    output hdq_report_t report
+);
+
+  localparam int unsigned EVENT_TIME_WIDTH = STIME_LSB_WIDTH + HALF_TIME_WIDTH;
+  localparam int unsigned SHIFT_WIDTH = 5;
+  localparam logic [CHANNEL_WIDTH-SLOT_WIDTH-1:0] LANE_ID = (CHANNEL_WIDTH - SLOT_WIDTH)'(LANE);
+  localparam logic signed [TRAP_WIDTH-1:0] ENERGY_MAX = TRAP_WIDTH'((1 << ENERGY_WIDTH) - 1);
+  localparam int unsigned HALF_TRAP = TRAP_WIDTH / 2;
+
+  typedef logic signed [TRAP_WIDTH-1:0] trap_t;
+
+  // Report pipeline, P1 to P3
+  typedef struct packed {
+    logic                        valid;
+    logic [SLOT_WIDTH-1:0]       slot;
+    event_class_e                event_class;
+    logic                        piled_up;
+    logic                        forced_close;
+    logic [15:0]                 duration;
+    logic [EVENT_TIME_WIDTH-1:0] open_time;
+    logic [SHIFT_WIDTH-1:0]      energy_shift;
+  } report_info_t;
+
+  trap_t                               last_trap_q    [NUM_SLOTS];
+  trap_t                               base_trap_q    [NUM_SLOTS];
+  trap_t                               peak_trap_q    [NUM_SLOTS];
+  logic         [EVENT_TIME_WIDTH-1:0] open_time_q    [NUM_SLOTS];
+  logic         [       NUM_SLOTS-1:0] peak_seen_q;
+
+  report_info_t                        p1_q;
+  report_info_t                        p2_q;
+  report_info_t                        p3_q;
+  trap_t                               p1_base_q;
+  trap_t                               p1_peak_q;
+  logic         [       HALF_TRAP-1:0] p2_low_q;
+  logic                                p2_borrow_q;
+  logic         [       HALF_TRAP-1:0] p2_peak_high_q;
+  logic         [       HALF_TRAP-1:0] p2_base_high_q;
+  trap_t                               p3_shifted_q;
+
+  // P0: record capture
+  hdq_ch_cfg_t                         p0_cfg;
+  report_info_t                        p0_info;
+  event_class_e                        p0_class;
+
+  assign p0_cfg = cfg.ch[{LANE_ID, trig.slot}];
+
+  always_ff @(posedge clk) begin
+    if (trig.valid) begin
+      last_trap_q[trig.slot] <= trig.trap;
+      if (trig.record_start) begin
+        base_trap_q[trig.slot] <= last_trap_q[trig.slot];
+        open_time_q[trig.slot] <= trig.sample_time;
+      end
+      if (trig.peak) begin
+        peak_trap_q[trig.slot] <= trig.trap;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_seen_q <= '0;
+    end else if (trig.valid && (trig.record_start || trig.peak)) begin
+      peak_seen_q[trig.slot] <= trig.peak;
+    end
+  end
+
+  // Table 1 of the reference document
+  always_comb begin
+    if (trig.saturated) begin
+      p0_class = CLASS_SATURATED;
+    end else if (trig.duration >= p0_cfg.normal_deadtime) begin
+      p0_class = CLASS_ULTRAWIDE;
+    end else begin
+      p0_class = CLASS_NORMAL;
+    end
+  end
+
+  // The settings are read here, four cycles after the trigger read its own for the
+  // same sample. They still belong to the event, because control cannot apply a
+  // new set before the next sample's status has left the trigger, three cycles on.
+  always_comb begin
+    p0_info              = '0;
+    p0_info.valid        = trig.valid && trig.report;
+    p0_info.slot         = trig.slot;
+    p0_info.event_class  = p0_class;
+    p0_info.piled_up     = trig.piled_up;
+    p0_info.forced_close = trig.forced_close;
+    p0_info.duration     = trig.duration;
+    p0_info.open_time    = open_time_q[trig.slot];
+    p0_info.energy_shift = p0_cfg.energy_shift;
+  end
+
+  // A forced apply can report before the flat-top sample, and then the latest
+  // trapezoid stands in for it.
+  always_ff @(posedge clk) begin
+    p1_base_q <= base_trap_q[trig.slot];
+    if (trig.peak || !peak_seen_q[trig.slot]) begin
+      p1_peak_q <= trig.trap;
+    end else begin
+      p1_peak_q <= peak_trap_q[trig.slot];
+    end
+  end
+
+  // P1 and P2: height modulo 2^40, split in two halves so that no stage holds a
+  // 40-bit carry chain
+  logic  [HALF_TRAP:0] p1_low;
+  trap_t               p2_difference;
+
+  assign p1_low = {1'b0, p1_peak_q[HALF_TRAP-1:0]} - {1'b0, p1_base_q[HALF_TRAP-1:0]};
+
+  always_ff @(posedge clk) begin
+    p2_low_q       <= p1_low[HALF_TRAP-1:0];
+    p2_borrow_q    <= p1_low[HALF_TRAP];
+    p2_peak_high_q <= p1_peak_q[TRAP_WIDTH-1:HALF_TRAP];
+    p2_base_high_q <= p1_base_q[TRAP_WIDTH-1:HALF_TRAP];
+  end
+
+  // P2: energy shift
+  assign p2_difference = {p2_peak_high_q - p2_base_high_q - HALF_TRAP'(p2_borrow_q), p2_low_q};
+
+  always_ff @(posedge clk) begin
+    p3_shifted_q <= p2_difference >>> p2_q.energy_shift;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_q <= '0;
+      p2_q <= '0;
+      p3_q <= '0;
+    end else begin
+      p1_q <= p0_info;
+      p2_q <= p1_q;
+      p3_q <= p2_q;
+    end
+  end
+
+  // P3: clamp, payload and report
+  logic [ENERGY_WIDTH-1:0] p3_energy;
+  logic [            16:0] p3_payload;
+
+  always_comb begin
+    if (p3_shifted_q < 0) begin
+      p3_energy = '0;
+    end else if (p3_shifted_q > ENERGY_MAX) begin
+      p3_energy = '1;
+    end else begin
+      p3_energy = p3_shifted_q[ENERGY_WIDTH-1:0];
+    end
+
+    if (p3_q.event_class == CLASS_NORMAL) begin
+      p3_payload = {1'b0, p3_energy};
+    end else begin
+      p3_payload = {compress_energy(p3_energy), duration_field(p3_q.duration)};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report <= '0;
+    end else begin
+      report                               <= '0;
+      report.valid                         <= p3_q.valid;
+      report.event_data.channel            <= {LANE_ID, p3_q.slot};
+      report.event_data.event_class        <= p3_q.event_class;
+      report.event_data.flags.piled_up     <= p3_q.piled_up;
+      report.event_data.flags.no_cfd       <= 1'b1;
+      report.event_data.flags.forced_close <= p3_q.forced_close;
+      report.event_data.payload            <= p3_payload;
+      report.event_data.stime_lsb          <= p3_q.open_time[EVENT_TIME_WIDTH-1:HALF_TIME_WIDTH];
+      report.event_data.ptime              <= p3_q.open_time[HALF_TIME_WIDTH-1:0];
+    end
+  end
+
+  // The fast filter on the baseline-subtracted sample is carried here for the
+  // constant-fraction timing, which does not read it yet.
+  logic unused_inputs;
+  assign unused_inputs = ^{trig.fast_sub, cfg, p0_cfg, p3_q.energy_shift};
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_report_fixed_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    report.valid |-> !report.event_data.is_event && report.event_data.instance_id == '0
+      && report.event_data.flags.no_cfd && report.event_data.fraction == '0
+      && !report.event_data.flags.paired && !report.event_data.flags.gain_low
+      && !report.event_data.flags.veto && report.event_data.event_class != CLASS_RESERVED);
+
+  a_report_from_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) report.valid |-> $past(
+      trig.valid && trig.report, 4
+  ));
+
+  // Reports of one channel leave in the order of their opens
+  logic [EVENT_TIME_WIDTH-1:0] last_open_q[NUM_SLOTS];
+  logic [       NUM_SLOTS-1:0] reported_q;
+  logic [EVENT_TIME_WIDTH-1:0] open_step;
+
+  assign open_step = {report.event_data.stime_lsb, report.event_data.ptime}
+                   - last_open_q[report.event_data.channel[SLOT_WIDTH-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported_q <= '0;
+    end else if (report.valid) begin
+      reported_q[report.event_data.channel[SLOT_WIDTH-1:0]] <= 1'b1;
+      last_open_q[report.event_data.channel[SLOT_WIDTH-1:0]] <= {
+        report.event_data.stime_lsb, report.event_data.ptime
+      };
+    end
+  end
+
+  a_open_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    report.valid && reported_q[report.event_data.channel[SLOT_WIDTH-1:0]]
+      |-> open_step != '0 && !open_step[EVENT_TIME_WIDTH-1]);
+`endif
+
+endmodule
