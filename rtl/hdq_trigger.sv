@@ -470,7 +470,8 @@ module hdq_trigger
     s2_d.status.valid = s1_q.valid;
     s2_d.status.slot = s1_q.slot;
     s2_d.status.index = s1_q.index;
-    s2_d.status.live = s1_q.valid && s1_live;
+    // A rise-run sample is not counted live, since a qualified run puts it in dead time
+    s2_d.status.live = s1_q.valid && s1_live && !s1_q.above;
     s2_d.status.idle = s1_q.valid && s1_idle;
     s2_d.status.schmitt_open = s1_q.valid && s1_qualify;
     s2_d.status.event_open = s1_q.valid && s1_new_event;

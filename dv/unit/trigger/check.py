@@ -293,7 +293,10 @@ class Channel:
             self.settle = "done"
         self.previous_trap = sample.trap
 
-        status = dict(live=int(live), idle=int(idle), schmitt_open=int(qualify),
+        # A sample in a rise run is never counted live: if the run qualifies it lies in the
+        # event's dead time, which begins at the open sample
+        status = dict(live=int(live and not (closed_before and above)), idle=int(idle),
+                      schmitt_open=int(qualify),
                       event_open=int(new_event), event_active=int(pending_before or new_event),
                       event_saturated=int(event_saturated))
         gate = dict(gate=int(sample.saturated or not idle or in_guard), holdoff=int(in_holdoff),
