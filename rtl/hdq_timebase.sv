@@ -7,7 +7,7 @@ module hdq_timebase
   import hdq_pkg::*;
 #(
     // Cycles from an ADC port cycle to the lane input stage's output of that cycle
-    parameter int unsigned PORT_LATENCY = 3
+    parameter int unsigned PORT_LATENCY = 2
 ) (
     input logic clk,
     input logic rst_n,

@@ -2,7 +2,7 @@
 module tb;
   import hdq_pkg::*;
 
-  localparam int unsigned PortLatency = 3;
+  localparam int unsigned PortLatency = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
