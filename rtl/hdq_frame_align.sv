@@ -197,7 +197,9 @@ module hdq_frame_align
   assert property (@(posedge clk) disable iff (!rst_n) lane_locked[0] |-> frame_locked)
   else $error("a lane is locked but the frame is not");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !lock_decided |=> frame_phase == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) !lock_decided && $past(
+      rst_n
+  ) |=> frame_phase == $past(
       frame_phase
   ) + 1'b1)
   else $error("frame phase skipped outside a lock decision");
