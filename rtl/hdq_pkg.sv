@@ -8,7 +8,6 @@ package hdq_pkg;
   localparam int unsigned CHANNEL_WIDTH = $clog2(NUM_CHANNELS);
   localparam int unsigned SLOT_WIDTH = $clog2(NUM_SLOTS);
   localparam int unsigned NUM_PAIRS = 8;
-  localparam int unsigned PAIR_WIDTH = $clog2(NUM_PAIRS);
 
   // Sample and filter widths
   localparam int unsigned ADC_WIDTH = 14;

@@ -1,0 +1,334 @@
+// Hawkesbury-DAQ pulse processor and event aggregator, one instance of sixteen channels.
+// Four lanes turn ADC samples into event reports, the pairing and veto stage merges
+// and marks them, the scheduler admits them into the shared buffer and sends them
+// on the stream behind time and engineering packets. Control holds the one
+// configuration struct that every unit reads.
+module hdq_top
+  import hdq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] instance_id,
+
+    // ADC deserializer, four lanes of four interleaved channels
+    input logic [NUM_LANES-1:0][ADC_WIDTH-1:0] adc_data,
+    input logic [NUM_LANES-1:0]                adc_ovr,
+    input logic [NUM_LANES-1:0]                adc_frame,
+    input logic [NUM_LANES-1:0]                adc_valid,
+
+    // Time references
+    input logic        pps_async,
+    input logic        utc_valid,
+    input logic [31:0] utc_word,
+
+    // APB4 slave
+    input  logic                        psel,
+    input  logic                        penable,
+    input  logic                        pwrite,
+    input  logic [  APB_ADDR_WIDTH-1:0] paddr,
+    input  logic [  APB_DATA_WIDTH-1:0] pwdata,
+    input  logic [APB_DATA_WIDTH/8-1:0] pstrb,
+    input  logic [                 2:0] pprot,
+    output logic [  APB_DATA_WIDTH-1:0] prdata,
+    output logic                        pready,
+    output logic                        pslverr,
+
+    // AXI4-Stream master
+    output logic [STREAM_WIDTH-1:0] tdata,
+    output logic                    tvalid,
+    input  logic                    tready,
+    output logic                    tlast,
+
+    output logic irq
+);
+
+  logic                                                rst_n_sync;
+
+  hdq_apb_req_t                                        apb_req;
+  hdq_apb_rsp_t                                        apb_rsp;
+  hdq_cfg_t                                            cfg;
+  hdq_command_t                                        command;
+  hdq_status_t                                         status;
+  hdq_time_t                                           time_code;
+
+  logic           [NUM_CHANNELS-1:0]                   ch_restart;
+  logic           [NUM_CHANNELS-1:0]                   commit_restart;
+  logic           [   NUM_LANES-1:0]                   lane_locked_last;
+  logic           [NUM_CHANNELS-1:0]                   force_apply;
+
+  logic           [   NUM_LANES-1:0]                   frame_seen;
+  logic           [   NUM_LANES-1:0][  SLOT_WIDTH-1:0] lane_delay;
+  logic           [   NUM_LANES-1:0]                   lane_locked;
+  logic           [   NUM_LANES-1:0]                   align_error;
+  logic           [   NUM_LANES-1:0]                   pattern_error;
+  logic                                                frame_locked;
+  logic           [  SLOT_WIDTH-1:0]                   frame_phase;
+
+  hdq_report_t    [   NUM_LANES-1:0]                   lane_report;
+  hdq_ch_status_t [   NUM_LANES-1:0]                   lane_status;
+  logic           [NUM_CHANNELS-1:0][SAMPLE_WIDTH-1:0] baseline;
+  hdq_report_t    [   NUM_LANES-1:0]                   admit_report;
+  logic           [NUM_CHANNELS-1:0]                   merged_inc;
+  logic           [NUM_CHANNELS-1:0]                   vetoed_inc;
+
+  hdq_count_inc_t [NUM_CHANNELS-1:0]                   count_inc;
+  hdq_cnt_req_t                                        cnt_req;
+  hdq_cnt_rsp_t                                        cnt_rsp;
+
+  hdq_word_t                                           time_word;
+  logic                                                time_ready;
+  hdq_word_t                                           eng_word;
+  logic                                                eng_ready;
+  logic                                                eng_pending;
+  logic                                                eng_grant;
+  logic                                                time_fifo_drop;
+  logic                                                eng_merged;
+
+  logic           [  TIME_WIDTH-1:0]                   time_now;
+  logic           [            31:0]                   pps_period;
+
+  hdq_enq_req_t                                        enq_req;
+  logic                                                enq_ready;
+  hdq_deq_req_t                                        deq_req;
+  logic                                                deq_ready;
+  hdq_deq_rsp_t                                        deq_rsp;
+  logic                                                buffer_flush;
+  logic                                                buffer_ready;
+  logic                                                list_reset;
+  logic                                                single_error;
+  logic                                                double_error;
+  logic                                                sched_idle;
+  logic                                                flush_busy;
+  logic           [ COUNT_WIDTH-1:0]                   free_count;
+  logic           [NUM_CHANNELS-1:0][ COUNT_WIDTH-1:0] list_count;
+
+  // Reset release
+  hdq_rst_sync u_rst_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync (rst_n_sync)
+  );
+
+  // Frame lock across the lanes
+  hdq_frame_align u_frame_align (
+      .clk         (clk),
+      .rst_n       (rst_n_sync),
+      .adc_valid   (adc_valid),
+      .frame_seen  (frame_seen),
+      .realign     (command.realign),
+      .lane_delay  (lane_delay),
+      .lane_locked (lane_locked),
+      .align_error (align_error),
+      .frame_locked(frame_locked),
+      .frame_phase (frame_phase)
+  );
+
+  // A lock or relock restarts the lane's channels as a front-end change does
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      lane_locked_last <= '0;
+    end else begin
+      lane_locked_last <= lane_locked;
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_restart
+    assign ch_restart[lane*NUM_SLOTS+:NUM_SLOTS] = commit_restart[lane*NUM_SLOTS+:NUM_SLOTS]
+        | {NUM_SLOTS{lane_locked[lane] && !lane_locked_last[lane]}};
+  end
+
+  // Lanes
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    hdq_lane #(
+        .LANE(lane)
+    ) u_lane (
+        .clk          (clk),
+        .rst_n        (rst_n_sync),
+        .adc_data     (adc_data[lane]),
+        .adc_ovr      (adc_ovr[lane]),
+        .adc_frame    (adc_frame[lane]),
+        .adc_valid    (adc_valid[lane]),
+        .frame_seen   (frame_seen[lane]),
+        .lane_delay   (lane_delay[lane]),
+        .lane_locked  (lane_locked[lane]),
+        .pattern_error(pattern_error[lane]),
+        .cfg          (cfg),
+        .acq_enable   (command.acq_enable),
+        .test_pattern (command.test_pattern[lane]),
+        .ch_restart   (ch_restart[lane*NUM_SLOTS+:NUM_SLOTS]),
+        .force_apply  (force_apply[lane*NUM_SLOTS+:NUM_SLOTS]),
+        .time_code    (time_code),
+        .report       (lane_report[lane]),
+        .status       (lane_status[lane]),
+        .baseline     (baseline[lane*NUM_SLOTS+:NUM_SLOTS])
+    );
+  end
+
+  // Pairing and veto
+  hdq_pairveto u_pairveto (
+      .clk         (clk),
+      .rst_n       (rst_n_sync),
+      .cfg         (cfg),
+      .lane_report (lane_report),
+      .lane_status (lane_status),
+      .admit_report(admit_report),
+      .merged_inc  (merged_inc),
+      .vetoed_inc  (vetoed_inc)
+  );
+
+  // Time base
+  hdq_timebase u_timebase (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .frame_locked  (frame_locked),
+      .frame_phase   (frame_phase),
+      .pps_async     (pps_async),
+      .utc_valid     (utc_valid),
+      .utc_word      (utc_word),
+      .time_set      (command.time_set),
+      .time_load     (command.time_load),
+      .time_code     (time_code),
+      .time_now      (time_now),
+      .pps_period    (pps_period),
+      .time_word     (time_word),
+      .time_ready    (time_ready),
+      .time_fifo_drop(time_fifo_drop)
+  );
+
+  // Rates, live time and engineering packets
+  hdq_rates u_rates (
+      .clk        (clk),
+      .rst_n      (rst_n_sync),
+      .cfg        (cfg),
+      .time_code  (time_code),
+      .count_inc  (count_inc),
+      .merged_inc (merged_inc),
+      .vetoed_inc (vetoed_inc),
+      .lane_status(lane_status),
+      .baseline   (baseline),
+      .status     (status),
+      .free_count (free_count),
+      .cnt_req    (cnt_req),
+      .cnt_rsp    (cnt_rsp),
+      .eng_pending(eng_pending),
+      .eng_grant  (eng_grant),
+      .eng_word   (eng_word),
+      .eng_ready  (eng_ready),
+      .eng_merged (eng_merged)
+  );
+
+  // Event buffer
+  hdq_evbuf #(
+      .ENTRIES  (BUFFER_ENTRIES),
+      .CHANNELS (NUM_CHANNELS),
+      .enq_req_t(hdq_enq_req_t),
+      .deq_req_t(hdq_deq_req_t),
+      .deq_rsp_t(hdq_deq_rsp_t)
+  ) u_evbuf (
+      .clk         (clk),
+      .rst_n       (rst_n_sync),
+      .enq_req     (enq_req),
+      .enq_ready   (enq_ready),
+      .deq_req     (deq_req),
+      .deq_ready   (deq_ready),
+      .deq_rsp     (deq_rsp),
+      .flush       (buffer_flush),
+      .ready       (buffer_ready),
+      .free_count  (free_count),
+      .list_count  (list_count),
+      .list_reset  (list_reset),
+      .single_error(single_error),
+      .double_error(double_error)
+  );
+
+  // Admission, scheduling and the stream
+  hdq_sched #(
+      .ENTRIES  (BUFFER_ENTRIES),
+      .CHANNELS (NUM_CHANNELS),
+      .enq_req_t(hdq_enq_req_t),
+      .deq_req_t(hdq_deq_req_t),
+      .deq_rsp_t(hdq_deq_rsp_t)
+  ) u_sched (
+      .clk         (clk),
+      .rst_n       (rst_n_sync),
+      .cfg         (cfg),
+      .instance_id (instance_id),
+      .flush       (command.flush),
+      .report      (admit_report),
+      .count_inc   (count_inc),
+      .enq_req     (enq_req),
+      .enq_ready   (enq_ready),
+      .deq_req     (deq_req),
+      .deq_ready   (deq_ready),
+      .deq_rsp     (deq_rsp),
+      .buffer_flush(buffer_flush),
+      .buffer_ready(buffer_ready),
+      .free_count  (free_count),
+      .list_count  (list_count),
+      .list_reset  (list_reset),
+      .time_word   (time_word),
+      .time_ready  (time_ready),
+      .eng_pending (eng_pending),
+      .eng_grant   (eng_grant),
+      .eng_word    (eng_word),
+      .eng_ready   (eng_ready),
+      .idle        (sched_idle),
+      .flush_busy  (flush_busy),
+      .tdata       (tdata),
+      .tvalid      (tvalid),
+      .tready      (tready),
+      .tlast       (tlast)
+  );
+
+  // Status into control
+  always_comb begin
+    status                = '0;
+    status.lane_locked    = lane_locked;
+    status.align_error    = align_error;
+    status.pattern_error  = pattern_error;
+    status.buffer_ready   = buffer_ready;
+    status.flush_busy     = flush_busy;
+    status.single_error   = single_error;
+    status.double_error   = double_error;
+    status.time_fifo_drop = time_fifo_drop;
+    status.eng_merged     = eng_merged;
+    status.pipeline_empty = sched_idle;
+  end
+
+  // Control and configuration
+  assign apb_req = '{
+          psel: psel,
+          penable: penable,
+          pwrite: pwrite,
+          paddr: paddr,
+          pwdata: pwdata,
+          pstrb: pstrb,
+          pprot: pprot
+      };
+
+  hdq_ctrl #(
+      .apb_req_t(hdq_apb_req_t),
+      .apb_rsp_t(hdq_apb_rsp_t)
+  ) u_ctrl (
+      .clk        (clk),
+      .rst_n      (rst_n_sync),
+      .apb_req    (apb_req),
+      .apb_rsp    (apb_rsp),
+      .status     (status),
+      .lane_status(lane_status),
+      .time_now   (time_now),
+      .pps_period (pps_period),
+      .cnt_req    (cnt_req),
+      .cnt_rsp    (cnt_rsp),
+      .cfg        (cfg),
+      .command    (command),
+      .ch_restart (commit_restart),
+      .force_apply(force_apply),
+      .irq        (irq)
+  );
+
+  assign prdata  = apb_rsp.prdata;
+  assign pready  = apb_rsp.pready;
+  assign pslverr = apb_rsp.pslverr;
+
+endmodule
