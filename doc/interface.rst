@@ -146,9 +146,9 @@ It does not clear RAM contents. After reset:
 * the lanes are unlocked until their frame markers are seen, and every
   channel is not live;
 * ``CTRL.ACQ_EN`` is 0, so no event is opened until software sets it;
-* the event buffer rebuilds its free list for 4,096 cycles. Until
-  ``STATUS.BUFFER_READY`` is set, every report that reaches admission is
-  dropped and counted in LOST;
+* the event buffer rebuilds its free list in the 4,096 cycles after the
+  internal reset ends. Until ``STATUS.BUFFER_READY`` is set, every report that
+  reaches admission is dropped and counted in LOST;
 * every channel restarts its baseline and shaping (see Restart).
 
 An APB access may start in the first cycle after the internal reset ends and
@@ -187,11 +187,20 @@ longer than four cycles.
 Sample time
 ~~~~~~~~~~~
 
-Sample period ``n`` covers the four port cycles that start with the latest
-marker of sample ``n``. The sample counter holds 0 until the first lock after
-reset and then counts sample periods. A cycle ``c`` at the ports therefore has
-a sample index and a phase 0 to 3, and port-level times (PPS, UTC) are given
-as index plus phase.
+A port cycle is named by the rising clock edge that samples the inputs. Sample
+period ``n`` covers the four port cycles ``M(n)`` to ``M(n) + 3``, where
+``M(n)`` is the edge that samples the latest marker of sample ``n``, and the
+slot-``s`` words of sample ``n`` are sampled at ``M(n) + s`` (one edge earlier
+on a lane that leads by one cycle). The sample counter holds 0 until the first
+lock after reset and then counts sample periods. A port cycle therefore has a
+sample index and a phase 0 to 3, and port-level times (PPS, UTC) are given as
+index plus phase. Before the first lock, PPS and UTC packets carry time 0 and
+an undefined fraction.
+
+Markers count toward a lock from the first edge that samples ``adc_valid``
+high on all four lanes after the internal reset has ended. A test should keep
+``adc_valid`` low until a few cycles after reset so that no marker falls on
+that edge.
 
 Channel datapath
 ----------------
@@ -253,8 +262,12 @@ outside a hold-off), the previous ``b`` is kept, and the channel is not
 settled. When the eighth block is accepted ``b`` takes the target at once.
 After reset ``b`` is 0.
 
-``BASELINE(n)`` reads the integer part ``(b + 8) >>> 4`` as a signed 16-bit
-value.
+``BASELINE(n)`` reads the integer part ``(b + 8) >>> 4`` of the baseline in
+use, as a signed 16-bit value. After reacquisition the channel counts as
+settled, and the new ``b`` is used, from the first sample of block ``j8 + 2``,
+where ``j8`` is the eighth accepted block. A block uses the ``B`` and slew in
+force at its first sample, and a block with an invalid sample is never
+accepted.
 
 Shaping
 ~~~~~~~
@@ -303,12 +316,16 @@ The Schmitt trigger runs on ``f`` of every valid sample, dead time included.
 * If any sample from ``o`` on has been saturated, no fall run starts before
   sample ``o + SAT_HOLDOFF``.
 
-Each qualified rise is a Schmitt open. It is an event only if the channel was
-live at ``o``.
+Each qualified rise is a Schmitt open. It is an event only if the channel met
+every live condition except ``above`` at ``o``. Invalid samples are not live
+and not idle, enter the filters as a restart (the shaping history restarts at
+the next valid sample), and leave the trigger state and its runs unchanged.
 
 Live. Sample ``n`` is live when all of these hold: the sample is valid, the
 channel is enabled (``CH_MODE.ENABLE``), ``CTRL.ACQ_EN`` is set, the baseline
 and shaping of the channel are settled, the trigger was CLOSED before ``n``,
+``above(n)`` is false (a rise-run sample is never live, because a run that
+qualifies puts it in the event's dead time),
 ``n`` is past the dead time of the last event, no event of the channel
 awaits its report, and ``n`` is outside every saturation hold-off.
 ``LIVE(ch)`` counts live samples.
@@ -323,16 +340,24 @@ also dead for at least ``SAT_HOLDOFF`` samples from ``o``. Because the channel
 is live again only once the trigger is CLOSED, a pulse that starts in dead
 time extends the dead time until it closes, and it is not an event.
 
+Undershoot guard. A close at ``c`` (event or not) gates the baseline for
+samples ``c`` to ``c + NORMAL_DEADTIME - 1``.
+
 Hold-off. Every saturated sample ``n``, in an event or not, makes samples
 ``n`` to ``n + SAT_HOLDOFF - 1`` a hold-off. A hold-off is dead time and gates
 the baseline.
 
 Forced close. An event still open at sample ``o + MAX_DURATION`` is closed
-there by force (``c = o + MAX_DURATION``) and reported with the FORCED flag.
+there by force (``c = o + MAX_DURATION``) and reported with the FORCED flag. A
+fall run that would qualify at that sample loses to the forced close. A
+Schmitt open that is not an event is never closed by force, so a channel held
+open that way recovers only through the commit time-out (see Configuration).
 The trigger is then CLOSED and the baseline reacquires (see Baseline), and
 the channel is not live until the baseline has settled again.
 
-Duration. ``duration = c - o``, saturated to 16 bits.
+Duration. ``duration = c - o``, saturated to 16 bits. The class is SATURATED
+when a sample from ``o`` to ``c`` inclusive is saturated. ``T(o - 1)`` is the
+trapezoid of the last valid sample before ``o``.
 
 Pulse height and class
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -394,7 +419,7 @@ Pairing and veto
 
 Veto. ``CPD_MASK`` marks charged-particle detector channels. An event on a
 channel outside the mask, opened at ``o``, is vetoed when a Schmitt open
-(event or not) of an enabled CPD channel has its open sample in
+(event or not) of a CPD channel enabled at that open has its open sample in
 ``[o - VETO_WINDOW, o + VETO_WINDOW]``, with the event channel's
 ``VETO_WINDOW``. A CPD open is known when its rise qualifies, so the verdict
 is final at ``o + VETO_WINDOW + RISE_QUAL - 1``, which the report point
@@ -420,6 +445,9 @@ Reports reach admission in report order, up to four in one cycle (one a lane),
 and within one cycle in lane order 0 to 3. Every report that reaches admission
 counts in ``FLUX`` of its channel and in its class counter (and ``PILEUP``
 when flagged).
+
+Admission time. The report of an event with report point ``R`` on slot ``s``
+of lane ``L`` is decided in port cycle ``M(R) + s + 33``.
 
 Counts used by admission. ``RESIDENT(ch) = FLUX - LOST - SENT`` and
 ``free = 4096 - (sum of RESIDENT over all channels)``. An entry counts as
@@ -456,10 +484,11 @@ the data drops that event into ``LOST``. A double-bit error in the link or
 free RAM empties every list as a flush does and rebuilds the free list
 (``ERROR_COUNTS.DOUBLE``, ``IRQ_STATUS.DOUBLE_ERROR``).
 
-Flush. The FLUSH command removes every event in the lists and the event
-already dequeued ahead of the stream, counts each in ``LOST`` of its channel,
-and rebuilds the free list. A packet already started on the stream completes
-and counts in ``SENT``. While the flush and rebuild run, reports are dropped
+Flush. The FLUSH command removes every event in the lists and the events
+already dequeued ahead of the stream (up to three), counts each in ``LOST`` of
+its channel, and rebuilds the free list. A packet whose first word is already
+presented on the stream completes and counts in ``SENT``, because ``tvalid``
+must hold until the handshake. While the flush and rebuild run, reports are dropped
 into ``LOST``.
 
 Scheduler and stream
@@ -485,8 +514,8 @@ packets follow back to back at one word a cycle. ``SENT(ch)`` counts at the
 handshake of an event packet's last word.
 
 Engineering period. An engineering packet is requested every
-``ENG_PERIOD`` milliseconds (112,500 sample periods each, 1 to 1,000) after
-reset. A request that finds the previous one still waiting is merged into it
+``ENG_PERIOD`` milliseconds (112,500 sample periods each, 1 to 1,000), counted
+in sample periods from sample index 0 after the first lock. A request that finds the previous one still waiting is merged into it
 and counted (``ERROR_COUNTS.ENG_MERGED`` and ``IRQ_STATUS.ENG_MERGED``). The
 counters in the packet are a snapshot taken in the cycle the packet is
 granted, so its ``SENT`` values count exactly the event packets before it on
@@ -678,15 +707,22 @@ Configuration
 Software writes a shadow set. A write to COMMIT copies the whole shadow set
 into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 
-* Each channel takes the pending set at its first idle sample ``n``. Trigger
-  and pulse settings act from sample ``n + 1``. Settings used before the
-  trigger (ENABLE, MODE, INVERT, TRIM, RISE, FLAT, PZ, FAST_SHIFT,
-  BASELINE_SHIFT, BASELINE_SLEW) act within 8 samples after ``n``, and a
-  change of any of them restarts the channel (see Restart).
+* Each channel takes the pending set at its first idle sample ``n`` whose
+  trigger status (port cycle ``M(n) + s + 18``) comes after the COMMIT access
+  has completed. Trigger and pulse settings act from sample ``n + 1``.
+  Settings used before the trigger (ENABLE, MODE, INVERT, TRIM, RISE, FLAT,
+  PZ, FAST_SHIFT, BASELINE_SHIFT, BASELINE_SLEW) act from sample ``n + 4``
+  (INVERT and TRIM from ``n + 5``), and a change of any of them restarts the
+  channel at sample ``n + 4`` (see Restart). The channel is not live from
+  ``n + 1`` until the restart has settled.
+* After reset in BASELINE_SUB mode the baseline starts at 0, so ``y`` sits at
+  the pedestal and the channel is not idle until the baseline has been
+  acquired and that Schmitt open has closed. A COMMIT written right after
+  reset therefore lands some hundred samples after lock.
 * A commit in mid-pulse therefore acts after that pulse.
 * Settings outside the lanes (CPD_MASK, VETO.ACTION, PAIR, PAIR_WINDOW,
-  MIN_RESERVE, SHARE, RAMP, LFSR_SEED, ENG_PERIOD) act in the cycle after the
-  COMMIT access completes. No channel applies a set in that cycle, so a
+  ENG_PERIOD) act in the cycle after the COMMIT access completes, and the
+  admission settings (MIN_RESERVE, SHARE, RAMP, LFSR_SEED) one cycle later. No channel applies a set in that cycle, so a
   channel idle then takes the new set at its next idle sample. LINK_BUDGET and BUDGET_BURST act at the next packet boundary.
 * A channel that has found no idle sample 131,072 sample periods (524,288
   cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
@@ -985,6 +1021,9 @@ Where requests meet
        every earlier write in it.
    * - A COMMIT and a pulse on a channel
      - The channel applies the set at its first idle sample, after the pulse.
+   * - A restart and a sample of the same channel in one cycle
+     - That sample is the first of the restarted history, with the new
+       settings.
    * - A FLUSH and a dequeue
      - The dequeued event counts in LOST. A packet already on the stream
        completes and counts in SENT.

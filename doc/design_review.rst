@@ -1,0 +1,159 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second set of cases came from a later reading
+of the plan and the requirements. Each row below is a failing case that held
+for the plan, with the fix that the design carries and the test or run that
+covers it. Tests named ``unit_*`` run a unit testbench, the others run the
+whole block (``make test TEST=name``).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 12 30 23
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MIN_RESERVE raised from 16 to 256 while one channel holds every
+       unreserved entry: other channels admit under their reserve with no free
+       entry, a stale address is reused and two lists cross-link.
+     - data corruption
+     - Admission needs a free entry and admits above the reserve only while the
+       free count exceeds the total unmet reserve.
+     - ``unit_sched`` (reserve raise with the buffer full), evbuf proof
+   * - Pairing against the latest open: the low-gain channel opens again before
+       the saturated high-gain report, so the photon is sent twice.
+     - duplicated events
+     - Pulses are matched at their opens and one record a pair is kept until
+       the second report consumes it. Pairing is specified but not built.
+     - ``highgain_sat_lowgain_ok`` (known issue until pairing is built)
+   * - Veto checked at the report point: a second CPD open falls outside the
+       window of a saturated event's late report.
+     - wrong result
+     - A count since each CPD open and a countdown after each open. The verdict
+       travels with the event.
+     - ``unit_pairveto``, ``veto_long_event``
+   * - A pulse that starts in dead time holds the trigger past the dead time
+       while LIVE counts, losing about 7 % of events at 200 kcps.
+     - target missed
+     - The trigger runs through dead time and the channel is live only once
+       the trigger is closed.
+     - ``unit_trigger``, ``deadtime_extend``, ``flare_200k``
+   * - A saturating pulse that starts in dead time gets no hold-off, so its
+       ringing opens false events.
+     - wrong result
+     - Every saturated sample starts or extends the hold-off.
+     - ``unit_trigger``, ``sat_in_holdoff``
+   * - After an ultrawide event the baseline learns the undershoot and the
+       trigger never closes.
+     - hang
+     - The baseline is gated for NORMAL_DEADTIME after every close. An event
+       open for MAX_DURATION is closed by force and the baseline reacquires.
+     - ``unit_baseline``, ``unit_trigger``, ``forced_close``
+   * - Slot not locked to the frame marker: a reset released at phase 2 gives
+       channel 0 the settings and number of channel 2.
+     - data corruption
+     - Each lane locks to its marker at reset exit and on REALIGN.
+     - ``unit_lane_in``, ``frame_lock_phase``
+   * - Flush while a packet is on the stream: RESIDENT goes negative and
+       admission drops every later event of the channel.
+     - accounting mismatch
+     - A flush counts the events in the lists and the one dequeued ahead. A
+       started packet completes and counts in SENT.
+     - ``unit_sched`` (flush with a packet on the stream and TREADY low)
+   * - An uncorrectable link error followed by a rebuild with live lists sends
+       events twice.
+     - data corruption
+     - An uncorrectable link or free error empties every list as a flush does,
+       then rebuilds.
+     - ``unit_evbuf``, ``unit_sched``
+   * - The pile-up window ends after the report point, so a second pulse is
+       missed.
+     - wrong result
+     - The report point is the latest of the close, the flat-top sample plus
+       the guard, and the veto window.
+     - ``unit_trigger``
+   * - One STime bit in the event and a 16-entry time FIFO cannot place an
+       event behind a 1 s sink stall.
+     - wrong result, loss
+     - Four STime bits in every event and a 32-packet time FIFO.
+     - ``unit_timebase``, ``time_fifo_full``
+   * - Engineering packets charged to the event budget starve events at a low
+       budget.
+     - target missed, starvation
+     - The budget covers event packets only.
+     - ``unit_sched``, ``fairness_quarter``
+   * - The rollover corner case needs 2^24 samples from reset.
+     - CI time
+     - TIME_SET loads the counter while the block is stopped.
+     - ``unit_timebase``, ``time_rollover_pps_event``
+   * - Delay-line taps cannot reach recent samples for a rise of 16 or less.
+     - wrong result
+     - Taps read recent samples from the write-assembly flops.
+     - ``unit_shaper`` (every rise 1 to 128 at every schedule phase)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 12 30 23
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FIXED mode with thresholds below the pedestal keeps the trigger open,
+       so the channel never finds an idle sample and can never take a
+       corrected commit.
+     - hang
+     - A channel that finds no idle sample 131,072 sample periods after a
+       COMMIT takes the set by force and restarts.
+     - ``unit_ctrl``, ``unit_trigger``, ``commit_stuck_channel``
+   * - A pulse in dead time leaves its trapezoid in the next accepted event,
+       whose energy is then wrong with no flag.
+     - wrong result
+     - A rising crossing in the shaping response before the open, in dead
+       time or not, sets PILED_UP.
+     - ``unit_trigger``, ``deadtime_pileup``
+   * - With one cycle of lane skew, one reset phase puts a lane a whole sample
+       late.
+     - wrong result
+     - Lane skew is limited to one cycle and the latest marker defines the
+       common period.
+     - ``unit_lane_in``, ``frame_lock_phase``
+   * - An upset in the unprotected shadow set is committed into all three
+       active copies.
+     - wrong configuration
+     - Shadow, pending and active sets are all triplicated and scrubbed. This
+       is specified and not built yet.
+     - known issue
+   * - TIME_SET with events in the buffer makes software place them in the
+       wrong wrap, and a load backwards makes tags decrease.
+     - wrong result
+     - TIME_SET is accepted only while the block is stopped with an empty
+       buffer, and its carry packet is marked LOAD.
+     - ``unit_ctrl``, ``register_access``
+
+Cases found during design
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 12 30 23
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A CPD open is known only when its rise qualifies, RISE_QUAL - 1
+       samples after its open sample, so a report at ``o + VETO_WINDOW``
+       misses a CPD that opens at the end of the window.
+     - wrong result
+     - The report point includes ``o + VETO_WINDOW + RISE_QUAL - 1``.
+     - ``unit_pairveto``, ``veto_after``
