@@ -19,7 +19,10 @@ module hdq_sched_fifo #(
 
   localparam logic [PtrWidth-1:0] LastSlot = PtrWidth'(DEPTH - 1);
 
-  item_t                slots     [DEPTH];
+  // Storage is a power of two deep, so every pointer value names a slot
+  localparam int unsigned Slots = 1 << PtrWidth;
+
+  item_t                slots     [Slots];
   logic  [PtrWidth-1:0] read_ptr;
   logic  [PtrWidth-1:0] write_ptr;
 
