@@ -125,20 +125,21 @@ module hdq_rates
   endfunction
 
   // Change of RESIDENT in one cycle, from -4 to +1
-  function automatic counter_t resident_delta(input logic flux, input logic [1:0] lost,
-                                              input logic sent);
-    logic signed [DeltaWidth-1:0] delta;
-    delta = signed'(DeltaWidth'(flux)) - signed'(DeltaWidth'(lost)) - signed'(DeltaWidth'(sent));
-    return counter_t'(delta);
+  function automatic logic [DeltaWidth-1:0] resident_delta(input logic flux, input logic [1:0] lost,
+                                                           input logic sent);
+    return DeltaWidth'(flux) - DeltaWidth'(lost) - DeltaWidth'(sent);
   endfunction
 
   // Increments enter through a register, so each counter adder has a whole cycle
-  // even when an increment comes from a stream handshake late in its cycle.
-  hdq_count_inc_t [NUM_CHANNELS-1:0] count_inc_q;
-  logic           [NUM_CHANNELS-1:0] merged_inc_q;
-  logic           [NUM_CHANNELS-1:0] vetoed_inc_q;
-  logic           [NUM_CHANNELS-1:0] live_inc;
-  logic           [NUM_CHANNELS-1:0] live_inc_q;
+  // even when an increment comes from a stream handshake late in its cycle. The
+  // RESIDENT delta is summed before that register, which leaves its counter one
+  // two-input add, the same as the others.
+  hdq_count_inc_t [NUM_CHANNELS-1:0]                 count_inc_q;
+  logic           [NUM_CHANNELS-1:0][DeltaWidth-1:0] resident_delta_q;
+  logic           [NUM_CHANNELS-1:0]                 merged_inc_q;
+  logic           [NUM_CHANNELS-1:0]                 vetoed_inc_q;
+  logic           [NUM_CHANNELS-1:0]                 live_inc;
+  logic           [NUM_CHANNELS-1:0]                 live_inc_q;
 
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -150,12 +151,17 @@ module hdq_rates
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_inc_q  <= '0;
+      count_inc_q <= '0;
+      resident_delta_q <= '0;
       merged_inc_q <= '0;
       vetoed_inc_q <= '0;
-      live_inc_q   <= '0;
+      live_inc_q <= '0;
     end else begin
-      count_inc_q  <= count_inc;
+      count_inc_q <= count_inc;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        resident_delta_q[channel] <= resident_delta(
+            count_inc[channel].flux, count_inc[channel].lost, count_inc[channel].sent);
+      end
       merged_inc_q <= merged_inc;
       vetoed_inc_q <= vetoed_inc;
       live_inc_q   <= live_inc;
@@ -171,8 +177,10 @@ module hdq_rates
       counters_next[channel].flux = counters[channel].flux + counter_t'(count_inc_q[channel].flux);
       counters_next[channel].lost = counters[channel].lost + counter_t'(count_inc_q[channel].lost);
       counters_next[channel].sent = counters[channel].sent + counter_t'(count_inc_q[channel].sent);
-      counters_next[channel].resident = counters[channel].resident + resident_delta(
-          count_inc_q[channel].flux, count_inc_q[channel].lost, count_inc_q[channel].sent);
+      counters_next[channel].resident = counters[channel].resident + {
+          {(COUNTER_WIDTH - DeltaWidth) {resident_delta_q[channel][DeltaWidth-1]}},
+          resident_delta_q[channel]
+      };
       counters_next[channel].live = counters[channel].live + counter_t'(live_inc_q[channel]);
       counters_next[channel].normal = counters[channel].normal +
           counter_t'(count_inc_q[channel].normal);
