@@ -146,7 +146,7 @@ module hdq_trigger
     logic                           peak_hit;
     logic [WINDOW_WIDTH-1:0]        window_end;
     cross_t                         prior_reach;
-    logic [VETO_WIDTH-1:0]          veto_window;
+    logic [WINDOW_WIDTH-1:0]        veto_reach;
     age_t                           guard_load;
     age_t                           holdoff_load;
     logic [EVENT_TIME_WIDTH-1:0]    count;
@@ -330,7 +330,9 @@ module hdq_trigger
     s1_d.window_end = WINDOW_WIDTH'(s0_cfg.peak_delay) + WINDOW_WIDTH'(s0_cfg.pileup_guard);
     s1_d.prior_reach   = {s0_cfg.rise, 1'b0} + CROSS_WIDTH'(s0_cfg.flat)
                        + CROSS_WIDTH'(s0_cfg.pileup_guard);
-    s1_d.veto_window = s0_cfg.veto_window;
+    // A CPD open at o + VETO_WINDOW is known only once its rise qualifies
+    s1_d.veto_reach = WINDOW_WIDTH'(s0_cfg.veto_window) + WINDOW_WIDTH'(s0_cfg.rise_qual)
+                    - WINDOW_WIDTH'(1);
     s1_d.guard_load = s0_cfg.normal_deadtime - age_t'(1);
     s1_d.holdoff_load = s0_cfg.sat_holdoff - age_t'(1);
     s1_d.count = read_q.count;
@@ -390,7 +392,7 @@ module hdq_trigger
   assign s1_crossing = !s1_q.force_close && s1_q.above && s1_armed;
   assign s1_in_window = (s1_q.record_age != '0) && (s1_q.record_age <= AGE_WIDTH'(s1_q.window_end));
   assign s1_report_due = (s1_q.record_age >= AGE_WIDTH'(s1_q.window_end))
-                       && (s1_q.record_age >= AGE_WIDTH'(s1_q.veto_window));
+                       && (s1_q.record_age >= AGE_WIDTH'(s1_q.veto_reach));
 
   // Rise run
   assign s1_rise_start = !s1_q.force_close && s1_closed && s1_q.above && (s1_state.run == '0);

@@ -272,7 +272,8 @@ class Channel:
         event = self.event
         if event is not None and event.closed:
             age = n - event.record.o
-            if age >= cfg["peak_delay"] + cfg["pileup_guard"] and age >= cfg["veto_window"]:
+            if (age >= cfg["peak_delay"] + cfg["pileup_guard"]
+                    and age >= cfg["veto_window"] + cfg["rise_qual"] - 1):
                 if event.record.peak is None:
                     self.errors.append(f"slot {self.slot}: report at {n} before the flat top")
                 report = self.report(n, sample, event)
