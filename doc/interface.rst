@@ -421,7 +421,9 @@ Veto. ``CPD_MASK`` marks charged-particle detector channels. An event on a
 channel outside the mask, opened at ``o``, is vetoed when a Schmitt open
 (event or not) of a CPD channel enabled at that open has its open sample in
 ``[o - VETO_WINDOW, o + VETO_WINDOW]``, with the event channel's
-``VETO_WINDOW``. A CPD open is known when its rise qualifies, so the verdict
+``VETO_WINDOW``. The comparison is made on the samples at which the opens
+qualify, which is the same as on open samples while every channel has the
+same RISE_QUAL. A CPD open is known when its rise qualifies, so the verdict
 is final at ``o + VETO_WINDOW + RISE_QUAL - 1``, which the report point
 covers. With ``VETO.ACTION`` = 0 the VETO flag is set and the event goes on.
 With ``VETO.ACTION`` = 1 the event is discarded before admission: it counts in
@@ -498,7 +500,9 @@ Packets are never interleaved. At each packet boundary the scheduler sends the
 oldest waiting time packet, else a pending engineering packet, else an event
 of the next channel with a resident event in round-robin order after the last
 channel served. Once no time or engineering packet waits, a channel with a
-resident event is served within 16 event packets.
+resident event is granted a dequeue within 16 event grants. Up to three events
+are dequeued ahead of the stream, so at most 18 event packets of other
+channels leave before its own.
 
 Budget. Event words are paid from a credit counter. Every cycle
 ``LINK_BUDGET`` (0 to 4,500) is added to an accumulator, and each time the
@@ -510,7 +514,10 @@ packets are outside the budget.
 
 Stream. ``tvalid`` once raised stays high with the same ``tdata`` and
 ``tlast`` until the handshake. With the budget unlimited and ``tready`` high,
-packets follow back to back at one word a cycle. ``SENT(ch)`` counts at the
+event and time packets follow back to back at one word a cycle. An
+engineering packet starts only after the stream has been idle for two cycles,
+so that its snapshot counts the packet before it, and its first word follows
+a few cycles later. ``SENT(ch)`` counts at the
 handshake of an event packet's last word.
 
 Engineering period. An engineering packet is requested every
@@ -692,8 +699,9 @@ resident. The counters move as follows.
    * - VETOED
      - a report is vetoed
 
-All counters are 32 bits and wrap. A counter moves two cycles after the cycle
-of the event that moves it (for SENT, the handshake of the last word).
+All counters are 32 bits and wrap. A counter moves three cycles after the cycle
+of the event that moves it (the admission decision for FLUX, LOST and the
+class counters, the handshake of the last word for SENT).
 Reading ``FLUX(ch)`` latches the whole group of channel ``ch``, BASELINE
 included, in the first cycle of the access phase. Until the next read of a
 ``FLUX``, reads of the other counters of the same channel return the latched
@@ -1030,8 +1038,8 @@ Where requests meet
    * - Reports of several lanes in one cycle
      - Admission decides them in lane order.
    * - A counter increment and a group read
-     - A read in cycle ``t`` sees every increment of cycle ``t - 2`` and
-       earlier, and none later.
+     - A read whose access phase starts in cycle ``t`` sees every increment
+       of cycle ``t - 3`` and earlier, and none later.
    * - A PTime wrap and a PPS edge in one sample period
      - The carry packet is queued first and both use the same count.
    * - A period tick with an engineering packet still waiting
