@@ -1,0 +1,808 @@
+Hawkesbury-DAQ design
+=====================
+
+The block processes 16 channels on one 450 MHz clock, four cycles for every
+112.5 MSPS sample. We build each per-channel stage once per lane and run the
+four channels of a lane through it in turn, one channel a cycle, so there are
+four filters, four triggers and four classifiers rather than sixteen. Each
+lane turns ADC words into event reports. The reports of all four lanes pass
+one veto stage, are admitted into a shared SRAM buffer by the loss policy,
+and leave on a 32-bit AXI4-Stream behind the time and engineering packets.
+Control holds the one configuration struct (``hdq_cfg_t`` in ``hdq_pkg``)
+that all units read.
+
+This document describes how the RTL does it. What the block does at its
+ports and registers is in the specification (Hawkesbury-DAQ interface
+specification), and the numbers below are those of the RTL.
+
+Block diagram
+-------------
+
+::
+
+                     hdq_lane (x4, LANE = 0..3)
+   adc_data/ovr  +------------------------------------------------------------+
+   adc_frame  -->| hdq_lane_in -> hdq_baseline -> hdq_shaper -> hdq_trigger   |
+   adc_valid     |      ^              ^     (delay RAM)   gate |    |       |
+                 |      |              +------------------------+    v       |
+                 |      |                               status   hdq_pulse   |
+                 +------|------------------------------------|--------|------+
+        hdq_frame_align-+                                    |        | report
+                                                             v        v
+                                            hdq_pairveto (opens, veto, delay)
+                                                             |
+   pps_async, utc  hdq_timebase -- time code to the lanes    v
+                        |                           hdq_sched_admit (4 lanes/cycle)
+                        |                                    |  staging FIFOs
+                        |  time packet FIFO (32)             v
+                        |                   hdq_evbuf (data, link, free RAMs)
+                        |                                    |  dequeue ahead (3)
+                        v                                    v
+                   +-----------------------------------------------+
+                   | hdq_sched: time > engineering > round robin   |--> tdata, tvalid,
+                   |            word budget, serializer            |    tlast
+                   +-----------------------------------------------+
+                        ^ engineering words
+                   hdq_rates (counters, group latch, snapshot bank)
+                        ^ counter reads
+   APB4 <--------> hdq_ctrl + hdq_ctrl_config (shadow, pending, active) --> cfg
+
+``hdq_top`` connects the units, synchronizes ``rst_n`` through
+``hdq_rst_sync`` and restarts a lane's channels when the lane locks.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Count
+     - Job
+   * - ``hdq_lane_in``
+     - 4
+     - port registers, lane delay, polarity, trim, saturation, test pattern
+   * - ``hdq_frame_align``
+     - 1
+     - locks the four lanes onto one sample period
+   * - ``hdq_baseline``
+     - 4
+     - gated block-average baseline and the subtraction
+   * - ``hdq_shaper``, ``hdq_shaper_delay``, ``hdq_shaper_fast``
+     - 4
+     - trapezoid, delay line, fast filters
+   * - ``hdq_trigger``
+     - 4
+     - Schmitt trigger, dead time, hold-off, liveness, report point, pile-up
+   * - ``hdq_pulse``
+     - 4
+     - energy, class, payload, event report
+   * - ``hdq_lane``
+     - 4
+     - wraps the five lane stages
+   * - ``hdq_pairveto``
+     - 1
+     - anticoincidence veto (pairing is not built)
+   * - ``hdq_timebase``
+     - 1
+     - 48-bit sample counter, PPS, UTC, time packet FIFO
+   * - ``hdq_rates``
+     - 1
+     - counters, counter read port, engineering packet
+   * - ``hdq_evbuf``
+     - 1
+     - 4,096-entry buffer with one linked list a channel
+   * - ``hdq_sched``, ``hdq_sched_admit``, ``hdq_sched_fifo``, ``hdq_sched_poll``
+     - 1
+     - admission, staging, dequeue ahead, priority, budget, serializer
+   * - ``hdq_ctrl``, ``hdq_ctrl_config``
+     - 1
+     - APB4 register file, commands, status, interrupt, shadow and commit
+   * - ``hdq_ram_sp``, ``hdq_sync``, ``hdq_rst_sync``
+     -
+     - RAM, synchronizer and reset synchronizer wrappers
+   * - ``hdq_secded_enc``, ``hdq_secded_dec``
+     - 6
+     - extended Hamming code of the buffer words
+
+Slots, phases and the time code
+-------------------------------
+
+Inside a lane, slot ``s`` is channel ``4L+s``, and once the lanes are locked
+each stage carries the slot of its sample along with it. After lock the slot
+at the output of ``hdq_lane_in`` equals the common phase of the time base
+(``time_code.phase``), on all four lanes at once, so channels ``s``, ``4+s``,
+``8+s`` and ``12+s`` are always processed in the same cycle. The units outside
+the lanes rely on this. The veto stage collects the opens of one sample
+period from four lanes, and control matches a lane's status to a channel by
+its slot.
+
+``hdq_timebase`` counts sample periods at the output of the input stage, so
+``time_code.sample_count`` always names the sample that is leaving
+``hdq_lane_in``. Each sample takes the low 8 bits of the count along as its
+``index``, and later stages find the full event time from the difference
+between the count and that index (``hdq_trigger`` does this for the open
+sample). Assertions in ``hdq_lane_in`` and ``hdq_baseline`` check the slot
+against the phase and the index against the count.
+
+Lane data path
+--------------
+
+A lane is a fixed pipeline. Nothing in it stalls, and each stage passes a
+``valid`` bit with each sample, so an invalid sample (lane not locked,
+``adc_valid`` low, or test-pattern mode) flows through like any other and is
+ignored where it matters.
+
+.. list-table:: Lane latencies
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Cycles
+     - Note
+   * - ADC pins to sample
+     - ``hdq_lane_in``
+     - 3
+     - plus 1 on a lane that is delayed to meet the others
+   * - sample to ``bl_sample``
+     - ``hdq_baseline``
+     - 2
+     - subtraction on the registered sample
+   * - ``bl_sample`` to ``shaped``
+     - ``hdq_shaper``
+     - 9
+     - delay line, two-stage multiply, split 40-bit add
+   * - ``shaped`` to status and gate
+     - ``hdq_trigger``
+     - 4
+     - gate goes back to the baseline, status to control and rates
+   * - ``shaped`` to ``trig``
+     - ``hdq_trigger``
+     - 5
+     -
+   * - ``trig`` to report
+     - ``hdq_pulse``
+     - 4
+     -
+   * - lane report to admission
+     - ``hdq_pairveto``
+     - 9
+     - fixed delay so that the veto verdict is ready
+   * - report to decision
+     - ``hdq_sched_admit``
+     - 1
+     - all four lanes in one cycle
+
+Added up, the slot ``s`` word of sample ``n`` is sampled at port cycle
+``M(n) + s``, its trigger status leaves at ``M(n) + s + 18``, and an event
+with report point ``R`` is decided at admission in cycle ``M(R) + s + 33``.
+
+Input (``hdq_lane_in``)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ADC word is registered at the port and then goes through a short delay
+chain. ``lane_delay`` from the frame lock picks the tap (0 or 1 cycle), so the
+lanes leave this stage aligned. The slot counter is forced to 0 in the cycle
+that ``lane_locked`` rises and runs freely after that. With the slot known,
+the stage reads the channel's ``invert`` and ``trim``, inverts the 14-bit code
+(``~code`` is ``16383 - code``), adds the signed trim into a 16-bit sample,
+and flags saturation on ``adc_ovr`` or a full-scale corrected code.
+
+In test-pattern mode each slot remembers the code it expects next (previous
+code plus one) and raises ``pattern_error`` for one cycle on a mismatch. The
+first sample after the mode is switched on only arms the check. Samples of a
+lane in test-pattern mode leave as invalid.
+
+Frame lock (``hdq_frame_align``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lock runs once after reset and again on every REALIGN. The state machine
+waits for a cycle with ``adc_valid`` high on all four lanes (``LOCK_WAIT_VALID``),
+then notes the cycle phase (a free-running 2-bit count) of each lane's first
+marker (``LOCK_COLLECT``). When all four are in, it looks for a phase ``p``
+such that each lane sits at ``p`` or ``p+1``. If one exists, the lanes at
+``p`` get ``lane_delay`` 1 when some lane is at ``p+1``, and the latest phase
+defines slot 0. If the markers span more than two phases, all four
+``align_error`` bits are set and collection starts over with the next
+markers.
+
+In ``LOCK_ARMED`` the block waits until slot 0 of the first locked sample sits
+in the input stage's last register and then raises ``lane_locked`` on all
+lanes together and ``frame_locked`` for the time base. From then on a marker
+at a phase other than its lane's recorded one sets that lane's
+``align_error`` bit. The lane keeps its lock.
+
+``frame_phase`` is the common phase at the input stage's output. A new lock
+moves the period boundary at once, which is why the sample period around a
+relock can be shorter or longer than four cycles (an assertion allows the
+jump only in the decision cycle).
+
+For example, with lanes 0 and 1 marking at phase 3 and lanes 2 and 3 at phase 0,
+``p`` is 3, lanes 0 and 1 get ``lane_delay`` 1, and slot 0 follows the phase-0
+markers of lanes 2 and 3.
+
+Baseline (``hdq_baseline``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel sums its samples in blocks of ``2^B`` that start at indices that
+are a multiple of ``2^B`` (``B`` from 3 to 6). A block cannot be judged when
+its last sample passes, because the trigger's verdict on that sample (the
+``gate``) comes back 13 cycles after it left the baseline. We therefore keep
+two block records per channel, the one being summed and the one waiting for
+its last gate. The gate side marks a record gated, in hold-off or discarded
+as the gates of its samples come back, and the gate of the last sample
+decides it. A block is also dropped when a sample is saturated or invalid or
+the indices skip.
+
+Decided blocks go through a seven-stage window pipeline that handles one
+channel a cycle:
+
+1. Read the window occupancy and the block about to leave.
+2. Decide acceptance (normal, or while the window refills) and form the
+   change of the window sum.
+3. Add it to the window sum (22-bit block sums, eight blocks a channel).
+4. Form the target ``sum >>> (B - 1)`` and the level plus and minus one slew
+   step.
+5. Compare the target with both.
+6. Pick the new level (target, or a slew-limited step in recovery).
+7. Round the level to the integer baseline and update ``settled``.
+
+The level is 20 bits, 16 integer and 4 fraction. Recovery starts when a
+hold-off ends and ends at the first accepted block whose step is within the
+slew limit.
+
+The level in use is switched only at block starts. A block's result is ready
+long before the block after next begins (the shortest block is 8 samples, 32
+cycles), so block ``j`` is used from the first sample of block ``j+2``
+whatever the gate latency. The subtraction ``y = clip16(x - level)`` works on
+the registered sample and leaves with the sample's ``settled`` flag.
+
+A restart (``ch_restart`` from control or from a relock) drops all blocks
+not yet decided and clears the window with the channel's next gate. A forced
+close sends ``reacquire`` with the gate, which does the same. While the window
+refills, blocks are accepted whatever the trigger state, the level in use is
+held, and ``settled`` is low. The eighth block moves the level to the target
+at once.
+
+Shaping (``hdq_shaper``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The shaper computes, per channel, ``d = y(n) - y(n-k) - y(n-l) + y(n-k-l)``,
+``p += d`` and ``s += p*2^F + M*d`` with ``l = k + m``. Its stages are:
+
+.. list-table:: Shaper stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - register the sample and the channel's settings, count samples since
+       the restart, enable only the taps that reach back to or after it
+   * - 2, 3
+     - delay line (``hdq_shaper_delay``) gives the three taps, fast filters
+       (``hdq_shaper_fast``) give ``fast`` and ``fast_sub``
+   * - 4
+     - ``d`` (18 bits), and the channel's ``p`` is read
+   * - 5
+     - ``p + d`` written back (24 bits), and ``M*d`` as two 8 x 18 partial
+       products
+   * - 6
+     - ``M*d`` summed, ``p << F``
+   * - 7
+     - low 20 bits of ``p*2^F + M*d``, and the channel's low half of ``s`` is
+       read
+   * - 8
+     - low half of ``s`` written back, high half of the step, high half of
+       ``s`` read
+   * - 9
+     - high half of ``s`` written back, ``trap`` leaves
+
+A 40-bit add fills a whole clock period, so both 40-bit adds are split into
+20-bit halves with the carry registered between them. ``s`` is kept modulo
+2^40, so the integrators never drift and the arithmetic is exact.
+
+A sample on ``bl_sample`` in cycle ``t`` is on ``shaped`` in cycle ``t + 9``
+with the same slot, index, valid and saturation. A ``ch_restart`` pulse for
+slot ``s`` in cycle ``t`` takes effect at the first sample of that slot on
+``bl_sample`` in cycle ``t`` or later, so one of the cycles ``t`` to ``t + 3``.
+That sample is the first of the new history and all earlier samples count
+as 0. For example, if ``bl_sample`` carries slot 1 of sample ``i`` in cycle
+``t``, a pulse for slot 3 restarts channel ``4L+3`` at sample ``i`` and a pulse
+for slot 0 restarts channel ``4L+0`` at sample ``i + 1``. The first sample of
+each channel after reset, and any invalid sample, restart it too. With
+``r`` the restart sample, ``shaped.settled`` is set from sample ``r + 2k + m``
+on, and only while the baseline is settled as well.
+
+The fast filters keep the last seven samples of each channel in flops, two
+copies (one on the trigger input, ``x`` in FIXED mode and ``y`` otherwise, one
+always on ``y`` for timing). Stage 2 forms pair sums, stage 3 picks the sum of
+``2^S`` samples and shifts it right arithmetically, which is the floor of the
+mean.
+
+Delay-line schedule
+~~~~~~~~~~~~~~~~~~~
+
+Each lane keeps the samples of its four channels in one 256 x 128 one-port
+RAM. A word holds eight consecutive samples of one channel, so a channel has a
+ring of 64 words (512 samples), against a longest delay ``2k + m`` of 384.
+The ring position ``n`` steps once a sample period, and the four channels of
+the lane share it.
+
+Every sample makes at most one RAM access, chosen by ``n mod 8``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``n mod 8``
+     - Access
+   * - 7
+     - write the word that this sample completes, from the assembly flops
+   * - 1, 3, 5
+     - read one word for the tap ``y(n-k)``, ``y(n-l)`` or ``y(n-k-l)``
+   * - 0, 2, 4, 6
+     - none
+
+That is 4 writes and 12 reads in 32 cycles, half of what the port can do.
+The access reaches the RAM four cycles after the sample entered the shaper,
+and read data lands in the tap's window one cycle later.
+
+Each tap keeps the last two words it read in flops, one per word parity. For
+a tap of delay ``D`` we take ``E = max(D, 16)``, and the read at position
+``n`` fetches word ``(n + 8 - E) / 8``, which is in place by the next sample.
+The word being filled and the word before it stay in the write-assembly flops
+(one buffer per word parity), and a tap whose sample lies in one of them
+(``D <= n mod 8 + 8``) takes it from there. That is what lets short rises
+work. Without the assembly flops a rise of 16 or less would, at some
+positions, find only a word written 512 samples earlier.
+
+Take ``k = 32``. The tap reads at positions ``8j + 1``. The read at
+position 193 fetches word 21 (samples 168 to 175), which serves samples 200
+to 207, and the read at 201 fetches word 22 (samples 176 to 183) for samples
+208 to 215. Word 22 was written at position 183, well before the read.
+
+The argument that each tap is served, at all rises from 1 to 128 and all
+flat tops from 0 to 128, is written out in the comment block of
+``hdq_shaper_delay``. In simulation the module also shadows each stored
+sample with its sample number and asserts that each enabled tap holds exactly
+the sample ``D`` positions back.
+
+Trigger (``hdq_trigger``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trigger works on one sample a cycle in five steps: an input register, a
+read stage that fetches the channel's state and settings, S0 (compares), S1
+(decisions) and S2 (next state, written back at the end of the cycle). The
+write-back lands in the cycle before the slot's next sample is read, so no
+state is forwarded.
+
+S0 compares the fast filter with ``THR_HI`` and ``THR_LO``, the run count
+with ``RISE_QUAL`` and ``FALL_QUAL``, and the ages with the dead time,
+hold-off, maximum duration, peak delay and pile-up window. S1 decides the
+rise run, the fall run, the close (normal or forced), liveness, idleness,
+rising crossings and the report. The trigger keeps running through dead time,
+so a pulse that starts in dead time holds the channel dead until it closes.
+
+A sample is live when the channel is acquiring, settled and not restarting,
+the trigger is closed, the sample is not above ``THR_HI``, and the channel is
+outside dead time, hold-off and any pending report. An open becomes an event
+when its first rise sample met all of these conditions but the
+threshold (``candidate_live``). A
+forced apply from control closes an open event with FORCED and clears the
+channel's event state in the same step.
+
+The report of an event leaves at the first sample where the event is closed
+and its age ``n - o`` has reached both ``PEAK_DELAY + PILEUP_GUARD`` and
+``VETO_WINDOW``. The trigger also marks the open record (``record_start``,
+the trapezoid of the sample before ``o`` is kept) and the flat-top sample
+(``peak``, at ``n - o = PEAK_DELAY``) for the pulse stage.
+
+Pile-up is found here because it shares the trigger's counters.
+``since_cross`` counts samples since the last rising crossing (armed again by
+a sample below ``THR_LO``), which gives the crossings before the open, and the
+record's age gives those after it.
+
+The gate to the baseline is high for a saturated sample, a sample that is not
+idle, and the ``NORMAL_DEADTIME`` samples from a fall start on
+(``guard_left``), which covers the undershoot after every close. Status and
+gate leave from the S2 register, so control can apply a new set before the
+slot's next sample reaches the read stage.
+
+Pulse (``hdq_pulse``)
+~~~~~~~~~~~~~~~~~~~~~
+
+The pulse stage keeps three 40-bit trapezoid values and the open time per
+channel: the latest, the one before the open and the one at the flat-top
+sample. At the report it takes the difference modulo 2^40 over two stages
+(20-bit halves), shifts it by ``ENERGY_SHIFT`` and clamps it to 16 bits. The
+payload is that energy for NORMAL, and the compressed energy
+(``compress_energy`` in ``hdq_pkg``) with ``duration >> 4`` for the other
+classes. The class follows
+Table 1 of the GECAM reference ("The SiPM Array Data Acquisition Algorithm
+Applied to the GECAM Satellite Payload", section 3.2). A forced apply can
+report before the flat-top sample, and then the latest trapezoid stands in
+for it. The CFD is not built, so each report has NO_CFD set and fraction 0.
+
+Channel-state register files
+----------------------------
+
+Every per-channel loop closes within the four cycles of a sample period. The
+state sits in four-entry arrays indexed by slot, read one stage ahead of the
+stage that updates it and written back before the slot comes round again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - State per channel
+     - Read
+     - Written
+   * - ``hdq_lane_in``
+     - expected test-pattern code
+     - input stage
+     - same cycle
+   * - ``hdq_baseline``
+     - two block records, window of 8 block sums, window sum, level,
+       recovery, settled, level in use
+     - one cycle before the block add, and in window stages 1, 2 and 4
+     - next cycle, and in window stages 3, 6 and 7
+   * - ``hdq_shaper``
+     - ``p``, low and high halves of ``s``, age since restart, fast-filter
+       history
+     - stages 3, 6 and 7
+     - stages 5, 8 and 9
+   * - ``hdq_shaper_delay``
+     - two assembly words, two window words per tap
+     - stage 3
+     - stages 3 and 5
+   * - ``hdq_trigger``
+     - ``chan_state_t`` (runs, ages, hold-off, guard, pending report,
+       pile-up flags, crossing counter)
+     - read stage
+     - end of S2
+   * - ``hdq_pulse``
+     - latest, base and peak trapezoids, open time
+     - P0
+     - P0
+
+The baseline window pipeline holds up to seven channels at once, and its
+stages never touch the same channel's window in overlapping cycles because a
+channel decides at most one block every 32 cycles.
+
+Veto (``hdq_pairveto``)
+-----------------------
+
+The veto works per sample period. During the four cycles of a period it
+collects the Schmitt opens and event opens that the four lanes report in
+their status. At the end of the period each channel's ``since`` counter (11
+bits, saturating) restarts at 0 on an open or counts up. The CPD view of it is
+kept only for channels that are in ``CPD_MASK`` and enabled. A two-stage
+minimum tree finds the nearest CPD open.
+
+Each channel holds a verdict and a countdown. An event open loads the verdict
+with ``since <= VETO_WINDOW`` for the nearest CPD and starts a countdown of
+``VETO_WINDOW`` periods, during which any CPD open sets the verdict. Reports
+wait 8 cycles in a delay line and one more in the output register, so the
+verdict of the last counted period is in place when they pass. A vetoed
+report of a channel outside the mask gets the VETO flag or, with
+``VETO.ACTION`` set, is dropped, and either way ``vetoed_inc`` counts it.
+
+Opens are matched by the period in which they qualify, not the period of
+their first sample. That is the same rule as the specification's when both
+channels use the same ``RISE_QUAL``. Pairing is not built, and
+``merged_inc`` is tied to 0.
+
+Time base (``hdq_timebase``)
+----------------------------
+
+The 48-bit sample counter starts at the first locked period and increments
+at the last phase of every period. Incrementing past a PTime of all ones
+queues a carry packet, and so does a TIME_SET, whose value is loaded at the
+next period end. The count is one 48-bit add, alone in its stage.
+
+``pps_async`` goes through ``hdq_sync`` (two flops) and an edge detector. The
+edge and the UTC strobe are then delayed (one and three cycles) until the
+time code names the port cycle of their sampling edge, and the packet takes
+the count and ``4 * phase`` as fraction. The PPS period counter counts cycles between edges and gives 0 for
+the first edge after reset.
+
+Carry, PPS and UTC each have a holding register, and one of them enters the
+32-entry FIFO per cycle, carry first, then PPS, then UTC. So a wrap and a PPS
+edge in the same period share the count and the carry goes first. A packet
+that finds the FIFO full is dropped and reported on ``time_fifo_drop``. The
+FIFO is 32 x 88 bits of flops and gives the scheduler one word a cycle (1
+word for carry, 3 for PPS and UTC).
+
+Event buffer (``hdq_evbuf``)
+----------------------------
+
+The buffer holds 4,096 events of 64 bits, one linked list a channel, in three
+one-port RAMs: data (4,096 x 72), link (4,096 x 18, the next address with its
+code) and free (4,096 x 18, a circular FIFO of free addresses). Head, tail
+and count of each list are flops.
+
+Two-cycle frame
+~~~~~~~~~~~~~~~
+
+``odd_cycle`` toggles every cycle. The even cycle is the enqueue slot and the
+odd cycle the dequeue slot, so each RAM sees at most one access a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Even cycle (enqueue)
+     - Odd cycle (dequeue)
+   * - data
+     - write the event at ``next_addr``
+     - read the head
+   * - link
+     - write ``next_addr`` at the old tail (list not empty)
+     - read the head's link (more than one entry)
+   * - free
+     - read the next free address (prefetch)
+     - write the dequeued head address (push)
+
+The head of the free FIFO is prefetched into ``next_addr``, so an enqueue never
+waits for a read. A dequeue response (event, channel, uncorrectable flag)
+comes two cycles after the request, and the head pointer moves when the link
+word arrives one cycle after the request. This gives one enqueue and one
+dequeue every two cycles, which keeps a two-word event packet a cycle on the
+stream.
+
+SECDED
+~~~~~~
+
+Every RAM word is an extended Hamming code, stored as ``{overall parity,
+check bits, data}``: 64 + 7 + 1 = 72 bits for data and 12 + 5 + 1 = 18 bits
+for links and free addresses. The decoders sit right after the RAM outputs.
+A single-bit error is corrected and pulses ``single_error``. A double-bit
+error in data marks the response uncorrectable, and the scheduler counts that
+event in LOST. A double-bit error in a link or free word empties all lists
+and rebuilds the free FIFO (``list_reset``), as a flush does.
+
+Rebuild and flush
+~~~~~~~~~~~~~~~~~
+
+After reset, a flush or an uncorrectable pointer, ``rebuilding`` writes
+address ``i`` into free entry ``i`` for ``i`` = 0 to 4,095, one a cycle, and
+``ready`` stays low for those 4,096 cycles. List counts are cleared at once,
+and the stale heads and tails are never read because the counts gate them.
+In simulation and in the proofs an ownership model tracks each address as
+free, prefetched or in one channel's list and asserts that no enqueue, dequeue
+or prefetch breaks that.
+
+Admission (``hdq_sched_admit``)
+-------------------------------
+
+The four lane reports from the veto stage are registered and decided in the
+next cycle. A channel lives on one lane, so there is at most one report per
+channel per cycle, and only the buffer-wide counts are shared between lanes.
+We keep all per-channel figures as a registered base plus a one-bit
+correction for this cycle's admission, worked out a cycle ahead as if nothing
+were admitted:
+
+* ``resident`` (FLUX - LOST - SENT), with the sends, drops and flush losses of
+  the cycle already taken off.
+* ``unmet``, the reserve still missing (``max(0, MIN_RESERVE - resident)``).
+* ``excess`` over ``SHARE``.
+* The drop key ``(draw + 1) << RAMP`` for the channel's next LFSR draw.
+* ``free`` and ``margin = free - sum of unmet`` for the whole buffer.
+
+In the decision cycle, lane ``i`` is admitted when the buffer is ready and no
+purge runs, the random drop does not take it (``key <= excess << 8``, which is
+``draw < (excess << 8) >> RAMP``), ``free`` exceeds the admissions of lanes
+before it, and either its channel is under reserve or ``margin`` exceeds the
+earlier admissions that were above reserve. The lanes are chained only
+through these small counts (0 to 3), never through a wide add.
+
+For example, ``free`` is 10 and the unmet reserve of all channels is 9, so
+``margin`` is 1. Lanes 0 and 2 carry reports of channels above their reserve,
+lane 1 of a channel under it. Lane 0 is admitted (``margin`` 1 > 0), lane 1 is
+admitted under its reserve (``free`` 10 > 1), and lane 2 is not (``margin`` 1
+is not above 1) and counts in LOST.
+
+Each channel's 16-bit Galois LFSR (taps ``0xB400``) steps once per report of
+its channel that reaches admission and is reseeded with
+``LFSR_SEED ^ 0x1111 * channel`` (1 when that is 0) when ``LFSR_SEED``
+changes. The counter increments (FLUX, LOST up to 3, SENT, class and pile-up)
+leave registered one cycle after the decision.
+
+An admitted event enters its lane's staging FIFO (16 entries of flops) one
+cycle later. Enqueue takes the FIFO heads round robin in the buffer's even
+cycles. The depth follows from ``NORMAL_DEADTIME`` being at least 16 samples:
+a lane then brings at most 8 reports in 64 cycles and gets an enqueue slot at
+least every 8 cycles, so its backlog stays near 10.
+
+A flush or list reset (``purge``) closes admission, empties the staging and
+ahead FIFOs, and sets each channel's ``pending`` loss count to its resident
+events less the one whose packet is already on the stream. The losses then
+drain into LOST at up to three per channel per cycle while ``busy`` is high.
+
+Scheduler and serializer (``hdq_sched``)
+----------------------------------------
+
+``hdq_sched_poll`` picks the next channel with a non-empty list after the last
+one granted. Up to three events are dequeued ahead of the stream
+(``AheadDepth``), which covers the two-cycle dequeue latency plus the event
+being sent and keeps event packets back to back. The round robin therefore
+decides at dequeue time, up to three packets before the stream shows it.
+
+The serializer holds one output register (``tdata``, ``tvalid``, ``tlast``),
+loaded when it is empty or taken. At a packet boundary it loads, in this
+order:
+
+1. A time packet word, if the time FIFO has one.
+2. An engineering packet, if one is pending. We grant it only once
+   ``tvalid`` has been low for two cycles, and ``hdq_rates`` needs two more
+   cycles to load its counter words, so a few idle cycles come before each
+   engineering packet.
+3. An event header, if an event is ahead and a credit is in hand. The second
+   word follows in the next load, again only with a credit.
+
+Headers get bit 31 (events) and ``instance_id`` in bits 30:29 on the way out.
+An event counts as sent at the handshake of its last word.
+
+The word budget is a 17-bit accumulator that adds ``LINK_BUDGET`` every cycle
+and gives one credit each time it reaches 4,500, with the credits (16 bits)
+capped at ``BUDGET_BURST``. A credit earned in one cycle is usable from the
+next. ``LINK_BUDGET`` and ``BUDGET_BURST`` are copied from the configuration
+only at a packet boundary.
+
+Control (``hdq_ctrl``, ``hdq_ctrl_config``)
+-------------------------------------------
+
+APB access
+~~~~~~~~~~
+
+``hdq_ctrl`` registers the request in the setup phase. A register access is
+decoded in the first access cycle and answered from flops in the second
+(``APB_DECODE``, ``APB_RESPOND``), which is one wait state. A counter read is
+recognized in the setup phase and sent to ``hdq_rates`` at once
+(``APB_COUNTER``). The rates unit answers two cycles later, so counter reads
+and ERROR_COUNTS take three wait states. Writes act at the end of the access
+phase. PSLVERR is decided in the decode cycle for unmapped or unaligned
+addresses, writes to read-only registers, out-of-range values (checked on the
+byte-merged word), and TIME_SET while not stopped.
+
+Shadow, pending and active
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hdq_ctrl_config`` keeps three sets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Contents
+     - Written by
+   * - shadow
+     - 32 global words from 0x080, 5 words for each of the 16 channels
+     - APB writes, masked to the writable bits
+   * - pending
+     - the 8 lane-setting words (NORMAL_DEADTIME to VETO) and the channel
+       words
+     - COMMIT, which copies the shadow
+   * - active
+     - ``hdq_cfg_t``: 16 channel structs and the system struct
+     - apply (channels), COMMIT (system)
+
+COMMIT also writes the system settings (veto action, CPD mask, pairs,
+budget, reserve, share, ramp, seed, engineering period) straight into the
+active set, so they act in the next cycle. It marks all 16 channels pending
+and clears the time-out timer.
+
+A pending channel applies the set when its trigger status shows an idle
+sample. ``active_channel`` takes the composed struct at the next edge, and
+``ch_restart`` pulses if any front-end field changed (enable, mode, invert,
+trim, rise, flat, PZ, fast shift, baseline shift or slew). No channel applies
+in the COMMIT cycle itself, so an old pending set is never taken after a new
+one was copied. The pulse stage reads its settings four cycles after the
+trigger did, which is still before control can apply a new set to that
+channel.
+
+A channel that finds no idle sample within 524,288 cycles (131,072 sample
+periods) of the COMMIT takes the set by force. ``force_apply`` and
+``ch_restart`` go to the lane together, and the trigger closes any open event
+with FORCED. ``commit_done`` is raised when the last pending channel applies,
+``commit_forced`` on each forced apply.
+
+Triplication with vote and scrub is not built. All settings in use come out of
+``hdq_ctrl_config``, so the copies can be added there alone.
+
+Status
+~~~~~~
+
+STOPPED is set after 64 cycles in which ``ACQ_EN`` is 0, no channel has an
+event open or awaiting its report, and the scheduler is idle (empty buffer and
+no report at admission). Command bits (REALIGN, FLUSH, TIME_SET) are one-cycle
+pulses in the cycle after the write. Each ``IRQ_STATUS`` bit is set by its
+event a cycle later, and ``irq`` follows one cycle after that. An event in the
+clearing cycle wins.
+
+Rates and the engineering packet (``hdq_rates``)
+------------------------------------------------
+
+Each channel has 11 counters of 32 bits (FLUX, LOST, SENT, RESIDENT, LIVE,
+NORMAL, ULTRAWIDE, SATURATED, PILEUP, MERGED, VETOED). Increments are
+registered on entry, so each counter adder has a whole cycle. RESIDENT is a
+counter of its own that moves by ``flux - lost - sent`` (-4 to +1, summed
+before the entry register), so no read needs a subtraction. An assertion
+checks ``RESIDENT = FLUX - LOST - SENT`` on all channels in all cycles.
+
+A read of FLUX latches the channel's whole group and baseline. Later reads of
+the same channel, other than FLUX, return the latched values. The read value
+is registered once more before it goes to control, because the counter bank
+is wide and far from control.
+
+The engineering period counts sample periods (112,500 to the millisecond) from
+the first lock. A tick sets ``eng_pending``, and a tick that finds it still
+set counts as merged. At the grant the non-counter words (time code,
+baselines, status, error counts) are loaded into a 188-word bank. The counter
+words follow two cycles later, once they hold all increments up to the grant
+cycle. The bank then shifts out behind the header (sequence number from 0), so
+the packet is 189 words.
+
+RAMs and macros
+---------------
+
+Every RAM goes through ``hdq_ram_sp``. In simulation it is a behavioral
+one-port RAM whose read data holds until the next read, as the macros do. For
+synthesis ``rtl/asap7/hdq_ram_sp.sv`` maps each size to the ASAP7 fake macros
+and stops elaboration on a size it cannot tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Size
+     - Macros
+   * - delay line, one a lane
+     - 256 x 128
+     - 1 x ``fakeram_256x128`` each, 4 in all
+   * - buffer data
+     - 4,096 x 72
+     - 2 banks x 2 slices of ``fakeram7_2048x39``, 4 in all
+   * - buffer link
+     - 4,096 x 18
+     - 2 banks of ``fakeram7_2048x39``
+   * - buffer free FIFO
+     - 4,096 x 18
+     - 2 banks of ``fakeram7_2048x39``
+
+The tiled wrapper registers the bank of the last read, so ``rdata`` holds
+between reads. The other storage is in flops: the time packet FIFO (32 x 88),
+the staging FIFOs (4 x 16 x 64), the ahead FIFO (3 x 64), the baseline
+windows, the counter bank and the engineering bank (188 x 32).
+
+Reset and restart
+-----------------
+
+``rst_n`` asserts asynchronously and is released through ``hdq_rst_sync``, so
+the logic leaves reset on the second clock edge after ``rst_n`` rises. All
+control state has an asynchronous reset, including the configuration, which
+starts at ``CH_CFG_RESET`` and ``SYS_CFG_RESET`` from ``hdq_pkg``. Pipeline
+data registers have no reset, but the valid bits that qualify them do. RAM
+contents are not cleared.
+
+While reset is asserted, ``pready`` and ``tvalid`` are low. After it:
+
+* The lanes wait for their markers and lock, and all channels are invalid
+  until then.
+* The buffer rebuilds its free FIFO for 4,096 cycles, and reports that reach
+  admission before ``BUFFER_READY`` are dropped into LOST.
+* The shaper restarts each channel at its first sample, the baseline refills
+  its window, and the trigger waits for ``settled`` to drop and rise again
+  before it counts the channel live.
+* An APB access may start in the first cycle out of reset. A master that
+  entered its access phase during reset is picked up one cycle late and still
+  completes.
+
+A lock or relock restarts the lane's four channels (``hdq_top`` pulses
+``ch_restart`` when ``lane_locked`` rises). So does a commit that changes a
+front-end field, and a forced apply. A forced close after ``MAX_DURATION``
+makes the baseline reacquire without a shaper restart.
+
+Not built yet
+-------------
+
+Pairing, the constant-fraction timing and the triplication of the
+configuration are specified but not built. The veto stage passes every report
+through unpaired, every event carries NO_CFD with fraction 0, and
+``hdq_ctrl_config`` holds one copy of each set.

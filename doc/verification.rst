@@ -1,0 +1,521 @@
+Hawkesbury-DAQ verification
+===========================
+
+We verify the block in four layers. The RTL carries its own concurrent
+assertions (handshakes, FIFOs, the buffer's ownership of each address, slot
+order, the accounting identity) and they are on in all simulations. The
+hardest units have testbenches of their own that check each output against
+a model written from the specification. The top-level testbench drives the
+whole block like flight software and compares the stream with the Python
+reference model. The proofs cover what simulation misses most easily, the
+buffer losing or duplicating nothing and the service bound of the round
+robin.
+Expected values always come from a model or an independent implementation,
+never from the RTL.
+
+.. list-table:: Make targets
+   :header-rows: 1
+
+   * - Target
+     - What runs
+   * - ``make test TEST=name SEED=n``
+     - one test, unit (``unit_<unit>``) or top level
+   * - ``make test``
+     - the CI list ``dv/tests/ci.list``, in parallel
+   * - ``make coverage``
+     - the CI list in Verilator with line and branch coverage of ``rtl/``
+   * - ``make formal``
+     - all tasks of the ``.sby`` files in ``formal/``
+   * - ``make mutants``
+     - the rows of ``dv/mutants/mutants.csv``, each against its test
+   * - ``make lint``, ``make elab``
+     - Verilator and slang on both builds, and the synthesis elaboration check
+
+A test passes only when all its steps exit 0 and the simulation log holds
+``TEST PASSED``. A missing file, a model that cannot run, a time-out or a
+build failure is a failure. Top-level tests start ``hdq_top`` from a random
+two-state value drawn from the seed, and a unit test does the same for the
+modules named in its ``random_init`` file. Failing tests that are accepted for
+now are listed in ``dv/tests/known_issues.list`` (name, seed, reason), which
+does not exist yet.
+
+At present ``dv/tests/ci.list`` holds the 25 top-level tests and none of the
+unit tests, so the unit tests run only by name.
+
+Unit tests
+----------
+
+Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
+``gen.py`` that writes the stimulus and expected results, and an optional
+``check.py`` that reads the simulation logs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 26
+
+   * - Test
+     - Drives
+     - Checks
+     - Against
+   * - ``unit_lane_in``
+     - ``hdq_frame_align`` and ``hdq_lane_in`` from an ADC model: reset at
+       each phase of the framing, lanes one cycle early in either
+       direction, a late marker, REALIGN after the framing moved, markers over
+       three phases, a valid gap, test pattern on and off
+     - lock, delays and alignment errors, then each sample's value,
+       saturation flag, slot and index
+     - port-level model of the lock rule and of each channel's codes
+   * - ``unit_baseline``
+     - ``hdq_baseline`` with ``gen.py``'s four channels of 4,000 samples:
+       drift, pulses, gates, hold-offs, invalid stretches, restarts (some
+       straddling a block, some just before a block start), gate latency 1 to
+       24 cycles by seed
+     - ``y``, ``settled`` and the baseline of each output
+     - ``model.py``, the baseline rules in Python
+   * - ``unit_shaper``
+     - ``hdq_shaper`` with the behavioral RAM: NumPy waveforms with pulses,
+       pole-zero tails, steps and full-scale stretches, every rise from 1 to
+       128, flat tops of 0, 128 and random, extreme PZ values, restart pulses
+       0 to 3 cycles ahead, invalid gaps and a reset
+     - ``trap`` bit for bit, ``fast``, ``fast_sub``, ``settled`` and the
+       pass-through fields in each cycle, and the delay-line tap assertion
+     - ``check.py``, SciPy ``lfilter`` in float64 on each stretch between
+       restarts
+   * - ``unit_trigger``
+     - ``hdq_trigger`` and ``hdq_pulse`` of one lane: directed waveforms
+       (dead-time extension, pile-up window edges, class boundary, saturation
+       in fall runs, hold-off, forced close, aborted rises, restart arming,
+       commit in mid-pulse, forced apply, acquisition off) and a random
+       Poisson part
+     - status and gate of each sample, the applies, and each report with its
+       cycle, class, flags, payload and time
+     - ``check.py``, a sample-by-sample model of the trigger and pulse rules
+   * - ``unit_pairveto``
+     - ``hdq_pairveto`` with random opens on all channels, windows of 0, 5,
+       16, 100 and 1,023, flag and discard, a disabled CPD channel
+     - the VETO flag of each report, discards, VETOED increments, no report
+       lost
+     - interval model of the veto rule in the testbench
+   * - ``unit_timebase``
+     - ``hdq_timebase`` with a phase generator, PPS edges at all four phases,
+       UTC strobes, a TIME_SET, a wrap with PPS in the wrapping period, a
+       stalled sink
+     - the count in each cycle, the time packet words, drops
+     - reference counter and expected packet queue
+   * - ``unit_rates``
+     - ``hdq_rates`` with random increments, counter reads, grants, stalls
+       and a reset in mid-packet
+     - all read values, the group latch, engineering packets word by word,
+       merges, saturating error counts
+     - scoreboard of the counters
+   * - ``unit_evbuf``
+     - ``hdq_evbuf`` with random traffic and flushes, a full buffer,
+       back-to-back dequeues, an enqueue meeting the dequeue of the last
+       entry, single and double errors injected in data, link and free words,
+       reset in mid-traffic
+     - each dequeued event, list and free counts, error outputs
+     - per-channel queue model, and the ownership assertions
+   * - ``unit_sched``
+     - ``hdq_sched`` with ``hdq_evbuf``: reports on four lanes, time and
+       engineering sources, a sink with backpressure. Reports during the
+       rebuild, heavy random drop, full rate, several budgets, fairness with
+       one channel at ten times, a raised reserve with the buffer full, flush
+       with a packet on the stream and the sink stalled, uncorrectable data
+       and link words, reset in mid-traffic
+     - each counter increment and stream word, priority, instance
+       ID, budget rate, per-window shares
+     - admission model written from the specification, stream monitor
+   * - ``unit_ctrl``
+     - ``hdq_ctrl`` and ``hdq_ctrl_config`` from an APB master, a counter
+       emulator answering after 1 to 3 cycles and lane status with idle
+       samples
+     - each response, register value, command, apply, restart, interrupt
+       and the commit time-out, including an access in the first cycle after
+       reset and resets in mid-traffic
+     - cycle model of the register map and the commit
+   * - ``unit_ram_sp``
+     - the behavioral ``hdq_ram_sp`` at 4,096 x 72, 4,096 x 18 and 256 x 128
+       with random reads and writes
+     - read data, held between reads
+     - reference array
+   * - ``unit_ram_asap7``
+     - the synthesis wrapper with the macro models of ``dv/gate``, same sizes
+     - as ``unit_ram_sp``
+     - reference array
+
+Top-level testbench
+-------------------
+
+``dv/tb/tb.sv`` instantiates ``hdq_top`` with three behavioral models:
+
+* An ADC model that replays ``adc.bin``, which ``dv/model/gen.py`` generates
+  with NumPy at a fixed seed (Poisson arrivals, pulse shape of the GECAM
+  reference, ringing and saturation), and adds frame markers, lane skew and
+  valid gaps.
+* A PPS and UTC source.
+* A stream sink with seeded backpressure (always ready, random percentage,
+  fixed stalls, never ready) that checks the AXI4-Stream rules and logs each
+  packet with its first and last handshake cycle.
+
+Tests are tasks in ``dv/tests/<name>.svh`` that call the register operations
+(``apb_write(CH_THR(5), thr(40, 64))``, ``commit_and_wait()``,
+``start_acquisition()``) as flight software would. The testbench logs its
+inputs, the packets and the group reads. After the simulation
+``dv/model/check.py`` runs the reference model on those logs, compares the
+stream bit for bit and checks the test's targets.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 22 34 26 18
+
+   * - Test
+     - Procedure
+     - Checks
+     - Covers
+   * - ``normal_each_channel``
+     - thresholds and BASELINE_SUB on all channels, commit, one pulse a
+       channel
+     - one NORMAL event a channel, baseline on the pedestal, LIVE
+     - path from each lane to the stream
+   * - ``frame_lock_phase``
+     - reset released at each of the four phases with lane 1 one cycle late
+     - one event a channel, energies rising with the channel, opens 400
+       samples apart
+     - review: slot not locked to the marker, one cycle of skew
+   * - ``deadtime_extend``
+     - three pulses on channel 3, the second inside the dead time
+     - two events, the second is the third pulse, LIVE bound
+     - review: pulse that starts in dead time
+   * - ``forced_close``
+     - baseline upset on channel 6
+     - forced ULTRAWIDE event with the duration of ``MAX_DURATION``, then two
+       NORMAL events
+     - review: trigger that never closes
+   * - ``commit_mid_pulse``
+     - energy shift and thresholds committed while channel 9 is open
+     - only channel 9 pending, then none, energy ratio 2 across the commit
+     - settings without reset
+   * - ``threshold_commit_mid_pulse``
+     - thresholds raised while every channel is in mid-pulse
+     - old thresholds for the open pulse, small round unseen, large round
+       seen
+     - corner case: threshold commit in mid-pulse
+   * - ``commit_stuck_channel``
+     - FIXED thresholds under the pedestal, then a corrected commit
+     - channel 2 pending until the time-out, COMMIT_FORCED and COMMIT_DONE,
+       probe pulse NORMAL
+     - review: commit time-out
+   * - ``deadtime_pileup``
+     - three equal pulses with a long shaping window, the second in dead time
+     - the third pulse is PILED_UP
+     - review: pulse in dead time spoils the next energy
+   * - ``reset_mid_traffic``
+     - reset at 50 kcps with a random sink, then traffic again
+     - counters and CTRL back to reset values, lock and rebuild, traffic
+       after
+     - reset in mid-traffic
+   * - ``apb_first_cycle_after_reset``
+     - accesses in the last cycle of reset and the first cycle after it
+     - PREADY low in reset, write and read complete without PSLVERR
+     - access in the first cycle after reset
+   * - ``register_access``
+     - reset values, read-only, write-only, W1C, byte strobes, PPROT, range
+       limits, unmapped and unaligned addresses, TIME_SET while running
+     - all values and PSLVERR cases, no refused write reaches the set
+     - register map, review: TIME_SET only when stopped
+   * - ``time_rollover_pps_event``
+     - TIME_SET so that a PTime wrap, a PPS edge and an event open fall in
+       one sample period
+     - carry before PPS, both at STime 10, event at PTime 0
+     - corner case: rollover, PPS and event together
+   * - ``pps_fraction_phases``
+     - eight PPS edges walking through the four phases
+     - fraction, PPS count, time step between edges, PPS_PERIOD
+     - PPS latch with fraction
+   * - ``utc_capture``
+     - UTC strobes, two of them back to back
+     - UTC word and time step of each packet
+     - UTC capture
+   * - ``time_fifo_full``
+     - 40 PPS edges with the sink never ready
+     - 6 to 8 drops, TIME_FIFO_DROP, delivered plus dropped is 40
+     - review: time FIFO overflow
+   * - ``group_read_under_traffic``
+     - group reads of all channels at 100 kcps with a random sink
+     - identity and SENT against the stream on each read
+     - counters agree with the stream
+   * - ``veto_before``, ``veto_after``
+     - CPD on channel 15 opening 20 samples before or after each event,
+       flag then discard
+     - two flagged events, four VETOED, FLUX 2, CPD events never flagged
+     - veto window
+   * - ``veto_long_event``
+     - saturated events with a CPD hit 10 samples and 3,000 samples after the
+       open
+     - only the close hit vetoes, in both modes
+     - review: veto at the report point
+   * - ``flare_200k`` (``_short`` in CI)
+     - Poisson pulses at 200 kcps on all channels, unlimited link, 20 ms
+       (0.5 ms)
+     - LOST 0, each true pulse an event or in recorded dead time, LIVE
+       within 0.1 % of the model
+     - throughput target
+   * - ``pileup_132k`` (``_short`` in CI)
+     - one line at 132 kcps on channels 0 to 7 and 18 kcps on 8 to 15, 20 ms
+       (2 ms)
+     - fitted width at 132 kcps at most 1.10 times that at 18 kcps
+     - pile-up target
+   * - ``fairness_quarter`` (``_short`` in CI)
+     - budget a quarter of the offer, channel 7 at ten times the others, a
+       PPS every millisecond, 6 ms (2.5 ms)
+     - each backlogged channel at least 90 % of an equal share per 1 ms
+       window, no time packet dropped, nothing left after the drain
+     - fairness target, review: budget covers events only
+   * - ``sink_stall_eng_period``
+     - ENG_PERIOD 1 ms, sink stalled past a whole period
+     - merge counted, ENG_MERGED, engineering SENT against the stream
+     - corner case: sink stalled for an engineering period
+   * - ``sat_in_holdoff``
+     - pulses inside a saturated pulse's hold-off, one saturating again
+     - SATURATED event, then only the pulse after every hold-off
+     - corner case: pulse in hold-off, review: saturation outside an event
+   * - ``highgain_sat_lowgain_ok``
+     - pair 2 of channels 4 and 5, high gain saturated, then a small pulse
+     - low gain kept for the saturated pulse, high gain for the small one,
+       MERGED on both
+     - corner case: high gain saturated, review: pairing
+
+Pairing is not built, so ``highgain_sat_lowgain_ok`` fails. The reference
+model refuses a run it does not cover (a second reset, a command, a forced
+apply, pairing or test pattern) rather than guess, so the tests that need
+one of these fail their model check until the model covers them.
+
+Reference model
+---------------
+
+``dv/model/hdq_model`` is the block's one transaction-level model, written
+from the specification without reading the RTL. It works at event level, is
+bit exact, and covers input trim, baseline, exact-integer trapezoid and fast filter,
+trigger, dead time, hold-off, forced close, live time, classes, pile-up and
+report point, veto, admission with the LFSR drop, the accounting and the time
+packets. Admission takes the departure cycle of each packet from the sink's
+log, so it predicts each drop for a given seed. CFD timing follows the
+specification's interim rule (fraction 0, NO_CFD). The model's own tests
+(``python3 -m pytest`` in ``dv/model``) check the trapezoid against SciPy's
+``lfilter`` bit for bit, and against an ideal real-valued pole-zero within the
+rounding bound of the specification.
+
+Invariants in the testbench
+---------------------------
+
+These checks run on all packets and group reads of the top-level tests:
+
+* Per channel, FLUX - LOST - RESIDENT = SENT on each group read and in each
+  engineering packet, which is accepted = sent + dropped + resident.
+* SENT of a group read lies between the event packets on the stream at the
+  FLUX read's setup edge and at its completion edge, and SENT in an
+  engineering packet equals the event packets before it.
+* Event times never decrease within a channel. Each event is placed by the
+  last carry packet, and a LOAD carry starts a new scale.
+* Every class meets its Table 1 rule under the settings before or after the
+  last commit.
+* NO_CFD is set and the fraction is 0. PAIRED and GAIN_LOW appear only with a
+  pair enabled, and VETO only on a channel outside a non-empty CPD mask.
+* Each header carries ``instance_id`` and a known type, every packet has the
+  length of its type, and engineering sequence numbers count up from 0.
+* The sink checks the stream rules. TVALID holds until the handshake, TDATA
+  and TLAST stay while stalled, TVALID is low in reset, no bit is unknown,
+  and no packet runs over 1,024 words.
+* A watchdog fails a test with no handshake for its stall limit or past its
+  cycle budget.
+
+Formal proofs
+-------------
+
+The proofs run in SymbiYosys on Yosys with ``read_slang``. The times are from
+one run of each task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 14 18 12
+
+   * - Task
+     - Property
+     - Size
+     - Mode
+     - Time
+   * - ``evbuf`` ``bmc4``
+     - Every channel gets its numbered events back once each, in order, on
+       its own list. List counts match the events in flight, and free plus
+       listed is the whole buffer. The ownership model holds (a prefetched
+       address is free, an enqueue writes the prefetched address, a dequeue
+       frees its own list's head, heads and tails belong to their list).
+     - 4 entries, 4 channels
+     - BMC from reset, depth 20
+     - 45 s
+   * - ``evbuf`` ``bmc8``
+     - as ``bmc4``
+     - 8 entries, 4 channels
+     - BMC from reset, depth 24
+     - 72 s
+   * - ``evbuf`` ``cover``
+     - a third event of one channel comes back, the buffer fills, a response
+       follows a flush
+     - 4 entries, 4 channels
+     - cover, depth 24
+     - 10 s
+   * - ``sched`` ``prove4``
+     - a channel that keeps requesting is granted before 4 grants go to
+       others, and the pick always has a request
+     - 4 channels
+     - k-induction, depth 12
+     - 3 s
+   * - ``sched`` ``prove8``
+     - as ``prove4`` with 8 grants
+     - 8 channels
+     - k-induction, depth 12
+     - 3 s
+   * - ``sched`` ``cover4``
+     - the longest wait (3 other grants, then the watched channel) is reached
+     - 4 channels
+     - cover, depth 12
+     - 3 s
+
+The buffer proofs are bounded and include the free-list rebuild (4 or 8
+cycles) in their depth. The round-robin proof is on ``hdq_sched_poll`` alone,
+so the bound counts dequeue grants. The stream can show up to three more
+event packets that were dequeued ahead.
+
+The ownership assertions of ``hdq_evbuf`` and the pick assertion of
+``hdq_sched_poll`` also run as concurrent SVA in all simulations. The service
+bound has no SVA form, and ``unit_sched`` and ``fairness_quarter`` measure
+the shares instead. The proofs that the time base's carry is exact and that
+the classifier honours the hold-off are not written yet.
+
+Mutants
+-------
+
+``dv/mutants/draw.py`` draws 30 lines of ``rtl/hdq_*.sv`` (the package and the
+wrappers left out, as are declarations and checker code) and gives each one
+fault. The lines are shuffled with ``shuf`` from a random source built from a
+fixed seed, 15 from control lines (a condition, a case, a select, or a name
+such as ``valid``, ``count`` or ``state``) and 15 from the rest, taken from
+the units in turn. Each line's fault is drawn the same way from the
+operators that apply to it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Example
+   * - invert condition
+     - ``if (a)`` to ``if (!(a))``
+   * - swap ``==`` and ``!=``
+     - ``x == y`` to ``x != y``
+   * - ``<`` to ``<=``
+     - also ``>`` to ``>=`` and ``>=`` to ``>``
+   * - off-by-one constant
+     - ``4'd7`` to ``4'd8``
+   * - drop a term
+     - ``a && b`` to ``a``
+   * - swap operands
+     - ``a - b`` to ``b - a``
+   * - stuck-at enable
+     - ``push <= x;`` to ``push <= '0;``
+   * - swap and/or
+     - ``&&`` to ``||``, ``&`` to ``|``
+   * - swap ``+`` and ``-``
+     - ``a + b`` to ``a - b``
+
+Each mutant is run against its unit's test, or a named top-level test for a
+unit without one. ``dv/mutants/run.py`` applies it
+to a copy of the tree and runs that test there. A survivor gets a new test or
+is shown equivalent, and at most two may be waived in
+``dv/mutants/waivers.list`` with a reason. Rows are only ever appended, and a
+row leaves the table only when its line is gone or it does not build.
+
+The table ``dv/mutants/mutants.csv`` keeps one row a mutant with its id,
+unit, file and line, the old text, the new text, and the test and seed that
+must catch it. It is still empty. No line has been drawn and no mutant has
+been run, so there is no table of results yet.
+
+Coverage
+--------
+
+``make coverage`` runs the CI list in Verilator with ``--coverage-line`` and
+``--coverage-user`` and merges the results of all tests. It fails when line
+or branch coverage of ``rtl/`` is below 90 %. There are no exclusions. The
+``ifndef SYNTHESIS`` checker code counts like any other line, since it runs in
+all simulations. No coverage run has been recorded yet.
+
+Cover points
+~~~~~~~~~~~~
+
+Verilator gives covergroups no usable figure, so we write each cover point as
+a check at the end of the run that fails the test when the point was not
+reached. The rest are still planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Unit
+     - Cover point
+     - Where
+   * - lane_in
+     - lock at each reset phase, a lane early and late, alignment error
+       after lock, relock on moved framing, no lock on markers over three
+       phases, test-pattern mismatches counted
+     - ``unit_lane_in`` (directed)
+   * - baseline
+     - each ``B`` from 3 to 6, a restart straddling a block, a slew-limited
+       step, a refill after reacquisition
+     - drawn by ``unit_baseline``, not yet checked as reached
+   * - shaper
+     - every rise from 1 to 128 with at least 40 settled samples, ``l`` and
+       ``k + l`` delays from 1 to 24, flat tops 0 and 128, restart pulses 0
+       to 3 cycles ahead, restart by an invalid sample, by the first sample
+       after reset and on a settled channel
+     - ``unit_shaper`` ``check.py``
+   * - shaper
+     - each tap served from the assembly flops and from the window, a
+       restart with and ahead of its sample, settled output
+     - SVA cover properties in ``hdq_shaper`` and ``hdq_shaper_delay``
+   * - trigger, pulse
+     - each class, PILED_UP, forced close, opens that are not events,
+       hold-off samples, reacquisition, applies at idle, restarts, forced
+       applies, clamped energies
+     - ``unit_trigger`` ``check.py``
+   * - pairveto
+     - vetoed and clean events, discards, windows 0 and 1,023
+     - ``unit_pairveto``
+   * - timebase
+     - PPS at each phase, wrap and PPS in one period, TIME_SET, FIFO full
+     - ``unit_timebase`` (directed)
+   * - evbuf
+     - buffer full, back-to-back dequeues of one channel, single and double
+       errors in each RAM, flush and reset under traffic
+     - ``unit_evbuf`` (directed, back-to-back count checked)
+   * - sched
+     - random drops, a raised reserve honoured, flush with a packet on the
+       stream, budget settings, priority packets
+     - ``unit_sched`` (counts checked)
+   * - rates
+     - merged ticks, ticks while streaming, latched reads, reads of other
+       channels, saturating error count, stalls, reset, grant in a tick cycle
+     - ``unit_rates`` (checked)
+   * - ctrl
+     - each PSLVERR case (unmapped, read-only, counter write, range,
+       TIME_SET), applies at idle, forced apply, restart and none, second
+       COMMIT while pending, COMMIT_DONE, first-cycle access, reset in
+       mid-traffic, interrupt rise and clear, partial strobes
+     - ``unit_ctrl`` (checked)
+   * - top
+     - each test above reaching its own case
+     - the test's own checks
+
+Results
+-------
+
+The measured figures are in the README, produced by ``make test``,
+``make coverage``, ``make formal``, ``make mutants`` and ``make synth``.
