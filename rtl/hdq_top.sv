@@ -1,6 +1,6 @@
 // Hawkesbury-DAQ pulse processor and event aggregator, one instance of sixteen channels.
-// Four lanes turn ADC samples into event reports, the pairing and veto stage merges
-// and marks them, the scheduler admits them into the shared buffer and sends them
+// Four lanes turn ADC samples into event reports, the veto stage marks or discards
+// them, the scheduler admits them into the shared buffer and sends them
 // on the stream behind time and engineering packets. Control holds the one
 // configuration struct that every unit reads.
 module hdq_top
