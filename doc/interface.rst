@@ -266,8 +266,9 @@ After reset ``b`` is 0.
 use, as a signed 16-bit value. After reacquisition the channel counts as
 settled, and the new ``b`` is used, from the first sample of block ``j8 + 2``,
 where ``j8`` is the eighth accepted block. A block uses the ``B`` and slew in
-force at its first sample, and a block with an invalid sample is never
-accepted.
+force at its first sample, and a block with an invalid sample, or one across
+which the sample index does not advance by one per sample (a TIME_SET load),
+is never accepted.
 
 Shaping
 ~~~~~~~
