@@ -1,0 +1,720 @@
+"""One channel from ADC codes to Schmitt opens, events and live samples."""
+
+from __future__ import annotations
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import shaping
+from .config import MODE_FIXED, ChannelConfig
+
+ADC_FULL_SCALE = 16383
+SAMPLE_MAX = 32767
+SAMPLE_MIN = -32768
+DURATION_MAX = 65535
+BASELINE_BLOCKS = 8
+NEVER = 1 << 62
+
+# Window lengths. A busy window must usually reach past the close plus the
+# undershoot guard, so it is longer than a quiet one.
+QUIET_HORIZON = 256
+BUSY_HORIZON = 768
+LARGEST_HORIZON = 1 << 16
+
+CLASS_NORMAL = 0
+CLASS_ULTRAWIDE = 1
+CLASS_SATURATED = 2
+
+
+class UnsupportedCase(RuntimeError):
+    """The stimulus reaches a case that the model does not cover, so no result is given."""
+
+
+@dataclass
+class ChannelEvent:
+    channel: int
+    open: int
+    qualified: int
+    close: int
+    close_last: int
+    forced: bool
+    saturated: bool
+    config: ChannelConfig
+    energy: int = 0
+    event_class: int = CLASS_NORMAL
+    duration: int = 0
+    piled_up: bool = False
+    report: int = 0
+
+
+@dataclass
+class Commit:
+    """A pending set: first sample whose status may take it, and the sample of the forced apply."""
+
+    sample: int
+    config: ChannelConfig
+    timeout: int = NEVER
+
+
+@dataclass
+class ChannelResult:
+    channel: int
+    events: list
+    opens: np.ndarray
+    live: np.ndarray
+    trap: np.ndarray
+    y: np.ndarray
+    baseline: np.ndarray
+    applied: list
+
+
+def _spans_mask(length: int, spans) -> np.ndarray:
+    edges = np.zeros(length + 1, dtype=np.int32)
+    for start, end in spans:
+        start, end = max(start, 0), min(end, length)
+        if start < end:
+            edges[start] += 1
+            edges[end] -= 1
+    return np.cumsum(edges[:-1]) > 0
+
+
+def _holdoff(sat: np.ndarray, length: int) -> np.ndarray:
+    counts = np.concatenate([[0], np.cumsum(sat, dtype=np.int64)])
+    index = np.arange(1, len(sat) + 1)
+    return (counts[index] - counts[np.maximum(index - length, 0)]) > 0
+
+
+def _first_run(flags: np.ndarray, positions, start: int, need: int, carry: int):
+    """First run of `need` flagged samples from local index `start`, counting valid samples only.
+
+    Returns (hit, carried, tail, tail_start): hit is the local index where the run
+    qualifies or None, carried tells that the run began before `start`, and tail
+    and tail_start describe the run still open at the end of the window.
+    """
+    if positions is None:
+        index = None
+        seq = flags[start:]
+        offset = start
+    else:
+        index = positions[np.searchsorted(positions, start) :]
+        seq = flags[index]
+        offset = 0
+
+    def local(k):
+        return int(index[k]) if index is not None else offset + k
+
+    size = len(seq)
+    begin = 0
+    if carry:
+        more = need - carry
+        falses = np.flatnonzero(~seq[: more])
+        if not len(falses):
+            if size >= more:
+                return local(more - 1), True, 0, None
+            return None, True, carry + size, None
+        begin = int(falses[0]) + 1
+    rest = seq[begin:]
+    if len(rest) >= need:
+        sums = np.cumsum(rest, dtype=np.int32)
+        window = sums[need - 1 :].copy()
+        window[1:] -= sums[: len(sums) - need]
+        hits = np.flatnonzero(window == need)
+        if len(hits):
+            end = begin + int(hits[0]) + need - 1
+            return local(end), False, 0, local(end - need + 1)
+    falses = np.flatnonzero(~rest)
+    tail = len(rest) - (int(falses[-1]) + 1 if len(falses) else 0)
+    if tail == 0:
+        return None, False, 0, None
+    if tail == len(rest) and carry and begin == 0:
+        return None, True, carry + tail, None
+    return None, False, tail, local(size - tail)
+
+
+class ChannelModel:
+    def __init__(self, channel, code, over_range, valid, acq, config: ChannelConfig, commits=(), pad: int = 0):
+        self.channel = channel
+        code = np.asarray(code, dtype=np.int64)
+        over_range = np.asarray(over_range, dtype=bool)
+        valid = np.asarray(valid, dtype=bool)
+        acq = np.asarray(acq, dtype=bool)
+        if pad:
+            # the replay repeats the last record after the file ends
+            code = np.concatenate([code, np.full(pad, code[-1])])
+            over_range = np.concatenate([over_range, np.full(pad, over_range[-1])])
+        if len(valid) < len(code):
+            valid = np.concatenate([valid, np.full(len(code) - len(valid), valid[-1])])
+        if len(acq) < len(code):
+            acq = np.concatenate([acq, np.full(len(code) - len(acq), acq[-1])])
+        valid, acq = valid[: len(code)], acq[: len(code)]
+        self.code, self.over_range, self.valid, self.acq = code, over_range, valid, acq
+        self.samples = len(code)
+        n = self.samples
+
+        self.x = np.zeros(n, dtype=np.int64)
+        self.sat = np.zeros(n, dtype=bool)
+        self.y = np.zeros(n, dtype=np.int64)
+        self.u = np.zeros(n, dtype=np.int64)
+        self.f = np.zeros(n, dtype=np.int64)
+        self.above = np.zeros(n, dtype=bool)
+        self.below = np.zeros(n, dtype=bool)
+        self.ok = np.zeros(n, dtype=bool)
+        self.b_used = np.zeros(n, dtype=np.int64)
+        self.enable = np.zeros(n, dtype=bool)
+
+        # the filters restart at the first valid sample after an invalid one
+        first_valid = np.flatnonzero(valid & ~np.concatenate([[False], valid[:-1]]))
+        self.gap_restarts = first_valid[first_valid > 0]
+        self.fstart = np.zeros(n, dtype=np.int64)
+        marks = np.zeros(n, dtype=np.int64)
+        marks[self.gap_restarts] = self.gap_restarts
+        self.fstart = np.maximum.accumulate(marks)
+
+        self.commits = sorted(commits, key=lambda commit: commit.sample)
+        self.pending = None
+        self.scheduled = None
+        self.tcfg = config
+        self.fcfg = config
+        self.applied = [(0, config, True, False)]
+
+        self.trig_open = False
+        self.rise_count = 0
+        self.rise_start = -1
+        self.fall_count = 0
+        self.fall_start = -1
+        self.open = self.qualified = -1
+        self.first_sat = -1
+        self.is_event = False
+        self.dead_end = 0
+        self.guard_end = 0
+        self.last_report = -1
+
+        self.opens: list[tuple[int, bool]] = []
+        self.open_spans: list[tuple[int, int]] = []
+        self.dead_spans: list[tuple[int, int]] = []
+        self.await_spans: list[tuple[int, int]] = []
+        self.unsettled: list[tuple[int, int]] = []
+        self.events: list[ChannelEvent] = []
+        self.restarts: list[int] = []
+
+        self.b = 0
+        self.window: list[int] = []
+        self.recovery = False
+        self._set_input(config, 0)
+        self._set_holdoff(config, 0)
+
+    # input, hold-off and block sums
+
+    def _set_input(self, cfg: ChannelConfig, start: int) -> None:
+        corrected = ADC_FULL_SCALE - self.code[start:] if cfg.invert else self.code[start:]
+        self.x[start:] = corrected + cfg.trim
+        self.sat[start:] = (self.over_range[start:] | (corrected == ADC_FULL_SCALE)) & self.valid[start:]
+        self.prefix = np.concatenate([[0], np.cumsum(self.x)])
+        self.x_low, self.x_high = int(self.x.min()), int(self.x.max())
+        self.all_valid = bool(self.valid.all())
+        self.sat_positions = np.flatnonzero(self.sat)
+
+    def _set_holdoff(self, cfg: ChannelConfig, start: int) -> None:
+        if start == 0:
+            self.holdoff = _holdoff(self.sat, cfg.sat_holdoff)
+        else:
+            self.holdoff[start:] = _holdoff(self.sat[start:], cfg.sat_holdoff)
+        ends = np.flatnonzero(self.holdoff[:-1] & ~self.holdoff[1:]) + 1
+        self.holdoff_ends = ends
+
+    def _block_sums(self, first: int, last: int) -> np.ndarray:
+        size = self.size
+        starts = np.arange(first, last) * size
+        ends = np.minimum(starts + size, self.samples)
+        return self.prefix[ends] - self.prefix[np.minimum(starts, self.samples)]
+
+    # baseline
+
+    def _restart(self, sample: int, unsettled_from: int) -> None:
+        cfg = self.fcfg
+        self.restarts.append(sample)
+        self.fstart[sample:] = np.maximum(self.fstart[sample:], sample)
+        self.size = 1 << cfg.baseline_shift
+        self.shift = cfg.baseline_shift
+        self.b_after = np.full(self.samples // self.size + 4, self.b, dtype=np.int64)
+        self.decided = sample // self.size
+        self.recovery = False
+        self.shaping_settled = sample + 2 * cfg.rise + cfg.flat
+        self._reacquire(sample, unsettled_from)
+
+    def _reacquire(self, sample: int, unsettled_from: int) -> None:
+        """Empty the window and find the eighth block accepted from `sample` on."""
+        self.mode = "reacq"
+        self.window = []
+        self.accept_from = sample
+        self._plan_reacquisition(unsettled_from)
+
+    def _plan_reacquisition(self, unsettled_from: int) -> None:
+        size = self.size
+        first = -(-self.accept_from // size)
+        needed = BASELINE_BLOCKS - len(self.window)
+        clean = self.valid & ~self.sat & ~self.holdoff
+        self.j8 = None
+        count = 256
+        while first < self.samples // size:
+            last = min(first + count, self.samples // size)
+            ok = clean[first * size : last * size].reshape(-1, size).all(axis=1)
+            hits = np.flatnonzero(ok)
+            if len(hits) >= needed:
+                picked = first + hits[:needed]
+                self.j8 = int(picked[-1])
+                sums = [int(value) for value in self.prefix[(picked + 1) * size] - self.prefix[picked * size]]
+                self.reacq_window = (self.window + sums)[-BASELINE_BLOCKS:]
+                break
+            needed -= len(hits)
+            first = last
+            count *= 4
+        settled = NEVER if self.j8 is None else max((self.j8 + 2) * size, self.shaping_settled)
+        if self.unsettled and self.unsettled[-1][0] == unsettled_from:
+            self.unsettled[-1] = (unsettled_from, settled)
+        else:
+            self.unsettled.append((unsettled_from, settled))
+
+    def _finish_reacquisition(self) -> None:
+        self.window = self.reacq_window
+        target = sum(self.window) >> (self.shift - 1)
+        self.b = target
+        self.b_after[self.j8 + 2] = target
+        self.decided = self.j8 + 1
+        self.mode = "normal"
+
+    def _sync_recovery(self, sample: int) -> None:
+        if len(self.holdoff_ends) and self.holdoff_ends[0] <= sample:
+            passed = np.searchsorted(self.holdoff_ends, sample, side="right")
+            if passed:
+                self.recovery = True
+                self.holdoff_ends = self.holdoff_ends[passed:]
+
+    def _decide(self, first: int, accepted: np.ndarray, commit: bool) -> np.ndarray:
+        """b after each block from `first` on, given which are accepted."""
+        count = len(accepted)
+        values = np.empty(count, dtype=np.int64)
+        window = list(self.window)
+        b, recovery = self.b, self.recovery
+        sums = self._block_sums(first, first + count)
+        index = 0
+        slew = self.fcfg.baseline_slew
+        while index < count and recovery:
+            if accepted[index]:
+                window = (window + [int(sums[index])])[-BASELINE_BLOCKS:]
+                target = sum(window) >> (self.shift - 1)
+                step = target - b
+                if abs(step) <= slew:
+                    b, recovery = target, False
+                else:
+                    b += slew if step > 0 else -slew
+            values[index] = b
+            index += 1
+        if index < count:
+            picked = np.flatnonzero(accepted[index:]) + index
+            if len(picked):
+                history = np.concatenate([np.array(window, dtype=np.int64), sums[picked]])
+                rolling = np.cumsum(history)
+                rolling[BASELINE_BLOCKS:] -= rolling[:-BASELINE_BLOCKS].copy()
+                if len(window) < BASELINE_BLOCKS:
+                    raise UnsupportedCase("a normal block decision with fewer than eight blocks in the window")
+                targets = rolling[len(window) :] >> np.int64(self.shift - 1)
+                steps = np.zeros(count - index, dtype=np.int64)
+                steps[picked - index] = 1
+                which = np.cumsum(steps)
+                values[index:] = np.concatenate([[b], targets])[which]
+                window = [int(value) for value in history[-BASELINE_BLOCKS:]]
+                b = int(values[-1])
+            else:
+                values[index:] = b
+        if commit:
+            self.window, self.b, self.recovery = window, b, recovery
+            self.b_after[first + 2 : first + 2 + count] = values
+            self.decided = first + count
+        return values
+
+    # filters over a window
+
+    def _filters(self, start: int, stop: int):
+        cfg, tcfg = self.fcfg, self.tcfg
+        size = self.size
+        first, last = start // size, (stop - 1) // size
+        used = np.repeat(self.b_after[first : last + 1], size)[start - first * size : stop - first * size]
+        valid = self.valid[start:stop]
+        x = self.x[start:stop]
+        y = x - ((used + 8) >> 4)
+        if self.x_low - self.b_after[first : last + 1].max() // 16 - 1 < SAMPLE_MIN or self.x_high - self.b_after[first : last + 1].min() // 16 + 1 > SAMPLE_MAX:
+            np.clip(y, SAMPLE_MIN, SAMPLE_MAX, out=y)
+        gaps = not self.all_valid and not valid.all()
+        if gaps:
+            y[~valid] = 0
+        u = x.copy() if cfg.mode == MODE_FIXED else y
+        if gaps:
+            u[~valid] = 0
+        width = 1 << cfg.fast_shift
+        base = start - width + 1
+        if base >= 0 and self.fstart[stop - 1] <= base:
+            sums = np.cumsum(np.concatenate([[0], self.u[base:start], u]))
+            f = (sums[width:] - sums[:-width]) >> np.int64(cfg.fast_shift)
+        else:
+            base = max(base, 0)
+            sums = np.cumsum(np.concatenate([[0], self.u[base:start], u]))
+            index = np.arange(start, stop)
+            low = np.maximum(np.maximum(index - width + 1, self.fstart[start:stop]), base)
+            f = (sums[index - base + 1] - sums[low - base]) >> np.int64(cfg.fast_shift)
+        above = f > tcfg.thr_hi
+        below = f < tcfg.thr_lo
+        if gaps:
+            above &= valid
+            below &= valid
+        self.b_used[start:stop] = used
+        self.y[start:stop], self.u[start:stop], self.f[start:stop] = y, u, f
+        self.above[start:stop], self.below[start:stop] = above, below
+        return valid, above, below
+
+    # phases
+
+    def _quiet(self, pos: int, stop: int) -> int:
+        """Trigger closed and every block accepted until the first sample that is not."""
+        size = self.size
+        self._sync_recovery(pos)
+        first = pos // size
+        last = (stop - 1) // size
+        accepted = np.ones(last - first + 1, dtype=bool)
+        if pos % size and not self.ok[first * size : pos].all():
+            accepted[0] = False
+        accepted &= np.arange(first, last + 1) * size >= self.accept_from
+        saved = self.b_after[first + 2 : last + 3].copy()
+        recovering = self.recovery
+        speculated = self._decide(first, accepted, commit=False)
+        self.b_after[first + 2 : last + 3] = speculated
+        valid, above, _ = self._filters(pos, stop)
+        breaks = np.flatnonzero(~valid | self.sat[pos:stop] | above)
+        end = pos + int(breaks[0]) if len(breaks) else stop
+        landing = None
+        if self.pending is not None and max(pos, self.pending.sample) < end:
+            landing = max(pos, self.pending.sample)
+            end = landing + 1
+        self.b_after[first + 2 : last + 3] = saved
+        self.ok[pos:end] = True
+        self.rise_count = 0
+        done = end // size
+        if done > first and recovering:
+            accepted = self.ok[first * size : done * size].reshape(-1, size).all(axis=1)
+            accepted &= np.arange(first, done) * size >= self.accept_from
+            self._decide(first, accepted, commit=True)
+        elif done > first:
+            # blocks that end before the break were accepted as guessed
+            count = done - first
+            picked = np.flatnonzero(accepted[:count])
+            if len(picked):
+                sums = self._block_sums(first, done)[picked]
+                self.window = (self.window + [int(value) for value in sums])[-BASELINE_BLOCKS:]
+            self.b = int(speculated[count - 1])
+            self.b_after[first + 2 : done + 2] = speculated[:count]
+            self.decided = done
+        if landing is not None:
+            self._land(landing)
+        return end
+
+    def _busy(self, pos: int, stop: int, stop_when_quiet: bool) -> int:
+        """Blocks rejected (or decided by reacquisition) while the trigger state machine runs."""
+        size = self.size
+        first = self.decided
+        self.b_after[first + 2 : (stop - 1) // size + 3] = self.b
+        valid, above, below = self._filters(pos, stop)
+        end, reason = self._machine(pos, stop, valid, above, below, stop_when_quiet)
+        self.ok[pos:end] = False
+        if self.mode == "normal":
+            done = end // size
+            if done > self.decided:
+                self._decide(self.decided, np.zeros(done - self.decided, dtype=bool), commit=True)
+        if reason == "forced":
+            self._reacquire(end, end - 1)
+        elif reason == "land":
+            self._land(end - 1)
+        return end
+
+    def _eventable(self, sample: int) -> bool:
+        if not (self.enable[sample] and self.acq[sample] and self.valid[sample]):
+            return False
+        if sample < self.dead_end or sample <= self.last_report or self.holdoff[sample]:
+            return False
+        for start, end in reversed(self.unsettled):
+            if start <= sample < end:
+                return False
+        index = np.searchsorted(self.gap_restarts, sample, side="right") - 1
+        if index >= 0:
+            gap = int(self.gap_restarts[index])
+            if sample < gap + 2 * self.fcfg.rise + self.fcfg.flat:
+                return False
+        return True
+
+    def _machine(self, pos, stop, valid, above, below, stop_when_quiet):
+        cfg = self.tcfg
+        length = stop - pos
+        positions = None if valid.all() else np.flatnonzero(valid)
+        sat = self.sat[pos:stop]
+        holdoff = self.holdoff[pos:stop]
+        quiet_at = idle_at = None
+        i = 0
+        while i < length:
+            if not self.trig_open:
+                hit, carried, tail, tail_start = _first_run(above, positions, i, cfg.rise_qual, self.rise_count)
+                stops = []
+                if stop_when_quiet:
+                    if quiet_at is None:
+                        quiet_at = np.flatnonzero(valid & ~above & ~sat & ~holdoff)
+                    frm = max(i, self.dead_end - pos, self.guard_end - pos)
+                    k = np.searchsorted(quiet_at, frm)
+                    if k < len(quiet_at):
+                        stops.append((int(quiet_at[k]), "quiet"))
+                if self.pending is not None and self.pending.sample < stop:
+                    if idle_at is None:
+                        idle_at = np.flatnonzero(valid & ~above & ~holdoff)
+                    frm = max(i, self.dead_end - pos, self.pending.sample - pos)
+                    k = np.searchsorted(idle_at, frm)
+                    if k < len(idle_at):
+                        stops.append((int(idle_at[k]), "land"))
+                if stops:
+                    at, reason = min(stops)
+                    if hit is None or at < hit:
+                        self.rise_count = 0
+                        if reason == "land":
+                            return pos + at + 1, reason
+                        return pos + at, reason
+                if hit is None:
+                    self.rise_count = tail
+                    if tail_start is not None:
+                        self.rise_start = pos + tail_start
+                    return stop, None
+                opened = self.rise_start if carried else pos + tail_start
+                self._open(opened, pos + hit)
+                i = hit + 1
+                continue
+
+            holdoff_end = self.open + cfg.sat_holdoff
+            flags = below
+            if 0 <= self.first_sat < holdoff_end and self.first_sat < stop and holdoff_end > pos:
+                flags = below.copy()
+                flags[max(self.first_sat - pos, 0) : max(holdoff_end - pos, 0)] = False
+            hit, carried, tail, tail_start = _first_run(flags, positions, i, cfg.fall_qual, self.fall_count)
+            limit = self.open + cfg.max_duration if self.is_event else NEVER
+            if limit <= self.qualified:
+                raise UnsupportedCase("MAX_DURATION shorter than the rise qualification")
+            if hit is not None and pos + hit < limit:
+                close = self.fall_start if carried else pos + tail_start
+                self._close(close, pos + hit, False)
+                i = hit + 1
+                continue
+            if limit < stop:
+                self._close(limit, limit, True)
+                return limit + 1, "forced"
+            self.fall_count = tail
+            if tail_start is not None:
+                self.fall_start = pos + tail_start
+            return stop, None
+        return stop, None
+
+    def _open(self, opened: int, qualified: int) -> None:
+        self.trig_open = True
+        self.open, self.qualified = opened, qualified
+        self.is_event = self._eventable(opened)
+        index = np.searchsorted(self.sat_positions, opened)
+        self.first_sat = int(self.sat_positions[index]) if index < len(self.sat_positions) else -1
+        self.rise_count = 0
+        self.fall_count = 0
+        self.opens.append((opened, self.is_event))
+
+    def _close(self, close: int, last: int, forced: bool) -> None:
+        cfg = self.tcfg
+        saturated = 0 <= self.first_sat <= close
+        self.guard_end = max(self.guard_end, close + cfg.normal_deadtime)
+        self.open_spans.append((self.qualified + 1, last + 1))
+        if self.is_event:
+            dead = max(self.open + cfg.normal_deadtime, close)
+            if saturated:
+                dead = max(dead, self.open + cfg.sat_holdoff)
+            self.dead_end = max(self.dead_end, dead)
+            self.dead_spans.append((self.open, dead))
+            report = max(last, self.open + cfg.peak_delay + cfg.pileup_guard, self.open + cfg.veto_window + cfg.rise_qual - 1)
+            self.last_report = report
+            self.await_spans.append((self.open, report + 1))
+            event = ChannelEvent(self.channel, self.open, self.qualified, close, last, forced, saturated, cfg)
+            event.report = report
+            self.events.append(event)
+        self.trig_open = False
+        self.rise_count = 0
+        self.fall_count = 0
+
+    # configuration
+
+    def _land(self, sample: int, forced: bool = False) -> None:
+        """Take the pending set at `sample`: trigger settings from the next sample, filters from sample + 4."""
+        new = self.pending.config
+        old = self.fcfg
+        self.pending = None
+        restart = forced or new.restarts_from(old)
+        self.applied.append((sample, new, restart, forced))
+        self.tcfg = new
+        if new.invert != old.invert or new.trim != old.trim:
+            self._set_input(new, min(sample + 5, self.samples))
+        self._set_holdoff(new, min(sample + 1, self.samples))
+        self.scheduled = (sample + 4, new, restart)
+        if restart:
+            self.unsettled.append((sample + 1, NEVER))
+        elif self.mode == "reacq":
+            self._plan_reacquisition(self.unsettled[-1][0])
+
+    def _switch_filters(self, sample: int) -> None:
+        _, new, restart = self.scheduled
+        self.scheduled = None
+        self.fcfg = new
+        self.enable[sample:] = new.enable
+        if restart:
+            self._restart(sample, self.unsettled[-1][0])
+
+    def _force_apply(self, sample: int) -> None:
+        """The commit time-out: close what is open, end dead time and hold-off, restart."""
+        last = sample - 1
+        if self.trig_open:
+            if self.is_event:
+                self._close(last, last, True)
+            else:
+                self._close(last, last, False)
+        self.dead_end = min(self.dead_end, sample)
+        self.dead_spans = [(start, min(end, sample)) for start, end in self.dead_spans]
+        self.rise_count = 0
+        self._land(last, forced=True)
+
+    # main loop
+
+    def run(self) -> ChannelResult:
+        self.enable[:] = self.fcfg.enable
+        self._restart(0, 0)
+        pos = 0
+        horizon = BUSY_HORIZON
+        quiet_horizon = QUIET_HORIZON
+        while pos < self.samples:
+            while self.commits and self.commits[0].sample <= pos:
+                self.pending = self.commits.pop(0)
+            limits = [self.samples]
+            if self.commits:
+                limits.append(self.commits[0].sample)
+            if self.scheduled is not None:
+                limits.append(self.scheduled[0])
+            if self.pending is not None:
+                limits.append(self.pending.timeout)
+            if self.mode == "reacq" and self.j8 is not None:
+                limits.append((self.j8 + 1) * self.size)
+            boundary = min(limits)
+            if boundary <= pos:
+                if self.scheduled is not None and self.scheduled[0] <= pos:
+                    self._switch_filters(pos)
+                elif self.pending is not None and self.pending.timeout <= pos:
+                    self._force_apply(pos)
+                elif self.mode == "reacq" and self.j8 is not None and (self.j8 + 1) * self.size <= pos:
+                    self._sync_recovery(pos)
+                    self._finish_reacquisition()
+                continue
+
+            quiet = (
+                self.mode == "normal"
+                and not self.trig_open
+                and self.rise_count == 0
+                and pos >= self.dead_end
+                and pos >= self.guard_end
+                and not self.holdoff[pos]
+            )
+            if quiet:
+                stop = min(boundary, pos + quiet_horizon)
+                end = self._quiet(pos, stop)
+                quiet_horizon = QUIET_HORIZON if end < stop else min(quiet_horizon * 2, LARGEST_HORIZON)
+                if end == pos:
+                    quiet = False
+            if not quiet:
+                stop = min(boundary, pos + horizon)
+                end = self._busy(pos, stop, self.mode == "normal")
+                horizon = BUSY_HORIZON if end < stop else min(horizon * 2, LARGEST_HORIZON)
+            pos = end
+        return self._finish()
+
+    # events after the whole record
+
+    def _filter_config(self, sample: int) -> ChannelConfig:
+        cfg = self.applied[0][1]
+        for at, candidate, _, _ in self.applied[1:]:
+            if at + 4 <= sample:
+                cfg = candidate
+        return cfg
+
+    def _finish(self) -> ChannelResult:
+        n = self.samples
+        cuts = sorted(set(self.restarts) | set(int(v) for v in self.gap_restarts) | {n})
+        trap = np.zeros(n, dtype=np.int64)
+        for start, stop in zip(cuts[:-1], cuts[1:]):
+            cfg = self._filter_config(start)
+            trap[start:stop] = shaping.trapezoid(self.y[start:stop], cfg.rise, cfg.flat, cfg.pz_m, cfg.pz_shift)
+        trap[~self.valid] = 0
+
+        # rising crossings, re-armed at every restart
+        index = np.arange(n)
+        last_above = np.maximum.accumulate(np.where(self.above, index, -1))
+        last_below = np.maximum.accumulate(np.where(self.below, index, -1))
+        above_before = np.concatenate([[-1], last_above[:-1]])
+        below_before = np.concatenate([[-1], last_below[:-1]])
+        segment = np.zeros(n, dtype=np.int64)
+        segment[np.array(self.restarts, dtype=np.int64)] = np.array(self.restarts, dtype=np.int64)
+        segment = np.maximum.accumulate(segment)
+        armed = (below_before > above_before) | (above_before < segment)
+        crossings = np.flatnonzero(self.above & armed)
+
+        valid_positions = np.flatnonzero(self.valid)
+        for event in self.events:
+            cfg = event.config
+            peak = event.open + cfg.peak_delay
+            before = valid_positions[np.searchsorted(valid_positions, event.open) - 1]
+            if peak >= n or not self.valid[peak]:
+                event.energy = -1
+            else:
+                event.energy = shaping.energy(trap[peak], trap[before], cfg.energy_shift)
+            event.duration = min(event.close - event.open, DURATION_MAX)
+            if event.saturated:
+                event.event_class = CLASS_SATURATED
+            elif event.duration >= cfg.normal_deadtime:
+                event.event_class = CLASS_ULTRAWIDE
+            else:
+                event.event_class = CLASS_NORMAL
+            shape = self._filter_config(event.open)
+            reach = 2 * shape.rise + shape.flat + cfg.pileup_guard
+            early = np.searchsorted(crossings, event.open - reach), np.searchsorted(crossings, event.open)
+            late = np.searchsorted(crossings, event.open + 1), np.searchsorted(crossings, peak + cfg.pileup_guard, side="right")
+            event.piled_up = bool(early[1] > early[0] or late[1] > late[0])
+
+        open_mask = _spans_mask(n, self.open_spans)
+        if self.trig_open:
+            open_mask[self.qualified + 1 :] = True
+        live = (
+            self.valid
+            & self.enable
+            & self.acq
+            & ~_spans_mask(n, self.unsettled)
+            & ~open_mask
+            & ~self.above
+            & ~_spans_mask(n, self.dead_spans)
+            & ~_spans_mask(n, self.await_spans)
+            & ~self.holdoff
+        )
+        for gap in self.gap_restarts:
+            live[gap : gap + 2 * self.fcfg.rise + self.fcfg.flat] = False
+        return ChannelResult(
+            channel=self.channel,
+            events=self.events,
+            opens=np.array(self.opens, dtype=np.int64).reshape(-1, 2),
+            live=live,
+            trap=trap,
+            y=self.y,
+            baseline=self.b_used,
+            applied=self.applied,
+        )

@@ -1,0 +1,238 @@
+"""Register map and settings: shadow, pending and active sets as APB writes leave them."""
+
+from __future__ import annotations
+
+from dataclasses import dataclass, field, replace
+
+NUM_CHANNELS = 16
+NUM_PAIRS = 8
+
+MODE_BASELINE_SUB = 0
+MODE_FIXED = 1
+
+
+@dataclass(frozen=True)
+class ChannelConfig:
+    enable: bool = True
+    mode: int = MODE_BASELINE_SUB
+    invert: bool = False
+    trim: int = 0
+    thr_lo: int = 40
+    thr_hi: int = 64
+    rise: int = 32
+    flat: int = 16
+    pz_m: int = 0
+    pz_shift: int = 0
+    fast_shift: int = 2
+    baseline_shift: int = 4
+    baseline_slew: int = 16
+    rise_qual: int = 12
+    fall_qual: int = 12
+    normal_deadtime: int = 450
+    sat_holdoff: int = 7875
+    max_duration: int = 15750
+    peak_delay: int = 40
+    pileup_guard: int = 8
+    energy_shift: int = 6
+    cfd_delay: int = 4
+    cfd_fraction: int = 4
+    cfd_window: int = 16
+    veto_window: int = 0
+
+    PRE_TRIGGER = ("enable", "mode", "invert", "trim", "rise", "flat", "pz_m", "pz_shift", "fast_shift", "baseline_shift", "baseline_slew")
+
+    def restarts_from(self, other: "ChannelConfig") -> bool:
+        """A change of any setting used before the trigger restarts the channel."""
+        return any(getattr(self, name) != getattr(other, name) for name in self.PRE_TRIGGER)
+
+
+@dataclass(frozen=True)
+class SystemConfig:
+    cpd_mask: int = 0
+    veto_discard: bool = False
+    pair_window: int = 4
+    pairs: tuple[tuple[bool, int, int], ...] = ((False, 0, 0),) * NUM_PAIRS
+    link_budget: int = 4500
+    budget_burst: int = 64
+    min_reserve: int = 16
+    share: int = 256
+    ramp: int = 6
+    lfsr_seed: int = 0xACE1
+    eng_period_ms: int = 1000
+
+
+@dataclass(frozen=True)
+class SettingSet:
+    channels: tuple[ChannelConfig, ...] = (ChannelConfig(),) * NUM_CHANNELS
+    system: SystemConfig = SystemConfig()
+
+
+# register offsets
+REG_CTRL = 0x008
+REG_COMMIT = 0x00C
+REG_CMD = 0x010
+REG_IRQ_STATUS = 0x01C
+REG_IRQ_MASK = 0x020
+REG_TIME_LOAD_HI = 0x024
+REG_TIME_LOAD_LO = 0x028
+REG_NORMAL_DEADTIME = 0x080
+REG_SAT_HOLDOFF = 0x084
+REG_MAX_DURATION = 0x088
+REG_QUAL = 0x08C
+REG_FILTER = 0x090
+REG_ENERGY = 0x094
+REG_CFD = 0x098
+REG_VETO = 0x09C
+REG_CPD_MASK = 0x0A0
+REG_PAIR_WINDOW = 0x0A4
+REG_LINK_BUDGET = 0x0A8
+REG_BUDGET_BURST = 0x0AC
+REG_MIN_RESERVE = 0x0B0
+REG_SHARE = 0x0B4
+REG_RAMP = 0x0B8
+REG_LFSR_SEED = 0x0BC
+REG_ENG_PERIOD = 0x0C0
+REG_PAIR_BASE = 0x0E0
+REG_CHANNEL_BASE = 0x100
+CHANNEL_STRIDE = 0x20
+REG_COUNTER_BASE = 0x400
+COUNTER_STRIDE = 0x40
+
+CMD_REALIGN = 1 << 0
+CMD_FLUSH = 1 << 1
+CMD_TIME_SET = 1 << 2
+
+
+def _field(value: int, msb: int, lsb: int) -> int:
+    return (value >> lsb) & ((1 << (msb - lsb + 1)) - 1)
+
+
+def _signed(value: int, width: int) -> int:
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def _merge(old: int, new: int, strobe: int) -> int:
+    mask = 0
+    for byte in range(4):
+        if strobe >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return (old & ~mask) | (new & mask)
+
+
+@dataclass
+class RegisterFile:
+    """Raw shadow words as software wrote them, decoded into a setting set on demand."""
+
+    words: dict[int, int] = field(default_factory=dict)
+
+    def __post_init__(self):
+        reset = SettingSet()
+        self.words.update(encode_settings(reset))
+
+    def write(self, address: int, data: int, strobe: int = 0xF) -> None:
+        self.words[address] = _merge(self.words.get(address, 0), data, strobe)
+
+    def settings(self) -> SettingSet:
+        return decode_settings(self.words)
+
+
+def encode_settings(settings: SettingSet) -> dict[int, int]:
+    first = settings.channels[0]
+    system = settings.system
+    words = {
+        REG_NORMAL_DEADTIME: first.normal_deadtime,
+        REG_SAT_HOLDOFF: first.sat_holdoff,
+        REG_MAX_DURATION: first.max_duration,
+        REG_QUAL: first.rise_qual | first.fall_qual << 8,
+        REG_FILTER: first.fast_shift | first.baseline_shift << 4 | first.baseline_slew << 16,
+        REG_ENERGY: first.peak_delay | first.pileup_guard << 16 | first.energy_shift << 24,
+        REG_CFD: first.cfd_delay | first.cfd_fraction << 4 | first.cfd_window << 8,
+        REG_VETO: first.veto_window | int(system.veto_discard) << 16,
+        REG_CPD_MASK: system.cpd_mask,
+        REG_PAIR_WINDOW: system.pair_window,
+        REG_LINK_BUDGET: system.link_budget,
+        REG_BUDGET_BURST: system.budget_burst,
+        REG_MIN_RESERVE: system.min_reserve,
+        REG_SHARE: system.share,
+        REG_RAMP: system.ramp,
+        REG_LFSR_SEED: system.lfsr_seed,
+        REG_ENG_PERIOD: system.eng_period_ms,
+    }
+    for pair, (enable, hi, lo) in enumerate(system.pairs):
+        words[REG_PAIR_BASE + 4 * pair] = hi | lo << 4 | int(enable) << 8
+    for channel, cfg in enumerate(settings.channels):
+        base = REG_CHANNEL_BASE + CHANNEL_STRIDE * channel
+        words[base + 0x00] = (cfg.thr_lo & 0xFFFF) | (cfg.thr_hi & 0xFFFF) << 16
+        words[base + 0x04] = cfg.mode | int(cfg.invert) << 1 | int(cfg.enable) << 2
+        words[base + 0x08] = cfg.trim & 0x3FFF
+        words[base + 0x0C] = cfg.rise | cfg.flat << 8 | cfg.pz_shift << 16
+        words[base + 0x10] = cfg.pz_m
+    return words
+
+
+def decode_settings(words: dict[int, int]) -> SettingSet:
+    qual = words[REG_QUAL]
+    filt = words[REG_FILTER]
+    energy = words[REG_ENERGY]
+    cfd = words[REG_CFD]
+    veto = words[REG_VETO]
+    lane = dict(
+        normal_deadtime=_field(words[REG_NORMAL_DEADTIME], 15, 0),
+        sat_holdoff=_field(words[REG_SAT_HOLDOFF], 15, 0),
+        max_duration=_field(words[REG_MAX_DURATION], 15, 0),
+        rise_qual=_field(qual, 7, 0),
+        fall_qual=_field(qual, 15, 8),
+        fast_shift=_field(filt, 1, 0),
+        baseline_shift=_field(filt, 6, 4),
+        baseline_slew=_field(filt, 31, 16),
+        peak_delay=_field(energy, 9, 0),
+        pileup_guard=_field(energy, 23, 16),
+        energy_shift=_field(energy, 28, 24),
+        cfd_delay=_field(cfd, 3, 0),
+        cfd_fraction=_field(cfd, 6, 4),
+        cfd_window=_field(cfd, 15, 8),
+        veto_window=_field(veto, 9, 0),
+    )
+    channels = []
+    for channel in range(NUM_CHANNELS):
+        base = REG_CHANNEL_BASE + CHANNEL_STRIDE * channel
+        thr, mode, trim, shape = (words[base + offset] for offset in (0x00, 0x04, 0x08, 0x0C))
+        channels.append(
+            ChannelConfig(
+                enable=bool(_field(mode, 2, 2)),
+                mode=_field(mode, 0, 0),
+                invert=bool(_field(mode, 1, 1)),
+                trim=_signed(_field(trim, 13, 0), 14),
+                thr_lo=_signed(_field(thr, 15, 0), 16),
+                thr_hi=_signed(_field(thr, 31, 16), 16),
+                rise=_field(shape, 7, 0),
+                flat=_field(shape, 15, 8),
+                pz_shift=_field(shape, 19, 16),
+                pz_m=_field(words[base + 0x10], 15, 0),
+                **lane,
+            )
+        )
+    pairs = tuple(
+        (bool(_field(words[REG_PAIR_BASE + 4 * pair], 8, 8)), _field(words[REG_PAIR_BASE + 4 * pair], 3, 0), _field(words[REG_PAIR_BASE + 4 * pair], 7, 4))
+        for pair in range(NUM_PAIRS)
+    )
+    system = SystemConfig(
+        cpd_mask=_field(words[REG_CPD_MASK], 15, 0),
+        veto_discard=bool(_field(veto, 16, 16)),
+        pair_window=_field(words[REG_PAIR_WINDOW], 7, 0),
+        pairs=pairs,
+        link_budget=_field(words[REG_LINK_BUDGET], 15, 0),
+        budget_burst=_field(words[REG_BUDGET_BURST], 15, 0),
+        min_reserve=_field(words[REG_MIN_RESERVE], 8, 0),
+        share=_field(words[REG_SHARE], 11, 0),
+        ramp=_field(words[REG_RAMP], 3, 0),
+        lfsr_seed=_field(words[REG_LFSR_SEED], 15, 0),
+        eng_period_ms=_field(words[REG_ENG_PERIOD], 9, 0),
+    )
+    return SettingSet(channels=tuple(channels), system=system)
+
+
+def with_channel(settings: SettingSet, channel: int, **changes) -> SettingSet:
+    channels = list(settings.channels)
+    channels[channel] = replace(channels[channel], **changes)
+    return replace(settings, channels=tuple(channels))

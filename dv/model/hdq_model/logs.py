@@ -1,0 +1,101 @@
+"""Testbench input log: resets, APB accesses, PPS, UTC, lane skew and gaps, sink modes."""
+
+from __future__ import annotations
+
+from dataclasses import dataclass, field
+from pathlib import Path
+
+
+@dataclass(frozen=True)
+class ApbAccess:
+    cycle: int
+    write: bool
+    address: int
+    data: int
+    strobe: int
+    error: bool
+
+
+@dataclass
+class RunInputs:
+    instance_id: int = 0
+    skew: list = field(default_factory=lambda: [0, 0, 0, 0])
+    skew_changes: list = field(default_factory=list)
+    resets: list = field(default_factory=list)
+    apb: list = field(default_factory=list)
+    pps: list = field(default_factory=list)
+    utc: list = field(default_factory=list)
+    gaps: list = field(default_factory=list)
+    sink: list = field(default_factory=list)
+
+
+class LogError(ValueError):
+    pass
+
+
+def read_inputs(path: str | Path) -> RunInputs:
+    """Parse the input log; an unknown or malformed line raises LogError."""
+    inputs = RunInputs()
+    with open(path) as log:
+        for number, line in enumerate(log, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split()
+            try:
+                cycle, kind, rest = int(parts[0]), parts[1], parts[2:]
+                if kind == "INSTANCE":
+                    inputs.instance_id = int(rest[0])
+                elif kind == "SKEW":
+                    lane, cycles = int(rest[0]), int(rest[1])
+                    if cycle == 0:
+                        inputs.skew[lane] = cycles
+                    else:
+                        inputs.skew_changes.append((cycle, lane, cycles))
+                elif kind == "RESET_ASSERT":
+                    inputs.resets.append(("assert", cycle))
+                elif kind == "RESET_RELEASE":
+                    inputs.resets.append(("release", cycle))
+                elif kind in ("APBW", "APBR"):
+                    write = kind == "APBW"
+                    address = int(rest[0], 16)
+                    data = int(rest[1], 16)
+                    strobe = int(rest[2], 16) if write else 0
+                    error = bool(int(rest[4] if write else rest[2]))
+                    inputs.apb.append(ApbAccess(cycle, write, address, data, strobe, error))
+                elif kind == "PPS":
+                    inputs.pps.append(cycle)
+                elif kind == "UTC":
+                    inputs.utc.append((cycle, int(rest[0], 16)))
+                elif kind == "GAP":
+                    lane, start, length = (int(value) for value in rest[:3])
+                    inputs.gaps.append((start, lane, length))
+                elif kind == "SINK":
+                    inputs.sink.append((cycle, rest))
+                else:
+                    raise LogError(f"{path}:{number}: unknown entry {kind}")
+            except (IndexError, ValueError) as error:
+                raise LogError(f"{path}:{number}: cannot parse '{text}': {error}") from error
+    return inputs
+
+
+
+GROUP_READ_FIELDS = ("done", "setup", "channel", "flux", "lost", "sent", "resident")
+
+
+def read_group_reads(path: str | Path) -> list[dict]:
+    """Group reads as the testbench logs them, one dict per read; a malformed line raises LogError."""
+    reads = []
+    with open(path) as log:
+        for number, line in enumerate(log, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split()
+            if len(parts) != len(GROUP_READ_FIELDS):
+                raise LogError(f"{path}:{number}: expected {len(GROUP_READ_FIELDS)} fields in '{text}'")
+            try:
+                reads.append(dict(zip(GROUP_READ_FIELDS, (int(part) for part in parts))))
+            except ValueError as error:
+                raise LogError(f"{path}:{number}: cannot parse '{text}': {error}") from error
+    return reads

@@ -1,0 +1,708 @@
+"""Block-level reference model: lanes and channels, veto, admission, accounting, packets and the comparison."""
+
+from __future__ import annotations
+
+import os
+from concurrent.futures import ProcessPoolExecutor
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+from . import adc, config, logs, packets
+from .channel import NEVER, ChannelModel, ChannelResult, Commit, UnsupportedCase
+
+NUM_CHANNELS = 16
+NUM_LANES = 4
+NUM_SLOTS = 4
+CYCLES_PER_SAMPLE = 4
+BUFFER_ENTRIES = 4096
+REBUILD_CYCLES = 4096
+HALF_TIME_BITS = 24
+HALF_MASK = (1 << HALF_TIME_BITS) - 1
+EVENT_TIME_MASK = (1 << 28) - 1
+MASK32 = (1 << 32) - 1
+SAMPLES_PER_MS = 112_500
+TIME_FIFO_DEPTH = 32
+
+# Port timing of the specification, in cycles
+LOCK_START_DELAY = 2  # first edge that can record a marker, after the RESET_RELEASE edge
+ADMISSION_DELAY = 33  # decision of a report at M(R) + slot + 33
+COMMIT_STATUS_DELAY = 18  # trigger status of sample n at M(n) + slot + 18
+COMMIT_FIRST_STATUS = 2  # first status cycle that may take a set, after the COMMIT completes
+COMMIT_TIMEOUT_SAMPLES = 131_072
+SYSTEM_SETTING_DELAY = 1
+ADMISSION_SETTING_DELAY = 2
+TIME_SET_DELAY = 2  # the load lands on the first period starting this many edges after the CMD write
+COUNTER_DELAY = 3  # a read in cycle t sees the increments of cycle t - 3 and earlier
+GROUP_LATCH_BEFORE_DONE = 3  # counter reads take three wait states
+
+# Samples appended after the stimulus file, which the replay repeats
+PAD_SAMPLES = 4096
+# Cycles allowed per queued word when deciding whether the stream had time to drain
+DRAIN_MARGIN = 256
+# An engineering grant lies between the end of the previous packet and its
+# first handshake; the counters are checked against that window.
+LIVE_SLACK_SAMPLES = 16
+
+
+@dataclass
+class Report:
+    channel: int
+    event: object
+    cycle: int
+    vetoed: bool = False
+    discarded: bool = False
+    admitted: bool = False
+    draw: int = -1
+    packet: packets.Event | None = None
+
+
+@dataclass
+class Expected:
+    """What the model predicts for one run, and what it could not decide."""
+
+    instance_id: int
+    first_edge: int
+    samples: int
+    reports: list
+    admitted: dict
+    time_packets: list
+    channels: list
+    notes: list = field(default_factory=list)
+    time_offset: list = field(default_factory=list)
+    decisions: list = field(default_factory=list)
+    reads: list = field(default_factory=list)
+    run_end: int = 0
+    word_cycles: float = 1.0
+    eng_ticks: list = field(default_factory=list)
+    time_queue: list = field(default_factory=list)
+    pending: list = field(default_factory=list)
+
+
+@dataclass(frozen=True)
+class Mismatch:
+    test: str
+    seed: int
+    cycle: int
+    kind: str
+    expected: object
+    seen: object
+
+    def __str__(self) -> str:
+        return f"{self.test} seed {self.seed} cycle {self.cycle}: {self.kind}: expected {self.expected}, seen {self.seen}"
+
+
+def lfsr_seed(seed: int, channel: int) -> int:
+    value = (seed ^ (0x1111 * channel)) & 0xFFFF
+    return value or 1
+
+
+def lfsr_step(value: int) -> int:
+    return (value >> 1) ^ (0xB400 if value & 1 else 0)
+
+
+def lock_edge(skew: list[int], start: int) -> tuple[int, int]:
+    """Edge of the latest marker of sample 0, and the file period that becomes sample 0."""
+    if max(skew) - min(skew) > 1:
+        raise UnsupportedCase(f"lane skew {skew} spans more than one cycle, so lock never completes")
+    firsts = []
+    for lane_skew in skew:
+        period = max(0, -(-(start - lane_skew) // CYCLES_PER_SAMPLE))
+        firsts.append(CYCLES_PER_SAMPLE * period + lane_skew)
+    locked = max(firsts)
+    latest = max(skew)
+    period = (locked - latest) // CYCLES_PER_SAMPLE + 1
+    return CYCLES_PER_SAMPLE * period + latest, period
+
+
+class Timeline:
+    """Maps port edges to sample indices once the lanes are locked."""
+
+    def __init__(self, first_edge: int):
+        self.first_edge = first_edge
+
+    def sample_at(self, edge: int) -> int:
+        return (edge - self.first_edge) // CYCLES_PER_SAMPLE
+
+    def sample_after(self, edge: int) -> int:
+        """First sample period that starts after this edge."""
+        return max(0, (edge - self.first_edge) // CYCLES_PER_SAMPLE + 1)
+
+    def first_starting_at(self, edge: int) -> int:
+        """First sample period that starts at or after this edge."""
+        return max(0, -(-(edge - self.first_edge) // CYCLES_PER_SAMPLE))
+
+    def edge_of(self, sample, slot: int = 0):
+        return self.first_edge + CYCLES_PER_SAMPLE * sample + slot
+
+
+class TimeScale:
+    """Counter value of each sample index, with the loads of TIME_SET."""
+
+    def __init__(self):
+        self.loads = []  # (sample, value)
+
+    def count(self, sample: int) -> int:
+        value = sample
+        for at, loaded in self.loads:
+            if sample >= at:
+                value = loaded + sample - at
+        return value & ((1 << 48) - 1)
+
+
+def _run_channel(arguments) -> ChannelResult:
+    result = ChannelModel(*arguments).run()
+    # keep what the checks use, so that the workers return little
+    result.y = result.trap = None
+    result.baseline = ((result.baseline + 8) >> 4).astype(np.int16)
+    return result
+
+
+def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int):
+    """Replay the APB writes: per-channel commits, system settings by cycle, ACQ_EN by sample, commands."""
+    registers = config.RegisterFile()
+    initial = registers.settings()
+    channel_commits = {channel: [] for channel in range(NUM_CHANNELS)}
+    system_changes = [(-1, initial.system)]
+    acq = np.zeros(samples, dtype=bool)
+    commands = []
+    commit_cycles = []
+    for access in inputs.apb:
+        if not access.write or access.error:
+            continue
+        if access.address == config.REG_COMMIT:
+            if access.data & access.strobe & 1:
+                settings = registers.settings()
+                commit_cycles.append(access.cycle)
+                for channel in range(NUM_CHANNELS):
+                    first = timeline.first_starting_at(access.cycle + COMMIT_FIRST_STATUS - COMMIT_STATUS_DELAY - channel % NUM_SLOTS)
+                    channel_commits[channel].append(Commit(first, settings.channels[channel], first + COMMIT_TIMEOUT_SAMPLES))
+                system_changes.append((access.cycle + SYSTEM_SETTING_DELAY, settings.system))
+        elif access.address == config.REG_CTRL:
+            start = min(timeline.sample_after(access.cycle + 1), samples)
+            acq[start:] = bool(access.data & 1)
+            if access.data & 0xF0:
+                raise UnsupportedCase("test-pattern mode is not modeled")
+        elif access.address == config.REG_CMD:
+            commands.append((access.cycle, access.data, dict(registers.words)))
+        elif access.address >= 0x080 or access.address in (config.REG_TIME_LOAD_HI, config.REG_TIME_LOAD_LO):
+            registers.write(access.address, access.data, access.strobe)
+    return channel_commits, system_changes, acq, commands, commit_cycles
+
+
+def _system_at(changes, cycle, admission: bool = False):
+    current = changes[0][1]
+    delay = ADMISSION_SETTING_DELAY - SYSTEM_SETTING_DELAY if admission else 0
+    for start, settings in changes:
+        if start + delay <= cycle:
+            current = settings
+    return current
+
+
+def _sink_word_cycles(inputs: logs.RunInputs, budget: int) -> float:
+    """Cycles per word that the sink and the budget allow at worst, for the drain bound."""
+    worst = 1.0
+    for _, fields in inputs.sink:
+        mode = fields[0]
+        if mode == "never":
+            return float("inf")
+        if mode == "random":
+            worst = max(worst, 100.0 / max(1, 100 - int(fields[1])))
+        elif mode == "stalls":
+            stall, run = int(fields[1]), int(fields[2])
+            worst = max(worst, (stall + run) / max(1, run))
+    if budget < 4500:
+        worst *= 4500.0 / max(1, budget)
+    return worst
+
+
+def run_model(run_dir: str | Path, departure_log: str | Path | None = None, workers: int | None = None) -> Expected:
+    """Predict the events, drops, counters and time packets of one testbench run.
+
+    The run folder holds adc.bin and inputs.log as the testbench wrote them,
+    and reads.log when the test made group reads. The departure log
+    (packets.log) gives the cycle at which each packet left, which admission
+    needs for SENT.
+    """
+    run_dir = Path(run_dir)
+    inputs = logs.read_inputs(run_dir / "inputs.log")
+    codes, over_range = adc.read_adc_file(run_dir / "adc.bin")
+    departures = packets.read_packet_log(departure_log or run_dir / "packets.log")
+    reads = logs.read_group_reads(run_dir / "reads.log") if (run_dir / "reads.log").exists() else []
+    notes = []
+
+    releases = [cycle for kind, cycle in inputs.resets if kind == "release"]
+    if len(releases) != 1 or len(inputs.resets) > 2:
+        raise UnsupportedCase(f"{len(releases)} reset releases: only one reset at the start is modeled")
+    if inputs.skew_changes:
+        raise UnsupportedCase("lane skew changed during the run")
+    release = releases[0]
+    first_edge, first_period = lock_edge(inputs.skew, release + LOCK_START_DELAY)
+    timeline = Timeline(first_edge)
+    run_end = max(
+        [release]
+        + [access.cycle for access in inputs.apb]
+        + [packet.last_cycle for packet in departures]
+        + [read["done"] for read in reads]
+    )
+    samples = max(codes.shape[1] - first_period, timeline.sample_at(run_end) + 1)
+    file_samples = codes.shape[1] - first_period
+    if file_samples <= 0:
+        raise UnsupportedCase("the stimulus ends before the lanes lock")
+    pad = max(0, samples - file_samples) + PAD_SAMPLES
+    samples = file_samples + pad
+
+    # lane valid per channel sample
+    valid = np.ones((NUM_CHANNELS, samples), dtype=bool)
+    for gap_cycle, lane, length in inputs.gaps:
+        for slot in range(NUM_SLOTS):
+            edges = timeline.edge_of(np.arange(samples), slot) + inputs.skew[lane] - max(inputs.skew)
+            valid[NUM_SLOTS * lane + slot] &= ~((edges >= gap_cycle) & (edges < gap_cycle + length))
+
+    channel_commits, system_changes, acq, commands, commit_cycles = _apb_timeline(inputs, timeline, samples)
+    scale = TimeScale()
+    flushes = []
+    for cycle, data, words in commands:
+        if data & config.CMD_REALIGN:
+            raise UnsupportedCase(f"REALIGN at cycle {cycle} is not modeled")
+        if data & config.CMD_TIME_SET:
+            load = (words.get(config.REG_TIME_LOAD_HI, 0) & HALF_MASK) << HALF_TIME_BITS | (words.get(config.REG_TIME_LOAD_LO, 0) & HALF_MASK)
+            scale.loads.append((timeline.first_starting_at(cycle + TIME_SET_DELAY), load))
+        if data & config.CMD_FLUSH:
+            flushes.append(cycle)
+    if flushes:
+        raise UnsupportedCase(f"FLUSH at cycle {flushes[0]} is not modeled")
+    if any(any(enable for enable, _, _ in system.pairs) for _, system in system_changes):
+        raise UnsupportedCase("pairing is not modeled")
+
+    initial = config.SettingSet()
+    jobs = [
+        (
+            channel,
+            codes[channel, first_period:],
+            over_range[channel, first_period:],
+            valid[channel],
+            acq,
+            initial.channels[channel],
+            channel_commits[channel],
+            pad,
+        )
+        for channel in range(NUM_CHANNELS)
+    ]
+    workers = workers or min(NUM_CHANNELS, os.cpu_count() or 1)
+    if workers > 1:
+        with ProcessPoolExecutor(max_workers=workers) as pool:
+            results = list(pool.map(_run_channel, jobs))
+    else:
+        results = [_run_channel(job) for job in jobs]
+    for result in results:
+        result.valid = valid[result.channel]
+
+    reports = _reports(results, timeline, system_changes, scale, samples)
+    admitted, decisions = _admission(reports, departures, system_changes, release, notes)
+    time_packets, time_queue = _time_packets(inputs, timeline, samples, scale)
+    final_system = system_changes[-1][1]
+    expected = Expected(
+        instance_id=inputs.instance_id,
+        first_edge=first_edge,
+        samples=samples,
+        reports=reports,
+        admitted=admitted,
+        time_packets=time_packets,
+        channels=results,
+        notes=notes,
+        decisions=decisions,
+        reads=reads,
+        run_end=run_end,
+        word_cycles=_sink_word_cycles(inputs, min(system.link_budget for _, system in system_changes)),
+        eng_ticks=_eng_ticks(system_changes, timeline, run_end, final_system),
+        time_queue=time_queue,
+    )
+    expected.scale = scale
+    expected.timeline = timeline
+    expected.pending = _pending_spans(results, commit_cycles, timeline)
+    return expected
+
+
+def _pending_spans(results, commit_cycles, timeline):
+    """Per channel, the cycles from each COMMIT to the status of the sample that took it."""
+    spans = []
+    for result in results:
+        for sample, _, _, forced in result.applied[1:]:
+            spans.append((result.channel, timeline.edge_of(sample, result.channel % NUM_SLOTS) + COMMIT_STATUS_DELAY, forced))
+    return spans
+
+
+def _eng_ticks(system_changes, timeline, run_end, final_system):
+    ticks = []
+    period = final_system.eng_period_ms * SAMPLES_PER_MS
+    if any(system.eng_period_ms != final_system.eng_period_ms for _, system in system_changes[1:]):
+        raise UnsupportedCase("ENG_PERIOD changed during the run")
+    sample = period
+    while timeline.edge_of(sample) <= run_end:
+        ticks.append(timeline.edge_of(sample))
+        sample += period
+    return ticks
+
+
+def _filter_config_at(result: ChannelResult, sample: int):
+    cfg = result.applied[0][1]
+    for at, candidate, _, _ in result.applied[1:]:
+        if at + 4 <= sample:
+            cfg = candidate
+    return cfg
+
+
+def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, scale: TimeScale, samples: int) -> list[Report]:
+    reports = []
+    for result in results:
+        for event in result.events:
+            if event.report + 1 >= samples or event.energy < 0:
+                continue
+            cycle = timeline.edge_of(event.report, event.channel % NUM_SLOTS) + ADMISSION_DELAY
+            reports.append(Report(event.channel, event, cycle))
+    reports.sort(key=lambda report: (report.cycle, report.channel // NUM_SLOTS))
+
+    cpd_opens = {}
+    for result in results:
+        opens = result.opens[:, 0] if len(result.opens) else np.zeros(0, dtype=np.int64)
+        keep = np.array([_filter_config_at(result, int(sample)).enable for sample in opens], dtype=bool)
+        cpd_opens[result.channel] = np.sort(opens[keep]) if len(opens) else opens
+
+    for report in reports:
+        system = _system_at(system_changes, report.cycle)
+        event = report.event
+        if not system.cpd_mask >> report.channel & 1:
+            window = event.config.veto_window
+            for channel in range(NUM_CHANNELS):
+                if system.cpd_mask >> channel & 1:
+                    opens = cpd_opens[channel]
+                    low, high = np.searchsorted(opens, event.open - window), np.searchsorted(opens, event.open + window, side="right")
+                    if high > low:
+                        report.vetoed = True
+                        break
+        report.discarded = report.vetoed and system.veto_discard
+        report.packet = packets.Event(
+            channel=event.channel,
+            event_class=event.event_class,
+            time=scale.count(event.open) & EVENT_TIME_MASK,
+            fraction=0,
+            energy=event.energy,
+            duration=event.duration,
+            piled_up=event.piled_up,
+            veto=report.vetoed and not system.veto_discard,
+            no_cfd=True,
+            forced=event.forced,
+        )
+    return reports
+
+
+def _admission(reports: list[Report], departures, system_changes, release: int, notes: list):
+    """Decide every report in order against the departures seen on the stream."""
+    sent_cycles = sorted((packet.last_cycle, packet.fields["event"].channel) for packet in departures if packet.kind == "event")
+    flux = [0] * NUM_CHANNELS
+    lost = [0] * NUM_CHANNELS
+    sent = [0] * NUM_CHANNELS
+    seed = system_changes[0][1].lfsr_seed
+    lfsr = [lfsr_seed(seed, channel) for channel in range(NUM_CHANNELS)]
+    admitted = {channel: [] for channel in range(NUM_CHANNELS)}
+    decisions = []
+    ready_cycle = release + 1 + REBUILD_CYCLES
+    departed = 0
+    for report in reports:
+        if report.discarded:
+            decisions.append((report.cycle, report))
+            continue
+        while departed < len(sent_cycles) and sent_cycles[departed][0] <= report.cycle - 1:
+            sent[sent_cycles[departed][1]] += 1
+            departed += 1
+        system = _system_at(system_changes, report.cycle, admission=True)
+        if system.lfsr_seed != seed:
+            seed = system.lfsr_seed
+            lfsr = [lfsr_seed(seed, channel) for channel in range(NUM_CHANNELS)]
+        channel = report.channel
+        resident = [flux[ch] - lost[ch] - sent[ch] for ch in range(NUM_CHANNELS)]
+        if resident[channel] < 0:
+            notes.append(f"channel {channel} sent more events than were admitted by cycle {report.cycle}")
+        free = BUFFER_ENTRIES - sum(resident)
+        unmet = sum(max(0, system.min_reserve - value) for value in resident)
+        flux[channel] += 1
+        lfsr[channel] = lfsr_step(lfsr[channel])
+        report.draw = lfsr[channel] & 0xFF
+        excess = resident[channel] - system.share
+        dropped = excess > 0 and report.draw < min(256, (excess << 8) >> system.ramp)
+        if abs(report.cycle - ready_cycle) < 16:
+            notes.append(f"admission at cycle {report.cycle} is within 16 cycles of the end of the free-list rebuild")
+        ready = report.cycle >= ready_cycle
+        room = free > 0 and (resident[channel] < system.min_reserve or free > unmet)
+        report.admitted = ready and room and not dropped
+        if report.admitted:
+            admitted[channel].append(report)
+        else:
+            lost[channel] += 1
+        decisions.append((report.cycle, report))
+    return admitted, decisions
+
+
+def _time_packets(inputs: logs.RunInputs, timeline: Timeline, samples: int, scale: TimeScale):
+    """Time packets in queue order, and the cycle each was queued."""
+    queued = []
+    previous = None
+    for edge in inputs.pps:
+        offset = edge - timeline.first_edge
+        if offset >= 0:
+            count, fraction = scale.count(offset // CYCLES_PER_SAMPLE), 4 * (offset % CYCLES_PER_SAMPLE)
+        else:
+            count, fraction = 0, None
+        period = 0 if previous is None else edge - previous
+        previous = edge
+        queued.append((edge, 1, ("pps", count >> HALF_TIME_BITS, count & HALF_MASK, fraction, period)))
+    for edge, word in inputs.utc:
+        offset = edge - timeline.first_edge
+        if offset >= 0:
+            count, fraction = scale.count(offset // CYCLES_PER_SAMPLE), 4 * (offset % CYCLES_PER_SAMPLE)
+        else:
+            count, fraction = 0, None
+        queued.append((edge, 2, ("utc", count >> HALF_TIME_BITS, count & HALF_MASK, fraction, word)))
+    # carries at every PTime wrap of the counter, and one per load
+    boundaries = [0] + [at for at, _ in scale.loads] + [samples]
+    for index, (at, stop) in enumerate(zip(boundaries[:-1], boundaries[1:])):
+        if index:
+            loaded = scale.count(at)
+            queued.append((timeline.edge_of(at), 0, ("carry", loaded >> HALF_TIME_BITS, True)))
+        start = scale.count(at)
+        wrap = ((start >> HALF_TIME_BITS) + 1) << HALF_TIME_BITS
+        while at + (wrap - start) < stop:
+            sample = at + (wrap - start)
+            queued.append((timeline.edge_of(sample), 0, ("carry", (wrap >> HALF_TIME_BITS) & HALF_MASK, False)))
+            wrap += 1 << HALF_TIME_BITS
+    queued.sort(key=lambda item: (item[0], item[1]))
+    return [item[2] for item in queued], [item[0] for item in queued]
+
+
+def _time_fields(packet: packets.Packet):
+    if packet.kind == "pps":
+        return ("pps", packet.fields["stime"], packet.fields["ptime"], packet.fields["fraction"], packet.fields["period"])
+    if packet.kind == "utc":
+        return ("utc", packet.fields["stime"], packet.fields["ptime"], packet.fields["fraction"], packet.fields["utc_word"])
+    return ("carry", packet.fields["stime"], packet.fields["load"])
+
+
+def _same_time_packet(want, seen) -> bool:
+    if want[0] != seen[0]:
+        return False
+    if want[0] in ("pps", "utc") and want[3] is None:
+        # before the first lock the fraction is undefined
+        return want[:3] == seen[:3] and want[4] == seen[4]
+    return want == seen
+
+
+def _expected_time_stream(expected: Expected, observed: list[packets.Packet], mismatches, test, seed):
+    """Time packets that survive the 32-entry FIFO, given the observed departures."""
+    grants = sorted(packet.first_cycle for packet in observed if packet.kind in ("pps", "utc", "carry"))
+    kept, drops = [], 0
+    occupancy_log = []
+    departed = 0
+    held = 0
+    for packet, cycle in zip(expected.time_packets, expected.time_queue):
+        while departed < len(grants) and grants[departed] <= cycle:
+            departed += 1
+            held -= 1
+        if held >= TIME_FIFO_DEPTH:
+            near = departed < len(grants) and grants[departed] - cycle < 8
+            if near:
+                mismatches.append(Mismatch(test, seed, cycle, "model undecided", "a time packet queued as the FIFO frees a place", None))
+            drops += 1
+            occupancy_log.append(cycle)
+            continue
+        held += 1
+        kept.append(packet)
+    expected.time_drops = drops
+    expected.time_drop_cycles = occupancy_log
+    return kept
+
+
+def _counts_at(expected: Expected, cycle: int):
+    """FLUX, LOST and class counts per channel from decisions up to `cycle`."""
+    counts = {channel: dict(flux=0, lost=0, normal=0, ultrawide=0, saturated=0, pileup=0, vetoed=0) for channel in range(NUM_CHANNELS)}
+    for decided, report in expected.decisions:
+        if decided > cycle:
+            break
+        entry = counts[report.channel]
+        if report.vetoed:
+            entry["vetoed"] += 1
+        if report.discarded:
+            continue
+        entry["flux"] += 1
+        entry["lost"] += 0 if report.admitted else 1
+        name = ("normal", "ultrawide", "saturated")[report.event.event_class]
+        entry[name] += 1
+        entry["pileup"] += int(report.event.piled_up)
+    return counts
+
+
+def _check_reads(expected: Expected, observed, mismatches, test, seed):
+    sent_cycles = {channel: [] for channel in range(NUM_CHANNELS)}
+    for packet in observed:
+        if packet.kind == "event":
+            sent_cycles[packet.fields["event"].channel].append(packet.last_cycle)
+    for read in expected.reads:
+        latch = read["done"] - GROUP_LATCH_BEFORE_DONE
+        seen_upto = latch - COUNTER_DELAY
+        channel = read["channel"]
+        counts = _counts_at(expected, seen_upto)[channel]
+        sent = sum(1 for cycle in sent_cycles[channel] if cycle <= seen_upto)
+        values = {"flux": counts["flux"], "lost": counts["lost"], "sent": sent, "resident": counts["flux"] - counts["lost"] - sent}
+        if (read["flux"] - read["lost"] - read["resident"]) & MASK32 != read["sent"] & MASK32:
+            mismatches.append(Mismatch(test, seed, read["done"], f"group read of channel {channel}: FLUX - LOST - RESIDENT = SENT", read["sent"], (read["flux"] - read["lost"] - read["resident"]) & MASK32))
+        for name, value in values.items():
+            if read[name] & MASK32 != value & MASK32:
+                mismatches.append(Mismatch(test, seed, read["done"], f"group read of channel {channel}: {name.upper()}", value, read[name]))
+
+
+def _check_engineering(expected: Expected, observed, mismatches, test, seed):
+    eng = [packet for packet in observed if packet.kind == "eng"]
+    events_by_cycle = sorted((packet.last_cycle, packet.fields["event"].channel) for packet in observed if packet.kind == "event")
+    boundaries = sorted(packet.last_cycle for packet in observed)
+    live = [np.concatenate([[0], np.cumsum(result.live, dtype=np.int64)]) for result in expected.channels]
+    timeline, scale = expected.timeline, expected.scale
+    ticks = expected.eng_ticks
+    merged = 0
+    tick_index = 0
+    for sequence, packet in enumerate(eng):
+        first = packet.first_cycle
+        earlier = [cycle for cycle in boundaries if cycle < first]
+        grant_from = earlier[-1] if earlier else 0
+        consumed = 0
+        while tick_index < len(ticks) and ticks[tick_index] <= first:
+            consumed += 1
+            tick_index += 1
+        if not consumed:
+            mismatches.append(Mismatch(test, seed, first, "engineering packet without a period tick", None, first))
+            continue
+        # a tick that found the request still waiting was merged into it
+        merged += consumed - 1
+        grant_from = max(grant_from, ticks[tick_index - 1])
+        fields = packet.fields
+        if fields["sequence"] != sequence & 0xFFFF:
+            mismatches.append(Mismatch(test, seed, first, "engineering sequence", sequence & 0xFFFF, fields["sequence"]))
+        low, high = scale.count(timeline.sample_at(grant_from)), scale.count(timeline.sample_at(first))
+        stamp = fields["stime"] << HALF_TIME_BITS | fields["ptime"]
+        if not low <= stamp <= high:
+            mismatches.append(Mismatch(test, seed, first, "engineering snapshot time", (low, high), stamp))
+        before = _counts_at(expected, grant_from - COUNTER_DELAY)
+        after = _counts_at(expected, first - COUNTER_DELAY)
+        sent = [0] * NUM_CHANNELS
+        for cycle, channel in events_by_cycle:
+            if cycle >= first:
+                break
+            sent[channel] += 1
+        resident_total = 0
+        for channel in range(NUM_CHANNELS):
+            seen = fields["counters"][channel]
+            if seen["sent"] != sent[channel]:
+                mismatches.append(Mismatch(test, seed, first, f"engineering SENT({channel})", sent[channel], seen["sent"]))
+            if (seen["flux"] - seen["lost"] - seen["resident"]) & MASK32 != seen["sent"]:
+                mismatches.append(Mismatch(test, seed, first, f"engineering FLUX - LOST - RESIDENT = SENT on channel {channel}", seen["sent"], (seen["flux"] - seen["lost"] - seen["resident"]) & MASK32))
+            resident_total += seen["resident"]
+            for name in ("flux", "lost", "normal", "ultrawide", "saturated", "pileup", "vetoed"):
+                if not before[channel][name] <= seen[name] <= after[channel][name]:
+                    mismatches.append(Mismatch(test, seed, first, f"engineering {name.upper()}({channel})", (before[channel][name], after[channel][name]), seen[name]))
+            if seen["merged"] != 0:
+                mismatches.append(Mismatch(test, seed, first, f"engineering MERGED({channel})", 0, seen["merged"]))
+            lo_sample = max(timeline.sample_at(grant_from) - LIVE_SLACK_SAMPLES, 0)
+            hi_sample = min(timeline.sample_at(first) + 1, len(live[channel]) - 1)
+            if not live[channel][lo_sample] <= seen["live"] <= live[channel][hi_sample]:
+                mismatches.append(Mismatch(test, seed, first, f"engineering LIVE({channel})", (int(live[channel][lo_sample]), int(live[channel][hi_sample])), seen["live"]))
+            used = expected.channels[channel].baseline
+            values = set(used[max(lo_sample, 0) : hi_sample + 1].tolist())
+            if fields["baselines"][channel] not in values:
+                mismatches.append(Mismatch(test, seed, first, f"engineering BASELINE({channel})", sorted(values), fields["baselines"][channel]))
+        if fields["free_entries"] != (BUFFER_ENTRIES - resident_total):
+            mismatches.append(Mismatch(test, seed, first, "engineering free entries", BUFFER_ENTRIES - resident_total, fields["free_entries"]))
+        if fields["lane_locked"] != 0xF or fields["align_error"] != 0:
+            mismatches.append(Mismatch(test, seed, first, "engineering lane status", (0xF, 0), (fields["lane_locked"], fields["align_error"])))
+        errors = fields["error_counts"]
+        drops = sum(1 for cycle in getattr(expected, "time_drop_cycles", []) if cycle < grant_from)
+        want = (min(drops, 255) << 16) | (min(merged, 255) << 24)
+        if errors != want:
+            mismatches.append(Mismatch(test, seed, first, "engineering ERROR_COUNTS", f"{want:08x}", f"{errors:08x}"))
+    # every tick before the end of the run must have produced or joined a packet
+    late = [tick for tick in ticks[tick_index:] if tick + DRAIN_MARGIN * 8 * expected.word_cycles < expected.run_end]
+    if late and expected.word_cycles != float("inf"):
+        mismatches.append(Mismatch(test, seed, late[0], "engineering packet missing after its period tick", len(ticks), len(eng)))
+
+
+def compare(expected: Expected, observed: list[packets.Packet], test: str = "", seed: int = 0, drained_at: int | None = None) -> list[Mismatch]:
+    """Every difference between the predicted and the observed stream, reads and engineering packets.
+
+    An admitted event that never appears is a mismatch when the run went on
+    long enough after its admission for the stream to drain everything queued
+    ahead of it. `drained_at` overrides the end of the run for that rule.
+    """
+    # a prediction that rests on an undecided rule is not a pass
+    mismatches = [Mismatch(test, seed, -1, "model undecided", note, None) for note in expected.notes]
+    time_packets = _expected_time_stream(expected, observed, mismatches, test, seed)
+    next_event = {channel: 0 for channel in range(NUM_CHANNELS)}
+    time_index = 0
+    for packet in observed:
+        cycle = packet.last_cycle
+        if packet.instance_id != expected.instance_id:
+            mismatches.append(Mismatch(test, seed, cycle, "instance_id", expected.instance_id, packet.instance_id))
+        if packet.kind == "event":
+            event = packet.fields["event"]
+            queue = expected.admitted[event.channel]
+            index = next_event[event.channel]
+            next_event[event.channel] += 1
+            if index >= len(queue):
+                mismatches.append(Mismatch(test, seed, cycle, f"extra event on channel {event.channel}", None, event))
+                continue
+            want = queue[index]
+            if want.packet.key() != event.key():
+                mismatches.append(Mismatch(test, seed, cycle, f"event {index} of channel {event.channel}", want.packet, event))
+            if packet.first_cycle <= want.cycle:
+                mismatches.append(Mismatch(test, seed, cycle, f"event {index} of channel {event.channel} left before its admission", want.cycle, packet.first_cycle))
+        elif packet.kind in ("pps", "utc", "carry"):
+            seen = _time_fields(packet)
+            if time_index >= len(time_packets):
+                mismatches.append(Mismatch(test, seed, cycle, "extra time packet", None, seen))
+            elif not _same_time_packet(time_packets[time_index], seen):
+                mismatches.append(Mismatch(test, seed, cycle, f"time packet {time_index}", time_packets[time_index], seen))
+            time_index += 1
+
+    # missing events: admitted long enough before the end to have drained
+    end = expected.run_end if drained_at is None else drained_at
+    for channel, queue in expected.admitted.items():
+        for report in queue[next_event[channel] :]:
+            ahead = sum(1 for other in expected.reports if other.admitted and other.cycle <= report.cycle)
+            drain = DRAIN_MARGIN + 2 * ahead * expected.word_cycles
+            if report.cycle + drain < end:
+                mismatches.append(Mismatch(test, seed, report.cycle, f"event missing on channel {channel}", report.packet, None))
+            break
+    for index in range(time_index, len(time_packets)):
+        queued = expected.time_queue[index] if index < len(expected.time_queue) else end
+        if queued + DRAIN_MARGIN * 8 * expected.word_cycles < end and expected.word_cycles != float("inf"):
+            mismatches.append(Mismatch(test, seed, queued, f"time packet {index} missing", time_packets[index], None))
+            break
+
+    _check_reads(expected, observed, mismatches, test, seed)
+    _check_engineering(expected, observed, mismatches, test, seed)
+    return mismatches
+
+
+def summary(expected: Expected) -> dict:
+    """Per-channel totals of the prediction, for reports and the target checks."""
+    totals = {}
+    for channel in range(NUM_CHANNELS):
+        reports = [report for report in expected.reports if report.channel == channel]
+        reached = [report for report in reports if not report.discarded]
+        totals[channel] = {
+            "events": len(reports),
+            "flux": len(reached),
+            "admitted": len(expected.admitted[channel]),
+            "lost": len(reached) - len(expected.admitted[channel]),
+            "vetoed": sum(report.vetoed for report in reports),
+            "live": int(expected.channels[channel].live.sum()),
+        }
+    return totals

@@ -1,0 +1,212 @@
+"""The vectorized channel model against a sample-by-sample reading of the same rules."""
+
+from dataclasses import replace
+
+import numpy as np
+import pytest
+
+from hdq_model import adc, config
+from hdq_model.channel import ChannelModel
+
+NEVER = 1 << 62
+
+
+def reference_channel(code, over_range, valid, acq, cfg):
+    """Walk the channel one sample at a time, exactly as the rules read."""
+    samples = len(code)
+    corrected = adc.FULL_SCALE - code if cfg.invert else code
+    x = corrected.astype(np.int64) + cfg.trim
+    sat = (over_range | (corrected == adc.FULL_SCALE)) & valid
+    size = 1 << cfg.baseline_shift
+    width = 1 << cfg.fast_shift
+
+    b = 0
+    b_after = {}
+    window = []
+    reacquiring = True
+    recovery = False
+    accept_from = 0
+    settled_from = NEVER
+    shaping_settled = 2 * cfg.rise + cfg.flat
+    block_ok = True
+
+    restart_f = 0
+    last_report = -1
+    eventable = np.zeros(samples, dtype=bool)
+
+    trig_open = False
+    rise_count = fall_count = 0
+    rise_start = fall_start = -1
+    opened = qualified = first_sat = -1
+    is_event = False
+    dead_end = guard_end = 0
+    armed = True
+    last_sat = -NEVER
+
+    y = np.zeros(samples, dtype=np.int64)
+    u = np.zeros(samples, dtype=np.int64)
+    live = np.zeros(samples, dtype=bool)
+    events, opens, crossings = [], [], []
+    in_holdoff_before = False
+
+    for n in range(samples):
+        block = n // size
+        b_used = b_after.get(block - 2, 0)
+        if n and valid[n] and not valid[n - 1]:
+            # the filters restart at the first valid sample after a gap
+            restart_f = n
+            shaping_settled = max(shaping_settled, n + 2 * cfg.rise + cfg.flat)
+        if valid[n]:
+            y[n] = min(max(x[n] - ((b_used + 8) >> 4), -32768), 32767)
+            u[n] = x[n] if cfg.mode == config.MODE_FIXED else y[n]
+        total = sum(int(u[m]) for m in range(max(restart_f, n - width + 1), n + 1))
+        f = total >> cfg.fast_shift
+        above = valid[n] and f > cfg.thr_hi
+        below = valid[n] and f < cfg.thr_lo
+
+        if sat[n]:
+            last_sat = n
+        holdoff = n - last_sat < cfg.sat_holdoff
+        if in_holdoff_before and not holdoff:
+            recovery = True
+        in_holdoff_before = holdoff
+
+        settled = n >= settled_from and n >= shaping_settled
+        closed_before = not trig_open
+        eventable[n] = bool(valid[n] and cfg.enable and acq[n] and settled and closed_before and n >= dead_end and n > last_report and not holdoff)
+        live[n] = eventable[n] and not above
+        idle = closed_before and not above and n >= dead_end and not holdoff
+        gate = sat[n] or not idle or n < guard_end
+
+        forced_now = False
+        close = None
+        if valid[n]:
+            if above and armed:
+                crossings.append(n)
+                armed = False
+            elif below:
+                armed = True
+            if not trig_open:
+                if above:
+                    if rise_count == 0:
+                        rise_start = n
+                    rise_count += 1
+                    if rise_count == cfg.rise_qual:
+                        trig_open = True
+                        opened, qualified = rise_start, n
+                        is_event = bool(eventable[opened])
+                        seen = np.flatnonzero(sat[opened : n + 1])
+                        first_sat = opened + int(seen[0]) if len(seen) else -1
+                        fall_count = 0
+                        rise_count = 0
+                        opens.append((opened, is_event))
+                else:
+                    rise_count = 0
+            elif n > qualified:
+                if sat[n] and first_sat < 0:
+                    first_sat = n
+                allowed = first_sat < 0 or n >= opened + cfg.sat_holdoff
+                if below and allowed:
+                    if fall_count == 0:
+                        fall_start = n
+                    fall_count += 1
+                    if fall_count == cfg.fall_qual:
+                        close = (fall_start, n)
+                else:
+                    fall_count = 0
+        if trig_open and n > qualified:
+            if is_event and n >= opened + cfg.max_duration:
+                close = (opened + cfg.max_duration, opened + cfg.max_duration)
+                forced_now = True
+            if close is not None:
+                c, last = close
+                saturated = 0 <= first_sat <= c
+                guard_end = max(guard_end, c + cfg.normal_deadtime)
+                if is_event:
+                    end = max(opened + cfg.normal_deadtime, c)
+                    if saturated:
+                        end = max(end, opened + cfg.sat_holdoff)
+                    dead_end = max(dead_end, end)
+                    last_report = max(last, opened + cfg.peak_delay + cfg.pileup_guard, opened + cfg.veto_window + cfg.rise_qual - 1)
+                    events.append((opened, qualified, c, last, forced_now, saturated))
+                trig_open = False
+                fall_count = 0
+
+        mask_ok = valid[n] and (not (sat[n] or holdoff) if reacquiring else not gate)
+        block_ok = block_ok and mask_ok
+        if (n + 1) % size == 0:
+            accepted = block_ok and block * size >= accept_from
+            if accepted:
+                window.append(int(x[block * size : (block + 1) * size].sum()))
+                window = window[-8:]
+                target = sum(window) >> (cfg.baseline_shift - 1)
+                if reacquiring:
+                    if len(window) == 8:
+                        reacquiring = False
+                        b = target
+                        settled_from = (block + 2) * size
+                elif recovery:
+                    step = target - b
+                    if abs(step) <= cfg.baseline_slew:
+                        b, recovery = target, False
+                    else:
+                        b += cfg.baseline_slew if step > 0 else -cfg.baseline_slew
+                else:
+                    b = target
+            b_after[block] = b
+            block_ok = True
+
+        if forced_now:
+            window = []
+            reacquiring = True
+            settled_from = NEVER
+            accept_from = n + 1
+            block_ok = (n + 1) % size == 0
+
+    return events, opens, live, y, crossings
+
+
+def stimulus(seed, samples, rate, **channel):
+    stim = adc.ChannelStim(rate_cps=rate, **channel)
+    cfg = adc.StimConfig(samples=samples, channels=(stim,) + (adc.ChannelStim(),) * 15, quiet_samples=300)
+    return adc.generate_stimulus(cfg, seed)
+
+
+CASES = [
+    ("plain", dict(rate=150e3), dict()),
+    ("short blocks", dict(rate=250e3), dict(baseline_shift=3, fast_shift=0, rise_qual=3, fall_qual=4, normal_deadtime=60, rise=8, flat=2)),
+    ("fixed mode", dict(rate=150e3), dict(mode=config.MODE_FIXED, thr_lo=1040, thr_hi=1064, fast_shift=3)),
+    (
+        "saturating",
+        dict(rate=120e3, spectrum=adc.Spectrum(continuum=0.3, overload=0.3)),
+        dict(sat_holdoff=900, max_duration=700, normal_deadtime=120, baseline_slew=4, rise_qual=5, fall_qual=6),
+    ),
+    ("inverted", dict(rate=150e3, invert=True, pedestal=15000.0), dict(invert=True, trim=-200, baseline_shift=5)),
+    (
+        "forced closes",
+        dict(rate=300e3, spectrum=adc.Spectrum(continuum=0.5, overload=0.1)),
+        dict(max_duration=40, normal_deadtime=16, sat_holdoff=60, rise_qual=2, fall_qual=20, thr_lo=4, thr_hi=8),
+    ),
+]
+
+
+@pytest.mark.parametrize("name,stim,changes", CASES, ids=[case[0] for case in CASES])
+@pytest.mark.parametrize("seed", [1, 2])
+def test_channel_matches_reference(name, stim, changes, seed):
+    record = stimulus(seed, 12000, **stim)
+    code, over_range = record.codes[0].astype(np.int64), record.over_range[0]
+    valid = np.ones(record.samples, dtype=bool)
+    valid[7000:7013] = False
+    acq = np.ones(record.samples, dtype=bool)
+    acq[:500] = False
+    cfg = replace(config.ChannelConfig(pz_m=67), **changes)
+
+    result = ChannelModel(0, code, over_range, valid, acq, cfg).run()
+    events, opens, live, y, crossings = reference_channel(code, over_range, valid, acq, cfg)
+
+    got = [(e.open, e.qualified, e.close, e.close_last, e.forced, e.saturated) for e in result.events]
+    assert got == events
+    assert [tuple(map(int, row)) for row in result.opens] == [(o, int(e)) for o, e in opens]
+    assert np.array_equal(result.y, y)
+    assert np.array_equal(result.live, live)
+    assert len(events) > 3
