@@ -1,0 +1,150 @@
+// Random run of the time base proof harness, so that its properties also run in simulation
+module hdq_timebase_formal_tb;
+  import hdq_pkg::*;
+
+  localparam int unsigned Cycles = 40_000;
+
+  logic                  clk;
+  logic                  rst_n;
+  logic [SLOT_WIDTH-1:0] phase_start;
+  logic                  frame_locked;
+  logic                  pps_async;
+  logic                  utc_valid;
+  logic [          31:0] utc_word;
+  logic                  time_set;
+  logic [TIME_WIDTH-1:0] time_load;
+  logic                  time_ready;
+  logic                  watch;
+  logic                  ready_coin;
+
+  initial clk = 1'b0;
+  always #1.111 clk = ~clk;
+
+  hdq_timebase_formal #(
+      .CHECK_ORDER(1'b1),
+      .UTC_SPACING(3)
+  ) u_harness (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .phase_start (phase_start),
+      .frame_locked(frame_locked),
+      .pps_async   (pps_async),
+      .utc_valid   (utc_valid),
+      .utc_word    (utc_word),
+      .time_set    (time_set),
+      .time_load   (time_load),
+      .time_ready  (time_ready),
+      .watch       (watch)
+  );
+
+  assign time_ready = ready_coin && u_harness.time_word.valid;
+
+  // Tallies that show the run reached the cases the properties are about
+  int unsigned carries_out;
+  int unsigned pps_out;
+  int unsigned utc_out;
+  int unsigned drops;
+  int unsigned watched_out;
+  logic        packet_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carries_out  <= 0;
+      pps_out      <= 0;
+      utc_out      <= 0;
+      drops        <= 0;
+      watched_out  <= 0;
+      packet_start <= 1'b1;
+    end else begin
+      if (u_harness.time_word.valid && time_ready) begin
+        if (packet_start) begin
+          case (u_harness.time_word.data[28:26])
+            3'(PACKET_CARRY): carries_out <= carries_out + 1;
+            3'(PACKET_PPS): pps_out <= pps_out + 1;
+            default: utc_out <= utc_out + 1;
+          endcase
+        end
+        packet_start <= u_harness.time_word.last;
+      end
+      if (u_harness.time_fifo_drop) drops <= drops + 1;
+      if (u_harness.g_order.tracking && u_harness.g_order.ahead == '0
+          && u_harness.time_word.valid && time_ready) begin
+        watched_out <= watched_out + 1;
+      end
+    end
+  end
+
+  // Stimulus: loads just below a wrap, PPS pulses of three cycles or more,
+  // UTC strobes at least three cycles apart and reads that stall in long runs
+  int unsigned pps_left;
+  int unsigned utc_quiet;
+  int unsigned stall_left;
+
+  initial begin
+    rst_n = 1'b0;
+    phase_start = 2'($urandom);
+    frame_locked = 1'b0;
+    pps_async = 1'b0;
+    utc_valid = 1'b0;
+    utc_word = '0;
+    time_set = 1'b0;
+    time_load = '0;
+    watch = 1'b0;
+    ready_coin = 1'b0;
+    pps_left = 0;
+    utc_quiet = 0;
+    stall_left = 0;
+
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk);
+      if (cycle == 5 + int'($urandom_range(0, 7))) frame_locked = 1'b1;
+
+      if (pps_left != 0) begin
+        pps_left--;
+        pps_async = pps_left != 0;
+      end else if ($urandom_range(0, 40) == 0) begin
+        pps_left  = $urandom_range(3, 8);
+        pps_async = 1'b1;
+      end else begin
+        pps_async = 1'b0;
+      end
+
+      utc_valid = 1'b0;
+      if (utc_quiet != 0) begin
+        utc_quiet--;
+      end else if ($urandom_range(0, 12) == 0) begin
+        utc_valid = 1'b1;
+        utc_word  = $urandom;
+        utc_quiet = 2;
+      end
+
+      time_set  = $urandom_range(0, 60) == 0;
+      time_load = {24'($urandom), 24'hFFFFFF - 24'($urandom_range(0, 6))};
+
+      if (stall_left != 0) begin
+        stall_left--;
+        ready_coin = 1'b0;
+      end else if ($urandom_range(0, 400) == 0) begin
+        stall_left = $urandom_range(40, 200);
+        ready_coin = 1'b0;
+      end else begin
+        ready_coin = $urandom_range(0, 3) != 0;
+      end
+
+      watch = $urandom_range(0, 3) == 0;
+    end
+
+    $display("carries %0d, PPS %0d, UTC %0d, drops %0d, watched carries %0d", carries_out, pps_out,
+             utc_out, drops, watched_out);
+    if (carries_out == 0 || pps_out == 0 || utc_out == 0 || drops == 0 || watched_out == 0) begin
+      $error("the run missed a case");
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule
