@@ -75,7 +75,7 @@ Ports
    * - ``utc_valid``
      - in
      - 1
-     - One-cycle strobe of ``utc_word``
+     - One-cycle strobe of ``utc_word``, at most one in any three cycles
    * - ``utc_word``
      - in
      - 32
@@ -356,7 +356,9 @@ open that way recovers only through the commit time-out (see Configuration).
 The trigger is then CLOSED and the baseline reacquires (see Baseline), and
 the channel is not live until the baseline has settled again.
 
-Duration. ``duration = c - o``, saturated to 16 bits. The class is SATURATED
+Duration. ``duration = c - o``, saturated to 16 bits. Durations, dead times,
+hold-offs and guards count the valid samples of the channel, which equals the
+index difference while the lane stays valid. The class is SATURATED
 when a sample from ``o`` to ``c`` inclusive is saturated. ``T(o - 1)`` is the
 trapezoid of the last valid sample before ``o``.
 
@@ -765,7 +767,8 @@ Commands
 * REALIGN restarts frame lock on every lane (see Frame lock).
 * FLUSH empties the buffer (see Flush).
 * TIME_SET loads ``{TIME_LOAD_HI, TIME_LOAD_LO}`` into the sample counter at
-  the next sample period and queues a carry packet with LOAD = 1. It is
+  the first sample period that starts after the cycle following the write,
+  and queues a carry packet with LOAD = 1. It is
   accepted only while ``STATUS.STOPPED`` is set. Otherwise the write returns
   PSLVERR and no bit of it acts. Because no event can be open or buffered
   while the block is stopped, no event of the old time scale follows the

@@ -335,6 +335,9 @@ module hdq_timebase
   a_word_ready_only_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) time_ready |-> time_word.valid)
   else $error("hdq_timebase: time_ready without a word");
+  a_utc_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) utc_valid |=> !utc_valid ##1 !utc_valid)
+  else $error("hdq_timebase: UTC strobes closer than three cycles");
   a_count_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) started && !$past(
       load_pending
