@@ -525,8 +525,11 @@ handshake of an event packet's last word.
 
 Engineering period. An engineering packet is requested every
 ``ENG_PERIOD`` milliseconds (112,500 sample periods each, 1 to 1,000), counted
-in sample periods from sample index 0 after the first lock. A request that finds the previous one still waiting is merged into it
-and counted (``ERROR_COUNTS.ENG_MERGED`` and ``IRQ_STATUS.ENG_MERGED``). The
+in sample periods from sample index 0 after the first lock. A new ENG_PERIOD
+acts at the next millisecond boundary: the request comes at the first boundary
+at which the milliseconds since the last request reach it. A request that
+finds the previous one still waiting (requested and not yet granted) is merged
+into it and counted (``ERROR_COUNTS.ENG_MERGED`` and ``IRQ_STATUS.ENG_MERGED``). The
 counters in the packet are a snapshot taken in the cycle the packet is
 granted, so its ``SENT`` values count exactly the event packets before it on
 the stream.
@@ -658,14 +661,18 @@ Engineering packet (189 words)
    * - 1
      - STime of the snapshot (bits 23:0)
    * - 2
-     - ``{4'd0, PTime, 4'd0}`` of the snapshot
+     - ``{4'd0, PTime, 4'd0}`` of the snapshot. The snapshot time is the
+       sample index of the port cycle two cycles before the grant.
    * - 3 to 178
      - for each channel 0 to 15 in turn: FLUX, LOST, SENT, RESIDENT, LIVE,
        NORMAL, ULTRAWIDE, SATURATED, PILEUP, MERGED, VETOED
    * - 179 to 186
      - baselines, two a word, ``{BASELINE(2i+1), BASELINE(2i)}``
    * - 187
-     - bits 31:16 free entries, bits 7:4 ALIGN_ERROR, bits 3:0 lane locked
+     - bits 31:16 entries on the buffer's free list in the grant cycle, bits
+       7:4 ALIGN_ERROR, bits 3:0 lane locked. The free list can differ from
+       ``4096 - sum of RESIDENT`` by the events waiting in staging and those
+       dequeued ahead.
    * - 188
      - ``ERROR_COUNTS``
 
