@@ -1,0 +1,451 @@
+#!/usr/bin/env python3
+"""Check one top-level test run against the reference model and the targets.
+
+Reads the testbench logs in the run folder (packets.log, reads.log,
+inputs.log) with the stimulus, runs the reference model, compares the stream
+bit for bit and checks the targets of the test. Every mismatch is printed as
+(test, seed, cycle, expected, seen), and any mismatch or missing input makes
+the exit status non-zero.
+"""
+
+import argparse
+import importlib
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from hdq_model import packets as pk  # noqa: E402
+
+NUM_CHANNELS = 16
+SAMPLES_PER_MS = 112_500
+CYCLES_PER_SAMPLE = 4
+LIVE_TOLERANCE = 0.001
+WIDTH_RATIO_LIMIT = 1.10
+FAIR_SHARE = 0.90
+# Pulses under this height (ADC counts) may stay under the trigger threshold
+# of 64 and are left out of the loss check. Small pulses open late, hence the
+# asymmetric match window in samples.
+LOSS_MIN_AMPLITUDE = 150
+OPEN_BEFORE = 16
+OPEN_AFTER = 40
+
+
+class Failures:
+    def __init__(self, test, seed):
+        self.test = test
+        self.seed = seed
+        self.count = 0
+
+    def mismatch(self, cycle, expected, seen):
+        self.count += 1
+        if self.count <= 200:
+            print(f"MISMATCH ({self.test}, {self.seed}, {cycle}, {expected}, {seen})")
+
+    def error(self, message):
+        self.count += 1
+        print(f"ERROR ({self.test}, {self.seed}): {message}")
+
+
+# logs
+
+
+class LogError(ValueError):
+    pass
+
+
+def _lines(path):
+    if not os.path.exists(path):
+        raise LogError(f"{path} is missing")
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if line and not line.startswith("#"):
+                yield number, line.split()
+
+
+def read_packets(path):
+    """Packets as (first_cycle, last_cycle, words)."""
+    packets = []
+    for number, fields in _lines(path):
+        try:
+            first, last, count = int(fields[0]), int(fields[1]), int(fields[2])
+            words = tuple(int(word, 16) for word in fields[3:])
+        except (ValueError, IndexError) as error:
+            raise LogError(f"{path}:{number}: cannot parse ({error})") from error
+        if len(words) != count:
+            raise LogError(f"{path}:{number}: {len(words)} words, header says {count}")
+        packets.append((first, last, words))
+    return packets
+
+
+def read_reads(path):
+    """Group reads as dicts of done, setup, channel, flux, lost, sent, resident."""
+    names = ("done", "setup", "channel", "flux", "lost", "sent", "resident")
+    reads = []
+    for number, fields in _lines(path):
+        if len(fields) != len(names):
+            raise LogError(f"{path}:{number}: expected {len(names)} fields")
+        try:
+            reads.append(dict(zip(names, (int(field) for field in fields))))
+        except ValueError as error:
+            raise LogError(f"{path}:{number}: cannot parse ({error})") from error
+    return reads
+
+
+def read_inputs(path):
+    """Testbench inputs as (cycle, kind, fields) in log order."""
+    known = {"INSTANCE", "SKEW", "GAP", "RESET_ASSERT", "RESET_RELEASE", "APBW", "APBR", "PPS",
+             "UTC", "SINK"}
+    inputs = []
+    for number, fields in _lines(path):
+        if len(fields) < 2 or fields[1] not in known:
+            raise LogError(f"{path}:{number}: unknown input line")
+        try:
+            inputs.append((int(fields[0]), fields[1], fields[2:]))
+        except ValueError as error:
+            raise LogError(f"{path}:{number}: cannot parse ({error})") from error
+    return inputs
+
+
+def read_params(path):
+    params = {}
+    for number, fields in _lines(path):
+        if len(fields) != 2:
+            raise LogError(f"{path}:{number}: expected a key and a value")
+        params[fields[0]] = int(fields[1])
+    return params
+
+
+class Run:
+    def __init__(self, test, seed, directory):
+        self.test = test
+        self.seed = seed
+        self.dir = directory
+        self.params = read_params(os.path.join(directory, "params.txt"))
+        self.packets = read_packets(os.path.join(directory, "packets.log"))
+        self.reads = read_reads(os.path.join(directory, "reads.log"))
+        self.inputs = read_inputs(os.path.join(directory, "inputs.log"))
+        truth = os.path.join(directory, "truth.npy")
+        self.truth = np.load(truth) if os.path.exists(truth) else None
+        releases = [cycle for cycle, kind, _ in self.inputs if kind == "RESET_RELEASE"]
+        self.last_release = releases[-1] if releases else 0
+
+    def decoded(self):
+        """Packets after the last reset release, decoded by the model's packet code."""
+        result = []
+        for first, last, words in self.packets:
+            if last < self.last_release:
+                continue
+            result.append(pk.decode_packet(words, first, last))
+        return result
+
+    def events(self):
+        return [p for p in self.decoded() if p.kind == "event"]
+
+    def register_writes(self):
+        return [(cycle, int(f[0], 16), int(f[1], 16)) for cycle, kind, f in self.inputs
+                if kind == "APBW" and f[-1] == "0"]
+
+
+# comparison with the reference model
+
+
+def run_model(run, failures):
+    """The model's prediction for this run, or None when it cannot give one."""
+    try:
+        model = importlib.import_module("hdq_model.model")
+        channel = importlib.import_module("hdq_model.channel")
+    except ImportError as error:
+        failures.error(f"the reference model cannot run: {error}")
+        return None
+    try:
+        return model.run_model(run.dir)
+    except channel.UnsupportedCase as error:
+        failures.error(f"the reference model does not cover this run: {error}")
+    except Exception as error:  # pylint: disable=broad-except
+        failures.error(f"the reference model failed: {type(error).__name__}: {error}")
+    return None
+
+
+def compare_stream(run, expected, failures):
+    """The whole stream, every reset included, against the model's epochs."""
+    model = importlib.import_module("hdq_model.model")
+    observed = [pk.decode_packet(words, first, last) for first, last, words in run.packets]
+    for mismatch in model.compare(expected, observed, run.test, run.seed):
+        failures.mismatch(mismatch.cycle, f"{mismatch.kind}: {mismatch.expected}", mismatch.seen)
+
+
+def last_epoch(expected):
+    """The model's prediction after the last reset release."""
+    epochs = getattr(expected, "epochs", None)
+    return epochs[-1] if epochs else expected
+
+
+def live_counter(expected):
+    """LIVE(ch) of the model at a cycle, from its per-sample live flags."""
+    model = importlib.import_module("hdq_model.model")
+    epoch = last_epoch(expected)
+    timeline = model.Timeline(epoch.first_edge)
+    cumulative = [np.concatenate([[0], np.cumsum(result.live, dtype=np.int64)])
+                  for result in epoch.channels]
+
+    def live(channel, cycle):
+        sample = min(max(timeline.sample_at(cycle), 0), len(cumulative[channel]) - 1)
+        return int(cumulative[channel][sample])
+
+    return live
+
+
+# targets
+
+
+def final_reads(run):
+    """The last group read of every channel."""
+    last = {}
+    for read in run.reads:
+        last[read["channel"]] = read
+    return last
+
+
+def check_no_loss(run, expected, failures):
+    """Every true pulse that starts while the channel is live opens an event.
+
+    The dead time that counts as recorded is the one in the LIVE counters,
+    which the live-time target ties to the model's live samples, so the model's
+    live flags decide whether a pulse started in dead time.
+    """
+    for channel, read in sorted(final_reads(run).items()):
+        if read["lost"] != 0:
+            failures.mismatch(read["done"], f"LOST({channel}) 0", f"LOST({channel}) {read['lost']}")
+    if run.truth is None:
+        failures.error("truth.npy is missing, so losses cannot be attributed")
+        return
+    if expected is None:
+        failures.error("no model prediction, so losses cannot be attributed")
+        return
+    events = run.events()
+    offset = _index_offset(run, events) if events else None
+    if offset is None:
+        failures.error("the event times cannot be matched to the stimulus")
+        return
+    checked = 0
+    for channel in range(NUM_CHANNELS):
+        live = last_epoch(expected).channels[channel].live
+        opens = np.array(sorted(p.fields["event"].time - offset for p in events
+                                if p.fields["event"].channel == channel))
+        rows = run.truth[(run.truth["channel"] == channel)
+                         & (run.truth["amplitude"] >= LOSS_MIN_AMPLITUDE)
+                         & (run.truth["time"] < run.params.get("traffic_end", math.inf))]
+        lost = []
+        for start in np.sort(rows["time"]):
+            # live flags are indexed like the event times
+            index = int(math.floor(start)) + offset
+            if index < 0 or index >= len(live) or not live[index]:
+                continue
+            checked += 1
+            near = np.searchsorted(opens, start - OPEN_BEFORE)
+            if near < len(opens) and opens[near] <= start + OPEN_AFTER:
+                continue
+            lost.append(float(start))
+        if lost:
+            failures.mismatch(int(lost[0] * CYCLES_PER_SAMPLE),
+                              f"channel {channel}: an event for every pulse that starts live",
+                              f"{len(lost)} pulses lost, first at stimulus sample {lost[0]:.2f}")
+    print(f"loss: {checked} pulses started in live time")
+
+
+def _index_offset(run, events):
+    """Sample index minus stimulus sample, from the best match of opens to pulses."""
+    if run.truth is None or not len(run.truth):
+        return None
+    first = events[0].fields["event"]
+    starts = np.sort(run.truth["time"][run.truth["channel"] == first.channel])
+    if not len(starts):
+        return None
+    candidates = {first.time - int(math.floor(start)) - lag for start in starts[:64]
+                  for lag in range(0, OPEN_AFTER)}
+    opens = np.array([p.fields["event"].time for p in events[:400]
+                      if p.fields["event"].channel == first.channel])
+    best, best_score = None, -1
+    for offset in sorted(candidates):
+        placed = opens - offset
+        index = np.searchsorted(starts, placed)
+        below = starts[np.clip(index - 1, 0, len(starts) - 1)]
+        score = int(np.sum((placed - below >= 0) & (placed - below < 16)))
+        if score > best_score:
+            best, best_score = offset, score
+    return best
+
+
+def live_reads(run):
+    """LIVE(ch) reads after the last reset as (cycle, channel, value)."""
+    reads = []
+    for cycle, kind, fields in run.inputs:
+        if kind != "APBR" or cycle < run.last_release or fields[-1] != "0":
+            continue
+        address = int(fields[0], 16)
+        if 0x400 <= address < 0x800 and (address & 0x3F) == 0x10:
+            reads.append((cycle, (address - 0x400) >> 6, int(fields[1], 16)))
+    return reads
+
+
+def check_live(run, expected, failures):
+    """LIVE reads within 0.1 % of the model's live samples at the same cycle."""
+    if expected is None:
+        failures.error("no model prediction, so the live-time target is unchecked")
+        return
+    live = live_counter(expected)
+    reads = live_reads(run)
+    if not reads:
+        failures.error("the test read no LIVE counter")
+        return
+    for cycle, channel, value in reads:
+        want = live(channel, cycle)
+        if want == 0 or abs(value - want) > LIVE_TOLERANCE * want:
+            failures.mismatch(cycle, f"LIVE({channel}) {want} within 0.1 %", value)
+
+
+def fitted_width(energies):
+    """Sigma of a Gaussian fitted to the main peak, by iterated clipping."""
+    values = np.asarray(energies, dtype=float)
+    if len(values) < 50:
+        return None
+    centre = np.median(values)
+    sigma = 1.4826 * np.median(np.abs(values - centre))
+    for _ in range(20):
+        window = values[np.abs(values - centre) < 2.5 * sigma]
+        if len(window) < 30:
+            return None
+        new_centre, new_sigma = window.mean(), window.std()
+        # a Gaussian cut at 2.5 sigma keeps 0.9476 of its variance
+        new_sigma /= math.sqrt(0.9476)
+        if abs(new_sigma - sigma) < 1e-6 * sigma and abs(new_centre - centre) < 1e-6:
+            break
+        centre, sigma = new_centre, new_sigma
+    return centre, sigma
+
+
+def check_pileup(run, failures):
+    high, low = [], []
+    for packet in run.events():
+        event = packet.fields["event"]
+        if event.event_class != pk.CLASS_NORMAL:
+            continue
+        (high if event.channel < 8 else low).append(event.energy)
+    fit_high, fit_low = fitted_width(high), fitted_width(low)
+    if fit_high is None or fit_low is None:
+        failures.error(f"too few normal events to fit the line ({len(high)} at 132 kcps, "
+                       f"{len(low)} at 18 kcps)")
+        return
+    ratio = fit_high[1] / fit_low[1]
+    print(f"pileup: line at {fit_high[0]:.1f} sigma {fit_high[1]:.2f} ({len(high)} events) "
+          f"at 132 kcps, {fit_low[0]:.1f} sigma {fit_low[1]:.2f} ({len(low)} events) at 18 kcps, "
+          f"ratio {ratio:.4f}")
+    if ratio > WIDTH_RATIO_LIMIT:
+        failures.mismatch("end", f"width ratio <= {WIDTH_RATIO_LIMIT}", f"{ratio:.4f}")
+
+
+def check_fairness(run, failures):
+    """Per window between group-read rounds: every channel backlogged at both
+    edges gets at least 90 % of the event packets divided by the backlogged
+    channels."""
+    rounds = []
+    current = {}
+    for read in run.reads:
+        if read["channel"] == 0 and current:
+            rounds.append(current)
+            current = {}
+        current[read["channel"]] = read
+    if current:
+        rounds.append(current)
+    rounds = [r for r in rounds if len(r) == NUM_CHANNELS]
+    if len(rounds) < 2:
+        failures.error("fewer than two rounds of group reads, so no window can be checked")
+        return
+    events = run.events()
+    checked = 0
+    worst = math.inf
+    for start, end in zip(rounds, rounds[1:]):
+        backlogged = [c for c in range(NUM_CHANNELS)
+                      if start[c]["resident"] > 0 and end[c]["resident"] > 0]
+        if not backlogged:
+            continue
+        begin = max(read["done"] for read in start.values())
+        finish = min(read["setup"] for read in end.values())
+        counts = {c: 0 for c in range(NUM_CHANNELS)}
+        for packet in events:
+            if begin < packet.last_cycle <= finish:
+                counts[packet.fields["event"].channel] += 1
+        total = sum(counts.values())
+        share = total / len(backlogged)
+        checked += 1
+        for channel in backlogged:
+            worst = min(worst, counts[channel] / share)
+            if counts[channel] < FAIR_SHARE * share:
+                failures.mismatch(finish, f"channel {channel} at least {FAIR_SHARE * share:.2f} "
+                                  f"of {total} packets", counts[channel])
+    if checked == 0:
+        failures.error("no window had a backlogged channel")
+    else:
+        print(f"fairness: {checked} windows, lowest share of a backlogged channel {worst:.3f}")
+    for channel, read in sorted(final_reads(run).items()):
+        if (read["flux"] - read["lost"]) & pk.MASK32 != read["sent"]:
+            failures.mismatch(read["done"], f"FLUX - LOST = SENT on channel {channel}",
+                              f"{read['flux']} - {read['lost']} != {read['sent']}")
+
+
+TARGETS = {
+    "flare_200k": ("loss", "live"),
+    "flare_200k_short": ("loss", "live"),
+    "pileup_132k": ("pileup",),
+    "pileup_132k_short": ("pileup",),
+    "fairness_quarter": ("fairness",),
+    "fairness_quarter_short": ("fairness",),
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--dir", required=True)
+    args = parser.parse_args(argv)
+    failures = Failures(args.test, args.seed)
+
+    try:
+        run = Run(args.test, args.seed, args.dir)
+        run.decoded()
+    except (LogError, pk.DecodeError) as error:
+        failures.error(str(error))
+        return 1
+
+    expected = run_model(run, failures)
+    if expected is not None:
+        compare_stream(run, expected, failures)
+
+    targets = TARGETS.get(args.test, ())
+    if "loss" in targets:
+        check_no_loss(run, expected, failures)
+    if "live" in targets:
+        check_live(run, expected, failures)
+    if "pileup" in targets:
+        check_pileup(run, failures)
+    if "fairness" in targets:
+        check_fairness(run, failures)
+
+    events = len(run.events())
+    if failures.count:
+        print(f"check: {args.test} seed {args.seed}: {failures.count} mismatches "
+              f"({len(run.packets)} packets, {events} events)")
+        return 1
+    print(f"check: {args.test} seed {args.seed}: {len(run.packets)} packets, {events} events, "
+          f"{len(run.reads)} group reads logged, no mismatch")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

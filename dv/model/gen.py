@@ -1,0 +1,340 @@
+#!/usr/bin/env python3
+"""Write the ADC stimulus of one top-level test.
+
+The output folder gets the reference model's stimulus files (adc.bin, the
+truth table and the generator settings) and params.txt, the integers that the
+testbench and the test procedure read by name.
+"""
+
+import argparse
+import os
+import sys
+from dataclasses import replace
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from hdq_model import adc  # noqa: E402
+
+NUM_CHANNELS = 16
+SAMPLES_PER_MS = 112_500
+CYCLES_PER_SAMPLE = 4
+
+# first sample used for pulses, after reset, the buffer rebuild,
+# configuration and baseline acquisition
+FIRST_PULSE = 4000
+
+QUIET = adc.ChannelStim()
+HIGH_GAIN = replace(QUIET, shape=adc.PulseShape(ringing=0.05))
+ONE_LINE = adc.Spectrum(lines=(adc.Line(662.0, 1.0, 0.03),), continuum=0.0)
+
+
+class Plan:
+    """A stimulus configuration, edits to the codes after drawing, and parameters."""
+
+    def __init__(self, samples, channels=None, pulses=(), skew=(0, 0, 0, 0), gaps=(), pairs=(),
+                 coincidences=()):
+        self.config = adc.StimConfig(
+            samples=int(samples),
+            channels=tuple(channels) if channels else (QUIET,) * NUM_CHANNELS,
+            pairs=tuple(pairs),
+            coincidences=tuple(coincidences),
+            pulses=tuple((int(c), float(t), float(a)) for c, t, a in pulses),
+            quiet_samples=FIRST_PULSE,
+            lanes=adc.LaneOptions(skew=tuple(skew), gaps=tuple(gaps)),
+        )
+        self.steps = []
+        self.params = {}
+
+    def step(self, channel, start, end, level):
+        """Shift one channel's input by level, as a baseline upset does."""
+        self.steps.append((channel, int(start), int(end), int(level)))
+
+    def write(self, out, seed):
+        os.makedirs(out, exist_ok=True)
+        stim = adc.generate_stimulus(self.config, seed)
+        for channel, start, end, level in self.steps:
+            shifted = stim.codes[channel, start:end].astype(int) + level
+            stim.over_range[channel, start:end] |= shifted > adc.FULL_SCALE
+            stim.codes[channel, start:end] = shifted.clip(0, adc.FULL_SCALE)
+        adc.write_stimulus(stim, out)
+        for key, value in adc.lane_params(self.config.lanes).items():
+            self.params.setdefault(key, value)
+        self.params.setdefault("samples", self.config.samples)
+        self.params.setdefault("end", self.config.samples - 100)
+        self.params.setdefault("cycle_budget", self.config.samples * CYCLES_PER_SAMPLE + 400_000)
+        with open(os.path.join(out, "params.txt"), "w", encoding="ascii") as handle:
+            for key, value in sorted(self.params.items()):
+                handle.write(f"{key} {int(value)}\n")
+
+
+def rate_channels(rate_cps, spectrum=None, hot=None, hot_factor=1):
+    channels = []
+    for channel in range(NUM_CHANNELS):
+        rate = rate_cps * (hot_factor if channel == hot else 1)
+        channels.append(replace(QUIET, rate_cps=rate, spectrum=spectrum or QUIET.spectrum))
+    return channels
+
+
+# stimulus of each test
+
+
+def normal_each_channel(seed):
+    spacing = 1000
+    pulses = [(channel, FIRST_PULSE + spacing * channel + 0.3125, 800 + 150 * channel)
+              for channel in range(NUM_CHANNELS)]
+    plan = Plan(FIRST_PULSE + spacing * NUM_CHANNELS + 2000, pulses=pulses)
+    plan.params["last_pulse"] = pulses[-1][1]
+    return plan
+
+
+def frame_lock_phase(seed):
+    # one round of pulses after each of four resets, amplitudes marking the channel
+    round_length = 12000
+    pulses = []
+    for round_index in range(4):
+        base = round_index * round_length + FIRST_PULSE
+        pulses += [(channel, base + 400 * channel + 0.25 * round_index, 600 + 200 * channel)
+                   for channel in range(NUM_CHANNELS)]
+    plan = Plan(4 * round_length + 1000, pulses=pulses, skew=(0, 1, 0, 0))
+    plan.params["round_length"] = round_length
+    return plan
+
+
+def deadtime_extend(seed):
+    first = FIRST_PULSE
+    # the second starts inside the first dead time and stays over threshold past its end
+    plan = Plan(first + 6000, pulses=[(3, first, 3000), (3, first + 300, 6000),
+                                      (3, first + 2500, 2000)])
+    plan.params.update({"first": first, "second": first + 300, "third": first + 2500})
+    return plan
+
+
+def forced_close(seed):
+    upset, length = FIRST_PULSE, 20000
+    plan = Plan(upset + length + 12000,
+                pulses=[(6, upset + length + 4000, 2500), (6, upset + length + 7000, 1500)])
+    plan.step(6, upset, upset + length, 400)
+    plan.params.update({"upset": upset, "upset_end": upset + length})
+    return plan
+
+
+def commit_mid_pulse(seed):
+    first = FIRST_PULSE
+    plan = Plan(first + 8000, pulses=[(9, first, 3000), (9, first + 3000, 3000)])
+    plan.params.update({"first": first, "second": first + 3000, "commit_at": first + 60})
+    return plan
+
+
+def threshold_commit_mid_pulse(seed):
+    # rounds of staggered pulses: large, small (under the new THR_HI), large
+    first, spacing = FIRST_PULSE, 4000
+    pulses = []
+    for round_index, amplitude in enumerate((2500, 600, 2500)):
+        pulses += [(channel, first + round_index * spacing + 17 * channel, amplitude)
+                   for channel in range(NUM_CHANNELS)]
+    plan = Plan(first + 3 * spacing + 2000, pulses=pulses)
+    plan.params.update({"first": first, "spacing": spacing, "commit_at": first + 150})
+    return plan
+
+
+def commit_stuck_channel(seed):
+    probe = FIRST_PULSE + 140_000
+    plan = Plan(probe + 8000, pulses=[(2, probe, 2000)])
+    plan.params.update({"stuck_from": FIRST_PULSE, "probe": probe})
+    return plan
+
+
+def deadtime_pileup(seed):
+    # the second starts after the first closes but inside its dead time, and
+    # the third after the second closes, inside the third's pile-up window
+    first = FIRST_PULSE
+    plan = Plan(first + 6000, pulses=[(11, first + offset, 2000) for offset in (0, 330, 670)])
+    plan.params.update({"first": first, "second": first + 330, "third": first + 670})
+    return plan
+
+
+def reset_mid_traffic(seed):
+    plan = Plan(3 * SAMPLES_PER_MS // 2, channels=rate_channels(50_000))
+    plan.params["reset_at"] = 40_000
+    return plan
+
+
+def apb_first_cycle_after_reset(seed):
+    return Plan(FIRST_PULSE + 2000)
+
+
+def register_access(seed):
+    return Plan(FIRST_PULSE + 2000)
+
+
+def time_rollover_pps_event(seed):
+    # a pilot pulse measures where the trigger opens, and an identical pulse
+    # 20000 samples later is the one placed on the PTime wrap
+    pilot = FIRST_PULSE + 1000.25
+    main = pilot + 20000
+    plan = Plan(int(main) + 4000, pulses=[(0, pilot, 3000), (0, main, 3000)])
+    plan.params.update({"pilot": int(pilot), "main": int(main)})
+    return plan
+
+
+def pps_fraction_phases(seed):
+    return Plan(FIRST_PULSE + 6000)
+
+
+def utc_capture(seed):
+    return Plan(FIRST_PULSE + 4000)
+
+
+def time_fifo_full(seed):
+    return Plan(FIRST_PULSE + 20000)
+
+
+def group_read_under_traffic(seed):
+    # lane 2 loses its deserializer lock for 400 cycles in mid-run
+    return Plan(SAMPLES_PER_MS, channels=rate_channels(100_000), gaps=((2, 200_000, 400),))
+
+
+def _veto(offset, long_event):
+    base = FIRST_PULSE
+    pulses = []
+    for index in range(4):
+        start = base + index * 3000
+        pulses.append((4, start, 20000 if long_event else 2000))
+        pulses.append((15, start + offset, 2500))
+    plan = Plan(base + 20000, pulses=pulses)
+    plan.params.update({"first": base, "spacing": 3000, "cpd_offset": offset})
+    return plan
+
+
+def veto_before(seed):
+    return _veto(-20, False)
+
+
+def veto_after(seed):
+    return _veto(20, False)
+
+
+def veto_long_event(seed):
+    # Saturated events on channel 4. A CPD hit 10 samples after the open
+    # vetoes, one 3000 samples later does not, though both come before the
+    # report. The pattern runs twice, once for each veto action.
+    base, spacing = FIRST_PULSE, 20000
+    pulses = []
+    for index in range(4):
+        start = base + index * spacing
+        pulses.append((4, start, 20000))
+        if index % 2 == 0:
+            pulses.append((15, start + 10, 2500))
+        pulses.append((15, start + 3000, 2500))
+    plan = Plan(base + 4 * spacing + 2000, pulses=pulses)
+    plan.params.update({"first": base, "spacing": spacing})
+    return plan
+
+
+def _flare(duration_ms):
+    samples = FIRST_PULSE + int(duration_ms * SAMPLES_PER_MS) + 2000
+    plan = Plan(samples, channels=rate_channels(200_000))
+    plan.params["traffic_end"] = samples - 2000
+    return plan
+
+
+def flare_200k(seed):
+    return _flare(20)
+
+
+def flare_200k_short(seed):
+    return _flare(0.5)
+
+
+def _pileup(duration_ms):
+    # channels 0..7 at 132 kcps and 8..15 at the 18 kcps reference, on one line
+    samples = FIRST_PULSE + int(duration_ms * SAMPLES_PER_MS) + 2000
+    channels = [replace(QUIET, rate_cps=132_000 if channel < 8 else 18_000, spectrum=ONE_LINE)
+                for channel in range(NUM_CHANNELS)]
+    plan = Plan(samples, channels=channels)
+    plan.params["traffic_end"] = samples - 2000
+    return plan
+
+
+def pileup_132k(seed):
+    return _pileup(20)
+
+
+def pileup_132k_short(seed):
+    return _pileup(2)
+
+
+def _fairness(duration_ms):
+    base_rate, hot = 20_000, 7
+    samples = FIRST_PULSE + int(duration_ms * SAMPLES_PER_MS) + 2000
+    plan = Plan(samples, channels=rate_channels(base_rate, hot=hot, hot_factor=10))
+    # Offered event words per 10 us, taking the 4 us normal dead time off each
+    # channel's rate, and a quarter of it as the budget.
+    offered = 0.0
+    for channel in range(NUM_CHANNELS):
+        rate = base_rate * (10 if channel == hot else 1)
+        offered += 2 * rate / (1 + rate * 4e-6)
+    plan.params.update({"link_budget": max(1, round(offered / 4 / 100_000)), "hot_channel": hot,
+                        "traffic_end": samples - 2000, "window": SAMPLES_PER_MS})
+    return plan
+
+
+def fairness_quarter(seed):
+    return _fairness(6)
+
+
+def fairness_quarter_short(seed):
+    return _fairness(2.5)
+
+
+def sink_stall_eng_period(seed):
+    return Plan(FIRST_PULSE + 5 * SAMPLES_PER_MS, channels=rate_channels(5_000))
+
+
+def sat_in_holdoff(seed):
+    first = FIRST_PULSE
+    pulses = [(5, first, 30000), (5, first + 3000, 2000), (5, first + 5000, 30000),
+              (5, first + 14000, 2000)]
+    plan = Plan(first + 20000, pulses=pulses)
+    plan.params.update({"first": first, "inside": first + 3000, "second_sat": first + 5000,
+                        "after": first + 14000})
+    return plan
+
+
+def highgain_sat_lowgain_ok(seed):
+    base = FIRST_PULSE
+    channels = [QUIET] * NUM_CHANNELS
+    channels[4] = HIGH_GAIN
+    # pair 2: high gain on channel 4, low gain on channel 5, gain ratio eight
+    pulses = [(4, base, 40000), (5, base + 0.5, 5000), (4, base + 12000, 1600),
+              (5, base + 12000.5, 200)]
+    plan = Plan(base + 30000, channels=channels, pulses=pulses)
+    plan.params.update({"saturating": base, "in_range": base + 12000})
+    return plan
+
+
+TESTS = {
+    name: func
+    for name, func in list(globals().items())
+    if callable(func) and not name.startswith("_") and name.islower()
+    and getattr(func, "__module__", None) == __name__ and name != "rate_channels"
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+    if args.test not in TESTS:
+        print(f"gen.py: no stimulus for test {args.test}", file=sys.stderr)
+        return 2
+    plan = TESTS[args.test](args.seed)
+    plan.params.setdefault("instance_id", args.seed % 4)
+    plan.write(args.out, args.seed)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,17 @@
+// APB4 signals between the testbench master and the design
+interface hdq_tb_apb_if (
+    input logic            clk,
+    input longint unsigned cycle
+);
+  timeunit 1ns; timeprecision 1ps;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+endinterface

@@ -1,0 +1,10 @@
+-f rtl/hdq.f
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/hdq_tb_apb_if.sv
+dv/tb/hdq_tb_pkg.sv
+dv/tb/hdq_regs_pkg.sv
+dv/tb/hdq_tb_adc.sv
+dv/tb/hdq_tb_time.sv
+dv/tb/hdq_tb_sink.sv
+dv/tb/tb.sv

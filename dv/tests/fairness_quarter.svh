@@ -1,0 +1,55 @@
+// Link budget at a quarter of the offered rate, one channel at ten times the
+// others, and a PPS every millisecond. The per-window shares are checked
+// after the run from the group reads at each window edge.
+
+localparam longint CyclesPerCredit = 4500;
+
+task automatic test_fairness_quarter();
+  logic [31:0] flux, lost, sent, resident;
+  logic [31:0] counts;
+  longint window;
+  longint traffic_end;
+  longint next_edge;
+  int pps_sent;
+  int pps[$];
+
+  window = param("window");
+  traffic_end = param("traffic_end");
+  bring_up();
+  set_all_thresholds(40, 64);
+  apb_write(LINK_BUDGET, 32'(param("link_budget")));
+  apb_write(BUDGET_BURST, 64);
+  commit_and_wait();
+  start_acquisition();
+  sink_random(90);
+
+  pps_sent  = 0;
+  next_edge = FirstTrafficSample + window;
+  while (next_edge < traffic_end) begin
+    wait_sample(next_edge);
+    read_all_groups();
+    fork
+      pps_pulse(8);
+    join_none
+    pps_sent++;
+    next_edge += window;
+  end
+  wait_sample(traffic_end);
+  stop_acquisition();
+
+  // Drain with the budget lifted, then nothing may be left. The new budget
+  // acts at the next packet boundary, which can be a credit away at the old
+  // rate, so the quiet window is longer than one credit at any budget.
+  apb_write(LINK_BUDGET, 4500);
+  apb_write(COMMIT, 1);
+  sink_always_ready();
+  wait_stream_idle(3 * CyclesPerCredit, 2_000_000);
+  for (int channel = 0; channel < NumChannels; channel++) begin
+    read_group(channel, flux, lost, sent, resident);
+    expect_count($sformatf("RESIDENT(%0d) after the drain", channel), resident, 0);
+  end
+  apb_read(ERROR_COUNTS, counts);
+  expect_count("time packets dropped", counts[23:16], 0);
+  packets_of_type(PACKET_PPS, pps);
+  expect_count("PPS packets on the stream", pps.size(), pps_sent);
+endtask

@@ -1,0 +1,194 @@
+// Reset values, access types and PSLVERR cases of the register map
+
+typedef struct {
+  addr_t addr;
+  logic [31:0] mask;
+  logic [31:0] value;
+} reg_expect_t;
+
+typedef struct {
+  addr_t addr;
+  logic [31:0] mask;
+  logic [31:0] legal;
+  logic [31:0] illegal;
+} reg_range_t;
+
+task automatic expect_read(input addr_t addr, input logic [31:0] mask, input logic [31:0] expected);
+  logic [31:0] value;
+  logic slverr;
+  apb_read_status(addr, 3'b000, value, slverr);
+  if (slverr) fail($sformatf("PSLVERR on read of %s", reg_name(addr)));
+  else if ((value & mask) !== (expected & mask)) begin
+    fail($sformatf(
+         "%s reads %08h, expected %08h under mask %08h", reg_name(addr), value, expected, mask));
+  end
+endtask
+
+task automatic expect_write_error(input addr_t addr, input logic [31:0] data);
+  logic slverr;
+  apb_write_status(addr, data, 4'hf, 3'b000, slverr);
+  if (!slverr) fail($sformatf("no PSLVERR on write of %08h to %s", data, reg_name(addr)));
+endtask
+
+task automatic expect_read_error(input addr_t addr);
+  logic [31:0] value;
+  logic slverr;
+  apb_read_status(addr, 3'b000, value, slverr);
+  if (!slverr) fail($sformatf("no PSLVERR on read of %s", reg_name(addr)));
+endtask
+
+task automatic test_register_access();
+  reg_expect_t resets[$];
+  reg_range_t ranges[$];
+  addr_t read_only[$];
+  addr_t unmapped[$];
+  logic [31:0] value;
+  logic slverr;
+
+  bring_up();
+
+  // reset values
+  resets = '{
+      '{ID, '1, ID_VALUE},
+      '{VERSION, '1, VERSION_VALUE},
+      '{CTRL, '1, 32'h0},
+      '{COMMIT_PENDING, 32'hffff, 32'h0},
+      '{IRQ_STATUS, 32'hff, 32'h0},
+      '{IRQ_MASK, 32'hff, 32'h0},
+      '{TIME_LOAD_HI, 32'hff_ffff, 32'h0},
+      '{TIME_LOAD_LO, 32'hff_ffff, 32'h0},
+      '{PPS_PERIOD, '1, 32'h0},
+      '{ERROR_COUNTS, '1, 32'h0},
+      '{LANE_STATUS, 32'hff, 32'h0f}
+  };
+  for (int lane = 0; lane < 4; lane++) resets.push_back('{PATTERN_ERRORS(lane), 32'hffff, 32'h0});
+  for (addr_t addr = 12'h080; addr <= 12'h0C0; addr += 4)
+    resets.push_back('{addr, '1, reset_value(addr)});
+  for (int index = 0; index < NumPairs; index++) resets.push_back('{PAIR(index), '1, 32'h0});
+  for (int channel = 0; channel < NumChannels; channel++) begin
+    resets.push_back('{CH_THR(channel), '1, thr(40, 64)});
+    resets.push_back('{CH_MODE(channel), 32'h7, 32'h4});
+    resets.push_back('{CH_TRIM(channel), 32'h3fff, 32'h0});
+    resets.push_back('{CH_SHAPE(channel), 32'hf_ffff, shape(32, 16, 0)});
+    resets.push_back('{CH_PZ(channel), 32'hffff, 32'h0});
+    for (int index = 0; index < CountersPerChannel - 1; index++) begin
+      resets.push_back('{counter(channel, index), '1, 32'h0});
+    end
+  end
+  foreach (resets[index]) expect_read(resets[index].addr, resets[index].mask, resets[index].value);
+
+  // read-only registers refuse writes and keep their value
+  read_only = '{
+      ID,
+      VERSION,
+      STATUS,
+      COMMIT_PENDING,
+      TIME_NOW_HI,
+      TIME_NOW_LO,
+      PPS_PERIOD,
+      ERROR_COUNTS,
+      LANE_STATUS,
+      PATTERN_ERRORS(2),
+      FLUX(3),
+      BASELINE(15)
+  };
+  foreach (read_only[index]) expect_write_error(read_only[index], 32'h5);
+  expect_read(ID, '1, ID_VALUE);
+  expect_read(FLUX(3), '1, 32'h0);
+
+  // write-only registers read 0
+  expect_read(COMMIT, '1, 32'h0);
+  expect_read(CMD, '1, 32'h0);
+
+  // read-write fields
+  apb_write(IRQ_MASK, 32'hffff_ffff);
+  expect_read(IRQ_MASK, 32'hff, 32'hff);
+  apb_write(IRQ_MASK, 32'h0);
+  apb_write(TIME_LOAD_HI, 32'h00ab_cdef);
+  expect_read(TIME_LOAD_HI, 32'hff_ffff, 32'hab_cdef);
+  apb_write(TIME_LOAD_LO, 32'h0012_3456);
+  expect_read(TIME_LOAD_LO, 32'hff_ffff, 32'h12_3456);
+  apb_write(CTRL, 32'h0000_00f0);
+  expect_read(CTRL, 32'hf1, 32'hf0);
+  apb_write(CTRL, 32'h0);
+
+  // write one to clear on a clear register changes nothing
+  apb_write(IRQ_STATUS, 32'hff);
+  expect_read(IRQ_STATUS, 32'hff, 32'h0);
+
+  // byte strobes and an ignored PPROT
+  apb_write(NORMAL_DEADTIME, 32'd450);
+  apb_write(NORMAL_DEADTIME, 32'h0000_77ff, 4'b0001);
+  expect_read(NORMAL_DEADTIME, 32'hffff, 32'h01ff);
+  apb_write(CH_THR(4), thr(10, 20));
+  apb_write(CH_THR(4), 32'h1234_5678, 4'b1100);
+  expect_read(CH_THR(4), '1, {16'h1234, 16'd10});
+  apb_write_status(CH_PZ(7), 32'h0000_0321, 4'hf, 3'b111, slverr);
+  expect_flag("PSLVERR with PPROT 7", slverr, 1'b0);
+  expect_read(CH_PZ(7), 32'hffff, 32'h321);
+
+  // A write outside the legal range is refused and the shadow value stays.
+  ranges = '{
+      '{NORMAL_DEADTIME, 32'hffff, 32'd16, 32'd15},
+      '{SAT_HOLDOFF, 32'hffff, 32'd1, 32'd0},
+      '{MAX_DURATION, 32'hffff, 32'd16, 32'd15},
+      '{QUAL, 32'hffff, qual(1, 255), qual(0, 12)},
+      '{QUAL, 32'hffff, qual(255, 1), qual(12, 0)},
+      '{FILTER, 32'hffff_0073, filter(3, 3, 16), filter(3, 2, 16)},
+      '{FILTER, 32'hffff_0073, filter(0, 6, 16), filter(0, 7, 16)},
+      '{ENERGY, 32'h1fff_03ff, energy(1, 8, 6), energy(0, 8, 6)},
+      '{ENERGY, 32'h1fff_03ff, energy(1023, 8, 6), energy(0, 8, 6)},
+      '{CFD, 32'hff7f, 32'h0000_1011, 32'h0000_1010},
+      '{CFD, 32'hff7f, 32'h0000_107f, 32'h0000_100f},
+      '{LINK_BUDGET, 32'hffff, 32'd4500, 32'd4501},
+      '{BUDGET_BURST, 32'hffff, 32'd1, 32'd0},
+      '{MIN_RESERVE, 32'h1ff, 32'd256, 32'd257},
+      '{RAMP, 32'hf, 32'd12, 32'd13},
+      '{ENG_PERIOD, 32'h3ff, 32'd1, 32'd0},
+      '{ENG_PERIOD, 32'h3ff, 32'd1000, 32'd1001},
+      '{CH_SHAPE(5), 32'hf_ffff, shape(1, 0, 0), shape(0, 0, 0)},
+      '{CH_SHAPE(5), 32'hf_ffff, shape(128, 128, 0), shape(129, 16, 0)},
+      '{CH_SHAPE(5), 32'hf_ffff, shape(128, 128, 0), shape(32, 129, 0)}
+  };
+  foreach (ranges[index]) begin
+    apb_write(ranges[index].addr, ranges[index].legal);
+    expect_read(ranges[index].addr, ranges[index].mask, ranges[index].legal);
+    expect_write_error(ranges[index].addr, ranges[index].illegal);
+    expect_read(ranges[index].addr, ranges[index].mask, ranges[index].legal);
+  end
+
+  // addresses with no register, and unaligned ones
+  unmapped = '{
+      12'h001,
+      12'h082,
+      12'h050,
+      12'h07C,
+      12'h0C4,
+      12'h0DC,
+      12'h114,
+      12'h2F8,
+      12'h300,
+      12'h3FC,
+      12'h430,
+      12'h7FC,
+      12'h800,
+      12'hFFC
+  };
+  foreach (unmapped[index]) begin
+    expect_read_error(unmapped[index]);
+    expect_write_error(unmapped[index], 32'h0);
+  end
+
+  // TIME_SET is refused unless the block is stopped
+  start_acquisition();
+  expect_write_error(CMD, TIME_SET);
+  stop_acquisition();
+  wait_status(StatusStopped, 1'b1, 2_000);
+  apb_write(CMD, TIME_SET);
+
+  // none of the refused writes reached the committed set
+  apb_write(COMMIT, 1);
+  wait_commit_done(20_000);
+  apb_read(NORMAL_DEADTIME, value);
+  expect_count("NORMAL_DEADTIME after the range checks", value[15:0], 16);
+endtask

@@ -1,0 +1,85 @@
+// Test procedures, selected by +test
+
+localparam longint FirstTrafficSample = 4000;
+localparam longint SamplesPerMs = 112_500;
+
+`include "veto_common.svh"
+`include "normal_each_channel.svh"
+`include "frame_lock_phase.svh"
+`include "deadtime_extend.svh"
+`include "forced_close.svh"
+`include "commit_mid_pulse.svh"
+`include "threshold_commit_mid_pulse.svh"
+`include "commit_stuck_channel.svh"
+`include "deadtime_pileup.svh"
+`include "reset_mid_traffic.svh"
+`include "apb_first_cycle_after_reset.svh"
+`include "register_access.svh"
+`include "time_rollover_pps_event.svh"
+`include "pps_fraction_phases.svh"
+`include "utc_capture.svh"
+`include "time_fifo_full.svh"
+`include "group_read_under_traffic.svh"
+`include "veto_before.svh"
+`include "veto_after.svh"
+`include "veto_long_event.svh"
+`include "flare_200k.svh"
+`include "pileup_132k.svh"
+`include "fairness_quarter.svh"
+`include "sink_stall_eng_period.svh"
+`include "sat_in_holdoff.svh"
+`include "highgain_sat_lowgain_ok.svh"
+
+// Each test runs in its own process, which keeps every procedure a separate
+// function in the C++ model of the testbench. The short variants run the same
+// procedures on shorter stimulus.
+bit test_started;
+bit test_claimed;
+
+`define HDQ_TEST(NAME, PROCEDURE) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      test_``PROCEDURE(); \
+      finish_test(); \
+    end \
+  end
+
+`HDQ_TEST(normal_each_channel, normal_each_channel)
+`HDQ_TEST(frame_lock_phase, frame_lock_phase)
+`HDQ_TEST(deadtime_extend, deadtime_extend)
+`HDQ_TEST(forced_close, forced_close)
+`HDQ_TEST(commit_mid_pulse, commit_mid_pulse)
+`HDQ_TEST(threshold_commit_mid_pulse, threshold_commit_mid_pulse)
+`HDQ_TEST(commit_stuck_channel, commit_stuck_channel)
+`HDQ_TEST(deadtime_pileup, deadtime_pileup)
+`HDQ_TEST(reset_mid_traffic, reset_mid_traffic)
+`HDQ_TEST(apb_first_cycle_after_reset, apb_first_cycle_after_reset)
+`HDQ_TEST(register_access, register_access)
+`HDQ_TEST(time_rollover_pps_event, time_rollover_pps_event)
+`HDQ_TEST(pps_fraction_phases, pps_fraction_phases)
+`HDQ_TEST(utc_capture, utc_capture)
+`HDQ_TEST(time_fifo_full, time_fifo_full)
+`HDQ_TEST(group_read_under_traffic, group_read_under_traffic)
+`HDQ_TEST(veto_before, veto_before)
+`HDQ_TEST(veto_after, veto_after)
+`HDQ_TEST(veto_long_event, veto_long_event)
+`HDQ_TEST(flare_200k, flare_200k)
+`HDQ_TEST(flare_200k_short, flare_200k)
+`HDQ_TEST(pileup_132k, pileup_132k)
+`HDQ_TEST(pileup_132k_short, pileup_132k)
+`HDQ_TEST(fairness_quarter, fairness_quarter)
+`HDQ_TEST(fairness_quarter_short, fairness_quarter)
+`HDQ_TEST(sink_stall_eng_period, sink_stall_eng_period)
+`HDQ_TEST(sat_in_holdoff, sat_in_holdoff)
+`HDQ_TEST(highgain_sat_lowgain_ok, highgain_sat_lowgain_ok)
+
+`undef HDQ_TEST
+
+task automatic run_test(input string name);
+  test_started = 1'b1;
+  #1;
+  if (!test_claimed) $fatal(1, "no test named %s", name);
+  wait (0);
+endtask
