@@ -100,6 +100,7 @@ module hdq_sched
 
   // Dequeue ahead
   logic [CHANNELS-1:0] list_nonempty;
+  logic [CHANNELS-1:0] next_nonempty;
   logic pick_valid;
   logic [ChannelWidth-1:0] pick;
   logic deq_fire;
@@ -166,7 +167,7 @@ module hdq_sched
       .sent_channel  (event_channel),
       .drop_valid    (data_loss),
       .drop_channel  (ChannelWidth'(deq_rsp.channel)),
-      .stream_valid  (event_active && !sent_valid),
+      .stream_valid  (event_active),
       .stream_channel(event_channel),
       .admit         (admit),
       .admit_event   (admit_event),
@@ -186,12 +187,10 @@ module hdq_sched
     end
   end
 
+  // The item register loads every cycle, because stage_push already says which items count and
+  // an enable would put the decision on 256 flops
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (admit[lane]) begin
-        stage_item[lane] <= admit_event[lane];
-      end
-    end
+    stage_item <= admit_event;
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_stage
@@ -248,10 +247,20 @@ module hdq_sched
     end
   end
 
-  // Dequeue ahead of the stream
+  // Dequeue ahead of the stream. The poll registers its choice, so it is made from the lists
+  // as they will stand next cycle: this cycle's dequeue can empty a list and this cycle's
+  // enqueue fills one. After a flush or a list reset the prediction can name an emptied list,
+  // but purge or busy holds the request low in that cycle.
   always_comb begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
       list_nonempty[channel] = list_count[channel] != '0;
+    end
+    next_nonempty = list_nonempty;
+    if (deq_fire && list_count[pick] == CountWidth'(1)) begin
+      next_nonempty[pick] = 1'b0;
+    end
+    if (enq_fire) begin
+      next_nonempty[ChannelWidth'(enq_req.channel)] = 1'b1;
     end
   end
 
@@ -260,7 +269,7 @@ module hdq_sched
   ) u_poll (
       .clk       (clk),
       .rst_n     (rst_n),
-      .request   (list_nonempty),
+      .request   (next_nonempty),
       .grant     (deq_fire),
       .pick_valid(pick_valid),
       .pick      (pick)
@@ -468,6 +477,22 @@ module hdq_sched
   a_deq_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) deq_req.valid |-> list_nonempty[pick])
   else $error("hdq_sched: dequeue request for an empty list");
+
+  // The registered poll is exact whenever a dequeue can be requested
+  logic [CHANNELS-1:0] predicted_nonempty;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      predicted_nonempty <= '0;
+    end else begin
+      predicted_nonempty <= next_nonempty;
+    end
+  end
+
+  a_lists_predicted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !purge && !busy |-> predicted_nonempty == list_nonempty)
+  else $error("hdq_sched: lists %b, predicted %b", list_nonempty, predicted_nonempty);
+
   logic lists_within;
   logic [31:0] listed_total;
   always_comb begin

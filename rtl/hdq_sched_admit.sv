@@ -1,9 +1,10 @@
 // Admission of event reports into the shared buffer, with the per-channel accounting.
 // Reports are registered and decided one cycle later, all lanes in one cycle in lane order.
-// We keep RESIDENT, the free count, each channel's unmet reserve, random-drop excess and next
-// drop key in flops, worked out a cycle ahead as if nothing were admitted. The admissions
-// themselves are kept as one-bit corrections and folded in by the next cycle's arithmetic,
-// so a decision never feeds a carry chain.
+// We keep RESIDENT, the free count, each channel's unmet reserve, the free-minus-unmet margin,
+// random-drop excess and next drop key in flops, worked out a cycle ahead as if nothing were
+// admitted or sent. Admissions and the event that completes on the stream are kept as one-bit
+// corrections and folded in by the next cycle, so neither the decision nor tready feeds a
+// carry chain.
 module hdq_sched_admit
   import hdq_pkg::*;
 #(
@@ -32,6 +33,8 @@ module hdq_sched_admit
     input logic [ChannelWidth-1:0] sent_channel,
     input logic                    drop_valid,
     input logic [ChannelWidth-1:0] drop_channel,
+
+    // An event packet is on the stream, including one whose last word is accepted in this cycle
     input logic                    stream_valid,
     input logic [ChannelWidth-1:0] stream_channel,
 
@@ -47,7 +50,12 @@ module hdq_sched_admit
   localparam int unsigned ChannelsPerLane = CHANNELS / Lanes;
   localparam int unsigned ExcessWidth = CountWidth + 1;
   localparam int unsigned KeyWidth = 9 + 16;
+  localparam int unsigned LevelWidth = KeyWidth - 8;
+  localparam int unsigned VerdictWidth = LevelWidth + 1;
+  localparam int unsigned SlotWidth = $clog2(ChannelsPerLane);
   localparam int unsigned MarginWidth = CountWidth + 2;
+  localparam int unsigned SumRows = CHANNELS + 2;
+  localparam int unsigned MaxCsaLevels = 8;
   localparam logic [LfsrWidth-1:0] LfsrTaps = 16'hB400;
   localparam logic [LfsrWidth-1:0] SeedStride = 16'h1111;
 
@@ -64,55 +72,84 @@ module hdq_sched_admit
   endfunction
 
   // A report is dropped when draw < min(256, (excess << 8) >> RAMP). We test the equivalent
-  // (draw + 1) << RAMP <= excess << 8, which needs no shift to the right.
-  function automatic logic [KeyWidth-1:0] drop_key(input logic [7:0] draw,
-                                                   input logic [RampWidth-1:0] shift);
-    return KeyWidth'({1'b0, draw} + 9'd1) << shift;
+  // excess >= ceil(((draw + 1) << RAMP) / 256), the drop threshold.
+  function automatic logic [LevelWidth-1:0] drop_level(input logic [7:0] draw,
+                                                       input logic [RampWidth-1:0] shift);
+    logic [KeyWidth-1:0] key;
+    key = KeyWidth'({1'b0, draw} + 9'd1) << shift;
+    return LevelWidth'(key[KeyWidth-1:8]) + LevelWidth'(key[7:0] != '0);
   endfunction
 
   // Registered reports
   logic        [      Lanes-1:0]                   in_valid;
   hdq_event_t  [      Lanes-1:0]                   in_event;
   logic        [      Lanes-1:0][ChannelWidth-1:0] in_channel;
+  logic        [   CHANNELS-1:0]                   hit;
 
-  // Per-channel state, each value with its pending one-bit correction
+  // Per-channel state, each value with its pending one-bit corrections
   logic        [   CHANNELS-1:0][  CountWidth-1:0] resident_base;
   logic        [   CHANNELS-1:0]                   resident_add;
-  logic        [   CHANNELS-1:0][ReserveWidth-1:0] unmet_base;
+  logic        [   CHANNELS-1:0]                   resident_sub;
+  logic        [   CHANNELS-1:0]                   unmet_zero;
+  logic        [   CHANNELS-1:0]                   unmet_one;
   logic        [   CHANNELS-1:0]                   unmet_sub;
-  logic signed [ExcessWidth-1:0]                   excess_base    [CHANNELS];
+  logic signed [ExcessWidth-1:0]                   excess_base       [CHANNELS];
   logic        [   CHANNELS-1:0]                   excess_add;
+  logic        [   CHANNELS-1:0]                   excess_sub;
   logic        [   CHANNELS-1:0][  CountWidth-1:0] pending;
   logic        [   CHANNELS-1:0][   LfsrWidth-1:0] lfsr;
-  logic        [   CHANNELS-1:0][    KeyWidth-1:0] key;
+  logic        [   CHANNELS-1:0][  LevelWidth-1:0] drop_threshold;
   logic        [  LfsrWidth-1:0]                   seed_seen;
   logic        [ CountWidth-1:0]                   free_base;
+  logic                                            free_sent;
   logic        [            2:0]                   free_sub;
+  logic        [MarginWidth-1:0]                   margin_sum;
+  logic        [MarginWidth-1:0]                   margin_carry;
+  logic                                            margin_sent;
 
   // Decision
   logic                                            accepting;
   logic signed [MarginWidth-1:0]                   margin;
+  logic        [            2:0]                   unmet_admitted;
+  logic signed [            4:0]                   margin_correction;
   logic        [ CountWidth-1:0]                   free_now;
   logic        [      Lanes-1:0]                   under_reserve;
   logic        [      Lanes-1:0]                   random_drop;
-  logic        [   CHANNELS-1:0]                   hit;
+  logic        [   CHANNELS-1:0]                   reserve_left;
+  logic        [   CHANNELS-1:0]                   over_threshold;
   logic        [   CHANNELS-1:0]                   admitted;
+  logic        [            2:0]                   admitted_total;
+
+  // Next state, as if nothing were sent
+  logic        [   CHANNELS-1:0]                   sent_hit;
+  logic        [   CHANNELS-1:0]                   drop_hit;
   logic        [   CHANNELS-1:0][             1:0] drained;
   logic        [   CHANNELS-1:0][             1:0] lost;
   logic        [   CHANNELS-1:0][  CountWidth-1:0] base;
+  logic signed [ExcessWidth-1:0]                   gap               [CHANNELS];
+  logic        [   CHANNELS-1:0]                   gap_open;
   logic        [   CHANNELS-1:0][ReserveWidth-1:0] next_unmet;
+  logic        [   CHANNELS-1:0]                   sent_unmet;
   logic        [ CountWidth-1:0]                   next_free;
-  logic        [            2:0]                   admitted_total;
+  logic        [MarginWidth-1:0]                   next_margin_sum;
+  logic        [MarginWidth-1:0]                   next_margin_carry;
   logic                                            reseed;
   logic                                            pending_any;
 
-  // Input stage
+  // Input stage, with the channel decode registered to keep it off the next-state sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid <= '0;
+      hit      <= '0;
     end else begin
       for (int lane = 0; lane < Lanes; lane++) begin
         in_valid[lane] <= report[lane].valid;
+      end
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        int lane;
+        lane = channel / ChannelsPerLane;
+        hit[channel] <= report[lane].valid &&
+            ChannelWidth'(report[lane].event_data.channel) == ChannelWidth'(channel);
       end
     end
   end
@@ -134,32 +171,44 @@ module hdq_sched_admit
   // Current values
   always_comb begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      resident[channel] = resident_base[channel] + CountWidth'(resident_add[channel]);
+      resident[channel] = resident_base[channel] + CountWidth'(resident_add[channel]) -
+          CountWidth'(resident_sub[channel]);
     end
   end
 
-  assign free_now = free_base - CountWidth'(free_sub);
+  assign free_now = free_base + CountWidth'(free_sent) - CountWidth'(free_sub);
 
-  // Free entries less the unmet reserve of the whole buffer
+  // Free entries less the unmet reserve of the whole buffer. The sum over channels was made
+  // last cycle, and only its two rows and the one-bit corrections are added here.
   always_comb begin
-    logic [MarginWidth-1:0] total;
-    total = MarginWidth'(free_base) - MarginWidth'(free_sub);
+    unmet_admitted = '0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      total = total - MarginWidth'(unmet_base[channel]) + MarginWidth'(unmet_sub[channel]);
+      unmet_admitted += 3'(unmet_sub[channel]);
     end
-    margin = total;
   end
+
+  assign margin_correction = 5'(unmet_admitted) + 5'(margin_sent) - 5'(free_sub);
+  assign margin = margin_sum + margin_carry + MarginWidth'(margin_correction);
 
   assign accepting = buffer_ready && !busy && !purge;
 
+  // Both verdicts are worked out for every channel, and each lane picks among its own four.
+  // A channel is under its reserve while the unmet reserve less the admission correction is
+  // above zero.
   always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      logic signed [VerdictWidth-1:0] excess;
+      excess = VerdictWidth'(excess_base[channel]) + VerdictWidth'(excess_add[channel]) -
+          VerdictWidth'(excess_sub[channel]);
+      reserve_left[channel] = !unmet_zero[channel] && !(unmet_sub[channel] && unmet_one[channel]);
+      over_threshold[channel] = excess >= $signed({1'b0, drop_threshold[channel]});
+    end
     for (int lane = 0; lane < Lanes; lane++) begin
-      logic signed [ExcessWidth-1:0] excess;
-      logic [ReserveWidth-1:0] unmet;
-      unmet = unmet_base[in_channel[lane]];
-      excess = excess_base[in_channel[lane]] + ExcessWidth'(excess_add[in_channel[lane]]);
-      under_reserve[lane] = unmet > ReserveWidth'(unmet_sub[in_channel[lane]]);
-      random_drop[lane] = excess > 0 && key[in_channel[lane]] <= KeyWidth'(unsigned'(excess)) << 8;
+      logic [ChannelWidth-1:0] channel;
+      channel = ChannelWidth'(lane * ChannelsPerLane) |
+          ChannelWidth'(in_channel[lane][SlotWidth-1:0]);
+      under_reserve[lane] = reserve_left[channel];
+      random_drop[lane] = over_threshold[channel];
     end
   end
 
@@ -195,15 +244,15 @@ module hdq_sched_admit
 
   // Per-channel moves other than admission
   always_comb begin
-    next_free   = free_now + CountWidth'(sent_valid) + CountWidth'(drop_valid);
+    next_free   = free_now + CountWidth'(drop_valid);
     pending_any = 1'b0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      int   lane;
-      logic admission_loss;
-      lane = channel / ChannelsPerLane;
-      hit[channel] = in_valid[lane] && in_channel[lane] == ChannelWidth'(channel);
-      admitted[channel] = hit[channel] && admit[lane];
-      admission_loss = hit[channel] && !admit[lane];
+      logic [ExcessWidth-1:0] removed;
+      logic lane_admit;
+      lane_admit = admit[channel/ChannelsPerLane];
+      admitted[channel] = hit[channel] && lane_admit;
+      sent_hit[channel] = sent_valid && sent_channel == ChannelWidth'(channel);
+      drop_hit[channel] = drop_valid && drop_channel == ChannelWidth'(channel);
 
       // Up to three losses a cycle reach the counters, so a flush drains over many cycles
       drained[channel] = '0;
@@ -214,58 +263,119 @@ module hdq_sched_admit
           drained[channel] = 2'(pending[channel]);
         end
       end
-      lost[channel] = 2'(admission_loss) + 2'(drop_valid && drop_channel == ChannelWidth'(channel)) +
-          drained[channel];
+      lost[channel] = 2'(hit[channel] && !lane_admit) + 2'(drop_hit[channel]) + drained[channel];
 
+      // Reserve gap as one three-input sum from the registers
+      removed = ExcessWidth'(drained[channel]) + ExcessWidth'(drop_hit[channel]) +
+          ExcessWidth'(resident_sub[channel]) - ExcessWidth'(resident_add[channel]);
       base[channel] = resident[channel] - CountWidth'(drained[channel]) -
-          CountWidth'(sent_valid && sent_channel == ChannelWidth'(channel)) -
-          CountWidth'(drop_valid && drop_channel == ChannelWidth'(channel));
-      if (ExcessWidth'(min_reserve) > ExcessWidth'(base[channel])) begin
-        next_unmet[channel] = min_reserve - ReserveWidth'(base[channel]);
-      end else begin
-        next_unmet[channel] = '0;
-      end
+          CountWidth'(drop_hit[channel]);
+      gap[channel] = $signed(ExcessWidth'(min_reserve)) -
+          $signed(ExcessWidth'(resident_base[channel])) + $signed(removed);
+      gap_open[channel] = gap[channel] > 0;
+      next_unmet[channel] = gap_open[channel] ? ReserveWidth'(gap[channel]) : '0;
+
+      // A sent event takes one more from a channel at or below its reserve
+      sent_unmet[channel] = sent_hit[channel] && !gap[channel][ExcessWidth-1];
       next_free += CountWidth'(drained[channel]);
       pending_any |= pending[channel] != '0;
     end
+  end
+
+  // Free entries less every unmet reserve, reduced by 3:2 compressors to two rows. The carry
+  // propagate add is left to the decision cycle, where it runs beside the drop verdicts.
+  always_comb begin
+    logic [MarginWidth-1:0] rows[SumRows];
+    logic [MarginWidth-1:0] reduced[SumRows];
+    int count;
+    rows[0] = MarginWidth'(next_free);
+    rows[1] = MarginWidth'(CHANNELS);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      rows[channel+2] = ~MarginWidth'(next_unmet[channel]);
+    end
+    count = SumRows;
+    for (int level = 0; level < MaxCsaLevels; level++) begin
+      int groups;
+      int next;
+      groups  = (count > 2) ? count / 3 : 0;
+      next    = 0;
+      reduced = '{default: '0};
+      for (int group = 0; group < SumRows / 3; group++) begin
+        if (group < groups) begin
+          logic [MarginWidth-1:0] a;
+          logic [MarginWidth-1:0] b;
+          logic [MarginWidth-1:0] c;
+          a = rows[3*group];
+          b = rows[3*group+1];
+          c = rows[3*group+2];
+          reduced[next] = a ^ b ^ c;
+          reduced[next+1] = ((a & b) | (a & c) | (b & c)) << 1;
+          next += 2;
+        end
+      end
+      for (int row = 0; row < SumRows; row++) begin
+        if (row >= 3 * groups && row < count) begin
+          reduced[next] = rows[row];
+          next++;
+        end
+      end
+      rows  = reduced;
+      count = next;
+    end
+    next_margin_sum   = rows[0];
+    next_margin_carry = rows[1];
   end
 
   assign reseed = lfsr_seed != seed_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_base <= CountWidth'(ENTRIES);
-      free_sub  <= '0;
-      busy      <= 1'b0;
-      seed_seen <= SYS_CFG_RESET.lfsr_seed;
+      free_base    <= CountWidth'(ENTRIES);
+      free_sent    <= 1'b0;
+      free_sub     <= '0;
+      margin_sum   <= MarginWidth'(ENTRIES) - MarginWidth'(CHANNELS * SYS_CFG_RESET.min_reserve);
+      margin_carry <= '0;
+      margin_sent  <= 1'b0;
+      busy         <= 1'b0;
+      seed_seen    <= SYS_CFG_RESET.lfsr_seed;
       for (int channel = 0; channel < CHANNELS; channel++) begin
         resident_base[channel] <= '0;
         resident_add[channel] <= 1'b0;
-        unmet_base[channel] <= SYS_CFG_RESET.min_reserve;
+        resident_sub[channel] <= 1'b0;
+        unmet_zero[channel] <= SYS_CFG_RESET.min_reserve == '0;
+        unmet_one[channel] <= SYS_CFG_RESET.min_reserve == ReserveWidth'(1);
         unmet_sub[channel] <= 1'b0;
         excess_base[channel] <= -ExcessWidth'(SYS_CFG_RESET.share);
         excess_add[channel] <= 1'b0;
+        excess_sub[channel] <= 1'b0;
         pending[channel] <= '0;
         lfsr[channel] <= channel_seed(SYS_CFG_RESET.lfsr_seed, channel);
-        key[channel] <= drop_key(
+        drop_threshold[channel] <= drop_level(
             8'(lfsr_step(channel_seed(SYS_CFG_RESET.lfsr_seed, channel))), SYS_CFG_RESET.ramp
         );
       end
     end else begin
-      free_base <= next_free;
-      free_sub  <= admitted_total;
-      busy      <= purge || (busy && (!buffer_ready || pending_any));
-      seed_seen <= lfsr_seed;
+      free_base    <= next_free;
+      free_sent    <= sent_valid;
+      free_sub     <= admitted_total;
+      margin_sum   <= next_margin_sum;
+      margin_carry <= next_margin_carry;
+      margin_sent  <= sent_valid && !sent_unmet[sent_channel];
+      busy         <= purge || (busy && (!buffer_ready || pending_any));
+      seed_seen    <= lfsr_seed;
       for (int channel = 0; channel < CHANNELS; channel++) begin
         logic [LfsrWidth-1:0] next_lfsr;
 
         // Next cycle's values, with this cycle's settings
         resident_base[channel] <= base[channel];
-        resident_add[channel]  <= admitted[channel];
-        unmet_base[channel]    <= next_unmet[channel];
-        unmet_sub[channel]     <= admitted[channel] && next_unmet[channel] != '0;
-        excess_base[channel]   <= ExcessWidth'(base[channel]) - ExcessWidth'(share);
-        excess_add[channel]    <= admitted[channel];
+        resident_add[channel] <= admitted[channel];
+        resident_sub[channel] <= sent_hit[channel];
+        unmet_zero[channel] <= !gap_open[channel] && !sent_unmet[channel];
+        unmet_one[channel] <= gap[channel] == ExcessWidth'(sent_unmet[channel] ? 0 : 1);
+        unmet_sub[channel] <= admitted[channel] && (gap_open[channel] || sent_unmet[channel]);
+        excess_base[channel] <= ExcessWidth'(base[channel]) - ExcessWidth'(share);
+        excess_add[channel] <= admitted[channel];
+        excess_sub[channel] <= sent_hit[channel];
 
         // Admission is closed in a purge, and the event on the stream completes
         if (purge) begin
@@ -284,7 +394,7 @@ module hdq_sched_admit
           next_lfsr = lfsr[channel];
         end
         lfsr[channel] <= next_lfsr;
-        key[channel]  <= drop_key(8'(lfsr_step(next_lfsr)), ramp);
+        drop_threshold[channel] <= drop_level(8'(lfsr_step(next_lfsr)), ramp);
       end
     end
   end
@@ -299,7 +409,7 @@ module hdq_sched_admit
         lane = channel / ChannelsPerLane;
         count_inc[channel].flux <= hit[channel];
         count_inc[channel].lost <= lost[channel];
-        count_inc[channel].sent <= sent_valid && sent_channel == ChannelWidth'(channel);
+        count_inc[channel].sent <= sent_hit[channel];
         count_inc[channel].normal <= hit[channel] && in_event[lane].event_class == CLASS_NORMAL;
         count_inc[channel].ultrawide <= hit[channel] &&
             in_event[lane].event_class == CLASS_ULTRAWIDE;
@@ -313,10 +423,38 @@ module hdq_sched_admit
   assign empty = free_now == CountWidth'(ENTRIES) && in_valid == '0;
 
 `ifndef SYNTHESIS
+  // Reference unmet reserve and margin, summed the long way
+  logic [CHANNELS-1:0][ReserveWidth-1:0] unmet_reference;
+  logic signed [MarginWidth-1:0] margin_reference;
   logic [31:0] resident_total;
+  logic flags_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        unmet_reference[channel] <= SYS_CFG_RESET.min_reserve;
+      end
+    end else begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        logic [CountWidth-1:0] remaining;
+        remaining = base[channel] - CountWidth'(sent_hit[channel]);
+        if (ExcessWidth'(min_reserve) > ExcessWidth'(remaining)) begin
+          unmet_reference[channel] <= min_reserve - ReserveWidth'(remaining);
+        end else begin
+          unmet_reference[channel] <= '0;
+        end
+      end
+    end
+  end
+
   always_comb begin
-    resident_total = '0;
+    margin_reference = MarginWidth'(free_now);
+    resident_total   = '0;
+    flags_match      = 1'b1;
     for (int channel = 0; channel < CHANNELS; channel++) begin
+      flags_match &= unmet_zero[channel] == (unmet_reference[channel] == '0) &&
+          unmet_one[channel] == (unmet_reference[channel] == ReserveWidth'(1));
+      margin_reference -= MarginWidth'(unmet_reference[channel]) - MarginWidth'(unmet_sub[channel]);
       resident_total += 32'(resident[channel]);
     end
   end
@@ -338,8 +476,18 @@ module hdq_sched_admit
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> pending == '0)
   else $error("hdq_sched_admit: losses left over after a flush");
   a_no_loss_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) sent_valid |-> resident[sent_channel] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) sent_valid |-> base[sent_channel] != '0)
   else $error("hdq_sched_admit: event sent that was not resident");
+  a_sent_on_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid |-> stream_valid && stream_channel == sent_channel)
+  else $error("hdq_sched_admit: event sent that was not on the stream");
+  a_unmet_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) flags_match)
+  else $error("hdq_sched_admit: unmet flags differ from the reference");
+  a_margin_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) margin == margin_reference)
+  else $error("hdq_sched_admit: margin %0d, free less unmet reserve %0d", margin, margin_reference);
   a_no_overfill :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_now) <= ENTRIES)
   else $error("hdq_sched_admit: buffer overfilled");
