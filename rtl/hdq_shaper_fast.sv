@@ -21,6 +21,7 @@ module hdq_shaper_fast
   localparam int unsigned MaxShift = 3;
   localparam int unsigned WindowLength = 2 ** MaxShift;
   localparam int unsigned PairWidth = SAMPLE_WIDTH + 1;
+  localparam int unsigned PairCount = WindowLength / 2 - 1;
   localparam int unsigned SumWidth = SAMPLE_WIDTH + MaxShift;
 
   logic [SAMPLE_WIDTH-1:0] filter_input [NumFilters];
@@ -39,20 +40,38 @@ module hdq_shaper_fast
 
   for (genvar f = 0; f < NumFilters; f++) begin : g_filter
 
-    // Per-channel history, newest first
-    logic signed [SAMPLE_WIDTH-1:0] history[NUM_SLOTS][WindowLength-1];
-    logic signed [SAMPLE_WIDTH-1:0] window[WindowLength];
+    // Per-channel history as the newest sample and the sums of its adjacent pairs in both
+    // alignments (odd: 0+1, 2+3, 4+5; even: 1+2, 3+4, 5+6), so a new sample turns the odd pairs
+    // into the even ones. We add the new sample to every channel's newest sample and pick
+    // the sum by slot afterwards, which keeps the slot decode off the adder.
+    logic signed [SAMPLE_WIDTH-1:0] newest  [NUM_SLOTS];
+    logic signed [   PairWidth-1:0] odd     [NUM_SLOTS] [PairCount];
+    logic signed [   PairWidth-1:0] even    [NUM_SLOTS] [PairCount];
+    logic signed [   PairWidth-1:0] with_new[NUM_SLOTS];
+    logic signed [   PairWidth-1:0] fresh;
+    logic signed [SAMPLE_WIDTH-1:0] sample;
+
+    assign sample = $signed(filter_input[f]);
+    assign fresh  = PairWidth'(sample);
 
     always_comb begin
-      window[0] = $signed(filter_input[f]);
-      for (int i = 1; i < WindowLength; i++) begin
-        window[i] = restart ? '0 : history[slot][i-1];
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        with_new[s] = fresh + PairWidth'(newest[s]);
       end
     end
 
     always_ff @(posedge clk) begin
-      for (int i = 0; i < WindowLength - 1; i++) begin
-        history[slot][i] <= window[i];
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slot == SLOT_WIDTH'(s)) begin
+          newest[s] <= sample;
+          odd[s][0] <= restart ? fresh : with_new[s];
+          for (int i = 1; i < PairCount; i++) begin
+            odd[s][i] <= restart ? '0 : even[s][i-1];
+          end
+          for (int i = 0; i < PairCount; i++) begin
+            even[s][i] <= restart ? '0 : odd[s][i];
+          end
+        end
       end
     end
 
@@ -61,9 +80,10 @@ module hdq_shaper_fast
     logic signed [   PairWidth-1:0] pair_s2  [WindowLength/2];
 
     always_ff @(posedge clk) begin
-      newest_s2 <= window[0];
-      for (int i = 0; i < WindowLength / 2; i++) begin
-        pair_s2[i] <= PairWidth'(window[2*i]) + PairWidth'(window[2*i+1]);
+      newest_s2  <= sample;
+      pair_s2[0] <= restart ? fresh : with_new[slot];
+      for (int i = 0; i < PairCount; i++) begin
+        pair_s2[i+1] <= restart ? '0 : even[slot][i];
       end
     end
 
