@@ -2,7 +2,7 @@
 
 from __future__ import annotations
 
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import numpy as np
 
@@ -67,6 +67,7 @@ class ChannelResult:
     y: np.ndarray
     baseline: np.ndarray
     applied: list
+    doubts: list = field(default_factory=list)
 
 
 def _spans_mask(length: int, spans) -> np.ndarray:
@@ -133,7 +134,7 @@ def _first_run(flags: np.ndarray, positions, start: int, need: int, carry: int):
 
 
 class ChannelModel:
-    def __init__(self, channel, code, over_range, valid, acq, config: ChannelConfig, commits=(), pad: int = 0):
+    def __init__(self, channel, code, over_range, valid, acq, config: ChannelConfig, commits=(), pad: int = 0, loads=(), relocks=(), merge_at_load=False):
         self.channel = channel
         code = np.asarray(code, dtype=np.int64)
         over_range = np.asarray(over_range, dtype=bool)
@@ -172,6 +173,17 @@ class ChannelModel:
         self.fstart = np.maximum.accumulate(marks)
 
         self.commits = sorted(commits, key=lambda commit: commit.sample)
+        # TIME_SET loads as (first sample of the new count, loaded value), and
+        # the first valid sample after each relock
+        self.loads = sorted(loads)
+        self.relocks = sorted(relocks)
+        self.zero = 0
+        self.origin = 0
+        self.rejected: set[int] = set()
+        self.doubts: list[str] = []
+        # the other reading of a load on a block end: the ended block runs on
+        # to the next multiple and is rejected with those samples
+        self.merge_at_load = merge_at_load
         self.pending = None
         self.scheduled = None
         self.tcfg = config
@@ -223,11 +235,39 @@ class ChannelModel:
         ends = np.flatnonzero(self.holdoff[:-1] & ~self.holdoff[1:]) + 1
         self.holdoff_ends = ends
 
+    # Blocks start where the sample counter is a multiple of the block size,
+    # so block j covers [origin + j * size, origin + (j + 1) * size) between
+    # two TIME_SET loads.
+
+    def _start(self, block):
+        return self.origin + block * self.size
+
+    def _block_of(self, sample: int) -> int:
+        return (sample - self.origin) // self.size
+
     def _block_sums(self, first: int, last: int) -> np.ndarray:
         size = self.size
-        starts = np.arange(first, last) * size
-        ends = np.minimum(starts + size, self.samples)
-        return self.prefix[ends] - self.prefix[np.minimum(starts, self.samples)]
+        starts = np.clip(self._start(np.arange(first, last)), 0, self.samples)
+        ends = np.clip(starts + size, 0, self.samples)
+        return self.prefix[ends] - self.prefix[starts]
+
+    def _blocks_clean(self, mask: np.ndarray, first: int, last: int) -> np.ndarray:
+        """Per block from first to last (exclusive): every sample flagged, the block whole and not across a load."""
+        count = max(last - first, 0)
+        result = np.zeros(count, dtype=bool)
+        begin = self._start(first)
+        skip = 0
+        while skip < count and begin + skip * self.size < 0:
+            skip += 1
+        end = self._start(last)
+        if end > begin + skip * self.size:
+            whole = mask[begin + skip * self.size : end]
+            if len(whole) == (count - skip) * self.size:
+                result[skip:] = whole.reshape(-1, self.size).all(axis=1)
+        for block in self.rejected:
+            if first <= block < last:
+                result[block - first] = False
+        return result
 
     # baseline
 
@@ -237,8 +277,10 @@ class ChannelModel:
         self.fstart[sample:] = np.maximum(self.fstart[sample:], sample)
         self.size = 1 << cfg.baseline_shift
         self.shift = cfg.baseline_shift
-        self.b_after = np.full(self.samples // self.size + 4, self.b, dtype=np.int64)
-        self.decided = sample // self.size
+        self.origin = self.zero % self.size - self.size if self.zero % self.size else 0
+        self.rejected = set()
+        self.b_after = np.full((self.samples - self.origin) // self.size + 8, self.b, dtype=np.int64)
+        self.decided = self._block_of(sample)
         self.recovery = False
         self.shaping_settled = sample + 2 * cfg.rise + cfg.flat
         self._reacquire(sample, unsettled_from)
@@ -252,25 +294,26 @@ class ChannelModel:
 
     def _plan_reacquisition(self, unsettled_from: int) -> None:
         size = self.size
-        first = -(-self.accept_from // size)
+        first = -(-(self.accept_from - self.origin) // size)
+        blocks = (self.samples - self.origin) // size
         needed = BASELINE_BLOCKS - len(self.window)
         clean = self.valid & ~self.sat & ~self.holdoff
         self.j8 = None
         count = 256
-        while first < self.samples // size:
-            last = min(first + count, self.samples // size)
-            ok = clean[first * size : last * size].reshape(-1, size).all(axis=1)
+        while first < blocks:
+            last = min(first + count, blocks)
+            ok = self._blocks_clean(clean, first, last)
             hits = np.flatnonzero(ok)
             if len(hits) >= needed:
                 picked = first + hits[:needed]
                 self.j8 = int(picked[-1])
-                sums = [int(value) for value in self.prefix[(picked + 1) * size] - self.prefix[picked * size]]
+                sums = [int(value) for value in self.prefix[self._start(picked + 1)] - self.prefix[self._start(picked)]]
                 self.reacq_window = (self.window + sums)[-BASELINE_BLOCKS:]
                 break
             needed -= len(hits)
             first = last
             count *= 4
-        settled = NEVER if self.j8 is None else max((self.j8 + 2) * size, self.shaping_settled)
+        settled = NEVER if self.j8 is None else max(self._start(self.j8 + 2), self.shaping_settled)
         if self.unsettled and self.unsettled[-1][0] == unsettled_from:
             self.unsettled[-1] = (unsettled_from, settled)
         else:
@@ -339,8 +382,9 @@ class ChannelModel:
     def _filters(self, start: int, stop: int):
         cfg, tcfg = self.fcfg, self.tcfg
         size = self.size
-        first, last = start // size, (stop - 1) // size
-        used = np.repeat(self.b_after[first : last + 1], size)[start - first * size : stop - first * size]
+        first, last = self._block_of(start), self._block_of(stop - 1)
+        begin = self._start(first)
+        used = np.repeat(self.b_after[first : last + 1], size)[start - begin : stop - begin]
         valid = self.valid[start:stop]
         x = self.x[start:stop]
         y = x - ((used + 8) >> 4)
@@ -377,14 +421,17 @@ class ChannelModel:
 
     def _quiet(self, pos: int, stop: int) -> int:
         """Trigger closed and every block accepted until the first sample that is not."""
-        size = self.size
         self._sync_recovery(pos)
-        first = pos // size
-        last = (stop - 1) // size
+        first = self._block_of(pos)
+        last = self._block_of(stop - 1)
         accepted = np.ones(last - first + 1, dtype=bool)
-        if pos % size and not self.ok[first * size : pos].all():
+        begin = self._start(first)
+        if pos != begin and (begin < 0 or not self.ok[begin:pos].all()):
             accepted[0] = False
-        accepted &= np.arange(first, last + 1) * size >= self.accept_from
+        accepted &= self._start(np.arange(first, last + 1)) >= self.accept_from
+        for block in self.rejected:
+            if first <= block <= last:
+                accepted[block - first] = False
         saved = self.b_after[first + 2 : last + 3].copy()
         recovering = self.recovery
         speculated = self._decide(first, accepted, commit=False)
@@ -399,10 +446,10 @@ class ChannelModel:
         self.b_after[first + 2 : last + 3] = saved
         self.ok[pos:end] = True
         self.rise_count = 0
-        done = end // size
+        done = self._block_of(end)
         if done > first and recovering:
-            accepted = self.ok[first * size : done * size].reshape(-1, size).all(axis=1)
-            accepted &= np.arange(first, done) * size >= self.accept_from
+            accepted = self._blocks_clean(self.ok, first, done)
+            accepted &= self._start(np.arange(first, done)) >= self.accept_from
             self._decide(first, accepted, commit=True)
         elif done > first:
             # blocks that end before the break were accepted as guessed
@@ -420,14 +467,13 @@ class ChannelModel:
 
     def _busy(self, pos: int, stop: int, stop_when_quiet: bool) -> int:
         """Blocks rejected (or decided by reacquisition) while the trigger state machine runs."""
-        size = self.size
         first = self.decided
-        self.b_after[first + 2 : (stop - 1) // size + 3] = self.b
+        self.b_after[first + 2 : self._block_of(stop - 1) + 3] = self.b
         valid, above, below = self._filters(pos, stop)
         end, reason = self._machine(pos, stop, valid, above, below, stop_when_quiet)
         self.ok[pos:end] = False
         if self.mode == "normal":
-            done = end // size
+            done = self._block_of(end)
             if done > self.decided:
                 self._decide(self.decided, np.zeros(done - self.decided, dtype=bool), commit=True)
         if reason == "forced":
@@ -548,6 +594,40 @@ class ChannelModel:
         self.rise_count = 0
         self.fall_count = 0
 
+    def _time_load(self, sample: int, value: int) -> None:
+        """The counter jumps at `sample`, so the block in progress is cut and the grid moves."""
+        size = self.size
+        if self.mode == "reacq":
+            self._keep_reacquired(sample)
+        self.zero = (sample - value) % (1 << 6)
+        last = self._block_of(sample - 1)
+        aligned = self._start(last + 1) == sample
+        start = sample + (-value) % size
+        if aligned and start != sample and not self.merge_at_load:
+            # the samples up to the next multiple form a block with no start
+            self.doubts.append(f"channel {self.channel}: TIME_SET at sample {sample} lands on a block end with a count that is not a multiple")
+            self.rejected.add(last + 1)
+            self.origin = start - (last + 2) * size
+        elif not aligned or start != sample:
+            self.rejected.add(last)
+            self.origin = start - (last + 1) * size
+        done = self._block_of(sample)
+        if self.mode == "normal" and done > self.decided:
+            # a block cut short at the load ends here
+            self._decide(self.decided, np.zeros(done - self.decided, dtype=bool), commit=True)
+        if self.mode == "reacq":
+            self._plan_reacquisition(self.unsettled[-1][0])
+
+    def _keep_reacquired(self, sample: int) -> None:
+        """Move the blocks accepted before a load into the window and plan the rest from the load."""
+        first = -(-(self.accept_from - self.origin) // self.size)
+        last = self._block_of(sample)
+        clean = self.valid & ~self.sat & ~self.holdoff
+        picked = first + np.flatnonzero(self._blocks_clean(clean, first, last))
+        sums = self.prefix[self._start(picked + 1)] - self.prefix[self._start(picked)]
+        self.window = (self.window + [int(value) for value in sums])[-BASELINE_BLOCKS:]
+        self.accept_from = sample
+
     # configuration
 
     def _land(self, sample: int, forced: bool = False) -> None:
@@ -607,16 +687,30 @@ class ChannelModel:
             if self.pending is not None:
                 limits.append(self.pending.timeout)
             if self.mode == "reacq" and self.j8 is not None:
-                limits.append((self.j8 + 1) * self.size)
+                limits.append(self._start(self.j8 + 1))
+            if self.loads:
+                limits.append(self.loads[0][0])
+                at, value = self.loads[0]
+                ending = self._block_of(at - 1)
+                if self.merge_at_load and pos < at and self._start(ending + 1) == at and value % self.size:
+                    self.rejected.add(ending)
+            if self.relocks:
+                limits.append(self.relocks[0])
             boundary = min(limits)
             if boundary <= pos:
                 if self.scheduled is not None and self.scheduled[0] <= pos:
                     self._switch_filters(pos)
                 elif self.pending is not None and self.pending.timeout <= pos:
                     self._force_apply(pos)
-                elif self.mode == "reacq" and self.j8 is not None and (self.j8 + 1) * self.size <= pos:
+                elif self.mode == "reacq" and self.j8 is not None and self._start(self.j8 + 1) <= pos:
                     self._sync_recovery(pos)
                     self._finish_reacquisition()
+                elif self.loads and self.loads[0][0] <= pos:
+                    self._time_load(*self.loads.pop(0))
+                elif self.relocks and self.relocks[0] <= pos:
+                    self.relocks.pop(0)
+                    self.unsettled.append((pos, NEVER))
+                    self._restart(pos, pos)
                 continue
 
             quiet = (
@@ -717,4 +811,5 @@ class ChannelModel:
             y=self.y,
             baseline=self.b_used,
             applied=self.applied,
+            doubts=self.doubts,
         )

@@ -71,6 +71,7 @@ class SettingSet:
 REG_CTRL = 0x008
 REG_COMMIT = 0x00C
 REG_CMD = 0x010
+REG_STATUS = 0x014
 REG_IRQ_STATUS = 0x01C
 REG_IRQ_MASK = 0x020
 REG_TIME_LOAD_HI = 0x024
@@ -102,6 +103,8 @@ CMD_REALIGN = 1 << 0
 CMD_FLUSH = 1 << 1
 CMD_TIME_SET = 1 << 2
 
+STATUS_FLUSH_BUSY = 3
+
 
 def _field(value: int, msb: int, lsb: int) -> int:
     return (value >> lsb) & ((1 << (msb - lsb + 1)) - 1)
@@ -111,7 +114,7 @@ def _signed(value: int, width: int) -> int:
     return value - (1 << width) if value >> (width - 1) else value
 
 
-def _merge(old: int, new: int, strobe: int) -> int:
+def merge_bytes(old: int, new: int, strobe: int) -> int:
     mask = 0
     for byte in range(4):
         if strobe >> byte & 1:
@@ -130,7 +133,7 @@ class RegisterFile:
         self.words.update(encode_settings(reset))
 
     def write(self, address: int, data: int, strobe: int = 0xF) -> None:
-        self.words[address] = _merge(self.words.get(address, 0), data, strobe)
+        self.words[address] = merge_bytes(self.words.get(address, 0), data, strobe)
 
     def settings(self) -> SettingSet:
         return decode_settings(self.words)

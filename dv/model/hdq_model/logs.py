@@ -68,8 +68,9 @@ def read_inputs(path: str | Path) -> RunInputs:
                 elif kind == "UTC":
                     inputs.utc.append((cycle, int(rest[0], 16)))
                 elif kind == "GAP":
-                    lane, start, length = (int(value) for value in rest[:3])
-                    inputs.gaps.append((start, lane, length))
+                    # the line's cycle is the first edge without valid
+                    lane, length = int(rest[0]), int(rest[1])
+                    inputs.gaps.append((cycle, lane, length))
                 elif kind == "SINK":
                     inputs.sink.append((cycle, rest))
                 else:

@@ -24,6 +24,7 @@ EVENT_TIME_MASK = (1 << 28) - 1
 MASK32 = (1 << 32) - 1
 SAMPLES_PER_MS = 112_500
 TIME_FIFO_DEPTH = 32
+TIME_FIFO_DOUBT = 8
 
 # Port timing of the specification, in cycles
 LOCK_START_DELAY = 2  # first edge that can record a marker, after the RESET_RELEASE edge
@@ -35,6 +36,8 @@ SYSTEM_SETTING_DELAY = 1
 ADMISSION_SETTING_DELAY = 2
 TIME_SET_DELAY = 2  # the load lands on the first period starting this many edges after the CMD write
 COUNTER_DELAY = 3  # a read in cycle t sees the increments of cycle t - 3 and earlier
+SNAPSHOT_PORT_LAG = 2  # engineering snapshot time: the port cycle two before the grant
+FREE_LIST_SLACK = 3 + 4 * 16  # dequeued ahead, and at most a full staging FIFO per lane
 GROUP_LATCH_BEFORE_DONE = 3  # counter reads take three wait states
 
 # Samples appended after the stimulus file, which the replay repeats
@@ -44,6 +47,9 @@ DRAIN_MARGIN = 256
 # An engineering grant lies between the end of the previous packet and its
 # first handshake; the counters are checked against that window.
 LIVE_SLACK_SAMPLES = 16
+# Cycles of doubt around the flush end that the STATUS reads show, since a
+# read and an admission decision need not see the same cycle
+FLUSH_STATUS_SLACK = 4
 
 
 @dataclass
@@ -56,6 +62,7 @@ class Report:
     admitted: bool = False
     draw: int = -1
     packet: packets.Event | None = None
+    flushed: bool = False
 
 
 @dataclass
@@ -78,6 +85,11 @@ class Expected:
     eng_ticks: list = field(default_factory=list)
     time_queue: list = field(default_factory=list)
     pending: list = field(default_factory=list)
+    start: int = 0
+    stop: int = NEVER
+    flushes: list = field(default_factory=list)
+    flush_losses: list = field(default_factory=list)
+    epochs: list = field(default_factory=list)
 
 
 @dataclass(frozen=True)
@@ -153,13 +165,46 @@ class TimeScale:
 
 def _run_channel(arguments) -> ChannelResult:
     result = ChannelModel(*arguments).run()
+    result.baseline_other = None
+    if result.doubts:
+        # A doubt that changes no event and no live sample is no doubt. The
+        # baseline may still differ for a few blocks, so the engineering
+        # check takes either reading.
+        other = ChannelModel(*arguments, merge_at_load=True).run()
+        same = (
+            [vars(event) for event in other.events] == [vars(event) for event in result.events]
+            and np.array_equal(other.live, result.live)
+            and np.array_equal(other.opens, result.opens)
+        )
+        if same:
+            result.doubts = []
+            result.baseline_other = ((other.baseline + 8) >> 4).astype(np.int16)
     # keep what the checks use, so that the workers return little
     result.y = result.trap = None
     result.baseline = ((result.baseline + 8) >> 4).astype(np.int16)
     return result
 
 
-def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int):
+@dataclass
+class Flush:
+    """A FLUSH: the cycle it acts, and the bounds on the end of the flush and rebuild."""
+
+    act: int
+    end_low: int
+    end_high: int
+
+
+@dataclass
+class ApbEffects:
+    channel_commits: dict
+    system_changes: list
+    acq: np.ndarray
+    commands: list
+    commit_cycles: list
+    pattern: list  # (lane, first edge, end edge) while test-pattern mode is on
+
+
+def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> ApbEffects:
     """Replay the APB writes: per-channel commits, system settings by cycle, ACQ_EN by sample, commands."""
     registers = config.RegisterFile()
     initial = registers.settings()
@@ -168,6 +213,9 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int):
     acq = np.zeros(samples, dtype=bool)
     commands = []
     commit_cycles = []
+    ctrl = 0
+    pattern_from = [None] * NUM_LANES
+    pattern = []
     for access in inputs.apb:
         if not access.write or access.error:
             continue
@@ -180,15 +228,24 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int):
                     channel_commits[channel].append(Commit(first, settings.channels[channel], first + COMMIT_TIMEOUT_SAMPLES))
                 system_changes.append((access.cycle + SYSTEM_SETTING_DELAY, settings.system))
         elif access.address == config.REG_CTRL:
+            ctrl = config.merge_bytes(ctrl, access.data, access.strobe)
             start = min(timeline.sample_after(access.cycle + 1), samples)
-            acq[start:] = bool(access.data & 1)
-            if access.data & 0xF0:
-                raise UnsupportedCase("test-pattern mode is not modeled")
+            acq[start:] = bool(ctrl & 1)
+            for lane in range(NUM_LANES):
+                on = bool(ctrl >> (4 + lane) & 1)
+                if on and pattern_from[lane] is None:
+                    pattern_from[lane] = access.cycle + 1
+                elif not on and pattern_from[lane] is not None:
+                    pattern.append((lane, pattern_from[lane], access.cycle + 1))
+                    pattern_from[lane] = None
         elif access.address == config.REG_CMD:
             commands.append((access.cycle, access.data, dict(registers.words)))
         elif access.address >= 0x080 or access.address in (config.REG_TIME_LOAD_HI, config.REG_TIME_LOAD_LO):
             registers.write(access.address, access.data, access.strobe)
-    return channel_commits, system_changes, acq, commands, commit_cycles
+    for lane, start in enumerate(pattern_from):
+        if start is not None:
+            pattern.append((lane, start, NEVER))
+    return ApbEffects(channel_commits, system_changes, acq, commands, commit_cycles, pattern)
 
 
 def _system_at(changes, cycle, admission: bool = False):
@@ -217,76 +274,187 @@ def _sink_word_cycles(inputs: logs.RunInputs, budget: int) -> float:
     return worst
 
 
+def _epochs(inputs: logs.RunInputs) -> list[tuple[int, int]]:
+    """(release, next assertion) for every reset release; the last runs to the end."""
+    epochs = []
+    release = None
+    for kind, cycle in inputs.resets:
+        if kind == "release":
+            if release is not None:
+                raise UnsupportedCase(f"reset released at cycle {cycle} without an assertion since the release at {release}")
+            release = cycle
+        elif release is not None:
+            epochs.append((release, cycle))
+            release = None
+    if release is not None:
+        epochs.append((release, NEVER))
+    if not epochs:
+        raise UnsupportedCase("the reset is never released")
+    return epochs
+
+
+def _epoch_inputs(inputs: logs.RunInputs, release: int, stop: int) -> logs.RunInputs:
+    """The inputs that reach the logic between one reset release and the next assertion."""
+
+    def inside(cycle):
+        return release <= cycle < stop
+
+    part = logs.RunInputs(instance_id=inputs.instance_id, skew=list(inputs.skew))
+    part.resets = [("release", release)]
+    part.skew_changes = [change for change in inputs.skew_changes if inside(change[0])]
+    part.apb = [access for access in inputs.apb if inside(access.cycle)]
+    # the PPS synchronizer is in reset until the logic leaves it
+    part.pps = [cycle for cycle in inputs.pps if release + LOCK_START_DELAY <= cycle < stop]
+    part.utc = [(cycle, word) for cycle, word in inputs.utc if release + LOCK_START_DELAY <= cycle < stop]
+    part.gaps = list(inputs.gaps)
+    earlier = [mode for mode in inputs.sink if mode[0] < release]
+    part.sink = earlier[-1:] + [mode for mode in inputs.sink if inside(mode[0])]
+    return part
+
+
+def _flush_bounds(inputs: logs.RunInputs, act: int) -> tuple[int, int]:
+    """Bounds on the end of a flush from the STATUS.FLUSH_BUSY reads after it.
+
+    The specification gives no duration, so the reads decide: the end is after
+    the last busy read and no later than the first idle one.
+    """
+    low, high = act + 1, NEVER
+    for access in inputs.apb:
+        if access.write or access.error or access.address != config.REG_STATUS or access.cycle <= act:
+            continue
+        seen_at = access.cycle - 1
+        if access.data >> config.STATUS_FLUSH_BUSY & 1:
+            low = max(low, seen_at + 1)
+        elif seen_at < high:
+            high = seen_at
+            break
+    return low - FLUSH_STATUS_SLACK, high + FLUSH_STATUS_SLACK
+
+
+def _relock(skew: list[int], start: int) -> int:
+    """Edge of the latest first marker at or after `start`."""
+    firsts = []
+    for lane_skew in skew:
+        period = max(0, -(-(start - lane_skew) // CYCLES_PER_SAMPLE))
+        firsts.append(CYCLES_PER_SAMPLE * period + lane_skew)
+    return max(firsts)
+
+
 def run_model(run_dir: str | Path, departure_log: str | Path | None = None, workers: int | None = None) -> Expected:
     """Predict the events, drops, counters and time packets of one testbench run.
 
     The run folder holds adc.bin and inputs.log as the testbench wrote them,
     and reads.log when the test made group reads. The departure log
     (packets.log) gives the cycle at which each packet left, which admission
-    needs for SENT.
+    needs for SENT. Every reset release starts the prediction again from
+    nothing; the result is that of the last one, with every one in `epochs`.
     """
     run_dir = Path(run_dir)
     inputs = logs.read_inputs(run_dir / "inputs.log")
     codes, over_range = adc.read_adc_file(run_dir / "adc.bin")
     departures = packets.read_packet_log(departure_log or run_dir / "packets.log")
     reads = logs.read_group_reads(run_dir / "reads.log") if (run_dir / "reads.log").exists() else []
-    notes = []
-
-    releases = [cycle for kind, cycle in inputs.resets if kind == "release"]
-    if len(releases) != 1 or len(inputs.resets) > 2:
-        raise UnsupportedCase(f"{len(releases)} reset releases: only one reset at the start is modeled")
     if inputs.skew_changes:
         raise UnsupportedCase("lane skew changed during the run")
-    release = releases[0]
-    first_edge, first_period = lock_edge(inputs.skew, release + LOCK_START_DELAY)
-    timeline = Timeline(first_edge)
     run_end = max(
-        [release]
+        [cycle for _, cycle in inputs.resets]
         + [access.cycle for access in inputs.apb]
         + [packet.last_cycle for packet in departures]
         + [read["done"] for read in reads]
     )
-    samples = max(codes.shape[1] - first_period, timeline.sample_at(run_end) + 1)
+    parts = []
+    for release, stop in _epochs(inputs):
+        part_inputs = _epoch_inputs(inputs, release, stop)
+        part_departures = [packet for packet in departures if release <= packet.last_cycle < stop]
+        part_reads = [read for read in reads if release <= read["done"] < stop]
+        parts.append(_predict(part_inputs, codes, over_range, part_departures, part_reads, release, stop, min(run_end, stop - 1), workers))
+    expected = parts[-1]
+    expected.epochs = parts
+    return expected
+
+
+def _unlocked(instance_id: int, release: int, stop: int, run_end: int, inputs: logs.RunInputs, reads: list) -> Expected:
+    """A reset too short for the lanes to lock: time packets at time 0, counters at 0 and nothing else."""
+    expected = Expected(instance_id=instance_id, first_edge=NEVER, samples=0, reports=[], admitted={channel: [] for channel in range(NUM_CHANNELS)}, time_packets=[], channels=[], reads=reads)
+    expected.start, expected.stop, expected.run_end = release, stop, run_end
+    expected.timeline = Timeline(NEVER)
+    expected.scale = TimeScale()
+    expected.time_packets, expected.time_queue = _time_packets(inputs, expected.timeline, 0, expected.scale, stop)
+    expected.word_cycles = _sink_word_cycles(inputs, 4500)
+    return expected
+
+
+def _predict(inputs, codes, over_range, departures, reads, release: int, stop: int, run_end: int, workers) -> Expected:
+    """One reset epoch: lock, channels, veto, admission and time packets."""
+    notes = []
+    first_edge, first_period = lock_edge(inputs.skew, release + LOCK_START_DELAY)
+    if first_edge >= stop:
+        return _unlocked(inputs.instance_id, release, stop, run_end, inputs, reads)
+    timeline = Timeline(first_edge)
     file_samples = codes.shape[1] - first_period
     if file_samples <= 0:
         raise UnsupportedCase("the stimulus ends before the lanes lock")
-    pad = max(0, samples - file_samples) + PAD_SAMPLES
-    samples = file_samples + pad
+    if stop == NEVER:
+        samples = max(file_samples, timeline.sample_at(run_end) + 1) + PAD_SAMPLES
+    else:
+        samples = timeline.sample_at(stop) + 2
+    available = min(file_samples, samples)
+    pad = samples - available
 
-    # lane valid per channel sample
+    effects = _apb_timeline(inputs, timeline, samples)
+    system_changes = effects.system_changes
+
+    # lane valid per channel sample, from the port edge of each slot
+    edges = [timeline.edge_of(np.arange(samples), slot) for slot in range(NUM_SLOTS)]
     valid = np.ones((NUM_CHANNELS, samples), dtype=bool)
-    for gap_cycle, lane, length in inputs.gaps:
+    spans = [(lane, start, start + length) for start, lane, length in inputs.gaps]
+    spans += effects.pattern
+    for lane, start, end in spans:
         for slot in range(NUM_SLOTS):
-            edges = timeline.edge_of(np.arange(samples), slot) + inputs.skew[lane] - max(inputs.skew)
-            valid[NUM_SLOTS * lane + slot] &= ~((edges >= gap_cycle) & (edges < gap_cycle + length))
+            lane_edges = edges[slot] + inputs.skew[lane] - max(inputs.skew)
+            valid[NUM_SLOTS * lane + slot] &= ~((lane_edges >= start) & (lane_edges < end))
 
-    channel_commits, system_changes, acq, commands, commit_cycles = _apb_timeline(inputs, timeline, samples)
     scale = TimeScale()
     flushes = []
-    for cycle, data, words in commands:
+    relocks = []
+    for cycle, data, words in effects.commands:
+        act = cycle + 1
         if data & config.CMD_REALIGN:
-            raise UnsupportedCase(f"REALIGN at cycle {cycle} is not modeled")
+            locked = _relock(inputs.skew, act)
+            if _relock(inputs.skew, act + 1) != locked:
+                notes.append(f"REALIGN at cycle {cycle}: a marker at the acting edge decides which period the lock takes")
+            restart = timeline.sample_at(locked) + 1
+            for slot in range(NUM_SLOTS):
+                for lane in range(NUM_LANES):
+                    lane_edges = edges[slot] + inputs.skew[lane] - max(inputs.skew)
+                    channel = NUM_SLOTS * lane + slot
+                    valid[channel, : min(restart, samples)] &= lane_edges[: min(restart, samples)] < act
+            if restart < samples:
+                relocks.append(restart)
         if data & config.CMD_TIME_SET:
             load = (words.get(config.REG_TIME_LOAD_HI, 0) & HALF_MASK) << HALF_TIME_BITS | (words.get(config.REG_TIME_LOAD_LO, 0) & HALF_MASK)
             scale.loads.append((timeline.first_starting_at(cycle + TIME_SET_DELAY), load))
         if data & config.CMD_FLUSH:
-            flushes.append(cycle)
-    if flushes:
-        raise UnsupportedCase(f"FLUSH at cycle {flushes[0]} is not modeled")
+            low, high = _flush_bounds(inputs, act)
+            flushes.append(Flush(act, low, high))
     if any(any(enable for enable, _, _ in system.pairs) for _, system in system_changes):
         raise UnsupportedCase("pairing is not modeled")
 
     initial = config.SettingSet()
+    loads = [(sample, scale.count(sample)) for sample, _ in scale.loads]
+    stop_period = first_period + available
     jobs = [
         (
             channel,
-            codes[channel, first_period:],
-            over_range[channel, first_period:],
+            codes[channel, first_period:stop_period],
+            over_range[channel, first_period:stop_period],
             valid[channel],
-            acq,
+            effects.acq,
             initial.channels[channel],
-            channel_commits[channel],
+            effects.channel_commits[channel],
             pad,
+            loads,
+            relocks,
         )
         for channel in range(NUM_CHANNELS)
     ]
@@ -298,10 +466,11 @@ def run_model(run_dir: str | Path, departure_log: str | Path | None = None, work
         results = [_run_channel(job) for job in jobs]
     for result in results:
         result.valid = valid[result.channel]
+        notes += [f"{doubt}, and the two readings of such a load predict differently" for doubt in result.doubts]
 
-    reports = _reports(results, timeline, system_changes, scale, samples)
-    admitted, decisions = _admission(reports, departures, system_changes, release, notes)
-    time_packets, time_queue = _time_packets(inputs, timeline, samples, scale)
+    reports = [report for report in _reports(results, timeline, system_changes, scale, samples) if report.cycle < stop]
+    admitted, decisions, flush_losses = _admission(reports, departures, system_changes, release, notes, flushes)
+    time_packets, time_queue = _time_packets(inputs, timeline, samples, scale, stop)
     final_system = system_changes[-1][1]
     expected = Expected(
         instance_id=inputs.instance_id,
@@ -319,9 +488,11 @@ def run_model(run_dir: str | Path, departure_log: str | Path | None = None, work
         eng_ticks=_eng_ticks(system_changes, timeline, run_end, final_system),
         time_queue=time_queue,
     )
+    expected.start, expected.stop = release, stop
+    expected.flushes, expected.flush_losses = flushes, flush_losses
     expected.scale = scale
     expected.timeline = timeline
-    expected.pending = _pending_spans(results, commit_cycles, timeline)
+    expected.pending = _pending_spans(results, effects.commit_cycles, timeline)
     return expected
 
 
@@ -398,9 +569,9 @@ def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, s
     return reports
 
 
-def _admission(reports: list[Report], departures, system_changes, release: int, notes: list):
+def _admission(reports: list[Report], departures, system_changes, release: int, notes: list, flushes=()):
     """Decide every report in order against the departures seen on the stream."""
-    sent_cycles = sorted((packet.last_cycle, packet.fields["event"].channel) for packet in departures if packet.kind == "event")
+    event_packets = sorted((packet.last_cycle, packet.first_cycle, packet.fields["event"].channel) for packet in departures if packet.kind == "event")
     flux = [0] * NUM_CHANNELS
     lost = [0] * NUM_CHANNELS
     sent = [0] * NUM_CHANNELS
@@ -408,15 +579,41 @@ def _admission(reports: list[Report], departures, system_changes, release: int, 
     lfsr = [lfsr_seed(seed, channel) for channel in range(NUM_CHANNELS)]
     admitted = {channel: [] for channel in range(NUM_CHANNELS)}
     decisions = []
+    flush_losses = []
+    pending_flushes = sorted(flushes, key=lambda flush: flush.act)
     ready_cycle = release + 1 + REBUILD_CYCLES
     departed = 0
+
+    def depart_until(cycle):
+        nonlocal departed
+        while departed < len(event_packets) and event_packets[departed][0] <= cycle:
+            sent[event_packets[departed][2]] += 1
+            departed += 1
+
+    def flush(at: Flush):
+        # a packet already presented completes; it is the next to leave
+        # and leaves before anything admitted after the flush can
+        depart_until(at.act - 1)
+        presented = None
+        if departed < len(event_packets) and event_packets[departed][1] < at.end_low:
+            presented = event_packets[departed][2]
+        for channel in range(NUM_CHANNELS):
+            keep = sent[channel] + (1 if channel == presented else 0)
+            removed = admitted[channel][keep:]
+            if removed:
+                for report in removed:
+                    report.flushed = True
+                del admitted[channel][keep:]
+                lost[channel] += len(removed)
+                flush_losses.append((at.act, channel, len(removed)))
+
     for report in reports:
+        while pending_flushes and pending_flushes[0].act <= report.cycle:
+            flush(pending_flushes.pop(0))
         if report.discarded:
             decisions.append((report.cycle, report))
             continue
-        while departed < len(sent_cycles) and sent_cycles[departed][0] <= report.cycle - 1:
-            sent[sent_cycles[departed][1]] += 1
-            departed += 1
+        depart_until(report.cycle - 1)
         system = _system_at(system_changes, report.cycle, admission=True)
         if system.lfsr_seed != seed:
             seed = system.lfsr_seed
@@ -434,7 +631,13 @@ def _admission(reports: list[Report], departures, system_changes, release: int, 
         dropped = excess > 0 and report.draw < min(256, (excess << 8) >> system.ramp)
         if abs(report.cycle - ready_cycle) < 16:
             notes.append(f"admission at cycle {report.cycle} is within 16 cycles of the end of the free-list rebuild")
-        ready = report.cycle >= ready_cycle
+        flushing = False
+        for at in flushes:
+            if at.act <= report.cycle < at.end_high:
+                flushing = True
+                if report.cycle >= at.end_low:
+                    notes.append(f"admission at cycle {report.cycle} falls where the flush of cycle {at.act} may have ended")
+        ready = report.cycle >= ready_cycle and not flushing
         room = free > 0 and (resident[channel] < system.min_reserve or free > unmet)
         report.admitted = ready and room and not dropped
         if report.admitted:
@@ -442,11 +645,13 @@ def _admission(reports: list[Report], departures, system_changes, release: int, 
         else:
             lost[channel] += 1
         decisions.append((report.cycle, report))
-    return admitted, decisions
+    for at in pending_flushes:
+        flush(at)
+    return admitted, decisions, flush_losses
 
 
-def _time_packets(inputs: logs.RunInputs, timeline: Timeline, samples: int, scale: TimeScale):
-    """Time packets in queue order, and the cycle each was queued."""
+def _time_packets(inputs: logs.RunInputs, timeline: Timeline, samples: int, scale: TimeScale, stop: int = NEVER):
+    """Time packets in queue order, and the cycle each was queued before the reset at `stop`."""
     queued = []
     previous = None
     for edge in inputs.pps:
@@ -467,17 +672,17 @@ def _time_packets(inputs: logs.RunInputs, timeline: Timeline, samples: int, scal
         queued.append((edge, 2, ("utc", count >> HALF_TIME_BITS, count & HALF_MASK, fraction, word)))
     # carries at every PTime wrap of the counter, and one per load
     boundaries = [0] + [at for at, _ in scale.loads] + [samples]
-    for index, (at, stop) in enumerate(zip(boundaries[:-1], boundaries[1:])):
+    for index, (at, until) in enumerate(zip(boundaries[:-1], boundaries[1:])):
         if index:
             loaded = scale.count(at)
             queued.append((timeline.edge_of(at), 0, ("carry", loaded >> HALF_TIME_BITS, True)))
         start = scale.count(at)
         wrap = ((start >> HALF_TIME_BITS) + 1) << HALF_TIME_BITS
-        while at + (wrap - start) < stop:
+        while at + (wrap - start) < until:
             sample = at + (wrap - start)
             queued.append((timeline.edge_of(sample), 0, ("carry", (wrap >> HALF_TIME_BITS) & HALF_MASK, False)))
             wrap += 1 << HALF_TIME_BITS
-    queued.sort(key=lambda item: (item[0], item[1]))
+    queued = sorted((item for item in queued if item[0] < stop), key=lambda item: (item[0], item[1]))
     return [item[2] for item in queued], [item[0] for item in queued]
 
 
@@ -499,27 +704,28 @@ def _same_time_packet(want, seen) -> bool:
 
 
 def _expected_time_stream(expected: Expected, observed: list[packets.Packet], mismatches, test, seed):
-    """Time packets that survive the 32-entry FIFO, given the observed departures."""
-    grants = sorted(packet.first_cycle for packet in observed if packet.kind in ("pps", "utc", "carry"))
-    kept, drops = [], 0
-    occupancy_log = []
-    departed = 0
-    held = 0
+    """Time packets that survive the 32-entry FIFO, given the observed departures.
+
+    A packet holds its place until its last word has been accepted. A packet
+    queued with the FIFO full within a few cycles of a departure is reported
+    as undecided rather than guessed.
+    """
+    leaves = sorted((packet.first_cycle, packet.last_cycle) for packet in observed if packet.kind in ("pps", "utc", "carry"))
+    firsts = np.array([first for first, _ in leaves], dtype=np.int64)
+    lasts = np.sort(np.array([last for _, last in leaves], dtype=np.int64))
+    kept, drop_cycles = [], []
     for packet, cycle in zip(expected.time_packets, expected.time_queue):
-        while departed < len(grants) and grants[departed] <= cycle:
-            departed += 1
-            held -= 1
+        held = len(kept) - int(np.searchsorted(lasts, cycle, side="left"))
+        least = len(kept) - int(np.searchsorted(firsts, cycle + TIME_FIFO_DOUBT, side="left"))
+        most = len(kept) - int(np.searchsorted(lasts, cycle - TIME_FIFO_DOUBT, side="left"))
+        if (least >= TIME_FIFO_DEPTH) != (most >= TIME_FIFO_DEPTH):
+            mismatches.append(Mismatch(test, seed, cycle, "model undecided", "a time packet queued as the FIFO frees a place", None))
         if held >= TIME_FIFO_DEPTH:
-            near = departed < len(grants) and grants[departed] - cycle < 8
-            if near:
-                mismatches.append(Mismatch(test, seed, cycle, "model undecided", "a time packet queued as the FIFO frees a place", None))
-            drops += 1
-            occupancy_log.append(cycle)
+            drop_cycles.append(cycle)
             continue
-        held += 1
         kept.append(packet)
-    expected.time_drops = drops
-    expected.time_drop_cycles = occupancy_log
+    expected.time_drops = len(drop_cycles)
+    expected.time_drop_cycles = drop_cycles
     return kept
 
 
@@ -539,7 +745,19 @@ def _counts_at(expected: Expected, cycle: int):
         name = ("normal", "ultrawide", "saturated")[report.event.event_class]
         entry[name] += 1
         entry["pileup"] += int(report.event.piled_up)
+    for act, channel, count in expected.flush_losses:
+        if act <= cycle:
+            counts[channel]["lost"] += count
     return counts
+
+
+def _flush_doubt(expected: Expected, cycle: int, channel: int) -> int:
+    """Events of a flush still running at `cycle`, which LOST may or may not show yet."""
+    doubt = 0
+    for at in expected.flushes:
+        if at.act <= cycle < at.end_high:
+            doubt += sum(count for act, lost_channel, count in expected.flush_losses if act == at.act and lost_channel == channel)
+    return doubt
 
 
 def _check_reads(expected: Expected, observed, mismatches, test, seed):
@@ -554,6 +772,12 @@ def _check_reads(expected: Expected, observed, mismatches, test, seed):
         counts = _counts_at(expected, seen_upto)[channel]
         sent = sum(1 for cycle in sent_cycles[channel] if cycle <= seen_upto)
         values = {"flux": counts["flux"], "lost": counts["lost"], "sent": sent, "resident": counts["flux"] - counts["lost"] - sent}
+        doubt = _flush_doubt(expected, seen_upto, channel)
+        if doubt:
+            # the flush is still removing events, so LOST may lag by up to `doubt`
+            if not counts["lost"] - doubt <= read["lost"] <= counts["lost"]:
+                mismatches.append(Mismatch(test, seed, read["done"], f"group read of channel {channel}: LOST during a flush", (counts["lost"] - doubt, counts["lost"]), read["lost"]))
+            del values["lost"], values["resident"]
         if (read["flux"] - read["lost"] - read["resident"]) & MASK32 != read["sent"] & MASK32:
             mismatches.append(Mismatch(test, seed, read["done"], f"group read of channel {channel}: FLUX - LOST - RESIDENT = SENT", read["sent"], (read["flux"] - read["lost"] - read["resident"]) & MASK32))
         for name, value in values.items():
@@ -587,7 +811,9 @@ def _check_engineering(expected: Expected, observed, mismatches, test, seed):
         fields = packet.fields
         if fields["sequence"] != sequence & 0xFFFF:
             mismatches.append(Mismatch(test, seed, first, "engineering sequence", sequence & 0xFFFF, fields["sequence"]))
-        low, high = scale.count(timeline.sample_at(grant_from)), scale.count(timeline.sample_at(first))
+        # the snapshot time is the sample of the port cycle two before the grant
+        low = scale.count(timeline.sample_at(max(grant_from - SNAPSHOT_PORT_LAG, 0)))
+        high = scale.count(timeline.sample_at(first - SNAPSHOT_PORT_LAG))
         stamp = fields["stime"] << HALF_TIME_BITS | fields["ptime"]
         if not low <= stamp <= high:
             mismatches.append(Mismatch(test, seed, first, "engineering snapshot time", (low, high), stamp))
@@ -617,10 +843,15 @@ def _check_engineering(expected: Expected, observed, mismatches, test, seed):
                 mismatches.append(Mismatch(test, seed, first, f"engineering LIVE({channel})", (int(live[channel][lo_sample]), int(live[channel][hi_sample])), seen["live"]))
             used = expected.channels[channel].baseline
             values = set(used[max(lo_sample, 0) : hi_sample + 1].tolist())
+            other = getattr(expected.channels[channel], "baseline_other", None)
+            if other is not None:
+                values |= set(other[max(lo_sample, 0) : hi_sample + 1].tolist())
             if fields["baselines"][channel] not in values:
                 mismatches.append(Mismatch(test, seed, first, f"engineering BASELINE({channel})", sorted(values), fields["baselines"][channel]))
-        if fields["free_entries"] != (BUFFER_ENTRIES - resident_total):
-            mismatches.append(Mismatch(test, seed, first, "engineering free entries", BUFFER_ENTRIES - resident_total, fields["free_entries"]))
+        # the free list also holds the entries of events staged or dequeued ahead
+        accounted = BUFFER_ENTRIES - resident_total
+        if not accounted <= fields["free_entries"] <= accounted + FREE_LIST_SLACK:
+            mismatches.append(Mismatch(test, seed, first, "engineering free entries", (accounted, accounted + FREE_LIST_SLACK), fields["free_entries"]))
         if fields["lane_locked"] != 0xF or fields["align_error"] != 0:
             mismatches.append(Mismatch(test, seed, first, "engineering lane status", (0xF, 0), (fields["lane_locked"], fields["align_error"])))
         errors = fields["error_counts"]
@@ -637,13 +868,31 @@ def _check_engineering(expected: Expected, observed, mismatches, test, seed):
 def compare(expected: Expected, observed: list[packets.Packet], test: str = "", seed: int = 0, drained_at: int | None = None) -> list[Mismatch]:
     """Every difference between the predicted and the observed stream, reads and engineering packets.
 
-    An admitted event that never appears is a mismatch when the run went on
+    `observed` is the whole stream of the run, every reset included: each
+    packet is checked against the reset epoch in which its last word left. An
+    admitted event that never appears is a mismatch when the epoch went on
     long enough after its admission for the stream to drain everything queued
-    ahead of it. `drained_at` overrides the end of the run for that rule.
+    ahead of it. Events still queued at a reset are lost with it.
+    `drained_at` overrides the end of the run for that rule.
     """
+    parts = expected.epochs or [expected]
+    mismatches = []
+    for part in parts:
+        inside = [packet for packet in observed if part.start <= packet.last_cycle < part.stop]
+        end = drained_at if part is parts[-1] else None
+        mismatches += _compare_epoch(part, inside, test, seed, end)
+    first = parts[0].start
+    for packet in observed:
+        if packet.last_cycle < first:
+            mismatches.append(Mismatch(test, seed, packet.last_cycle, "packet before the first reset release", None, packet.kind))
+    return mismatches
+
+
+def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str, seed: int, drained_at: int | None) -> list[Mismatch]:
     # a prediction that rests on an undecided rule is not a pass
     mismatches = [Mismatch(test, seed, -1, "model undecided", note, None) for note in expected.notes]
     time_packets = _expected_time_stream(expected, observed, mismatches, test, seed)
+    expected.time_expected = time_packets
     next_event = {channel: 0 for channel in range(NUM_CHANNELS)}
     time_index = 0
     for packet in observed:

@@ -11,8 +11,12 @@ from hdq_model.channel import ChannelModel
 NEVER = 1 << 62
 
 
-def reference_channel(code, over_range, valid, acq, cfg):
-    """Walk the channel one sample at a time, exactly as the rules read."""
+def reference_channel(code, over_range, valid, acq, cfg, loads=()):
+    """Walk the channel one sample at a time, exactly as the rules read.
+
+    Blocks run from one sample whose counter value is a multiple of the block
+    size to the next, and `loads` lists the TIME_SET loads as (sample, value).
+    """
     samples = len(code)
     corrected = adc.FULL_SCALE - code if cfg.invert else code
     x = corrected.astype(np.int64) + cfg.trim
@@ -29,6 +33,13 @@ def reference_channel(code, over_range, valid, acq, cfg):
     settled_from = NEVER
     shaping_settled = 2 * cfg.rise + cfg.flat
     block_ok = True
+    loaded = dict(loads)
+    count = 0
+    block = -1
+    block_first = 0
+    block_length = 0
+    block_jump = False
+    settle_block = None
 
     restart_f = 0
     last_report = -1
@@ -50,7 +61,16 @@ def reference_channel(code, over_range, valid, acq, cfg):
     in_holdoff_before = False
 
     for n in range(samples):
-        block = n // size
+        if n in loaded:
+            count = loaded[n]
+            block_jump = block_jump or n > 0
+        if count % size == 0:
+            block += 1
+            block_first, block_length, block_jump = n, 0, False
+            if block == settle_block:
+                settled_from = n
+        block_length += 1
+        count += 1
         b_used = b_after.get(block - 2, 0)
         if n and valid[n] and not valid[n - 1]:
             # the filters restart at the first valid sample after a gap
@@ -134,17 +154,17 @@ def reference_channel(code, over_range, valid, acq, cfg):
 
         mask_ok = valid[n] and (not (sat[n] or holdoff) if reacquiring else not gate)
         block_ok = block_ok and mask_ok
-        if (n + 1) % size == 0:
-            accepted = block_ok and block * size >= accept_from
+        if (loaded.get(n + 1, count)) % size == 0:
+            accepted = block_ok and block_first >= accept_from and block_length == size and not block_jump
             if accepted:
-                window.append(int(x[block * size : (block + 1) * size].sum()))
+                window.append(int(x[block_first : block_first + size].sum()))
                 window = window[-8:]
                 target = sum(window) >> (cfg.baseline_shift - 1)
                 if reacquiring:
                     if len(window) == 8:
                         reacquiring = False
                         b = target
-                        settled_from = (block + 2) * size
+                        settle_block = block + 2
                 elif recovery:
                     step = target - b
                     if abs(step) <= cfg.baseline_slew:
@@ -160,8 +180,8 @@ def reference_channel(code, over_range, valid, acq, cfg):
             window = []
             reacquiring = True
             settled_from = NEVER
+            settle_block = None
             accept_from = n + 1
-            block_ok = (n + 1) % size == 0
 
     return events, opens, live, y, crossings
 
@@ -210,3 +230,47 @@ def test_channel_matches_reference(name, stim, changes, seed):
     assert np.array_equal(result.y, y)
     assert np.array_equal(result.live, live)
     assert len(events) > 3
+
+
+@pytest.mark.parametrize(
+    "loads",
+    [((3001, (5 << 24) + 7), (8003, 123_457)), ((4100, 40),), ((70, 1_000_003),)],
+    ids=["two loads", "one load", "load in reacquisition"],
+)
+def test_channel_blocks_follow_time_loads(loads):
+    record = stimulus(3, 12000, rate=150e3)
+    code, over_range = record.codes[0].astype(np.int64), record.over_range[0]
+    valid = np.ones(record.samples, dtype=bool)
+    acq = np.ones(record.samples, dtype=bool)
+    acq[:500] = False
+    cfg = config.ChannelConfig(pz_m=67)
+
+    result = ChannelModel(0, code, over_range, valid, acq, cfg, loads=loads).run()
+    events, opens, live, y, _ = reference_channel(code, over_range, valid, acq, cfg, loads)
+    plain = ChannelModel(0, code, over_range, valid, acq, cfg).run()
+
+    assert [(e.open, e.qualified, e.close, e.close_last, e.forced, e.saturated) for e in result.events] == events
+    assert [tuple(map(int, row)) for row in result.opens] == [(o, int(e)) for o, e in opens]
+    assert np.array_equal(result.y, y)
+    assert np.array_equal(result.live, live)
+    # the grid moved, so the baseline is not the one without the loads
+    assert not np.array_equal(result.y, plain.y)
+
+
+def test_load_on_a_block_end_has_two_readings():
+    record = stimulus(3, 9000, rate=10e3)
+    code, over_range = record.codes[0].astype(np.int64), record.over_range[0]
+    valid = np.ones(record.samples, dtype=bool)
+    acq = np.ones(record.samples, dtype=bool)
+    cfg = config.ChannelConfig(pz_m=67)
+    # 16-sample blocks from 0, so 3008 ends a block and 5 is not a multiple
+    loads = ((3008, 5),)
+
+    merged = ChannelModel(0, code, over_range, valid, acq, cfg, loads=loads, merge_at_load=True).run()
+    events, _, live, y, _ = reference_channel(code, over_range, valid, acq, cfg, loads)
+    assert [(e.open, e.qualified, e.close, e.close_last, e.forced, e.saturated) for e in merged.events] == events
+    assert np.array_equal(merged.y, y) and np.array_equal(merged.live, live)
+
+    split = ChannelModel(0, code, over_range, valid, acq, cfg, loads=loads).run()
+    assert split.doubts and not merged.doubts
+    assert not np.array_equal(split.baseline, merged.baseline)

@@ -9,8 +9,8 @@ from hdq_model.channel import UnsupportedCase
 PULSES = ((5, 4000.25, 2000.0), (5, 6000.5, 1200.0), (9, 5000.0, 3000.0))
 
 
-def write_run(directory, extra_inputs=""):
-    config = adc.StimConfig(samples=9000, pulses=PULSES, quiet_samples=4000)
+def write_run(directory, extra_inputs="", pulses=PULSES):
+    config = adc.StimConfig(samples=9000, pulses=pulses, quiet_samples=4000)
     adc.write_stimulus(adc.generate_stimulus(config, 3), directory)
     lines = ["0 INSTANCE 1"] + [f"0 SKEW {lane} 0" for lane in range(4)]
     lines += ["0 RESET_ASSERT", "10 RESET_RELEASE", "40 APBW 008 00000001 f 0 0"]
@@ -93,10 +93,145 @@ def test_group_reads(run):
     assert "group read of channel 5: SENT" in kinds
 
 
-def test_flush_is_unsupported(tmp_path):
-    write_run(tmp_path, "5000 APBW 010 00000002 f 0 0\n")
-    with pytest.raises(UnsupportedCase):
-        run_model(tmp_path, workers=1)
+def _event_lines(expected, reports, gap=40):
+    lines = []
+    for report in reports:
+        first = report.cycle + gap
+        lines.append((first, first + 1, packets.encode_event(report.packet, expected.instance_id)))
+    return lines
+
+
+def test_flush_removes_resident_events(tmp_path):
+    write_run(tmp_path)
+    plain = run_model(tmp_path, workers=1)
+    cycles = sorted(report.cycle for queue in plain.admitted.values() for report in queue)
+    act = cycles[1] + 100
+    status = f"{act + 20} APBR 014 0000000f 0\n{act + 1000} APBR 014 00000007 0\n"
+    write_run(tmp_path, f"{act - 1} APBW 010 00000002 f 0 0\n" + status)
+    expected = run_model(tmp_path, workers=1)
+    left = [report for queue in expected.admitted.values() for report in queue]
+    assert [report.cycle for report in left] == cycles[2:]
+    assert sum(count for _, _, count in expected.flush_losses) == 2
+    assert all(report.flushed for report in expected.reports if report.cycle in cycles[:2])
+
+    # only the event admitted after the flush may leave
+    write_packets(tmp_path, _event_lines(expected, left))
+    assert compare(expected, read_packet_log(tmp_path / "packets.log")) == []
+    flushed = [report for report in expected.reports if report.flushed]
+    write_packets(tmp_path, _event_lines(expected, flushed[:1], gap=200) + _event_lines(expected, left))
+    assert compare(expected, read_packet_log(tmp_path / "packets.log"))
+
+
+def test_flush_keeps_the_presented_packet(tmp_path):
+    write_run(tmp_path)
+    plain = run_model(tmp_path, workers=1)
+    reports = sorted((report for queue in plain.admitted.values() for report in queue), key=lambda report: report.cycle)
+    act = reports[1].cycle + 100
+    # the first event's packet was presented before the flush and completes after it
+    first = act - 5
+    held = (first, act + 30, packets.encode_event(reports[0].packet, plain.instance_id))
+    write_packets(tmp_path, [held])
+    status = f"{act + 20} APBR 014 0000000f 0\n{act + 1000} APBR 014 00000007 0\n"
+    write_run(tmp_path, f"{act - 1} APBW 010 00000002 f 0 0\n" + status)
+    write_packets(tmp_path, [held] + _event_lines(plain, reports[2:]))
+    expected = run_model(tmp_path, workers=1)
+    assert sum(count for _, _, count in expected.flush_losses) == 1
+    assert compare(expected, read_packet_log(tmp_path / "packets.log")) == []
+
+
+def test_flush_without_status_reads_is_undecided(tmp_path):
+    write_run(tmp_path)
+    plain = run_model(tmp_path, workers=1)
+    act = min(report.cycle for queue in plain.admitted.values() for report in queue) + 100
+    write_run(tmp_path, f"{act - 1} APBW 010 00000002 f 0 0\n")
+    expected = run_model(tmp_path, workers=1)
+    assert any(m.kind == "model undecided" for m in compare(expected, []))
+
+
+def test_group_read_during_flush_takes_a_range(tmp_path):
+    write_run(tmp_path)
+    plain = run_model(tmp_path, workers=1)
+    cycles = sorted(report.cycle for queue in plain.admitted.values() for report in queue)
+    act = cycles[1] + 100
+    status = f"{act + 200} APBR 014 0000000f 0\n{act + 1000} APBR 014 00000007 0\n"
+    write_run(tmp_path, f"{act - 1} APBW 010 00000002 f 0 0\n" + status)
+    done = act + 50
+    channel = plain.reports[0].channel
+    (tmp_path / "reads.log").write_text(f"{done} {done - 4} {channel} 1 0 0 1\n")
+    expected = run_model(tmp_path, workers=1)
+    assert not [m for m in compare(expected, []) if "group read" in m.kind]
+    (tmp_path / "reads.log").write_text(f"{done} {done - 4} {channel} 1 2 0 0\n")
+    expected = run_model(tmp_path, workers=1)
+    assert [m for m in compare(expected, []) if "group read" in m.kind]
+
+
+def test_second_reset_starts_again(tmp_path):
+    # the third pulse comes after the free-list rebuild of the second reset
+    pulses = PULSES[:2] + ((5, 8000.5, 1200.0),)
+    write_run(tmp_path, pulses=pulses)
+    plain = run_model(tmp_path, workers=1)
+    reports = sorted((report for queue in plain.admitted.values() for report in queue), key=lambda report: report.cycle)
+    assert len(reports) == 3
+    # reset between the second and the third event, then acquire again
+    assert_at = reports[1].cycle + 10
+    release = assert_at + 30
+    lines = f"{assert_at} RESET_ASSERT\n{release} RESET_RELEASE\n{release + 40} APBW 008 00000001 f 0 0\n"
+    write_run(tmp_path, lines, pulses=pulses)
+    expected = run_model(tmp_path, workers=1)
+    assert len(expected.epochs) == 2
+    first, second = expected.epochs
+    assert second is expected and second.start == release and first.stop == assert_at
+    assert sum(len(queue) for queue in first.admitted.values()) == 2
+    # the second lock counts samples from 0 again, on the same file periods
+    again = [report for queue in second.admitted.values() for report in queue]
+    assert len(again) == 1
+    shift = (second.first_edge - first.first_edge) // 4
+    assert again[0].event.open == reports[2].event.open - shift
+    assert again[0].packet.time == reports[2].event.open - shift
+
+    # the first event left, the second was lost with the reset
+    write_packets(tmp_path, _event_lines(expected, [reports[0]]) + _event_lines(expected, again))
+    assert compare(expected, read_packet_log(tmp_path / "packets.log")) == []
+    # an event sent after the reset from before it is a mismatch
+    write_packets(tmp_path, _event_lines(expected, [reports[0]]) + [(release + 100, release + 101, packets.encode_event(reports[1].packet, 1))])
+    assert compare(expected, read_packet_log(tmp_path / "packets.log"))
+
+
+def test_short_reset_without_lock(tmp_path):
+    write_run(tmp_path, "2000 RESET_ASSERT\n2004 RESET_RELEASE\n2008 RESET_ASSERT\n2013 RESET_RELEASE\n")
+    expected = run_model(tmp_path, workers=1)
+    assert len(expected.epochs) == 3
+    assert expected.epochs[1].first_edge > expected.epochs[1].stop
+    assert compare(expected, []) == []
+
+
+def test_test_pattern_makes_the_lane_invalid(tmp_path):
+    # lane 1 (channels 4 to 7) in test-pattern mode from the start
+    write_run(tmp_path, "60 APBW 008 00000021 f 0 0\n")
+    expected = run_model(tmp_path, workers=1)
+    assert [len(expected.admitted[channel]) for channel in (5, 9)] == [0, 1]
+    assert not expected.channels[5].valid[100:].any()
+    assert not expected.channels[5].live.any()
+    # and switched off again: the lane is valid and restarts
+    write_run(tmp_path, "60 APBW 008 00000021 f 0 0\n400 APBW 008 00000001 f 0 0\n")
+    expected = run_model(tmp_path, workers=1)
+    assert [len(expected.admitted[channel]) for channel in (5, 9)] == [2, 1]
+    assert not expected.channels[5].valid[20:80].any() and expected.channels[5].valid[120:].all()
+
+
+def test_realign_relocks_and_restarts(tmp_path):
+    write_run(tmp_path)
+    plain = run_model(tmp_path, workers=1)
+    at = plain.timeline.edge_of(3000) + 1
+    write_run(tmp_path, f"{at} APBW 010 00000001 f 0 0\n")
+    expected = run_model(tmp_path, workers=1)
+    for result in expected.channels:
+        invalid = np.flatnonzero(~result.valid)
+        assert len(invalid) and 3000 <= invalid[0] and invalid[-1] <= 3003
+        assert not result.live[3001:3100].any()
+        assert result.live[3900:3990].all()
+    # the baseline is back before the pulses, so the events are the same
+    assert [r.packet for r in expected.reports] == [r.packet for r in plain.reports]
 
 
 def test_time_set_moves_event_times(tmp_path):
