@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+"""Applies each mutant of mutants.csv to a copy of the tree and runs its test there."""
+
+import argparse
+import concurrent.futures
+import csv
+import json
+import os
+import pathlib
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.list"
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "seed"]
+SKIP = shutil.ignore_patterns("build", ".git", "__pycache__", "*.pyc")
+
+
+def read_table(path):
+    """Rows of the table; lines that begin with # are comments."""
+    with open(path, newline="") as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    rows = list(csv.DictReader(lines))
+    if rows and list(rows[0].keys()) != COLUMNS:
+        raise ValueError(f"{path}: columns must be {','.join(COLUMNS)}")
+    return rows
+
+
+def read_waivers(path):
+    waivers = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split(maxsplit=1)
+            if words:
+                if len(words) < 2:
+                    raise ValueError(f"{path}: a waiver needs a reason: {line}")
+                waivers[words[0]] = words[1]
+    if len(waivers) > 2:
+        raise ValueError(f"{path}: at most two mutants may be waived")
+    return waivers
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    shutil.copytree(ROOT, destination, ignore=SKIP, symlinks=True)
+
+
+def apply(tree, row):
+    """Replaces the old text on its line; False if the line no longer holds it."""
+    path = tree / row["file"]
+    if not path.is_file():
+        return False
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"].strip():
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"].strip()
+    path.write_text("\n".join(lines))
+    return True
+
+
+def run_test(tree, test, seed, timeout):
+    """Runs one test in a tree and returns the status that its runner recorded."""
+    command = ["make", "--no-print-directory", "test", f"TEST={test}", f"SEED={seed}",
+               f"TEST_TIMEOUT={timeout}"]
+    log = tree / "mutant.log"
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            process.wait(timeout=timeout + 120)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return {"status": "timeout", "step": "make", "reason": "make did not end"}
+    result = tree / "build" / "test" / test / str(seed) / "result.json"
+    if not result.is_file():
+        return {"status": "error", "step": "make", "reason": f"no result, see {log}"}
+    return json.loads(result.read_text())
+
+
+# The test runner's status, as a mutant sees it
+VERDICTS = {"fail": "killed", "pass": "survived", "build": "no build", "timeout": "time-out"}
+
+
+def run_mutant(row, build, timeout, baseline):
+    tree = build / row["id"]
+    start = time.monotonic()
+    key = (row["test"], row["seed"])
+    if baseline.get(key) != "pass":
+        return row, "baseline fails", 0.0
+    copy_tree(tree)
+    if not apply(tree, row):
+        return row, "line gone", 0.0
+    result = run_test(tree, row["test"], row["seed"], timeout)
+    verdict = VERDICTS.get(result["status"], "error")
+    if verdict == "killed" and result.get("step") == "setup":
+        verdict = "error"
+    return row, verdict, time.monotonic() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--table", type=pathlib.Path, default=TABLE)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds a test")
+    parser.add_argument("--only", nargs="*", help="ids to run")
+    options = parser.parse_args()
+    options.build = options.build.resolve()
+    options.build.mkdir(parents=True, exist_ok=True)
+
+    try:
+        rows = read_table(options.table)
+        waivers = read_waivers(WAIVERS)
+    except (OSError, ValueError) as error:
+        print(error)
+        return 1
+    if options.only:
+        rows = [row for row in rows if row["id"] in options.only]
+    if not rows:
+        print(f"no mutants in {options.table}")
+        print("killed/total: 0/0")
+        return 1
+
+    # Each test must pass on the unchanged tree, or a failure kills nothing
+    baseline = {}
+    base_tree = options.build / "baseline"
+    copy_tree(base_tree)
+    pairs = sorted({(row["test"], row["seed"]) for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for (test, seed), result in zip(pairs, pool.map(
+                lambda pair: run_test(base_tree, pair[0], pair[1], options.timeout), pairs)):
+            baseline[(test, seed)] = result["status"]
+            if result["status"] != "pass":
+                print(f"baseline {test} seed {seed}: {result['status']} ({result.get('reason', '')})")
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        work = [pool.submit(run_mutant, row, options.build, options.timeout, baseline) for row in rows]
+        for future in concurrent.futures.as_completed(work):
+            row, verdict, seconds = future.result()
+            print(f"{row['id']:6} {verdict:14} {row['file']}:{row['line']} {row['test']} seed {row['seed']}"
+                  f" ({seconds:.0f} s)", flush=True)
+            results.append((row, verdict))
+
+    print()
+    print(f"{'id':6} {'unit':12} {'where':28} {'test':28} {'result'}")
+    for row, verdict in sorted(results, key=lambda item: item[0]["id"]):
+        shown = verdict
+        if verdict == "survived" and row["id"] in waivers:
+            shown = f"waived: {waivers[row['id']]}"
+        print(f"{row['id']:6} {row['unit']:12} {row['file'] + ':' + row['line']:28} "
+              f"{row['test'] + ' ' + row['seed']:28} {shown}")
+    killed = sum(1 for _, verdict in results if verdict == "killed")
+    waived = sum(1 for row, verdict in results if verdict == "survived" and row["id"] in waivers)
+    print(f"killed/total: {killed}/{len(results)}" + (f" ({waived} waived)" if waived else ""))
+    return 0 if killed + waived == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
