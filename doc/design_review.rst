@@ -156,4 +156,5 @@ Cases found during design
        misses a CPD that opens at the end of the window.
      - wrong result
      - The report point includes ``o + VETO_WINDOW + RISE_QUAL - 1``.
-     - ``unit_pairveto``, ``veto_after``
+     - ``unit_trigger`` (report sample against the rule), ``unit_pairveto``
+       (verdict before the report)
