@@ -285,10 +285,22 @@ stream bit for bit and checks the test's targets.
        MERGED on both
      - corner case: high gain saturated, review: pairing
 
-Pairing is not built, so ``highgain_sat_lowgain_ok`` fails. The reference
-model refuses a run it does not cover (a second reset, a command, a forced
-apply, pairing or test pattern) rather than guess, so the tests that need
-one of these fail their model check until the model covers them.
+Pairing is not built, so ``highgain_sat_lowgain_ok`` fails and is listed in
+``dv/tests/known_issues.list``. The reference model refuses a run it does not
+cover (pairing, a change of lane skew, a change of ENG_PERIOD) rather than
+guess, so a test that needs one of these fails its model check.
+
+Planned tests for parts not built yet:
+
+* ``config_upset``: flip one bit of the shadow, the pending and then the
+  active set of channel 9 in turn, commit, and check that the channel keeps
+  its setting, that the scrubber corrects the copy and counts it. It waits for
+  the triplication of the configuration.
+* ``cfd_timing``: pulses at every 1/16 sample offset, checked against the
+  model's constant-fraction time. It waits for the CFD.
+* ``flush_under_traffic`` and ``realign_under_traffic``: the model covers
+  both commands, but no top-level test sends them yet (the unit test of the
+  scheduler covers the flush).
 
 Reference model
 ---------------
