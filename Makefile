@@ -1,0 +1,168 @@
+# Hawkesbury-DAQ: lint, tests, elaboration, proofs, synthesis and layout
+#
+# Tests
+#   make test TEST=<name> SEED=<n> runs one test; make test runs dv/tests/ci.list
+#   ("name seed" lines) in parallel and ends with "N passed, N failed".
+#   - unit_<unit> runs dv/unit/<unit>/: files.f (paths from the repository root,
+#     top module tb), then optional gen.py --seed S --out DIR before the
+#     simulation and optional check.py --seed S --dir DIR after it.
+#   - Any other name is a top-level test: dv/model/gen.py --test T --seed S
+#     --out DIR, the simulation of dv/tb/tb.f (top tb), then dv/model/check.py
+#     --test T --seed S --dir DIR.
+#   - Every step runs in DIR = build/test/<name>/<seed>, and the simulation gets
+#     +seed=S +dir=DIR (and +test=T at the top level).
+#   - A test passes when every step exits 0 and the simulation log holds a line
+#     that begins with "TEST PASSED".
+#   - dv/tests/known_issues.list ("name seed reason") names failures that are
+#     reported but do not fail make test.
+#   - Top-level tests start hdq_top from a random two-state value drawn from the
+#     seed (RANDOM_INIT=0 turns it off). A unit test asks for the same with a
+#     file dv/unit/<unit>/random_init naming the modules, one a line.
+#   - SIM=verilator runs the same tests in Verilator, and COVERAGE=1 adds line
+#     and branch coverage to its builds.
+#   - GATE=1 runs a top-level test on the netlist of the last make synth, with
+#     the cell and macro models in place of rtl/hdq.f, from unknown values.
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+BUILD := $(CURDIR)/build
+NPROC := $(shell nproc)
+PYTHON ?= python3
+
+TOP := hdq_top
+SIM_LIST := rtl/hdq.f
+SYN_LIST := rtl/hdq_syn.f
+SDC := $(CURDIR)/syn/constraints.sdc
+LINT_WAIVERS := rtl/lint.vlt
+# slang's extra warnings, less two: useless-cast flags the explicit width casts
+# that Verilator's WIDTH rule asks for, and case-redundant-default flags the
+# default that every unique case keeps for unknown selects
+SLANG_FLAGS := --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror
+GATE_MODELS := dv/gate/hdq_fakeram_model.sv dv/gate/fakeram_256x128.sv dv/gate/fakeram7_2048x39.sv
+
+TEST ?=
+SEED ?= 1
+TEST_TIMEOUT ?= 900
+RANDOM_INIT ?= 1
+COVERAGE ?= 0
+GATE ?= 0
+# Top parameters of a reduced build for synth and pnr, as NAME=VALUE words
+PARAMS ?=
+
+# ASAP7 slow corner and macros
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS := $(ASAP7_LIBS)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+             $(ASAP7_LIBS)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+             $(ASAP7_LIBS)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+             $(ASAP7_LIBS)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+             $(ASAP7_LIBS)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_CELLS := fakeram_256x128 fakeram7_2048x39
+MACRO_LIBS := $(patsubst %,$(ASAP7_LIBS)/%.lib,$(MACRO_CELLS))
+DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+TIE_HIGH := TIEHIx1_ASAP7_75t_R H
+TIE_LOW := TIELOx1_ASAP7_75t_R L
+PORT_BUFFER := BUFx2_ASAP7_75t_R
+CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+# Layout, of the netlist that make synth wrote last
+PNR_CONFIG ?= $(CURDIR)/syn/config.mk
+PNR_NETLIST = $(BUILD)/synth/$(TOP).v
+PNR_LOGS = $(BUILD)/pnr/logs/asap7/$(TOP)/base
+PNR_RESULTS = $(BUILD)/pnr/results/asap7/$(TOP)/base
+
+include tools/tools.mk
+
+RUNTEST = $(PYTHON) dv/scripts/runtest.py --build $(BUILD) --timeout $(TEST_TIMEOUT) --jobs $(NPROC) \
+	$(if $(filter verilator,$(SIM)),--sim verilator,--sim-run $(SIM_RUN)) \
+	$(if $(filter 0,$(RANDOM_INIT)),--no-random-init) $(if $(filter 1,$(COVERAGE)),--coverage) \
+	$(if $(filter 1,$(GATE)),--netlist $(BUILD)/synth/$(TOP).v --cell-models "$(CELL_MODELS) $(GATE_MODELS)")
+
+.PHONY: help lint check-lists elab test coverage formal synth pnr mutants versions clean
+
+help:
+	@echo "make lint                     Verilator and slang on the simulation and synthesis builds"
+	@echo "make elab                     synthesis elaboration check: no latch, loop, undriven or multiply driven net"
+	@echo "make test                     the CI test list (dv/tests/ci.list), in parallel"
+	@echo "make test TEST=name SEED=n    one test; SIM=verilator, COVERAGE=1, RANDOM_INIT=0, GATE=1"
+	@echo "make coverage                 the CI test list in Verilator, line and branch coverage of rtl/"
+	@echo "make formal                   every proof in formal/"
+	@echo "make synth                    synthesis of $(TOP) at the slow corner, area and slack"
+	@echo "make pnr                      layout to GDS from the synthesized netlist, then equivalence"
+	@echo "make mutants                  the mutants of dv/mutants/mutants.csv against their tests"
+	@echo "make versions                 versions of the simulator, synthesis, router and equivalence check"
+	@echo "make clean                    remove build/"
+
+# File lists against rtl/
+check-lists:
+	@bash dv/scripts/check_lists.sh $(SIM_LIST) $(SYN_LIST)
+
+lint: check-lists
+	@mkdir -p $(BUILD)/lint
+	@failed=0; \
+	run() { \
+	  local name=$$1; shift; \
+	  if "$$@" > $(BUILD)/lint/$$name.log 2>&1; then echo "PASS lint $$name"; \
+	  else echo "FAIL lint $$name (build/lint/$$name.log)"; cat $(BUILD)/lint/$$name.log; failed=1; fi; \
+	}; \
+	run verilator-sim verilator --lint-only -Wall $(LINT_WAIVERS) -f $(SIM_LIST) --top-module $(TOP); \
+	run verilator-syn verilator --lint-only -Wall $(LINT_WAIVERS) $(GATE_MODELS) -f $(SYN_LIST) --top-module $(TOP); \
+	run slang-sim slang $(SLANG_FLAGS) -f $(SIM_LIST) --top $(TOP); \
+	run slang-syn slang $(SLANG_FLAGS) $(GATE_MODELS) -f $(SYN_LIST) --top $(TOP); \
+	exit $$failed
+
+elab: check-lists
+	@mkdir -p $(BUILD)/elab
+	@if $(ELAB_RUN) > $(BUILD)/elab/elab.log 2>&1 \
+	    && ! grep -Eq '$(ELAB_FINDINGS)' $(BUILD)/elab/elab.log; then \
+	  echo "PASS elab $(TOP)"; \
+	else \
+	  grep -E '$(ELAB_FINDINGS)' $(BUILD)/elab/elab.log || cat $(BUILD)/elab/elab.log; \
+	  echo "FAIL elab $(TOP) (build/elab/elab.log)"; exit 1; \
+	fi
+
+test:
+	@mkdir -p $(BUILD)
+	@$(RUNTEST) $(if $(TEST),--test $(TEST) --seed $(SEED))
+
+# The CI list in Verilator with coverage, in a build folder of its own
+coverage:
+	@rm -rf $(BUILD)/coverage
+	@status=0; \
+	$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 BUILD=$(BUILD)/coverage || status=1; \
+	$(PYTHON) dv/scripts/coverage.py --build $(BUILD)/coverage || status=1; \
+	exit $$status
+
+formal:
+	@$(PYTHON) dv/scripts/formal.py --build $(BUILD)/formal --jobs $(NPROC)
+
+synth:
+	@rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
+	@$(SYN_RUN) > $(BUILD)/synth/synth.log 2>&1 || { cat $(BUILD)/synth/synth.log; exit 1; }
+	@$(SYN_REPORT)
+
+# The flow runs from the netlist of the last make synth, then the routed
+# netlist is checked and proved equal to the RTL
+pnr:
+	@test -f $(PNR_NETLIST) || { echo "no netlist at $(PNR_NETLIST): run make synth first"; exit 1; }
+	@rm -rf $(BUILD)/pnr && mkdir -p $(BUILD)/pnr
+	@echo "layout of $(TOP), log in $(BUILD)/pnr/flow.log"
+	@$(PNR_RUN) DESIGN_NAME=$(TOP) finish > $(BUILD)/pnr/flow.log 2>&1 || { tail -n 40 $(BUILD)/pnr/flow.log; exit 1; }
+	@failed=0; \
+	$(PYTHON) syn/pnr_check.py --logs $(PNR_LOGS) --results $(PNR_RESULTS) || failed=1; \
+	$(EQ_RUN) --top $(TOP) --list $(SYN_LIST) --netlist $(PNR_RESULTS)/6_final.v --stages $(BUILD)/synth/stages \
+	  --out $(BUILD)/pnr/equivalence --libs "$(SLOW_LIBS) $(MACRO_LIBS)" --params "$(PARAMS)" || failed=1; \
+	exit $$failed
+
+mutants:
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(NPROC)
+
+versions:
+	@$(TOOL_VERSIONS)
+
+clean:
+	rm -rf $(BUILD)

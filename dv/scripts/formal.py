@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Runs every SymbiYosys job in formal/, one line per task, and fails unless all pass."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+
+def tasks_of(job):
+    listed = subprocess.run(["sby", "--dumptasks", str(job)], capture_output=True, text=True, check=False)
+    if listed.returncode != 0:
+        raise RuntimeError(f"{job.name}: sby --dumptasks failed\n{listed.stderr}")
+    return listed.stdout.split() or [None]
+
+
+def settings(job, task):
+    """Mode and depth as the job states them for this task."""
+    command = ["sby", "--dumpcfg", str(job)] + ([task] if task else [])
+    config = subprocess.run(command, capture_output=True, text=True, check=False).stdout
+    options = config.split("[options]", 1)[-1].split("[", 1)[0]
+    mode = re.search(r"^\s*mode\s+(\S+)", options, re.MULTILINE)
+    depth = re.search(r"^\s*depth\s+(\d+)", options, re.MULTILINE)
+    return (mode.group(1) if mode else "unknown mode"), (depth.group(1) if depth else "default")
+
+
+def run(job, task, build, timeout):
+    name = job.stem + (f"_{task}" if task else "")
+    workdir = build / name
+    mode, depth = settings(job, task)
+    start = time.monotonic()
+    command = ["sby", "-f", "-d", str(workdir), str(job)] + ([task] if task else [])
+    with open(build / f"{name}.log", "w") as log:
+        process = subprocess.Popen(command, cwd=job.parent, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            returncode = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            returncode = None
+    status_file = workdir / "status"
+    status = status_file.read_text().split()[0] if status_file.is_file() else "ERROR"
+    # Only a clean exit with a PASS status counts
+    if returncode is None:
+        status = "TIMEOUT"
+    elif returncode != 0 and status == "PASS":
+        status = "ERROR"
+    seconds = time.monotonic() - start
+    log_name = build / f"{name}.log"
+    if log_name.is_relative_to(ROOT):
+        log_name = log_name.relative_to(ROOT)
+    return status, f"{status:7} {name:32} mode {mode}, depth {depth} ({seconds:.0f} s, {log_name})"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "formal")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--proofs", type=pathlib.Path, default=ROOT / "formal", help="folder of .sby files")
+    parser.add_argument("--timeout", type=float, default=1800, help="wall-clock seconds a task")
+    options = parser.parse_args()
+    options.build = options.build.resolve()
+    options.build.mkdir(parents=True, exist_ok=True)
+
+    jobs = sorted(options.proofs.resolve().glob("*.sby"))
+    if not jobs:
+        print(f"no proofs in {options.proofs}")
+        print("0 passed, 1 failed")
+        return 1
+    work = []
+    try:
+        for job in jobs:
+            work += [(job, task) for task in tasks_of(job)]
+    except RuntimeError as error:
+        print(error)
+        print("0 passed, 1 failed")
+        return 1
+
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for status, line in pool.map(lambda item: run(item[0], item[1], options.build, options.timeout), work):
+            print(line, flush=True)
+            if status == "PASS":
+                passed += 1
+            else:
+                failed += 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

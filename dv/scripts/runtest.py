@@ -1,0 +1,364 @@
+#!/usr/bin/env python3
+"""Runs one test, or a list of tests in parallel, and prints the results."""
+
+import argparse
+import concurrent.futures
+import fcntl
+import json
+import os
+import pathlib
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+PYTHON = sys.executable or "python3"
+PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)
+
+# Exit codes of the simulator wrapper
+SIM_FAILED = 1
+SIM_NO_BUILD = 2
+
+
+def read_rows(path):
+    """Lines of a list file split into words, without comments and blank lines."""
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if words:
+            rows.append((number, words))
+    return rows
+
+
+def expand_file_list(path, relative_to, output, seen, replace=None):
+    """Writes a file list with absolute paths, expanding nested -f and -F lists.
+
+    A nested list named in replace gives way to the files it maps to.
+    """
+    path = path.resolve()
+    if replace and path in replace:
+        output.extend(replace[path])
+        return
+    if path in seen:
+        raise ValueError(f"{path}: file list includes itself")
+    seen = seen | {path}
+    text = re.sub(r"//.*", "", path.read_text())
+    text = re.sub(r"#.*", "", text)
+    words = shlex.split(text)
+    index = 0
+    while index < len(words):
+        word = words[index]
+        index += 1
+        if word in ("-f", "-F", "-v", "-y", "-I", "-incdir"):
+            if index >= len(words):
+                raise ValueError(f"{path}: {word} without an argument")
+            argument = words[index]
+            index += 1
+            base = path.parent if word == "-F" else relative_to
+            target = (base / argument).resolve()
+            if word in ("-f", "-F"):
+                expand_file_list(target, relative_to, output, seen, replace)
+            else:
+                output.append(f"{word} {target}")
+        elif word.startswith("+incdir+"):
+            dirs = [d for d in word[len("+incdir+"):].split("+") if d]
+            output.append("+incdir+" + "+".join(str((relative_to / d).resolve()) for d in dirs))
+        elif word.startswith(("+", "-")):
+            output.append(word)
+        else:
+            source = (relative_to / word).resolve()
+            if not source.is_file():
+                raise ValueError(f"{path}: source {word} not found")
+            output.append(str(source))
+
+
+def run_logged(command, cwd, log, timeout):
+    """Runs a command into a log; on a time-out its whole process group is killed."""
+    with open(log, "ab") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            raise
+
+
+def write_file_list(source, destination, replace=None):
+    lines = []
+    expand_file_list(source, ROOT, lines, frozenset(), replace)
+    destination.write_text("\n".join(lines) + "\n")
+
+
+class Test:
+    def __init__(self, name, seed, options):
+        self.name = name
+        self.seed = int(seed)
+        self.options = options
+        self.dir = options.build / "test" / name / str(self.seed)
+        self.steps = []
+        self.random_init = []
+        self.missing = None
+        if name.startswith("unit_"):
+            self.setup_unit(name[len("unit_"):])
+        else:
+            self.setup_top()
+
+    def setup_unit(self, unit):
+        unit_dir = ROOT / "dv" / "unit" / unit
+        self.files = unit_dir / "files.f"
+        self.build_key = f"unit_{unit}"
+        if not self.files.is_file():
+            self.missing = f"{self.files.relative_to(ROOT)} not found"
+            return
+        gen = unit_dir / "gen.py"
+        check = unit_dir / "check.py"
+        if gen.is_file():
+            self.steps.append(("gen", [PYTHON, str(gen), "--seed", str(self.seed), "--out", str(self.dir)]))
+        self.steps.append(("sim", None))
+        if check.is_file():
+            self.steps.append(("check", [PYTHON, str(check), "--seed", str(self.seed), "--dir", str(self.dir)]))
+        self.plusargs = [f"+seed={self.seed}", f"+dir={self.dir}"]
+        random_init = unit_dir / "random_init"
+        if random_init.is_file() and self.options.random_init:
+            self.random_init = [words[0] for _, words in read_rows(random_init)]
+
+    def setup_top(self):
+        self.files = ROOT / "dv" / "tb" / "tb.f"
+        self.build_key = "top"
+        gen = ROOT / "dv" / "model" / "gen.py"
+        check = ROOT / "dv" / "model" / "check.py"
+        for required in (self.files, gen, check):
+            if not required.is_file():
+                self.missing = f"{required.relative_to(ROOT)} not found"
+                return
+        self.steps = [
+            ("gen", [PYTHON, str(gen), "--test", self.name, "--seed", str(self.seed), "--out", str(self.dir)]),
+            ("sim", None),
+            ("check", [PYTHON, str(check), "--test", self.name, "--seed", str(self.seed), "--dir", str(self.dir)]),
+        ]
+        self.plusargs = [f"+test={self.name}", f"+seed={self.seed}", f"+dir={self.dir}"]
+        # A netlist starts from unknown values, as the silicon would
+        if self.options.random_init and not self.options.netlist:
+            self.random_init = ["hdq_top"]
+
+    def run(self):
+        start = time.monotonic()
+        deadline = start + self.options.timeout
+        if self.dir.exists():
+            shutil.rmtree(self.dir)
+        self.dir.mkdir(parents=True)
+        if self.missing:
+            result = ("fail", "setup", self.missing)
+        else:
+            result = ("pass", "", "")
+            for step, command in self.steps:
+                try:
+                    outcome = self.run_step(step, command, deadline)
+                except OSError as error:
+                    outcome = ("fail", step, f"could not run: {error}")
+                if outcome:
+                    result = outcome
+                    break
+        status, step, reason = result
+        record = {
+            "name": self.name,
+            "seed": self.seed,
+            "status": status,
+            "step": step,
+            "reason": reason,
+            "seconds": round(time.monotonic() - start, 1),
+            "dir": str(self.dir),
+        }
+        (self.dir / "result.json").write_text(json.dumps(record, indent=1) + "\n")
+        return record
+
+    def run_step(self, step, command, deadline):
+        log = self.dir / f"{step}.log"
+        if step == "sim":
+            command = self.sim_command(deadline, log)
+            if isinstance(command, tuple):
+                return command
+        remaining = deadline - time.monotonic()
+        if remaining <= 0:
+            return ("timeout", step, f"no time left for {step}")
+        try:
+            returncode = run_logged(command, self.dir, log, remaining)
+        except subprocess.TimeoutExpired:
+            return ("timeout", step, f"wall-clock limit of {self.options.timeout:g} s")
+        if step == "sim" and returncode == SIM_NO_BUILD:
+            return ("build", step, "the testbench or design did not compile")
+        if returncode != 0:
+            return ("fail", step, f"exit {returncode}, see {log.name}")
+        if step == "sim" and not PASS_LINE.search(log.read_text(errors="replace")):
+            return ("fail", step, f"no TEST PASSED line in {log.name}")
+        return None
+
+    def sim_command(self, deadline, log):
+        """The command that runs the simulation, after any build it needs."""
+        files = self.dir / "files.f"
+        replace = None
+        if self.options.netlist:
+            # The netlist with its cell and macro models stands in for the RTL list
+            models = [str(pathlib.Path(model).resolve()) for model in self.options.cell_models.split()]
+            replace = {(ROOT / "rtl" / "hdq.f").resolve(): models + [str(self.options.netlist)]}
+        try:
+            write_file_list(self.files, files, replace)
+        except (OSError, ValueError) as error:
+            return ("build", "sim", str(error))
+        if self.options.sim == "verilator":
+            return self.verilator_command(deadline, log)
+        command = [self.options.sim_run, "--files", str(files), "--top", "tb", "--dir", str(self.dir),
+                   "--seed", str(self.seed), "--cache", str(self.options.build / "sim-cache")]
+        if self.options.netlist:
+            command.append("--gate")
+        for module in self.random_init:
+            command += ["--random-init", module]
+        return command + ["--"] + self.plusargs
+
+    def verilator_command(self, deadline, log):
+        key = self.build_key + ("-coverage" if self.options.coverage else "")
+        build_dir = self.options.build / "verilator" / key
+        build_dir.mkdir(parents=True, exist_ok=True)
+        build = [
+            "verilator", "--binary", "--timing", "--assert", "--top-module", "tb",
+            "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
+            "-Wno-fatal", "-Werror-USERFATAL", "-Werror-USERERROR",
+            "-j", str(self.options.build_jobs), "-Mdir", str(build_dir / "obj"),
+            "-f", str(build_dir / "files.f"),
+        ]
+        if self.options.coverage:
+            build += ["--coverage-line", "--coverage-user"]
+        # Tests of one build wait for each other here, so it is made once
+        with open(build_dir / "lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            write_file_list(self.files, build_dir / "files.f")
+            remaining = deadline - time.monotonic()
+            try:
+                returncode = run_logged(build, build_dir, log, max(remaining, 1))
+            except subprocess.TimeoutExpired:
+                return ("timeout", "sim", "wall-clock limit reached in the build")
+            if returncode != 0:
+                return ("build", "sim", f"the build failed, see {log.name}")
+        # Verilator takes seed 0 as a request for a random seed
+        run = [str(build_dir / "obj" / "Vtb")] + self.plusargs + [f"+verilator+seed+{self.seed or 1}"]
+        if self.random_init:
+            run.append("+verilator+rand+reset+2")
+        if self.options.coverage:
+            run.append(f"+verilator+coverage+file+{self.dir / 'coverage.dat'}")
+        return run
+
+
+def known_issues(path):
+    issues = {}
+    if path.is_file():
+        for number, words in read_rows(path):
+            if len(words) < 3:
+                raise ValueError(f"{path}:{number}: expected 'name seed reason'")
+            issues[(words[0], int(words[1]))] = " ".join(words[2:])
+    return issues
+
+
+def describe(record, known=None):
+    line = f"{record['status'].upper():8} {record['name']} seed {record['seed']} ({record['seconds']} s)"
+    if record["status"] != "pass":
+        line += f" {record['step']}: {record['reason']}"
+    if known and record["status"] != "pass":
+        line += f" [known issue: {known}]"
+    return line
+
+
+def run_one(options):
+    issues = known_issues(options.known_issues)
+    record = Test(options.test, options.seed, options).run()
+    print(describe(record, issues.get((record["name"], record["seed"]))))
+    if record["status"] != "pass":
+        print(f"logs in {record['dir']}")
+    return 0 if record["status"] == "pass" else 1
+
+
+def run_list(options):
+    issues = known_issues(options.known_issues)
+    if not options.list.is_file():
+        print(f"test list {options.list} not found")
+        print("0 passed, 1 failed")
+        return 1
+    tests = []
+    for number, words in read_rows(options.list):
+        if len(words) != 2 or not words[1].isdigit():
+            print(f"{options.list}:{number}: expected 'name seed'")
+            print("0 passed, 1 failed")
+            return 1
+        if any(test.name == words[0] and test.seed == int(words[1]) for test in tests):
+            print(f"{options.list}:{number}: {words[0]} seed {words[1]} is listed twice")
+            print("0 passed, 1 failed")
+            return 1
+        tests.append(Test(words[0], words[1], options))
+    if not tests:
+        print(f"{options.list} lists no test")
+        print("0 passed, 1 failed")
+        return 1
+
+    records = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for future in concurrent.futures.as_completed([pool.submit(test.run) for test in tests]):
+            record = future.result()
+            print(describe(record, issues.get((record["name"], record["seed"]))), flush=True)
+            records.append(record)
+
+    passed = [r for r in records if r["status"] == "pass"]
+    known = [r for r in records if r["status"] != "pass" and (r["name"], r["seed"]) in issues]
+    failed = [r for r in records if r["status"] != "pass" and (r["name"], r["seed"]) not in issues]
+    fixed = [r for r in passed if (r["name"], r["seed"]) in issues]
+    print()
+    for record in failed:
+        print(f"failed: {record['name']} seed {record['seed']}, logs in {record['dir']}")
+    for record in known:
+        print(f"known issue: {record['name']} seed {record['seed']}: {issues[(record['name'], record['seed'])]}")
+    for record in fixed:
+        print(f"listed as a known issue but passed: {record['name']} seed {record['seed']}")
+    print(f"{len(known)} known issues")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--test", help="run this test alone")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--list", type=pathlib.Path, default=ROOT / "dv" / "tests" / "ci.list")
+    parser.add_argument("--known-issues", type=pathlib.Path, default=ROOT / "dv" / "tests" / "known_issues.list")
+    parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build")
+    parser.add_argument("--sim", choices=("team", "verilator"), default="team")
+    parser.add_argument("--sim-run", default=os.environ.get("SIM_RUN", ""))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build-jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds per test")
+    parser.add_argument("--no-random-init", dest="random_init", action="store_false")
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--netlist", type=pathlib.Path, help="gate netlist in place of rtl/hdq.f")
+    parser.add_argument("--cell-models", default="", help="simulation models of the netlist's cells")
+    options = parser.parse_args()
+    if options.netlist:
+        options.netlist = options.netlist.resolve()
+        if not options.netlist.is_file():
+            parser.error(f"netlist {options.netlist} not found")
+        if options.sim == "verilator":
+            parser.error("gate-level runs use the team simulator")
+    options.build = options.build.resolve()
+    if options.sim_run:
+        options.sim_run = str(pathlib.Path(options.sim_run).resolve())
+    if options.sim == "team" and not options.sim_run:
+        parser.error("--sim-run (or SIM_RUN) must name the simulator wrapper")
+    if options.test:
+        return run_one(options)
+    return run_list(options)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,27 @@
+// Synthesis sources of hdq_top: the simulation list with the RAM wrapper that tiles the ASAP7 macros
+rtl/hdq_pkg.sv
+rtl/asap7/hdq_ram_sp.sv
+rtl/hdq_sync.sv
+rtl/hdq_rst_sync.sv
+rtl/hdq_lane_in.sv
+rtl/hdq_frame_align.sv
+rtl/hdq_baseline.sv
+rtl/hdq_shaper.sv
+rtl/hdq_shaper_delay.sv
+rtl/hdq_shaper_fast.sv
+rtl/hdq_trigger.sv
+rtl/hdq_pulse.sv
+rtl/hdq_lane.sv
+rtl/hdq_pairveto.sv
+rtl/hdq_timebase.sv
+rtl/hdq_rates.sv
+rtl/hdq_evbuf.sv
+rtl/hdq_sched.sv
+rtl/hdq_sched_admit.sv
+rtl/hdq_sched_fifo.sv
+rtl/hdq_sched_poll.sv
+rtl/hdq_ctrl.sv
+rtl/hdq_ctrl_config.sv
+rtl/hdq_secded_dec.sv
+rtl/hdq_secded_enc.sv
+rtl/hdq_top.sv

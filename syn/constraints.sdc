@@ -1,0 +1,42 @@
+# Timing constraints of hdq_top
+#
+# Times are in picoseconds, the unit of the ASAP7 standard-cell libraries,
+# which are read first. Port delays are those of the port timing table in the
+# block's interface specification.
+
+set clock_period 2222
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port budgets: ports, minimum and maximum delay in ps
+set adc_ports [get_ports {adc_data[*] adc_ovr[*] adc_frame[*] adc_valid[*]}]
+set apb_ports [get_ports {psel penable pwrite paddr[*] pwdata[*] pstrb[*] pprot[*]}]
+set slow_inputs [get_ports {utc_valid utc_word[*] instance_id[*]}]
+set stream_inputs [get_ports tready]
+set apb_outputs [get_ports {prdata[*] pready pslverr irq}]
+set stream_outputs [get_ports {tdata[*] tvalid tlast}]
+
+foreach {ports min_delay max_delay} [list \
+    $adc_ports 100 700 \
+    $apb_ports 100 900 \
+    $slow_inputs 100 900 \
+    $stream_inputs 100 800] {
+  set_input_delay -clock clk -min $min_delay $ports
+  set_input_delay -clock clk -max $max_delay $ports
+}
+
+foreach {ports min_delay max_delay} [list \
+    $apb_outputs 0 900 \
+    $stream_outputs 0 800] {
+  set_output_delay -clock clk -min $min_delay $ports
+  set_output_delay -clock clk -max $max_delay $ports
+}
+
+# Asynchronous inputs
+#
+# rst_n is released through the reset synchronizer and pps_async goes through
+# a two-flop synchronizer, so neither has a timed path from its port. The
+# synchronized reset is timed to the registers that it clears.
+set_input_delay -clock clk -min 0 [get_ports {rst_n pps_async}]
+set_input_delay -clock clk -max 0 [get_ports {rst_n pps_async}]
+set_false_path -from [get_ports {rst_n pps_async}]

@@ -1,0 +1,2 @@
+# Recovery is timed again from placement on
+unset_path_exceptions -to [all_registers -async_pins]
