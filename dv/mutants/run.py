@@ -150,6 +150,13 @@ def main():
                   f" ({seconds:.0f} s)", flush=True)
             results.append((row, verdict))
 
+    # A survivor with a committed equivalence proof is rerun through it here
+    for index, (row, verdict) in enumerate(results):
+        proof = ROOT / "dv" / "mutants" / f"{row['id']}_equivalence.eqy"
+        if verdict == "survived" and proof.is_file():
+            results[index] = (row, prove_equivalent(row, proof, options))
+            print(f"{row['id']:6} {results[index][1]:14} {proof.relative_to(ROOT)}", flush=True)
+
     print()
     print(f"{'id':6} {'unit':12} {'where':28} {'test':28} {'result'}")
     for row, verdict in sorted(results, key=lambda item: item[0]["id"]):
@@ -159,9 +166,33 @@ def main():
         print(f"{row['id']:6} {row['unit']:12} {row['file'] + ':' + row['line']:28} "
               f"{row['test'] + ' ' + row['seed']:28} {shown}")
     killed = sum(1 for _, verdict in results if verdict == "killed")
+    equivalent = sum(1 for _, verdict in results if verdict == "equivalent")
     waived = sum(1 for row, verdict in results if verdict == "survived" and row["id"] in waivers)
-    print(f"killed/total: {killed}/{len(results)}" + (f" ({waived} waived)" if waived else ""))
-    return 0 if killed + waived == len(results) else 1
+    if waived > 2:
+        print(f"{waived} waivers, at most two are allowed")
+        return 1
+    notes = [f"{equivalent} proved equivalent"] if equivalent else []
+    notes += [f"{waived} waived"] if waived else []
+    print(f"killed/total: {killed}/{len(results)}" + (f" ({', '.join(notes)})" if notes else ""))
+    return 0 if killed + equivalent + waived == len(results) else 1
+
+
+def prove_equivalent(row, proof, options):
+    """Runs the row's equivalence proof against its mutated copy; only a proof that passes counts."""
+    work = options.build / f"{row['id']}_equivalence"
+    shutil.rmtree(work, ignore_errors=True)
+    command = ["eqy", "-f", str(proof), "-j", str(options.jobs)]
+    try:
+        done = subprocess.run(command, cwd=options.build, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=options.timeout)
+    except (OSError, subprocess.TimeoutExpired) as error:
+        print(f"{row['id']}: equivalence proof did not finish: {error}")
+        return "survived"
+    if done.returncode == 0 and "DONE (PASS" in done.stdout:
+        return "equivalent"
+    print(done.stdout[-2000:])
+    return "survived"
+
 
 
 if __name__ == "__main__":

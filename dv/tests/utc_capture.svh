@@ -17,10 +17,11 @@ task automatic test_utc_capture();
     edges.push_back(u_time.last_utc_edge);
     wait_cycles(101 + 7 * index);
   end
-  // back to back strobes
+  // strobes at the closest spacing the port allows, three cycles
   utc_send(32'hffff_fffe);
   edges.push_back(u_time.last_utc_edge);
   sent_words.push_back(32'hffff_fffe);
+  wait_cycles(1);
   utc_send(32'h0000_0001);
   edges.push_back(u_time.last_utc_edge);
   sent_words.push_back(32'h0000_0001);
