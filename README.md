@@ -1,0 +1,140 @@
+# Hawkesbury-DAQ
+
+Hawkesbury-DAQ is a 16-channel, 14-bit, 112.5 MSPS digital pulse processor and
+event aggregator for SiPM-read scintillation detectors, written in
+SystemVerilog for ASAP7. One instance takes four ADC lanes of four interleaved
+channels on one 450 MHz clock, finds and measures pulses, tags them with a
+48-bit local time code and sends a rate-capped event stream on a 32-bit
+AXI4-Stream behind time and engineering packets. Flight software drives it
+over APB4. The specification is `doc/interface.rst`, the design is described
+in `doc/design.rst`, and the test plan in `doc/verification.rst`.
+
+```
+ adc lane 0..3 -> input -> baseline -> shaper -> trigger -> pulse/class --+   (x4 lanes)
+                   ^ frame lock          (one SRAM        (4-entry state  |
+                                          per lane)        per lane)      v
+ pps, utc -> time base -> time packet FIFO ---------+            veto (16 channels)
+                                                    |                     |
+ rates, live time -> engineering packet ----------->+             admission (reserve,
+                                                    |             share, LFSR drop)
+                                                    v                     |
+                       AXI4-Stream <- serializer <- scheduler <- event buffer (4,096 x 64
+                                                    time > eng >           + SECDED,
+                                                    round robin,           per-channel lists)
+                                                    word budget
+ APB4 -> control (shadow, commit per channel, commands, status, irq) -> one configuration struct
+```
+
+## Running it
+
+```
+make test TEST=normal_each_channel SEED=1
+```
+
+| Target | What it does |
+|---|---|
+| `make test TEST=name SEED=n` | one test on the simulator (`unit_<unit>` for a unit testbench); `SIM=verilator` runs it in Verilator |
+| `make test` | the CI list in `dv/tests/ci.list`, in parallel, ending with `N passed, N failed` |
+| `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
+| `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
+| `make formal` | the SymbiYosys proofs in `formal/` |
+| `make mutants` | the planted faults of `dv/mutants/mutants.csv` against their tests |
+| `make synth` | synthesis of `hdq_top` at the slow corner, with area and slack |
+| `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check |
+
+`.ci/run` installs what the flow needs and runs the test command above, then
+lint, test, elab and the mutants. Which tool runs each step, and its version,
+is in `tools/README.rst`.
+
+## Features
+
+Each feature below is built and passes the tests named in
+`doc/verification.rst`.
+
+- Four ADC lanes of four interleaved channels, locked to their frame markers
+  at reset and on REALIGN, with up to one cycle of lane skew, saturation
+  flags, polarity, offset trim and a test-pattern checker.
+- A gated block-average baseline per channel, frozen through pulses, dead
+  time, hold-off and the undershoot guard, with slew-limited recovery and
+  reacquisition after a forced close.
+- A pole-zero trapezoidal shaper in exact integer arithmetic (rise 1 to 128,
+  flat top 0 to 128, one 256 x 128 RAM and one multiplier per lane) and a
+  fast filter for the trigger.
+- A Schmitt trigger in FIXED and BASELINE_SUB modes with rise and fall
+  qualification, running through dead time, the normal dead time, the
+  saturation hold-off, MAX_DURATION forced close, and the live-time count.
+- The classes of Table 1 of the reference document (normal, ultrawide,
+  saturated) with energy, compressed energy and duration, the piled-up flag
+  (including pulses in dead time) and a report point that covers the veto
+  window.
+- The anticoincidence veto against CPD channels, flagging or discarding.
+- A 48-bit time base as STime and PTime with carry packets, PPS latch with
+  fraction, PPS-to-PPS count, UTC capture, a 32-packet time FIFO and TIME_SET
+  while stopped.
+- Admission with a guaranteed reserve per channel, a share and an LFSR-driven
+  random drop, into a 4,096-entry SECDED buffer with one linked list per
+  channel, flush and free-list rebuild.
+- A scheduler that sends time packets, then engineering packets, then events
+  in round robin, under a word budget, on a 32-bit AXI4-Stream, one word a
+  cycle back to back.
+- Per-channel FLUX, LOST, SENT, RESIDENT, LIVE and class counters with a
+  consistent group read, and engineering packets on a programmable period.
+- An APB4 register file with shadow, commit per channel at its first idle
+  sample, a commit time-out, commands, status and an interrupt.
+
+## Measured results
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Area, cells plus macros | at most 0.2 mm² | 0.0751 mm² (42,747 µm² logic, 32,335 µm² macros) | `make synth` |
+| Clock, slow corner | 450 MHz (2.222 ns) | setup slack +29 ps by the layout estimate, +30 ps with ideal clocks | `make synth` |
+| Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,937 events bit-exact with the model, no loss, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
+| Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
+| Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT | `make test TEST=fairness_quarter SEED=28` |
+| Tests of the CI list (28 top-level, 12 unit) | all pass | 39 passed, 1 known issue (`highgain_sat_lowgain_ok`) | `make test` |
+| Proofs (event buffer, scheduler, time base carry, classifier hold-off) | all pass | 11 passed, 2 failed (`timebase` tasks `utc_any` and `utc_any_count`, see known issues) | `make formal` |
+| Planted faults, 30 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Layout of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations, setup +186 ps, hold +19 ps, equivalent (reset glitches not checked, see `tools/README.rst`) | `make pnr` |
+
+Line and branch coverage (`make coverage`) and the gate-level run of the
+synthesized netlist (`make test GATE=1`) were not run on this revision.
+
+## Known issues
+
+- Pairing of high- and low-gain channels is specified but not built. PAIR
+  registers have no effect, MERGED stays 0, and `highgain_sat_lowgain_ok`
+  fails (listed in `dv/tests/known_issues.list`).
+- The constant-fraction timing is specified but not built. Every event carries
+  the NO_CFD flag and fraction 0, so its time is the open sample.
+- Triplication of the shadow, pending and active configuration, with vote and
+  scrub, is specified but not built. A single upset in a configuration flop
+  reaches the channel.
+- UTC strobes closer than three cycles, which the port timing forbids, can
+  lose a UTC packet with the time FIFO not full, and two packets dropped in one
+  cycle count once. The proofs `timebase.sby` tasks `utc_any` and
+  `utc_any_count` show this and fail.
+- Planted fault m025 is waived: it is equivalent by reading, and its
+  equivalence proof did not finish (`dv/mutants/waivers.list`).
+- The event buffer proof is bounded (depth 20 at 4 entries, 24 at 8 entries);
+  16 entries did not close in minutes.
+- No top-level test sends FLUSH or REALIGN, and none loses an event to a
+  reset; the scheduler's unit test covers the flush.
+- What an event open when ACQ_EN is cleared does is neither specified nor
+  tested.
+- The reference model does not cover pairing, a change of lane skew or a
+  change of ENG_PERIOD, and a test that needs one fails its model check.
+
+## Layout of the repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | the RTL, `hdq.f` (simulation) and `hdq_syn.f` (synthesis, with the ASAP7 RAM tiling of `rtl/asap7/`) |
+| `sw/` | `hdq_regs.h`, the register map for software |
+| `dv/tb/`, `dv/tests/` | the top-level testbench and its tests, one flight procedure each |
+| `dv/unit/` | unit testbenches |
+| `dv/model/` | the Python reference model and the NumPy stimulus generator |
+| `dv/mutants/` | the planted-fault table and its scripts |
+| `formal/` | SymbiYosys proofs |
+| `syn/` | timing constraints and the layout settings |
+| `doc/` | specification, design, verification plan and design review |
+| `tools/` | everything that names the team's synthesis, layout, simulation and equivalence tools |
