@@ -401,8 +401,21 @@ event packets that were dequeued ahead.
 The ownership assertions of ``hdq_evbuf`` and the pick assertion of
 ``hdq_sched_poll`` also run as concurrent SVA in all simulations. The service
 bound has no SVA form, and ``unit_sched`` and ``fairness_quarter`` measure
-the shares instead. The proofs that the time base's carry is exact and that
-the classifier honours the hold-off are not written yet.
+the shares instead.
+
+The time base proof (``formal/timebase.sby``) shows by k-induction at depth 10
+that the counter steps once a sample period or loads, that every PTime wrap
+and every load queues exactly one carry with the new STime, that a carry
+leaves after the packets queued before it, and that no packet is lost without
+a drop pulse, with UTC strobes at least three cycles apart as the port
+requires. Its tasks ``utc_any`` and ``utc_any_count`` drop that assumption and
+fail: a UTC packet can then be dropped with the FIFO not full, and two drops
+in one cycle count once. The classifier proof (``formal/trigger.sby``) shows
+by k-induction at depth 8, with small free settings, that no sample within
+SAT_HOLDOFF of a saturated one is live, that the hold-off gate is exactly that
+window, and that a saturated event lasts at least SAT_HOLDOFF and is reported
+SATURATED, with and without the commit time-out's forced apply. Both harnesses
+also run in the simulator from ``formal/sim/``.
 
 Mutants
 -------
@@ -448,8 +461,10 @@ row leaves the table only when its line is gone or it does not build.
 
 The table ``dv/mutants/mutants.csv`` keeps one row a mutant with its id,
 unit, file and line, the old text, the new text, and the test and seed that
-must catch it. It is still empty. No line has been drawn and no mutant has
-been run, so there is no table of results yet.
+must catch it. The 30 rows were drawn once, before any run. A survivor with
+a proof file ``dv/mutants/<id>_equivalence.eqy`` is rerun through eqy by
+``make mutants`` and counts only when the proof passes. The results are in the
+README.
 
 Coverage
 --------
@@ -458,7 +473,7 @@ Coverage
 ``--coverage-user`` and merges the results of all tests. It fails when line
 or branch coverage of ``rtl/`` is below 90 %. There are no exclusions. The
 ``ifndef SYNTHESIS`` checker code counts like any other line, since it runs in
-all simulations. No coverage run has been recorded yet.
+all simulations. No coverage run has been recorded for this revision.
 
 Cover points
 ~~~~~~~~~~~~
