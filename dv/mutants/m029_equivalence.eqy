@@ -7,7 +7,6 @@ read_slang -D SYNTHESIS  ../../rtl/hdq_pkg.sv ../../rtl/hdq_ram_sp.sv ../../rtl/
 hierarchy -top hdq_shaper
 blackbox hdq_ram_sp*
 prep -top hdq_shaper
-blackbox hdq_ram_sp*
 opt_clean
 
 [gate]
@@ -15,7 +14,6 @@ read_slang -D SYNTHESIS  m029/rtl/hdq_pkg.sv m029/rtl/hdq_ram_sp.sv m029/rtl/hdq
 hierarchy -top hdq_shaper
 blackbox hdq_ram_sp*
 prep -top hdq_shaper
-blackbox hdq_ram_sp*
 opt_clean
 
 [strategy sby]
