@@ -35,7 +35,10 @@ if [[ -z "$files" || -z "$top" || -z "$dir" || -z "$seed" ]]; then
   exit 2
 fi
 
-options=(sim -f "$files" --top "$top" --seed "$seed" --timescale 1ns/1ps --status "$dir/sim.status" --status-ended)
+# A broken design can fail an assertion every cycle, so the run ends at the 50th error
+# to keep the log small; the exit stays 1.
+options=(sim -f "$files" --top "$top" --seed "$seed" --timescale 1ns/1ps --status "$dir/sim.status" --status-ended
+  --stop-after-errors 50)
 if [[ -n "$cache" ]]; then
   options+=(--cache "$cache")
 fi
