@@ -82,7 +82,10 @@ def run_test(tree, test, seed, timeout):
     result = tree / "build" / "test" / test / str(seed) / "result.json"
     if not result.is_file():
         return {"status": "error", "step": "make", "reason": f"no result, see {log}"}
-    return json.loads(result.read_text())
+    try:
+        return json.loads(result.read_text())
+    except (OSError, ValueError) as error:
+        return {"status": "error", "step": "make", "reason": f"unreadable result {result}: {error}"}
 
 
 # The test runner's status, as a mutant sees it
@@ -102,6 +105,9 @@ def run_mutant(row, build, timeout, baseline):
     verdict = VERDICTS.get(result["status"], "error")
     if verdict == "killed" and result.get("step") == "setup":
         verdict = "error"
+    # A killed mutant's build is of no further use and can fill a small disk
+    if verdict == "killed":
+        shutil.rmtree(tree / "build", ignore_errors=True)
     return row, verdict, time.monotonic() - start
 
 

@@ -246,7 +246,8 @@ class Test:
             if returncode != 0:
                 return ("build", "sim", f"the build failed, see {log.name}")
         # Verilator takes seed 0 as a request for a random seed
-        run = [str(build_dir / "obj" / "Vtb")] + self.plusargs + [f"+verilator+seed+{self.seed or 1}"]
+        run = [str(build_dir / "obj" / "Vtb")] + self.plusargs + [f"+verilator+seed+{self.seed or 1}",
+                                                           "+verilator+error+limit+50"]
         if self.random_init:
             run.append("+verilator+rand+reset+2")
         if self.options.coverage:
