@@ -331,6 +331,11 @@ qualifies puts it in the event's dead time),
 awaits its report, and ``n`` is outside every saturation hold-off.
 ``LIVE(ch)`` counts live samples.
 
+Clearing ``CTRL.ACQ_EN`` stops new events only. An
+event already open runs to its close and is reported, admitted and sent as
+usual, and buffered events keep leaving, so ``STATUS.STOPPED`` sets only
+after the last of them has left the stream.
+
 Idle. Sample ``n`` is idle when the trigger was CLOSED before ``n``,
 ``above(n)`` is false, ``n`` is past the dead time of the last event and
 outside every hold-off. Idle does not depend on ACQ_EN, ENABLE or settling.
