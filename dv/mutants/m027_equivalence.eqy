@@ -1,14 +1,14 @@
-# Equivalence of deliberate test bug m027 with the design. Run from build/mutants after make mutants:
-#   eqy -f ../../dv/mutants/m027_equivalence.eqy
+# Equivalence of deliberate test bug m027 with the design. make mutants runs it with
+# @ROOT@ set to the repository and @MUTANT@ to the mutated copy.
 
 [gold]
-read_slang -D SYNTHESIS  ../../rtl/hdq_pkg.sv ../../rtl/hdq_shaper_fast.sv --top hdq_shaper_fast
+read_slang -D SYNTHESIS  @ROOT@/rtl/hdq_pkg.sv @ROOT@/rtl/hdq_shaper_fast.sv --top hdq_shaper_fast
 prep -top hdq_shaper_fast
 memory_map
 opt_clean
 
 [gate]
-read_slang -D SYNTHESIS  m027/rtl/hdq_pkg.sv m027/rtl/hdq_shaper_fast.sv --top hdq_shaper_fast
+read_slang -D SYNTHESIS  @MUTANT@/rtl/hdq_pkg.sv @MUTANT@/rtl/hdq_shaper_fast.sv --top hdq_shaper_fast
 prep -top hdq_shaper_fast
 memory_map
 opt_clean

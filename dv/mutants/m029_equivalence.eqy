@@ -1,16 +1,16 @@
-# Equivalence of deliberate test bug m029 with the design. Run from build/mutants after make mutants:
-#   eqy -f ../../dv/mutants/m029_equivalence.eqy
+# Equivalence of deliberate test bug m029 with the design. make mutants runs it with
+# @ROOT@ set to the repository and @MUTANT@ to the mutated copy.
 # The delay-line RAM is a black box on both sides, since the fault is outside it.
 
 [gold]
-read_slang -D SYNTHESIS  ../../rtl/hdq_pkg.sv ../../rtl/hdq_ram_sp.sv ../../rtl/hdq_shaper_delay.sv ../../rtl/hdq_shaper_fast.sv ../../rtl/hdq_shaper.sv --top hdq_shaper
+read_slang -D SYNTHESIS  @ROOT@/rtl/hdq_pkg.sv @ROOT@/rtl/hdq_ram_sp.sv @ROOT@/rtl/hdq_shaper_delay.sv @ROOT@/rtl/hdq_shaper_fast.sv @ROOT@/rtl/hdq_shaper.sv --top hdq_shaper
 hierarchy -top hdq_shaper
 blackbox hdq_ram_sp*
 prep -top hdq_shaper
 opt_clean
 
 [gate]
-read_slang -D SYNTHESIS  m029/rtl/hdq_pkg.sv m029/rtl/hdq_ram_sp.sv m029/rtl/hdq_shaper_delay.sv m029/rtl/hdq_shaper_fast.sv m029/rtl/hdq_shaper.sv --top hdq_shaper
+read_slang -D SYNTHESIS  @MUTANT@/rtl/hdq_pkg.sv @MUTANT@/rtl/hdq_ram_sp.sv @MUTANT@/rtl/hdq_shaper_delay.sv @MUTANT@/rtl/hdq_shaper_fast.sv @MUTANT@/rtl/hdq_shaper.sv --top hdq_shaper
 hierarchy -top hdq_shaper
 blackbox hdq_ram_sp*
 prep -top hdq_shaper

@@ -68,7 +68,7 @@ def apply(tree, row):
 def run_test(tree, test, seed, timeout):
     """Runs one test in a tree and returns the status that its runner recorded."""
     command = ["make", "--no-print-directory", "test", f"TEST={test}", f"SEED={seed}",
-               f"TEST_TIMEOUT={timeout}"]
+               f"TEST_TIMEOUT={timeout}", f"BUILD={tree / 'build'}"]
     log = tree / "mutant.log"
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
@@ -187,7 +187,10 @@ def prove_equivalent(row, proof, options):
     """Runs the row's equivalence proof against its mutated copy; only a proof that passes counts."""
     work = options.build / f"{row['id']}_equivalence"
     shutil.rmtree(work, ignore_errors=True)
-    command = ["eqy", "-f", str(proof), "-j", str(options.jobs)]
+    script = options.build / proof.name
+    script.write_text(proof.read_text().replace("@ROOT@", str(ROOT))
+                      .replace("@MUTANT@", str(options.build / row["id"])))
+    command = ["eqy", "-f", script.name, "-j", str(options.jobs)]
     try:
         done = subprocess.run(command, cwd=options.build, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True, timeout=options.timeout)
