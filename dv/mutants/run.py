@@ -51,14 +51,17 @@ def copy_tree(destination):
 
 
 def apply(tree, row):
-    """Replaces the old text on its line; False if the line no longer holds it."""
+    """Replaces the old text on its line, or on the nearest line that holds it if edits above
+    moved it; False if no line holds it any more."""
     path = tree / row["file"]
     if not path.is_file():
         return False
     lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"].strip():
+    holders = [number for number, line in enumerate(lines)
+               if line.split("//", 1)[0].strip() == row["old"].strip()]
+    if not holders:
         return False
+    index = min(holders, key=lambda number: abs(number - (int(row["line"]) - 1)))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"].strip()
     path.write_text("\n".join(lines))
