@@ -389,7 +389,8 @@ channel's event state in the same step.
 
 The report of an event leaves at the first sample where the event is closed
 and its age ``n - o`` has reached both ``PEAK_DELAY + PILEUP_GUARD`` and
-``VETO_WINDOW``. The trigger also marks the open record (``record_start``,
+``VETO_WINDOW + RISE_QUAL - 1``, since a CPD open is seen only once its rise
+qualifies. The trigger also marks the open record (``record_start``,
 the trapezoid of the sample before ``o`` is kept) and the flat-top sample
 (``peak``, at ``n - o = PEAK_DELAY``) for the pulse stage.
 

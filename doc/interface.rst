@@ -337,8 +337,12 @@ usual, and buffered events keep leaving, so ``STATUS.STOPPED`` sets only
 after the last of them has left the stream.
 
 Idle. Sample ``n`` is idle when the trigger was CLOSED before ``n``,
-``above(n)`` is false, ``n`` is past the dead time of the last event and
-outside every hold-off. Idle does not depend on ACQ_EN, ENABLE or settling.
+``above(n)`` is false, ``n`` is past the dead time of the last event, no event
+of the channel awaits its report, and ``n`` is outside every hold-off. Idle
+does not depend on ACQ_EN, ENABLE or settling. An event awaiting its report
+keeps the channel busy, so a set never lands between the open and the report
+point (it could change PEAK_DELAY or restart the shaper before the flat top is
+sampled), and the baseline stays gated until the report.
 
 Dead time. An event opened at ``o`` and closed at ``c`` keeps the channel dead
 up to but not including ``max(o + NORMAL_DEADTIME, c)``. A saturated event is
@@ -436,8 +440,11 @@ is final at ``o + VETO_WINDOW + RISE_QUAL - 1``, which the report point
 covers. With ``VETO.ACTION`` = 0 the VETO flag is set and the event goes on.
 With ``VETO.ACTION`` = 1 the event is discarded before admission: it counts in
 ``VETOED`` and not in ``FLUX``. ``VETOED`` counts every vetoed event in both
-modes. Events of CPD channels are never vetoed. ``CPD_MASK`` and
-``VETO.ACTION`` in effect at the report apply.
+modes. Events of CPD channels are never vetoed. Settings change the verdict
+as follows: a CPD open counts when its channel is in ``CPD_MASK`` and enabled
+in the sample period in which the later of the two opens qualifies, an event
+is exempt when its own channel is in the ``CPD_MASK`` in effect at its report,
+and ``VETO.ACTION`` in effect at the report applies.
 
 Pairing (not built yet). ``PAIR(p)`` names a high-gain and a low-gain
 channel. When both open within ``PAIR_WINDOW`` samples of each other, the
@@ -750,6 +757,8 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 * A channel that has found no idle sample 131,072 sample periods (524,288
   cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
   the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
+  The report of that forced event is classified and scaled with the new set
+  (its NORMAL_DEADTIME and ENERGY_SHIFT).
   ``IRQ_STATUS.COMMIT_FORCED`` is set, and with the last channel
   ``COMMIT_DONE`` too. The bound is longer than any legal pulse and hold-off.
 * A second COMMIT while channels are pending copies the shadow again, marks
