@@ -503,12 +503,15 @@ time code names the port cycle of their sampling edge, and the packet takes
 the count and ``4 * phase`` as fraction. The PPS period counter counts cycles between edges and gives 0 for
 the first edge after reset.
 
-Carry, PPS and UTC each have a holding register, and one of them enters the
-32-entry FIFO per cycle, carry first, then PPS, then UTC. So a wrap and a PPS
-edge in the same period share the count and the carry goes first. A packet
-that finds the FIFO full is dropped and reported on ``time_fifo_drop``. The
-FIFO is 32 x 88 bits of flops and gives the scheduler one word a cycle (1
-word for carry, 3 for PPS and UTC).
+Each cycle's carry, PPS and UTC packets are registered together and written
+into the 32-entry FIFO in the next cycle, carry first, then PPS, then UTC, at
+the write pointer and the two places after it. Nothing waits in front of the
+FIFO, so UTC strobes in consecutive cycles all get their packets. A packet is
+taken when the free places outnumber the packets staged ahead of it, and the
+rest are dropped; ``time_fifo_drops`` gives their number (0 to 3) in that
+cycle so that the error counter counts each. The FIFO is 32 x 88 bits of flops
+with three write ports and gives the scheduler one word a cycle (1 word for
+carry, 3 for PPS and UTC).
 
 Event buffer (``hdq_evbuf``)
 ----------------------------

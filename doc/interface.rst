@@ -75,7 +75,7 @@ Ports
    * - ``utc_valid``
      - in
      - 1
-     - One-cycle strobe of ``utc_word``, at most one in any three cycles
+     - Strobe of ``utc_word``, in any cycle, consecutive cycles included
    * - ``utc_word``
      - in
      - 32
@@ -653,12 +653,21 @@ A carry packet is queued whenever PTime wraps to 0, with LOAD = 0, and after a
 TIME_SET, with LOAD = 1. The PPS edge time is the sample index and phase of the
 first cycle at which ``pps_async`` is sampled high at the port, with fraction
 ``4 * phase``. The PPS count is the number of cycles between two such edges
-(0 for the first edge after reset). The UTC time is that of the cycle in which
-``utc_valid`` is high. When a wrap and a PPS edge fall in the same sample
-period, both carry the same counter value and the carry packet is queued
-first. Time packets wait in a FIFO of 32 packets. When it is full a new time
-packet is dropped and counted (``ERROR_COUNTS.TIME_DROPS``,
-``IRQ_STATUS.TIME_FIFO_DROP``).
+(0 for the first edge after reset). Every cycle in which ``utc_valid`` is
+high makes its own UTC packet, with the time and ``utc_word`` of that cycle,
+so a strobe held high for n cycles gives n packets in cycle order. When a wrap
+and a PPS edge fall in the same sample period, both carry the same counter
+value and the carry packet is queued first.
+
+Time packets wait in a FIFO of 32 packets. The packets whose times fall in
+one cycle enter it together, carry first, then PPS, then UTC (a carry takes
+the first cycle of its new sample). When fewer places are free than such
+packets, they are taken in that order until the FIFO is full, and each one
+left over is dropped and counted, so three drops in one cycle add three to
+``ERROR_COUNTS.TIME_DROPS``. Any drop sets ``IRQ_STATUS.TIME_FIFO_DROP``. A
+packet that leaves the FIFO in a cycle frees its place for the next cycle's
+arrivals, and a time packet is never dropped while the FIFO has a free
+place.
 
 Engineering packet (189 words)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1069,7 +1078,10 @@ Where requests meet
      - The carry packet is queued first and both use the same count.
    * - A period tick with an engineering packet still waiting
      - The tick is merged and counted.
-   * - A time packet with the time FIFO full
-     - The new packet is dropped and counted.
+   * - Carry, PPS and UTC packets of one cycle with fewer free places
+     - They are taken in the order carry, PPS, UTC until the FIFO is full,
+       and each one left over is dropped and counted.
+   * - UTC strobes in consecutive cycles
+     - Each makes its own UTC packet with the time and word of its cycle.
    * - A TIME_SET while not stopped
      - PSLVERR, nothing acts.

@@ -98,9 +98,11 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
      - interval model of the veto rule in the testbench
    * - ``unit_timebase``
      - ``hdq_timebase`` with a phase generator, PPS edges at all four phases,
-       UTC strobes, a TIME_SET, a wrap with PPS in the wrapping period, a
-       stalled sink
-     - the count in each cycle, the time packet words, drops
+       UTC strobes spaced and in bursts of consecutive cycles, carry, PPS and
+       UTC in one cycle with 0, 1 and 3 free places, a TIME_SET, a wrap with
+       PPS in the wrapping period, a stalled sink
+     - the count in each cycle, the time packet words, each cycle's drop
+       count against a FIFO model
      - reference counter and expected packet queue
    * - ``unit_rates``
      - ``hdq_rates`` with random increments, counter reads, grants, stalls
@@ -406,11 +408,11 @@ the shares instead.
 The time base proof (``formal/timebase.sby``) shows by k-induction at depth 10
 that the counter steps once a sample period or loads, that every PTime wrap
 and every load queues exactly one carry with the new STime, that a carry
-leaves after the packets queued before it, and that no packet is lost without
-a drop pulse, with UTC strobes at least three cycles apart as the port
-requires. Its tasks ``utc_any`` and ``utc_any_count`` drop that assumption and
-fail: a UTC packet can then be dropped with the FIFO not full, and two drops
-in one cycle count once. The classifier proof (``formal/trigger.sby``) shows
+leaves after the packets queued before it, and that the drop count of every
+cycle equals the packets staged minus the free places, with UTC strobes in
+any cycles. Its bounded tasks ``utc_any`` and ``utc_any_count`` (depth 44
+from reset, no reads) check that no packet is lost without being counted, and
+``cover_drops`` reaches three drops in one cycle. The classifier proof (``formal/trigger.sby``) shows
 by k-induction at depth 8, with small free settings, that no sample within
 SAT_HOLDOFF of a saturated one is live, that the hold-off gate is exactly that
 window, and that a saturated event lasts at least SAT_HOLDOFF and is reported

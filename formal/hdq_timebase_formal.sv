@@ -6,9 +6,9 @@ module hdq_timebase_formal
     parameter bit CHECK_ORDER = 1'b1,
     // Least cycles from one UTC strobe to the next, 1 for none
     parameter int unsigned UTC_SPACING = 1,
-    // No reads and no loads, so that a bounded run reaches a full FIFO sooner
+    // No reads, so that a bounded run reaches a full FIFO sooner
     parameter bit FILL_ONLY = 1'b0,
-    // Zero leaves out the full-FIFO drop rule, so that a bounded run can go on to the loss count
+    // Zero leaves out the exact drop rule, so that the loss count is checked alone
     parameter bit CHECK_FULL_DROP = 1'b1
 ) (
     input logic                  clk,
@@ -34,24 +34,24 @@ module hdq_timebase_formal
   logic      [TIME_WIDTH-1:0] time_now;
   logic      [          31:0] pps_period;
   hdq_word_t                  time_word;
-  logic                       time_fifo_drop;
+  logic      [           1:0] time_fifo_drops;
 
   hdq_timebase u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .frame_locked  (frame_locked),
-      .frame_phase   (frame_phase),
-      .pps_async     (pps_async),
-      .utc_valid     (utc_valid),
-      .utc_word      (utc_word),
-      .time_set      (time_set),
-      .time_load     (time_load),
-      .time_code     (time_code),
-      .time_now      (time_now),
-      .pps_period    (pps_period),
-      .time_word     (time_word),
-      .time_ready    (time_ready),
-      .time_fifo_drop(time_fifo_drop)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_locked   (frame_locked),
+      .frame_phase    (frame_phase),
+      .pps_async      (pps_async),
+      .utc_valid      (utc_valid),
+      .utc_word       (utc_word),
+      .time_set       (time_set),
+      .time_load      (time_load),
+      .time_code      (time_code),
+      .time_now       (time_now),
+      .pps_period     (pps_period),
+      .time_word      (time_word),
+      .time_ready     (time_ready),
+      .time_fifo_drops(time_fifo_drops)
   );
 
 `ifdef FORMAL
@@ -109,7 +109,7 @@ module hdq_timebase_formal
   m_utc_spacing :
   assume property (@(posedge clk) disable iff (!rst_n) !utc_valid || 32'(utc_gap) >= UTC_SPACING);
   m_fill_only :
-  assume property (@(posedge clk) disable iff (!rst_n) !FILL_ONLY || !(time_ready || time_set));
+  assume property (@(posedge clk) disable iff (!rst_n) !FILL_ONLY || !time_ready);
   m_ready_with_word :
   assume property (@(posedge clk) disable iff (!rst_n) !time_ready || time_word.valid);
 
@@ -162,8 +162,10 @@ module hdq_timebase_formal
   logic utc_arrival;
   logic [$clog2(TIME_FIFO_DEPTH):0] fill;
   tally_t occupancy;
+  tally_t room;
   tally_t waiting;
-  logic drop_now;
+  tally_t drop_now;
+  tally_t excess;
 
   assign carry_arrival = u_dut.carry_event;
   assign pps_arrival = u_dut.pps_arrival;
@@ -171,28 +173,30 @@ module hdq_timebase_formal
   // The pointers carry one wrap bit, so their difference is taken at their own width
   assign fill = u_dut.fifo_write_ptr - u_dut.fifo_read_ptr;
   assign occupancy = TallyWidth'(fill);
-  assign waiting = TallyWidth'(u_dut.carry_waiting) + TallyWidth'(u_dut.pps_waiting)
-      + TallyWidth'(u_dut.utc_waiting);
-  assign drop_now = u_dut.drop;
+  assign room = TallyWidth'(TIME_FIFO_DEPTH) - occupancy;
+  assign waiting = TallyWidth'(u_dut.carry_staged) + TallyWidth'(u_dut.pps_staged)
+      + TallyWidth'(u_dut.utc_staged);
+  assign drop_now = TallyWidth'(u_dut.drop_count);
+  assign excess = waiting > room ? waiting - room : '0;
 
   // Packet tallies at the port
   logic   departure;
   tally_t arrived;
   tally_t departed;
-  tally_t drop_pulses;
+  tally_t dropped;
 
   assign departure = time_word.valid && time_ready && time_word.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arrived     <= '0;
-      departed    <= '0;
-      drop_pulses <= '0;
+      arrived  <= '0;
+      departed <= '0;
+      dropped  <= '0;
     end else begin
       arrived <= arrived + TallyWidth'(carry_arrival) + TallyWidth'(pps_arrival)
           + TallyWidth'(utc_arrival);
       departed <= departed + TallyWidth'(departure);
-      drop_pulses <= drop_pulses + TallyWidth'(time_fifo_drop);
+      dropped <= dropped + TallyWidth'(time_fifo_drops);
     end
   end
 
@@ -202,16 +206,16 @@ module hdq_timebase_formal
   a_carry_exact :
   assert property (@(posedge clk) disable iff (!rst_n) carry_arrival == ref_carry);
 
-  // Every packet that enters leaves on the stream, waits, or is counted by its own drop pulse
+  // Every packet that enters leaves on the stream, waits, or is counted as dropped
   a_no_silent_loss :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tally_t'(arrived - departed - drop_pulses) ==
-      tally_t'(waiting + occupancy + TallyWidth'(time_fifo_drop)));
+      tally_t'(arrived - departed - dropped) ==
+      tally_t'(waiting + occupancy + TallyWidth'(time_fifo_drops)));
 
-  // A packet is dropped only when the FIFO is full
+  // Exactly the packets beyond the free places are dropped
   if (CHECK_FULL_DROP) begin : g_full_drop
     a_drop_only_when_full :
-    assert property (@(posedge clk) disable iff (!rst_n) !drop_now || u_dut.fifo_full);
+    assert property (@(posedge clk) disable iff (!rst_n) drop_now == excess);
   end
 
   // State the induction needs
@@ -265,7 +269,7 @@ module hdq_timebase_formal
           expect_load  <= ref_carry_load;
           expect_stime <= ref_count[TIME_WIDTH-1:HALF_TIME_WIDTH];
         end
-        if (armed && !u_dut.fifo_full) begin
+        if (armed && room != '0) begin
           tracking <= 1'b1;
           ahead    <= occupancy - TallyWidth'(departure);
         end
@@ -295,7 +299,7 @@ module hdq_timebase_formal
     assign stored_match = u_dut.fifo_mem[watched_slot].type_code == PACKET_CARRY
         && u_dut.fifo_mem[watched_slot].load == expect_load
         && u_dut.fifo_mem[watched_slot].stime == expect_stime;
-    assign waiting_match = u_dut.carry_waiting && u_dut.carry_packet.type_code == PACKET_CARRY
+    assign waiting_match = u_dut.carry_staged && u_dut.carry_packet.type_code == PACKET_CARRY
         && u_dut.carry_packet.load == expect_load && u_dut.carry_packet.stime == expect_stime;
 
     a_watched_first :
@@ -313,13 +317,21 @@ module hdq_timebase_formal
     a_packet_start :
     assert property (@(posedge clk) disable iff (!rst_n) packet_start == (u_dut.word_index == '0));
     a_watched_drop :
-    assert property (@(posedge clk) disable iff (!rst_n) !(armed && u_dut.fifo_full) || drop_now);
+    assert property (@(posedge clk) disable iff (!rst_n) !(armed && room == '0) || drop_now != '0);
 
     c_watched_left :
     cover property (@(posedge clk) disable iff (!rst_n) left && !expect_load);
     c_watched_behind :
     cover property (@(posedge clk) disable iff (!rst_n) departure && tracking && ahead == '0
         && occupancy > 8'd1);
+  end
+
+  // Two and three packets dropped in one cycle, reached only with the FIFO filled
+  if (FILL_ONLY) begin : g_drop_covers
+    c_two_dropped :
+    cover property (@(posedge clk) disable iff (!rst_n) time_fifo_drops == 2'd2);
+    c_three_dropped :
+    cover property (@(posedge clk) disable iff (!rst_n) time_fifo_drops == 2'd3);
   end
 
   c_wrap_and_pps :

@@ -2,7 +2,8 @@
 // The 48-bit sample counter starts at the first locked sample period and counts
 // periods at the lane input stage's output, so time_code always names the sample
 // leaving that stage. PPS edges and UTC strobes are tagged with the index and phase
-// of their port cycle, and carry, PPS and UTC packets wait in a 32-packet FIFO.
+// of their port cycle. The carry, PPS and UTC packets of one cycle enter a
+// 32-packet FIFO together in that order, and those that find no place are counted.
 module hdq_timebase
   import hdq_pkg::*;
 #(
@@ -27,7 +28,7 @@ module hdq_timebase
     output logic      [          31:0] pps_period,
     output hdq_word_t                  time_word,
     input  logic                       time_ready,
-    output logic                       time_fifo_drop
+    output logic      [           1:0] time_fifo_drops
 );
 
   localparam int unsigned FifoAddrWidth = $clog2(TIME_FIFO_DEPTH);
@@ -149,8 +150,15 @@ module hdq_timebase
   end
 
   // PPS period
+  //
+  // The period register is also the first stage of the delay that brings the
+  // period to the PPS packet, so PORT_LATENCY must be at least 2.
   logic [31:0] pps_cycles;
   logic        pps_seen;
+
+  if (PpsDelay < 1) begin : g_latency_check
+    $error("hdq_timebase: PORT_LATENCY must be at least 2");
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,100 +176,62 @@ module hdq_timebase
     end
   end
 
-  logic [31:0] pps_period_pipe[PpsDelay+1];
-  assign pps_period_pipe[0] = pps_seen ? pps_cycles : 32'd0;
+  logic [31:0] pps_period_pipe[PpsDelay];
+  assign pps_period_pipe[0] = pps_period;
 
-  for (genvar stage = 0; stage < PpsDelay; stage++) begin : g_pps_period_pipe
+  for (genvar stage = 1; stage < PpsDelay; stage++) begin : g_pps_period_pipe
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pps_period_pipe[stage+1] <= '0;
+        pps_period_pipe[stage] <= '0;
       end else if (pps_pipe[stage]) begin
-        pps_period_pipe[stage+1] <= pps_period_pipe[stage];
+        pps_period_pipe[stage] <= pps_period_pipe[stage-1];
       end
     end
   end
 
-  // Packets waiting to enter the FIFO, one push a cycle, carry first
+  // Packets of one cycle
+  logic         pps_arrival;
+  logic         utc_arrival;
+  logic         carry_staged;
+  logic         pps_staged;
+  logic         utc_staged;
   time_packet_t carry_packet;
   time_packet_t pps_packet;
   time_packet_t utc_packet;
-  logic         carry_waiting;
-  logic         pps_waiting;
-  logic         utc_waiting;
-  logic         carry_serviced;
-  logic         pps_serviced;
-  logic         utc_serviced;
-  logic         fifo_push;
-  time_packet_t fifo_push_packet;
-  logic         fifo_full;
-  logic         pps_arrival;
-  logic         utc_arrival;
-  logic         drop;
 
-  assign pps_arrival    = pps_pipe[PpsDelay];
-  assign utc_arrival    = utc_pipe[UtcDelay];
-  assign carry_serviced = carry_waiting;
-  assign pps_serviced   = pps_waiting && !carry_waiting;
-  assign utc_serviced   = utc_waiting && !carry_waiting && !pps_waiting;
-  assign fifo_push      = (carry_serviced || pps_serviced || utc_serviced) && !fifo_full;
-
-  always_comb begin
-    fifo_push_packet = utc_packet;
-    if (carry_serviced) begin
-      fifo_push_packet = carry_packet;
-    end else if (pps_serviced) begin
-      fifo_push_packet = pps_packet;
-    end
-  end
-
-  // A packet that meets a full FIFO, or finds its own register still taken, is dropped
-  assign drop = ((carry_serviced || pps_serviced || utc_serviced) && fifo_full)
-      || (carry_event && carry_waiting && !carry_serviced)
-      || (pps_arrival && pps_waiting && !pps_serviced)
-      || (utc_arrival && utc_waiting && !utc_serviced);
+  assign pps_arrival = pps_pipe[PpsDelay];
+  assign utc_arrival = utc_pipe[UtcDelay];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carry_waiting  <= 1'b0;
-      pps_waiting    <= 1'b0;
-      utc_waiting    <= 1'b0;
-      carry_packet   <= '0;
-      pps_packet     <= '0;
-      utc_packet     <= '0;
-      time_fifo_drop <= 1'b0;
+      carry_staged <= 1'b0;
+      pps_staged   <= 1'b0;
+      utc_staged   <= 1'b0;
+      carry_packet <= '0;
+      pps_packet   <= '0;
+      utc_packet   <= '0;
     end else begin
-      time_fifo_drop <= drop;
+      carry_staged <= carry_event;
+      pps_staged   <= pps_arrival;
+      utc_staged   <= utc_arrival;
 
-      if (carry_serviced) begin
-        carry_waiting <= 1'b0;
-      end
-      if (pps_serviced) begin
-        pps_waiting <= 1'b0;
-      end
-      if (utc_serviced) begin
-        utc_waiting <= 1'b0;
-      end
-
-      if (carry_event && (!carry_waiting || carry_serviced)) begin
-        carry_waiting          <= 1'b1;
+      if (carry_event) begin
         carry_packet           <= '0;
         carry_packet.type_code <= PACKET_CARRY;
         carry_packet.load      <= carry_load;
         carry_packet.stime     <= sample_count[TIME_WIDTH-1:HALF_TIME_WIDTH];
       end
 
-      if (pps_arrival && (!pps_waiting || pps_serviced)) begin
-        pps_waiting          <= 1'b1;
+      if (pps_arrival) begin
         pps_packet           <= '0;
         pps_packet.type_code <= PACKET_PPS;
         pps_packet.stime     <= sample_count[TIME_WIDTH-1:HALF_TIME_WIDTH];
         pps_packet.ptime     <= sample_count[HALF_TIME_WIDTH-1:0];
         pps_packet.fraction  <= {frame_phase, 2'b00};
-        pps_packet.extra     <= pps_period_pipe[PpsDelay];
+        pps_packet.extra     <= pps_period_pipe[PpsDelay-1];
       end
 
-      if (utc_arrival && (!utc_waiting || utc_serviced)) begin
-        utc_waiting          <= 1'b1;
+      if (utc_arrival) begin
         utc_packet           <= '0;
         utc_packet.type_code <= PACKET_UTC;
         utc_packet.stime     <= sample_count[TIME_WIDTH-1:HALF_TIME_WIDTH];
@@ -272,25 +242,76 @@ module hdq_timebase
     end
   end
 
-  // Time packet FIFO
-  time_packet_t                   fifo_mem       [TIME_FIFO_DEPTH];
-  logic         [FifoAddrWidth:0] fifo_write_ptr;
-  logic         [FifoAddrWidth:0] fifo_read_ptr;
-  logic                           fifo_empty;
-  logic                           fifo_pop;
-  logic         [            1:0] word_index;
-  time_packet_t                   head;
-  logic                           head_last;
+  // Places in the FIFO
+  //
+  // Every packet of a cycle is written in the next cycle, carry first, then PPS,
+  // then UTC, so none waits behind another. Packets beyond the free places are
+  // dropped, and each one is counted.
+  typedef logic [FifoAddrWidth:0] fifo_count_t;
 
-  assign fifo_full  = (fifo_write_ptr ^ fifo_read_ptr) == {1'b1, {FifoAddrWidth{1'b0}}};
+  fifo_count_t       fifo_write_ptr;
+  fifo_count_t       fifo_read_ptr;
+  fifo_count_t       fifo_fill;
+  fifo_count_t       fifo_room;
+  fifo_count_t       pps_offset;
+  fifo_count_t       utc_offset;
+  logic              carry_accepted;
+  logic              pps_accepted;
+  logic              utc_accepted;
+  fifo_count_t       push_count;
+  logic        [1:0] staged_count;
+  logic        [1:0] drop_count;
+
+  assign fifo_fill = fifo_write_ptr - fifo_read_ptr;
+  assign fifo_room = fifo_count_t'(TIME_FIFO_DEPTH) - fifo_fill;
+  assign pps_offset = fifo_count_t'(carry_staged);
+  assign utc_offset = fifo_count_t'(carry_staged) + fifo_count_t'(pps_staged);
+
+  assign carry_accepted = carry_staged && fifo_room != '0;
+  assign pps_accepted = pps_staged && fifo_room > pps_offset;
+  assign utc_accepted = utc_staged && fifo_room > utc_offset;
+
+  assign push_count = fifo_count_t'(carry_accepted) + fifo_count_t'(pps_accepted)
+      + fifo_count_t'(utc_accepted);
+  assign staged_count = 2'(carry_staged) + 2'(pps_staged) + 2'(utc_staged);
+  assign drop_count = staged_count - 2'(push_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_fifo_drops <= '0;
+    end else begin
+      time_fifo_drops <= drop_count;
+    end
+  end
+
+  // Time packet FIFO
+  time_packet_t                     fifo_mem   [TIME_FIFO_DEPTH];
+  logic         [FifoAddrWidth-1:0] carry_slot;
+  logic         [FifoAddrWidth-1:0] pps_slot;
+  logic         [FifoAddrWidth-1:0] utc_slot;
+  logic                             fifo_empty;
+  logic                             fifo_pop;
+  logic         [              1:0] word_index;
+  time_packet_t                     head;
+  logic                             head_last;
+
+  assign carry_slot = fifo_write_ptr[FifoAddrWidth-1:0];
+  assign pps_slot   = carry_slot + pps_offset[FifoAddrWidth-1:0];
+  assign utc_slot   = carry_slot + utc_offset[FifoAddrWidth-1:0];
   assign fifo_empty = fifo_write_ptr == fifo_read_ptr;
   assign head       = fifo_mem[fifo_read_ptr[FifoAddrWidth-1:0]];
   assign head_last  = head.type_code == PACKET_CARRY || word_index == 2'd2;
   assign fifo_pop   = !fifo_empty && time_ready && head_last;
 
   always_ff @(posedge clk) begin
-    if (fifo_push && !fifo_full) begin
-      fifo_mem[fifo_write_ptr[FifoAddrWidth-1:0]] <= fifo_push_packet;
+    if (carry_accepted) begin
+      fifo_mem[carry_slot] <= carry_packet;
+    end
+    if (pps_accepted) begin
+      fifo_mem[pps_slot] <= pps_packet;
+    end
+    if (utc_accepted) begin
+      fifo_mem[utc_slot] <= utc_packet;
     end
   end
 
@@ -300,9 +321,7 @@ module hdq_timebase
       fifo_read_ptr  <= '0;
       word_index     <= '0;
     end else begin
-      if (fifo_push && !fifo_full) begin
-        fifo_write_ptr <= fifo_write_ptr + 1'b1;
-      end
+      fifo_write_ptr <= fifo_write_ptr + push_count;
       if (fifo_pop) begin
         fifo_read_ptr <= fifo_read_ptr + 1'b1;
         word_index    <= '0;
@@ -330,14 +349,14 @@ module hdq_timebase
 
 `ifndef SYNTHESIS
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_full |-> !(fifo_push && fifo_pop))
-  else $error("hdq_timebase: push and pop with the FIFO full");
+  assert property (@(posedge clk) disable iff (!rst_n) push_count <= fifo_room)
+  else $error("hdq_timebase: more packets written than the FIFO has places");
+  a_drop_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_count != '0 |-> push_count == fifo_room)
+  else $error("hdq_timebase: time packet dropped with a place free");
   a_word_ready_only_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) time_ready |-> time_word.valid)
   else $error("hdq_timebase: time_ready without a word");
-  a_utc_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) utc_valid |=> !utc_valid ##1 !utc_valid)
-  else $error("hdq_timebase: UTC strobes closer than three cycles");
   a_count_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) started && !$past(
       load_pending

@@ -42,65 +42,65 @@ module hdq_top
     output logic irq
 );
 
-  logic                                                rst_n_sync;
+  logic                                                   rst_n_sync;
 
-  hdq_apb_req_t                                        apb_req;
-  hdq_apb_rsp_t                                        apb_rsp;
-  hdq_cfg_t                                            cfg;
-  hdq_command_t                                        command;
-  hdq_status_t                                         status;
-  hdq_time_t                                           time_code;
+  hdq_apb_req_t                                           apb_req;
+  hdq_apb_rsp_t                                           apb_rsp;
+  hdq_cfg_t                                               cfg;
+  hdq_command_t                                           command;
+  hdq_status_t                                            status;
+  hdq_time_t                                              time_code;
 
-  logic           [NUM_CHANNELS-1:0]                   ch_restart;
-  logic           [NUM_CHANNELS-1:0]                   commit_restart;
-  logic           [   NUM_LANES-1:0]                   lane_locked_last;
-  logic           [NUM_CHANNELS-1:0]                   force_apply;
+  logic           [   NUM_CHANNELS-1:0]                   ch_restart;
+  logic           [   NUM_CHANNELS-1:0]                   commit_restart;
+  logic           [      NUM_LANES-1:0]                   lane_locked_last;
+  logic           [   NUM_CHANNELS-1:0]                   force_apply;
 
-  logic           [   NUM_LANES-1:0]                   frame_seen;
-  logic           [   NUM_LANES-1:0][  SLOT_WIDTH-1:0] lane_delay;
-  logic           [   NUM_LANES-1:0]                   lane_locked;
-  logic           [   NUM_LANES-1:0]                   align_error;
-  logic           [   NUM_LANES-1:0]                   pattern_error;
-  logic                                                frame_locked;
-  logic           [  SLOT_WIDTH-1:0]                   frame_phase;
+  logic           [      NUM_LANES-1:0]                   frame_seen;
+  logic           [      NUM_LANES-1:0][  SLOT_WIDTH-1:0] lane_delay;
+  logic           [      NUM_LANES-1:0]                   lane_locked;
+  logic           [      NUM_LANES-1:0]                   align_error;
+  logic           [      NUM_LANES-1:0]                   pattern_error;
+  logic                                                   frame_locked;
+  logic           [     SLOT_WIDTH-1:0]                   frame_phase;
 
-  hdq_report_t    [   NUM_LANES-1:0]                   lane_report;
-  hdq_ch_status_t [   NUM_LANES-1:0]                   lane_status;
-  logic           [NUM_CHANNELS-1:0][SAMPLE_WIDTH-1:0] baseline;
-  hdq_report_t    [   NUM_LANES-1:0]                   admit_report;
-  logic           [NUM_CHANNELS-1:0]                   merged_inc;
-  logic           [NUM_CHANNELS-1:0]                   vetoed_inc;
+  hdq_report_t    [      NUM_LANES-1:0]                   lane_report;
+  hdq_ch_status_t [      NUM_LANES-1:0]                   lane_status;
+  logic           [   NUM_CHANNELS-1:0][SAMPLE_WIDTH-1:0] baseline;
+  hdq_report_t    [      NUM_LANES-1:0]                   admit_report;
+  logic           [   NUM_CHANNELS-1:0]                   merged_inc;
+  logic           [   NUM_CHANNELS-1:0]                   vetoed_inc;
 
-  hdq_count_inc_t [NUM_CHANNELS-1:0]                   count_inc;
-  hdq_cnt_req_t                                        cnt_req;
-  hdq_cnt_rsp_t                                        cnt_rsp;
+  hdq_count_inc_t [   NUM_CHANNELS-1:0]                   count_inc;
+  hdq_cnt_req_t                                           cnt_req;
+  hdq_cnt_rsp_t                                           cnt_rsp;
 
-  hdq_word_t                                           time_word;
-  logic                                                time_ready;
-  hdq_word_t                                           eng_word;
-  logic                                                eng_ready;
-  logic                                                eng_pending;
-  logic                                                eng_grant;
-  logic                                                time_fifo_drop;
-  logic                                                eng_merged;
+  hdq_word_t                                              time_word;
+  logic                                                   time_ready;
+  hdq_word_t                                              eng_word;
+  logic                                                   eng_ready;
+  logic                                                   eng_pending;
+  logic                                                   eng_grant;
+  logic           [TIME_DROP_WIDTH-1:0]                   time_fifo_drops;
+  logic                                                   eng_merged;
 
-  logic           [  TIME_WIDTH-1:0]                   time_now;
-  logic           [            31:0]                   pps_period;
+  logic           [     TIME_WIDTH-1:0]                   time_now;
+  logic           [               31:0]                   pps_period;
 
-  hdq_enq_req_t                                        enq_req;
-  logic                                                enq_ready;
-  hdq_deq_req_t                                        deq_req;
-  logic                                                deq_ready;
-  hdq_deq_rsp_t                                        deq_rsp;
-  logic                                                buffer_flush;
-  logic                                                buffer_ready;
-  logic                                                list_reset;
-  logic                                                single_error;
-  logic                                                double_error;
-  logic                                                sched_idle;
-  logic                                                flush_busy;
-  logic           [ COUNT_WIDTH-1:0]                   free_count;
-  logic           [NUM_CHANNELS-1:0][ COUNT_WIDTH-1:0] list_count;
+  hdq_enq_req_t                                           enq_req;
+  logic                                                   enq_ready;
+  hdq_deq_req_t                                           deq_req;
+  logic                                                   deq_ready;
+  hdq_deq_rsp_t                                           deq_rsp;
+  logic                                                   buffer_flush;
+  logic                                                   buffer_ready;
+  logic                                                   list_reset;
+  logic                                                   single_error;
+  logic                                                   double_error;
+  logic                                                   sched_idle;
+  logic                                                   flush_busy;
+  logic           [    COUNT_WIDTH-1:0]                   free_count;
+  logic           [   NUM_CHANNELS-1:0][ COUNT_WIDTH-1:0] list_count;
 
   // Reset release
   hdq_rst_sync u_rst_sync (
@@ -178,21 +178,21 @@ module hdq_top
 
   // Time base
   hdq_timebase u_timebase (
-      .clk           (clk),
-      .rst_n         (rst_n_sync),
-      .frame_locked  (frame_locked),
-      .frame_phase   (frame_phase),
-      .pps_async     (pps_async),
-      .utc_valid     (utc_valid),
-      .utc_word      (utc_word),
-      .time_set      (command.time_set),
-      .time_load     (command.time_load),
-      .time_code     (time_code),
-      .time_now      (time_now),
-      .pps_period    (pps_period),
-      .time_word     (time_word),
-      .time_ready    (time_ready),
-      .time_fifo_drop(time_fifo_drop)
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .frame_locked   (frame_locked),
+      .frame_phase    (frame_phase),
+      .pps_async      (pps_async),
+      .utc_valid      (utc_valid),
+      .utc_word       (utc_word),
+      .time_set       (command.time_set),
+      .time_load      (command.time_load),
+      .time_code      (time_code),
+      .time_now       (time_now),
+      .pps_period     (pps_period),
+      .time_word      (time_word),
+      .time_ready     (time_ready),
+      .time_fifo_drops(time_fifo_drops)
   );
 
   // Rates, live time and engineering packets
@@ -282,17 +282,17 @@ module hdq_top
 
   // Status into control
   always_comb begin
-    status                = '0;
-    status.lane_locked    = lane_locked;
-    status.align_error    = align_error;
-    status.pattern_error  = pattern_error;
-    status.buffer_ready   = buffer_ready;
-    status.flush_busy     = flush_busy;
-    status.single_error   = single_error;
-    status.double_error   = double_error;
-    status.time_fifo_drop = time_fifo_drop;
-    status.eng_merged     = eng_merged;
-    status.pipeline_empty = sched_idle;
+    status                 = '0;
+    status.lane_locked     = lane_locked;
+    status.align_error     = align_error;
+    status.pattern_error   = pattern_error;
+    status.buffer_ready    = buffer_ready;
+    status.flush_busy      = flush_busy;
+    status.single_error    = single_error;
+    status.double_error    = double_error;
+    status.time_fifo_drops = time_fifo_drops;
+    status.eng_merged      = eng_merged;
+    status.pipeline_empty  = sched_idle;
   end
 
   // Control and configuration

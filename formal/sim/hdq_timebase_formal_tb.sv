@@ -22,7 +22,7 @@ module hdq_timebase_formal_tb;
 
   hdq_timebase_formal #(
       .CHECK_ORDER(1'b1),
-      .UTC_SPACING(3)
+      .UTC_SPACING(1)
   ) u_harness (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -44,17 +44,19 @@ module hdq_timebase_formal_tb;
   int unsigned pps_out;
   int unsigned utc_out;
   int unsigned drops;
+  int unsigned multiple_drops;
   int unsigned watched_out;
   logic        packet_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      carries_out  <= 0;
-      pps_out      <= 0;
-      utc_out      <= 0;
-      drops        <= 0;
-      watched_out  <= 0;
-      packet_start <= 1'b1;
+      carries_out    <= 0;
+      pps_out        <= 0;
+      utc_out        <= 0;
+      drops          <= 0;
+      multiple_drops <= 0;
+      watched_out    <= 0;
+      packet_start   <= 1'b1;
     end else begin
       if (u_harness.time_word.valid && time_ready) begin
         if (packet_start) begin
@@ -66,7 +68,8 @@ module hdq_timebase_formal_tb;
         end
         packet_start <= u_harness.time_word.last;
       end
-      if (u_harness.time_fifo_drop) drops <= drops + 1;
+      drops <= drops + u_harness.time_fifo_drops;
+      if (u_harness.time_fifo_drops > 2'd1) multiple_drops <= multiple_drops + 1;
       if (u_harness.g_order.tracking && u_harness.g_order.ahead == '0
           && u_harness.time_word.valid && time_ready) begin
         watched_out <= watched_out + 1;
@@ -75,10 +78,11 @@ module hdq_timebase_formal_tb;
   end
 
   // Stimulus: loads just below a wrap, PPS pulses of three cycles or more,
-  // UTC strobes at least three cycles apart and reads that stall in long runs
+  // UTC strobes alone or in runs of consecutive cycles, and reads that stall in long runs
   int unsigned pps_left;
-  int unsigned utc_quiet;
+  int unsigned utc_run;
   int unsigned stall_left;
+  int unsigned lock_cycle;
 
   initial begin
     rst_n = 1'b0;
@@ -92,15 +96,16 @@ module hdq_timebase_formal_tb;
     watch = 1'b0;
     ready_coin = 1'b0;
     pps_left = 0;
-    utc_quiet = 0;
+    utc_run = 0;
     stall_left = 0;
+    lock_cycle = $urandom_range(5, 12);
 
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
-      if (cycle == 5 + int'($urandom_range(0, 7))) frame_locked = 1'b1;
+      if (cycle == int'(lock_cycle)) frame_locked = 1'b1;
 
       if (pps_left != 0) begin
         pps_left--;
@@ -113,12 +118,14 @@ module hdq_timebase_formal_tb;
       end
 
       utc_valid = 1'b0;
-      if (utc_quiet != 0) begin
-        utc_quiet--;
+      if (utc_run != 0) begin
+        utc_run--;
+        utc_valid = 1'b1;
+        utc_word  = $urandom;
       end else if ($urandom_range(0, 12) == 0) begin
         utc_valid = 1'b1;
         utc_word  = $urandom;
-        utc_quiet = 2;
+        if ($urandom_range(0, 15) == 0) utc_run = $urandom_range(1, 40);
       end
 
       time_set  = $urandom_range(0, 60) == 0;
@@ -137,9 +144,11 @@ module hdq_timebase_formal_tb;
       watch = $urandom_range(0, 3) == 0;
     end
 
-    $display("carries %0d, PPS %0d, UTC %0d, drops %0d, watched carries %0d", carries_out, pps_out,
-             utc_out, drops, watched_out);
-    if (carries_out == 0 || pps_out == 0 || utc_out == 0 || drops == 0 || watched_out == 0) begin
+    $display(
+        "carries %0d, PPS %0d, UTC %0d, drops %0d (%0d cycles with several), watched carries %0d",
+        carries_out, pps_out, utc_out, drops, multiple_drops, watched_out);
+    if (carries_out == 0 || pps_out == 0 || utc_out == 0 || drops == 0 || multiple_drops == 0
+        || watched_out == 0) begin
       $error("the run missed a case");
     end else begin
       $display("TEST PASSED");

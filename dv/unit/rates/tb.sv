@@ -131,8 +131,8 @@ module tb;
     endcase
   endfunction
 
-  function automatic bit [7:0] saturate(input bit [7:0] count, input bit increment);
-    return (increment && count != 8'hFF) ? count + 1 : count;
+  function automatic bit [7:0] saturate(input bit [7:0] count, input int unsigned increment);
+    return 8'(count + increment > 8'hFF ? 8'hFF : count + increment);
   endfunction
 
   function automatic bit [31:0] error_word();
@@ -247,7 +247,7 @@ module tb;
     if (tick && m_packet.size() != 0) n_busy_ticks++;
     m_single = saturate(m_single, status.single_error);
     m_double = saturate(m_double, status.double_error);
-    m_drops  = saturate(m_drops, status.time_fifo_drop);
+    m_drops  = saturate(m_drops, status.time_fifo_drops);
     m_merges = saturate(m_merges, m_merged_pulse);
     if (m_single == 8'hFF) n_saturated++;
 
@@ -325,9 +325,9 @@ module tb;
       lane_status[lane].slot <= phase;
       lane_status[lane].live <= $urandom_range(3) != 0;
     end
-    status.single_error   <= flood_single || $urandom_range(99) < 2;
-    status.double_error   <= $urandom_range(99) < 1;
-    status.time_fifo_drop <= $urandom_range(99) < 1;
+    status.single_error <= flood_single || $urandom_range(99) < 2;
+    status.double_error <= $urandom_range(99) < 1;
+    status.time_fifo_drops <= $urandom_range(99) < 1 ? 2'($urandom_range(1, 3)) : 2'd0;
     if ($urandom_range(99) < 2) status.align_error <= 4'($urandom);
     if ($urandom_range(99) < 2) status.lane_locked <= 4'($urandom);
     if ($urandom_range(99) < 5) free_count <= 13'($urandom_range(4096));

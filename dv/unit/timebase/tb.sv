@@ -1,70 +1,71 @@
-// Time base unit test: counter, carry, PPS and UTC time tags, FIFO overflow
+// Time base unit test: counter, carry, PPS and UTC time tags, close strobes, FIFO overflow
 module tb;
   import hdq_pkg::*;
 
   localparam int unsigned PortLatency = 2;
+  // Cycles either side of a FIFO decision in which a departure leaves the model undecided
+  localparam int unsigned DecisionDoubt = 2;
+
+  typedef enum int unsigned {
+    KIND_CARRY = 0,
+    KIND_PPS   = 1,
+    KIND_UTC   = 2
+  } kind_e;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1.111 clk = ~clk;
 
-  logic                  frame_locked;
-  logic [SLOT_WIDTH-1:0] frame_phase;
-  logic                  pps_async;
-  logic                  utc_valid;
-  logic [31:0]           utc_word;
-  hdq_command_t          command;
-  hdq_time_t             time_code;
-  logic [TIME_WIDTH-1:0] time_now;
-  logic [31:0]           pps_period;
-  hdq_word_t             time_word;
-  logic                  time_ready;
-  logic                  time_fifo_drop;
+  logic                          frame_locked;
+  logic         [SLOT_WIDTH-1:0] frame_phase;
+  logic                          pps_async;
+  logic                          utc_valid;
+  logic         [          31:0] utc_word;
+  hdq_command_t                  command;
+  hdq_time_t                     time_code;
+  logic         [TIME_WIDTH-1:0] time_now;
+  logic         [          31:0] pps_period;
+  hdq_word_t                     time_word;
+  logic                          time_ready;
+  logic         [           1:0] time_fifo_drops;
 
   hdq_timebase #(
       .PORT_LATENCY(PortLatency)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .frame_locked  (frame_locked),
-      .frame_phase   (frame_phase),
-      .pps_async     (pps_async),
-      .utc_valid     (utc_valid),
-      .utc_word      (utc_word),
-      .time_set      (command.time_set),
-      .time_load     (command.time_load),
-      .time_code     (time_code),
-      .time_now      (time_now),
-      .pps_period    (pps_period),
-      .time_word     (time_word),
-      .time_ready    (time_ready),
-      .time_fifo_drop(time_fifo_drop)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_locked   (frame_locked),
+      .frame_phase    (frame_phase),
+      .pps_async      (pps_async),
+      .utc_valid      (utc_valid),
+      .utc_word       (utc_word),
+      .time_set       (command.time_set),
+      .time_load      (command.time_load),
+      .time_code      (time_code),
+      .time_now       (time_now),
+      .pps_period     (pps_period),
+      .time_word      (time_word),
+      .time_ready     (time_ready),
+      .time_fifo_drops(time_fifo_drops)
   );
 
   // Reference time at the lane input stage's output
   longint unsigned cycle = 0;
   longint unsigned ref_index = 0;
   logic            ref_started = 1'b0;
-  longint unsigned ref_index_at[longint unsigned];
-  int unsigned     ref_phase_at[longint unsigned];
+  longint unsigned ref_index_at       [longint unsigned];
+  int unsigned     ref_phase_at       [longint unsigned];
   int              errors = 0;
 
   typedef struct {
-    int unsigned     kind;
+    kind_e           kind;
     longint unsigned index;
     int unsigned     phase;
     logic            load;
     logic [31:0]     extra;
   } expected_t;
 
-  expected_t   expected[$];
-  int unsigned drops_seen = 0;
-  int unsigned drops_expected = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (time_fifo_drop) drops_seen++;
-  end
+  always @(posedge clk) cycle <= cycle + 1;
 
   // Phase generator and reference counter
   always @(posedge clk or negedge rst_n) begin
@@ -89,20 +90,137 @@ module tb;
     end
   end
 
+  // Packets by the cycle whose time they carry
+  //
+  // PPS and UTC packets take the time of their port cycle plus PortLatency, and a
+  // carry takes the first cycle of its new sample. The packets of one such cycle
+  // reach the FIFO together, carry first, then PPS, then UTC.
+  expected_t arrivals[longint unsigned][$];
+
+  task automatic add_arrival(input longint unsigned at, input kind_e kind, input logic load,
+                             input logic [31:0] extra);
+    expected_t packet;
+    packet.kind  = kind;
+    packet.load  = load;
+    packet.extra = extra;
+    packet.index = 0;
+    packet.phase = 0;
+    arrivals[at].push_back(packet);
+  endtask
+
   logic            ref_load = 1'b0;
   longint unsigned ref_load_value;
 
   always @(posedge clk) begin
     if (rst_n && frame_locked && frame_phase == 2'd3) begin
-      if (ref_load) begin
+      if (ref_load && !command.time_set) begin
         ref_index <= ref_load_value;
         ref_load  <= 1'b0;
+        add_arrival(cycle + 1, KIND_CARRY, 1'b1, '0);
       end else if (!ref_started) begin
         ref_started <= 1'b1;
         ref_index   <= 0;
       end else begin
         ref_index <= ref_index + 1;
+        if (ref_index[23:0] == 24'hFFFFFF) add_arrival(cycle + 1, KIND_CARRY, 1'b0, '0);
       end
+    end
+  end
+
+  // FIFO model
+  //
+  // The packets of cycle t find the places left by the departures up to the end
+  // of cycle t. A decision that a departure within DecisionDoubt cycles of t
+  // would turn is reported as undecided, so the stimulus keeps the sink still
+  // around a full FIFO.
+  typedef struct {
+    longint unsigned at;
+    int unsigned     accepted_before;
+    logic            dropped;
+  } decision_t;
+
+  expected_t       expected           [$];
+  decision_t       decisions          [$];
+  longint unsigned departure_at       [$];
+  int unsigned     accepted = 0;
+  int unsigned     drops_expected = 0;
+  int unsigned     drops_seen = 0;
+  int unsigned     drop_runs_expected [$];
+  int unsigned     drop_runs_seen     [$];
+
+  function automatic int departures_until(input longint at);
+    int count = 0;
+    foreach (departure_at[i]) if (longint'(departure_at[i]) <= at) count++;
+    return count;
+  endfunction
+
+  function automatic logic full_at(input int unsigned accepted_before, input longint at);
+    return int'(accepted_before) - departures_until(at) >= int'(TIME_FIFO_DEPTH);
+  endfunction
+
+  always @(negedge clk) begin
+    longint unsigned at;
+    int unsigned     cycle_drops;
+    expected_t       here        [$];
+    expected_t       ordered     [$];
+    if (rst_n && cycle >= 1) begin
+      at = cycle - 1;
+      cycle_drops = 0;
+      ordered.delete();
+      if (arrivals.exists(at)) begin
+        if (!ref_index_at.exists(at)) begin
+          $error("cycle %0d: packet before lock", at);
+          errors++;
+        end
+        here = arrivals[at];
+        arrivals.delete(at);
+        for (int kind = KIND_CARRY; kind <= KIND_UTC; kind++) begin
+          foreach (here[i]) if (here[i].kind == kind_e'(kind)) ordered.push_back(here[i]);
+        end
+        foreach (ordered[i]) begin
+          decision_t decision;
+          ordered[i].index = ref_index_at[at];
+          ordered[i].phase = ref_phase_at[at];
+          if (ordered[i].kind == KIND_PPS && pps_period != ordered[i].extra) begin
+            $error("cycle %0d: pps_period %0d, expected %0d", at, pps_period, ordered[i].extra);
+            errors++;
+          end
+          decision.at = at;
+          decision.accepted_before = accepted;
+          decision.dropped = full_at(accepted, longint'(at));
+          decisions.push_back(decision);
+          if (decision.dropped) begin
+            cycle_drops++;
+          end else begin
+            accepted++;
+            expected.push_back(ordered[i]);
+          end
+        end
+      end
+      if (cycle_drops != 0) begin
+        drops_expected += cycle_drops;
+        drop_runs_expected.push_back(cycle_drops);
+      end
+
+      while (decisions.size() != 0 && decisions[0].at + DecisionDoubt < cycle) begin
+        decision_t decision;
+        decision = decisions.pop_front();
+        if (full_at(
+                decision.accepted_before, longint'(decision.at) - longint'(DecisionDoubt)
+            ) != full_at(
+                decision.accepted_before, longint'(decision.at) + longint'(DecisionDoubt)
+            )) begin
+          $error("cycle %0d: FIFO model undecided, a departure is too close", decision.at);
+          errors++;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && time_fifo_drops != 0) begin
+      drops_seen += time_fifo_drops;
+      drop_runs_seen.push_back(time_fifo_drops);
     end
   end
 
@@ -113,7 +231,10 @@ module tb;
   always @(posedge clk) begin
     if (rst_n && time_word.valid && time_ready) begin
       words.push_back(time_word.data);
-      if (time_word.last) check_packet();
+      if (time_word.last) begin
+        departure_at.push_back(cycle);
+        check_packet();
+      end
     end
   end
 
@@ -135,7 +256,7 @@ module tb;
     if (kind != exp.kind) begin
       $error("packet type %0d, expected %0d", kind, exp.kind);
       errors++;
-    end else if (kind == 0) begin
+    end else if (exp.kind == KIND_CARRY) begin
       if (words.size() != 1 || words[0][23:0] != exp.index[47:24] || words[0][25] != exp.load) begin
         $error("carry %h, expected STime %h load %0d", words[0], exp.index[47:24], exp.load);
         errors++;
@@ -143,97 +264,91 @@ module tb;
     end else begin
       if (words.size() != 3 || words[0][23:0] != exp.index[47:24]
           || words[1] != {4'd0, exp.index[23:0], 4'(exp.phase * 4)} || words[2] != exp.extra) begin
-        $error("type %0d words %h %h %h, expected index %h phase %0d extra %h", kind,
-               words[0], words[1], words.size() > 2 ? words[2] : 0, exp.index, exp.phase,
-               exp.extra);
+        $error("type %0d words %h %h %h, expected index %h phase %0d extra %h", kind, words[0],
+               words[1], words.size() > 2 ? words[2] : 0, exp.index, exp.phase, exp.extra);
         errors++;
       end
     end
     words.delete();
   endtask
 
-  // PPS edge sampled at the next rising edge, which is its port cycle
+  // Stimulus
+  //
+  // Each task starts at a falling edge. A level set there is sampled at the next
+  // rising edge, which is its port cycle.
   longint unsigned last_pps_cycle = 0;
   logic            pps_seen = 1'b0;
 
-  task automatic pps_pulse();
-    expected_t exp;
-    @(negedge clk);
-    pps_async = 1'b1;
-    @(negedge clk);
-    exp.kind  = 1;
-    exp.load  = 1'b0;
-    exp.extra = pps_seen ? 32'(cycle - last_pps_cycle) : 32'd0;
-    last_pps_cycle = cycle;
+  task automatic pps_rise();
+    longint unsigned port_cycle;
+    port_cycle = cycle + 1;
+    pps_async  = 1'b1;
+    add_arrival(port_cycle + PortLatency, KIND_PPS, 1'b0,
+                pps_seen ? 32'(port_cycle - last_pps_cycle) : 32'd0);
+    last_pps_cycle = port_cycle;
     pps_seen = 1'b1;
     fork
       begin
-        longint unsigned port_cycle;
-        port_cycle = cycle;
-        repeat (PortLatency + 1) @(negedge clk);
-        exp.index = ref_index_at[port_cycle+PortLatency];
-        exp.phase = ref_phase_at[port_cycle+PortLatency];
-        expected.push_back(exp);
+        repeat (4) @(negedge clk);
+        pps_async = 1'b0;
       end
     join_none
-    repeat (3) @(negedge clk);
-    pps_async = 1'b0;
-    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic pps_pulse();
+    @(negedge clk);
+    pps_rise();
+    repeat (7) @(negedge clk);
+  endtask
+
+  task automatic utc_now(input logic [31:0] word);
+    utc_valid = 1'b1;
+    utc_word  = word;
+    add_arrival(cycle + 1 + PortLatency, KIND_UTC, 1'b0, word);
+  endtask
+
+  task automatic utc_burst(input int unsigned strobes, input logic [31:0] first_word);
+    for (int unsigned strobe = 0; strobe < strobes; strobe++) begin
+      utc_now(first_word + strobe);
+      @(negedge clk);
+    end
+    utc_valid = 1'b0;
+    utc_word  = $urandom();
   endtask
 
   task automatic utc_strobe(input logic [31:0] word);
-    expected_t exp;
     @(negedge clk);
-    utc_valid = 1'b1;
-    utc_word  = word;
-    @(negedge clk);
-    exp.kind  = 2;
-    exp.load  = 1'b0;
-    exp.extra = word;
-    fork
-      begin
-        longint unsigned port_cycle;
-        port_cycle = cycle;
-        repeat (PortLatency + 1) @(negedge clk);
-        exp.index = ref_index_at[port_cycle+PortLatency];
-        exp.phase = ref_phase_at[port_cycle+PortLatency];
-        expected.push_back(exp);
-      end
-    join_none
-    utc_valid = 1'b0;
+    utc_burst(1, word);
   endtask
 
+  // The load lands at the next period boundary
   task automatic time_set(input longint unsigned value);
-    expected_t exp;
     @(negedge clk);
     command.time_set  = 1'b1;
     command.time_load = value[47:0];
     @(negedge clk);
     command.time_set = 1'b0;
-    // The load lands at the next period boundary
     ref_load_value = value;
     ref_load = 1'b1;
-    exp.kind  = 0;
-    exp.load  = 1'b1;
-    exp.index = value;
-    exp.phase = 0;
-    exp.extra = 0;
-    expected.push_back(exp);
   endtask
 
-  // Carry expectations follow the reference counter
-  always @(posedge clk) begin
-    expected_t exp;
-    if (rst_n && frame_locked && frame_phase == 2'd3 && ref_started
-        && ref_index[23:0] == 24'hFFFFFF && !command.time_set) begin
-      exp.kind  = 0;
-      exp.load  = 1'b0;
-      exp.index = ref_index + 1;
-      exp.phase = 0;
-      exp.extra = 0;
-      expected.push_back(exp);
+  task automatic wait_drained();
+    while (expected.size() != 0 || arrivals.size() != 0 || time_word.valid) @(negedge clk);
+  endtask
+
+  // Three negedges before the first cycle of a wrapped sample, a PPS edge or UTC
+  // strobe set here shares its time cycle with the carry
+  task automatic wait_before_wrap();
+    while (!(ref_index[23:0] == 24'hFFFFFF && frame_phase == 2'd1)) @(negedge clk);
+  endtask
+
+  task automatic fill_fifo(input int unsigned packets);
+    for (int unsigned packet = 0; packet < packets; packet++) begin
+      utc_strobe(32'hF000_0000 + 32'(packet));
+      @(negedge clk);
     end
-  end
+    repeat (PortLatency + 4) @(negedge clk);
+  endtask
 
   initial begin
     int seed;
@@ -260,36 +375,97 @@ module tb;
 
     // Wrap from a load, with a PPS edge in the wrapping sample
     repeat (20) @(negedge clk);
-    wait (expected.size() == 0);
+    wait_drained();
     for (int phase = 0; phase < 4; phase++) begin
       time_set(48'h0000_05FF_FFF8 + 48'(phase) * 48'h0100_0000);
       while (!(ref_index[23:0] == 24'hFFFFFF && frame_phase == 2'(phase))) @(negedge clk);
       pps_pulse();
       repeat (100) @(negedge clk);
-      wait (expected.size() == 0);
+      wait_drained();
     end
 
-    // FIFO overflow with the sink stalled
+    // Strobes in consecutive cycles, with a PPS edge among them and the sink running
+    for (int burst = 0; burst < 4; burst++) begin
+      int unsigned strobes;
+      int unsigned pps_after;
+      strobes   = $urandom_range(2, 24);
+      pps_after = $urandom_range(0, strobes - 1);
+      @(negedge clk);
+      for (int unsigned strobe = 0; strobe < strobes; strobe++) begin
+        if (strobe == pps_after) pps_rise();
+        utc_now(32'hA000_0000 + 32'(burst << 8) + 32'(strobe));
+        @(negedge clk);
+      end
+      utc_valid = 1'b0;
+      repeat (200) @(negedge clk);
+      wait_drained();
+    end
+
+    // Carry, PPS and UTC in one time cycle, with the sink stalled
     ready_percent = 0;
-    for (int packet = 0; packet < 40; packet++) begin
+    time_set(48'h0000_07FF_FFF0);
+    repeat (40) @(negedge clk);
+    wait_before_wrap();
+    pps_rise();
+    utc_burst(3, 32'hB000_0000);
+    repeat (20) @(negedge clk);
+    ready_percent = 100;
+    wait_drained();
+
+    // The same with room for one packet: the carry enters, and PPS and UTC are counted
+    ready_percent = 0;
+    fill_fifo(TIME_FIFO_DEPTH - 2);
+    time_set(48'h0000_08FF_FFF0);
+    repeat (40) @(negedge clk);
+    wait_before_wrap();
+    pps_rise();
+    utc_burst(4, 32'hC000_0000);
+    repeat (20) @(negedge clk);
+
+    // and with the FIFO full: a load carry, then carry, PPS and UTC all dropped
+    time_set(48'h0000_09FF_FFF0);
+    repeat (40) @(negedge clk);
+    wait_before_wrap();
+    pps_rise();
+    utc_burst(2, 32'hD000_0000);
+    repeat (20) @(negedge clk);
+    ready_percent = 60;
+    repeat (200) @(negedge clk);
+    wait_drained();
+
+    // A long glitch on utc_valid fills the FIFO and runs on past it
+    ready_percent = 0;
+    fill_fifo(TIME_FIFO_DEPTH - 8);
+    @(negedge clk);
+    utc_burst(20, 32'hE000_0000);
+    repeat (20) @(negedge clk);
+
+    // FIFO overflow by spaced strobes with the sink stalled
+    for (int packet = 0; packet < 10; packet++) begin
       utc_strobe(32'(packet));
       repeat (2) @(negedge clk);
     end
-    // 32 in the FIFO, the rest are dropped
     repeat (10) @(negedge clk);
-    drops_expected = 40 - TIME_FIFO_DEPTH;
-    repeat (drops_expected) void'(expected.pop_back());
     ready_percent = 60;
     repeat (400) @(negedge clk);
+    wait_drained();
+    repeat (10) @(negedge clk);
 
     if (expected.size() != 0) begin
       $error("%0d expected packets missing", expected.size());
       errors++;
     end
-    if (drops_seen != drops_expected) begin
-      $error("drops %0d, expected %0d", drops_seen, drops_expected);
+    if (drops_seen != drops_expected || drop_runs_seen != drop_runs_expected) begin
+      $error("drops %0d in cycles %p, expected %0d in cycles %p", drops_seen, drop_runs_seen,
+             drops_expected, drop_runs_expected);
       errors++;
     end
+    if (!(2 inside {drop_runs_expected}) || !(3 inside {drop_runs_expected})) begin
+      $error("no cycle dropped two and three packets: %p", drop_runs_expected);
+      errors++;
+    end
+    $display("%0d packets accepted, %0d dropped in cycles %p", accepted, drops_expected,
+             drop_runs_expected);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;

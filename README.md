@@ -92,7 +92,7 @@ Each feature below is built and passes the tests named in
 | Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
 | Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT | `make test TEST=fairness_quarter SEED=28` |
 | Tests of the CI list (28 top-level, 12 unit) | all pass | 39 passed, 1 known issue (`highgain_sat_lowgain_ok`) | `make test` |
-| Proofs (event buffer, scheduler, time base carry, classifier hold-off) | all pass | 11 passed, 2 failed (`timebase` tasks `utc_any` and `utc_any_count`, see known issues) | `make formal` |
+| Proofs (event buffer, scheduler, time base carry, classifier hold-off) | all pass | 14 passed | `make formal` |
 | Planted faults, 30 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Layout of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations, setup +186 ps, hold +19 ps, equivalent (reset glitches not checked, see `tools/README.rst`) | `make pnr` |
 
@@ -109,10 +109,6 @@ synthesized netlist (`make test GATE=1`) were not run on this revision.
 - Triplication of the shadow, pending and active configuration, with vote and
   scrub, is specified but not built. A single upset in a configuration flop
   reaches the channel.
-- UTC strobes closer than three cycles, which the port timing forbids, can
-  lose a UTC packet with the time FIFO not full, and two packets dropped in one
-  cycle count once. The proofs `timebase.sby` tasks `utc_any` and
-  `utc_any_count` show this and fail.
 - Planted fault m025 is waived: it is equivalent by reading, and its
   equivalence proof did not finish (`dv/mutants/waivers.list`).
 - The event buffer proof is bounded (depth 20 at 4 entries, 24 at 8 entries);
