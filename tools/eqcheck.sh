@@ -3,6 +3,7 @@
 #
 #   eqcheck.sh --top TOP --list RTL.f --netlist NET.v --stages DIR --out DIR --libs "LIB.."
 #              [--params "NAME=VALUE.."] [--reset NAME=LEVEL] [--budget SECONDS]
+#              [--open-values free|dont_care]
 #
 # The reference is written by gatesyn ref from the RTL, the stages of the
 # synthesis run guide the search, and the macros are compared at their pins.
@@ -18,6 +19,7 @@ libs=""
 params=""
 reset="rst_n=0"
 budget=3600
+open_mode=free
 while [[ $# -gt 0 ]]; do
   case "$1" in
     --top) top="$2"; shift 2 ;;
@@ -29,6 +31,7 @@ while [[ $# -gt 0 ]]; do
     --params) params="$2"; shift 2 ;;
     --reset) reset="$2"; shift 2 ;;
     --budget) budget="$2"; shift 2 ;;
+    --open-values) open_mode="$2"; shift 2 ;;
     *) echo "eqcheck.sh: unknown option $1" >&2; exit 2 ;;
   esac
 done
@@ -38,6 +41,10 @@ for name in top list netlist stages out libs; do
     exit 2
   fi
 done
+if [[ "$open_mode" != free && "$open_mode" != dont_care ]]; then
+  echo "eqcheck.sh: --open-values takes free or dont_care, not $open_mode" >&2
+  exit 2
+fi
 for path in "$list" "$netlist" "$stages"; do
   [[ -e "$path" ]] || { echo "eqcheck.sh: $path not found" >&2; exit 2; }
 done
@@ -67,13 +74,16 @@ gatesyn ref --top "$top" "${ref_options[@]}" --ignore-assertions \
   || { cat "$out/ref.log"; echo "eqcheck.sh: the reference could not be written" >&2; exit 1; }
 
 # Values that the RTL leaves open (x, undriven nets, full_case and
-# parallel_case) may be anything in the netlist, so the job takes them as
-# don't-care, and the findings are printed for a reader to judge.
-golden_x=free
+# parallel_case) are printed for a reader to judge. By default they stay free,
+# so the proof fails if reset can lead to one of them reaching a compared
+# point. --open-values dont_care lets any value pass there instead.
 open_values=$(grep -E '^(x|undriven|full_case|parallel_case) ' "$out/in/ref.found" || true)
 if [[ -n "$open_values" ]]; then
-  golden_x=dont_care
-  echo "eqcheck.sh: the RTL leaves these values open, taken as don't-care:"
+  if [[ "$open_mode" == free ]]; then
+    echo "eqcheck.sh: the RTL leaves these values open, and the proof must hold whatever they are:"
+  else
+    echo "eqcheck.sh: the RTL leaves these values open, taken as don't-care:"
+  fi
   echo "$open_values" | sed 's/^/  /'
 fi
 
@@ -89,7 +99,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_yaml]
 mode: replace
-golden_x: $golden_x
+golden_x: $open_mode
 coarse_cells: true
 clock: ['clk']
 reset: {${reset%%=*}: ${reset#*=}}
@@ -112,4 +122,4 @@ if [[ $status -ne 0 ]]; then
   echo "FAIL equivalence of $netlist (exit $status, $out)"
   exit 1
 fi
-echo "PASS equivalence of $netlist (golden_x: $golden_x)"
+echo "PASS equivalence of $netlist (golden_x: $open_mode)"
