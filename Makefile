@@ -21,7 +21,9 @@
 #   - SIM=verilator runs the same tests in Verilator, and COVERAGE=1 adds line
 #     and branch coverage to its builds.
 #   - GATE=1 runs a top-level test on the netlist of the last make synth, with
-#     the cell and macro models in place of rtl/hdq.f, from unknown values.
+#     the cell and macro models in place of rtl/hdq.f, from unknown values. It
+#     fails if tvalid, tlast, pready, pslverr or irq is unknown on any edge
+#     after reset is released.
 
 SHELL := bash
 .SHELLFLAGS := -euo pipefail -c
@@ -42,6 +44,8 @@ LINT_WAIVERS := rtl/lint.vlt
 # default that every unique case keeps for unknown selects
 SLANG_FLAGS := --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror
 GATE_MODELS := dv/gate/hdq_fakeram_model.sv dv/gate/fakeram_256x128.sv dv/gate/fakeram7_2048x39.sv
+# Bound into the netlist of a gate-level run: known control outputs after reset
+GATE_CHECKS := dv/gate/hdq_gate_known.sv
 
 TEST ?=
 SEED ?= 1
@@ -80,7 +84,7 @@ include tools/tools.mk
 RUNTEST = $(PYTHON) dv/scripts/runtest.py --build $(BUILD) --timeout $(TEST_TIMEOUT) --jobs $(NPROC) \
 	$(if $(filter verilator,$(SIM)),--sim verilator,--sim-run $(SIM_RUN)) \
 	$(if $(filter 0,$(RANDOM_INIT)),--no-random-init) $(if $(filter 1,$(COVERAGE)),--coverage) \
-	$(if $(filter 1,$(GATE)),--netlist $(BUILD)/synth/$(TOP).v --cell-models "$(CELL_MODELS) $(GATE_MODELS)")
+	$(if $(filter 1,$(GATE)),--netlist $(BUILD)/synth/$(TOP).v --cell-models "$(CELL_MODELS) $(GATE_MODELS) $(GATE_CHECKS)")
 
 .PHONY: help lint check-lists elab test coverage formal synth pnr mutants versions clean
 
