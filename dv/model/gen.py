@@ -313,6 +313,86 @@ def highgain_sat_lowgain_ok(seed):
     return plan
 
 
+
+def _random_pulses(seed, salt, channels, rate_cps, start, end, amplitudes=(300.0, 3000.0)):
+    """Poisson arrivals on the given channels between two samples, as directed pulses."""
+    import numpy as np  # pylint: disable=import-outside-toplevel
+    rng = np.random.default_rng([seed, salt])
+    mean_gap = SAMPLES_PER_MS * 1000.0 / rate_cps
+    pulses = []
+    for channel in channels:
+        time = start + rng.exponential(mean_gap)
+        while time < end:
+            pulses.append((channel, round(time, 4), float(rng.uniform(*amplitudes))))
+            time += rng.exponential(mean_gap)
+    return pulses
+
+
+def flush_under_traffic(seed):
+    # events pile up behind a stalled sink, a few report while the flush
+    # runs, and traffic comes back on every channel afterwards
+    flush_at = FIRST_PULSE + 4500
+    resume = flush_at + 3000
+    pulses = _random_pulses(seed, 1, (1, 3, 6, 9, 12, 14), 100_000, FIRST_PULSE, flush_at - 600)
+    pulses += [(channel, flush_at - 260 + 45 * index, 1500.0)
+               for index, channel in enumerate((2, 5, 10, 13, 7, 0, 11, 15))]
+    pulses += _random_pulses(seed, 2, range(NUM_CHANNELS), 60_000, resume, resume + 6000)
+    plan = Plan(resume + 8000, pulses=pulses)
+    plan.params.update({"flush_at": flush_at, "resume": resume})
+    return plan
+
+
+def realign_skew_change(seed):
+    # Lanes 0 and 2 move from no skew to one cycle, which keeps lane 1 the
+    # latest and the sample grid in place. One pulse on channel 0 arrives
+    # while lane 0 is off its locked phase.
+    first = FIRST_PULSE
+    change_at = first + 5000
+    realign_at = change_at + 1500
+    after = realign_at + 1500
+    pulses = [(channel, first + 250 * channel + 0.5, 600 + 150 * channel) for channel in range(NUM_CHANNELS)]
+    pulses += [(channel, change_at + 300 + 100 * index, 1800.0) for index, channel in enumerate((4, 7, 13, 14))]
+    pulses.append((0, change_at + 800.25, 2200.0))
+    pulses += [(channel, after + 250 * channel + 0.75, 600 + 150 * channel) for channel in range(NUM_CHANNELS)]
+    plan = Plan(after + 250 * NUM_CHANNELS + 2000, pulses=pulses, skew=(0, 1, 0, 0))
+    plan.params.update({"change_at": change_at, "realign_at": realign_at, "after": after, "spacing": 250,
+                        "new_skew_0": 1, "new_skew_2": 1})
+    return plan
+
+
+def reset_loses_events(seed):
+    # Before the reset: events queued behind a stalled sink on channels 0 to
+    # 7, and pulses on channels 8 to 15 staggered so that some have reported
+    # and are on their way to admission while others are still open.
+    reset_at = FIRST_PULSE + 3000
+    pulses = _random_pulses(seed, 3, range(8), 60_000, FIRST_PULSE, reset_at - 500)
+    pulses += [(8 + index, reset_at - 272 + 8 * index + 0.5, 1500.0) for index in range(8)]
+    after = reset_at + 4000
+    pulses += _random_pulses(seed, 4, range(NUM_CHANNELS), 40_000, after, after + 8000)
+    plan = Plan(after + 10000, pulses=pulses)
+    plan.params.update({"reset_at": reset_at, "after": after})
+    return plan
+
+
+def acq_disable_open_event(seed):
+    # channel 10 opens just before ACQ_EN is cleared, channels 10 and 11
+    # pulse again afterwards, and channels 0 to 7 still hold events
+    first = FIRST_PULSE
+    clear_at = first + 4000
+    pulses = _random_pulses(seed, 5, range(8), 100_000, first, clear_at - 600)
+    pulses += [(10, clear_at - 40, 2500.0), (11, clear_at + 100, 2500.0), (10, clear_at + 1500, 2500.0),
+               (3, clear_at + 700, 2000.0)]
+    plan = Plan(clear_at + 6000, pulses=pulses)
+    plan.params.update({"clear_at": clear_at, "open_channel": 10})
+    return plan
+
+
+def eng_period_change(seed):
+    # ENG_PERIOD 2, then 1 at 2.5 ms, 3 at 4.5 ms and 1 again at 5.5 ms
+    plan = Plan(int(6.6 * SAMPLES_PER_MS), channels=rate_channels(10_000))
+    plan.params.update({"samples_per_ms": SAMPLES_PER_MS})
+    return plan
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

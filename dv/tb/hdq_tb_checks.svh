@@ -255,6 +255,17 @@ always @(posedge clk) begin
   end
 end
 
+// The model needs the packet in progress when a FLUSH acts. Half a cycle
+// before that edge the sink holds the words accepted so far and TDATA the
+// word presented at it.
+always @(negedge clk) begin
+  if (flush_act_edge != 0 && cycle == flush_act_edge) begin
+    if (u_sink.words.size() > 0) $fdisplay(inputs_log, "%0d STREAM 1 %08h", cycle, u_sink.words[0]);
+    else if (tvalid === 1'b1) $fdisplay(inputs_log, "%0d STREAM 1 %08h", cycle, tdata);
+    else $fdisplay(inputs_log, "%0d STREAM 0 00000000", cycle);
+  end
+end
+
 // group reads
 
 function automatic longint unsigned sent_on_stream(input int channel, input longint unsigned upto);
@@ -304,8 +315,12 @@ task automatic read_group(input int channel, output logic [31:0] flux, output lo
   low = sent_on_stream(channel, setup_edge - 2);
   if (sent != 32'(low)) begin
     fail($sformatf(
-         "channel %0d group read at cycle %0d: SENT %0d, stream shows %0d", channel, done_edge, sent,
-         low));
+         "channel %0d group read at cycle %0d: SENT %0d, stream shows %0d",
+         channel,
+         done_edge,
+         sent,
+         low
+         ));
   end
 endtask
 

@@ -94,6 +94,17 @@ task automatic reset_dut(input int hold_cycles, input int release_phase);
   kick();
 endtask
 
+// Change one lane's skew in mid-cycle. The ADC model applies it from the next
+// edge on, so the first capture edge with the new skew is the one after that,
+// which is the edge logged.
+task automatic change_lane_skew(input int lane, input int cycles);
+  @(posedge clk);
+  #(ClockPeriod / 4);
+  u_adc.set_skew(lane, cycles);
+  $fdisplay(inputs_log, "%0d SKEW %0d %0d", cycle + 1, lane, cycles);
+  kick();
+endtask
+
 // time inputs
 
 task automatic pps_pulse(input int high_cycles = 100);

@@ -29,6 +29,11 @@ localparam longint SamplesPerMs = 112_500;
 `include "sink_stall_eng_period.svh"
 `include "sat_in_holdoff.svh"
 `include "highgain_sat_lowgain_ok.svh"
+`include "flush_under_traffic.svh"
+`include "realign_skew_change.svh"
+`include "reset_loses_events.svh"
+`include "acq_disable_open_event.svh"
+`include "eng_period_change.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -74,6 +79,11 @@ bit test_claimed;
 `HDQ_TEST(sink_stall_eng_period, sink_stall_eng_period)
 `HDQ_TEST(sat_in_holdoff, sat_in_holdoff)
 `HDQ_TEST(highgain_sat_lowgain_ok, highgain_sat_lowgain_ok)
+`HDQ_TEST(flush_under_traffic, flush_under_traffic)
+`HDQ_TEST(realign_skew_change, realign_skew_change)
+`HDQ_TEST(reset_loses_events, reset_loses_events)
+`HDQ_TEST(acq_disable_open_event, acq_disable_open_event)
+`HDQ_TEST(eng_period_change, eng_period_change)
 
 `undef HDQ_TEST
 

@@ -27,6 +27,7 @@ class RunInputs:
     utc: list = field(default_factory=list)
     gaps: list = field(default_factory=list)
     sink: list = field(default_factory=list)
+    stream: list = field(default_factory=list)
 
 
 class LogError(ValueError):
@@ -73,6 +74,9 @@ def read_inputs(path: str | Path) -> RunInputs:
                     inputs.gaps.append((cycle, lane, length))
                 elif kind == "SINK":
                     inputs.sink.append((cycle, rest))
+                elif kind == "STREAM":
+                    # packet in progress (1 or 0) and its header ahead of this edge
+                    inputs.stream.append((cycle, bool(int(rest[0])), int(rest[1], 16)))
                 else:
                     raise LogError(f"{path}:{number}: unknown entry {kind}")
             except (IndexError, ValueError) as error:

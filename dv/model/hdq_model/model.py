@@ -50,6 +50,9 @@ LIVE_SLACK_SAMPLES = 16
 # Cycles of doubt around the flush end that the STATUS reads show, since a
 # read and an admission decision need not see the same cycle
 FLUSH_STATUS_SLACK = 4
+# Cycles either side of a millisecond boundary in which a new ENG_PERIOD
+# could land on either side of it
+SETTING_DOUBT = 4
 
 
 @dataclass
@@ -90,6 +93,7 @@ class Expected:
     flushes: list = field(default_factory=list)
     flush_losses: list = field(default_factory=list)
     epochs: list = field(default_factory=list)
+    align_errors: list = field(default_factory=list)
 
 
 @dataclass(frozen=True)
@@ -192,6 +196,9 @@ class Flush:
     act: int
     end_low: int
     end_high: int
+    # channel of the event packet in progress on the stream as the flush
+    # acts, -1 for none, None when the testbench did not log the stream
+    held: int | None = None
 
 
 @dataclass
@@ -299,7 +306,11 @@ def _epoch_inputs(inputs: logs.RunInputs, release: int, stop: int) -> logs.RunIn
     def inside(cycle):
         return release <= cycle < stop
 
-    part = logs.RunInputs(instance_id=inputs.instance_id, skew=list(inputs.skew))
+    skew = list(inputs.skew)
+    for cycle, lane, cycles in inputs.skew_changes:
+        if cycle < release:
+            skew[lane] = cycles
+    part = logs.RunInputs(instance_id=inputs.instance_id, skew=skew)
     part.resets = [("release", release)]
     part.skew_changes = [change for change in inputs.skew_changes if inside(change[0])]
     part.apb = [access for access in inputs.apb if inside(access.cycle)]
@@ -307,6 +318,7 @@ def _epoch_inputs(inputs: logs.RunInputs, release: int, stop: int) -> logs.RunIn
     part.pps = [cycle for cycle in inputs.pps if release + LOCK_START_DELAY <= cycle < stop]
     part.utc = [(cycle, word) for cycle, word in inputs.utc if release + LOCK_START_DELAY <= cycle < stop]
     part.gaps = list(inputs.gaps)
+    part.stream = [entry for entry in inputs.stream if inside(entry[0])]
     earlier = [mode for mode in inputs.sink if mode[0] < release]
     part.sink = earlier[-1:] + [mode for mode in inputs.sink if inside(mode[0])]
     return part
@@ -331,6 +343,16 @@ def _flush_bounds(inputs: logs.RunInputs, act: int) -> tuple[int, int]:
     return low - FLUSH_STATUS_SLACK, high + FLUSH_STATUS_SLACK
 
 
+def _held_channel(inputs: logs.RunInputs, act: int) -> int | None:
+    """Channel of the event packet in progress at edge `act`, from the STREAM lines."""
+    for cycle, busy, header in inputs.stream:
+        if cycle == act:
+            if busy and header >> 31 & 1:
+                return header >> 25 & 0xF
+            return -1
+    return None
+
+
 def _relock(skew: list[int], start: int) -> int:
     """Edge of the latest first marker at or after `start`."""
     firsts = []
@@ -338,6 +360,87 @@ def _relock(skew: list[int], start: int) -> int:
         period = max(0, -(-(start - lane_skew) // CYCLES_PER_SAMPLE))
         firsts.append(CYCLES_PER_SAMPLE * period + lane_skew)
     return max(firsts)
+
+
+class LaneSkew:
+    """Skew of each lane at a capture edge, from the SKEW lines of the input log.
+
+    A SKEW line names the first capture edge at which the lane carries its
+    new skew.
+    """
+
+    def __init__(self, initial: list[int], changes: list[tuple[int, int, int]]):
+        self.initial = list(initial)
+        self.changes = sorted(changes)
+
+    def at(self, edge: int) -> list[int]:
+        skew = list(self.initial)
+        for cycle, lane, cycles in self.changes:
+            if cycle <= edge:
+                skew[lane] = cycles
+        return skew
+
+    def lane_at(self, lane: int, edges: np.ndarray) -> np.ndarray:
+        result = np.full(edges.shape, self.initial[lane], dtype=np.int64)
+        for cycle, changed, cycles in self.changes:
+            if changed == lane:
+                result[edges >= cycle] = cycles
+        return result
+
+    def changed_between(self, low: int, high: int) -> bool:
+        return any(low <= cycle <= high for cycle, _, _ in self.changes)
+
+
+def _remap_lanes(codes, over_range, first_period, available, locked_skew: np.ndarray, skew: LaneSkew):
+    """Codes as the lanes deliver them on the locked phases.
+
+    A lane whose skew changed after its lock keeps sampling on the locked
+    phase until REALIGN, so its channels take the words of neighbouring slots
+    (and, at slot 0, of the previous period). `locked_skew` holds the locked
+    skew of every lane for each of the `available` periods. Returns the
+    epoch's codes and over-range bits, channel by channel, from
+    `first_period` on.
+    """
+    periods = first_period + np.arange(available, dtype=np.int64)
+    last = codes.shape[1] - 1
+    out_codes = codes[:, first_period : first_period + available].copy()
+    out_over = over_range[:, first_period : first_period + available].copy()
+    for lane in range(NUM_LANES):
+        locked = locked_skew[lane, :available]
+        for slot in range(NUM_SLOTS):
+            edges = CYCLES_PER_SAMPLE * periods + slot + locked
+            actual = skew.lane_at(lane, edges)
+            moved = np.flatnonzero(actual != locked)
+            if not len(moved):
+                continue
+            source = edges[moved] - actual[moved]
+            source_period = np.clip(source // CYCLES_PER_SAMPLE, 0, last)
+            source_channel = NUM_SLOTS * lane + source % CYCLES_PER_SAMPLE
+            channel = NUM_SLOTS * lane + slot
+            out_codes[channel, moved] = codes[source_channel, source_period]
+            out_over[channel, moved] = over_range[source_channel, source_period]
+    return out_codes, out_over
+
+
+def _align_errors(skew: LaneSkew, spans, end: int):
+    """(lane, first wrong marker edge, clearing edge) for every lane off its locked phase.
+
+    `spans` lists (from edge, to edge, locked skews) of each lock.
+    """
+    errors = []
+    for start, stop, locks in spans:
+        for lane in range(NUM_LANES):
+            edges = [cycle for cycle, changed, _ in skew.changes if changed == lane and start <= cycle < min(stop, end)]
+            for cycle in edges:
+                actual = skew.at(cycle)[lane]
+                if actual == locks[lane]:
+                    continue
+                # the first marker at the new phase
+                marker = cycle + (actual - cycle) % CYCLES_PER_SAMPLE
+                if marker < stop:
+                    errors.append((lane, marker, stop))
+                break
+    return errors
 
 
 def run_model(run_dir: str | Path, departure_log: str | Path | None = None, workers: int | None = None) -> Expected:
@@ -354,8 +457,6 @@ def run_model(run_dir: str | Path, departure_log: str | Path | None = None, work
     codes, over_range = adc.read_adc_file(run_dir / "adc.bin")
     departures = packets.read_packet_log(departure_log or run_dir / "packets.log")
     reads = logs.read_group_reads(run_dir / "reads.log") if (run_dir / "reads.log").exists() else []
-    if inputs.skew_changes:
-        raise UnsupportedCase("lane skew changed during the run")
     run_end = max(
         [cycle for _, cycle in inputs.resets]
         + [access.cycle for access in inputs.apb]
@@ -404,6 +505,40 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     effects = _apb_timeline(inputs, timeline, samples)
     system_changes = effects.system_changes
 
+    # Each lock fixes the phase of every lane. A REALIGN onto a changed skew
+    # keeps the grid only while the latest lane stays the same.
+    skew = LaneSkew(inputs.skew, inputs.skew_changes)
+    if skew.changed_between(release, first_edge + CYCLES_PER_SAMPLE):
+        raise UnsupportedCase("a lane skew changed before the lanes locked")
+    grid = max(inputs.skew)
+    locks = [(0, list(inputs.skew))]
+    lock_spans = []
+    lock_from = first_edge
+    realigns = []
+    for cycle, data, _ in effects.commands:
+        if not data & config.CMD_REALIGN:
+            continue
+        act = cycle + 1
+        new_skew = skew.at(act)
+        if max(new_skew) - min(new_skew) > 1:
+            raise UnsupportedCase(f"REALIGN at cycle {cycle} onto lane skew {new_skew}, which spans more than one cycle")
+        locked = _relock(new_skew, act)
+        if skew.changed_between(act, locked + CYCLES_PER_SAMPLE):
+            raise UnsupportedCase(f"a lane skew changed while the lanes relocked after cycle {cycle}")
+        if max(new_skew) != grid:
+            raise UnsupportedCase(f"REALIGN at cycle {cycle} onto lane skew {new_skew} moves the sample grid, and the index of the period in which the new lock takes hold is not specified")
+        if _relock(new_skew, act + 1) != locked:
+            notes.append(f"REALIGN at cycle {cycle}: a marker at the acting edge decides which period the lock takes")
+        lock_spans.append((lock_from, act, locks[-1][1]))
+        lock_from = locked
+        restart = timeline.sample_at(locked) + 1
+        locks.append((restart, new_skew))
+        realigns.append((act, restart))
+    lock_spans.append((lock_from, NEVER, locks[-1][1]))
+    offsets = np.zeros((NUM_LANES, samples), dtype=np.int64)
+    for first, locked_skew in locks:
+        offsets[:, min(first, samples) :] = (np.array(locked_skew, dtype=np.int64) - grid)[:, None]
+
     # lane valid per channel sample, from the port edge of each slot
     edges = [timeline.edge_of(np.arange(samples), slot) for slot in range(NUM_SLOTS)]
     valid = np.ones((NUM_CHANNELS, samples), dtype=bool)
@@ -411,43 +546,40 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     spans += effects.pattern
     for lane, start, end in spans:
         for slot in range(NUM_SLOTS):
-            lane_edges = edges[slot] + inputs.skew[lane] - max(inputs.skew)
+            lane_edges = edges[slot] + offsets[lane]
             valid[NUM_SLOTS * lane + slot] &= ~((lane_edges >= start) & (lane_edges < end))
+
+    relocks = []
+    for act, restart in realigns:
+        for slot in range(NUM_SLOTS):
+            for lane in range(NUM_LANES):
+                lane_edges = edges[slot] + offsets[lane]
+                channel = NUM_SLOTS * lane + slot
+                valid[channel, : min(restart, samples)] &= lane_edges[: min(restart, samples)] < act
+        if restart < samples:
+            relocks.append(restart)
 
     scale = TimeScale()
     flushes = []
-    relocks = []
     for cycle, data, words in effects.commands:
         act = cycle + 1
-        if data & config.CMD_REALIGN:
-            locked = _relock(inputs.skew, act)
-            if _relock(inputs.skew, act + 1) != locked:
-                notes.append(f"REALIGN at cycle {cycle}: a marker at the acting edge decides which period the lock takes")
-            restart = timeline.sample_at(locked) + 1
-            for slot in range(NUM_SLOTS):
-                for lane in range(NUM_LANES):
-                    lane_edges = edges[slot] + inputs.skew[lane] - max(inputs.skew)
-                    channel = NUM_SLOTS * lane + slot
-                    valid[channel, : min(restart, samples)] &= lane_edges[: min(restart, samples)] < act
-            if restart < samples:
-                relocks.append(restart)
         if data & config.CMD_TIME_SET:
             load = (words.get(config.REG_TIME_LOAD_HI, 0) & HALF_MASK) << HALF_TIME_BITS | (words.get(config.REG_TIME_LOAD_LO, 0) & HALF_MASK)
             scale.loads.append((timeline.first_starting_at(cycle + TIME_SET_DELAY), load))
         if data & config.CMD_FLUSH:
             low, high = _flush_bounds(inputs, act)
-            flushes.append(Flush(act, low, high))
+            flushes.append(Flush(act, low, high, _held_channel(inputs, act)))
     if any(any(enable for enable, _, _ in system.pairs) for _, system in system_changes):
         raise UnsupportedCase("pairing is not modeled")
 
     initial = config.SettingSet()
     loads = [(sample, scale.count(sample)) for sample, _ in scale.loads]
-    stop_period = first_period + available
+    lane_codes, lane_over = _remap_lanes(codes, over_range, first_period, available, offsets[:, :available] + grid, skew)
     jobs = [
         (
             channel,
-            codes[channel, first_period:stop_period],
-            over_range[channel, first_period:stop_period],
+            lane_codes[channel],
+            lane_over[channel],
             valid[channel],
             effects.acq,
             initial.channels[channel],
@@ -471,7 +603,6 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     reports = [report for report in _reports(results, timeline, system_changes, scale, samples) if report.cycle < stop]
     admitted, decisions, flush_losses = _admission(reports, departures, system_changes, release, notes, flushes)
     time_packets, time_queue = _time_packets(inputs, timeline, samples, scale, stop)
-    final_system = system_changes[-1][1]
     expected = Expected(
         instance_id=inputs.instance_id,
         first_edge=first_edge,
@@ -485,7 +616,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         reads=reads,
         run_end=run_end,
         word_cycles=_sink_word_cycles(inputs, min(system.link_budget for _, system in system_changes)),
-        eng_ticks=_eng_ticks(system_changes, timeline, run_end, final_system),
+        eng_ticks=_eng_ticks(system_changes, timeline, run_end, notes),
         time_queue=time_queue,
     )
     expected.start, expected.stop = release, stop
@@ -493,6 +624,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     expected.scale = scale
     expected.timeline = timeline
     expected.pending = _pending_spans(results, effects.commit_cycles, timeline)
+    expected.align_errors = _align_errors(skew, lock_spans, stop)
     return expected
 
 
@@ -505,15 +637,31 @@ def _pending_spans(results, commit_cycles, timeline):
     return spans
 
 
-def _eng_ticks(system_changes, timeline, run_end, final_system):
+def _eng_ticks(system_changes, timeline, run_end, notes):
+    """Edges of the engineering requests.
+
+    Requests fall on millisecond boundaries, counted in sample periods from
+    sample 0. At each boundary the ENG_PERIOD in force is compared with the
+    milliseconds since the last request (or since sample 0), so a new period
+    acts from the next boundary on.
+    """
     ticks = []
-    period = final_system.eng_period_ms * SAMPLES_PER_MS
-    if any(system.eng_period_ms != final_system.eng_period_ms for _, system in system_changes[1:]):
-        raise UnsupportedCase("ENG_PERIOD changed during the run")
-    sample = period
-    while timeline.edge_of(sample) <= run_end:
-        ticks.append(timeline.edge_of(sample))
-        sample += period
+    last = 0
+    boundary = SAMPLES_PER_MS
+    while timeline.edge_of(boundary) <= run_end:
+        edge = timeline.edge_of(boundary)
+        current = system_changes[0][1].eng_period_ms
+        previous = current
+        for start, system in system_changes:
+            if start <= edge:
+                current = system.eng_period_ms
+            if abs(start - edge) <= SETTING_DOUBT and system.eng_period_ms != previous:
+                notes.append(f"ENG_PERIOD acts at cycle {start}, {start - edge} cycles from the millisecond boundary at {edge}")
+            previous = system.eng_period_ms
+        if boundary - last >= current * SAMPLES_PER_MS:
+            ticks.append(edge)
+            last = boundary
+        boundary += SAMPLES_PER_MS
     return ticks
 
 
@@ -595,7 +743,9 @@ def _admission(reports: list[Report], departures, system_changes, release: int, 
         # and leaves before anything admitted after the flush can
         depart_until(at.act - 1)
         presented = None
-        if departed < len(event_packets) and event_packets[departed][1] < at.end_low:
+        if at.held is not None:
+            presented = at.held if at.held >= 0 else None
+        elif departed < len(event_packets) and event_packets[departed][1] < at.end_low:
             presented = event_packets[departed][2]
         for channel in range(NUM_CHANNELS):
             keep = sent[channel] + (1 if channel == presented else 0)
@@ -852,8 +1002,15 @@ def _check_engineering(expected: Expected, observed, mismatches, test, seed):
         accounted = BUFFER_ENTRIES - resident_total
         if not accounted <= fields["free_entries"] <= accounted + FREE_LIST_SLACK:
             mismatches.append(Mismatch(test, seed, first, "engineering free entries", (accounted, accounted + FREE_LIST_SLACK), fields["free_entries"]))
-        if fields["lane_locked"] != 0xF or fields["align_error"] != 0:
-            mismatches.append(Mismatch(test, seed, first, "engineering lane status", (0xF, 0), (fields["lane_locked"], fields["align_error"])))
+        # an ALIGN_ERROR bit that sets or clears inside the grant window may show either way
+        must = may = 0
+        for lane, low, high in expected.align_errors:
+            if low <= grant_from and first < high:
+                must |= 1 << lane
+            if low <= first and grant_from < high:
+                may |= 1 << lane
+        if fields["lane_locked"] != 0xF or fields["align_error"] & ~may or must & ~fields["align_error"]:
+            mismatches.append(Mismatch(test, seed, first, "engineering lane status", (0xF, f"{must:x} to {may:x}"), (fields["lane_locked"], fields["align_error"])))
         errors = fields["error_counts"]
         drops = sum(1 for cycle in getattr(expected, "time_drop_cycles", []) if cycle < grant_from)
         want = (min(drops, 255) << 16) | (min(merged, 255) << 24)

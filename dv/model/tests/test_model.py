@@ -1,10 +1,12 @@
 """Block-level checks on a small run folder: each check passes on a stream that follows the rules and fails on one that does not."""
 
+from dataclasses import replace
+
 import numpy as np
 import pytest
 
-from hdq_model import adc, compare, packets, read_packet_log, run_model
-from hdq_model.channel import UnsupportedCase
+from hdq_model import adc, compare, config, model, packets, read_packet_log, run_model
+from hdq_model.channel import NEVER, UnsupportedCase
 
 PULSES = ((5, 4000.25, 2000.0), (5, 6000.5, 1200.0), (9, 5000.0, 3000.0))
 
@@ -139,6 +141,28 @@ def test_flush_keeps_the_presented_packet(tmp_path):
     assert compare(expected, read_packet_log(tmp_path / "packets.log")) == []
 
 
+
+def test_flush_keeps_the_packet_held_by_a_stalled_sink(tmp_path):
+    write_run(tmp_path)
+    plain = run_model(tmp_path, workers=1)
+    reports = sorted((report for queue in plain.admitted.values() for report in queue), key=lambda report: report.cycle)
+    act = reports[1].cycle + 100
+    # the sink stalls through the flush and takes the held packet long after it
+    words = packets.encode_event(reports[0].packet, plain.instance_id)
+    held = (act + 2000, act + 2001, words)
+    status = f"{act + 20} APBR 014 0000000f 0\n{act + 1000} APBR 014 00000007 0\n"
+    write_run(tmp_path, f"{act - 1} APBW 010 00000002 f 0 0\n{act} STREAM 1 {words[0]:08x}\n" + status)
+    write_packets(tmp_path, [held] + _event_lines(plain, reports[2:]))
+    expected = run_model(tmp_path, workers=1)
+    assert sum(count for _, _, count in expected.flush_losses) == 1
+    assert compare(expected, read_packet_log(tmp_path / "packets.log")) == []
+    # with nothing in progress at the flush, the same packet is a flushed event
+    write_run(tmp_path, f"{act - 1} APBW 010 00000002 f 0 0\n{act} STREAM 0 00000000\n" + status)
+    write_packets(tmp_path, [held] + _event_lines(plain, reports[2:]))
+    expected = run_model(tmp_path, workers=1)
+    assert sum(count for _, _, count in expected.flush_losses) == 2
+    assert any(m.kind.startswith("extra event") for m in compare(expected, read_packet_log(tmp_path / "packets.log")))
+
 def test_flush_without_status_reads_is_undecided(tmp_path):
     write_run(tmp_path)
     plain = run_model(tmp_path, workers=1)
@@ -253,3 +277,74 @@ def test_time_fifo_drops_when_full(tmp_path):
     assert expected.time_drops == 40 - 32
     assert not [m for m in mismatches if "time packet" in m.kind]
     assert np.all(np.diff(expected.time_queue) >= 0)
+
+
+def test_skew_change_keeps_the_old_lock_until_realign(tmp_path):
+    # Lane 0 falls one cycle behind lanes 1 to 3. Its slots keep their old
+    # phase, so channel 1 takes channel 0's words until REALIGN relocks.
+    pulses = ((0, 4000.25, 2000.0), (0, 7000.25, 2000.0))
+    write_run(tmp_path, pulses=pulses)
+    plain = run_model(tmp_path, workers=1)
+    change = plain.timeline.edge_of(3000) + 2
+    write_run(tmp_path, f"{change} SKEW 0 1\n", pulses=pulses)
+    shifted = run_model(tmp_path, workers=1)
+    assert [report.channel for report in shifted.reports] == [1, 1]
+    assert shifted.align_errors == [(0, change + 3, NEVER)]
+
+    # a REALIGN now makes lane 0 the latest lane, which moves the grid
+    at = plain.timeline.edge_of(5000) + 2
+    write_run(tmp_path, f"{change} SKEW 0 1\n{at} APBW 010 00000001 f 0 0\n", pulses=pulses)
+    with pytest.raises(UnsupportedCase):
+        run_model(tmp_path, workers=1)
+
+
+def test_realign_onto_a_skew_that_keeps_the_grid(tmp_path):
+    pulses = ((0, 4000.25, 2000.0), (0, 7000.25, 2000.0))
+    config = adc.StimConfig(samples=9000, pulses=pulses, quiet_samples=4000)
+    adc.write_stimulus(adc.generate_stimulus(config, 3), tmp_path)
+    # lane 1 leads the grid by a cycle, then lane 0 moves to the same skew
+    head = ["0 INSTANCE 1", "0 SKEW 0 0", "0 SKEW 1 1", "0 SKEW 2 0", "0 SKEW 3 0", "0 RESET_ASSERT", "10 RESET_RELEASE",
+            "40 APBW 008 00000001 f 0 0"]
+    (tmp_path / "packets.log").write_text("")
+    (tmp_path / "inputs.log").write_text("\n".join(head) + "\n")
+    plain = run_model(tmp_path, workers=1)
+    change = plain.timeline.edge_of(3000) + 1
+    at = plain.timeline.edge_of(5000) + 2
+    (tmp_path / "inputs.log").write_text("\n".join(head) + f"\n{change} SKEW 0 1\n{at} APBW 010 00000001 f 0 0\n")
+    expected = run_model(tmp_path, workers=1)
+    assert expected.first_edge == plain.first_edge
+    # channel 0's pulse shows on channel 1 while lane 0 is off its phase, and on channel 0 after the relock
+    assert [report.channel for report in expected.reports] == [1, 0]
+    assert expected.reports[1].event.open == plain.reports[1].event.open
+    assert [(lane, high) for lane, _, high in expected.align_errors] == [(0, at + 1)]
+    # every channel restarts after the relock, lane 0 on its new phase
+    for result in expected.channels:
+        invalid = np.flatnonzero(~result.valid)
+        assert len(invalid) and 5000 <= invalid[0] and invalid[-1] <= 5003
+
+
+def _eng_changes(*changes):
+    """System setting changes as the model keeps them: (cycle, settings)."""
+    initial = config.SystemConfig()
+    return [(-1, initial)] + [(cycle, replace(initial, eng_period_ms=period)) for cycle, period in changes]
+
+
+def test_eng_period_change_acts_at_the_next_boundary():
+    ms = 112_500
+    timeline = model.Timeline(28)
+    edge = timeline.edge_of
+    # 2 ms, then 1 ms from 2.5 ms, 3 ms from 4.5 ms and 1 ms from 5.5 ms
+    changes = _eng_changes((61, 2), (edge(5 * ms // 2), 1), (edge(9 * ms // 2), 3), (edge(11 * ms // 2), 1))
+    notes = []
+    assert model._eng_ticks(changes, timeline, edge(7 * ms) + 10, notes) == [edge(k * ms) for k in (2, 3, 4, 6, 7)]
+    assert not notes
+    # unchanged, the first request comes after a full period
+    assert model._eng_ticks(_eng_changes((61, 3)), timeline, edge(7 * ms), notes) == [edge(3 * ms), edge(6 * ms)]
+
+
+def test_eng_period_change_on_a_boundary_is_undecided():
+    ms = 112_500
+    timeline = model.Timeline(28)
+    notes = []
+    model._eng_ticks(_eng_changes((61, 2), (timeline.edge_of(ms) - 1, 1)), timeline, timeline.edge_of(3 * ms), notes)
+    assert any("ENG_PERIOD" in note for note in notes)
