@@ -286,11 +286,39 @@ stream bit for bit and checks the test's targets.
      - low gain kept for the saturated pulse, high gain for the small one,
        MERGED on both
      - corner case: high gain saturated, review: pairing
+   * - ``flush_under_traffic``
+     - six channels resident behind a stalled sink with one packet
+       presented, FLUSH, then traffic again
+     - the presented packet completes first and counts in SENT, every
+       removed event and every report during the flush in LOST, group reads
+       throughout
+     - review: flush with a packet on the stream
+   * - ``realign_skew_change``
+     - lock with one lane late, two more lanes move late, REALIGN
+     - ALIGN_ERROR and its interrupt before REALIGN, cleared after, channels
+       and times right on the kept grid
+     - frame lock
+   * - ``reset_loses_events``
+     - reset with events open, in flight to admission, resident and on the
+       stream, a STATUS read in the first cycle after reset
+     - reset values, nothing from before the reset leaves, traffic after it
+       bit exact
+     - reset in mid-traffic
+   * - ``acq_disable_open_event``
+     - ACQ_EN cleared with channel 10 open and events queued
+     - the open event is sent, no new event opens, STOPPED only after the
+       last packet has left
+     - ACQ_EN rule
+   * - ``eng_period_change``
+     - ENG_PERIOD 2, 1, 3 and 1 ms by COMMIT under traffic
+     - request times, no merge, snapshot counters against the model
+     - engineering period
 
 Pairing is not built, so ``highgain_sat_lowgain_ok`` fails and is listed in
 ``dv/tests/known_issues.list``. The reference model refuses a run it does not
-cover (pairing, a change of lane skew, a change of ENG_PERIOD) rather than
-guess, so a test that needs one of these fails its model check.
+cover (pairing, a REALIGN that moves the sample grid, a skew change before
+the first lock) rather than guess, so a test that needs one of these fails
+its model check.
 
 Planned tests for parts not built yet:
 
@@ -300,9 +328,6 @@ Planned tests for parts not built yet:
   the triplication of the configuration.
 * ``cfd_timing``: pulses at every 1/16 sample offset, checked against the
   model's constant-fraction time. It waits for the CFD.
-* ``flush_under_traffic`` and ``realign_under_traffic``: the model covers
-  both commands, but no top-level test sends them yet (the unit test of the
-  scheduler covers the flush).
 
 Reference model
 ---------------
