@@ -501,9 +501,10 @@ the data drops that event into ``LOST``. A double-bit error in the link or
 free RAM empties every list as a flush does and rebuilds the free list
 (``ERROR_COUNTS.DOUBLE``, ``IRQ_STATUS.DOUBLE_ERROR``).
 
-Flush. The FLUSH command removes every event in the lists and the events
-already dequeued ahead of the stream (up to three), counts each in ``LOST`` of
-its channel, and rebuilds the free list. A packet whose first word is already
+Flush. The FLUSH command removes every resident event (those in the lists,
+those admitted and still in a staging FIFO, and those already dequeued ahead
+of the stream, up to three), counts each in ``LOST`` of its channel, and
+rebuilds the free list. A packet whose first word is already
 presented on the stream completes and counts in ``SENT``, because ``tvalid``
 must hold until the handshake. While the flush and rebuild run, reports are dropped
 into ``LOST``.
