@@ -34,6 +34,7 @@ module hdq_ctrl
 
   localparam int unsigned StrbWidth = APB_DATA_WIDTH / 8;
   localparam int unsigned PatternCountWidth = 16;
+  localparam int unsigned CorrectionWidth = 16;
   localparam int unsigned StoppedHoldCycles = 64;
   localparam int unsigned StoppedCountWidth = $clog2(StoppedHoldCycles + 1);
   localparam int unsigned CounterRegionWidth = 2;
@@ -67,6 +68,7 @@ module hdq_ctrl
   } status_reg_t;
 
   typedef struct packed {
+    logic config_upset;
     logic eng_merged;
     logic commit_forced;
     logic commit_done;
@@ -114,6 +116,7 @@ module hdq_ctrl
   logic       [  HALF_TIME_WIDTH-1:0]                        time_load_lo;
   logic       [  HALF_TIME_WIDTH-1:0]                        time_now_hi;
   logic       [        NUM_LANES-1:0][PatternCountWidth-1:0] pattern_errors;
+  logic       [  CorrectionWidth-1:0]                        config_corrections;
 
   // Access in flight
   apb_state_e                                                state;
@@ -141,6 +144,7 @@ module hdq_ctrl
   logic       [     NUM_CHANNELS-1:0]                        pending;
   logic                                                      commit_done;
   logic                                                      commit_forced;
+  logic                                                      config_corrected;
 
   hdq_ctrl_config u_config (
       .clk          (clk),
@@ -162,7 +166,8 @@ module hdq_ctrl
       .ch_restart   (ch_restart),
       .force_apply  (force_apply),
       .commit_done  (commit_done),
-      .commit_forced(commit_forced)
+      .commit_forced(commit_forced),
+      .corrected    (config_corrected)
   );
 
   // Counter reads, known in the setup phase
@@ -260,6 +265,10 @@ module hdq_ctrl
           local_rdata = pps_period;
         end
         REG_ERROR_COUNTS:    kind = KIND_COUNTER;
+        REG_CONFIG_CORRECTIONS: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = word_t'(config_corrections);
+        end
         REG_LANE_STATUS: begin
           kind        = KIND_READ_ONLY;
           local_rdata = word_t'({status.align_error, status.lane_locked});
@@ -360,6 +369,7 @@ module hdq_ctrl
   irq_bits_t irq_clear;
   irq_bits_t irq_set;
   word_t     mask_merged;
+  word_t     clear_merged;
 
   assign do_write = state == APB_RESPOND && write_allowed;
   assign commit = do_write && access_addr == REG_COMMIT && access_strb[0] && access_wdata[0];
@@ -369,8 +379,10 @@ module hdq_ctrl
       ctrl_reg, access_wdata, access_strb
   )) : ctrl_reg;
   assign mask_merged = merge_bytes(word_t'(irq_mask), access_wdata, access_strb);
-  assign irq_clear = (do_write && access_addr == REG_IRQ_STATUS && access_strb[0]) ?
-      irq_bits_t'(access_wdata[7:0]) : '0;
+  assign clear_merged = (do_write && access_addr == REG_IRQ_STATUS) ? merge_bytes(
+      '0, access_wdata, access_strb
+  ) : '0;
+  assign irq_clear = irq_bits_t'(clear_merged[$bits(irq_bits_t)-1:0]);
 
   always_comb begin
     irq_set                = '0;
@@ -382,6 +394,7 @@ module hdq_ctrl
     irq_set.commit_done    = commit_done;
     irq_set.commit_forced  = commit_forced;
     irq_set.eng_merged     = status.eng_merged;
+    irq_set.config_upset   = config_corrected;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -451,6 +464,15 @@ module hdq_ctrl
     end
   end
 
+  // Configuration words corrected by the scrubber
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_corrections <= '0;
+    end else if (config_corrected && config_corrections != '1) begin
+      config_corrections <= config_corrections + 1'b1;
+    end
+  end
+
   // Stopped: the conditions held in each of the last 64 cycles
   logic stopped_now;
 
@@ -487,6 +509,8 @@ module hdq_ctrl
     ctrl_next.reserved_high,
     ctrl_next.reserved_low,
     mask_merged[APB_DATA_WIDTH-1:$bits(
+      irq_bits_t
+  )], clear_merged[APB_DATA_WIDTH-1:$bits(
       irq_bits_t
   )]};
 

@@ -2,7 +2,8 @@
 // COMMIT copies the shadow registers into the pending set and marks every channel
 // pending. A channel takes the pending set in the cycle after the trigger reports an
 // idle sample for it, or by force once the commit has waited out its time-out. Every
-// setting in use lives here, so voting copies can later be added in this module alone.
+// word of the three sets is held in three copies and used through their vote, and a
+// scrubber rewrites one word a cycle with its vote and reports the words it corrected.
 module hdq_ctrl_config
   import hdq_pkg::*;
 #(
@@ -33,7 +34,8 @@ module hdq_ctrl_config
     output logic     [NUM_CHANNELS-1:0] ch_restart,
     output logic     [NUM_CHANNELS-1:0] force_apply,
     output logic                        commit_done,
-    output logic                        commit_forced
+    output logic                        commit_forced,
+    output logic                        corrected
 );
 
   localparam int unsigned StrbWidth = APB_DATA_WIDTH / 8;
@@ -413,7 +415,7 @@ module hdq_ctrl_config
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Storage
+  // Voted words of the three sets
   word_t        [      GlobalWords-1:0]                   shadow_global;
   word_t        [     NUM_CHANNELS-1:0][ChannelWords-1:0] shadow_channel;
   word_t        [        LaneWords-1:0]                   pending_lane;
@@ -472,7 +474,37 @@ module hdq_ctrl_config
     end
   end
 
-  // Shadow writes
+  // Scrub order: shadow, pending, then active
+  localparam int unsigned ScrubShadowChannel = GlobalWords;
+  localparam int unsigned ScrubPendingLane = ScrubShadowChannel + NUM_CHANNELS * ChannelWords;
+  localparam int unsigned ScrubPendingChannel = ScrubPendingLane + LaneWords;
+  localparam int unsigned ScrubActiveChannel = ScrubPendingChannel + NUM_CHANNELS * ChannelWords;
+  localparam int unsigned ScrubActiveSystem = ScrubActiveChannel + NUM_CHANNELS;
+  localparam int unsigned ScrubWords = ScrubActiveSystem + 1;
+  localparam int unsigned ScrubIndexWidth = $clog2(ScrubWords);
+
+  logic [ScrubIndexWidth-1:0] scrub_index;
+  logic [     ScrubWords-1:0] scrub_select;
+  logic [     ScrubWords-1:0] scrub_corrected;
+
+  always_comb begin
+    for (int word = 0; word < ScrubWords; word++) begin
+      scrub_select[word] = scrub_index == ScrubIndexWidth'(word);
+    end
+  end
+
+  // An upset that takes the index past the last word wraps it at once
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_index <= '0;
+      corrected   <= 1'b0;
+    end else begin
+      scrub_index <= (scrub_index >= ScrubIndexWidth'(ScrubWords - 1)) ? '0 : scrub_index + 1'b1;
+      corrected   <= scrub_corrected != '0;
+    end
+  end
+
+  // Shadow set
   logic                         write_global;
   logic                         write_channel_region;
   logic [ GlobalIndexWidth-1:0] write_global_index;
@@ -487,32 +519,81 @@ module hdq_ctrl_config
   assign write_channel = channel_of(write_addr);
   assign write_channel_index = write_addr[2+:ChannelIndexWidth];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int index = 0; index < GlobalWords; index++) begin
-        shadow_global[index] <= global_reset(index);
-      end
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        for (int index = 0; index < ChannelWords; index++) begin
-          shadow_channel[channel][index] <= channel_reset(index);
-        end
-      end
-    end else begin
-      for (int index = 0; index < GlobalWords; index++) begin
-        if (write_global && write_global_index == GlobalIndexWidth'(index)) begin
-          shadow_global[index] <= merge_bytes(shadow_global[index], write_data, write_strb) &
-              global_mask(index);
-        end
-      end
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        for (int index = 0; index < ChannelWords; index++) begin
-          if (write_channel_region && write_channel == CHANNEL_WIDTH'(channel) &&
-              write_channel_index == ChannelIndexWidth'(index)) begin
-            shadow_channel[channel][index] <= merge_bytes(
-                shadow_channel[channel][index], write_data, write_strb) & channel_mask(index);
-          end
-        end
-      end
+  for (genvar index = 0; index < GlobalWords; index++) begin : g_shadow_global
+    hdq_ctrl_tmr #(
+        .WIDTH      (APB_DATA_WIDTH),
+        .MASK       (global_mask(index)),
+        .RESET_VALUE(global_reset(index))
+    ) u_word (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .load      (write_global && write_global_index == GlobalIndexWidth'(index)),
+        .load_value(merge_bytes(shadow_global[index], write_data, write_strb)),
+        .scrub     (scrub_select[index]),
+        .value     (shadow_global[index]),
+        .corrected (scrub_corrected[index])
+    );
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_shadow_channel
+    for (genvar index = 0; index < ChannelWords; index++) begin : g_word
+      localparam int unsigned Word = ScrubShadowChannel + channel * ChannelWords + index;
+
+      logic load;
+
+      assign load = write_channel_region && write_channel == CHANNEL_WIDTH'(channel) &&
+          write_channel_index == ChannelIndexWidth'(index);
+
+      hdq_ctrl_tmr #(
+          .WIDTH      (APB_DATA_WIDTH),
+          .MASK       (channel_mask(index)),
+          .RESET_VALUE(channel_reset(index))
+      ) u_word (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .load      (load),
+          .load_value(merge_bytes(shadow_channel[channel][index], write_data, write_strb)),
+          .scrub     (scrub_select[Word]),
+          .value     (shadow_channel[channel][index]),
+          .corrected (scrub_corrected[Word])
+      );
+    end
+  end
+
+  // Pending set, loaded from the voted shadow by COMMIT
+  for (genvar index = 0; index < LaneWords; index++) begin : g_pending_lane
+    hdq_ctrl_tmr #(
+        .WIDTH      (APB_DATA_WIDTH),
+        .MASK       (global_mask(index)),
+        .RESET_VALUE(global_reset(index))
+    ) u_word (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .load      (commit),
+        .load_value(shadow_global[index]),
+        .scrub     (scrub_select[ScrubPendingLane+index]),
+        .value     (pending_lane[index]),
+        .corrected (scrub_corrected[ScrubPendingLane+index])
+    );
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_pending_channel
+    for (genvar index = 0; index < ChannelWords; index++) begin : g_word
+      localparam int unsigned Word = ScrubPendingChannel + channel * ChannelWords + index;
+
+      hdq_ctrl_tmr #(
+          .WIDTH      (APB_DATA_WIDTH),
+          .MASK       (channel_mask(index)),
+          .RESET_VALUE(channel_reset(index))
+      ) u_word (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .load      (commit),
+          .load_value(shadow_channel[channel][index]),
+          .scrub     (scrub_select[Word]),
+          .value     (pending_channel[channel][index]),
+          .corrected (scrub_corrected[Word])
+      );
     end
   end
 
@@ -541,19 +622,38 @@ module hdq_ctrl_config
   assign apply_force = (commit || !timed_out) ? '0 : pending & ~idle_seen;
   assign applied     = apply_idle | apply_force;
 
-  // Pending set, timer and the active set
+  // Active set, channels loaded by their apply and the system settings by COMMIT
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_active_channel
+    hdq_ctrl_tmr #(
+        .WIDTH      ($bits(hdq_ch_cfg_t)),
+        .RESET_VALUE(CH_CFG_RESET)
+    ) u_word (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .load      (applied[channel]),
+        .load_value(next_channel[channel]),
+        .scrub     (scrub_select[ScrubActiveChannel+channel]),
+        .value     (active_channel[channel]),
+        .corrected (scrub_corrected[ScrubActiveChannel+channel])
+    );
+  end
+
+  hdq_ctrl_tmr #(
+      .WIDTH      ($bits(hdq_sys_cfg_t)),
+      .RESET_VALUE(SYS_CFG_RESET)
+  ) u_active_system (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (commit),
+      .load_value(compose_system(shadow_global)),
+      .scrub     (scrub_select[ScrubActiveSystem]),
+      .value     (active_system),
+      .corrected (scrub_corrected[ScrubActiveSystem])
+  );
+
+  // Pending flags, time-out and apply pulses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int index = 0; index < LaneWords; index++) begin
-        pending_lane[index] <= global_reset(index);
-      end
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        for (int index = 0; index < ChannelWords; index++) begin
-          pending_channel[channel][index] <= channel_reset(index);
-        end
-        active_channel[channel] <= CH_CFG_RESET;
-      end
-      active_system <= SYS_CFG_RESET;
       pending       <= '0;
       timer         <= '0;
       ch_restart    <= '0;
@@ -562,11 +662,8 @@ module hdq_ctrl_config
       commit_forced <= 1'b0;
     end else begin
       if (commit) begin
-        pending_lane    <= shadow_global[LaneWords-1:0];
-        pending_channel <= shadow_channel;
-        active_system   <= compose_system(shadow_global);
-        pending         <= '1;
-        timer           <= '0;
+        pending <= '1;
+        timer   <= '0;
       end else begin
         pending <= pending & ~applied;
         if (pending != '0 && !timed_out) begin
@@ -575,12 +672,9 @@ module hdq_ctrl_config
       end
 
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (applied[channel]) begin
-          active_channel[channel] <= next_channel[channel];
-        end
-        ch_restart[channel] <= apply_force[channel] || (apply_idle[channel] && front_end_changed(
-            next_channel[channel], active_channel[channel]
-        ));
+        ch_restart[channel] <= apply_force[channel] ||
+            (apply_idle[channel] &&
+             front_end_changed(next_channel[channel], active_channel[channel]));
       end
 
       force_apply   <= apply_force;
@@ -631,6 +725,9 @@ module hdq_ctrl_config
 
   assert property (@(posedge clk) disable iff (!rst_n) timed_out && !commit |=> pending == '0)
   else $error("hdq_ctrl_config: a channel is still pending after the time-out");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_corrected))
+  else $error("hdq_ctrl_config: corrections from more than one word in a cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && (write_global || write_channel_region)))
   else $error("hdq_ctrl_config: register write and commit in one cycle");

@@ -340,6 +340,7 @@ package hdq_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_ERROR_COUNTS = 12'h038;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_LANE_STATUS = 12'h03C;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_PATTERN_ERRORS_BASE = 12'h040;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_CONFIG_CORRECTIONS = 12'h054;
 
   localparam logic [APB_ADDR_WIDTH-1:0] REG_NORMAL_DEADTIME = 12'h080;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SAT_HOLDOFF = 12'h084;

@@ -22,6 +22,7 @@ rtl/hdq_sched_fifo.sv
 rtl/hdq_sched_poll.sv
 rtl/hdq_ctrl.sv
 rtl/hdq_ctrl_config.sv
+rtl/hdq_ctrl_tmr.sv
 rtl/hdq_secded_dec.sv
 rtl/hdq_secded_enc.sv
 rtl/hdq_top.sv

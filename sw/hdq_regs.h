@@ -34,6 +34,7 @@ extern "C" {
 #define HDQ_ERROR_COUNTS   0x038u
 #define HDQ_LANE_STATUS    0x03Cu
 #define HDQ_PATTERN_ERRORS(lane) (0x040u + 4u * (uint32_t)(lane))
+#define HDQ_CONFIG_CORRECTIONS   0x054u
 
 #define HDQ_ID_VALUE      0x48445141u
 #define HDQ_VERSION_VALUE 0x00010000u
@@ -72,7 +73,8 @@ extern "C" {
 #define HDQ_IRQ_COMMIT_DONE    0x00000020u
 #define HDQ_IRQ_COMMIT_FORCED  0x00000040u
 #define HDQ_IRQ_ENG_MERGED     0x00000080u
-#define HDQ_IRQ_ALL            0x000000FFu
+#define HDQ_IRQ_CONFIG_UPSET   0x00000100u
+#define HDQ_IRQ_ALL            0x000001FFu
 #define HDQ_IRQ_STATUS_RESET   0x00000000u
 #define HDQ_IRQ_MASK_RESET     0x00000000u
 
@@ -99,6 +101,10 @@ extern "C" {
 /* PATTERN_ERRORS(lane), saturating */
 #define HDQ_PATTERN_ERRORS_SHIFT 0u
 #define HDQ_PATTERN_ERRORS_MASK  0x0000FFFFu
+
+/* CONFIG_CORRECTIONS, configuration words corrected by the scrubber, saturating */
+#define HDQ_CONFIG_CORRECTIONS_SHIFT 0u
+#define HDQ_CONFIG_CORRECTIONS_MASK  0x0000FFFFu
 
 /*
  * Shadowed settings. A write lands in the shadow set and acts only after a

@@ -83,7 +83,7 @@ module tb;
     if (addr >= 'h0E0 && addr <= 'h0FC) return K_SHADOW;
     if (addr >= 'h040 && addr <= 'h04C) return K_RO;
     case (addr)
-      'h000, 'h004, 'h014, 'h018, 'h02C, 'h030, 'h034, 'h03C: return K_RO;
+      'h000, 'h004, 'h014, 'h018, 'h02C, 'h030, 'h034, 'h03C, 'h054: return K_RO;
       'h008, 'h020, 'h024, 'h028: return K_RW;
       'h00C, 'h010: return K_WO;
       'h01C: return K_W1C;
@@ -105,7 +105,7 @@ module tb;
     if (addr >= 'h0E0 && addr <= 'h0FC) return 32'h1FF;
     case (addr)
       'h008: return 32'hF1;
-      'h01C, 'h020: return 32'hFF;
+      'h01C, 'h020: return 32'h1FF;
       'h024, 'h028: return 32'hFF_FFFF;
       'h080, 'h084, 'h088, 'h08C: return 32'hFFFF;
       'h090: return 32'hFFFF_0073;
@@ -191,13 +191,34 @@ module tb;
   bit m_realign, m_flush, m_time_set;
   bit m_acq;
   bit [3:0] m_test_pattern;
-  bit [7:0] m_irq_status, m_irq_mask;
+  bit [8:0] m_irq_status, m_irq_mask;
   bit m_irq;
   bit [23:0] m_load_hi, m_load_lo, m_now_hi;
   bit [15:0] m_pattern[NUM_LANES];
   int unsigned m_stop_count;
   bit [NUM_CHANNELS-1:0] m_event_active;
   bit [NUM_LANES-1:0] m_align_prev;
+
+  // Triplicated words in the scrubber's order: shadow, pending, active
+  localparam int unsigned ChannelWords = 5;
+  localparam int unsigned LaneWords = 8;
+  localparam int unsigned WordShadowChannel = 32;
+  localparam int unsigned WordPendingLane = WordShadowChannel + NUM_CHANNELS * ChannelWords;
+  localparam int unsigned WordPendingChannel = WordPendingLane + LaneWords;
+  localparam int unsigned WordActiveChannel = WordPendingChannel + NUM_CHANNELS * ChannelWords;
+  localparam int unsigned WordActiveSystem = WordActiveChannel + NUM_CHANNELS;
+  localparam int unsigned ScrubWords = WordActiveSystem + 1;
+  localparam int unsigned ScrubPeriod = 217;
+
+  bit [ScrubWords-1:0] m_upset;
+  int unsigned m_scrub;
+  bit [15:0] m_corrections;
+  bit m_corrected_pulse;
+
+  // Copy probes and the upset request, filled in below the model
+  logic [ScrubWords-1:0] copies_agree;
+  event inject_event;
+  int unsigned inject_word, inject_copy, inject_bit;
 
   typedef struct {
     bit              busy;
@@ -222,6 +243,8 @@ module tb;
   int unsigned n_done, n_error[K_REMOTE+1], n_range_error, n_time_set_error, n_time_set_ok;
   int unsigned n_remote, n_max_wait, n_resets_mid, n_irq_rise, n_clear, n_strobe_partial;
   int unsigned n_first_cycle;
+  int unsigned n_upset_shadow, n_upset_pending, n_upset_active, n_corrected;
+  int unsigned n_race_write, n_race_commit, n_race_take, n_saturated;
 
   function automatic hdq_ch_cfg_t compose_channel(input int unsigned channel);
     hdq_ch_cfg_t c;
@@ -315,6 +338,10 @@ module tb;
     m_event_active = '0;
     m_align_prev = '0;
     m_access = '{default: 0};
+    m_upset = '0;
+    m_scrub = 0;
+    m_corrections = '0;
+    m_corrected_pulse = 0;
     remote_data.delete();
   endfunction
 
@@ -348,6 +375,7 @@ module tb;
       'h030: return 32'(time_now[23:0]);
       'h034: return pps_period;
       'h03C: return {24'd0, status.align_error, status.lane_locked};
+      'h054: return 32'(m_corrections);
       default: return 32'h0;
     endcase
   endfunction
@@ -356,7 +384,9 @@ module tb;
   task automatic model_step();
     bit [NUM_CHANNELS-1:0] idle_seen, apply_idle, apply_force;
     bit commit_now;
-    bit [7:0] irq_set, irq_clear;
+    bit [8:0] irq_set, irq_clear;
+    bit [ScrubWords-1:0] loaded;
+    bit [31:0] clear_bits;
     bit [3:0] test_pattern_next;
     bit stopped_now;
     hdq_ch_cfg_t next_ch;
@@ -366,6 +396,18 @@ module tb;
       if (apb_rsp.pready !== 1'b0) fail("PREADY high in reset");
       model_reset();
       return;
+    end
+
+    // Copies agree wherever no upset is outstanding, and the scrubber is where the order
+    // puts it
+    for (int word = 0; word < ScrubWords; word++) begin
+      if (copies_agree[word] !== !m_upset[word]) begin
+        fail($sformatf(
+             "word %0d: copies agree %0d with upset %0d", word, copies_agree[word], m_upset[word]));
+      end
+    end
+    if (int'(dut.u_config.scrub_index) != m_scrub) begin
+      fail($sformatf("scrubber at word %0d, expected %0d", dut.u_config.scrub_index, m_scrub));
     end
 
     // Outputs of this cycle
@@ -403,6 +445,7 @@ module tb;
     // APB: decode a new access, or check its completion
     commit_now = 0;
     irq_clear = '0;
+    loaded = '0;
     test_pattern_next = m_test_pattern;
     m_realign = 0;
     m_flush = 0;
@@ -449,7 +492,10 @@ module tb;
           case (kind_of(
               a
           ))
-            K_SHADOW: m_shadow[a/4] = merge(m_shadow[a/4], d, s) & field_mask(a);
+            K_SHADOW: begin
+              m_shadow[a/4] = merge(m_shadow[a/4], d, s) & field_mask(a);
+              loaded[shadow_word(a)] = 1;
+            end
             K_RW: begin
               bit [31:0] v = merge(read_value(a), d, s) & field_mask(a);
               case (a)
@@ -457,13 +503,16 @@ module tb;
                   test_pattern_next = v[7:4];
                   m_acq = v[0];
                 end
-                'h020:   m_irq_mask = v[7:0];
+                'h020:   m_irq_mask = v[8:0];
                 'h024:   m_load_hi = v[23:0];
                 'h028:   m_load_lo = v[23:0];
                 default: ;
               endcase
             end
-            K_W1C: if (s[0]) irq_clear = d[7:0];
+            K_W1C: begin
+              clear_bits = merge(0, d, s);
+              irq_clear  = clear_bits[8:0];
+            end
             K_WO: begin
               if (a == 'h00C && s[0] && d[0]) commit_now = 1;
               if (a == 'h010 && s[0]) begin
@@ -539,6 +588,7 @@ module tb;
           else n_no_restart++;
         end
         m_active_ch[ch] = next_ch;
+        loaded[WordActiveChannel+ch] = 1;
       end
     end
     m_force = apply_force;
@@ -554,6 +604,7 @@ module tb;
     irq_set[5] = m_done_pulse;
     irq_set[6] = m_forced_pulse;
     irq_set[7] = status.eng_merged;
+    irq_set[8] = m_corrected_pulse;
     m_align_prev = status.align_error;
 
     m_done_pulse = m_pending != 0 && (apply_idle | apply_force) != 0 &&
@@ -565,11 +616,29 @@ module tb;
       if (m_pending != 0) n_recommit++;
       n_commit++;
       m_pending_words = m_shadow;
+      for (int word = WordPendingLane; word < WordActiveChannel; word++) loaded[word] = 1;
+      loaded[WordActiveSystem] = 1;
       m_active_sys = compose_system();
       m_pending = '1;
       m_commit_cycle = cycle;
     end else begin
       m_pending &= ~(apply_idle | apply_force);
+    end
+
+    // Scrub of this cycle, which a load of the same word overrides
+    m_corrected_pulse = m_upset[m_scrub] && !loaded[m_scrub];
+    if (m_corrected_pulse) n_corrected++;
+    if (m_upset[m_scrub] && loaded[m_scrub]) begin
+      if (m_scrub < WordPendingLane) n_race_write++;
+      else if (m_scrub >= WordActiveChannel && m_scrub < WordActiveSystem) n_race_take++;
+      else n_race_commit++;
+    end
+    m_upset[m_scrub] = 0;
+    m_upset &= ~loaded;
+    m_scrub = (m_scrub + 1) % ScrubWords;
+    if (irq_set[8]) begin
+      if (m_corrections == 16'hFFFF) n_saturated++;
+      else m_corrections++;
     end
 
     m_irq = irq_next;
@@ -596,6 +665,149 @@ module tb;
   endtask
 
   always @(negedge clk) model_step();
+
+  // ---------------------------------------------------------------------------
+  // Triplicated words: copy probes and upsets
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned shadow_word(input int unsigned addr);
+    if (addr < 'h100) return (addr - 'h080) / 4;
+    return WordShadowChannel + (addr - 'h100) / 'h20 * ChannelWords + (addr & 'h1F) / 4;
+  endfunction
+
+  // Register behind a shadow or pending word
+  function automatic int unsigned word_address(input int unsigned word);
+    int unsigned index;
+    if (word < WordShadowChannel) return 'h080 + 4 * word;
+    if (word >= WordPendingLane && word < WordPendingChannel) begin
+      return 'h080 + 4 * (word - WordPendingLane);
+    end
+    index = (word < WordPendingLane) ? word - WordShadowChannel : word - WordPendingChannel;
+    return 'h100 + 'h20 * (index / ChannelWords) + 4 * (index % ChannelWords);
+  endfunction
+
+  function automatic int unsigned word_width(input int unsigned word);
+    if (word < WordActiveChannel) return 32;
+    if (word < WordActiveSystem) return $bits(hdq_ch_cfg_t);
+    return $bits(hdq_sys_cfg_t);
+  endfunction
+
+  // The active set keeps every bit of its structs, the others only their fields
+  function automatic bit stored_bit(input int unsigned word, input int unsigned bit_index);
+    bit [31:0] mask;
+    if (word >= WordActiveChannel) return bit_index < word_width(word);
+    mask = field_mask(word_address(word));
+    return mask[bit_index];
+  endfunction
+
+  function automatic int unsigned random_stored_bit(input int unsigned word);
+    int unsigned bit_index;
+    do bit_index = $urandom_range(word_width(word) - 1); while (!stored_bit(word, bit_index));
+    return bit_index;
+  endfunction
+
+  // Flips one bit of one copy. The copy keeps the value after the release, until its
+  // next load or scrub, as a real upset would.
+  `define TB_TMR_WORD(PATH, WORD, WIDTH) \
+  logic [WIDTH-1:0] upset_value; \
+  assign copies_agree[WORD] = PATH.copies[0] === PATH.copies[1] && \
+      PATH.copies[0] === PATH.copies[2]; \
+  always @(inject_event) begin \
+    if (inject_word == (WORD)) begin \
+      case (inject_copy) \
+        0: begin \
+          upset_value = PATH.copies[0]; \
+          upset_value[inject_bit] = ~upset_value[inject_bit]; \
+          force PATH.copies[0] = upset_value; \
+          release PATH.copies[0]; \
+        end \
+        1: begin \
+          upset_value = PATH.copies[1]; \
+          upset_value[inject_bit] = ~upset_value[inject_bit]; \
+          force PATH.copies[1] = upset_value; \
+          release PATH.copies[1]; \
+        end \
+        default: begin \
+          upset_value = PATH.copies[2]; \
+          upset_value[inject_bit] = ~upset_value[inject_bit]; \
+          force PATH.copies[2] = upset_value; \
+          release PATH.copies[2]; \
+        end \
+      endcase \
+    end \
+  end
+
+  for (genvar index = 0; index < 32; index++) begin : g_shadow_global
+    `TB_TMR_WORD(dut.u_config.g_shadow_global[index].u_word, index, 32)
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_shadow_channel
+    for (genvar index = 0; index < ChannelWords; index++) begin : g_word
+      `TB_TMR_WORD(dut.u_config.g_shadow_channel[channel].g_word[index].u_word,
+                   WordShadowChannel + channel * ChannelWords + index, 32)
+    end
+  end
+
+  for (genvar index = 0; index < LaneWords; index++) begin : g_pending_lane
+    `TB_TMR_WORD(dut.u_config.g_pending_lane[index].u_word, WordPendingLane + index, 32)
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_pending_channel
+    for (genvar index = 0; index < ChannelWords; index++) begin : g_word
+      `TB_TMR_WORD(dut.u_config.g_pending_channel[channel].g_word[index].u_word,
+                   WordPendingChannel + channel * ChannelWords + index, 32)
+    end
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_active_channel
+    `TB_TMR_WORD(dut.u_config.g_active_channel[channel].u_word, WordActiveChannel + channel, $bits(
+                 hdq_ch_cfg_t))
+  end
+
+  if (1) begin : g_active_system
+    `TB_TMR_WORD(dut.u_config.u_active_system, WordActiveSystem, $bits(hdq_sys_cfg_t))
+  end
+
+  // Upsets are placed just after a rising edge, so the model sees them in the same cycle
+  task automatic inject(input int unsigned word, input int unsigned copy,
+                        input int unsigned bit_index);
+    if (m_upset[word]) fail($sformatf("second upset in word %0d before its scrub", word));
+    if (!stored_bit(word, bit_index))
+      fail($sformatf("bit %0d of word %0d is not stored", bit_index, word));
+    inject_word = word;
+    inject_copy = copy;
+    inject_bit  = bit_index;
+    ->inject_event;
+    #0;
+    m_upset[word] = 1;
+    if (word < WordPendingLane) n_upset_shadow++;
+    else if (word < WordActiveChannel) n_upset_pending++;
+    else n_upset_active++;
+  endtask
+
+  task automatic random_upset();
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      automatic int unsigned word = $urandom_range(ScrubWords - 1);
+      if (!m_upset[word] && (word >= WordActiveChannel || field_mask(
+              word_address(word)
+          ) != 0)) begin
+        inject(word, $urandom_range(2), random_stored_bit(word));
+        return;
+      end
+    end
+  endtask
+
+  // Background upsets, at most one outstanding in a word
+  int unsigned upset_per_mille = 0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      #0.2;
+      if (rst_n && upset_per_mille != 0 && $urandom_range(999) < upset_per_mille) begin
+        random_upset();
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Counter read emulator, answering after one to three cycles
@@ -789,6 +1001,68 @@ module tb;
     if (!value[1]) fail("STOPPED not set after 80 quiet cycles");
   endtask
 
+  // Waits for the cycle in which the scrubber visits the word
+  task automatic wait_scrub(input int unsigned word);
+    do begin
+      @(posedge clk);
+      #0.2;
+    end while (m_scrub != word % ScrubWords);
+  endtask
+
+  task automatic expect_corrections(input bit [31:0] count_before, input int unsigned added,
+                                    input string what);
+    bit [31:0] after;
+    read_reg('h054, after);
+    if (after != count_before + added) begin
+      fail($sformatf(
+           "%s: CONFIG_CORRECTIONS went from %0d to %0d, expected +%0d",
+           what,
+           count_before,
+           after,
+           added
+           ));
+    end
+  endtask
+
+  // Upsets a copy right after its word was scrubbed, then checks that the scrubber has
+  // corrected it one period later and counted it once
+  task automatic upset_once(input int unsigned word, input int unsigned copy, input string what);
+    bit [31:0] count_before;
+    read_reg('h054, count_before);
+    wait_scrub(word + 1);
+    inject(word, copy, random_stored_bit(word));
+    idle_cycles(ScrubPeriod);
+    #0.2;
+    if (!copies_agree[word])
+      fail($sformatf("%s: copies differ a scrub period after the upset", what));
+    idle_cycles(4);
+    expect_corrections(count_before, 1, what);
+  endtask
+
+  // An upset ahead of a register write that lands offset cycles after the word's scrub
+  task automatic race_write(input int unsigned addr, input int offset);
+    bit [31:0] count_before;
+    int unsigned word = shadow_word(addr);
+    read_reg('h054, count_before);
+    wait_scrub(word + ScrubWords + offset - 3);
+    inject(word, $urandom_range(2), random_stored_bit(word));
+    write_reg(addr, pick_value(addr) & field_mask(addr));
+    idle_cycles(ScrubPeriod + 4);
+    expect_corrections(count_before, (offset > 0) ? 1 : 0, $sformatf(
+                       "write %0d cycles after the scrub", offset));
+  endtask
+
+  task automatic race_commit(input int unsigned word, input int offset);
+    bit [31:0] count_before;
+    read_reg('h054, count_before);
+    wait_scrub(word + ScrubWords + offset - 3);
+    inject(word, $urandom_range(2), random_stored_bit(word));
+    write_reg('h00C, 1);
+    idle_cycles(ScrubPeriod + 4);
+    expect_corrections(count_before, (offset > 0) ? 1 : 0, $sformatf(
+                       "COMMIT %0d cycles after the scrub", offset));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -805,6 +1079,7 @@ module tb;
     pps_period = 32'd450_000_000;
     model_reset();
     build_lists();
+    if (ScrubWords != ScrubPeriod) fail($sformatf("%0d words in the scrub order", ScrubWords));
 
     // An access in the first cycle after reset
     idle_cycles(5);
@@ -947,7 +1222,8 @@ module tb;
     write_reg('h01C, value);
     read_reg('h01C, value);
 
-    // Random traffic with idle samples and status events
+    // Random traffic with idle samples, status events and upsets
+    upset_per_mille = 20;
     idle_allowed = '1;
     idle_percent = 5;
     for (int i = 0; i < 4000; i++) begin
@@ -976,7 +1252,91 @@ module tb;
       random_access();
     end
 
+    // Upsets in every set of channel 9, each alone
+    upset_per_mille = 0;
+    idle_allowed = '1;
+    idle_percent = 50;
+    idle_cycles(ScrubPeriod + 300);
+    begin
+      automatic int unsigned thr9 = shadow_word('h100 + 'h20 * 9);
+      automatic int unsigned trim9 = WordPendingChannel + 9 * ChannelWords + 2;
+      automatic int unsigned active9 = WordActiveChannel + 9;
+      automatic bit [31:0] count_before;
+      automatic hdq_ch_cfg_t setting9 = cfg.ch[9];
+
+      // Active set, then another copy of the same word once corrected
+      upset_once(active9, 1, "active channel 9");
+      upset_once(active9, 2, "active channel 9, second copy");
+      upset_once(WordActiveSystem, 0, "active system");
+      if (cfg.ch[9] !== setting9) fail("channel 9 changed under upsets of its active copies");
+
+      // Shadow upset committed before its scrub
+      write_reg('h100 + 'h20 * 9, 32'h0123_0045);
+      read_reg('h054, count_before);
+      wait_scrub(thr9 + 1);
+      inject(thr9, 0, 5);
+      inject(thr9 - 1, 2, random_stored_bit(thr9 - 1));
+      read_reg('h100 + 'h20 * 9, value);
+      write_reg('h00C, 1);
+      wait (m_pending == 0);
+      idle_cycles(2);
+      if (cfg.ch[9].thr_lo !== 16'h0045 || cfg.ch[9].thr_hi !== 16'h0123) begin
+        fail($sformatf(
+             "channel 9 took thresholds %h and %h from an upset shadow",
+             cfg.ch[9].thr_hi,
+             cfg.ch[9].thr_lo
+             ));
+      end
+      idle_cycles(ScrubPeriod + 4);
+      expect_corrections(count_before, 2, "two shadow words");
+      upset_once(thr9, 2, "shadow CH_THR(9), second copy");
+
+      // Pending upset taken by a channel that waits for its idle sample
+      idle_allowed[9] = 0;
+      write_reg('h108 + 'h20 * 9, 32'h0000_1A5A);
+      write_reg('h00C, 1);
+      read_reg('h054, count_before);
+      wait_scrub(trim9 + 1);
+      inject(trim9, 0, 3);
+      idle_cycles(20);
+      read_reg('h018, value);
+      if (value[9] !== 1'b1) fail("channel 9 no longer pending");
+      idle_allowed[9] = 1;
+      wait (m_pending == 0);
+      idle_cycles(2);
+      if (cfg.ch[9].trim !== 14'h1A5A) fail($sformatf("channel 9 took trim %h", cfg.ch[9].trim));
+      idle_cycles(ScrubPeriod + 4);
+      expect_corrections(count_before, 1, "pending CH_TRIM(9)");
+      upset_once(trim9, 1, "pending CH_TRIM(9), second copy");
+    end
+
+    // Scrub against a register write and a COMMIT on the same word
+    for (int offset = -2; offset <= 2; offset++) race_write('h110 + 'h20 * 9, offset);
+    for (int offset = -1; offset <= 1; offset++) begin
+      race_commit(WordPendingChannel + 9 * ChannelWords, offset);
+      race_commit(WordActiveSystem, offset);
+    end
+
+    // Scrub against a channel taking the pending set, with the idle sample placed on the
+    // scrub cycle. The lane stream drops samples at random, so it may take a few tries.
+    for (int attempt = 0; attempt < 20 && n_race_take == 0; attempt++) begin
+      automatic int unsigned word = WordActiveChannel + 9;
+      idle_allowed[9] = 0;
+      write_reg('h104 + 'h20 * 9, 32'h4 | 32'($urandom_range(3)));
+      write_reg('h00C, 1);
+      wait (m_pending == 16'h0200);
+      do wait_scrub(word - 1); while (phase != 2'd1);
+      inject(word, $urandom_range(2), random_stored_bit(word));
+      idle_percent = 100;
+      idle_allowed[9] = 1;
+      wait (m_pending == 0);
+      idle_percent = 50;
+      idle_cycles(ScrubPeriod + 4);
+    end
+    if (cfg.ch[9].trim !== 14'h1A5A) fail("channel 9 lost its trim");
+
     // Commit time-out: channels 5 and 9 never report an idle sample
+    upset_per_mille = 2;
     idle_allowed = '1;
     idle_allowed[5] = 0;
     idle_allowed[9] = 0;
@@ -1008,6 +1368,27 @@ module tb;
     read_reg('h01C, value);
     if (value[6:5] != 2'b11) fail($sformatf("IRQ_STATUS %h after the time-out", value));
 
+    // The correction count saturates
+    upset_per_mille = 0;
+    idle_cycles(ScrubPeriod + 4);
+    @(posedge clk);
+    #0.2;
+    force dut.config_corrections = 16'hFFFE;
+    release dut.config_corrections;
+    m_corrections = 16'hFFFE;
+    upset_once(WordActiveChannel + 3, 0, "count one below saturation");
+    begin
+      automatic bit [31:0] count_before;
+      read_reg('h054, count_before);
+      wait_scrub(WordShadowChannel + 1);
+      inject(WordShadowChannel, 1, random_stored_bit(WordShadowChannel));
+      idle_cycles(ScrubPeriod + 4);
+      expect_corrections(count_before, 0, "saturated count");
+      if (count_before != 32'hFFFF)
+        fail($sformatf("CONFIG_CORRECTIONS %h, expected FFFF", count_before));
+    end
+    upset_per_mille = 20;
+
     // A little more traffic to close
     idle_allowed = '1;
     for (int i = 0; i < 300; i++) random_access();
@@ -1018,7 +1399,9 @@ module tb;
         n_no_restart == 0 || n_commit < 10 || n_recommit == 0 || n_done < 5 ||
         n_error[K_NONE] == 0 || n_error[K_RO] == 0 || n_error[K_REMOTE] == 0 ||
         n_range_error == 0 || n_time_set_error == 0 || n_time_set_ok == 0 || n_remote < 20 ||
-        n_resets_mid == 0 || n_irq_rise == 0 || n_clear == 0 || n_strobe_partial == 0) begin
+        n_resets_mid == 0 || n_irq_rise == 0 || n_clear == 0 || n_strobe_partial == 0 ||
+        n_upset_shadow < 10 || n_upset_pending < 10 || n_upset_active < 10 || n_corrected < 30 ||
+        n_race_write == 0 || n_race_commit == 0 || n_race_take == 0 || n_saturated == 0) begin
       fail("a scenario was not reached");
     end
     $display("applies %0d (restart %0d, none %0d), forced %0d, commits %0d (again %0d)",
@@ -1027,6 +1410,10 @@ module tb;
              n_error[K_NONE], n_error[K_RO], n_error[K_REMOTE], n_range_error, n_time_set_error);
     $display("counter reads %0d (4 wait states %0d), resets %0d, irq rises %0d, clears %0d",
              n_remote, n_max_wait, n_resets_mid, n_irq_rise, n_clear);
+    $display("upsets: shadow %0d, pending %0d, active %0d, corrected %0d, saturated %0d",
+             n_upset_shadow, n_upset_pending, n_upset_active, n_corrected, n_saturated);
+    $display("scrub races: write %0d, commit %0d, take %0d", n_race_write, n_race_commit,
+             n_race_take);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
