@@ -707,8 +707,16 @@ periods) of the COMMIT takes the set by force. ``force_apply`` and
 with FORCED. ``commit_done`` is raised when the last pending channel applies,
 ``commit_forced`` on each forced apply.
 
-Triplication with vote and scrub is not built. All settings in use come out of
-``hdq_ctrl_config``, so the copies can be added there alone.
+Every word of the shadow, pending and active sets is an ``hdq_ctrl_tmr``
+word of three copies with a bitwise majority on its output, 217 words in all.
+Loads write all three copies, and a scrub index visits one word a cycle,
+rewrites its copies with the vote and reports a correction when they
+differed. Because the copies are equal from reset, synthesis would merge them
+back into one flop, so the word's ``always_ff`` block carries ``(* keep *)``.
+Putting the attribute on the variable instead also kept unused configuration
+bits. The copies add about 14,000 flops. The scrub index, the correction
+counter and the interrupt bits are single copies, and the logic that feeds the
+three copies is shared.
 
 Status
 ~~~~~~
@@ -806,7 +814,6 @@ makes the baseline reacquire without a shaper restart.
 Not built yet
 -------------
 
-Pairing, the constant-fraction timing and the triplication of the
-configuration are specified but not built. The veto stage passes every report
-through unpaired, every event carries NO_CFD with fraction 0, and
-``hdq_ctrl_config`` holds one copy of each set.
+Pairing and the constant-fraction timing are specified but not built. The
+veto stage passes every report through unpaired, and every event carries
+NO_CFD with fraction 0.

@@ -130,9 +130,9 @@ Second review
    * - An upset in the unprotected shadow set is committed into all three
        active copies.
      - wrong configuration
-     - Shadow, pending and active sets are all triplicated and scrubbed. This
-       is specified and not built yet.
-     - known issue
+     - Shadow, pending and active sets are all triplicated, voted and
+       scrubbed.
+     - ``unit_ctrl`` (upsets in each set, committed before their scrub)
    * - TIME_SET with events in the buffer makes software place them in the
        wrong wrap, and a load backwards makes tags decrease.
      - wrong result

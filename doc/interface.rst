@@ -783,12 +783,23 @@ restarts from a zero history. The channel is not live until both have settled
 
 Reads of a shadowed register return the shadow value.
 
-Triplication (not built yet). The shadow, pending and active sets are each
-held in three copies. Every bit used is the majority of its three copies, and
-a scrubber walks every word of the three sets, rewrites all copies with the
-voted value and counts each correction. A single
-upset in any set therefore never reaches a channel, even when that set is
-committed later.
+Triplication. The shadow, pending and active sets are each held in three
+copies, and every bit in use is the majority of its three copies. A register
+write, a COMMIT and a channel's take of the pending set write all three copies
+of the words they load, and reads return the voted value. A scrubber visits
+one word a cycle and rewrites its three copies with their vote. After reset
+it starts at the shadow word of 0x080. It takes the shadow words in address
+order (0x080 to 0x0FC, the unused addresses included, then the registers of
+channel 0 to 15), then the pending words in the same order (0x080 to 0x09C,
+then the channel registers), then the active settings of channel 0 to 15 and
+last the system settings. That is 217 words, so every word is visited once
+every 217 cycles. A word whose copies differed is counted in
+``CONFIG_CORRECTIONS`` and sets ``IRQ_STATUS.CONFIG_UPSET`` two cycles after
+its scrub cycle. When a register write, a COMMIT or a channel's take loads a
+word in its scrub cycle, the load wins and the scrub of that word counts
+nothing. A single upset in any set therefore never reaches a channel, even
+when that set is committed later. Two upsets of the same bit in different
+copies within one scrub period are not corrected.
 
 Commands
 ~~~~~~~~
@@ -878,11 +889,12 @@ Global registers
      - IRQ_STATUS
      - W1C
      - 0 ALIGN_ERROR, 1 PATTERN_ERROR, 2 TIME_FIFO_DROP, 3 SINGLE_ERROR,
-       4 DOUBLE_ERROR, 5 COMMIT_DONE, 6 COMMIT_FORCED, 7 ENG_MERGED (all 0)
+       4 DOUBLE_ERROR, 5 COMMIT_DONE, 6 COMMIT_FORCED, 7 ENG_MERGED,
+       8 CONFIG_UPSET (all 0)
    * - 0x020
      - IRQ_MASK
      - RW
-     - 7:0 (0)
+     - 8:0 (0)
    * - 0x024
      - TIME_LOAD_HI
      - RW
@@ -916,6 +928,10 @@ Global registers
      - PATTERN_ERRORS(L)
      - RO
      - 15:0 mismatches in test-pattern mode, lane L
+   * - 0x054
+     - CONFIG_CORRECTIONS
+     - RO
+     - 15:0 configuration words corrected by the scrubber, saturating (0)
 
 Shadowed settings
 ~~~~~~~~~~~~~~~~~

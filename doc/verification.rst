@@ -133,8 +133,12 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        samples
      - each response, register value, command, apply, restart, interrupt
        and the commit time-out, including an access in the first cycle after
-       reset and resets in mid-traffic
-     - cycle model of the register map and the commit
+       reset and resets in mid-traffic; upsets forced into one copy of
+       shadow, pending and active words (channel 9's threshold committed
+       before its scrub), random upsets under traffic, and a scrub meeting a
+       write, a COMMIT and a channel's take: the voted setting, the copies
+       after one scrub period, CONFIG_CORRECTIONS and CONFIG_UPSET
+     - cycle model of the register map, the commit and the scrubber
    * - ``unit_ram_sp``
      - the behavioral ``hdq_ram_sp`` at 4,096 x 72, 4,096 x 18 and 256 x 128
        with random reads and writes
@@ -322,10 +326,8 @@ its model check.
 
 Planned tests for parts not built yet:
 
-* ``config_upset``: flip one bit of the shadow, the pending and then the
-  active set of channel 9 in turn, commit, and check that the channel keeps
-  its setting, that the scrubber corrects the copy and counts it. It waits for
-  the triplication of the configuration.
+* ``config_upset``: the same upsets as ``unit_ctrl`` at the top level, with
+  pulses on channel 9 checked against the model. It is not written yet.
 * ``cfd_timing``: pulses at every 1/16 sample offset, checked against the
   model's constant-fraction time. It waits for the CFD.
 

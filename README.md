@@ -81,6 +81,9 @@ Each feature below is built and passes the tests named in
   consistent group read, and engineering packets on a programmable period.
 - An APB4 register file with shadow, commit per channel at its first idle
   sample, a commit time-out, commands, status and an interrupt.
+- Shadow, pending and active configuration held in three copies each, with
+  a majority vote on every bit and a scrubber that corrects and counts
+  upsets.
 
 ## Measured results
 
@@ -106,9 +109,6 @@ synthesized netlist (`make test GATE=1`) were not run on this revision.
   fails (listed in `dv/tests/known_issues.list`).
 - The constant-fraction timing is specified but not built. Every event carries
   the NO_CFD flag and fraction 0, so its time is the open sample.
-- Triplication of the shadow, pending and active configuration, with vote and
-  scrub, is specified but not built. A single upset in a configuration flop
-  reaches the channel.
 - Planted fault m025 is waived: it is equivalent by reading, and its
   equivalence proof did not finish (`dv/mutants/waivers.list`).
 - The event buffer proof is bounded (depth 20 at 4 entries, 24 at 8 entries);
