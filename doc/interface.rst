@@ -177,8 +177,10 @@ lanes 0 and 1 are delayed by one cycle, and the samples whose latest markers
 are at cycle 108 have index 0.
 
 After lock, a marker on any lane at a phase other than its locked one sets
-that lane's bit in ``LANE_STATUS.ALIGN_ERROR`` and ``IRQ_STATUS.ALIGN_ERROR``.
-The lane keeps its lock, and REALIGN relocks. While a lane's ``adc_valid`` is
+that lane's bit in ``LANE_STATUS.ALIGN_ERROR``, which holds until REALIGN.
+``IRQ_STATUS.ALIGN_ERROR`` is set when a lane's bit goes from 0 to 1, so
+further bad markers on that lane before a REALIGN raise no new interrupt. The
+lane keeps its lock, and REALIGN relocks. While a lane's ``adc_valid`` is
 low or the lane is not locked its samples are invalid and its channels are
 not live. During a relock the sample counter keeps counting on the old period
 boundaries, and the period in which the new lock takes hold can be shorter or
