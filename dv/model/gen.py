@@ -393,6 +393,38 @@ def eng_period_change(seed):
     plan.params.update({"samples_per_ms": SAMPLES_PER_MS})
     return plan
 
+def commit_during_pending_report(seed):
+    # the commit comes after the close, long before the report point
+    first = FIRST_PULSE
+    plan = Plan(first + 5000, pulses=[(3, first, 2000.0), (3, first + 2000, 500.0), (3, first + 3000, 2500.0)])
+    plan.params.update({"first": first, "commit_at": first + 400, "below_new": first + 2000,
+                        "probe": first + 3000})
+    return plan
+
+
+def veto_mask_change(seed):
+    # detector 4 against CPD 15 in both orders, then channel 9 joining the mask
+    first = FIRST_PULSE
+    pulses = [(4, first, 12000.0), (15, first + 20, 300.0),
+              (15, first + 1700, 300.0), (15, first + 1980, 300.0), (4, first + 2000, 2000.0),
+              (9, first + 3000, 2000.0), (15, first + 3010, 300.0)]
+    plan = Plan(first + 5000, pulses=pulses)
+    plan.params.update({"first": first})
+    return plan
+
+
+def commit_forced_report(seed):
+    # Square pulses on channel 2 whose low gaps last exactly FALL_QUAL (200)
+    # samples, so the channel is never idle and every pulse is an event.
+    first, high, low, count = FIRST_PULSE, 3000, 200, 46
+    period = high + low
+    plan = Plan(first + count * period + 6000)
+    for index in range(count):
+        plan.step(2, first + index * period, first + index * period + high, 1000)
+    plan.params.update({"first": first, "period": period, "commit_at": first + 5000,
+                        "train_end": first + count * period})
+    return plan
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

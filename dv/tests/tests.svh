@@ -34,6 +34,9 @@ localparam longint SamplesPerMs = 112_500;
 `include "reset_loses_events.svh"
 `include "acq_disable_open_event.svh"
 `include "eng_period_change.svh"
+`include "commit_during_pending_report.svh"
+`include "veto_mask_change.svh"
+`include "commit_forced_report.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -84,6 +87,9 @@ bit test_claimed;
 `HDQ_TEST(reset_loses_events, reset_loses_events)
 `HDQ_TEST(acq_disable_open_event, acq_disable_open_event)
 `HDQ_TEST(eng_period_change, eng_period_change)
+`HDQ_TEST(commit_during_pending_report, commit_during_pending_report)
+`HDQ_TEST(veto_mask_change, veto_mask_change)
+`HDQ_TEST(commit_forced_report, commit_forced_report)
 
 `undef HDQ_TEST
 

@@ -2,7 +2,7 @@
 
 from __future__ import annotations
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -68,6 +68,8 @@ class ChannelResult:
     baseline: np.ndarray
     applied: list
     doubts: list = field(default_factory=list)
+    qualified: np.ndarray | None = None
+    undecided: list = field(default_factory=list)
 
 
 def _spans_mask(length: int, spans) -> np.ndarray:
@@ -181,6 +183,7 @@ class ChannelModel:
         self.origin = 0
         self.rejected: set[int] = set()
         self.doubts: list[str] = []
+        self.undecided: list[str] = []
         # the other reading of a load on a block end: the ended block runs on
         # to the next multiple and is rejected with those samples
         self.merge_at_load = merge_at_load
@@ -203,6 +206,7 @@ class ChannelModel:
         self.last_report = -1
 
         self.opens: list[tuple[int, bool]] = []
+        self.open_qualified: list[int] = []
         self.open_spans: list[tuple[int, int]] = []
         self.dead_spans: list[tuple[int, int]] = []
         self.await_spans: list[tuple[int, int]] = []
@@ -512,14 +516,14 @@ class ChannelModel:
                 if stop_when_quiet:
                     if quiet_at is None:
                         quiet_at = np.flatnonzero(valid & ~above & ~sat & ~holdoff)
-                    frm = max(i, self.dead_end - pos, self.guard_end - pos)
+                    frm = max(i, self.dead_end - pos, self.guard_end - pos, self.last_report + 1 - pos)
                     k = np.searchsorted(quiet_at, frm)
                     if k < len(quiet_at):
                         stops.append((int(quiet_at[k]), "quiet"))
                 if self.pending is not None and self.pending.sample < stop:
                     if idle_at is None:
                         idle_at = np.flatnonzero(valid & ~above & ~holdoff)
-                    frm = max(i, self.dead_end - pos, self.pending.sample - pos)
+                    frm = max(i, self.dead_end - pos, self.pending.sample - pos, self.last_report + 1 - pos)
                     k = np.searchsorted(idle_at, frm)
                     if k < len(idle_at):
                         stops.append((int(idle_at[k]), "land"))
@@ -572,6 +576,7 @@ class ChannelModel:
         self.rise_count = 0
         self.fall_count = 0
         self.opens.append((opened, self.is_event))
+        self.open_qualified.append(qualified)
 
     def _close(self, close: int, last: int, forced: bool) -> None:
         cfg = self.tcfg
@@ -658,9 +663,18 @@ class ChannelModel:
     def _force_apply(self, sample: int) -> None:
         """The commit time-out: close what is open, end dead time and hold-off, restart."""
         last = sample - 1
+        new = self.pending.config
+        if self.last_report >= sample:
+            self.undecided.append(f"channel {self.channel}: the commit time-out at sample {sample} meets an event that awaits its report at {self.last_report}, and which set reports it is not specified")
         if self.trig_open:
             if self.is_event:
                 self._close(last, last, True)
+                # The forced report is classified and scaled with the new set.
+                event = self.events[-1]
+                old = event.config
+                if any(getattr(old, name) != getattr(new, name) for name in ("peak_delay", "pileup_guard", "veto_window", "rise_qual")):
+                    self.undecided.append(f"channel {self.channel}: the event forced at sample {sample} changes PEAK_DELAY, PILEUP_GUARD, VETO_WINDOW or RISE_QUAL, and which set places its report is not specified")
+                event.config = replace(old, normal_deadtime=new.normal_deadtime, energy_shift=new.energy_shift)
             else:
                 self._close(last, last, False)
         self.dead_end = min(self.dead_end, sample)
@@ -719,6 +733,7 @@ class ChannelModel:
                 and self.rise_count == 0
                 and pos >= self.dead_end
                 and pos >= self.guard_end
+                and pos > self.last_report
                 and not self.holdoff[pos]
             )
             if quiet:
@@ -812,4 +827,6 @@ class ChannelModel:
             baseline=self.b_used,
             applied=self.applied,
             doubts=self.doubts,
+            qualified=np.array(self.open_qualified, dtype=np.int64),
+            undecided=self.undecided,
         )

@@ -599,8 +599,9 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     for result in results:
         result.valid = valid[result.channel]
         notes += [f"{doubt}, and the two readings of such a load predict differently" for doubt in result.doubts]
+        notes += result.undecided
 
-    reports = [report for report in _reports(results, timeline, system_changes, scale, samples) if report.cycle < stop]
+    reports = [report for report in _reports(results, timeline, system_changes, scale, samples, notes) if report.cycle < stop]
     admitted, decisions, flush_losses = _admission(reports, departures, system_changes, release, notes, flushes)
     time_packets, time_queue = _time_packets(inputs, timeline, samples, scale, stop)
     expected = Expected(
@@ -673,7 +674,7 @@ def _filter_config_at(result: ChannelResult, sample: int):
     return cfg
 
 
-def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, scale: TimeScale, samples: int) -> list[Report]:
+def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, scale: TimeScale, samples: int, notes: list) -> list[Report]:
     reports = []
     for result in results:
         for event in result.events:
@@ -683,24 +684,52 @@ def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, s
             reports.append(Report(event.channel, event, cycle))
     reports.sort(key=lambda report: (report.cycle, report.channel // NUM_SLOTS))
 
-    cpd_opens = {}
+    # every Schmitt open by the sample at which it qualified
+    qualified = {}
     for result in results:
-        opens = result.opens[:, 0] if len(result.opens) else np.zeros(0, dtype=np.int64)
-        keep = np.array([_filter_config_at(result, int(sample)).enable for sample in opens], dtype=bool)
-        cpd_opens[result.channel] = np.sort(opens[keep]) if len(opens) else opens
+        samples_of = result.qualified if result.qualified is not None and len(result.qualified) else np.zeros(0, dtype=np.int64)
+        qualified[result.channel] = np.sort(samples_of)
+    by_channel = {result.channel: result for result in results}
+    ever_cpd = 0
+    for _, system in system_changes:
+        ever_cpd |= system.cpd_mask
+
+    def period_setting(sample, name):
+        """A system setting over the four port cycles of one sample period, None if it changes inside."""
+        first = timeline.edge_of(sample)
+        values = {getattr(_system_at(system_changes, first + phase), name) for phase in range(CYCLES_PER_SAMPLE)}
+        return values.pop() if len(values) == 1 else None
 
     for report in reports:
         system = _system_at(system_changes, report.cycle)
         event = report.event
+        report_edge = timeline.edge_of(event.report, event.channel % NUM_SLOTS)
+        at_point = _system_at(system_changes, report_edge)
+        if (at_point.cpd_mask >> report.channel & 1, at_point.veto_discard) != (system.cpd_mask >> report.channel & 1, system.veto_discard):
+            notes.append(f"channel {report.channel}: CPD_MASK or VETO.ACTION changes between the report point of the event opened at {event.open} and its admission, and which one is the report is not specified")
         if not system.cpd_mask >> report.channel & 1:
             window = event.config.veto_window
             for channel in range(NUM_CHANNELS):
-                if system.cpd_mask >> channel & 1:
-                    opens = cpd_opens[channel]
-                    low, high = np.searchsorted(opens, event.open - window), np.searchsorted(opens, event.open + window, side="right")
-                    if high > low:
+                if not ever_cpd >> channel & 1:
+                    continue
+                opens = qualified[channel]
+                low, high = np.searchsorted(opens, event.qualified - window), np.searchsorted(opens, event.qualified + window, side="right")
+                for cpd_qualified in opens[low:high]:
+                    later = max(int(cpd_qualified), event.qualified)
+                    mask = period_setting(later, "cpd_mask")
+                    if mask is None:
+                        notes.append(f"CPD_MASK changes inside sample period {later}, where the veto of the event of channel {report.channel} opened at {event.open} is decided")
+                        continue
+                    if not mask >> channel & 1:
+                        continue
+                    if channel == report.channel:
+                        notes.append(f"channel {report.channel} is in CPD_MASK when its own open qualifies at {later} and out of it at the report, and whether its own open vetoes it is not specified")
+                        continue
+                    if _filter_config_at(by_channel[channel], later).enable:
                         report.vetoed = True
                         break
+                if report.vetoed:
+                    break
         report.discarded = report.vetoed and system.veto_discard
         report.packet = packets.Event(
             channel=event.channel,

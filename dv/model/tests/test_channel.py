@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 
 from hdq_model import adc, config
-from hdq_model.channel import ChannelModel
+from hdq_model.channel import ChannelModel, Commit
 
 NEVER = 1 << 62
 
@@ -95,7 +95,7 @@ def reference_channel(code, over_range, valid, acq, cfg, loads=()):
         closed_before = not trig_open
         eventable[n] = bool(valid[n] and cfg.enable and acq[n] and settled and closed_before and n >= dead_end and n > last_report and not holdoff)
         live[n] = eventable[n] and not above
-        idle = closed_before and not above and n >= dead_end and not holdoff
+        idle = closed_before and not above and n >= dead_end and n > last_report and not holdoff
         gate = sat[n] or not idle or n < guard_end
 
         forced_now = False
@@ -274,3 +274,38 @@ def test_load_on_a_block_end_has_two_readings():
     split = ChannelModel(0, code, over_range, valid, acq, cfg, loads=loads).run()
     assert split.doubts and not merged.doubts
     assert not np.array_equal(split.baseline, merged.baseline)
+
+
+def square_record(samples, pulses, level=1000):
+    code = np.full(samples, 1000, dtype=np.int64)
+    for start, length in pulses:
+        code[start : start + length] += level
+    return code, np.zeros(samples, dtype=bool), np.ones(samples, dtype=bool), np.ones(samples, dtype=bool)
+
+
+SQUARE = config.ChannelConfig(mode=config.MODE_FIXED, thr_lo=1400, thr_hi=1600, fast_shift=0, rise_qual=2, fall_qual=4, normal_deadtime=16)
+
+
+def test_commit_waits_for_the_report():
+    code, over_range, valid, acq = square_record(1500, [(600, 30)])
+    cfg = replace(SQUARE, peak_delay=200)
+    new = replace(cfg, peak_delay=10, thr_hi=1700)
+    result = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, new)]).run()
+    (event,) = result.events
+    assert event.report == 600 + 200 + 8 and event.config.peak_delay == 200
+    assert [sample for sample, *_ in result.applied[1:]] == [event.report + 1]
+
+
+def test_forced_report_takes_the_new_set():
+    code, over_range, valid, acq = square_record(1500, [(600, 700)])
+    cfg = replace(SQUARE, normal_deadtime=2000)
+    new = replace(cfg, normal_deadtime=16, energy_shift=2)
+    result = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(700, new, timeout=900)]).run()
+    event = result.events[0]
+    assert event.forced and event.close == 899 and not result.undecided
+    assert event.event_class == 1
+    # the same event without the time-out, read with ENERGY_SHIFT 2
+    alone = ChannelModel(0, code, over_range, valid, acq, replace(cfg, energy_shift=2)).run()
+    assert alone.events[0].energy == event.energy > 0
+    moved = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(700, replace(new, peak_delay=50), timeout=900)]).run()
+    assert moved.undecided

@@ -348,3 +348,41 @@ def test_eng_period_change_on_a_boundary_is_undecided():
     notes = []
     model._eng_ticks(_eng_changes((61, 2), (timeline.edge_of(ms) - 1, 1)), timeline, timeline.edge_of(3 * ms), notes)
     assert any("ENG_PERIOD" in note for note in notes)
+
+
+VETO_PULSES = (
+    (5, 4000.0, 6000.0), (15, 4020.0, 300.0),
+    (15, 5700.0, 300.0), (15, 5980.0, 300.0), (5, 6000.0, 2000.0),
+    (9, 7000.0, 2000.0), (15, 7010.0, 300.0),
+)
+
+
+def _mask_commit(cycle, mask):
+    return f"{cycle} APBW 0a0 {mask:08x} f 0 0\n{cycle + 4} APBW 00c 00000001 f 0 0\n"
+
+
+def test_veto_takes_the_mask_of_the_later_open_and_exempts_at_the_report(tmp_path):
+    window = "44 APBW 09c 00000032 f 0 0\n48 APBW 00c 00000001 f 0 0\n"
+    write_run(tmp_path, window, pulses=VETO_PULSES)
+    plain = run_model(tmp_path, workers=1)
+    edge = plain.timeline.edge_of
+    qualified = {channel: [int(q) for q in plain.channels[channel].qualified] for channel in (5, 9, 15)}
+    reports = {(r.channel, int(round(r.event.open, -1))): r.event for r in plain.reports}
+    cpd = 1 << 15
+    q5a, q15a = (min(q for q in qualified[channel] if q > 4000) for channel in (5, 15))
+    q15b, q5b = (min(q for q in qualified[channel] if q > 5970) for channel in (15, 5))
+    # mask added between the opens of each pair, CPD first in the second pair
+    steps = [
+        (edge((q5a + q15a) // 2), cpd),
+        (edge(reports[15, 4020].report + 12), 0),
+        (edge(reports[15, 5700].report + 12), cpd),
+        (edge((q15b + q5b) // 2), 0),
+        (edge(q5b + 3), cpd),
+        (edge(reports[9, 7000].qualified + 20), cpd | 1 << 9),
+    ]
+    assert reports[15, 4020].report + 12 < reports[5, 4000].report and q5b + 3 < reports[5, 6000].report
+    write_run(tmp_path, window + "".join(_mask_commit(cycle - 5, mask) for cycle, mask in steps), pulses=VETO_PULSES)
+    expected = run_model(tmp_path, workers=1)
+    assert not expected.notes
+    vetoed = {(r.channel, int(round(r.event.open, -1))): r.vetoed for r in expected.reports}
+    assert vetoed == {(5, 4000): True, (15, 4020): False, (15, 5700): False, (5, 6000): False, (9, 7000): False, (15, 7010): False}
