@@ -333,7 +333,10 @@ qualifies puts it in the event's dead time),
 awaits its report, and ``n`` is outside every saturation hold-off.
 ``LIVE(ch)`` counts live samples.
 
-Clearing ``CTRL.ACQ_EN`` stops new events only. An
+A write to ``CTRL.ACQ_EN`` acts on every channel from the first sample
+period that starts after the cycle following the write, so each sample sees
+the value in force when the ports took it. Clearing ``CTRL.ACQ_EN`` stops new
+events only. An
 event already open runs to its close and is reported, admitted and sent as
 usual, and buffered events keep leaving, so ``STATUS.STOPPED`` sets only
 after the last of them has left the stream.
