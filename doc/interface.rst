@@ -831,8 +831,9 @@ APB access
 Register reads and writes take one wait state, so ``pready`` rises in the
 second cycle of the access phase. Counter reads (``0x400`` to ``0x7FF``) and
 ``ERROR_COUNTS`` take three wait states. A read takes its value, and a group
-read latches its group, in the first cycle of the access phase. ``pprot`` is
-ignored.
+read latches its group, in the first cycle of the access phase. A read of
+``TIME_NOW_LO`` returns the sample counter as it stood three cycles before
+that, like the counters (see Counters). ``pprot`` is ignored.
 ``pstrb`` selects the bytes written. PSLVERR is returned, and nothing changes,
 for:
 
