@@ -112,4 +112,73 @@ module hdq_lane
       .report(report)
   );
 
+`ifndef SYNTHESIS
+  // Report point
+  //
+  // We count samples from each event open on the status stream, independently of
+  // the trigger's own ages. A report must wait at least VETO_WINDOW samples after
+  // the qualifying sample and reach o + PEAK_DELAY + PILEUP_GUARD, where the open
+  // o lies RISE_QUAL - 1 samples before that sample. Forced closes are left out,
+  // because a forced apply reports at once and the trigger flags a close at
+  // MAX_DURATION the same way.
+  localparam int unsigned OpenAgeWidth = 16;
+  localparam int unsigned StatusToReport = 5;
+  localparam logic [OpenAgeWidth-1:0] OpenAgeMax = '1;
+
+  logic        [     NUM_SLOTS-1:0][OpenAgeWidth-1:0] open_age;
+  logic        [StatusToReport-1:0]                   status_valid_last;
+  logic        [StatusToReport-1:0][  SLOT_WIDTH-1:0] status_slot_last;
+  int unsigned                                        veto_window;
+  int unsigned                                        rise_qual;
+  int unsigned                                        pileup_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_age <= {NUM_SLOTS{OpenAgeMax}};
+    end else if (status.valid) begin
+      if (status.event_open) begin
+        open_age[status.slot] <= '0;
+      end else if (open_age[status.slot] != OpenAgeMax) begin
+        open_age[status.slot] <= open_age[status.slot] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_valid_last <= '0;
+      status_slot_last  <= '0;
+    end else begin
+      status_valid_last <= {status_valid_last[StatusToReport-2:0], status.valid};
+      status_slot_last  <= {status_slot_last[StatusToReport-2:0], status.slot};
+    end
+  end
+
+  assign veto_window = 32'(cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)].veto_window);
+  assign rise_qual = 32'(cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)].rise_qual);
+  assign pileup_end = 32'(cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)].peak_delay)
+                    + 32'(cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)].pileup_guard);
+
+  a_report_after_veto_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig.valid && trig.report && !trig.forced_close |-> 32'(open_age[trig.slot]) >= veto_window)
+  else
+    $error(
+        "hdq_lane: slot %0d reported %0d samples after its open", trig.slot, open_age[trig.slot]
+    );
+
+  a_report_after_pileup_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig.valid && trig.report && !trig.forced_close
+      |-> 32'(open_age[trig.slot]) + rise_qual >= pileup_end + 1)
+  else $error("hdq_lane: slot %0d reported before its pile-up window ended", trig.slot);
+
+  // Reports leave on the common phase of their slot, which the veto delay relies on
+  a_report_on_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    report.valid |-> status_valid_last[StatusToReport-1] && report.event_data.channel
+      == CHANNEL_WIDTH'(LANE * NUM_SLOTS) + CHANNEL_WIDTH'(status_slot_last[StatusToReport-1]))
+  else $error("hdq_lane: report of channel %0d off its slot", report.event_data.channel);
+`endif
+
 endmodule

@@ -163,23 +163,35 @@ module hdq_pairveto
     end
   end
 
-  // Verdict of each channel's current event
-  logic [NUM_CHANNELS-1:0]                  veto_state;
+  // Verdicts, two entries a channel
+  //
+  // With a short rise qualification a channel can open its next event in the
+  // sample after its report, while that report is still in the delay below. Each
+  // open therefore writes the entry after the previous one and each report reads
+  // the oldest, so the next event cannot overwrite a verdict still on its way.
+  localparam int unsigned NumEntries = 2;
+
+  logic [NUM_CHANNELS-1:0][ NumEntries-1:0] verdict;
+  logic [NUM_CHANNELS-1:0]                  open_entry;
+  logic [NUM_CHANNELS-1:0]                  report_entry;
   logic [NUM_CHANNELS-1:0][WindowWidth-1:0] countdown;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      veto_state <= '0;
+      verdict    <= '0;
+      open_entry <= '0;
       countdown  <= '0;
     end else if (min_done) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         if (min_event[channel]) begin
-          veto_state[channel] <= SinceWidth'(cfg.ch[channel].veto_window) >= min_since;
-          countdown[channel]  <= cfg.ch[channel].veto_window;
+          verdict[channel][open_entry[channel]] <=
+              SinceWidth'(cfg.ch[channel].veto_window) >= min_since;
+          countdown[channel] <= cfg.ch[channel].veto_window;
+          open_entry[channel] <= !open_entry[channel];
         end else if (countdown[channel] != '0) begin
           countdown[channel] <= countdown[channel] - 1'b1;
           if (min_cpd_open) begin
-            veto_state[channel] <= 1'b1;
+            verdict[channel][!open_entry[channel]] <= 1'b1;
           end
         end
       end
@@ -216,6 +228,7 @@ module hdq_pairveto
     if (!rst_n) begin
       admit_report <= '0;
       vetoed_inc   <= '0;
+      report_entry <= '0;
     end else begin
       vetoed_inc <= '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -223,15 +236,16 @@ module hdq_pairveto
         hdq_event_t                     incoming_event;
         logic       [CHANNEL_WIDTH-1:0] channel;
         logic                           vetoed;
-        incoming       = delay_valid[REPORT_DELAY][lane];
+        incoming = delay_valid[REPORT_DELAY][lane];
         incoming_event = delay_event[REPORT_DELAY][lane];
-        channel        = incoming_event.channel;
-        vetoed         = incoming && veto_state[channel] && !cfg.sys.cpd_mask[channel];
+        channel = incoming_event.channel;
+        vetoed = incoming && verdict[channel][report_entry[channel]] && !cfg.sys.cpd_mask[channel];
 
         admit_report[lane].valid <= incoming && !(vetoed && cfg.sys.veto_discard);
         if (incoming) begin
           admit_report[lane].event_data <= incoming_event;
           admit_report[lane].event_data.flags.veto <= vetoed;
+          report_entry[channel] <= !report_entry[channel];
         end
         if (vetoed) begin
           vetoed_inc[channel] <= 1'b1;
@@ -258,11 +272,52 @@ module hdq_pairveto
     else $error("hdq_pairveto: lane %0d status out of step", lane);
   end
 
-  a_fixed_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_report[0].valid |-> $past(
-      lane_report[0].valid, REPORT_DELAY + 1
-  ))
-  else $error("hdq_pairveto: report latency changed");
+  // Verdict entries held per channel, from the open to the report that reads it
+  localparam int unsigned HeldWidth = $clog2(NumEntries + 1);
+
+  logic [NUM_CHANNELS-1:0]                verdict_write;
+  logic [NUM_CHANNELS-1:0]                verdict_read;
+  logic [NUM_CHANNELS-1:0][HeldWidth-1:0] entries_held;
+
+  always_comb begin
+    verdict_write = min_done ? min_event : '0;
+    verdict_read  = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (delay_valid[REPORT_DELAY][lane]) begin
+        verdict_read[delay_event[REPORT_DELAY][lane].channel] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entries_held <= '0;
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        entries_held[channel] <= entries_held[channel] + HeldWidth'(verdict_write[channel])
+                               - HeldWidth'(verdict_read[channel]);
+      end
+    end
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_assert_verdict
+    // An open must not overwrite a verdict whose report has not passed yet
+    a_verdict_entry_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        verdict_write[channel] |-> entries_held[channel] < HeldWidth'(NumEntries))
+    else $error("hdq_pairveto: channel %0d opened while both verdicts await reports", channel);
+
+    a_report_has_verdict :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        verdict_read[channel] |-> entries_held[channel] != '0)
+    else $error("hdq_pairveto: report of channel %0d without a verdict", channel);
+
+    // When the report reads the latest event's verdict, its window must have ended
+    a_verdict_final :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        verdict_read[channel] && entries_held[channel] == HeldWidth'(1) |-> countdown[channel] == '0)
+    else $error("hdq_pairveto: report of channel %0d before its veto window ended", channel);
+  end
 `endif
 
 endmodule

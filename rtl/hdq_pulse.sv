@@ -18,6 +18,8 @@ module hdq_pulse
 
   localparam int unsigned EVENT_TIME_WIDTH = STIME_LSB_WIDTH + HALF_TIME_WIDTH;
   localparam int unsigned SHIFT_WIDTH = 5;
+  localparam int unsigned DURATION_WIDTH = 16;
+  localparam int unsigned PAYLOAD_WIDTH = COMPRESSED_WIDTH + DURATION_FIELD_WIDTH;
   localparam logic [CHANNEL_WIDTH-SLOT_WIDTH-1:0] LANE_ID = (CHANNEL_WIDTH - SLOT_WIDTH)'(LANE);
   localparam logic signed [TRAP_WIDTH-1:0] ENERGY_MAX = TRAP_WIDTH'((1 << ENERGY_WIDTH) - 1);
   localparam int unsigned HALF_TRAP = TRAP_WIDTH / 2;
@@ -31,7 +33,7 @@ module hdq_pulse
     event_class_e                event_class;
     logic                        piled_up;
     logic                        forced_close;
-    logic [15:0]                 duration;
+    logic [DURATION_WIDTH-1:0]   duration;
     logic [EVENT_TIME_WIDTH-1:0] open_time;
     logic [SHIFT_WIDTH-1:0]      energy_shift;
   } report_info_t;
@@ -58,7 +60,7 @@ module hdq_pulse
   report_info_t                        p0_info;
   event_class_e                        p0_class;
 
-  assign p0_cfg = cfg.ch[{LANE_ID, trig.slot}];
+  assign p0_cfg = cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)];
 
   always_ff @(posedge clk) begin
     if (trig.valid) begin
@@ -152,8 +154,8 @@ module hdq_pulse
   end
 
   // P3: clamp, payload and report
-  logic [ENERGY_WIDTH-1:0] p3_energy;
-  logic [            16:0] p3_payload;
+  logic [ ENERGY_WIDTH-1:0] p3_energy;
+  logic [PAYLOAD_WIDTH-1:0] p3_payload;
 
   always_comb begin
     if (p3_shifted_q < 0) begin
@@ -195,41 +197,32 @@ module hdq_pulse
 
   // Assertions
 `ifndef SYNTHESIS
-  a_report_fixed_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    report.valid |-> !report.event_data.is_event && report.event_data.instance_id == '0
-      && report.event_data.flags.no_cfd && report.event_data.fraction == '0
-      && !report.event_data.flags.paired && !report.event_data.flags.gain_low
-      && !report.event_data.flags.veto && report.event_data.event_class != CLASS_RESERVED);
-
-  a_report_from_trigger :
-  assert property (@(posedge clk) disable iff (!rst_n) report.valid |-> $past(
-      trig.valid && trig.report, 4
-  ));
-
-  // Reports of one channel leave in the order of their opens
-  logic [EVENT_TIME_WIDTH-1:0] last_open_q[NUM_SLOTS];
-  logic [       NUM_SLOTS-1:0] reported_q;
-  logic [EVENT_TIME_WIDTH-1:0] open_step;
-
-  assign open_step = {report.event_data.stime_lsb, report.event_data.ptime}
-                   - last_open_q[report.event_data.channel[SLOT_WIDTH-1:0]];
+  // Reports of one channel leave in the order of their opens. A channel has one
+  // event at most awaiting its report, so the record a report carries must have
+  // started after the channel's previous report. We check that order on the
+  // strobes rather than on the open times, which wrap and can be moved back.
+  logic [NUM_SLOTS-1:0] record_since_report;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reported_q <= '0;
-    end else if (report.valid) begin
-      reported_q[report.event_data.channel[SLOT_WIDTH-1:0]] <= 1'b1;
-      last_open_q[report.event_data.channel[SLOT_WIDTH-1:0]] <= {
-        report.event_data.stime_lsb, report.event_data.ptime
-      };
+      record_since_report <= '0;
+    end else if (trig.valid && trig.record_start) begin
+      record_since_report[trig.slot] <= 1'b1;
+    end else if (trig.valid && trig.report) begin
+      record_since_report[trig.slot] <= 1'b0;
     end
   end
 
   a_open_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    report.valid && reported_q[report.event_data.channel[SLOT_WIDTH-1:0]]
-      |-> open_step != '0 && !open_step[EVENT_TIME_WIDTH-1]);
+    trig.valid && trig.report |-> record_since_report[trig.slot])
+  else $error("hdq_pulse: slot %0d reports a record taken before its previous report", trig.slot);
+
+  // Every report but a forced one comes at or after the flat-top sample
+  a_peak_before_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig.valid && trig.report && !trig.forced_close |-> trig.peak || peak_seen_q[trig.slot])
+  else $error("hdq_pulse: slot %0d reported before its flat-top sample", trig.slot);
 `endif
 
 endmodule

@@ -37,6 +37,7 @@ module hdq_shaper
   localparam int unsigned ProductWidth = PZ_M_WIDTH + DIFF_WIDTH;
 
   localparam int unsigned Latency = 9;
+  localparam int unsigned FastShiftWidth = 2;
 
   typedef struct packed {
     logic                   valid;
@@ -63,13 +64,11 @@ module hdq_shaper
   // bl_sample in the same cycle or later, and the new settings arrive with it.
   // An invalid sample also restarts its channel, so the next valid sample starts
   // from a zero history.
-  logic [CHANNEL_WIDTH-1:0] in_channel;
   hdq_ch_cfg_t in_cfg;
   logic [NUM_SLOTS-1:0] restart_pending;
   logic in_restart;
 
-  assign in_channel = CHANNEL_WIDTH'(LANE * NUM_SLOTS) + CHANNEL_WIDTH'(bl_sample.slot);
-  assign in_cfg = cfg.ch[in_channel];
+  assign in_cfg = cfg.ch[LANE*NUM_SLOTS+32'(bl_sample.slot)];
   assign in_restart = restart_pending[bl_sample.slot] || ch_restart[bl_sample.slot] ||
       !bl_sample.valid;
 
@@ -132,7 +131,7 @@ module hdq_shaper
   logic [SAMPLE_WIDTH-1:0] y_s1;
   logic [RISE_WIDTH-1:0] rise_s1;
   logic [FLAT_WIDTH-1:0] flat_s1;
-  logic [1:0] fast_shift_s1;
+  logic [FastShiftWidth-1:0] fast_shift_s1;
   trigger_mode_e mode_s1;
   pole_zero_t [5:1] pole_zero;
 
@@ -203,8 +202,11 @@ module hdq_shaper
       .tap       (tap_s3)
   );
 
-  hdq_shaper_fast u_fast (
+  hdq_shaper_fast #(
+      .SHIFT_WIDTH(FastShiftWidth)
+  ) u_fast (
       .clk          (clk),
+      .rst_n        (rst_n),
       .slot         (tag[1].slot),
       .restart      (tag[1].restart),
       .shift        (fast_shift_s1),
@@ -361,7 +363,7 @@ module hdq_shaper
     logic [FLAT_WIDTH-1:0]     flat;
     logic [PZ_M_WIDTH-1:0]     pz_m;
     logic [PZ_SHIFT_WIDTH-1:0] pz_shift;
-    logic [1:0]                fast_shift;
+    logic [FastShiftWidth-1:0] fast_shift;
     trigger_mode_e             mode;
   } shape_t;
 

@@ -2,13 +2,16 @@
 // trigger input and on the baseline-subtracted sample
 module hdq_shaper_fast
   import hdq_pkg::*;
-(
+#(
+    parameter int unsigned SHIFT_WIDTH = 2
+) (
     input logic clk,
+    input logic rst_n,
 
     // Sample of one channel, with its settings
     input logic [  SLOT_WIDTH-1:0] slot,
     input logic                    restart,
-    input logic [             1:0] shift,
+    input logic [ SHIFT_WIDTH-1:0] shift,
     input logic [SAMPLE_WIDTH-1:0] trigger_input,
     input logic [SAMPLE_WIDTH-1:0] sub_input,
 
@@ -18,7 +21,7 @@ module hdq_shaper_fast
 );
 
   localparam int unsigned NumFilters = 2;
-  localparam int unsigned MaxShift = 3;
+  localparam int unsigned MaxShift = 2 ** SHIFT_WIDTH - 1;
   localparam int unsigned WindowLength = 2 ** MaxShift;
   localparam int unsigned PairWidth = SAMPLE_WIDTH + 1;
   localparam int unsigned PairCount = WindowLength / 2 - 1;
@@ -32,7 +35,7 @@ module hdq_shaper_fast
   assign fast = filter_output[0];
   assign fast_sub = filter_output[1];
 
-  logic [1:0] shift_s2;
+  logic [SHIFT_WIDTH-1:0] shift_s2;
 
   always_ff @(posedge clk) begin
     shift_s2 <= shift;
@@ -99,9 +102,9 @@ module hdq_shaper_fast
       quad_older = SumWidth'(pair_s2[2]) + SumWidth'(pair_s2[3]);
       total = quad_newer + quad_older;
       unique case (shift_s2)
-        2'd0: selected = SumWidth'(newest_s2);
-        2'd1: selected = SumWidth'(pair_s2[0]);
-        2'd2: selected = quad_newer;
+        SHIFT_WIDTH'(0): selected = SumWidth'(newest_s2);
+        SHIFT_WIDTH'(1): selected = SumWidth'(pair_s2[0]);
+        SHIFT_WIDTH'(2): selected = quad_newer;
         default: selected = total;
       endcase
       mean = selected >>> shift_s2;
@@ -119,7 +122,7 @@ module hdq_shaper_fast
 
 `ifndef SYNTHESIS
   a_control_known :
-  assert property (@(posedge clk) !$isunknown({slot, restart}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({slot, restart}))
   else $error("hdq_shaper_fast: unknown slot or restart");
 `endif
 

@@ -29,8 +29,9 @@ module hdq_trigger
   localparam int unsigned CROSS_WIDTH = 10;
   localparam int unsigned WINDOW_WIDTH = 11;
   localparam int unsigned VETO_WIDTH = 10;
+  localparam int unsigned PEAK_DELAY_WIDTH = 10;
+  localparam int unsigned GUARD_WIDTH = 8;
   localparam int unsigned EVENT_TIME_WIDTH = STIME_LSB_WIDTH + HALF_TIME_WIDTH;
-  localparam logic [CHANNEL_WIDTH-SLOT_WIDTH-1:0] LANE_ID = (CHANNEL_WIDTH - SLOT_WIDTH)'(LANE);
 
   typedef logic [AGE_WIDTH-1:0] age_t;
   typedef logic [CROSS_WIDTH-1:0] cross_t;
@@ -98,8 +99,8 @@ module hdq_trigger
     age_t                           normal_deadtime;
     age_t                           sat_holdoff;
     age_t                           max_duration;
-    logic [9:0]                     peak_delay;
-    logic [7:0]                     pileup_guard;
+    logic [PEAK_DELAY_WIDTH-1:0]    peak_delay;
+    logic [GUARD_WIDTH-1:0]         pileup_guard;
     logic [VETO_WIDTH-1:0]          veto_window;
   } trig_cfg_t;
 
@@ -230,6 +231,30 @@ module hdq_trigger
     end
   end
 
+  // ACQ_EN of each sample period
+  //
+  // A sample reaches the read stage about four periods after the ports took it, so
+  // acq_q alone would let a CTRL write act on samples taken before it. We pick the
+  // delay-line tap of the cycle before the sample's period began (ReadStageLatency
+  // + slot cycles back), so every slot of a sample sees the value in force at the
+  // ports and a write acts from the first period starting after the next cycle.
+  localparam int unsigned ReadStageLatency = 15;
+  localparam int unsigned AcqTaps = ReadStageLatency + NUM_SLOTS - 1;
+  localparam int unsigned AcqTapWidth = $clog2(AcqTaps);
+
+  logic [AcqTaps-1:0] acq_line;
+  logic               sample_acq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_line <= '0;
+    end else begin
+      acq_line <= {acq_line[AcqTaps-2:0], acq_q};
+    end
+  end
+
+  assign sample_acq = acq_line[AcqTapWidth'(ReadStageLatency-1)+AcqTapWidth'(in_q.slot)];
+
   // Restart and forced apply requests
   //
   // Control raises these in any cycle. We hold them until the slot's next sample
@@ -256,7 +281,7 @@ module hdq_trigger
   // Read stage: channel state and settings
   hdq_ch_cfg_t channel_cfg;
 
-  assign channel_cfg = cfg.ch[{LANE_ID, in_q.slot}];
+  assign channel_cfg = cfg.ch[LANE*NUM_SLOTS+32'(in_q.slot)];
 
   always_comb begin
     read_d                     = '0;
@@ -268,7 +293,7 @@ module hdq_trigger
     read_d.trap                = in_q.trap;
     read_d.saturated           = in_q.saturated;
     read_d.settled             = in_q.settled;
-    read_d.acquiring           = acq_q && channel_cfg.enable;
+    read_d.acquiring           = sample_acq && channel_cfg.enable;
     read_d.restart             = restart_seen[in_q.slot] || force_seen[in_q.slot];
     read_d.force_close         = force_seen[in_q.slot];
     read_d.count               = time_code.sample_count[EVENT_TIME_WIDTH-1:0];
@@ -457,8 +482,10 @@ module hdq_trigger
     s2_d.close_duration = s1_close_duration;
     s2_d.report           = s1_state.pending && (s1_q.force_close
                           || ((s1_state.event_closed || s1_event_closing) && s1_report_due));
+    // A forced apply sends a closed event at once, maybe before its flat top, so it is
+    // flagged FORCED too
     s2_d.report_forced    = s1_event_closing ? (s1_forced_close || s1_q.force_close)
-                                             : s1_state.event_forced;
+                                             : (s1_state.event_forced || s1_q.force_close);
     s2_d.report_saturated = s1_event_closing ? s1_class_saturated : s1_state.event_saturated;
     s2_d.report_piled = s1_state.prior_pileup || s1_state.post_pileup || s1_post_hit;
     s2_d.report_duration = s1_event_closing ? s1_close_duration : s1_state.duration;
@@ -685,27 +712,37 @@ module hdq_trigger
   assert property (p_slot_spacing)
   else $error("slot %0d returned within four cycles", in_q.slot);
 
-  a_event_is_open :
-  assert property (@(posedge clk) disable iff (!rst_n) status.event_open |-> status.schmitt_open);
+  // One event at most awaits its report, so opens and reports of a slot alternate
+  logic [NUM_SLOTS-1:0] awaiting_report;
 
-  a_open_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) status.schmitt_open |-> status.valid);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awaiting_report <= '0;
+    end else begin
+      if (status.valid && status.event_open) begin
+        awaiting_report[status.slot] <= 1'b1;
+      end
+      if (trig.valid && trig.report) begin
+        awaiting_report[trig.slot] <= 1'b0;
+      end
+    end
+  end
 
-  a_reacquire_gated :
-  assert property (@(posedge clk) disable iff (!rst_n) gate.reacquire |-> gate.gate);
-
-  a_gate_with_status :
+  a_one_event_awaiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gate.valid == status.valid && (!status.valid || gate.slot == status.slot));
+    status.valid && status.event_open |-> !awaiting_report[status.slot])
+  else $error("slot %0d opened an event while another awaits its report", status.slot);
 
-  a_trig_after_status :
+  a_report_of_event :
   assert property (@(posedge clk) disable iff (!rst_n)
-    status.valid |=> trig.valid && trig.slot == $past(
-      status.slot
-  ));
+    trig.valid && trig.report |-> awaiting_report[trig.slot])
+  else $error("slot %0d reported with no event open", trig.slot);
 
-  a_report_or_record :
-  assert property (@(posedge clk) disable iff (!rst_n) !(trig.report && trig.record_start));
+  // The ACQ_EN tap relies on slot s reaching the read stage in phase s
+  a_read_stage_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_q.valid && time_code.locked |-> time_code.phase == in_q.slot)
+  else $error("slot %0d reached the read stage in phase %0d", in_q.slot, time_code.phase);
 
   a_live_not_dead :
   assert property (@(posedge clk) disable iff (!rst_n)

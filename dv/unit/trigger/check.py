@@ -127,7 +127,8 @@ class Channel:
                 event.c = n
                 event.duration = n - event.record.o
                 event.saturated = self.open_saturated or self.fall_saturated or sample.saturated
-                event.forced = True
+            # Closed or not, the event leaves now and may miss its flat top
+            event.forced = True
             report = self.report(n, sample, event)
         if self.open:
             self.guard_end = n + cfg["normal_deadtime"]
@@ -354,6 +355,7 @@ def run_model(stimulus, settled):
     commit_sample = 0
     restart_next = [False] * NUM_SLOTS
     acquiring = True
+    acq_from = {}
     by_sample = {}
     for command in stimulus["commands"]:
         by_sample.setdefault(command[1], []).append(command)
@@ -368,9 +370,11 @@ def run_model(stimulus, settled):
                 pending = [True] * NUM_SLOTS
                 commit_sample = n
             elif command[0] == "ACQ":
-                acquiring = bool(command[2])
+                acq_from[n + 4] = bool(command[2])
             elif command[0] == "FORCE":
                 forces.add(command[2])
+        if n in acq_from:
+            acquiring = acq_from[n]
         if not valid:
             continue
         for slot in range(NUM_SLOTS):
