@@ -494,8 +494,10 @@ Time base (``hdq_timebase``)
 
 The 48-bit sample counter starts at the first locked period and increments
 at the last phase of every period. Incrementing past a PTime of all ones
-queues a carry packet, and so does a TIME_SET, whose value is loaded at the
-next period end. The count is one 48-bit add, alone in its stage.
+queues a carry packet, and so does a TIME_SET. The command waits
+PORT_LATENCY cycles in ``set_delay``, because the time code runs that far
+behind the ports, and takes ``TIME_LOAD`` at the next period end after that,
+which is the first period starting two port cycles after the write. The count is one 48-bit add, alone in its stage.
 
 ``pps_async`` goes through ``hdq_sync`` (two flops) and an edge detector. The
 edge and the UTC strobe are then delayed (one and three cycles) until the

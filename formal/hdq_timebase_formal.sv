@@ -114,10 +114,12 @@ module hdq_timebase_formal
   assume property (@(posedge clk) disable iff (!rst_n) !time_ready || time_word.valid);
 
   // Reference counter, from the sample time rules: 0 until the first locked period,
-  // then one step a period, and a TIME_SET loads at the next period boundary that
-  // follows its own cycle
+  // then one step a period. A TIME_SET seen in cycle t loads at the first period end
+  // from cycle t + 3 on, which makes the first sample period that starts two port cycles
+  // after its write.
   logic                  period_end;
   logic                  ref_started;
+  logic [           1:0] ref_arming;
   logic                  ref_load_pending;
   logic [TIME_WIDTH-1:0] ref_load;
   logic [TIME_WIDTH-1:0] ref_count;
@@ -129,6 +131,7 @@ module hdq_timebase_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_started      <= 1'b0;
+      ref_arming       <= '0;
       ref_load_pending <= 1'b0;
       ref_load         <= '0;
       ref_count        <= '0;
@@ -137,17 +140,20 @@ module hdq_timebase_formal
     end else begin
       ref_carry      <= 1'b0;
       ref_carry_load <= 1'b0;
-      if (time_set) begin
+      ref_arming     <= {ref_arming[0], time_set};
+      if (period_end && ref_load_pending) begin
+        ref_load_pending <= 1'b0;
+      end
+      if (ref_arming[1]) begin
         ref_load_pending <= 1'b1;
         ref_load         <= time_load;
       end
       if (period_end) begin
         ref_started <= 1'b1;
-        if (ref_load_pending && !time_set) begin
-          ref_load_pending <= 1'b0;
-          ref_count        <= ref_load;
-          ref_carry        <= 1'b1;
-          ref_carry_load   <= 1'b1;
+        if (ref_load_pending) begin
+          ref_count      <= ref_load;
+          ref_carry      <= 1'b1;
+          ref_carry_load <= 1'b1;
         end else if (ref_started) begin
           ref_count <= ref_count + 1'b1;
           ref_carry <= ref_count[HALF_TIME_WIDTH-1:0] == '1;
@@ -155,6 +161,21 @@ module hdq_timebase_formal
       end
     end
   end
+
+  // The register file holds TIME_LOAD for at least two cycles after a TIME_SET
+  logic [TIME_WIDTH-1:0] time_load_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_load_last <= '0;
+    end else begin
+      time_load_last <= time_load;
+    end
+  end
+
+  m_load_held :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      ref_arming == '0 || time_load == time_load_last);
 
   // Queue entry and occupancy, read inside the time base
   logic carry_arrival;
@@ -221,7 +242,8 @@ module hdq_timebase_formal
   // State the induction needs
   a_mirror :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_started == u_dut.started && ref_load_pending == u_dut.load_pending
+      ref_started == u_dut.started && ref_arming == u_dut.set_delay
+      && ref_load_pending == u_dut.load_pending
       && (!ref_load_pending || ref_load == u_dut.load_value));
   a_word_index :
   assert property (@(posedge clk) disable iff (!rst_n)

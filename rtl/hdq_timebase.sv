@@ -46,20 +46,30 @@ module hdq_timebase
   } time_packet_t;
 
   // Sample counter
-  logic                  started;
-  logic [TIME_WIDTH-1:0] sample_count;
-  logic                  period_end;
-  logic                  load_pending;
-  logic [TIME_WIDTH-1:0] load_value;
-  logic                  carry_event;
-  logic                  carry_load;
+  //
+  // A TIME_SET arrives in the cycle after the edge that completes its write, and must load
+  // the first sample period that starts at least two port cycles after that edge. Periods
+  // reach us PORT_LATENCY cycles after the port, so the command is held that many cycles
+  // before it arms the load. The value is taken from time_load only then, which relies on
+  // the register file holding it until the next APB write completes.
+  logic                    started;
+  logic [  TIME_WIDTH-1:0] sample_count;
+  logic                    period_end;
+  logic [PORT_LATENCY-1:0] set_delay;
+  logic                    load_pending;
+  logic [  TIME_WIDTH-1:0] load_value;
+  logic                    load_now;
+  logic                    carry_event;
+  logic                    carry_load;
 
   assign period_end = frame_locked && frame_phase == SLOT_WIDTH'(NUM_SLOTS - 1);
+  assign load_now   = period_end && load_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started      <= 1'b0;
       sample_count <= '0;
+      set_delay    <= '0;
       load_pending <= 1'b0;
       load_value   <= '0;
       carry_event  <= 1'b0;
@@ -67,17 +77,20 @@ module hdq_timebase
     end else begin
       carry_event <= 1'b0;
       carry_load  <= 1'b0;
+      set_delay   <= {set_delay[PORT_LATENCY-2:0], time_set};
 
-      if (time_set) begin
+      if (load_now) begin
+        load_pending <= 1'b0;
+      end
+      if (set_delay[PORT_LATENCY-1]) begin
         load_pending <= 1'b1;
         load_value   <= time_load;
       end
 
       if (period_end) begin
         started <= 1'b1;
-        if (load_pending && !time_set) begin
+        if (load_now) begin
           sample_count <= load_value;
-          load_pending <= 1'b0;
           carry_event  <= 1'b1;
           carry_load   <= 1'b1;
         end else if (started) begin
@@ -348,9 +361,9 @@ module hdq_timebase
   end
 
 `ifndef SYNTHESIS
-  a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_count <= fifo_room)
-  else $error("hdq_timebase: more packets written than the FIFO has places");
+  a_fifo_fill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_fill <= fifo_count_t'(TIME_FIFO_DEPTH))
+  else $error("hdq_timebase: FIFO holds %0d packets", fifo_fill);
   a_drop_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) drop_count != '0 |-> push_count == fifo_room)
   else $error("hdq_timebase: time packet dropped with a place free");
@@ -359,13 +372,21 @@ module hdq_timebase
   else $error("hdq_timebase: time_ready without a word");
   a_count_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) started && !$past(
-      load_pending
+      load_now
   ) && $changed(
       sample_count
   ) |-> sample_count == $past(
       sample_count
   ) + 1'b1)
   else $error("hdq_timebase: sample counter skipped");
+  a_word_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) time_word.valid && !time_ready |=> $stable(
+      time_word
+  ))
+  else $error("hdq_timebase: time word changed before it was taken");
+  a_load_value_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) set_delay != '0 |-> $stable(time_load))
+  else $error("hdq_timebase: TIME_LOAD changed while a TIME_SET was armed");
 `endif
 
 endmodule

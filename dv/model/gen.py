@@ -168,12 +168,13 @@ def register_access(seed):
 
 
 def time_rollover_pps_event(seed):
-    # a pilot pulse measures where the trigger opens, and an identical pulse
-    # 20000 samples later is the one placed on the PTime wrap
+    # a pilot pulse measures where the trigger opens, and four identical
+    # pulses after it are placed on PTime wraps, one per TIME_SET phase
     pilot = FIRST_PULSE + 1000.25
-    main = pilot + 20000
-    plan = Plan(int(main) + 4000, pulses=[(0, pilot, 3000), (0, main, 3000)])
-    plan.params.update({"pilot": int(pilot), "main": int(main)})
+    spacing = 5000
+    mains = [pilot + spacing * (index + 1) for index in range(4)]
+    plan = Plan(int(mains[-1]) + 4000, pulses=[(0, start, 3000) for start in [pilot] + mains])
+    plan.params.update({"pilot": int(pilot), "spacing": spacing})
     return plan
 
 

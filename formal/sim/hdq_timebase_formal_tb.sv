@@ -13,6 +13,7 @@ module hdq_timebase_formal_tb;
   logic [          31:0] utc_word;
   logic                  time_set;
   logic [TIME_WIDTH-1:0] time_load;
+  int                    load_hold = 0;
   logic                  time_ready;
   logic                  watch;
   logic                  ready_coin;
@@ -128,8 +129,15 @@ module hdq_timebase_formal_tb;
         if ($urandom_range(0, 15) == 0) utc_run = $urandom_range(1, 40);
       end
 
-      time_set  = $urandom_range(0, 60) == 0;
-      time_load = {24'($urandom), 24'hFFFFFF - 24'($urandom_range(0, 6))};
+      // TIME_LOAD holds while a TIME_SET is armed, as the register file keeps it
+      time_set = 1'b0;
+      if (load_hold != 0) begin
+        load_hold--;
+      end else begin
+        time_set  = $urandom_range(0, 60) == 0;
+        time_load = {24'($urandom), 24'hFFFFFF - 24'($urandom_range(0, 6))};
+        if (time_set) load_hold = 4;
+      end
 
       if (stall_left != 0) begin
         stall_left--;

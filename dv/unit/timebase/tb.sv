@@ -108,14 +108,29 @@ module tb;
     arrivals[at].push_back(packet);
   endtask
 
-  logic            ref_load = 1'b0;
-  longint unsigned ref_load_value;
+  // TIME_SET rule in port cycles. The command is driven after the edge E that completes
+  // its write, and the counter takes the value at the first sample whose period starts at
+  // port edge E + 2 or later. The time base shows port edge X after edge X + PortLatency.
+  typedef struct {
+    longint unsigned write_edge;
+    longint unsigned value;
+  } time_write_t;
+
+  time_write_t time_writes[$];
 
   always @(posedge clk) begin
     if (rst_n && frame_locked && frame_phase == 2'd3) begin
-      if (ref_load && !command.time_set) begin
-        ref_index <= ref_load_value;
-        ref_load  <= 1'b0;
+      longint unsigned period_start;
+      logic            load;
+      longint unsigned load_value;
+      period_start = cycle + 1 - PortLatency;
+      load = 1'b0;
+      while (time_writes.size() != 0 && time_writes[0].write_edge + 2 <= period_start) begin
+        load       = 1'b1;
+        load_value = time_writes.pop_front().value;
+      end
+      if (load) begin
+        ref_index <= load_value;
         add_arrival(cycle + 1, KIND_CARRY, 1'b1, '0);
       end else if (!ref_started) begin
         ref_started <= 1'b1;
@@ -321,15 +336,18 @@ module tb;
     utc_burst(1, word);
   endtask
 
-  // The load lands at the next period boundary
-  task automatic time_set(input longint unsigned value);
-    @(negedge clk);
+  // A TIME_SET write that completes at the last edge
+  task automatic time_set_now(input longint unsigned value);
     command.time_set  = 1'b1;
     command.time_load = value[47:0];
+    time_writes.push_back('{write_edge: cycle, value: value});
     @(negedge clk);
     command.time_set = 1'b0;
-    ref_load_value = value;
-    ref_load = 1'b1;
+  endtask
+
+  task automatic time_set(input longint unsigned value);
+    @(negedge clk);
+    time_set_now(value);
   endtask
 
   task automatic wait_drained();
@@ -382,6 +400,23 @@ module tb;
       pps_pulse();
       repeat (100) @(negedge clk);
       wait_drained();
+    end
+
+    // TIME_SET written at each cycle phase, alone and twice in the fastest APB spacing
+    for (int phase = 0; phase < 4; phase++) begin
+      while (frame_phase != 2'(phase)) @(negedge clk);
+      time_set_now(48'h0000_1234_0000 + 48'(phase << 8));
+      repeat (12) @(negedge clk);
+      while (frame_phase != 2'(phase)) @(negedge clk);
+      time_set_now(48'h0000_2345_0000 + 48'(phase << 8));
+      repeat (2) @(negedge clk);
+      time_set_now(48'h0000_3456_0000 + 48'(phase << 8));
+      repeat (20) @(negedge clk);
+      wait_drained();
+    end
+    if (time_writes.size() != 0) begin
+      $error("%0d TIME_SET writes never loaded", time_writes.size());
+      errors++;
     end
 
     // Strobes in consecutive cycles, with a PPS edge among them and the sink running
