@@ -558,7 +558,8 @@ SECDED
 Every RAM word is an extended Hamming code, stored as ``{overall parity,
 check bits, data}``: 64 + 7 + 1 = 72 bits for data and 12 + 5 + 1 = 18 bits
 for links and free addresses. The decoders sit right after the RAM outputs.
-A single-bit error is corrected and pulses ``single_error``. A double-bit
+A single-bit error is corrected, and ``single_errors`` gives the number of
+words corrected in the cycle (up to two, data and link of one dequeue). A double-bit
 error in data marks the response uncorrectable, and the scheduler counts that
 event in LOST. A double-bit error in a link or free word empties all lists
 and rebuilds the free FIFO (``list_reset``), as a flush does.

@@ -501,10 +501,14 @@ overflow when every channel keeps ``NORMAL_DEADTIME`` of at least 16 samples
 
 Buffer. 4,096 entries of the 64-bit event image with SECDED, one linked list a
 channel. A single-bit error in data, link or free RAM is corrected and counted
-(``ERROR_COUNTS.SINGLE``, ``IRQ_STATUS.SINGLE_ERROR``). A double-bit error in
-the data drops that event into ``LOST``. A double-bit error in the link or
-free RAM empties every list as a flush does and rebuilds the free list
-(``ERROR_COUNTS.DOUBLE``, ``IRQ_STATUS.DOUBLE_ERROR``).
+(``ERROR_COUNTS.SINGLE``, ``IRQ_STATUS.SINGLE_ERROR``). The count adds one for
+every word corrected, so a dequeue whose data and link words both hold a
+single-bit error adds two in that cycle. A double-bit error in the data drops
+that event into ``LOST``. A double-bit error in the link or free RAM empties
+every list as a flush does and rebuilds the free list. Each dequeue with a
+double-bit error in its data or link word, and each free-list word read with
+one, adds one to ``ERROR_COUNTS.DOUBLE`` and sets
+``IRQ_STATUS.DOUBLE_ERROR``.
 
 Flush. The FLUSH command removes every resident event (those in the lists,
 those admitted and still in a staging FIFO, and those already dequeued ahead

@@ -389,7 +389,7 @@ module hdq_ctrl
     irq_set.align_error    = (status.align_error & ~align_error_seen) != '0;
     irq_set.pattern_error  = status.pattern_error != '0;
     irq_set.time_fifo_drop = status.time_fifo_drops != '0;
-    irq_set.single_error   = status.single_error;
+    irq_set.single_error   = status.single_errors != '0;
     irq_set.double_error   = status.double_error;
     irq_set.commit_done    = commit_done;
     irq_set.commit_forced  = commit_forced;

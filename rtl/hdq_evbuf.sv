@@ -23,13 +23,13 @@ module hdq_evbuf
     output logic     deq_ready,
     output deq_rsp_t deq_rsp,
 
-    input  logic                                  flush,
-    output logic                                  ready,
-    output logic [CountWidth-1:0]                 free_count,
-    output logic [  CHANNELS-1:0][CountWidth-1:0] list_count,
-    output logic                                  list_reset,
-    output logic                                  single_error,
-    output logic                                  double_error
+    input  logic                                          flush,
+    output logic                                          ready,
+    output logic [        CountWidth-1:0]                 free_count,
+    output logic [          CHANNELS-1:0][CountWidth-1:0] list_count,
+    output logic                                          list_reset,
+    output logic [SINGLE_ERROR_WIDTH-1:0]                 single_errors,
+    output logic                                          double_error
 );
 
   localparam int unsigned ChannelWidth = $clog2(CHANNELS);
@@ -336,13 +336,14 @@ module hdq_evbuf
   // Error reporting
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_reset   <= 1'b0;
-      single_error <= 1'b0;
+      list_reset <= 1'b0;
+      single_errors <= '0;
       double_error <= 1'b0;
     end else begin
       list_reset <= link_error || free_error;
-      single_error <= (read_valid && data_single) || (read_valid && read_linked && link_single) ||
-          (prefetch_pending && free_single);
+      single_errors <= SINGLE_ERROR_WIDTH'(read_valid && data_single) +
+          SINGLE_ERROR_WIDTH'(read_valid && read_linked && link_single) +
+          SINGLE_ERROR_WIDTH'(prefetch_pending && free_single);
       double_error <= (read_valid && data_double) || link_error || free_error;
     end
   end
@@ -437,6 +438,14 @@ module hdq_evbuf
     end
   end
 
+  logic [31:0] listed_total;
+  always_comb begin
+    listed_total = '0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      listed_total += 32'(count[channel]);
+    end
+  end
+
 `ifdef FORMAL
   always_ff @(posedge clk) begin
     if (rst_n && model_valid && !restart) begin
@@ -454,12 +463,19 @@ module hdq_evbuf
     end
   end
 `else
-  a_enq_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) enq_fire |-> !odd_cycle && ready)
-  else $error("hdq_evbuf: enqueue outside its slot");
-  a_deq_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_fire |-> odd_cycle && ready)
-  else $error("hdq_evbuf: dequeue outside its slot");
+  // The scheduler may offer another lane's event while we are in a dequeue cycle, so only
+  // the valid is held until taken
+  a_enq_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_req.valid && !enq_ready |=> enq_req.valid || flush || list_reset)
+  else $error("hdq_evbuf: enqueue request withdrawn before it was taken");
+  a_deq_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_fire && !restart ##1 !restart |=> deq_rsp.valid)
+  else $error("hdq_evbuf: dequeue not answered two cycles later");
+  a_rsp_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_rsp.valid |-> $past(deq_fire, 2))
+  else $error("hdq_evbuf: response without a dequeue two cycles earlier");
   a_deq_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) deq_fire |-> count[deq_channel] != '0)
   else $error("hdq_evbuf: dequeue of an empty list");
@@ -483,9 +499,10 @@ module hdq_evbuf
   a_counts_match :
   assert property (@(posedge clk) disable iff (!rst_n) model_valid |-> counts_match)
   else $error("hdq_evbuf: list or free count differs from the ownership model");
-  a_no_write_in_rebuild :
-  assert property (@(posedge clk) disable iff (!rst_n) rebuilding |-> !enq_fire && !deq_fire)
-  else $error("hdq_evbuf: access accepted during rebuild");
+  a_entries_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rebuilding |-> 32'(free_count) + listed_total == ENTRIES)
+  else $error("hdq_evbuf: %0d free and %0d listed entries", free_count, listed_total);
   a_rsp_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(deq_rsp.valid))
   else $error("hdq_evbuf: unknown response valid");

@@ -45,6 +45,8 @@ package hdq_pkg;
   localparam int unsigned TIME_FIFO_DEPTH = 32;
   // Time packets dropped in one cycle: carry, PPS and UTC
   localparam int unsigned TIME_DROP_WIDTH = 2;
+  // Corrected words in one cycle: data and link of a dequeue, or a free word
+  localparam int unsigned SINGLE_ERROR_WIDTH = 2;
 
   // Control
   localparam int unsigned APB_ADDR_WIDTH = 12;
@@ -310,16 +312,16 @@ package hdq_pkg;
 
   // Status and error summary into control
   typedef struct packed {
-    logic [NUM_LANES-1:0]       lane_locked;
-    logic [NUM_LANES-1:0]       align_error;
-    logic [NUM_LANES-1:0]       pattern_error;
-    logic                       buffer_ready;
-    logic                       flush_busy;
-    logic                       single_error;
-    logic                       double_error;
-    logic [TIME_DROP_WIDTH-1:0] time_fifo_drops;
-    logic                       eng_merged;
-    logic                       pipeline_empty;
+    logic [NUM_LANES-1:0]          lane_locked;
+    logic [NUM_LANES-1:0]          align_error;
+    logic [NUM_LANES-1:0]          pattern_error;
+    logic                          buffer_ready;
+    logic                          flush_busy;
+    logic [SINGLE_ERROR_WIDTH-1:0] single_errors;
+    logic                          double_error;
+    logic [TIME_DROP_WIDTH-1:0]    time_fifo_drops;
+    logic                          eng_merged;
+    logic                          pipeline_empty;
   } hdq_status_t;
 
   // Register map

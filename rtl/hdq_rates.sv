@@ -244,7 +244,8 @@ module hdq_rates
   error_counts_t error_counts_next;
 
   always_comb begin
-    error_counts_next.single_error = saturating_inc(error_counts.single_error, status.single_error);
+    error_counts_next.single_error =
+        saturating_add(error_counts.single_error, status.single_errors);
     error_counts_next.double_error = saturating_inc(error_counts.double_error, status.double_error);
     error_counts_next.time_drops = saturating_add(error_counts.time_drops, status.time_fifo_drops);
     error_counts_next.eng_merged = saturating_inc(error_counts.eng_merged, merge_now);
@@ -443,26 +444,32 @@ module hdq_rates
 
 `ifndef SYNTHESIS
   initial begin
+    a_packet_words :
     assert (PacketWords == 189)
     else $error("hdq_rates: engineering packet of %0d words", PacketWords);
   end
 
+  a_eng_word_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_word.valid && !eng_ready && !eng_grant |=> $stable(
       eng_word
   ))
   else $error("hdq_rates: engineering word changed before its handshake");
 
+  a_grant_pending :
   assert property (@(posedge clk) disable iff (!rst_n) eng_grant |-> eng_pending)
   else $error("hdq_rates: grant without a pending request");
 
+  a_grant_idle :
   assert property (@(posedge clk) disable iff (!rst_n) eng_grant |-> !waiting && !loading && !streaming && advance)
   else $error("hdq_rates: grant while a packet is still streaming");
 
+  a_counter_read_answered :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_req.valid |-> ##2 cnt_rsp.valid)
   else $error("hdq_rates: counter read not answered in two cycles");
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_resident_assert
+    a_resident :
     assert property (@(posedge clk) disable iff (!rst_n)
         counters[channel].resident ==
         counters[channel].flux - counters[channel].lost - counters[channel].sent)

@@ -20,8 +20,11 @@ module hdq_rst_sync #(
   assign rst_n_sync = chain[STAGES-1];
 
 `ifndef SYNTHESIS
-  initial assert (STAGES >= 2)
-  else $error("hdq_rst_sync: at least two stages");
+  initial begin
+    a_stages :
+    assert (STAGES >= 2)
+    else $error("hdq_rst_sync: at least two stages");
+  end
 `endif
 
 endmodule

@@ -514,9 +514,34 @@ module hdq_sched
   a_no_rsp_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n) busy && !purge |-> !deq_rsp.valid)
   else $error("hdq_sched: dequeue response during a flush");
-  a_grant_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_grant |=> !eng_grant)
-  else $error("hdq_sched: engineering grant longer than a cycle");
+  a_grant_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_grant |-> !tvalid && !event_active && packet == SEND_NONE)
+  else $error("hdq_sched: engineering grant inside a packet");
+
+  // An event header on the stream owes the low word of the same event next
+  logic                    low_owed;
+  logic [STREAM_WIDTH-1:0] owed_low;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_owed <= 1'b0;
+      owed_low <= '0;
+    end else begin
+      if (load_event_high) begin
+        owed_low <= ahead_head[STREAM_WIDTH-1:0];
+      end
+      if (handshake && out_event && !tlast) begin
+        low_owed <= 1'b1;
+      end else if (handshake) begin
+        low_owed <= 1'b0;
+      end
+    end
+  end
+
+  a_event_low_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      low_owed && tvalid |-> out_event && tlast && tdata == owed_low)
+  else $error("hdq_sched: event header not followed by its own low word");
 `endif
 
 endmodule

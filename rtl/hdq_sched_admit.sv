@@ -12,10 +12,10 @@ module hdq_sched_admit
     parameter int unsigned CHANNELS = NUM_CHANNELS,
     localparam int unsigned ChannelWidth = $clog2(CHANNELS),
     localparam int unsigned CountWidth = $clog2(ENTRIES) + 1,
-    localparam int unsigned ReserveWidth = 9,
-    localparam int unsigned ShareWidth = 12,
-    localparam int unsigned RampWidth = 4,
-    localparam int unsigned LfsrWidth = 16
+    localparam int unsigned ReserveWidth = $bits(SYS_CFG_RESET.min_reserve),
+    localparam int unsigned ShareWidth = $bits(SYS_CFG_RESET.share),
+    localparam int unsigned RampWidth = $bits(SYS_CFG_RESET.ramp),
+    localparam int unsigned LfsrWidth = $bits(SYS_CFG_RESET.lfsr_seed)
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -204,11 +204,14 @@ module hdq_sched_admit
       over_threshold[channel] = excess >= $signed({1'b0, drop_threshold[channel]});
     end
     for (int lane = 0; lane < Lanes; lane++) begin
-      logic [ChannelWidth-1:0] channel;
-      channel = ChannelWidth'(lane * ChannelsPerLane) |
-          ChannelWidth'(in_channel[lane][SlotWidth-1:0]);
-      under_reserve[lane] = reserve_left[channel];
-      random_drop[lane] = over_threshold[channel];
+      logic [ChannelsPerLane-1:0] lane_reserve_left;
+      logic [ChannelsPerLane-1:0] lane_over_threshold;
+      logic [      SlotWidth-1:0] slot;
+      lane_reserve_left = reserve_left[lane*ChannelsPerLane+:ChannelsPerLane];
+      lane_over_threshold = over_threshold[lane*ChannelsPerLane+:ChannelsPerLane];
+      slot = in_channel[lane][SlotWidth-1:0];
+      under_reserve[lane] = lane_reserve_left[slot];
+      random_drop[lane] = lane_over_threshold[slot];
     end
   end
 

@@ -22,8 +22,11 @@ module hdq_sync #(
   assign sync_out = chain[STAGES-1];
 
 `ifndef SYNTHESIS
-  initial assert (STAGES >= 2)
-  else $error("hdq_sync: at least two stages");
+  initial begin
+    a_stages :
+    assert (STAGES >= 2)
+    else $error("hdq_sync: at least two stages");
+  end
 `endif
 
 endmodule

@@ -42,65 +42,65 @@ module hdq_top
     output logic irq
 );
 
-  logic                                                   rst_n_sync;
+  logic                                                      rst_n_sync;
 
-  hdq_apb_req_t                                           apb_req;
-  hdq_apb_rsp_t                                           apb_rsp;
-  hdq_cfg_t                                               cfg;
-  hdq_command_t                                           command;
-  hdq_status_t                                            status;
-  hdq_time_t                                              time_code;
+  hdq_apb_req_t                                              apb_req;
+  hdq_apb_rsp_t                                              apb_rsp;
+  hdq_cfg_t                                                  cfg;
+  hdq_command_t                                              command;
+  hdq_status_t                                               status;
+  hdq_time_t                                                 time_code;
 
-  logic           [   NUM_CHANNELS-1:0]                   ch_restart;
-  logic           [   NUM_CHANNELS-1:0]                   commit_restart;
-  logic           [      NUM_LANES-1:0]                   lane_locked_last;
-  logic           [   NUM_CHANNELS-1:0]                   force_apply;
+  logic           [      NUM_CHANNELS-1:0]                   ch_restart;
+  logic           [      NUM_CHANNELS-1:0]                   commit_restart;
+  logic           [         NUM_LANES-1:0]                   lane_locked_last;
+  logic           [      NUM_CHANNELS-1:0]                   force_apply;
 
-  logic           [      NUM_LANES-1:0]                   frame_seen;
-  logic           [      NUM_LANES-1:0][  SLOT_WIDTH-1:0] lane_delay;
-  logic           [      NUM_LANES-1:0]                   lane_locked;
-  logic           [      NUM_LANES-1:0]                   align_error;
-  logic           [      NUM_LANES-1:0]                   pattern_error;
-  logic                                                   frame_locked;
-  logic           [     SLOT_WIDTH-1:0]                   frame_phase;
+  logic           [         NUM_LANES-1:0]                   frame_seen;
+  logic           [         NUM_LANES-1:0][  SLOT_WIDTH-1:0] lane_delay;
+  logic           [         NUM_LANES-1:0]                   lane_locked;
+  logic           [         NUM_LANES-1:0]                   align_error;
+  logic           [         NUM_LANES-1:0]                   pattern_error;
+  logic                                                      frame_locked;
+  logic           [        SLOT_WIDTH-1:0]                   frame_phase;
 
-  hdq_report_t    [      NUM_LANES-1:0]                   lane_report;
-  hdq_ch_status_t [      NUM_LANES-1:0]                   lane_status;
-  logic           [   NUM_CHANNELS-1:0][SAMPLE_WIDTH-1:0] baseline;
-  hdq_report_t    [      NUM_LANES-1:0]                   admit_report;
-  logic           [   NUM_CHANNELS-1:0]                   merged_inc;
-  logic           [   NUM_CHANNELS-1:0]                   vetoed_inc;
+  hdq_report_t    [         NUM_LANES-1:0]                   lane_report;
+  hdq_ch_status_t [         NUM_LANES-1:0]                   lane_status;
+  logic           [      NUM_CHANNELS-1:0][SAMPLE_WIDTH-1:0] baseline;
+  hdq_report_t    [         NUM_LANES-1:0]                   admit_report;
+  logic           [      NUM_CHANNELS-1:0]                   merged_inc;
+  logic           [      NUM_CHANNELS-1:0]                   vetoed_inc;
 
-  hdq_count_inc_t [   NUM_CHANNELS-1:0]                   count_inc;
-  hdq_cnt_req_t                                           cnt_req;
-  hdq_cnt_rsp_t                                           cnt_rsp;
+  hdq_count_inc_t [      NUM_CHANNELS-1:0]                   count_inc;
+  hdq_cnt_req_t                                              cnt_req;
+  hdq_cnt_rsp_t                                              cnt_rsp;
 
-  hdq_word_t                                              time_word;
-  logic                                                   time_ready;
-  hdq_word_t                                              eng_word;
-  logic                                                   eng_ready;
-  logic                                                   eng_pending;
-  logic                                                   eng_grant;
-  logic           [TIME_DROP_WIDTH-1:0]                   time_fifo_drops;
-  logic                                                   eng_merged;
+  hdq_word_t                                                 time_word;
+  logic                                                      time_ready;
+  hdq_word_t                                                 eng_word;
+  logic                                                      eng_ready;
+  logic                                                      eng_pending;
+  logic                                                      eng_grant;
+  logic           [   TIME_DROP_WIDTH-1:0]                   time_fifo_drops;
+  logic                                                      eng_merged;
 
-  logic           [     TIME_WIDTH-1:0]                   time_now;
-  logic           [               31:0]                   pps_period;
+  logic           [        TIME_WIDTH-1:0]                   time_now;
+  logic           [                  31:0]                   pps_period;
 
-  hdq_enq_req_t                                           enq_req;
-  logic                                                   enq_ready;
-  hdq_deq_req_t                                           deq_req;
-  logic                                                   deq_ready;
-  hdq_deq_rsp_t                                           deq_rsp;
-  logic                                                   buffer_flush;
-  logic                                                   buffer_ready;
-  logic                                                   list_reset;
-  logic                                                   single_error;
-  logic                                                   double_error;
-  logic                                                   sched_idle;
-  logic                                                   flush_busy;
-  logic           [    COUNT_WIDTH-1:0]                   free_count;
-  logic           [   NUM_CHANNELS-1:0][ COUNT_WIDTH-1:0] list_count;
+  hdq_enq_req_t                                              enq_req;
+  logic                                                      enq_ready;
+  hdq_deq_req_t                                              deq_req;
+  logic                                                      deq_ready;
+  hdq_deq_rsp_t                                              deq_rsp;
+  logic                                                      buffer_flush;
+  logic                                                      buffer_ready;
+  logic                                                      list_reset;
+  logic           [SINGLE_ERROR_WIDTH-1:0]                   single_errors;
+  logic                                                      double_error;
+  logic                                                      sched_idle;
+  logic                                                      flush_busy;
+  logic           [       COUNT_WIDTH-1:0]                   free_count;
+  logic           [      NUM_CHANNELS-1:0][ COUNT_WIDTH-1:0] list_count;
 
   // Reset release
   hdq_rst_sync u_rst_sync (
@@ -225,20 +225,20 @@ module hdq_top
       .deq_req_t(hdq_deq_req_t),
       .deq_rsp_t(hdq_deq_rsp_t)
   ) u_evbuf (
-      .clk         (clk),
-      .rst_n       (rst_n_sync),
-      .enq_req     (enq_req),
-      .enq_ready   (enq_ready),
-      .deq_req     (deq_req),
-      .deq_ready   (deq_ready),
-      .deq_rsp     (deq_rsp),
-      .flush       (buffer_flush),
-      .ready       (buffer_ready),
-      .free_count  (free_count),
-      .list_count  (list_count),
-      .list_reset  (list_reset),
-      .single_error(single_error),
-      .double_error(double_error)
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .enq_req      (enq_req),
+      .enq_ready    (enq_ready),
+      .deq_req      (deq_req),
+      .deq_ready    (deq_ready),
+      .deq_rsp      (deq_rsp),
+      .flush        (buffer_flush),
+      .ready        (buffer_ready),
+      .free_count   (free_count),
+      .list_count   (list_count),
+      .list_reset   (list_reset),
+      .single_errors(single_errors),
+      .double_error (double_error)
   );
 
   // Admission, scheduling and the stream
@@ -288,7 +288,7 @@ module hdq_top
     status.pattern_error   = pattern_error;
     status.buffer_ready    = buffer_ready;
     status.flush_busy      = flush_busy;
-    status.single_error    = single_error;
+    status.single_errors   = single_errors;
     status.double_error    = double_error;
     status.time_fifo_drops = time_fifo_drops;
     status.eng_merged      = eng_merged;
@@ -330,5 +330,51 @@ module hdq_top
   assign prdata  = apb_rsp.prdata;
   assign pready  = apb_rsp.pready;
   assign pslverr = apb_rsp.pslverr;
+
+`ifndef SYNTHESIS
+  // Each lane report reaches admission on its own lane a fixed time later, unless
+  // the veto stage discards it and counts it. Admission decodes the channel
+  // within the lane it arrives on.
+  localparam int unsigned VetoLatency = 9;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert
+    logic [  VetoLatency-1:0]                    sent_valid;
+    logic [  VetoLatency-1:0][CHANNEL_WIDTH-1:0] sent_channels;
+    logic [CHANNEL_WIDTH-1:0]                    sent_channel;
+
+    always_ff @(posedge clk or negedge rst_n_sync) begin
+      if (!rst_n_sync) begin
+        sent_valid    <= '0;
+        sent_channels <= '0;
+      end else begin
+        sent_valid    <= {sent_valid[VetoLatency-2:0], lane_report[lane].valid};
+        sent_channels <= {sent_channels[VetoLatency-2:0], lane_report[lane].event_data.channel};
+      end
+    end
+
+    assign sent_channel = sent_channels[VetoLatency-1];
+
+    a_report_reaches_admission :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+      sent_valid[VetoLatency-1]
+        |-> admit_report[lane].valid && admit_report[lane].event_data.channel == sent_channel
+          || !admit_report[lane].valid && vetoed_inc[sent_channel])
+    else
+      $error(
+          "hdq_top: report of channel %0d lost between lane %0d and admission", sent_channel, lane
+      );
+
+    a_admission_from_lane :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+      admit_report[lane].valid |-> sent_valid[VetoLatency-1]
+        && admit_report[lane].event_data.channel[CHANNEL_WIDTH-1:SLOT_WIDTH] == SLOT_WIDTH'(lane))
+    else
+      $error(
+          "hdq_top: admission lane %0d got channel %0d with no lane report",
+          lane,
+          admit_report[lane].event_data.channel
+      );
+  end
+`endif
 
 endmodule

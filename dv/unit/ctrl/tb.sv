@@ -599,7 +599,7 @@ module tb;
     irq_set[0] = (status.align_error & ~m_align_prev) != 0;
     irq_set[1] = status.pattern_error != 0;
     irq_set[2] = status.time_fifo_drops != 0;
-    irq_set[3] = status.single_error;
+    irq_set[3] = status.single_errors != '0;
     irq_set[4] = status.double_error;
     irq_set[5] = m_done_pulse;
     irq_set[6] = m_forced_pulse;
@@ -872,7 +872,11 @@ module tb;
     end
     if ($urandom_range(999) < 5) src_event_active[$urandom_range(15)] <= $urandom_range(1);
 
-    status.single_error <= $urandom_range(999) < pulse_percent;
+    status.single_errors <= ($urandom_range(
+        999
+    ) < pulse_percent) ? SINGLE_ERROR_WIDTH'($urandom_range(
+        1, 3
+    )) : '0;
     status.double_error <= $urandom_range(999) < pulse_percent;
     status.time_fifo_drops <= $urandom_range(999) < pulse_percent ? 2'($urandom_range(1, 3)) : 2'd0;
     status.eng_merged <= $urandom_range(999) < pulse_percent;

@@ -25,7 +25,7 @@ module tb;
   logic flush;
   logic ready;
   logic list_reset;
-  logic single_error;
+  logic [SINGLE_ERROR_WIDTH-1:0] single_errors;
   logic double_error;
   logic [CountWidth-1:0] free_count;
   logic [Channels-1:0][CountWidth-1:0] list_count;
@@ -39,20 +39,20 @@ module tb;
       .deq_req_t(hdq_deq_req_t),
       .deq_rsp_t(hdq_deq_rsp_t)
   ) u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enq_req     (enq_req),
-      .enq_ready   (enq_ready),
-      .deq_req     (deq_req),
-      .deq_ready   (deq_ready),
-      .deq_rsp     (deq_rsp),
-      .flush       (flush),
-      .ready       (ready),
-      .free_count  (free_count),
-      .list_count  (list_count),
-      .list_reset  (list_reset),
-      .single_error(single_error),
-      .double_error(double_error)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enq_req      (enq_req),
+      .enq_ready    (enq_ready),
+      .deq_req      (deq_req),
+      .deq_ready    (deq_ready),
+      .deq_rsp      (deq_rsp),
+      .flush        (flush),
+      .ready        (ready),
+      .free_count   (free_count),
+      .list_count   (list_count),
+      .list_reset   (list_reset),
+      .single_errors(single_errors),
+      .double_error (double_error)
   );
 
   // Queue model
@@ -68,6 +68,7 @@ module tb;
   int dequeued = 0;
   int responses = 0;
   int singles_seen = 0;
+  int most_singles = 0;
   int doubles_seen = 0;
   int list_resets_seen = 0;
   int last_deq_cycle = -10;
@@ -145,7 +146,8 @@ module tb;
         $error("access accepted while the buffer was not ready");
         errors++;
       end
-      if (single_error) singles_seen++;
+      singles_seen += int'(single_errors);
+      if (int'(single_errors) > most_singles) most_singles = int'(single_errors);
       if (double_error) doubles_seen++;
 
       // Responses of the cycle
@@ -404,9 +406,11 @@ module tb;
     drive_mode = DRIVE_IDLE;
     drain();
 
-    // Single-bit errors in data, link and free words are corrected and counted
+    // Single-bit errors in data, link and free words are corrected, and every word counts,
+    // two in the cycle of a dequeue whose data and link words both had one
     singles_seen = 0;
     doubles_seen = 0;
+    most_singles = 0;
     singles_expected = 0;
     enqueue_directed(7, 6);
     for (int index = 0; index < 5; index++) begin
@@ -415,6 +419,25 @@ module tb;
       u_dut.u_link_ram.mem[addr][index*3] ^= 1'b1;
       singles_expected += 2;
     end
+    drain();
+    if (singles_seen != singles_expected || most_singles != 2) begin
+      $error("%0d single errors counted, at most %0d in a cycle, expected %0d and 2", singles_seen,
+             most_singles, singles_expected);
+      errors++;
+    end
+
+    // The free word read by the next prefetch
+    addr = int'(u_dut.free_read_ptr);
+    u_dut.u_free_ram.mem[addr][addr%18] ^= 1'b1;
+    singles_expected++;
+    enqueue_directed(3, 2);
+    drain();
+    if (singles_seen != singles_expected) begin
+      $error("%0d single errors counted after a free word flip, expected %0d", singles_seen,
+             singles_expected);
+      errors++;
+    end
+
     for (int addr_index = 0; addr_index < Entries; addr_index++) begin
       u_dut.u_free_ram.mem[addr_index][addr_index%18] ^= 1'b1;
     end

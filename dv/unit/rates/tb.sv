@@ -245,7 +245,7 @@ module tb;
     m_merged_pulse = tick && m_pending && !eng_grant;
     if (m_merged_pulse) n_merges++;
     if (tick && m_packet.size() != 0) n_busy_ticks++;
-    m_single = saturate(m_single, status.single_error);
+    m_single = saturate(m_single, status.single_errors);
     m_double = saturate(m_double, status.double_error);
     m_drops  = saturate(m_drops, status.time_fifo_drops);
     m_merges = saturate(m_merges, m_merged_pulse);
@@ -325,7 +325,11 @@ module tb;
       lane_status[lane].slot <= phase;
       lane_status[lane].live <= $urandom_range(3) != 0;
     end
-    status.single_error <= flood_single || $urandom_range(99) < 2;
+    status.single_errors <= (flood_single || $urandom_range(
+        99
+    ) < 2) ? SINGLE_ERROR_WIDTH'($urandom_range(
+        1, 3
+    )) : '0;
     status.double_error <= $urandom_range(99) < 1;
     status.time_fifo_drops <= $urandom_range(99) < 1 ? 2'($urandom_range(1, 3)) : 2'd0;
     if ($urandom_range(99) < 2) status.align_error <= 4'($urandom);

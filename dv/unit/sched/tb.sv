@@ -29,7 +29,7 @@ module tb;
   logic [CountWidth-1:0] free_count;
   logic [Channels-1:0][CountWidth-1:0] list_count;
   logic list_reset;
-  logic single_error;
+  logic [SINGLE_ERROR_WIDTH-1:0] single_errors;
   logic double_error;
   hdq_word_t time_word;
   logic time_ready;
@@ -50,20 +50,20 @@ module tb;
       .deq_req_t(hdq_deq_req_t),
       .deq_rsp_t(hdq_deq_rsp_t)
   ) u_evbuf (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enq_req     (enq_req),
-      .enq_ready   (enq_ready),
-      .deq_req     (deq_req),
-      .deq_ready   (deq_ready),
-      .deq_rsp     (deq_rsp),
-      .flush       (buffer_flush),
-      .ready       (buffer_ready),
-      .free_count  (free_count),
-      .list_count  (list_count),
-      .list_reset  (list_reset),
-      .single_error(single_error),
-      .double_error(double_error)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enq_req      (enq_req),
+      .enq_ready    (enq_ready),
+      .deq_req      (deq_req),
+      .deq_ready    (deq_ready),
+      .deq_rsp      (deq_rsp),
+      .flush        (buffer_flush),
+      .ready        (buffer_ready),
+      .free_count   (free_count),
+      .list_count   (list_count),
+      .list_reset   (list_reset),
+      .single_errors(single_errors),
+      .double_error (double_error)
   );
 
   hdq_sched #(
