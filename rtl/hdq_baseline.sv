@@ -195,6 +195,9 @@ module hdq_baseline
 
   assign gate_slot = gate.slot;
 
+  // A TIME_SET load can start a block at the start index of the block it cut, while gates
+  // of samples before the load are still on their way. An open block therefore takes only
+  // gates of samples it has already summed, since gates follow their samples.
   always_comb begin
     gate_hit = '0;
     gate_last = '0;
@@ -204,7 +207,8 @@ module hdq_baseline
       index_t mask;
       candidate = records[gate_slot][record];
       mask = block_mask(candidate.shift);
-      if (gate.valid && candidate.live && (gate.index & ~mask) == candidate.start) begin
+      if (gate.valid && candidate.live && (gate.index & ~mask) == candidate.start &&
+          (candidate.complete || (gate.index & mask) <= (last_index[gate_slot] & mask))) begin
         gate_hit[record] = 1'b1;
         if ((gate.index & mask) == mask) begin
           gate_last[record] = 1'b1;
@@ -266,6 +270,10 @@ module hdq_baseline
       if (staged.valid) begin
         last_index[staged.slot] <= staged.index;
         if (staged.first) begin
+          // A block still open here was cut by a load and can never complete
+          if (staged_open) begin
+            next[staged.slot][current_record[staged.slot]].live = 1'b0;
+          end
           next[staged.slot][!current_record[staged.slot]] = '{
               live: !staged.saturated,
               start: staged.index,

@@ -13,9 +13,22 @@ SLOTS = 4
 SAMPLES = 4000
 SHIFTS = (3, 4, 5, 6)
 SLEWS = (0, 4, 16, 64, 300, 4000, 65535)
+INDEX_MODULUS = 256
+LOAD_KINDS = ("same_start_open", "same_start_done", "other_start")
+# Samples kept between a load and a restart, so that each sees the block grid it expects
+LOAD_SPACING = 80
 
 
-def channel_stimulus(rng, samples):
+def pickup_distance(gate_latency):
+    """Samples after a block's last by which its result surely reaches the block starts.
+
+    A load that starts a block sooner than this would leave it to the gate latency whether
+    the new block picks the result up, so loads are kept clear of that.
+    """
+    return model.ceil_div(12 + gate_latency, 4) + 1
+
+
+def channel_stimulus(rng, samples, gate_latency):
     shift = rng.choice(SHIFTS)
     current_shift = shift
     slew = rng.choice(SLEWS)
@@ -32,14 +45,46 @@ def channel_stimulus(rng, samples):
     invalid_left = 0
     reacquire_armed = False
     pending_restart = None
+    count = rng.randrange(INDEX_MODULUS)
+    pending_load = None
+    last_load = -LOAD_SPACING
+    last_restart = -LOAD_SPACING
+    distance = pickup_distance(gate_latency)
 
     for index in range(samples):
         row = {"restart": False, "shift": 0, "slew": 0, "restart_delay": -1}
 
+        # TIME_SET loads. One kind moves the count back to the start of the block in
+        # progress, one back to the start of the block that has just ended, while its gates
+        # are still due, and one to another block start.
+        if index > 0:
+            count = (count + 1) % INDEX_MODULUS
+        size = 1 << current_shift
+        block_offset = count & (size - 1)
+        if (pending_load is None and pending_restart is None and index - last_restart > LOAD_SPACING
+                and rng.random() < 0.004):
+            pending_load = rng.choice(LOAD_KINDS)
+        if pending_load is not None and index - last_restart > LOAD_SPACING:
+            start = count - block_offset
+            loaded = None
+            if pending_load == "same_start_done" and block_offset == 0:
+                loaded = start - size
+            elif pending_load != "same_start_done" and size - 1 < distance:
+                pending_load = "same_start_done"
+            elif pending_load == "same_start_open" and block_offset >= distance:
+                loaded = start
+            elif pending_load == "other_start" and block_offset >= distance:
+                loaded = start + size * rng.randrange(1, INDEX_MODULUS // size)
+            if loaded is not None:
+                count = loaded % INDEX_MODULUS
+                pending_load = None
+                last_load = index
+
         # Restarts with new settings. A third come in the cycle after a block's first
         # sample was taken, with B kept, so that block straddles the restart. Another
         # third come just before a block start, while the window clear is still on its way.
-        if pending_restart is None and index > 20 and rng.random() < 0.001:
+        if (pending_restart is None and pending_load is None and index > 20
+                and index - last_load > LOAD_SPACING and rng.random() < 0.001):
             kind = rng.choice(("straddle", "before_start", "anywhere"))
             if kind == "straddle":
                 pending_restart = (current_shift, rng.choice(SLEWS), 3, 1)
@@ -50,11 +95,12 @@ def channel_stimulus(rng, samples):
                 pending_restart = (rng.choice(SHIFTS), rng.choice(SLEWS), rng.randint(0, 3), None)
         if pending_restart is not None:
             new_shift, new_slew, delay, offset = pending_restart
-            if offset is None or (index - offset) % (1 << current_shift) == 0:
+            if offset is None or (count - offset) % (1 << current_shift) == 0:
                 row["restart"] = True
                 row["shift"], row["slew"], row["restart_delay"] = new_shift, new_slew, delay
                 current_shift = new_shift
                 pending_restart = None
+                last_restart = index
 
         # Slow drift and, rarely, an ungated step
         if index % 50 == 0:
@@ -120,6 +166,7 @@ def channel_stimulus(rng, samples):
             "gate": gate or (saturated and not stray),
             "holdoff": holdoff,
             "reacquire": reacquire,
+            "count": count,
         })
         rows.append(row)
     return shift, slew, rows
@@ -138,14 +185,15 @@ def main():
     slews = []
     samples = []
     for _ in range(SLOTS):
-        shift, slew, rows = channel_stimulus(rng, SAMPLES)
+        shift, slew, rows = channel_stimulus(rng, SAMPLES, gate_latency)
         for row in rows:
             row["gate_sent"] = row["valid"] or gates_for_invalid
         shifts.append(shift)
         slews.append(slew)
         samples.append(rows)
 
-    results, stats = model.run(samples, shifts, slews, gate_latency)
+    counts = [[row["count"] for row in rows] for rows in samples]
+    results, stats = model.run(samples, counts, shifts, slews, gate_latency)
 
     args.out.mkdir(parents=True, exist_ok=True)
     with open(args.out / "stimulus.txt", "w") as handle:
@@ -158,7 +206,7 @@ def main():
                 handle.write(
                     f"{int(row['valid'])} {row['x']} {int(row['saturated'])} {int(row['gate'])} "
                     f"{int(row['holdoff'])} {int(row['reacquire'])} {int(row['gate_sent'])} "
-                    f"{row['restart_delay']} {row['shift']} {row['slew']}\n")
+                    f"{row['restart_delay']} {row['shift']} {row['slew']} {row['count']}\n")
     with open(args.out / "expected.txt", "w") as handle:
         for index in range(SAMPLES):
             for slot in range(SLOTS):
@@ -170,8 +218,9 @@ def main():
           f"shifts {shifts}, slews {slews}, {settled} settled samples of {SLOTS * SAMPLES}")
     print(" ".join(f"{name} {count}" for name, count in stats.items()))
 
-    # A run that never settles or never restarts tests too little
-    if stats["completed"] < SLOTS or stats["restarted"] == 0 or stats["cleared"] == 0:
+    # A run that never settles, restarts or loads tests too little
+    if (stats["completed"] < SLOTS or stats["restarted"] == 0 or stats["cleared"] == 0
+            or stats["loads"] == 0 or stats["cut"] == 0):
         print("stimulus too weak for this seed", file=sys.stderr)
         return 1
     return 0

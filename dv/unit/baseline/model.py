@@ -2,6 +2,7 @@
 
 WINDOW_BLOCKS = 8
 FRACTION_BITS = 4
+INDEX_MODULUS = 256
 SAMPLE_MIN = -(1 << 15)
 SAMPLE_MAX = (1 << 15) - 1
 
@@ -20,6 +21,8 @@ def reacquire_delay(gate_latency):
 
 
 class Block:
+    """Positions in the channel's sample order, which a load does not move."""
+
     def __init__(self, start, shift, slew, x, usable):
         self.start = start
         self.shift = shift
@@ -43,7 +46,8 @@ class Channel:
     close's unsettling from reacquire_delay samples after it, a restart at once.
     """
 
-    def __init__(self, shift, slew, gate_latency):
+    def __init__(self, shift, slew, gate_latency, counts):
+        self.counts = counts
         self.shift = shift
         self.slew = slew
         self.reacquire_delay = reacquire_delay(gate_latency)
@@ -59,7 +63,8 @@ class Channel:
         # (visible from sample, rounded level, settled), in the order they happened
         self.events = [(0, 0, False)]
         self.unsettle_at = set()
-        self.stats = {"accepted": 0, "completed": 0, "slewed": 0, "cleared": 0, "restarted": 0}
+        self.stats = {"accepted": 0, "completed": 0, "slewed": 0, "cleared": 0, "restarted": 0,
+                      "loads": 0, "cut": 0}
 
     @staticmethod
     def rounded(level):
@@ -70,6 +75,17 @@ class Channel:
             if start <= index:
                 return level, settled
         raise AssertionError("no visible state")
+
+    def block_start(self, position, number):
+        """Position of the number-th block start from position on, by the sample count."""
+        mask = (1 << self.shift) - 1
+        while position < len(self.counts):
+            if self.counts[position] & mask == 0:
+                number -= 1
+                if number == 0:
+                    break
+            position += 1
+        return position
 
     def restart(self, index, shift, slew):
         self.shift = shift
@@ -117,7 +133,7 @@ class Channel:
                 else:
                     self.level = target
                     self.recovery = False
-        visible_from = block.last + 1 + (1 << block.shift)
+        visible_from = self.block_start(block.last + 1, 2)
         self.events.append((visible_from, self.rounded(self.level), self.settled))
 
     def step(self, index, sample):
@@ -128,8 +144,12 @@ class Channel:
             self.settled_used = False
 
         # Level switch at block starts
+        count = self.counts[index]
+        load = index > 0 and count != (self.counts[index - 1] + 1) % INDEX_MODULUS
+        if load:
+            self.stats["loads"] += 1
         mask = (1 << self.shift) - 1
-        first = (index & mask) == 0
+        first = (count & mask) == 0
         if first:
             level, settled = self.visible(index)
             if not self.held or settled:
@@ -145,12 +165,17 @@ class Channel:
         # Block sums
         usable = sample["valid"] and not sample["saturated"]
         if first:
+            if self.block is not None and index <= self.block.last:
+                self.stats["cut"] += 1
             if sample["valid"]:
                 self.block = Block(index, self.shift, self.slew, x, usable)
             else:
                 self.block = None
         elif self.block is not None and index <= self.block.last:
-            if sample["valid"]:
+            if load:
+                self.block = None
+                self.stats["cut"] += 1
+            elif sample["valid"]:
                 self.block.total += x
                 self.block.clean = self.block.clean and usable
             else:
@@ -175,12 +200,13 @@ class Channel:
         return result
 
 
-def run(samples, shifts, slews, gate_latency):
-    """samples[slot][index] are dicts; returns results[slot][index] and the event counts."""
+def run(samples, counts, shifts, slews, gate_latency):
+    """samples[slot][index] are dicts and counts[slot][index] the sample counts; returns
+    results[slot][index] and the event counts."""
     results = []
     stats = {}
     for slot, channel_samples in enumerate(samples):
-        channel = Channel(shifts[slot], slews[slot], gate_latency)
+        channel = Channel(shifts[slot], slews[slot], gate_latency, counts[slot])
         results.append([channel.step(index, sample) for index, sample in enumerate(channel_samples)])
         for name, count in channel.stats.items():
             stats[name] = stats.get(name, 0) + count

@@ -1,4 +1,5 @@
-// Baseline unit test: replays gen.py's samples and gates and compares every output
+// Baseline unit test: replays gen.py's samples and gates and compares every output. Each
+// channel has its own sample count, so that loads can be placed against its block size.
 module tb;
   import hdq_pkg::*;
 
@@ -45,6 +46,7 @@ module tb;
     int   restart_delay;
     int   shift;
     int   slew;
+    int   count;
   } row_t;
 
   typedef struct {
@@ -83,7 +85,7 @@ module tb;
       int valid, saturated, gated, holdoff, reacquire, sent;
       count = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d",
           valid,
           rows[row].x,
           saturated,
@@ -93,9 +95,10 @@ module tb;
           sent,
           rows[row].restart_delay,
           rows[row].shift,
-          rows[row].slew
+          rows[row].slew,
+          rows[row].count
       );
-      if (count != 10) $fatal(1, "bad stimulus row %0d", row);
+      if (count != 11) $fatal(1, "bad stimulus row %0d", row);
       rows[row].valid = 1'(valid);
       rows[row].saturated = 1'(saturated);
       rows[row].gate = 1'(gated);
@@ -128,7 +131,7 @@ module tb;
     index = row / NUM_SLOTS;
     checked++;
     if (bl_sample.valid !== rows[row].valid || bl_sample.slot !== SLOT_WIDTH'(slot) ||
-        bl_sample.index !== INDEX_WIDTH'(index) || int'(bl_sample.x) != rows[row].x ||
+        bl_sample.index !== INDEX_WIDTH'(rows[row].count) || int'(bl_sample.x) != rows[row].x ||
         bl_sample.saturated !== rows[row].saturated) begin
       errors++;
       $error("sample %0d slot %0d: passed through wrongly", index, slot);
@@ -161,7 +164,7 @@ module tb;
         sample <= '{
             valid: rows[next].valid,
             slot: SLOT_WIDTH'(next % NUM_SLOTS),
-            index: INDEX_WIDTH'(next / NUM_SLOTS),
+            index: INDEX_WIDTH'(rows[next].count),
             x: SAMPLE_WIDTH'(rows[next].x),
             saturated: rows[next].saturated
         };
@@ -169,7 +172,7 @@ module tb;
             locked: 1'b1,
             phase: SLOT_WIDTH'(next % NUM_SLOTS),
             sample_start: next % NUM_SLOTS == 0,
-            sample_count: TIME_WIDTH'(next / NUM_SLOTS)
+            sample_count: TIME_WIDTH'(rows[next].count)
         };
       end else begin
         sample <= '0;
@@ -193,7 +196,7 @@ module tb;
         gate <= '{
             valid: 1'b1,
             slot: SLOT_WIDTH'(gate_row % NUM_SLOTS),
-            index: INDEX_WIDTH'(gate_row / NUM_SLOTS),
+            index: INDEX_WIDTH'(rows[gate_row].count),
             gate: rows[gate_row].gate,
             holdoff: rows[gate_row].holdoff,
             reacquire: rows[gate_row].reacquire
