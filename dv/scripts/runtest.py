@@ -104,8 +104,11 @@ class Test:
         self.steps = []
         self.random_init = []
         self.missing = None
+        self.top = "tb"
         if name.startswith("unit_"):
             self.setup_unit(name[len("unit_"):])
+        elif name.startswith("proof_"):
+            self.setup_proof(name[len("proof_"):])
         else:
             self.setup_top()
 
@@ -127,6 +130,18 @@ class Test:
         random_init = unit_dir / "random_init"
         if random_init.is_file() and self.options.random_init:
             self.random_init = [words[0] for _, words in read_rows(random_init)]
+
+    def setup_proof(self, unit):
+        """A proof harness of formal/ driven by its random testbench, so its properties run in
+        simulation too."""
+        self.files = ROOT / "formal" / "sim" / f"{unit}.f"
+        self.top = f"hdq_{unit}_formal_tb"
+        self.build_key = f"proof_{unit}"
+        if not self.files.is_file():
+            self.missing = f"{self.files.relative_to(ROOT)} not found"
+            return
+        self.steps.append(("sim", None))
+        self.plusargs = [f"+seed={self.seed}"]
 
     def setup_top(self):
         self.files = ROOT / "dv" / "tb" / "tb.f"
@@ -213,7 +228,7 @@ class Test:
             return ("build", "sim", str(error))
         if self.options.sim == "verilator":
             return self.verilator_command(deadline, log)
-        command = [self.options.sim_run, "--files", str(files), "--top", "tb", "--dir", str(self.dir),
+        command = [self.options.sim_run, "--files", str(files), "--top", self.top, "--dir", str(self.dir),
                    "--seed", str(self.seed), "--cache", str(self.options.build / "sim-cache")]
         if self.options.netlist:
             command.append("--gate")
@@ -226,7 +241,7 @@ class Test:
         build_dir = self.options.build / "verilator" / key
         build_dir.mkdir(parents=True, exist_ok=True)
         build = [
-            "verilator", "--binary", "--timing", "--assert", "--top-module", "tb",
+            "verilator", "--binary", "--timing", "--assert", "--top-module", self.top,
             "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
             "-Wno-fatal", "-Werror-USERFATAL", "-Werror-USERERROR",
             "-j", str(self.options.build_jobs), "-Mdir", str(build_dir / "obj"),
@@ -246,7 +261,7 @@ class Test:
             if returncode != 0:
                 return ("build", "sim", f"the build failed, see {log.name}")
         # Verilator takes seed 0 as a request for a random seed
-        run = [str(build_dir / "obj" / "Vtb")] + self.plusargs + [f"+verilator+seed+{self.seed or 1}",
+        run = [str(build_dir / "obj" / f"V{self.top}")] + self.plusargs + [f"+verilator+seed+{self.seed or 1}",
                                                            "+verilator+error+limit+50"]
         if self.random_init:
             run.append("+verilator+rand+reset+2")
