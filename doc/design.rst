@@ -476,11 +476,15 @@ bits, saturating) restarts at 0 on an open or counts up. The CPD view of it is
 kept only for channels that are in ``CPD_MASK`` and enabled. A two-stage
 minimum tree finds the nearest CPD open.
 
-Each channel holds a verdict and a countdown. An event open loads the verdict
-with ``since <= VETO_WINDOW`` for the nearest CPD and starts a countdown of
-``VETO_WINDOW`` periods, during which any CPD open sets the verdict. Reports
-wait 8 cycles in a delay line and one more in the output register, so the
-verdict of the last counted period is in place when they pass. A vetoed
+Each channel holds two verdict entries and a countdown. An event open
+writes the next entry with ``since <= VETO_WINDOW`` for the nearest CPD and
+starts a countdown of ``VETO_WINDOW`` periods, during which any CPD open sets
+that entry. Reports wait 8 cycles in a delay line and one more in the output
+register, so the verdict of the last counted period is in place when they
+pass, and each report reads the oldest entry. With RISE_QUAL of 1 or 2 the
+channel's next event can open before the previous report has passed the
+delay line, which is why one entry is not enough; a third open can only come
+after the first report has read its entry. A vetoed
 report of a channel outside the mask gets the VETO flag or, with
 ``VETO.ACTION`` set, is dropped, and either way ``vetoed_inc`` counts it.
 

@@ -445,11 +445,16 @@ is final at ``o + VETO_WINDOW + RISE_QUAL - 1``, which the report point
 covers. With ``VETO.ACTION`` = 0 the VETO flag is set and the event goes on.
 With ``VETO.ACTION`` = 1 the event is discarded before admission: it counts in
 ``VETOED`` and not in ``FLUX``. ``VETOED`` counts every vetoed event in both
-modes. Events of CPD channels are never vetoed. Settings change the verdict
-as follows: a CPD open counts when its channel is in ``CPD_MASK`` and enabled
-in the sample period in which the later of the two opens qualifies, an event
-is exempt when its own channel is in the ``CPD_MASK`` in effect at its report,
-and ``VETO.ACTION`` in effect at the report applies.
+modes. Events of CPD channels are never vetoed.
+
+Settings change the verdict at fixed cycles. A CPD open counts when its
+channel is in ``CPD_MASK`` and enabled in port cycle ``M(q) + 22``, where
+``q`` is the sample period in which the later of the two opens qualifies. An
+event is exempt when its own channel is in the ``CPD_MASK`` in effect in port
+cycle ``M(R) + s + 31``, and ``VETO.ACTION`` in effect in that cycle applies
+(``R`` is the report point and ``s`` the event's slot). The event's own open
+counts like any other CPD open when its channel is in the mask at
+``M(q) + 22``.
 
 Pairing (not built yet). ``PAIR(p)`` names a high-gain and a low-gain
 channel. When both open within ``PAIR_WINDOW`` samples of each other, the
@@ -777,7 +782,9 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
   the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
   The report of that forced event is classified and scaled with the new set
-  (its NORMAL_DEADTIME and ENERGY_SHIFT).
+  (its NORMAL_DEADTIME and ENERGY_SHIFT). An event already closed and
+  awaiting its report is reported at once with FORCED, because its flat-top
+  sample may not have come yet.
   ``IRQ_STATUS.COMMIT_FORCED`` is set, and with the last channel
   ``COMMIT_DONE`` too. The bound is longer than any legal pulse and hold-off.
 * A second COMMIT while channels are pending copies the shadow again, marks
