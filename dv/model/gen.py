@@ -182,6 +182,10 @@ def pps_fraction_phases(seed):
     return Plan(FIRST_PULSE + 6000)
 
 
+def time_now_read_phases(seed):
+    return Plan(FIRST_PULSE + 2000)
+
+
 def utc_capture(seed):
     return Plan(FIRST_PULSE + 4000)
 
@@ -413,6 +417,24 @@ def veto_mask_change(seed):
     plan.params.update({"first": first})
     return plan
 
+
+def veto_quick_reopen(seed):
+    # Square pulses 20 samples long. With PEAK_DELAY 40 and PILEUP_GUARD 8 the
+    # report point is 48 samples after the open, and each detector's second
+    # pulse starts 1, 2 or 3 samples after it. CPD 15 fires 2 samples before
+    # the first open in the first three groups and with the second open after.
+    first, spacing, length, report = FIRST_PULSE, 800, 20, 48
+    detectors = (1, 3, 4, 6, 9, 14)
+    plan = Plan(first + len(detectors) * spacing + 2000)
+    for index, channel in enumerate(detectors):
+        start = first + index * spacing
+        second = start + report + 1 + index % 3
+        cpd = start - 2 if index < 3 else second
+        for at in (start, second):
+            plan.step(channel, at, at + length, 1000)
+        plan.step(15, cpd, cpd + length, 1000)
+    plan.params.update({"first": first, "spacing": spacing, "groups": len(detectors)})
+    return plan
 
 def commit_forced_report(seed):
     # Square pulses on channel 2 whose low gaps last exactly FALL_QUAL (200)

@@ -27,6 +27,8 @@ package hdq_regs_pkg;
     return addr_t'(12'h040 + 4 * lane);
   endfunction
 
+  localparam addr_t CONFIG_CORRECTIONS = 12'h054;
+
   localparam logic [31:0] ID_VALUE = 32'h4844_5141;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
@@ -51,6 +53,8 @@ package hdq_regs_pkg;
   localparam int IrqCommitDone = 5;
   localparam int IrqCommitForced = 6;
   localparam int IrqEngMerged = 7;
+  localparam int IrqConfigUpset = 8;
+  localparam logic [31:0] IrqAll = 32'h1FF;
 
   // shadowed settings
   localparam addr_t NORMAL_DEADTIME = 12'h080;
@@ -252,6 +256,7 @@ package hdq_regs_pkg;
       PPS_PERIOD: return "PPS_PERIOD";
       ERROR_COUNTS: return "ERROR_COUNTS";
       LANE_STATUS: return "LANE_STATUS";
+      CONFIG_CORRECTIONS: return "CONFIG_CORRECTIONS";
       NORMAL_DEADTIME: return "NORMAL_DEADTIME";
       SAT_HOLDOFF: return "SAT_HOLDOFF";
       MAX_DURATION: return "MAX_DURATION";

@@ -58,8 +58,9 @@ task automatic test_realign_skew_change();
   for (int channel = 0; channel < NumChannels; channel++) begin
     events_of(channel, found);
     recent.delete();
-    foreach (found[index])
-    if (found[index].last_cycle > relock_cycle) recent.push_back(found[index]);
+    foreach (found[index]) begin
+      if (found[index].last_cycle > relock_cycle) recent.push_back(found[index]);
+    end
     expect_count($sformatf("channel %0d events after the relock", channel), recent.size(), 1);
     if (recent.size() == 1) begin
       energies[channel] = event_payload(recent[0].header) [15:0];

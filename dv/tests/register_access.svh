@@ -53,13 +53,14 @@ task automatic test_register_access();
       '{VERSION, '1, VERSION_VALUE},
       '{CTRL, '1, 32'h0},
       '{COMMIT_PENDING, 32'hffff, 32'h0},
-      '{IRQ_STATUS, 32'hff, 32'h0},
-      '{IRQ_MASK, 32'hff, 32'h0},
+      '{IRQ_STATUS, IrqAll, 32'h0},
+      '{IRQ_MASK, IrqAll, 32'h0},
       '{TIME_LOAD_HI, 32'hff_ffff, 32'h0},
       '{TIME_LOAD_LO, 32'hff_ffff, 32'h0},
       '{PPS_PERIOD, '1, 32'h0},
       '{ERROR_COUNTS, '1, 32'h0},
-      '{LANE_STATUS, 32'hff, 32'h0f}
+      '{LANE_STATUS, 32'hff, 32'h0f},
+      '{CONFIG_CORRECTIONS, 32'hffff, 32'h0}
   };
   for (int lane = 0; lane < 4; lane++) resets.push_back('{PATTERN_ERRORS(lane), 32'hffff, 32'h0});
   for (addr_t addr = 12'h080; addr <= 12'h0C0; addr += 4)
@@ -89,6 +90,7 @@ task automatic test_register_access();
       ERROR_COUNTS,
       LANE_STATUS,
       PATTERN_ERRORS(2),
+      CONFIG_CORRECTIONS,
       FLUX(3),
       BASELINE(15)
   };
@@ -102,7 +104,7 @@ task automatic test_register_access();
 
   // read-write fields
   apb_write(IRQ_MASK, 32'hffff_ffff);
-  expect_read(IRQ_MASK, 32'hff, 32'hff);
+  expect_read(IRQ_MASK, IrqAll, IrqAll);
   apb_write(IRQ_MASK, 32'h0);
   apb_write(TIME_LOAD_HI, 32'h00ab_cdef);
   expect_read(TIME_LOAD_HI, 32'hff_ffff, 32'hab_cdef);
@@ -113,8 +115,8 @@ task automatic test_register_access();
   apb_write(CTRL, 32'h0);
 
   // write one to clear on a clear register changes nothing
-  apb_write(IRQ_STATUS, 32'hff);
-  expect_read(IRQ_STATUS, 32'hff, 32'h0);
+  apb_write(IRQ_STATUS, IrqAll);
+  expect_read(IRQ_STATUS, IrqAll, 32'h0);
 
   // byte strobes and an ignored PPROT
   apb_write(NORMAL_DEADTIME, 32'd450);
@@ -162,6 +164,7 @@ task automatic test_register_access();
       12'h001,
       12'h082,
       12'h050,
+      12'h058,
       12'h07C,
       12'h0C4,
       12'h0DC,
@@ -191,4 +194,9 @@ task automatic test_register_access();
   wait_commit_done(20_000);
   apb_read(NORMAL_DEADTIME, value);
   expect_count("NORMAL_DEADTIME after the range checks", value[15:0], 16);
+
+  // with no upset the scrubber corrects nothing
+  expect_read(CONFIG_CORRECTIONS, 32'hffff, 32'h0);
+  apb_read(IRQ_STATUS, value);
+  expect_flag("IRQ_STATUS.CONFIG_UPSET", value[IrqConfigUpset], 1'b0);
 endtask

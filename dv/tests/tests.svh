@@ -16,6 +16,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "apb_first_cycle_after_reset.svh"
 `include "register_access.svh"
 `include "time_rollover_pps_event.svh"
+`include "time_now_read_phases.svh"
 `include "pps_fraction_phases.svh"
 `include "utc_capture.svh"
 `include "time_fifo_full.svh"
@@ -36,6 +37,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "eng_period_change.svh"
 `include "commit_during_pending_report.svh"
 `include "veto_mask_change.svh"
+`include "veto_quick_reopen.svh"
 `include "commit_forced_report.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
@@ -66,6 +68,7 @@ bit test_claimed;
 `HDQ_TEST(apb_first_cycle_after_reset, apb_first_cycle_after_reset)
 `HDQ_TEST(register_access, register_access)
 `HDQ_TEST(time_rollover_pps_event, time_rollover_pps_event)
+`HDQ_TEST(time_now_read_phases, time_now_read_phases)
 `HDQ_TEST(pps_fraction_phases, pps_fraction_phases)
 `HDQ_TEST(utc_capture, utc_capture)
 `HDQ_TEST(time_fifo_full, time_fifo_full)
@@ -89,6 +92,7 @@ bit test_claimed;
 `HDQ_TEST(eng_period_change, eng_period_change)
 `HDQ_TEST(commit_during_pending_report, commit_during_pending_report)
 `HDQ_TEST(veto_mask_change, veto_mask_change)
+`HDQ_TEST(veto_quick_reopen, veto_quick_reopen)
 `HDQ_TEST(commit_forced_report, commit_forced_report)
 
 `undef HDQ_TEST

@@ -36,7 +36,8 @@ task automatic measure_apb_timing(output longint setup_offset, output longint la
 endtask
 
 // Read {TIME_NOW_HI, TIME_NOW_LO} with the first access cycle of the LO read
-// at the given phase, at or after earliest_access.
+// at the given phase, at or after earliest_access. The read returns the count
+// of three cycles before its first access cycle, and period is that cycle's.
 task automatic read_time_now(input longint earliest_access, input int access_phase,
                              input longint setup_offset, output longint period,
                              output logic [47:0] value);
@@ -58,7 +59,7 @@ task automatic read_time_now(input longint earliest_access, input int access_pha
          "TIME_NOW_LO access began at edge %0d, planned for %0d", apb_setup_cycle + 1, access));
   end
   apb_read(TIME_NOW_HI, high);
-  period = period_of_edge(access);
+  period = period_of_edge(access - 3);
   value  = {high[23:0], low[23:0]};
 endtask
 

@@ -28,10 +28,11 @@ task automatic test_veto_mask_change();
   mask_commit(first + 250, 32'h0);
 
   // CPD first: the mask leaves between the opens and returns before the
-  // detector report
+  // detector report. The return must act after M(q) + 22 of the detector
+  // open, which is about sample first + 2012 here, or the CPD open counts.
   mask_commit(first + 1000, 32'(1 << MaskCpd));
   mask_commit(first + 1998, 32'h0);
-  mask_commit(first + 2014, 32'(1 << MaskCpd));
+  mask_commit(first + 2020, 32'(1 << MaskCpd));
 
   // channel 9 joins the mask after its open, in the window of a CPD open
   mask_commit(first + 3100, 32'(1 << MaskCpd | 1 << MaskJoiner));

@@ -46,6 +46,8 @@ class ChannelEvent:
     duration: int = 0
     piled_up: bool = False
     report: int = 0
+    # set taken by a forced apply that reported this event before its report point
+    early_set: ChannelConfig | None = None
 
 
 @dataclass
@@ -665,7 +667,13 @@ class ChannelModel:
         last = sample - 1
         new = self.pending.config
         if self.last_report >= sample:
-            self.undecided.append(f"channel {self.channel}: the commit time-out at sample {sample} meets an event that awaits its report at {self.last_report}, and which set reports it is not specified")
+            # an event closed and awaiting its report leaves at once with FORCED
+            event = self.events[-1]
+            event.forced = True
+            event.report = last
+            event.early_set = new
+            self.last_report = last
+            self.await_spans[-1] = (event.open, sample)
         if self.trig_open:
             if self.is_event:
                 self._close(last, last, True)
@@ -758,6 +766,26 @@ class ChannelModel:
                 cfg = candidate
         return cfg
 
+    def _early_doubts(self, event: ChannelEvent, crossings: np.ndarray, kept: bool) -> None:
+        """Note what the specification leaves open about an event reported early by a forced apply.
+
+        The energy, the pile-up window past the report and the set that
+        classifies and scales the event are not given, so each is noted only
+        where the readings differ for this event.
+        """
+        cfg, new = event.config, event.early_set
+        where = f"channel {self.channel}: the event opened at {event.open} and reported early at {event.report} by a forced apply"
+        peak = event.open + cfg.peak_delay
+        if peak > event.report:
+            self.undecided.append(f"{where} has no flat-top sample yet (due at {peak}), and its energy is not specified")
+        elif new.energy_shift != cfg.energy_shift:
+            self.undecided.append(f"{where} changes ENERGY_SHIFT, and which set scales it is not specified")
+        if not event.saturated and (event.duration >= cfg.normal_deadtime) != (event.duration >= new.normal_deadtime):
+            self.undecided.append(f"{where} changes class with the new NORMAL_DEADTIME, and which set classifies it is not specified")
+        cut = np.searchsorted(crossings, event.report, side="right"), np.searchsorted(crossings, peak + cfg.pileup_guard, side="right")
+        if cut[1] > cut[0] and not kept:
+            self.undecided.append(f"{where} has a rising crossing in its pile-up window after the report, and whether it counts is not specified")
+
     def _finish(self) -> ChannelResult:
         n = self.samples
         cuts = sorted(set(self.restarts) | set(int(v) for v in self.gap_restarts) | {n})
@@ -800,6 +828,9 @@ class ChannelModel:
             early = np.searchsorted(crossings, event.open - reach), np.searchsorted(crossings, event.open)
             late = np.searchsorted(crossings, event.open + 1), np.searchsorted(crossings, peak + cfg.pileup_guard, side="right")
             event.piled_up = bool(early[1] > early[0] or late[1] > late[0])
+            if event.early_set is not None:
+                kept = early[1] > early[0] or np.searchsorted(crossings, event.report, side="right") > late[0]
+                self._early_doubts(event, crossings, kept)
 
         open_mask = _spans_mask(n, self.open_spans)
         if self.trig_open:

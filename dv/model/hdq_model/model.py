@@ -29,6 +29,8 @@ TIME_FIFO_DOUBT = 8
 # Port timing of the specification, in cycles
 LOCK_START_DELAY = 2  # first edge that can record a marker, after the RESET_RELEASE edge
 ADMISSION_DELAY = 33  # decision of a report at M(R) + slot + 33
+VETO_MASK_CYCLE = 22  # CPD_MASK and ENABLE of a CPD open at M(q) + 22, q the later qualification
+VETO_ACTION_CYCLE = 31  # exemption and VETO.ACTION at M(R) + slot + 31
 COMMIT_STATUS_DELAY = 18  # trigger status of sample n at M(n) + slot + 18
 COMMIT_FIRST_STATUS = 2  # first status cycle that may take a set, after the COMMIT completes
 COMMIT_TIMEOUT_SAMPLES = 131_072
@@ -674,6 +676,27 @@ def _filter_config_at(result: ChannelResult, sample: int):
     return cfg
 
 
+def _enable_at(result: ChannelResult, timeline: Timeline, cycle: int, notes: list) -> bool:
+    """ENABLE of a channel in a port cycle: that of the sample the channel takes in or before it.
+
+    A take at sample n loads the active set at its status cycle M(n) + s + 18,
+    while ENABLE acts on the lanes from sample n + 4, two cycles earlier. The
+    specification does not say which of the two "enabled" means, so a change
+    of ENABLE whose cycles straddle `cycle` is reported as undecided.
+    """
+    slot = result.channel % NUM_SLOTS
+    sample = (cycle - slot - timeline.first_edge) // CYCLES_PER_SAMPLE
+    enable = _filter_config_at(result, sample).enable
+    previous = result.applied[0][1].enable
+    for at, candidate, _, _ in result.applied[1:]:
+        acting = timeline.edge_of(at + 4, slot)
+        loaded = timeline.edge_of(at, slot) + COMMIT_STATUS_DELAY
+        if candidate.enable != previous and min(acting, loaded) <= cycle <= max(acting, loaded):
+            notes.append(f"channel {result.channel}: ENABLE changes between cycles {min(acting, loaded)} and {max(acting, loaded)}, where a veto takes it at {cycle}")
+        previous = candidate.enable
+    return enable
+
+
 def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, scale: TimeScale, samples: int, notes: list) -> list[Report]:
     reports = []
     for result in results:
@@ -694,19 +717,17 @@ def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, s
     for _, system in system_changes:
         ever_cpd |= system.cpd_mask
 
-    def period_setting(sample, name):
-        """A system setting over the four port cycles of one sample period, None if it changes inside."""
-        first = timeline.edge_of(sample)
-        values = {getattr(_system_at(system_changes, first + phase), name) for phase in range(CYCLES_PER_SAMPLE)}
-        return values.pop() if len(values) == 1 else None
+    def cpd_counts(channel, later):
+        """Whether an open of `channel` counts against an event, by its mask and ENABLE in cycle M(q) + 22."""
+        cycle = timeline.edge_of(later) + VETO_MASK_CYCLE
+        if not _system_at(system_changes, cycle).cpd_mask >> channel & 1:
+            return False
+        return _enable_at(by_channel[channel], timeline, cycle, notes)
 
     for report in reports:
-        system = _system_at(system_changes, report.cycle)
         event = report.event
-        report_edge = timeline.edge_of(event.report, event.channel % NUM_SLOTS)
-        at_point = _system_at(system_changes, report_edge)
-        if (at_point.cpd_mask >> report.channel & 1, at_point.veto_discard) != (system.cpd_mask >> report.channel & 1, system.veto_discard):
-            notes.append(f"channel {report.channel}: CPD_MASK or VETO.ACTION changes between the report point of the event opened at {event.open} and its admission, and which one is the report is not specified")
+        # exemption and VETO.ACTION in cycle M(R) + s + 31
+        system = _system_at(system_changes, timeline.edge_of(event.report, event.channel % NUM_SLOTS) + VETO_ACTION_CYCLE)
         if not system.cpd_mask >> report.channel & 1:
             window = event.config.veto_window
             for channel in range(NUM_CHANNELS):
@@ -714,21 +735,11 @@ def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, s
                     continue
                 opens = qualified[channel]
                 low, high = np.searchsorted(opens, event.qualified - window), np.searchsorted(opens, event.qualified + window, side="right")
-                for cpd_qualified in opens[low:high]:
-                    later = max(int(cpd_qualified), event.qualified)
-                    mask = period_setting(later, "cpd_mask")
-                    if mask is None:
-                        notes.append(f"CPD_MASK changes inside sample period {later}, where the veto of the event of channel {report.channel} opened at {event.open} is decided")
-                        continue
-                    if not mask >> channel & 1:
-                        continue
-                    if channel == report.channel:
-                        notes.append(f"channel {report.channel} is in CPD_MASK when its own open qualifies at {later} and out of it at the report, and whether its own open vetoes it is not specified")
-                        continue
-                    if _filter_config_at(by_channel[channel], later).enable:
-                        report.vetoed = True
-                        break
-                if report.vetoed:
+                counting = [int(cpd_qualified) for cpd_qualified in opens[low:high] if cpd_counts(channel, max(int(cpd_qualified), event.qualified))]
+                if event.early_set is not None and any(cpd_qualified > event.report for cpd_qualified in counting):
+                    notes.append(f"channel {report.channel}: a CPD open qualifies after the early forced report of the event opened at {event.open}, and whether it vetoes is not specified")
+                if counting:
+                    report.vetoed = True
                     break
         report.discarded = report.vetoed and system.veto_discard
         report.packet = packets.Event(

@@ -309,3 +309,22 @@ def test_forced_report_takes_the_new_set():
     assert alone.events[0].energy == event.energy > 0
     moved = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(700, replace(new, peak_delay=50), timeout=900)]).run()
     assert moved.undecided
+
+
+def test_forced_apply_reports_an_awaiting_event_at_once():
+    code, over_range, valid, acq = square_record(1500, [(600, 30)])
+    cfg = replace(SQUARE, peak_delay=40, pileup_guard=200)
+    plain = ChannelModel(0, code, over_range, valid, acq, cfg).run()
+    assert plain.events[0].report == 600 + 40 + 200 and not plain.events[0].forced
+    # closed near 633 and awaiting its report at 840 when the time-out lands at 700
+    result = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, cfg, timeout=700)]).run()
+    (event,) = result.events
+    assert event.forced and event.report == 699 and not result.undecided
+    assert event.energy == plain.events[0].energy and event.event_class == plain.events[0].event_class
+    assert [sample for sample, *_ in result.applied[1:]] == [699]
+
+    # with the flat top still to come, the energy is left open
+    late = replace(cfg, peak_delay=200, pileup_guard=8)
+    waiting = ChannelModel(0, code, over_range, valid, acq, late, commits=[Commit(640, late, timeout=700)]).run()
+    assert waiting.events[0].forced and waiting.events[0].report == 699
+    assert any("flat-top" in note for note in waiting.undecided)

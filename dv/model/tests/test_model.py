@@ -361,7 +361,7 @@ def _mask_commit(cycle, mask):
     return f"{cycle} APBW 0a0 {mask:08x} f 0 0\n{cycle + 4} APBW 00c 00000001 f 0 0\n"
 
 
-def test_veto_takes_the_mask_of_the_later_open_and_exempts_at_the_report(tmp_path):
+def test_veto_takes_its_settings_at_fixed_cycles(tmp_path):
     window = "44 APBW 09c 00000032 f 0 0\n48 APBW 00c 00000001 f 0 0\n"
     write_run(tmp_path, window, pulses=VETO_PULSES)
     plain = run_model(tmp_path, workers=1)
@@ -371,18 +371,33 @@ def test_veto_takes_the_mask_of_the_later_open_and_exempts_at_the_report(tmp_pat
     cpd = 1 << 15
     q5a, q15a = (min(q for q in qualified[channel] if q > 4000) for channel in (5, 15))
     q15b, q5b = (min(q for q in qualified[channel] if q > 5970) for channel in (15, 5))
-    # mask added between the opens of each pair, CPD first in the second pair
-    steps = [
+    q9 = reports[9, 7000].qualified
+    exempt_cycle = edge(reports[9, 7000].report, 9 % 4) + model.VETO_ACTION_CYCLE
+    assert reports[15, 4020].report + 12 < reports[5, 4000].report and q5b + 8 < reports[5, 6000].report
+
+    def vetoed_with(steps):
+        # each step's mask acts in its own cycle
+        write_run(tmp_path, window + "".join(_mask_commit(cycle - 5, mask) for cycle, mask in steps), pulses=VETO_PULSES)
+        expected = run_model(tmp_path, workers=1)
+        assert not expected.notes
+        return {(r.channel, int(round(r.event.open, -1))): r.vetoed for r in expected.reports}
+
+    # Pairs in both orders, with the mask added between the opens and dropped
+    # between the CPD report and the detector report. In the second pair the
+    # mask returns one cycle after M(q) + 22, and channel 9 joins one cycle
+    # after its exemption cycle, so CPD 15 still vetoes it.
+    pairs = [
         (edge((q5a + q15a) // 2), cpd),
         (edge(reports[15, 4020].report + 12), 0),
         (edge(reports[15, 5700].report + 12), cpd),
         (edge((q15b + q5b) // 2), 0),
-        (edge(q5b + 3), cpd),
-        (edge(reports[9, 7000].qualified + 20), cpd | 1 << 9),
     ]
-    assert reports[15, 4020].report + 12 < reports[5, 4000].report and q5b + 3 < reports[5, 6000].report
-    write_run(tmp_path, window + "".join(_mask_commit(cycle - 5, mask) for cycle, mask in steps), pulses=VETO_PULSES)
-    expected = run_model(tmp_path, workers=1)
-    assert not expected.notes
-    vetoed = {(r.channel, int(round(r.event.open, -1))): r.vetoed for r in expected.reports}
-    assert vetoed == {(5, 4000): True, (15, 4020): False, (15, 5700): False, (5, 6000): False, (9, 7000): False, (15, 7010): False}
+    late = vetoed_with(pairs + [(edge(q5b) + model.VETO_MASK_CYCLE + 1, cpd), (exempt_cycle + 1, cpd | 1 << 9)])
+    assert late == {(5, 4000): True, (15, 4020): False, (15, 5700): False, (5, 6000): False, (9, 7000): True, (15, 7010): False}
+
+    # The mask returning in M(q) + 22 counts. Channel 9 is alone in the mask at
+    # its own open and leaves it in its exemption cycle, so its own open vetoes
+    # it. Channel 15 is out of the mask by then and channel 9 vetoes it.
+    own = vetoed_with(pairs + [(edge(q5b) + model.VETO_MASK_CYCLE, cpd), (edge(q9 - 5), 1 << 9), (exempt_cycle, 0)])
+    assert edge(q9 - 5) > edge(reports[5, 6000].report) + model.VETO_ACTION_CYCLE
+    assert own == {(5, 4000): True, (15, 4020): False, (15, 5700): False, (5, 6000): True, (9, 7000): True, (15, 7010): True}
