@@ -448,7 +448,8 @@ With ``VETO.ACTION`` = 1 the event is discarded before admission: it counts in
 modes. Events of CPD channels are never vetoed.
 
 Settings change the verdict at fixed cycles. A CPD open counts when its
-channel is in ``CPD_MASK`` and enabled in port cycle ``M(q) + 22``, where
+channel is in ``CPD_MASK`` and enabled (the ENABLE of its active set) in port
+cycle ``M(q) + 22``, where
 ``q`` is the sample period in which the later of the two opens qualifies. An
 event is exempt when its own channel is in the ``CPD_MASK`` in effect in port
 cycle ``M(R) + s + 31``, and ``VETO.ACTION`` in effect in that cycle applies
@@ -783,8 +784,9 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
   The report of that forced event is classified and scaled with the new set
   (its NORMAL_DEADTIME and ENERGY_SHIFT). An event already closed and
-  awaiting its report is reported at once with FORCED, because its flat-top
-  sample may not have come yet.
+  awaiting its report is reported at once with FORCED, with the forced apply's
+  sample as its report point, because its flat-top sample may not have come
+  yet. Its energy is then not defined.
   ``IRQ_STATUS.COMMIT_FORCED`` is set, and with the last channel
   ``COMMIT_DONE`` too. The bound is longer than any legal pulse and hold-off.
 * A second COMMIT while channels are pending copies the shadow again, marks
