@@ -230,10 +230,19 @@ stream bit for bit and checks the test's targets.
      - all values and PSLVERR cases, no refused write reaches the set
      - register map, review: TIME_SET only when stopped
    * - ``time_rollover_pps_event``
-     - TIME_SET so that a PTime wrap, a PPS edge and an event open fall in
-       one sample period
-     - carry before PPS, both at STime 10, event at PTime 0
+     - four rounds, the TIME_SET write completing at each cycle phase, each
+       placing a PTime wrap, a PPS edge and an event open in one sample
+       period (the last one wrapping all 48 bits)
+     - load carry then wrap carry, PPS after its carry at PTime 0 with
+       fraction ``4 * phase``, the event at PTime 0, TIME_NOW just before and
+       after each load
      - corner case: rollover, PPS and event together
+   * - ``time_now_read_phases``
+     - TIME_NOW reads starting at each phase before and after a wrap, loads
+       on the last samples of a baseline block, a load as the first command
+       after a second reset
+     - the read's three-cycle lag, no baseline fault across a load
+     - TIME_NOW timing, baseline across a load
    * - ``pps_fraction_phases``
      - eight PPS edges walking through the four phases
      - fraction, PPS count, time step between edges, PPS_PERIOD
@@ -313,6 +322,28 @@ stream bit for bit and checks the test's targets.
      - the open event is sent, no new event opens, STOPPED only after the
        last packet has left
      - ACQ_EN rule
+   * - ``commit_during_pending_report``
+     - NORMAL_DEADTIME 16 and PEAK_DELAY 1000, a COMMIT between the close and
+       the report point
+     - COMMIT_PENDING until the report, BASELINE frozen, the old PEAK_DELAY
+       in the energy, the new threshold after
+     - idle includes a pending report
+   * - ``veto_mask_change``
+     - CPD_MASK committed between a CPD open and a detector open, both
+       orders, and a detector joining the mask before its report
+     - each VETO flag and VETOED against the model's setting cycles
+     - veto setting cycles
+   * - ``veto_quick_reopen``
+     - RISE_QUAL 1, VETO_WINDOW 2, six detectors each opening again 1, 2 and
+       3 samples after a report, the CPD with the second open or before the
+       first
+     - each report carries its own event's verdict
+     - design review of the veto stage
+   * - ``commit_forced_report``
+     - square pulses that keep channel 2 from ever being idle, a COMMIT of a
+       new NORMAL_DEADTIME and ENERGY_SHIFT
+     - the forced event classified and scaled with the new set
+     - commit time-out
    * - ``eng_period_change``
      - ENG_PERIOD 2, 1, 3 and 1 ms by COMMIT under traffic
      - request times, no merge, snapshot counters against the model
@@ -385,20 +416,23 @@ one run of each task.
      - Size
      - Mode
      - Time
-   * - ``evbuf`` ``bmc4``
+   * - ``evbuf`` ``prove4``
      - Every channel gets its numbered events back once each, in order, on
        its own list. List counts match the events in flight, and free plus
        listed is the whole buffer. The ownership model holds (a prefetched
        address is free, an enqueue writes the prefetched address, a dequeue
        frees its own list's head, heads and tails belong to their list).
+       Strengthening invariants on the frame phase, the rebuild, the free
+       FIFO window, owner counts and the sequence numbers along each list
+       make it inductive.
      - 4 entries, 4 channels
-     - BMC from reset, depth 20
-     - 45 s
+     - k-induction, depth 2
+     - 108 s
    * - ``evbuf`` ``bmc8``
-     - as ``bmc4``
+     - as ``prove4``
      - 8 entries, 4 channels
      - BMC from reset, depth 24
-     - 72 s
+     - 170 s
    * - ``evbuf`` ``cover``
      - a third event of one channel comes back, the buffer fills, a response
        follows a flush
@@ -422,8 +456,10 @@ one run of each task.
      - cover, depth 12
      - 3 s
 
-The buffer proofs are bounded and include the free-list rebuild (4 or 8
-cycles) in their depth. The round-robin proof is on ``hdq_sched_poll`` alone,
+The buffer proof is unbounded at 4 entries. At 8 entries only the bounded
+task passes, because the induction did not finish in 20 minutes, and 16
+entries did not finish in 10. The proof times are from one run on a loaded
+machine. The round-robin proof is on ``hdq_sched_poll`` alone,
 so the bound counts dequeue grants. The stream can show up to three more
 event packets that were dequeued ahead.
 
@@ -443,8 +479,15 @@ from reset, no reads) check that no packet is lost without being counted, and
 by k-induction at depth 8, with small free settings, that no sample within
 SAT_HOLDOFF of a saturated one is live, that the hold-off gate is exactly that
 window, and that a saturated event lasts at least SAT_HOLDOFF and is reported
-SATURATED, with and without the commit time-out's forced apply. Both harnesses
-also run in the simulator from ``formal/sim/``.
+SATURATED, with and without the commit time-out's forced apply.
+
+The three proof harnesses (event buffer, time base, classifier) also run in
+the simulator under random testbenches in ``formal/sim/``, as the tests
+``proof_evbuf``, ``proof_timebase`` and ``proof_trigger`` of the CI list, so
+every proved property and the design's own assertions are checked there too.
+The classifier harness found a report sent before its flat-top sample when a
+forced apply met an event awaiting its report. Such a report now carries
+FORCED, as the specification states.
 
 Mutants
 -------
