@@ -448,6 +448,63 @@ def commit_forced_report(seed):
                         "train_end": first + count * period})
     return plan
 
+def pattern_error_count(seed):
+    # Lane 2 is noise-free and counts up by one a sample from ramp_start for
+    # ramp_length samples, with single steps planted as pattern errors.
+    # After the ramp its codes stand still, so every sample mismatches, and
+    # the lane loses its valid for 400 cycles.
+    ramp_start, ramp_length = FIRST_PULSE + 2000, 3000
+    ramp_end = ramp_start + ramp_length
+    flat_lane = replace(QUIET, noise=0.0)
+    channels = [flat_lane if channel // 4 == 2 else QUIET for channel in range(NUM_CHANNELS)]
+    others = [channel for channel in range(NUM_CHANNELS) if channel // 4 != 2]
+    pulses = [(channel, ramp_start + 150 * index + 0.5, 900 + 100 * index)
+              for index, channel in enumerate(others)]
+    pulses += [(channel, ramp_end + 12000 + 150 * index + 0.25, 900 + 100 * index)
+               for index, channel in enumerate(others)]
+    plan = Plan(ramp_end + 26000, channels=channels, pulses=pulses,
+                gaps=((2, 4 * (ramp_end + 5000), 400),))
+    for channel in range(8, 12):
+        for sample in range(ramp_start, ramp_end):
+            plan.step(channel, sample, ramp_end, 1)
+    planted = [(8, 700), (9, 1200), (9, 2100), (10, 1500), (11, 400)]
+    for channel, offset in planted:
+        plan.step(channel, ramp_start + offset, ramp_end, 6)
+    plan.params.update({"ramp_start": ramp_start, "ramp_end": ramp_end, "planted": len(planted)})
+    return plan
+
+
+def inverted_trimmed_inputs(seed):
+    # Lane 0 and channels 6 and 7 have negative-going pulses on a high
+    # pedestal. Three pulses a channel on channels 0 to 7.
+    first, spacing = FIRST_PULSE, 1500
+    inverted = replace(QUIET, pedestal=15000.0, invert=True)
+    channels = [inverted if channel in (0, 1, 2, 3, 6, 7) else QUIET for channel in range(NUM_CHANNELS)]
+    pulses = [(channel, first + spacing * index + 37 * channel + 0.5, 700 + 800 * index + 50 * channel)
+              for index in range(3) for channel in range(8)]
+    plan = Plan(first + 3 * spacing + 2000, channels=channels, pulses=pulses)
+    plan.params.update({"pulses_per_channel": 3})
+    return plan
+
+
+def budget_burst_cap(seed):
+    # Rounds with a pulse on every channel at the same sample, so that
+    # sixteen events wait for credits at once. The third round has three
+    # pulses a channel.
+    first, spacing = FIRST_PULSE, 3000
+    pulses = [(channel, first + spacing * round_index + 0.5, 1500 + 40 * channel)
+              for round_index in range(3) for channel in range(NUM_CHANNELS)]
+    pulses += [(channel, first + 2 * spacing + offset + 0.5, 1500 + 40 * channel)
+               for offset in (600, 1200) for channel in range(NUM_CHANNELS)]
+    # the fourth round waits for credits when the first engineering packet,
+    # 1 ms after lock, is due
+    late_round = SAMPLES_PER_MS - 250
+    pulses += [(channel, late_round + 0.5, 1500 + 40 * channel) for channel in range(NUM_CHANNELS)]
+    plan = Plan(SAMPLES_PER_MS + 2000, pulses=pulses)
+    plan.params.update({"first": first, "spacing": spacing, "late_round": late_round})
+    return plan
+
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

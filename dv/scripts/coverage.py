@@ -1,62 +1,161 @@
 #!/usr/bin/env python3
-"""Merges the Verilator coverage of a test run and reports line and branch coverage of rtl/."""
+"""Merges the Verilator coverage of a test run and reports line and branch coverage of rtl/.
+
+A point counts as reached when any instance of its module reached it in any
+test. Lines are those inside the spans of the line and branch points, and
+branches are the arms of every if, else if, case and ?: point. The cover
+properties of the RTL must all be reached.
+"""
 
 import argparse
+import collections
 import pathlib
+import re
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+POINT = re.compile(r"C '(.*)' (\d+)")
+FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
+ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def listed_tests(path):
+    """The (name, seed) rows of a test list."""
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) != 2 or not words[1].isdigit():
+            raise ValueError(f"{path}:{number}: expected 'name seed'")
+        rows.append((words[0], int(words[1])))
+    return rows
+
+
+def span_lines(span):
+    """Source lines of a span such as 113-115,118."""
+    if not span:
+        return []
+    lines = []
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        lines.extend(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def check_data(path):
+    """A test's own coverage file must hold points and nothing unreadable."""
+    records = path.read_text(errors="replace").splitlines()
+    if not records or not records[0].startswith("# SystemC::Coverage"):
+        raise ValueError(f"{path}: no coverage header")
+    for number, record in enumerate(records[1:], 2):
+        if record.strip() and not POINT.fullmatch(record):
+            raise ValueError(f"{path}:{number}: cannot parse '{record[:120]}'")
+    if len(records) < 2:
+        raise ValueError(f"{path}: no coverage point")
+
+
+def read_points(merged):
+    """Hit counts of the rtl/ points, summed over instances, by file and kind."""
+    lines = collections.defaultdict(lambda: collections.defaultdict(int))
+    arms = collections.defaultdict(lambda: collections.defaultdict(int))
+    covers = collections.defaultdict(int)
+    for number, record in enumerate(merged.read_text().splitlines(), 1):
+        if not record.strip() or record.startswith("#"):
+            continue
+        match = POINT.fullmatch(record)
+        fields = dict(FIELD.findall(match.group(1))) if match else {}
+        if not match or not {"f", "l", "n", "o", "page"} <= fields.keys():
+            raise ValueError(f"{merged}:{number}: cannot parse '{record[:120]}'")
+        path = pathlib.Path(fields["f"]).resolve()
+        if not path.is_relative_to(ROOT / "rtl"):
+            continue
+        source = str(path.relative_to(ROOT))
+        count = int(match.group(2))
+        kind = fields["page"].split("/")[0]
+        if kind == "v_user":
+            covers[(source, int(fields["l"]), fields["o"])] += count
+            continue
+        if kind not in ("v_line", "v_branch"):
+            raise ValueError(f"{merged}:{number}: unexpected coverage kind {kind}")
+        for line in span_lines(fields.get("S", "")):
+            lines[source][line] += count
+        if fields["o"] in ARMS:
+            arms[source][(int(fields["l"]), int(fields["n"]), fields["o"])] += count
+    return lines, arms, covers
+
+
+def share(hit, total):
+    return 100.0 * hit / total if total else 100.0
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--build", type=pathlib.Path, required=True, help="build folder of the run")
+    parser.add_argument("--list", type=pathlib.Path, default=ROOT / "dv" / "tests" / "ci.list",
+                        help="test list of the run, every test of which must have left its data")
     parser.add_argument("--min", type=float, default=90.0, help="least line and branch coverage, in percent")
     options = parser.parse_args()
 
-    data = sorted(str(path) for path in (options.build / "test").glob("*/*/coverage.dat"))
-    if not data:
-        print(f"no coverage data under {options.build / 'test'}")
+    try:
+        tests = listed_tests(options.list)
+    except (OSError, ValueError) as error:
+        print(f"cannot read the test list: {error}")
         return 1
-    info = options.build / "coverage.info"
-    subprocess.run(["verilator_coverage", "--write", str(options.build / "coverage.dat")] + data, check=True)
-    subprocess.run(["verilator_coverage", "--write-info", str(info), str(options.build / "coverage.dat")],
-                   check=True)
+    data = [options.build / "test" / name / str(seed) / "coverage.dat" for name, seed in tests]
+    missing = [path for path in data if not path.is_file()]
+    for path in missing:
+        print(f"no coverage data at {path}")
+    if not data or missing:
+        return 1
 
-    # lcov records: SF starts a file, DA is a line with its count, BRF and BRH count
-    # the branches found and hit
-    totals = {}
-    source = None
-    for record in info.read_text().splitlines():
-        kind, _, value = record.partition(":")
-        if kind == "SF":
-            path = pathlib.Path(value).resolve()
-            source = str(path.relative_to(ROOT)) if path.is_relative_to(ROOT / "rtl") else None
-        elif source and kind == "DA":
-            lines, _ = totals.setdefault(source, ([0, 0], [0, 0]))
-            lines[0] += value.split(",")[1] != "0"
-            lines[1] += 1
-        elif source and kind in ("BRF", "BRH"):
-            _, branches = totals.setdefault(source, ([0, 0], [0, 0]))
-            branches[1 if kind == "BRF" else 0] += int(value)
+    try:
+        for path in data:
+            check_data(path)
+    except (OSError, ValueError) as error:
+        print(error)
+        return 1
 
-    if not totals:
+    merged = options.build / "coverage.dat"
+    annotated = options.build / "annotated"
+    commands = (
+        ["verilator_coverage", "--write", str(merged)] + [str(path) for path in data],
+        ["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1", str(merged)],
+    )
+    for command in commands:
+        result = subprocess.run(command, capture_output=True, text=True, check=False)
+        if result.returncode != 0:
+            print(f"{' '.join(command[:2])} failed: {result.stdout}{result.stderr}")
+            return 1
+
+    try:
+        lines, arms, covers = read_points(merged)
+    except (OSError, ValueError) as error:
+        print(error)
+        return 1
+    if not lines:
         print("the coverage data holds no file of rtl/")
         return 1
-    print(f"{'file':36} {'lines':>16} {'branches':>16}")
-    all_lines = [0, 0]
-    all_branches = [0, 0]
-    for source, (lines, branches) in sorted(totals.items()):
-        print(f"{source:36} {lines[0]:7}/{lines[1]:<8} {branches[0]:7}/{branches[1]:<8}")
-        for total, tally in ((all_lines, lines), (all_branches, branches)):
-            total[0] += tally[0]
-            total[1] += tally[1]
-    line_share = 100.0 * all_lines[0] / max(all_lines[1], 1)
-    branch_share = 100.0 * all_branches[0] / max(all_branches[1], 1)
-    print(f"line coverage {line_share:.1f} % ({all_lines[0]}/{all_lines[1]}), "
-          f"branch coverage {branch_share:.1f} % ({all_branches[0]}/{all_branches[1]}), least {options.min:g} %")
-    return 0 if min(line_share, branch_share) >= options.min else 1
+
+    # per file, then the whole of rtl/
+    print(f"{'file':30} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
+    totals = [0, 0, 0, 0]
+    for source in sorted(lines):
+        tally = (sum(count > 0 for count in lines[source].values()), len(lines[source]),
+                 sum(count > 0 for count in arms[source].values()), len(arms[source]))
+        below = min(share(*tally[:2]), share(*tally[2:])) < options.min
+        print(f"{source:30} {tally[0]:7}/{tally[1]:<7} {share(*tally[:2]):6.1f} "
+              f"{tally[2]:7}/{tally[3]:<7} {share(*tally[2:]):6.1f}{'  below' if below else ''}")
+        totals = [total + part for total, part in zip(totals, tally)]
+    missed = sorted(point for point, count in covers.items() if count == 0)
+    for source, line, name in missed:
+        print(f"cover property {name} ({source}:{line}) never reached")
+    line_share, branch_share = share(*totals[:2]), share(*totals[2:])
+    print(f"line coverage {line_share:.1f} % ({totals[0]}/{totals[1]}), "
+          f"branch coverage {branch_share:.1f} % ({totals[2]}/{totals[3]}), least {options.min:g} %, "
+          f"cover properties {len(covers) - len(missed)}/{len(covers)}, annotated sources in {annotated}")
+    return 0 if min(line_share, branch_share) >= options.min and not missed else 1
 
 
 if __name__ == "__main__":

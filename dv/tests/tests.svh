@@ -35,6 +35,9 @@ localparam longint SamplesPerMs = 112_500;
 `include "reset_loses_events.svh"
 `include "acq_disable_open_event.svh"
 `include "eng_period_change.svh"
+`include "pattern_error_count.svh"
+`include "inverted_trimmed_inputs.svh"
+`include "budget_burst_cap.svh"
 `include "commit_during_pending_report.svh"
 `include "veto_mask_change.svh"
 `include "veto_quick_reopen.svh"
@@ -90,6 +93,9 @@ bit test_claimed;
 `HDQ_TEST(reset_loses_events, reset_loses_events)
 `HDQ_TEST(acq_disable_open_event, acq_disable_open_event)
 `HDQ_TEST(eng_period_change, eng_period_change)
+`HDQ_TEST(pattern_error_count, pattern_error_count)
+`HDQ_TEST(inverted_trimmed_inputs, inverted_trimmed_inputs)
+`HDQ_TEST(budget_burst_cap, budget_burst_cap)
 `HDQ_TEST(commit_during_pending_report, commit_during_pending_report)
 `HDQ_TEST(veto_mask_change, veto_mask_change)
 `HDQ_TEST(veto_quick_reopen, veto_quick_reopen)
