@@ -17,10 +17,10 @@ module hdq_ctrl
     input  apb_req_t apb_req,
     output apb_rsp_t apb_rsp,
 
-    input hdq_status_t                     status,
-    input hdq_ch_status_t [ NUM_LANES-1:0] lane_status,
-    input logic           [TIME_WIDTH-1:0] time_now,
-    input logic           [          31:0] pps_period,
+    input hdq_status_t                           status,
+    input hdq_ch_status_t [       NUM_LANES-1:0] lane_status,
+    input logic           [      TIME_WIDTH-1:0] time_now,
+    input logic           [PPS_PERIOD_WIDTH-1:0] pps_period,
 
     output cnt_req_t cnt_req,
     input  cnt_rsp_t cnt_rsp,
@@ -348,7 +348,7 @@ module hdq_ctrl
             rsp_data  <= cnt_rsp.data;
           end
         end
-        default: begin
+        APB_RESPOND: begin
           state         <= APB_IDLE;
           write_allowed <= 1'b0;
           rsp_ready     <= 1'b0;
@@ -515,26 +515,33 @@ module hdq_ctrl
   )]};
 
 `ifndef SYNTHESIS
+  a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_rsp.pready |-> apb_req.psel && apb_req.penable)
   else $error("hdq_ctrl: PREADY outside an access phase");
 
+  a_ready_single_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pready |=> !apb_rsp.pready)
   else $error("hdq_ctrl: PREADY held for two cycles");
 
+  a_counter_answered :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_req.valid |-> ##[1:3] cnt_rsp.valid)
   else $error("hdq_ctrl: counter read answered late or not at all");
 
+  a_counter_requested :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_rsp.valid |-> state == APB_COUNTER)
   else $error("hdq_ctrl: counter answer without a request");
 
+  a_counter_read_in_setup :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == APB_DECODE |-> access_pwrite || kind != KIND_COUNTER)
   else $error("hdq_ctrl: counter read missed in the setup phase");
 
+  a_respond_ready :
   assert property (@(posedge clk) disable iff (!rst_n) state == APB_RESPOND |-> apb_rsp.pready)
   else $error("hdq_ctrl: response state without PREADY");
 
+  a_time_set_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) command.time_set |-> $past(
       stopped, 2
   ) && !$past(
@@ -542,6 +549,7 @@ module hdq_ctrl
   ))
   else $error("hdq_ctrl: TIME_SET while not stopped");
 
+  a_command_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
       command.flush || command.realign || command.time_set |=>
       !command.flush && !command.realign && !command.time_set)

@@ -86,8 +86,8 @@ module hdq_ctrl_config
   localparam int unsigned MinBaselineShift = 3;
   localparam int unsigned MaxBaselineShift = 6;
   localparam int unsigned MaxLinkBudget = CYCLES_PER_WINDOW;
-  localparam int unsigned MaxMinReserve = BUFFER_ENTRIES / NUM_CHANNELS;
-  localparam int unsigned MaxRamp = BUFFER_ADDR_WIDTH;
+  localparam int unsigned MaxMinReserve = 256;
+  localparam int unsigned MaxRamp = 12;
   localparam int unsigned MaxEngPeriodMs = 1000;
 
   // Register layouts
@@ -697,8 +697,10 @@ module hdq_ctrl_config
     for (int index = 0; index < ChannelWords; index++) begin
       reset_channel[index] = channel_reset(index);
     end
+    a_channel_reset_words :
     assert (compose_channel(reset_global[LaneWords-1:0], reset_channel) == CH_CFG_RESET)
     else $error("hdq_ctrl_config: channel reset words do not match CH_CFG_RESET");
+    a_system_reset_words :
     assert (compose_system(reset_global) == SYS_CFG_RESET)
     else $error("hdq_ctrl_config: system reset words do not match SYS_CFG_RESET");
   end
@@ -710,25 +712,32 @@ module hdq_ctrl_config
   endproperty
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_assert
+    a_channel_changes_on_apply :
     assert property (p_active_changes_only_on_apply(channel))
     else $error("hdq_ctrl_config: channel %0d changed without an apply", channel);
 
+    a_forced_apply_restarts :
     assert property (@(posedge clk) disable iff (!rst_n) force_apply[channel] |-> ch_restart[channel])
     else $error("hdq_ctrl_config: forced apply without restart on channel %0d", channel);
   end
 
+  a_system_changes_on_commit :
   assert property (@(posedge clk) disable iff (!rst_n) !commit |=> $stable(active_system))
   else $error("hdq_ctrl_config: system settings changed without a commit");
 
+  a_applied_was_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (applied & ~pending) == '0)
   else $error("hdq_ctrl_config: a channel applied without being pending");
 
+  a_timeout_clears_pending :
   assert property (@(posedge clk) disable iff (!rst_n) timed_out && !commit |=> pending == '0)
   else $error("hdq_ctrl_config: a channel is still pending after the time-out");
 
+  a_one_correction_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_corrected))
   else $error("hdq_ctrl_config: corrections from more than one word in a cycle");
 
+  a_write_not_with_commit :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && (write_global || write_channel_region)))
   else $error("hdq_ctrl_config: register write and commit in one cycle");
 `endif

@@ -7,6 +7,7 @@ package hdq_pkg;
   localparam int unsigned NUM_CHANNELS = NUM_LANES * NUM_SLOTS;
   localparam int unsigned CHANNEL_WIDTH = $clog2(NUM_CHANNELS);
   localparam int unsigned SLOT_WIDTH = $clog2(NUM_SLOTS);
+  localparam int unsigned LANE_WIDTH = CHANNEL_WIDTH - SLOT_WIDTH;
   localparam int unsigned NUM_PAIRS = 8;
 
   // Sample and filter widths
@@ -27,6 +28,29 @@ package hdq_pkg;
   localparam int unsigned ENERGY_WIDTH = 16;
   localparam int unsigned FRACTION_WIDTH = 4;
 
+  // Channel setting fields
+  localparam int unsigned FAST_SHIFT_WIDTH = 2;
+  localparam int unsigned BASELINE_SHIFT_WIDTH = 3;
+  localparam int unsigned SLEW_WIDTH = 16;
+  localparam int unsigned QUAL_WIDTH = 8;
+  localparam int unsigned DURATION_WIDTH = 16;
+  localparam int unsigned PEAK_DELAY_WIDTH = 10;
+  localparam int unsigned PILEUP_GUARD_WIDTH = 8;
+  localparam int unsigned ENERGY_SHIFT_WIDTH = 5;
+  localparam int unsigned CFD_DELAY_WIDTH = 4;
+  localparam int unsigned CFD_FRACTION_WIDTH = 3;
+  localparam int unsigned CFD_WINDOW_WIDTH = 8;
+  localparam int unsigned VETO_WINDOW_WIDTH = 10;
+
+  // System setting fields
+  localparam int unsigned PAIR_WINDOW_WIDTH = 8;
+  localparam int unsigned BUDGET_WIDTH = 16;
+  localparam int unsigned RESERVE_WIDTH = 9;
+  localparam int unsigned SHARE_WIDTH = 12;
+  localparam int unsigned RAMP_WIDTH = 4;
+  localparam int unsigned LFSR_WIDTH = 16;
+  localparam int unsigned ENG_PERIOD_WIDTH = 10;
+
   // Time code
   localparam int unsigned INDEX_WIDTH = 8;
   localparam int unsigned HALF_TIME_WIDTH = 24;
@@ -35,6 +59,16 @@ package hdq_pkg;
   localparam int unsigned CYCLES_PER_SAMPLE = 4;
   localparam int unsigned CYCLES_PER_WINDOW = 4500;
   localparam int unsigned SAMPLES_PER_MS = 112_500;
+  localparam int unsigned EVENT_TIME_WIDTH = STIME_LSB_WIDTH + HALF_TIME_WIDTH;
+  localparam int unsigned PPS_PERIOD_WIDTH = 32;
+  localparam int unsigned UTC_WIDTH = 32;
+
+  // Event payload
+  localparam int unsigned COMPRESSED_WIDTH = 7;
+  localparam int unsigned DURATION_FIELD_WIDTH = 10;
+  localparam int unsigned DURATION_UNIT_SHIFT = 4;
+  localparam int unsigned PAYLOAD_WIDTH = COMPRESSED_WIDTH + DURATION_FIELD_WIDTH;
+  localparam int unsigned INSTANCE_ID_WIDTH = 2;
 
   // Event buffer
   localparam int unsigned BUFFER_ENTRIES = 4096;
@@ -51,6 +85,7 @@ package hdq_pkg;
   // Control
   localparam int unsigned APB_ADDR_WIDTH = 12;
   localparam int unsigned APB_DATA_WIDTH = 32;
+  localparam int unsigned APB_PROT_WIDTH = 3;
   localparam int unsigned COUNTER_WIDTH = 32;
   localparam int unsigned COMMIT_TIMEOUT_SAMPLES = 131_072;
   localparam int unsigned STREAM_WIDTH = 32;
@@ -77,31 +112,31 @@ package hdq_pkg;
 
   // Per-channel configuration, including each channel's copy of the lane-wide settings
   typedef struct packed {
-    logic                           enable;
-    trigger_mode_e                  mode;
-    logic                           invert;
-    logic signed [TRIM_WIDTH-1:0]   trim;
-    logic signed [SAMPLE_WIDTH-1:0] thr_lo;
-    logic signed [SAMPLE_WIDTH-1:0] thr_hi;
-    logic [RISE_WIDTH-1:0]          rise;
-    logic [FLAT_WIDTH-1:0]          flat;
-    logic [PZ_M_WIDTH-1:0]          pz_m;
-    logic [PZ_SHIFT_WIDTH-1:0]      pz_shift;
-    logic [1:0]                     fast_shift;
-    logic [2:0]                     baseline_shift;
-    logic [15:0]                    baseline_slew;
-    logic [7:0]                     rise_qual;
-    logic [7:0]                     fall_qual;
-    logic [15:0]                    normal_deadtime;
-    logic [15:0]                    sat_holdoff;
-    logic [15:0]                    max_duration;
-    logic [9:0]                     peak_delay;
-    logic [7:0]                     pileup_guard;
-    logic [4:0]                     energy_shift;
-    logic [3:0]                     cfd_delay;
-    logic [2:0]                     cfd_fraction;
-    logic [7:0]                     cfd_window;
-    logic [9:0]                     veto_window;
+    logic                            enable;
+    trigger_mode_e                   mode;
+    logic                            invert;
+    logic signed [TRIM_WIDTH-1:0]    trim;
+    logic signed [SAMPLE_WIDTH-1:0]  thr_lo;
+    logic signed [SAMPLE_WIDTH-1:0]  thr_hi;
+    logic [RISE_WIDTH-1:0]           rise;
+    logic [FLAT_WIDTH-1:0]           flat;
+    logic [PZ_M_WIDTH-1:0]           pz_m;
+    logic [PZ_SHIFT_WIDTH-1:0]       pz_shift;
+    logic [FAST_SHIFT_WIDTH-1:0]     fast_shift;
+    logic [BASELINE_SHIFT_WIDTH-1:0] baseline_shift;
+    logic [SLEW_WIDTH-1:0]           baseline_slew;
+    logic [QUAL_WIDTH-1:0]           rise_qual;
+    logic [QUAL_WIDTH-1:0]           fall_qual;
+    logic [DURATION_WIDTH-1:0]       normal_deadtime;
+    logic [DURATION_WIDTH-1:0]       sat_holdoff;
+    logic [DURATION_WIDTH-1:0]       max_duration;
+    logic [PEAK_DELAY_WIDTH-1:0]     peak_delay;
+    logic [PILEUP_GUARD_WIDTH-1:0]   pileup_guard;
+    logic [ENERGY_SHIFT_WIDTH-1:0]   energy_shift;
+    logic [CFD_DELAY_WIDTH-1:0]      cfd_delay;
+    logic [CFD_FRACTION_WIDTH-1:0]   cfd_fraction;
+    logic [CFD_WINDOW_WIDTH-1:0]     cfd_window;
+    logic [VETO_WINDOW_WIDTH-1:0]    veto_window;
   } hdq_ch_cfg_t;
 
   typedef struct packed {
@@ -114,15 +149,15 @@ package hdq_pkg;
   typedef struct packed {
     logic [NUM_CHANNELS-1:0]       cpd_mask;
     logic                          veto_discard;
-    logic [7:0]                    pair_window;
+    logic [PAIR_WINDOW_WIDTH-1:0]  pair_window;
     hdq_pair_cfg_t [NUM_PAIRS-1:0] pairs;
-    logic [15:0]                   link_budget;
-    logic [15:0]                   budget_burst;
-    logic [8:0]                    min_reserve;
-    logic [11:0]                   share;
-    logic [3:0]                    ramp;
-    logic [15:0]                   lfsr_seed;
-    logic [9:0]                    eng_period_ms;
+    logic [BUDGET_WIDTH-1:0]       link_budget;
+    logic [BUDGET_WIDTH-1:0]       budget_burst;
+    logic [RESERVE_WIDTH-1:0]      min_reserve;
+    logic [SHARE_WIDTH-1:0]        share;
+    logic [RAMP_WIDTH-1:0]         ramp;
+    logic [LFSR_WIDTH-1:0]         lfsr_seed;
+    logic [ENG_PERIOD_WIDTH-1:0]   eng_period_ms;
   } hdq_sys_cfg_t;
 
   // The one configuration struct
@@ -152,15 +187,15 @@ package hdq_pkg;
   } hdq_flags_t;
 
   typedef struct packed {
-    logic                       is_event;
-    logic [1:0]                 instance_id;
-    logic [CHANNEL_WIDTH-1:0]   channel;
-    event_class_e               event_class;
-    hdq_flags_t                 flags;
-    logic [16:0]                payload;
-    logic [STIME_LSB_WIDTH-1:0] stime_lsb;
-    logic [HALF_TIME_WIDTH-1:0] ptime;
-    logic [FRACTION_WIDTH-1:0]  fraction;
+    logic                         is_event;
+    logic [INSTANCE_ID_WIDTH-1:0] instance_id;
+    logic [CHANNEL_WIDTH-1:0]     channel;
+    event_class_e                 event_class;
+    hdq_flags_t                   flags;
+    logic [PAYLOAD_WIDTH-1:0]     payload;
+    logic [STIME_LSB_WIDTH-1:0]   stime_lsb;
+    logic [HALF_TIME_WIDTH-1:0]   ptime;
+    logic [FRACTION_WIDTH-1:0]    fraction;
   } hdq_event_t;
 
   // Lane sample streams, one channel per cycle, slot equal to the common phase
@@ -223,18 +258,18 @@ package hdq_pkg;
 
   // Trigger to pulse stage, one channel per cycle
   typedef struct packed {
-    logic                                       valid;
-    logic [SLOT_WIDTH-1:0]                      slot;
-    logic signed [SAMPLE_WIDTH-1:0]             fast_sub;
-    logic signed [TRAP_WIDTH-1:0]               trap;
-    logic [STIME_LSB_WIDTH+HALF_TIME_WIDTH-1:0] sample_time;
-    logic                                       record_start;
-    logic                                       peak;
-    logic                                       report;
-    logic                                       forced_close;
-    logic                                       saturated;
-    logic                                       piled_up;
-    logic [15:0]                                duration;
+    logic                           valid;
+    logic [SLOT_WIDTH-1:0]          slot;
+    logic signed [SAMPLE_WIDTH-1:0] fast_sub;
+    logic signed [TRAP_WIDTH-1:0]   trap;
+    logic [EVENT_TIME_WIDTH-1:0]    sample_time;
+    logic                           record_start;
+    logic                           peak;
+    logic                           report;
+    logic                           forced_close;
+    logic                           saturated;
+    logic                           piled_up;
+    logic [DURATION_WIDTH-1:0]      duration;
   } hdq_trig_t;
 
   // Time base to the lanes
@@ -271,7 +306,7 @@ package hdq_pkg;
     logic [APB_ADDR_WIDTH-1:0]   paddr;
     logic [APB_DATA_WIDTH-1:0]   pwdata;
     logic [APB_DATA_WIDTH/8-1:0] pstrb;
-    logic [2:0]                  pprot;
+    logic [APB_PROT_WIDTH-1:0]   pprot;
   } hdq_apb_req_t;
 
   typedef struct packed {
@@ -434,10 +469,7 @@ package hdq_pkg;
   };
 
   // Event payload helpers
-  localparam int unsigned COMPRESSED_WIDTH = 7;
-  localparam int unsigned DURATION_FIELD_WIDTH = 10;
-  localparam int unsigned DURATION_UNIT_SHIFT = 4;
-
+  //
   // Four-bit exponent and three mantissa bits below the hidden leading one
   function automatic logic [COMPRESSED_WIDTH-1:0] compress_energy(
       input logic [ENERGY_WIDTH-1:0] energy);
@@ -454,8 +486,9 @@ package hdq_pkg;
     return {4'(msb - 4'd2), 3'(energy >> (msb - 4'd3))};
   endfunction
 
-  function automatic logic [DURATION_FIELD_WIDTH-1:0] duration_field(input logic [15:0] duration);
-    logic [15:0] coarse;
+  function automatic logic [DURATION_FIELD_WIDTH-1:0] duration_field(
+      input logic [DURATION_WIDTH-1:0] duration);
+    logic [DURATION_WIDTH-1:0] coarse;
     coarse = duration >> DURATION_UNIT_SHIFT;
     return (coarse > 16'd1023) ? 10'd1023 : coarse[DURATION_FIELD_WIDTH-1:0];
   endfunction

@@ -16,11 +16,7 @@ module hdq_pulse
     output hdq_report_t report
 );
 
-  localparam int unsigned EVENT_TIME_WIDTH = STIME_LSB_WIDTH + HALF_TIME_WIDTH;
-  localparam int unsigned SHIFT_WIDTH = 5;
-  localparam int unsigned DURATION_WIDTH = 16;
-  localparam int unsigned PAYLOAD_WIDTH = COMPRESSED_WIDTH + DURATION_FIELD_WIDTH;
-  localparam logic [CHANNEL_WIDTH-SLOT_WIDTH-1:0] LANE_ID = (CHANNEL_WIDTH - SLOT_WIDTH)'(LANE);
+  localparam logic [LANE_WIDTH-1:0] LANE_ID = LANE_WIDTH'(LANE);
   localparam logic signed [TRAP_WIDTH-1:0] ENERGY_MAX = TRAP_WIDTH'((1 << ENERGY_WIDTH) - 1);
   localparam int unsigned HALF_TRAP = TRAP_WIDTH / 2;
 
@@ -28,14 +24,14 @@ module hdq_pulse
 
   // Report pipeline, P1 to P3
   typedef struct packed {
-    logic                        valid;
-    logic [SLOT_WIDTH-1:0]       slot;
-    event_class_e                event_class;
-    logic                        piled_up;
-    logic                        forced_close;
-    logic [DURATION_WIDTH-1:0]   duration;
-    logic [EVENT_TIME_WIDTH-1:0] open_time;
-    logic [SHIFT_WIDTH-1:0]      energy_shift;
+    logic                          valid;
+    logic [SLOT_WIDTH-1:0]         slot;
+    event_class_e                  event_class;
+    logic                          piled_up;
+    logic                          forced_close;
+    logic [DURATION_WIDTH-1:0]     duration;
+    logic [EVENT_TIME_WIDTH-1:0]   open_time;
+    logic [ENERGY_SHIFT_WIDTH-1:0] energy_shift;
   } report_info_t;
 
   trap_t                               last_trap_q    [NUM_SLOTS];

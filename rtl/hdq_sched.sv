@@ -13,12 +13,12 @@ module hdq_sched
     parameter type deq_rsp_t = hdq_deq_rsp_t,
     localparam int unsigned CountWidth = $clog2(ENTRIES) + 1
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input hdq_cfg_t                    cfg,
-    input logic        [          1:0] instance_id,
-    input logic                        flush,
-    input hdq_report_t [NUM_LANES-1:0] report,
+    input logic                                clk,
+    input logic                                rst_n,
+    input hdq_cfg_t                            cfg,
+    input logic        [INSTANCE_ID_WIDTH-1:0] instance_id,
+    input logic                                flush,
+    input hdq_report_t [        NUM_LANES-1:0] report,
 
     output hdq_count_inc_t [CHANNELS-1:0] count_inc,
 
@@ -393,7 +393,7 @@ module hdq_sched
         out_event <= 1'b0;
         packet    <= time_word.last ? SEND_NONE : SEND_TIME;
         if (boundary) begin
-          tdata[InstanceLsb+:2] <= instance_id;
+          tdata[InstanceLsb+:INSTANCE_ID_WIDTH] <= instance_id;
         end
       end else if (start_eng) begin
         packet     <= SEND_ENG;
@@ -406,19 +406,19 @@ module hdq_sched
         eng_header <= 1'b0;
         packet     <= eng_word.last ? SEND_NONE : SEND_ENG;
         if (eng_header) begin
-          tdata[InstanceLsb+:2] <= instance_id;
+          tdata[InstanceLsb+:INSTANCE_ID_WIDTH] <= instance_id;
         end
       end else if (load_event_high) begin
-        tvalid                <= 1'b1;
-        tdata                 <= ahead_head[EVENT_WIDTH-1-:STREAM_WIDTH];
-        tdata[HeaderTypeBit]  <= 1'b1;
-        tdata[InstanceLsb+:2] <= instance_id;
-        tlast                 <= 1'b0;
-        out_event             <= 1'b1;
-        packet                <= SEND_EVENT;
-        event_active          <= 1'b1;
-        event_channel         <= ChannelWidth'(ahead_head.channel);
-        event_low             <= ahead_head[STREAM_WIDTH-1:0];
+        tvalid                                <= 1'b1;
+        tdata                                 <= ahead_head[EVENT_WIDTH-1-:STREAM_WIDTH];
+        tdata[HeaderTypeBit]                  <= 1'b1;
+        tdata[InstanceLsb+:INSTANCE_ID_WIDTH] <= instance_id;
+        tlast                                 <= 1'b0;
+        out_event                             <= 1'b1;
+        packet                                <= SEND_EVENT;
+        event_active                          <= 1'b1;
+        event_channel                         <= ChannelWidth'(ahead_head.channel);
+        event_low                             <= ahead_head[STREAM_WIDTH-1:0];
       end else if (load_event_low) begin
         tvalid    <= 1'b1;
         tdata     <= event_low;

@@ -16,19 +16,19 @@ module hdq_timebase
     input logic                  frame_locked,
     input logic [SLOT_WIDTH-1:0] frame_phase,
 
-    input logic        pps_async,
-    input logic        utc_valid,
-    input logic [31:0] utc_word,
+    input logic                 pps_async,
+    input logic                 utc_valid,
+    input logic [UTC_WIDTH-1:0] utc_word,
 
     input logic                  time_set,
     input logic [TIME_WIDTH-1:0] time_load,
 
-    output hdq_time_t                  time_code,
-    output logic      [TIME_WIDTH-1:0] time_now,
-    output logic      [          31:0] pps_period,
-    output hdq_word_t                  time_word,
-    input  logic                       time_ready,
-    output logic      [           1:0] time_fifo_drops
+    output hdq_time_t                        time_code,
+    output logic      [      TIME_WIDTH-1:0] time_now,
+    output logic      [PPS_PERIOD_WIDTH-1:0] pps_period,
+    output hdq_word_t                        time_word,
+    input  logic                             time_ready,
+    output logic      [ TIME_DROP_WIDTH-1:0] time_fifo_drops
 );
 
   localparam int unsigned FifoAddrWidth = $clog2(TIME_FIFO_DEPTH);
@@ -42,7 +42,7 @@ module hdq_timebase
     logic [HALF_TIME_WIDTH-1:0] stime;
     logic [HALF_TIME_WIDTH-1:0] ptime;
     logic [FRACTION_WIDTH-1:0]  fraction;
-    logic [31:0]                extra;
+    logic [STREAM_WIDTH-1:0]    extra;
   } time_packet_t;
 
   // Sample counter
@@ -132,7 +132,7 @@ module hdq_timebase
   // The edge and the strobe are delayed until the lane input stage shows their port cycle
   logic [PpsDelay:0] pps_pipe;
   logic [UtcDelay:0] utc_pipe;
-  logic [      31:0] utc_word_pipe[UtcDelay+1];
+  logic [UTC_WIDTH-1:0] utc_word_pipe[UtcDelay+1];
 
   assign pps_pipe[0]      = pps_edge;
   assign utc_pipe[0]      = utc_valid;
@@ -166,8 +166,8 @@ module hdq_timebase
   //
   // The period register is also the first stage of the delay that brings the
   // period to the PPS packet, so PORT_LATENCY must be at least 2.
-  logic [31:0] pps_cycles;
-  logic        pps_seen;
+  logic [PPS_PERIOD_WIDTH-1:0] pps_cycles;
+  logic                        pps_seen;
 
   if (PpsDelay < 1) begin : g_latency_check
     $error("hdq_timebase: PORT_LATENCY must be at least 2");
@@ -180,16 +180,16 @@ module hdq_timebase
       pps_period <= '0;
     end else begin
       if (pps_edge) begin
-        pps_cycles <= 32'd1;
+        pps_cycles <= PPS_PERIOD_WIDTH'(1);
         pps_seen   <= 1'b1;
-        pps_period <= pps_seen ? pps_cycles : 32'd0;
+        pps_period <= pps_seen ? pps_cycles : '0;
       end else if (pps_cycles != '1) begin
         pps_cycles <= pps_cycles + 1'b1;
       end
     end
   end
 
-  logic [31:0] pps_period_pipe[PpsDelay];
+  logic [PPS_PERIOD_WIDTH-1:0] pps_period_pipe[PpsDelay];
   assign pps_period_pipe[0] = pps_period;
 
   for (genvar stage = 1; stage < PpsDelay; stage++) begin : g_pps_period_pipe
@@ -262,18 +262,18 @@ module hdq_timebase
   // dropped, and each one is counted.
   typedef logic [FifoAddrWidth:0] fifo_count_t;
 
-  fifo_count_t       fifo_write_ptr;
-  fifo_count_t       fifo_read_ptr;
-  fifo_count_t       fifo_fill;
-  fifo_count_t       fifo_room;
-  fifo_count_t       pps_offset;
-  fifo_count_t       utc_offset;
-  logic              carry_accepted;
-  logic              pps_accepted;
-  logic              utc_accepted;
-  fifo_count_t       push_count;
-  logic        [1:0] staged_count;
-  logic        [1:0] drop_count;
+  fifo_count_t                       fifo_write_ptr;
+  fifo_count_t                       fifo_read_ptr;
+  fifo_count_t                       fifo_fill;
+  fifo_count_t                       fifo_room;
+  fifo_count_t                       pps_offset;
+  fifo_count_t                       utc_offset;
+  logic                              carry_accepted;
+  logic                              pps_accepted;
+  logic                              utc_accepted;
+  fifo_count_t                       push_count;
+  logic        [TIME_DROP_WIDTH-1:0] staged_count;
+  logic        [TIME_DROP_WIDTH-1:0] drop_count;
 
   assign fifo_fill = fifo_write_ptr - fifo_read_ptr;
   assign fifo_room = fifo_count_t'(TIME_FIFO_DEPTH) - fifo_fill;
@@ -286,8 +286,9 @@ module hdq_timebase
 
   assign push_count = fifo_count_t'(carry_accepted) + fifo_count_t'(pps_accepted)
       + fifo_count_t'(utc_accepted);
-  assign staged_count = 2'(carry_staged) + 2'(pps_staged) + 2'(utc_staged);
-  assign drop_count = staged_count - 2'(push_count);
+  assign staged_count = TIME_DROP_WIDTH'(carry_staged) + TIME_DROP_WIDTH'(pps_staged)
+      + TIME_DROP_WIDTH'(utc_staged);
+  assign drop_count = staged_count - TIME_DROP_WIDTH'(push_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -8,7 +8,7 @@ module hdq_top
 (
     input logic clk,
     input logic rst_n,
-    input logic [1:0] instance_id,
+    input logic [INSTANCE_ID_WIDTH-1:0] instance_id,
 
     // ADC deserializer, four lanes of four interleaved channels
     input logic [NUM_LANES-1:0][ADC_WIDTH-1:0] adc_data,
@@ -17,9 +17,9 @@ module hdq_top
     input logic [NUM_LANES-1:0]                adc_valid,
 
     // Time references
-    input logic        pps_async,
-    input logic        utc_valid,
-    input logic [31:0] utc_word,
+    input logic                 pps_async,
+    input logic                 utc_valid,
+    input logic [UTC_WIDTH-1:0] utc_word,
 
     // APB4 slave
     input  logic                        psel,
@@ -28,7 +28,7 @@ module hdq_top
     input  logic [  APB_ADDR_WIDTH-1:0] paddr,
     input  logic [  APB_DATA_WIDTH-1:0] pwdata,
     input  logic [APB_DATA_WIDTH/8-1:0] pstrb,
-    input  logic [                 2:0] pprot,
+    input  logic [  APB_PROT_WIDTH-1:0] pprot,
     output logic [  APB_DATA_WIDTH-1:0] prdata,
     output logic                        pready,
     output logic                        pslverr,
@@ -85,7 +85,7 @@ module hdq_top
   logic                                                      eng_merged;
 
   logic           [        TIME_WIDTH-1:0]                   time_now;
-  logic           [                  31:0]                   pps_period;
+  logic           [  PPS_PERIOD_WIDTH-1:0]                   pps_period;
 
   hdq_enq_req_t                                              enq_req;
   logic                                                      enq_ready;

@@ -28,10 +28,6 @@ module hdq_trigger
   localparam int unsigned RUN_WIDTH = 8;
   localparam int unsigned CROSS_WIDTH = 10;
   localparam int unsigned WINDOW_WIDTH = 11;
-  localparam int unsigned VETO_WIDTH = 10;
-  localparam int unsigned PEAK_DELAY_WIDTH = 10;
-  localparam int unsigned GUARD_WIDTH = 8;
-  localparam int unsigned EVENT_TIME_WIDTH = STIME_LSB_WIDTH + HALF_TIME_WIDTH;
 
   typedef logic [AGE_WIDTH-1:0] age_t;
   typedef logic [CROSS_WIDTH-1:0] cross_t;
@@ -100,8 +96,8 @@ module hdq_trigger
     age_t                           sat_holdoff;
     age_t                           max_duration;
     logic [PEAK_DELAY_WIDTH-1:0]    peak_delay;
-    logic [GUARD_WIDTH-1:0]         pileup_guard;
-    logic [VETO_WIDTH-1:0]          veto_window;
+    logic [PILEUP_GUARD_WIDTH-1:0]  pileup_guard;
+    logic [VETO_WINDOW_WIDTH-1:0]   veto_window;
   } trig_cfg_t;
 
   // Read stage to S0
