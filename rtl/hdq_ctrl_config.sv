@@ -47,9 +47,12 @@ module hdq_ctrl_config
 
   typedef logic [APB_DATA_WIDTH-1:0] word_t;
 
+  // Only the word index parameters below call this, so it never runs in simulation
+  /* verilator coverage_off */
   function automatic int unsigned global_index(input logic [APB_ADDR_WIDTH-1:0] addr);
     return (int'(addr) - int'(REG_NORMAL_DEADTIME)) >> 2;
   endfunction
+  /* verilator coverage_on */
 
   // Word index of each shadowed global register
   localparam int unsigned GNormalDeadtime = global_index(REG_NORMAL_DEADTIME);
@@ -160,122 +163,140 @@ module hdq_ctrl_config
 
   // Writable bits of each register
   function automatic word_t global_mask(input int unsigned index);
+    word_t mask;
     case (index)
       GNormalDeadtime, GSatHoldoff, GMaxDuration, GCpdMask, GLinkBudget, GBudgetBurst, GLfsrSeed:
-      return word_t'(16'hFFFF);
-      GQual: return qual_reg_t'{reserved: '0, fall_qual: '1, rise_qual: '1};
+      mask = word_t'(16'hFFFF);
+      GQual: mask = qual_reg_t'{reserved: '0, fall_qual: '1, rise_qual: '1};
       GFilter:
-      return filter_reg_t'{baseline_slew: '1, baseline_shift: '1, fast_shift: '1, default: '0};
+      mask = filter_reg_t'{baseline_slew: '1, baseline_shift: '1, fast_shift: '1, default: '0};
       GEnergy:
-      return energy_reg_t'{energy_shift: '1, pileup_guard: '1, peak_delay: '1, default: '0};
-      GCfd: return cfd_reg_t'{cfd_window: '1, cfd_fraction: '1, cfd_delay: '1, default: '0};
-      GVeto: return veto_reg_t'{action: 1'b1, veto_window: '1, default: '0};
-      GPairWindow: return word_t'(8'hFF);
-      GMinReserve: return word_t'(9'h1FF);
-      GShare: return word_t'(12'hFFF);
-      GRamp: return word_t'(4'hF);
-      GEngPeriod: return word_t'(10'h3FF);
+      mask = energy_reg_t'{energy_shift: '1, pileup_guard: '1, peak_delay: '1, default: '0};
+      GCfd: mask = cfd_reg_t'{cfd_window: '1, cfd_fraction: '1, cfd_delay: '1, default: '0};
+      GVeto: mask = veto_reg_t'{action: 1'b1, veto_window: '1, default: '0};
+      GPairWindow: mask = word_t'(8'hFF);
+      GMinReserve: mask = word_t'(9'h1FF);
+      GShare: mask = word_t'(12'hFFF);
+      GRamp: mask = word_t'(4'hF);
+      GEngPeriod: mask = word_t'(10'h3FF);
       default: begin
         if (index >= GPair && index < GPair + NUM_PAIRS) begin
-          return pair_reg_t'{enable: 1'b1, lo_gain: '1, hi_gain: '1, default: '0};
+          mask = pair_reg_t'{enable: 1'b1, lo_gain: '1, hi_gain: '1, default: '0};
+        end else begin
+          mask = '0;
         end
-        return '0;
       end
     endcase
+    return mask;
   endfunction
 
+  // Only the MASK parameters of the channel words call this, so it never runs in simulation
+  /* verilator coverage_off */
   function automatic word_t channel_mask(input int unsigned index);
+    word_t mask;
     case (index)
-      CThr: return '1;
-      CMode: return mode_reg_t'{enable: 1'b1, invert: 1'b1, mode: MODE_FIXED, default: '0};
-      CTrim: return word_t'({TRIM_WIDTH{1'b1}});
-      CShape: return shape_reg_t'{pz_shift: '1, flat: '1, rise: '1, default: '0};
-      CPz: return word_t'({PZ_M_WIDTH{1'b1}});
-      default: return '0;
+      CThr: mask = '1;
+      CMode: mask = mode_reg_t'{enable: 1'b1, invert: 1'b1, mode: MODE_FIXED, default: '0};
+      CTrim: mask = word_t'({TRIM_WIDTH{1'b1}});
+      CShape: mask = shape_reg_t'{pz_shift: '1, flat: '1, rise: '1, default: '0};
+      CPz: mask = word_t'({PZ_M_WIDTH{1'b1}});
+      default: mask = '0;
     endcase
+    return mask;
   endfunction
+  /* verilator coverage_on */
 
   // Reset values, taken from the package's reset configuration
   function automatic word_t global_reset(input int unsigned index);
+    word_t value;
     case (index)
-      GNormalDeadtime: return word_t'(CH_CFG_RESET.normal_deadtime);
-      GSatHoldoff: return word_t'(CH_CFG_RESET.sat_holdoff);
-      GMaxDuration: return word_t'(CH_CFG_RESET.max_duration);
+      GNormalDeadtime: value = word_t'(CH_CFG_RESET.normal_deadtime);
+      GSatHoldoff: value = word_t'(CH_CFG_RESET.sat_holdoff);
+      GMaxDuration: value = word_t'(CH_CFG_RESET.max_duration);
       GQual:
-      return qual_reg_t
-'{reserved: '0, fall_qual: CH_CFG_RESET.fall_qual, rise_qual: CH_CFG_RESET.rise_qual}
-      ;
+      value = qual_reg_t'{
+          reserved: '0,
+          fall_qual: CH_CFG_RESET.fall_qual,
+          rise_qual: CH_CFG_RESET.rise_qual
+      };
       GFilter:
-      return filter_reg_t
-'{
+      value = filter_reg_t'{
           baseline_slew: CH_CFG_RESET.baseline_slew,
           baseline_shift: CH_CFG_RESET.baseline_shift,
           fast_shift: CH_CFG_RESET.fast_shift,
           default: '0
-      }
-      ;
+      };
       GEnergy:
-      return energy_reg_t
-'{
+      value = energy_reg_t'{
           energy_shift: CH_CFG_RESET.energy_shift,
           pileup_guard: CH_CFG_RESET.pileup_guard,
           peak_delay: CH_CFG_RESET.peak_delay,
           default: '0
-      }
-      ;
+      };
       GCfd:
-      return cfd_reg_t
-'{
+      value = cfd_reg_t'{
           cfd_window: CH_CFG_RESET.cfd_window,
           cfd_fraction: CH_CFG_RESET.cfd_fraction,
           cfd_delay: CH_CFG_RESET.cfd_delay,
           default: '0
-      }
-      ;
+      };
       GVeto:
-      return veto_reg_t
-'{action: SYS_CFG_RESET.veto_discard, veto_window: CH_CFG_RESET.veto_window, default: '0}
-      ;
-      GCpdMask: return word_t'(SYS_CFG_RESET.cpd_mask);
-      GPairWindow: return word_t'(SYS_CFG_RESET.pair_window);
-      GLinkBudget: return word_t'(SYS_CFG_RESET.link_budget);
-      GBudgetBurst: return word_t'(SYS_CFG_RESET.budget_burst);
-      GMinReserve: return word_t'(SYS_CFG_RESET.min_reserve);
-      GShare: return word_t'(SYS_CFG_RESET.share);
-      GRamp: return word_t'(SYS_CFG_RESET.ramp);
-      GLfsrSeed: return word_t'(SYS_CFG_RESET.lfsr_seed);
-      GEngPeriod: return word_t'(SYS_CFG_RESET.eng_period_ms);
+      value = veto_reg_t'{
+          action: SYS_CFG_RESET.veto_discard,
+          veto_window: CH_CFG_RESET.veto_window,
+          default: '0
+      };
+      GCpdMask: value = word_t'(SYS_CFG_RESET.cpd_mask);
+      GPairWindow: value = word_t'(SYS_CFG_RESET.pair_window);
+      GLinkBudget: value = word_t'(SYS_CFG_RESET.link_budget);
+      GBudgetBurst: value = word_t'(SYS_CFG_RESET.budget_burst);
+      GMinReserve: value = word_t'(SYS_CFG_RESET.min_reserve);
+      GShare: value = word_t'(SYS_CFG_RESET.share);
+      GRamp: value = word_t'(SYS_CFG_RESET.ramp);
+      GLfsrSeed: value = word_t'(SYS_CFG_RESET.lfsr_seed);
+      GEngPeriod: value = word_t'(SYS_CFG_RESET.eng_period_ms);
       default: begin
         if (index >= GPair && index < GPair + NUM_PAIRS) begin
-          return pair_reg_t
-'{
+          value = pair_reg_t'{
               enable: SYS_CFG_RESET.pairs[index-GPair].enable,
               lo_gain: SYS_CFG_RESET.pairs[index-GPair].lo_gain,
               hi_gain: SYS_CFG_RESET.pairs[index-GPair].hi_gain,
               default: '0
-          }
-          ;
+          };
+        end else begin
+          value = '0;
         end
-        return '0;
       end
     endcase
+    return value;
   endfunction
 
   function automatic word_t channel_reset(input int unsigned index);
+    word_t value;
     case (index)
-      CThr: return thr_reg_t'{thr_hi: CH_CFG_RESET.thr_hi, thr_lo: CH_CFG_RESET.thr_lo};
+      CThr: value = thr_reg_t'{thr_hi: CH_CFG_RESET.thr_hi, thr_lo: CH_CFG_RESET.thr_lo};
       CMode:
-      return mode_reg_t
-'{enable: CH_CFG_RESET.enable, invert: CH_CFG_RESET.invert, mode: CH_CFG_RESET.mode, default: '0}
-      ;
-      CTrim: return word_t'(unsigned'(CH_CFG_RESET.trim));
+      value = mode_reg_t'{
+          enable: CH_CFG_RESET.enable,
+          invert: CH_CFG_RESET.invert,
+          mode: CH_CFG_RESET.mode,
+          default: '0
+      };
+      CTrim: value = word_t'(unsigned'(CH_CFG_RESET.trim));
       CShape:
-      return shape_reg_t
-'{pz_shift: CH_CFG_RESET.pz_shift, flat: CH_CFG_RESET.flat, rise: CH_CFG_RESET.rise, default: '0}
-      ;
-      CPz: return word_t'(CH_CFG_RESET.pz_m);
-      default: return '0;
+      value = shape_reg_t'{
+          pz_shift: CH_CFG_RESET.pz_shift,
+          flat: CH_CFG_RESET.flat,
+          rise: CH_CFG_RESET.rise,
+          default: '0
+      };
+      CPz: value = word_t'(CH_CFG_RESET.pz_m);
+      // Every caller passes one of the five channel word indices
+      /* verilator coverage_off */
+      default: value = '0;
+      /* verilator coverage_on */
     endcase
+    return value;
   endfunction
 
   // Legal field values of a whole register word
@@ -284,26 +305,28 @@ module hdq_ctrl_config
     filter_reg_t filter;
     energy_reg_t energy;
     cfd_reg_t    cfd;
+    logic        legal;
     qual   = qual_reg_t'(value);
     filter = filter_reg_t'(value);
     energy = energy_reg_t'(value);
     cfd    = cfd_reg_t'(value);
     case (index)
-      GNormalDeadtime: return value[15:0] >= 16'(MinDeadtime);
-      GMaxDuration: return value[15:0] >= 16'(MinMaxDuration);
-      GSatHoldoff, GBudgetBurst: return value[15:0] != '0;
-      GQual: return qual.rise_qual != '0 && qual.fall_qual != '0;
+      GNormalDeadtime: legal = value[15:0] >= 16'(MinDeadtime);
+      GMaxDuration: legal = value[15:0] >= 16'(MinMaxDuration);
+      GSatHoldoff, GBudgetBurst: legal = value[15:0] != '0;
+      GQual: legal = qual.rise_qual != '0 && qual.fall_qual != '0;
       GFilter:
-      return filter.baseline_shift >= 3'(MinBaselineShift) &&
+      legal = filter.baseline_shift >= 3'(MinBaselineShift) &&
           filter.baseline_shift <= 3'(MaxBaselineShift);
-      GEnergy: return energy.peak_delay != '0;
-      GCfd: return cfd.cfd_delay != '0 && cfd.cfd_fraction != '0;
-      GLinkBudget: return value[15:0] <= 16'(MaxLinkBudget);
-      GMinReserve: return value[8:0] <= 9'(MaxMinReserve);
-      GRamp: return value[3:0] <= 4'(MaxRamp);
-      GEngPeriod: return value[9:0] != '0 && value[9:0] <= 10'(MaxEngPeriodMs);
-      default: return 1'b1;
+      GEnergy: legal = energy.peak_delay != '0;
+      GCfd: legal = cfd.cfd_delay != '0 && cfd.cfd_fraction != '0;
+      GLinkBudget: legal = value[15:0] <= 16'(MaxLinkBudget);
+      GMinReserve: legal = value[8:0] <= 9'(MaxMinReserve);
+      GRamp: legal = value[3:0] <= 4'(MaxRamp);
+      GEngPeriod: legal = value[9:0] != '0 && value[9:0] <= 10'(MaxEngPeriodMs);
+      default: legal = 1'b1;
     endcase
+    return legal;
   endfunction
 
   function automatic logic shape_legal(input word_t value);
@@ -705,11 +728,14 @@ module hdq_ctrl_config
     else $error("hdq_ctrl_config: system reset words do not match SYS_CFG_RESET");
   end
 
+  // Coverage counts the declaration as a block of its own, which the assertions never enter
+  /* verilator coverage_off */
   property p_active_changes_only_on_apply(int channel);
     @(posedge clk) disable iff (!rst_n) !applied[channel] |=> $stable(
         active_channel[channel]
     );
   endproperty
+  /* verilator coverage_on */
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_assert
     a_channel_changes_on_apply :

@@ -162,7 +162,10 @@ module hdq_frame_align
             end
           end
 
+          // The four states fill the 2-bit code, so no value reaches this arm
+          /* verilator coverage_off */
           default: state <= LOCK_WAIT_VALID;
+          /* verilator coverage_on */
         endcase
       end
     end

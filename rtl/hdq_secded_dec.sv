@@ -12,6 +12,8 @@ module hdq_secded_dec #(
 
   localparam int unsigned LastPosition = DATA_WIDTH + ParityWidth;
 
+  // Only the Positions parameter calls this, so it never runs in simulation
+  /* verilator coverage_off */
   function automatic logic [DATA_WIDTH-1:0][ParityWidth-1:0] data_positions();
     logic [DATA_WIDTH-1:0][ParityWidth-1:0] positions;
     int unsigned position;
@@ -25,6 +27,7 @@ module hdq_secded_dec #(
     end
     return positions;
   endfunction
+  /* verilator coverage_on */
 
   localparam logic [DATA_WIDTH-1:0][ParityWidth-1:0] Positions = data_positions();
 

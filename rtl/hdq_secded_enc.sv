@@ -9,6 +9,8 @@ module hdq_secded_enc #(
 );
 
   // Hamming position of every data bit, skipping the powers of two
+  // Only the Positions parameter calls this, so it never runs in simulation
+  /* verilator coverage_off */
   function automatic logic [DATA_WIDTH-1:0][ParityWidth-1:0] data_positions();
     logic [DATA_WIDTH-1:0][ParityWidth-1:0] positions;
     int unsigned position;
@@ -22,6 +24,7 @@ module hdq_secded_enc #(
     end
     return positions;
   endfunction
+  /* verilator coverage_on */
 
   localparam logic [DATA_WIDTH-1:0][ParityWidth-1:0] Positions = data_positions();
 
