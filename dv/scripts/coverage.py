@@ -5,6 +5,11 @@ A point counts as reached when any instance of its module reached it in any
 test. Lines are those inside the spans of the line and branch points, and
 branches are the arms of every if, else if, case and ?: point. The cover
 properties of the RTL must all be reached.
+
+Code between a coverage_off and a coverage_on pragma leaves no point at all, so
+every such span is listed in the report with its reason, the comment line
+directly above the coverage_off. A span without a reason, or a pragma without
+its partner, fails the run.
 """
 
 import argparse
@@ -18,6 +23,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 POINT = re.compile(r"C '(.*)' (\d+)")
 FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+PRAGMA = re.compile(r"(?://|/\*)\s*verilator\s+coverage_(off|on|block_off)\b")
+CONFIG_RULE = re.compile(r"\s*coverage_off\b")
 
 
 def listed_tests(path):
@@ -42,6 +49,60 @@ def span_lines(span):
         first, _, last = part.partition("-")
         lines.extend(range(int(first), int(last or first) + 1))
     return lines
+
+
+def reason_above(lines, index):
+    """The comment line just above line index, or None."""
+    if index == 0:
+        return None
+    above = lines[index - 1].strip()
+    if not above.startswith("//") or PRAGMA.search(above):
+        return None
+    return above[2:].strip() or None
+
+
+def exclusions():
+    """Spans of rtl/ that coverage skips, as (source, first, last, reason)."""
+    spans = []
+    for path in sorted((ROOT / "rtl").rglob("*")):
+        if path.suffix not in (".sv", ".svh", ".v", ".vlt"):
+            continue
+        source = str(path.relative_to(ROOT))
+        lines = path.read_text().splitlines()
+        opened = None
+        for index, line in enumerate(lines):
+            # A configuration file names its span in the rule itself
+            if path.suffix == ".vlt" and CONFIG_RULE.match(line):
+                reason = reason_above(lines, index)
+                if reason is None:
+                    raise ValueError(f"{source}:{index + 1}: coverage_off without a reason above it")
+                spans.append((source, index + 1, index + 1, f"{reason} [{line.strip()}]"))
+                continue
+            match = PRAGMA.search(line)
+            if not match:
+                continue
+            if match.group(1) == "block_off":
+                # Skips the rest of its block, so it has no partner
+                reason = reason_above(lines, index)
+                if reason is None:
+                    raise ValueError(f"{source}:{index + 1}: coverage_block_off without a reason above it")
+                spans.append((source, index + 1, index + 1, f"{reason} [rest of the block]"))
+            elif match.group(1) == "off":
+                if opened is not None:
+                    raise ValueError(f"{source}:{index + 1}: coverage_off inside the span "
+                                     f"opened at line {opened[0] + 1}")
+                reason = reason_above(lines, index)
+                if reason is None:
+                    raise ValueError(f"{source}:{index + 1}: coverage_off without a reason above it")
+                opened = (index, reason)
+            else:
+                if opened is None:
+                    raise ValueError(f"{source}:{index + 1}: coverage_on without a coverage_off")
+                spans.append((source, opened[0] + 2, index, opened[1]))
+                opened = None
+        if opened is not None:
+            raise ValueError(f"{source}:{opened[0] + 1}: coverage_off never turned back on")
+    return spans
 
 
 def check_data(path):
@@ -99,6 +160,12 @@ def main():
     options = parser.parse_args()
 
     try:
+        excluded = exclusions()
+    except (OSError, ValueError) as error:
+        print(f"coverage exclusion: {error}")
+        return 1
+
+    try:
         tests = listed_tests(options.list)
     except (OSError, ValueError) as error:
         print(f"cannot read the test list: {error}")
@@ -148,13 +215,17 @@ def main():
         print(f"{source:30} {tally[0]:7}/{tally[1]:<7} {share(*tally[:2]):6.1f} "
               f"{tally[2]:7}/{tally[3]:<7} {share(*tally[2:]):6.1f}{'  below' if below else ''}")
         totals = [total + part for total, part in zip(totals, tally)]
+    for source, first, last, reason in excluded:
+        where = f"{source}:{first}" if first == last else f"{source}:{first}-{last}"
+        print(f"excluded {where}: {reason}")
     missed = sorted(point for point, count in covers.items() if count == 0)
     for source, line, name in missed:
         print(f"cover property {name} ({source}:{line}) never reached")
     line_share, branch_share = share(*totals[:2]), share(*totals[2:])
     print(f"line coverage {line_share:.1f} % ({totals[0]}/{totals[1]}), "
           f"branch coverage {branch_share:.1f} % ({totals[2]}/{totals[3]}), least {options.min:g} %, "
-          f"cover properties {len(covers) - len(missed)}/{len(covers)}, annotated sources in {annotated}")
+          f"cover properties {len(covers) - len(missed)}/{len(covers)}, "
+          f"excluded spans {len(excluded)}, annotated sources in {annotated}")
     return 0 if min(line_share, branch_share) >= options.min and not missed else 1
 
 
