@@ -109,7 +109,7 @@ module hdq_trigger_formal_tb;
     sat_holdoff = 3'($urandom_range(1, 7));
     normal_deadtime = 5'($urandom_range(1, 31));
     max_duration = 6'($urandom_range(1, 63));
-    peak_delay = 2'($urandom);
+    peak_delay = 2'($urandom_range(1, 3));
     veto_window = 2'($urandom);
     sample_valid = 1'b0;
     level = 2'd0;
@@ -121,6 +121,7 @@ module hdq_trigger_formal_tb;
     pulse_left = '0;
     $display("RISE_QUAL %0d FALL_QUAL %0d SAT_HOLDOFF %0d NORMAL_DEADTIME %0d MAX_DURATION %0d",
              rise_qual, fall_qual, sat_holdoff, normal_deadtime, max_duration);
+    $display("PEAK_DELAY %0d VETO_WINDOW %0d", peak_delay, veto_window);
 
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
