@@ -140,8 +140,8 @@ Second review
        buffer, and its carry packet is marked LOAD.
      - ``unit_ctrl``, ``register_access``
 
-Cases found during design
--------------------------
+Cases found during design and in reviews of the RTL
+---------------------------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -158,3 +158,41 @@ Cases found during design
      - The report point includes ``o + VETO_WINDOW + RISE_QUAL - 1``.
      - ``unit_trigger`` (report sample against the rule), ``unit_pairveto``
        (verdict before the report)
+   * - With RISE_QUAL of 1 or 2 a channel's next event can open while its
+       previous report is still in the veto stage's delay line, and the new
+       open overwrote the verdict the report was about to read.
+     - wrong result
+     - Two verdict entries per channel, written at each open and read at
+       each report in turn.
+     - ``unit_pairveto`` (reopen 1 to 3 samples after a report),
+       ``veto_quick_reopen``
+   * - TIME_SET loaded the counter one sample period early when the write
+       completed at two of the four cycle phases.
+     - wrong result
+     - The command waits for the port latency before it arms the load.
+     - ``unit_timebase``, ``time_rollover_pps_event`` (all four phases)
+   * - ACQ_EN was read when a sample reached the trigger's read stage, about
+       four sample periods after the ports took it.
+     - wrong result
+     - A delay line gives each slot the ACQ_EN value of its own port cycle.
+     - ``eng_period_change``, ``budget_burst_cap``, ``unit_trigger``
+   * - A forced apply sent an event that was closed and awaiting its report at
+       once, before its flat-top sample, without FORCED.
+     - wrong result
+     - Such a report carries FORCED.
+     - ``unit_trigger``, ``proof_trigger``
+   * - A TIME_SET that moved the count back onto the start of the baseline
+       block in progress left two open records with one start, and a gate
+       matched both.
+     - wrong result
+     - A block's first sample closes a record still open, and an open record
+       takes only gates of samples it has summed.
+     - ``unit_baseline`` (loads back into and after a block),
+       ``time_now_read_phases``
+   * - UTC strobes closer than three cycles lost a packet with the time FIFO
+       not full, and two drops in one cycle counted once.
+     - lost packet
+     - The packets of one cycle enter the FIFO together, and the drop count
+       is a number.
+     - ``unit_timebase``, ``formal/timebase.sby`` tasks ``utc_any`` and
+       ``utc_any_count``
