@@ -69,8 +69,8 @@ Each feature below is built and passes the tests named in
   window.
 - The anticoincidence veto against CPD channels, flagging or discarding.
 - A 48-bit time base as STime and PTime with carry packets, PPS latch with
-  fraction, PPS-to-PPS count, UTC capture, a 32-packet time FIFO and TIME_SET
-  while stopped.
+  fraction, PPS-to-PPS count, UTC capture of strobes in any cycle, a 32-packet
+  time FIFO that counts every dropped packet, and TIME_SET while stopped.
 - Admission with a guaranteed reserve per channel, a share and an LFSR-driven
   random drop, into a 4,096-entry SECDED buffer with one linked list per
   channel, flush and free-list rebuild.
@@ -89,18 +89,19 @@ Each feature below is built and passes the tests named in
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Area, cells plus macros | at most 0.2 mm² | 0.0751 mm² (42,747 µm² logic, 32,335 µm² macros) | `make synth` |
-| Clock, slow corner | 450 MHz (2.222 ns) | setup slack +29 ps by the layout estimate, +30 ps with ideal clocks | `make synth` |
-| Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,937 events bit-exact with the model, no loss, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
+| Area, cells plus macros | at most 0.2 mm² | 0.0870 mm² (54,633 µm² logic, 32,335 µm² macros, 340,402 cells) | `make synth` |
+| Clock, slow corner | 450 MHz (2.222 ns) | setup slack +69 ps by the layout estimate, +35 ps with ideal clocks | `make synth` |
+| Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,937 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
 | Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
 | Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT | `make test TEST=fairness_quarter SEED=28` |
-| Tests of the CI list (28 top-level, 12 unit) | all pass | 39 passed, 1 known issue (`highgain_sat_lowgain_ok`) | `make test` |
-| Proofs (event buffer, scheduler, time base carry, classifier hold-off) | all pass | 14 passed | `make formal` |
+| Tests of the CI list (41 top-level, 12 unit, 3 proof harness) | all pass | 55 passed, 1 known issue (`highgain_sat_lowgain_ok`) | `make test` |
+| Proofs (event buffer, scheduler, time base, classifier hold-off) | all pass | 14 passed | `make formal` |
 | Planted faults, 30 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Layout of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations, setup +186 ps, hold +19 ps, equivalent (reset glitches not checked, see `tools/README.rst`) | `make pnr` |
+| Line and branch coverage | 90 % of lines and branches | 99.8 % of lines (2,517 of 2,522) and 99.8 % of branches (831 of 833) over the whole CI list in Verilator, 7 exclusions each with its reason, 5 of 5 cover properties reached | `make coverage` |
+| Layout of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations, setup +160 ps, hold +17 ps, equivalent with the RTL's open values left free (reset glitches not checked, see `tools/README.rst`) | `make pnr` |
+| Synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | passes, every control output known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
 
-Line and branch coverage (`make coverage`) and the gate-level run of the
-synthesized netlist (`make test GATE=1`) were not run on this revision.
+`.ci/run` on a clean clone with HOME unset passed in 8 min 36 s on 8 cores.
 
 ## Known issues
 
@@ -111,14 +112,30 @@ synthesized netlist (`make test GATE=1`) were not run on this revision.
   the NO_CFD flag and fraction 0, so its time is the open sample.
 - Planted fault m025 is waived: it is equivalent by reading, and its
   equivalence proof did not finish (`dv/mutants/waivers.list`).
-- The event buffer proof is bounded (depth 20 at 4 entries, 24 at 8 entries);
-  16 entries did not close in minutes.
-- No top-level test sends FLUSH or REALIGN, and none loses an event to a
-  reset; the scheduler's unit test covers the flush.
-- What an event open when ACQ_EN is cleared does is neither specified nor
-  tested.
-- The reference model does not cover pairing, a change of lane skew or a
-  change of ENG_PERIOD, and a test that needs one fails its model check.
+- The event buffer proof is unbounded only at 4 entries. At 8 entries it is
+  bounded (depth 24), and the induction at 8 and 16 entries did not finish.
+- A TIME_SET that moves the count back by one to three samples onto a
+  baseline block start can let gates of the samples before the load reject
+  the new block, and two loads within the gate latency are not tested. The
+  specification does not say when the result of a block cut short by a load
+  is first used.
+- INVERT and TRIM act one sample after the restart that a change of them
+  causes, so the first sample of the restarted history still has the old
+  trim. The specification states this timing.
+- An event awaiting its report at a forced apply is reported at once with
+  FORCED and an undefined energy. No top-level test reaches this case; the
+  classifier's unit test and proof harness do.
+- Upsets of the configuration copies are injected only in the control unit's
+  testbench, not at the top level. The scrub index, the correction counter
+  and the interrupt bits are single copies.
+- No top-level test checks ERROR_COUNTS. The SECDED counts are checked in the
+  buffer's and the rates' unit tests.
+- The reference model does not cover pairing, a REALIGN that moves the sample
+  grid or a skew change before the first lock, and a test that needs one
+  fails its model check. What reserved register bits read as is not
+  specified, and the tests mask them.
+- The SECDED position table is written in both the encoder and the decoder;
+  moving it into the package would retire two planted faults' lines.
 
 ## Layout of the repository
 
