@@ -38,6 +38,7 @@ make test TEST=normal_each_channel SEED=1
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make formal` | the SymbiYosys proofs in `formal/` |
+| `make coverage` | the CI list in Verilator with line and branch coverage, per file, with the exclusions and their reasons |
 | `make mutants` | the planted faults of `dv/mutants/mutants.csv` against their tests |
 | `make synth` | synthesis of `hdq_top` at the slow corner, with area and slack |
 | `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check |
@@ -101,7 +102,8 @@ Each feature below is built and passes the tests named in
 | Layout of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations, setup +160 ps, hold +17 ps, equivalent with the RTL's open values left free (reset glitches not checked, see `tools/README.rst`) | `make pnr` |
 | Synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | passes, every control output known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
 
-`.ci/run` on a clean clone with HOME unset passed in 8 min 36 s on 8 cores.
+Every figure above was measured on the RTL of this revision. `.ci/run` on a
+clean clone with HOME unset passed in 8 min 36 s on 8 cores.
 
 ## Known issues
 
