@@ -7,7 +7,7 @@ module hdq_pairveto
   import hdq_pkg::*;
 #(
     // Cycles a report waits; covers the verdict pipeline behind the trigger's status
-    parameter int unsigned REPORT_DELAY = 8
+    parameter int unsigned REPORT_DELAY = VETO_REPORT_DELAY
 ) (
     input logic clk,
     input logic rst_n,

@@ -81,6 +81,8 @@ package hdq_pkg;
   localparam int unsigned TIME_DROP_WIDTH = 2;
   // Corrected words in one cycle: data and link of a dequeue, or a free word
   localparam int unsigned SINGLE_ERROR_WIDTH = 2;
+  // Cycles a report waits in the veto stage for its verdict
+  localparam int unsigned VETO_REPORT_DELAY = 8;
 
   // Control
   localparam int unsigned APB_ADDR_WIDTH = 12;

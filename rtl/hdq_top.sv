@@ -335,7 +335,7 @@ module hdq_top
   // Each lane report reaches admission on its own lane a fixed time later, unless
   // the veto stage discards it and counts it. Admission decodes the channel
   // within the lane it arrives on.
-  localparam int unsigned VetoLatency = 9;
+  localparam int unsigned VetoLatency = VETO_REPORT_DELAY + 1;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert
     logic [  VetoLatency-1:0]                    sent_valid;
@@ -367,7 +367,7 @@ module hdq_top
     a_admission_from_lane :
     assert property (@(posedge clk) disable iff (!rst_n_sync)
       admit_report[lane].valid |-> sent_valid[VetoLatency-1]
-        && admit_report[lane].event_data.channel[CHANNEL_WIDTH-1:SLOT_WIDTH] == SLOT_WIDTH'(lane))
+        && admit_report[lane].event_data.channel[CHANNEL_WIDTH-1:SLOT_WIDTH] == LANE_WIDTH'(lane))
     else
       $error(
           "hdq_top: admission lane %0d got channel %0d with no lane report",
