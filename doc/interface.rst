@@ -413,23 +413,86 @@ lies in ``[o - (2k + m + PILEUP_GUARD), o - 1]`` or in
 ``[o + 1, o + PEAK_DELAY + PILEUP_GUARD]``.
 
 Report point. The event is reported after sample
-``R = max(cq, o + PEAK_DELAY + PILEUP_GUARD, o + VETO_WINDOW + RISE_QUAL - 1)``,
-where ``cq`` is the last sample of the qualified fall run (or the forced close
-sample). The last term is the sample at which a CPD open at
-``o + VETO_WINDOW`` is qualified, so the veto verdict is final by then. A
-channel has at most one event awaiting its report and is not live while it
-has one, so reports of one channel leave in the order of their opens.
 
-Timing. The constant-fraction timing is specified below but is not built yet.
-Until it is, every event carries fraction 0 and the NO_CFD flag, and its time
-is the open sample ``o``.
+``R = max(cq, o + PEAK_DELAY + PILEUP_GUARD, q + VETO_WINDOW, q + 16, o + CFD_WINDOW + 1)``,
 
-CFD (not built yet). ``h(n) = g(n - CFD_DELAY) * CFD_FRACTION / 8 - g(n)``.
-The first zero crossing of ``h`` from negative to non-negative within
-``[o - CFD_WINDOW, o + CFD_WINDOW]`` gives the time ``n0 - 1 + q/16``, where
-``q = floor(16 * -h(n0 - 1) / (h(n0) - h(n0 - 1)))`` is found by a 4-step
-restoring division. Without a crossing the event keeps ``o``, fraction 0 and
-NO_CFD.
+where ``q = o + RISE_QUAL - 1`` is the sample at which the rise qualifies
+and ``cq`` is the last sample of the qualified fall run (or the forced close
+sample). The term ``q + VETO_WINDOW`` is the sample at which a CPD open at
+``o + VETO_WINDOW`` is qualified, so the veto verdict is final by then. The
+term ``q + 16`` lets the partner of a dual-gain pair qualify its open before
+the first report of the pulse (``PAIR_WINDOW`` is at most 15), and
+``o + CFD_WINDOW + 1`` leaves one sample for the interpolation of a crossing
+at the end of the timing window. A channel has at most one event awaiting
+its report and is not live while it has one, so reports of one channel leave
+in the order of their opens.
+
+Constant-fraction timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every event is timed by a digital constant-fraction discriminator (CFD) on
+the moving sum of the baseline-subtracted sample,
+
+``G(n) = y(n) + y(n - 1) + ... + y(n - 2^S + 1)``
+
+with ``S = FILTER.FAST_SHIFT``, so ``G`` is ``g`` before the division and
+keeps its low bits. With ``D = CFD_DELAY`` (1 to 15) and
+``F = CFD_FRACTION`` (1 to 7, in eighths), the bipolar signal is
+
+``b(n) = 8 * G(n - D) - F * G(n)``
+
+On the leading edge of a pulse ``b`` goes negative, and it comes back through
+zero where the delayed sum reaches ``F/8`` of the current one. On a linear
+rise that is ``8D / (8 - F)`` samples after the rise starts, whatever the
+height of the pulse. With the defaults (``D`` = 4, ``F`` = 4) it is 8 samples
+after the start, early on the 34-sample edge of the reference document's
+pulse. Samples before the channel's last filter restart count as 0 in ``G``
+and in ``G(n - D)``, and each ``b(n)`` uses the settings in force at
+sample ``n``.
+
+Arming and crossings. The CFD of a channel is armed at sample ``n`` when
+``b(n) <= -CFD_ARM``, and it stays armed while ``b`` is 0 or negative. A
+crossing is a sample ``n0`` at which the CFD was armed at ``n0 - 1`` and
+``b(n0) > 0``. Every crossing disarms the CFD. Its interpolated time is
+
+``t = (n0 - 1) + r / 16``, with ``r = floor(16 * (-b(n0 - 1)) / (b(n0) - b(n0 - 1)))``
+
+so ``r`` is 0 to 15 (``b(n0 - 1)`` is 0 or negative and ``b(n0)`` positive).
+A crossing is not used for timing when any sample from ``n0 - D - 2^S`` to
+``n0`` is saturated, because clipped samples move it. It still disarms.
+Example: a step of height ``A`` at sample ``s`` gives ``b = -F * A`` at
+``s`` and ``b = (8 - F) * A`` at ``s + D`` (for ``S`` = 0), so ``n0 = s + D``
+and ``r = 2F``.
+
+Event time. For an event opened at ``o`` that qualifies at ``q``, with
+``W = CFD_WINDOW``:
+
+* the event takes the latest crossing ``n0`` with
+  ``o - W <= n0 <= min(q, o + W)``, if there is one;
+* otherwise it takes the first crossing ``n0`` with ``q < n0 <= o + W``.
+
+A crossing at or before the report point of the channel's previous event,
+or before the channel's last filter restart, is never taken. The previous
+event's time is at or before its own report point, so event times never
+decrease within a channel. The event time is then the time code of sample
+``n0``, less one, with fraction ``r``. Without a crossing the event keeps the
+time code of ``o``, fraction 0, and the NO_CFD flag. That happens when:
+
+* the pulse is too small to bring ``b`` below ``-CFD_ARM``;
+* the rise is too slow for the delay, so its crossing comes after ``o + W``;
+* the samples around the crossing saturate (a fast rise into saturation);
+* a forced apply reports the event before its crossing (see Configuration).
+  An early report takes a crossing found up to its report sample under the
+  rules above;
+* the filters restart (invalid samples) between the arming and the crossing.
+
+A forced close at ``MAX_DURATION`` does not change the timing. ``W`` counts
+the valid samples of the channel, like durations. The CFD settings
+(``CFD_DELAY``, ``CFD_FRACTION``, ``CFD_WINDOW``, ``CFD_ARM``) are trigger
+settings: a channel applies them with its pending set, they act from sample
+``n + 1`` after the apply sample ``n``, and they never restart the channel.
+An event therefore keeps the settings in force at its open until it is
+reported.
 
 Pairing and veto
 ~~~~~~~~~~~~~~~~
@@ -457,14 +520,58 @@ cycle ``M(R) + s + 31``, and ``VETO.ACTION`` in effect in that cycle applies
 counts like any other CPD open when its channel is in the mask at
 ``M(q) + 22``.
 
-Pairing (not built yet). ``PAIR(p)`` names a high-gain and a low-gain
-channel. When both open within ``PAIR_WINDOW`` samples of each other, the
-first report of that pulse decides the gain kept: low gain if the high-gain
-event has saturated by then, else high gain. In a tie the high-gain report
-counts first. The kept report goes out under its own channel with PAIRED set
-and GAIN_LOW showing the gain. The other report is absorbed and counted in
-``MERGED`` of its channel. A report of a pulse that did not match goes out
-alone.
+Pairing. A detector read through two gains has a high-gain and a low-gain
+channel, named by ``PAIR(p)`` (``HI_GAIN``, ``LO_GAIN``, ``ENABLE``, p = 0 to
+7), on any lanes, the same lane included. A write to ``PAIR(p)`` that would
+leave it enabled with ``HI_GAIN = LO_GAIN``, or with a channel that another
+enabled ``PAIR`` of the shadow set names, returns PSLVERR and changes nothing.
+Every committed set therefore names a channel in one enabled pair at most.
+
+Match. Pulses are matched at their opens, on the samples at which the rises
+of the two events qualify, as for the veto. When an event of one channel of
+an enabled pair qualifies at ``q``, and the other channel has an event that
+qualified at ``q'`` with ``q - q' <= PAIR_WINDOW`` and that is not matched
+yet, the two events are matched. Two events that qualify in the same sample
+match too. Only events take part: a Schmitt open that is not an event is
+never matched. ``PAIR`` and ``PAIR_WINDOW`` are taken in port cycle
+``M(q) + 22``. Because the report point is at least ``q + 16`` and
+``PAIR_WINDOW`` at most 15, both opens of a pulse have qualified before
+either event reports.
+
+Decision. Of the two reports of a matched pulse, the first to reach the
+stage decides the gain kept. Reports reach the stage in the order of their
+report point ``R``, then their slot. Two reports with the same ``R`` and slot
+(on two lanes) come in one cycle, and the high-gain report then counts
+first. The low gain is kept when the high-gain event has saturated by the
+first report point ``R1``: one of its samples from ``o`` to ``R1`` is
+saturated, leaving out the samples after its close when its fall run has
+qualified by ``R1``. When the high-gain report is the first, that is its
+class SATURATED. Otherwise the high gain is kept.
+
+The kept report goes out under its own channel with PAIRED set, and with
+GAIN_LOW set when it is the low gain's. The other report is absorbed: it
+never reaches admission, counts in ``MERGED`` of its channel and in no other
+counter (no ``FLUX``, ``LOST``, ``SENT``, class or ``VETOED`` count), so
+``FLUX - LOST - SENT = RESIDENT`` holds on both channels at every moment. A
+report of an event that was not matched goes out alone, with PAIRED and
+GAIN_LOW clear. The stage keeps the fixed latency of every report, so the
+admission time below holds for kept and unpaired reports alike.
+
+Pairing and veto. Pairing acts first. The kept report carries its own
+event's veto verdict, and is flagged or discarded by it and counted in
+``VETOED``. The verdict of the absorbed report is not used. A pulse is
+therefore vetoed once, through the gain that was kept, and never sent
+through its other gain.
+
+A match holds until both reports have passed, whatever a COMMIT does to
+``PAIR`` or ``PAIR_WINDOW`` in the meantime (a pair disabled in mid-pulse
+included). Only opens that qualify after the change use the new settings.
+An event awaiting its report is always reported, except across a reset: a
+forced apply reports it at once with FORCED, clearing ``CTRL.ACQ_EN`` lets
+it finish, and invalid samples (a REALIGN) hold the trigger state until the
+lane is valid again. Reset clears every match. An absorbed report therefore
+always has its kept partner passed to admission or removed by the veto, and
+a match never absorbs a report of a later pulse.
 
 Admission and the event buffer
 ------------------------------
@@ -628,8 +735,9 @@ SATURATED: bits 16:10 hold the compressed energy and bits 9:0 hold
 ``msb`` is the index of the highest set bit. It decodes to ``E`` below 8 and
 to ``(8 + mantissa) << (exponent - 1)`` above.
 
-The event time is the 28 low bits of the sample index of ``o`` (four STime
-bits and PTime). Software places an event by the last carry packet before it:
+The event time is the 28 low bits (four STime bits and PTime) of the time
+given by the constant-fraction timing, or of the sample index of ``o`` when
+NO_CFD is set, and the fraction is ``r``. Software places an event by the last carry packet before it:
 the event belongs to the latest STime whose four low bits match and that is
 not later than the current STime, which works for events up to 16 wraps
 (2.38 s) late.
@@ -748,7 +856,9 @@ resident. The counters move as follows.
 
 All counters are 32 bits and wrap. A counter moves three cycles after the cycle
 of the event that moves it (the admission decision for FLUX, LOST and the
-class counters, the handshake of the last word for SENT).
+class counters, the cycle ``M(R) + s + 31`` in which the pairing and veto
+stage passes, discards or absorbs the report for VETOED and MERGED, the
+handshake of the last word for SENT).
 Reading ``FLUX(ch)`` latches the whole group of channel ``ch``, BASELINE
 included, in the first cycle of the access phase. Until the next read of a
 ``FLUX``, reads of the other counters of the same channel return the latched
@@ -853,6 +963,8 @@ for:
 * an address with no register, or not a multiple of 4;
 * a write to a read-only register;
 * a write whose resulting field value is outside the legal range given below;
+* a write to ``PAIR(p)`` that leaves two enabled pairs naming one channel, or
+  an enabled pair with ``HI_GAIN = LO_GAIN`` (see Pairing);
 * a TIME_SET while the block is not stopped.
 
 Reads of write-only registers return 0.
@@ -987,7 +1099,7 @@ with its own pending set.
    * - 0x098
      - CFD
      - 3:0 CFD_DELAY (4, 1 to 15), 6:4 CFD_FRACTION in eighths (4, 1 to 7),
-       15:8 CFD_WINDOW (16)
+       15:8 CFD_WINDOW (16), 31:16 CFD_ARM (512)
    * - 0x09C
      - VETO
      - 9:0 VETO_WINDOW samples (0), 16 ACTION (0 flag, 1 discard)
@@ -996,7 +1108,7 @@ with its own pending set.
      - 15:0 (0)
    * - 0x0A4
      - PAIR_WINDOW
-     - 7:0 samples (4)
+     - 7:0 samples (4, 0 to 15)
    * - 0x0A8
      - LINK_BUDGET
      - 15:0 event words per 10 us (4500, 0 to 4500)
