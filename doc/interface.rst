@@ -459,7 +459,9 @@ crossing is a sample ``n0`` at which the CFD was armed at ``n0 - 1`` and
 
 so ``r`` is 0 to 15 (``b(n0 - 1)`` is 0 or negative and ``b(n0)`` positive).
 A crossing is not used for timing when any sample from ``n0 - D - 2^S`` to
-``n0`` is saturated, because clipped samples move it. It still disarms.
+``n0`` is saturated, because clipped samples move it: it is no candidate in
+the selection below, and it still disarms. ``D`` and ``S`` are those in force
+at ``n0``. A filter restart disarms the CFD.
 Example: a step of height ``A`` at sample ``s`` gives ``b = -F * A`` at
 ``s`` and ``b = (8 - F) * A`` at ``s + D`` (for ``S`` = 0), so ``n0 = s + D``
 and ``r = 2F``.
@@ -471,8 +473,9 @@ Event time. For an event opened at ``o`` that qualifies at ``q``, with
   ``o - W <= n0 <= min(q, o + W)``, if there is one;
 * otherwise it takes the first crossing ``n0`` with ``q < n0 <= o + W``.
 
-A crossing at or before the report point of the channel's previous event,
-or before the channel's last filter restart, is never taken. The previous
+A crossing is never taken when it lies at or before the report point of the
+channel's previous event, or when the channel's filters restart after it and
+at or before ``q``. The previous
 event's time is at or before its own report point, so event times never
 decrease within a channel. The event time is then the time code of sample
 ``n0``, less one, with fraction ``r``. Without a crossing the event keeps the
@@ -533,7 +536,8 @@ an enabled pair qualifies at ``q``, and the other channel has an event that
 qualified at ``q'`` with ``q - q' <= PAIR_WINDOW`` and that is not matched
 yet, the two events are matched. Two events that qualify in the same sample
 match too. Only events take part: a Schmitt open that is not an event is
-never matched. ``PAIR`` and ``PAIR_WINDOW`` are taken in port cycle
+never matched, and neither is an event whose report has already reached the
+stage (possible only after a forced apply, which reports at once). ``PAIR`` and ``PAIR_WINDOW`` are taken in port cycle
 ``M(q) + 22``. Because the report point is at least ``q + 16`` and
 ``PAIR_WINDOW`` at most 15, both opens of a pulse have qualified before
 either event reports.
@@ -890,8 +894,10 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   admission settings (MIN_RESERVE, SHARE, RAMP, LFSR_SEED) one cycle later. No channel applies a set in that cycle, so a
   channel idle then takes the new set at its next idle sample. LINK_BUDGET and BUDGET_BURST act at the next packet boundary.
 * A channel that has found no idle sample 131,072 sample periods (524,288
-  cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
-  the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
+  cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED
+  at the forced apply's sample and reported at once, with that sample as its
+  report point, the trigger is CLOSED, dead time and hold-off end, and the
+  channel restarts.
   The report of that forced event is classified and scaled with the new set
   (its NORMAL_DEADTIME and ENERGY_SHIFT). An event already closed and
   awaiting its report is reported at once with FORCED, with the forced apply's
