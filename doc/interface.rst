@@ -183,8 +183,12 @@ further bad markers on that lane before a REALIGN raise no new interrupt. The
 lane keeps its lock, and REALIGN relocks. While a lane's ``adc_valid`` is
 low or the lane is not locked its samples are invalid and its channels are
 not live. During a relock the sample counter keeps counting on the old period
-boundaries, and the period in which the new lock takes hold can be shorter or
-longer than four cycles.
+boundaries until the first sample period of the new grid starts, so the last
+period of the old grid lasts one to four cycles, and the first period of the
+new grid takes the next index. Example: old periods start at cycles
+``4k + 1`` and the new grid at ``4k``. Lock completes at cycle 78008, the old
+period of index ``i`` starts at 78009 and lasts three cycles, and the new
+grid's first period starts at 78012 with index ``i + 1``.
 
 Sample time
 ~~~~~~~~~~~
