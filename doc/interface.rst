@@ -525,7 +525,9 @@ event is exempt when its own channel is in the ``CPD_MASK`` in effect in port
 cycle ``M(R) + s + 31``, and ``VETO.ACTION`` in effect in that cycle applies
 (``R`` is the report point and ``s`` the event's slot). The event's own open
 counts like any other CPD open when its channel is in the mask at
-``M(q) + 22``.
+``M(q) + 22``. An event that a forced apply reports early (see Configuration)
+takes the verdict as it stands when its report reaches the stage, so a CPD
+open that qualifies after its report point does not count.
 
 Pairing. A detector read through two gains has a high-gain and a low-gain
 channel, named by ``PAIR(p)`` (``HI_GAIN``, ``LO_GAIN``, ``ENABLE``, p = 0 to
