@@ -542,8 +542,8 @@ an enabled pair qualifies at ``q``, and the other channel has an event that
 qualified at ``q'`` with ``q - q' <= PAIR_WINDOW`` and that is not matched
 yet, the two events are matched. Two events that qualify in the same sample
 match too. Only events take part: a Schmitt open that is not an event is
-never matched, and neither is an event whose report has already reached the
-stage (possible only after a forced apply, which reports at once). ``PAIR`` and ``PAIR_WINDOW`` are taken in port cycle
+never matched, and neither is an event whose report point lies before ``q``
+(possible only after a forced apply, which reports at once). ``PAIR`` and ``PAIR_WINDOW`` are taken in port cycle
 ``M(q) + 22``. Because the report point is at least ``q + 16`` and
 ``PAIR_WINDOW`` at most 15, both opens of a pulse have qualified before
 either event reports.
@@ -900,10 +900,13 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   admission settings (MIN_RESERVE, SHARE, RAMP, LFSR_SEED) one cycle later. No channel applies a set in that cycle, so a
   channel idle then takes the new set at its next idle sample. LINK_BUDGET and BUDGET_BURST act at the next packet boundary.
 * A channel that has found no idle sample 131,072 sample periods (524,288
-  cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED
-  at the forced apply's sample and reported at once, with that sample as its
-  report point, the trigger is CLOSED, dead time and hold-off end, and the
-  channel restarts.
+  cycles) after the COMMIT takes the pending set by force. The forced apply's
+  sample ``m`` is the first sample under the new set. An open event is closed
+  there with FORCED (``c = m``, and sample ``m`` counts in its class) and
+  reported at once, with ``m`` as its report point, the trigger is CLOSED,
+  dead time and hold-off end, and the channel restarts. The constant-fraction
+  timing of such a report takes crossings up to ``m - 1``, and the pairing
+  stage counts the high gain's saturation up to ``m``.
   The report of that forced event is classified and scaled with the new set
   (its NORMAL_DEADTIME and ENERGY_SHIFT). An event already closed and
   awaiting its report is reported at once with FORCED, with the forced apply's
