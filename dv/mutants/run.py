@@ -45,9 +45,21 @@ def read_waivers(path):
 
 
 def copy_tree(destination):
+    """Copies the source tree, leaving out build folders, so a copy never holds another."""
     if destination.exists():
         shutil.rmtree(destination)
-    shutil.copytree(ROOT, destination, ignore=SKIP, symlinks=True)
+
+    def skip(folder, names):
+        left_out = set(SKIP(folder, names))
+        for name in names:
+            path = pathlib.Path(folder, name)
+            if name.startswith("build") and path.is_dir():
+                left_out.add(name)
+            elif path.resolve() in (destination.resolve(), *destination.resolve().parents):
+                left_out.add(name)
+        return left_out
+
+    shutil.copytree(ROOT, destination, ignore=skip, symlinks=True)
 
 
 def apply(tree, row):
