@@ -92,6 +92,36 @@ package hdq_pkg;
   localparam int unsigned COMMIT_TIMEOUT_SAMPLES = 131_072;
   localparam int unsigned STREAM_WIDTH = 32;
 
+  // SECDED code of the buffer RAMs
+  //
+  // Data bit i sits at the i-th Hamming position, counting from 3, that is not
+  // a power of two. The encoder and the decoder both read this one table, and
+  // a narrower word uses its first entries.
+  localparam int unsigned SECDED_MAX_DATA = EVENT_WIDTH;
+  localparam int unsigned SECDED_POSITION_WIDTH = $clog2(
+      SECDED_MAX_DATA + $clog2(SECDED_MAX_DATA) + 2
+  );
+  typedef logic [SECDED_MAX_DATA-1:0][SECDED_POSITION_WIDTH-1:0] secded_positions_t;
+
+  // Only SECDED_POSITIONS calls this, so it never runs in simulation
+  /* verilator coverage_off */
+  function automatic secded_positions_t secded_table();
+    secded_positions_t positions;
+    int unsigned position;
+    position = 3;
+    for (int unsigned index = 0; index < SECDED_MAX_DATA; index++) begin
+      while ((position & (position - 1)) == 0) begin
+        position++;
+      end
+      positions[index] = SECDED_POSITION_WIDTH'(position);
+      position++;
+    end
+    return positions;
+  endfunction
+  /* verilator coverage_on */
+
+  localparam secded_positions_t SECDED_POSITIONS = secded_table();
+
   // Channel modes and event classes
   typedef enum logic {
     MODE_BASELINE_SUB = 1'b0,

@@ -1,5 +1,7 @@
 // SECDED decoder for hdq_secded_enc codes: corrects one flipped bit, flags two
-module hdq_secded_dec #(
+module hdq_secded_dec
+  import hdq_pkg::*;
+#(
     parameter  int unsigned DATA_WIDTH  = 64,
     localparam int unsigned ParityWidth = $clog2(DATA_WIDTH + $clog2(DATA_WIDTH) + 2),
     localparam int unsigned CodeWidth   = DATA_WIDTH + ParityWidth + 1
@@ -11,25 +13,6 @@ module hdq_secded_dec #(
 );
 
   localparam int unsigned LastPosition = DATA_WIDTH + ParityWidth;
-
-  // Only the Positions parameter calls this, so it never runs in simulation
-  /* verilator coverage_off */
-  function automatic logic [DATA_WIDTH-1:0][ParityWidth-1:0] data_positions();
-    logic [DATA_WIDTH-1:0][ParityWidth-1:0] positions;
-    int unsigned position;
-    position = 3;
-    for (int unsigned index = 0; index < DATA_WIDTH; index++) begin
-      while ((position & (position - 1)) == 0) begin
-        position++;
-      end
-      positions[index] = ParityWidth'(position);
-      position++;
-    end
-    return positions;
-  endfunction
-  /* verilator coverage_on */
-
-  localparam logic [DATA_WIDTH-1:0][ParityWidth-1:0] Positions = data_positions();
 
   logic [DATA_WIDTH-1:0] stored;
   logic [ParityWidth-1:0] syndrome;
@@ -43,7 +26,7 @@ module hdq_secded_dec #(
     syndrome = code[DATA_WIDTH+:ParityWidth];
     for (int unsigned index = 0; index < DATA_WIDTH; index++) begin
       if (stored[index]) begin
-        syndrome ^= Positions[index];
+        syndrome ^= ParityWidth'(SECDED_POSITIONS[index]);
       end
     end
   end
@@ -57,8 +40,17 @@ module hdq_secded_dec #(
 
   always_comb begin
     for (int unsigned index = 0; index < DATA_WIDTH; index++) begin
-      data[index] = stored[index] ^ (parity_error && syndrome == Positions[index]);
+      data[index] = stored[index] ^
+          (parity_error && syndrome == ParityWidth'(SECDED_POSITIONS[index]));
     end
   end
+
+`ifndef SYNTHESIS
+  if (DATA_WIDTH > SECDED_MAX_DATA) begin : g_width_check
+    $error(
+        "hdq_secded_dec: %0d data bits, the position table has %0d", DATA_WIDTH, SECDED_MAX_DATA
+    );
+  end
+`endif
 
 endmodule
