@@ -185,6 +185,16 @@ the stage reads the channel's ``invert`` and ``trim``, inverts the 14-bit code
 (``~code`` is ``16383 - code``), adds the signed trim into a 16-bit sample,
 and flags saturation on ``adc_ovr`` or a full-scale corrected code.
 
+``CTRL.ACQ_EN`` is also taken here and travels with every sample as its
+``acq`` field, through the baseline and the shaper to the trigger, like
+``valid``. The stage keeps the value of the last three port cycles and gives
+all four samples of a period the value of the port cycle before the period's
+latest marker, so a write acts from the first period that starts after the
+cycle following it. The history runs by cycle rather than by slot because the
+slot count jumps at a lock. No later stage needs to know its own latency for
+this, and a change of pipeline depth between the input and the trigger leaves
+the rule as it is.
+
 In test-pattern mode each slot remembers the code it expects next (previous
 code plus one) and raises ``pattern_error`` for one cycle on a mismatch. The
 first sample after the mode is switched on only arms the check. Samples of a

@@ -134,6 +134,7 @@ module hdq_trigger_formal
     shaped.fast_sub        = fast;
     shaped.saturated       = sample_valid && saturated;
     shaped.settled         = settled;
+    shaped.acq             = acq_enable;
   end
 
   hdq_trigger #(
@@ -142,7 +143,6 @@ module hdq_trigger_formal
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
-      .acq_enable (acq_enable),
       .ch_restart (ch_restart),
       .force_apply(force_apply),
       .time_code  (time_code),

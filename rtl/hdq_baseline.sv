@@ -137,6 +137,7 @@ module hdq_baseline
     logic                  first;
     logic                  last;
     block_sum_t            sum_before;
+    logic                  acq;
   } block_input_t;
 
   logic          [SLOT_WIDTH-1:0] in_slot;
@@ -170,7 +171,8 @@ module hdq_baseline
           slew: cfg.ch[LANE*NUM_SLOTS+32'(in_slot)].baseline_slew,
           first: in_first,
           last: in_offset == block_mask(in_shift),
-          sum_before: records[in_slot][current_record[in_slot]].sum
+          sum_before: records[in_slot][current_record[in_slot]].sum,
+          acq: sample.acq
       };
     end
   end
@@ -541,7 +543,8 @@ module hdq_baseline
           x: staged.x,
           y: clipped,
           saturated: staged.saturated,
-          settled: held_settled
+          settled: held_settled,
+          acq: staged.acq
       };
     end
   end

@@ -1,7 +1,8 @@
 // ADC input of one lane: four interleaved channels, one sample a cycle.
 // The port is registered, the lane is delayed onto the common sample period, and each
-// sample gets its channel's polarity and offset trim, a saturation flag and, in
-// test-pattern mode, a check against the previous code of its channel.
+// sample gets its channel's polarity and offset trim, a saturation flag, the ACQ_EN of
+// its sample period and, in test-pattern mode, a check against the previous code of its
+// channel.
 module hdq_lane_in
   import hdq_pkg::*;
 #(
@@ -18,6 +19,7 @@ module hdq_lane_in
     output logic                  frame_seen,
     input  logic [SLOT_WIDTH-1:0] lane_delay,
     input  logic                  lane_locked,
+    input  logic                  acq_enable,
 
     // The unit reads only its own fields of the shared structs
     /* verilator lint_off UNUSEDSIGNAL */
@@ -112,6 +114,24 @@ module hdq_lane_in
   assign trimmed = $signed({{(SAMPLE_WIDTH - ADC_WIDTH) {1'b0}}, corrected}) + SAMPLE_WIDTH'(trim);
   assign saturated = aligned_q.ovr || corrected == FullScale;
 
+  // ACQ_EN of each sample period
+  //
+  // Slot 0 of a period leaves three cycles after the port took its latest marker. We
+  // give the four samples of the period the ACQ_EN of the port cycle before that marker,
+  // so a CTRL write acts from the first period that starts after the cycle following
+  // it. The history is kept by cycle, not by slot, because the slot count jumps at a lock.
+  localparam int unsigned AcqHistory = 3;
+
+  logic [AcqHistory-1:0] acq_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_history <= '0;
+    end else begin
+      acq_history <= {acq_history[AcqHistory-2:0], acq_enable};
+    end
+  end
+
   // Test-pattern check
   logic [NUM_SLOTS-1:0]                pattern_armed;
   logic [NUM_SLOTS-1:0][ADC_WIDTH-1:0] pattern_expected;
@@ -141,6 +161,7 @@ module hdq_lane_in
   logic        [  SLOT_WIDTH-1:0] out_slot;
   logic signed [SAMPLE_WIDTH-1:0] out_x;
   logic                           out_saturated;
+  logic                           out_acq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,11 +169,15 @@ module hdq_lane_in
       out_slot      <= '0;
       out_x         <= '0;
       out_saturated <= 1'b0;
+      out_acq       <= 1'b0;
     end else begin
       out_valid     <= aligned_q.valid && lane_locked && !test_pattern;
       out_slot      <= slot;
       out_x         <= trimmed;
       out_saturated <= saturated;
+      if (slot == '0) begin
+        out_acq <= acq_history[AcqHistory-1];
+      end
     end
   end
 
@@ -162,7 +187,8 @@ module hdq_lane_in
           slot: out_slot,
           index: time_code.sample_count[INDEX_WIDTH-1:0],
           x: out_x,
-          saturated: out_saturated
+          saturated: out_saturated,
+          acq: out_acq
       };
 
   // Assertions
@@ -171,6 +197,9 @@ module hdq_lane_in
 
   assert property (@(posedge clk) disable iff (!rst_n) sample.valid |-> sample.slot == time_code.phase)
   else $error("lane %0d: slot %0d against common phase %0d", LANE, sample.slot, time_code.phase);
+
+  assert property (@(posedge clk) disable iff (!rst_n) sample.slot != '0 |-> $stable(sample.acq))
+  else $error("lane %0d: ACQ_EN changed inside a sample period", LANE);
 
   assert property (@(posedge clk) disable iff (!rst_n) pattern_error |-> $past(test_pattern))
   else $error("lane %0d: pattern error outside test-pattern mode", LANE);

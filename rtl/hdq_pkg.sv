@@ -230,13 +230,15 @@ package hdq_pkg;
     logic [FRACTION_WIDTH-1:0]    fraction;
   } hdq_event_t;
 
-  // Lane sample streams, one channel per cycle, slot equal to the common phase
+  // Lane sample streams, one channel per cycle, slot equal to the common phase. Each
+  // sample carries the CTRL.ACQ_EN of its sample period from the input stage on.
   typedef struct packed {
     logic                           valid;
     logic [SLOT_WIDTH-1:0]          slot;
     logic [INDEX_WIDTH-1:0]         index;
     logic signed [SAMPLE_WIDTH-1:0] x;
     logic                           saturated;
+    logic                           acq;
   } hdq_sample_t;
 
   typedef struct packed {
@@ -247,6 +249,7 @@ package hdq_pkg;
     logic signed [SAMPLE_WIDTH-1:0] y;
     logic                           saturated;
     logic                           settled;
+    logic                           acq;
   } hdq_bl_sample_t;
 
   typedef struct packed {
@@ -258,6 +261,7 @@ package hdq_pkg;
     logic signed [TRAP_WIDTH-1:0]   trap;
     logic                           saturated;
     logic                           settled;
+    logic                           acq;
   } hdq_shaped_t;
 
   // Per-sample gate from the trigger back to the baseline

@@ -46,6 +46,7 @@ module hdq_shaper
     logic                   saturated;
     logic                   settled;
     logic                   restart;
+    logic                   acq;
   } tag_t;
 
   typedef struct packed {
@@ -109,7 +110,8 @@ module hdq_shaper
           index: bl_sample.index,
           saturated: bl_sample.saturated,
           settled: bl_sample.settled,
-          restart: in_restart
+          restart: in_restart,
+          acq: bl_sample.acq
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,7 +328,8 @@ module hdq_shaper
           fast_sub: filters[Latency].fast_sub,
           trap: trap_s9,
           saturated: tag[Latency].saturated,
-          settled: tag[Latency].settled
+          settled: tag[Latency].settled,
+          acq: tag[Latency].acq
       };
 
   // Settings of other lanes and of later units

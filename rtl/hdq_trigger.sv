@@ -13,7 +13,6 @@ module hdq_trigger
     input logic rst_n,
 
     input hdq_cfg_t                  cfg,
-    input logic                      acq_enable,
     input logic      [NUM_SLOTS-1:0] ch_restart,
     input logic      [NUM_SLOTS-1:0] force_apply,
     input hdq_time_t                 time_code,
@@ -205,7 +204,6 @@ module hdq_trigger
 
   chan_state_t                 state_q       [NUM_SLOTS];
   hdq_shaped_t                 in_q;
-  logic                        acq_q;
   logic        [NUM_SLOTS-1:0] restart_req_q;
   logic        [NUM_SLOTS-1:0] force_req_q;
   read_t                       read_d;
@@ -219,37 +217,11 @@ module hdq_trigger
   // Input register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_q  <= '0;
-      acq_q <= 1'b0;
+      in_q <= '0;
     end else begin
-      in_q  <= shaped;
-      acq_q <= acq_enable;
+      in_q <= shaped;
     end
   end
-
-  // ACQ_EN of each sample period
-  //
-  // A sample reaches the read stage about four periods after the ports took it, so
-  // acq_q alone would let a CTRL write act on samples taken before it. We pick the
-  // delay-line tap of the cycle before the sample's period began (ReadStageLatency
-  // + slot cycles back), so every slot of a sample sees the value in force at the
-  // ports and a write acts from the first period starting after the next cycle.
-  localparam int unsigned ReadStageLatency = 15;
-  localparam int unsigned AcqTaps = ReadStageLatency + NUM_SLOTS - 1;
-  localparam int unsigned AcqTapWidth = $clog2(AcqTaps);
-
-  logic [AcqTaps-1:0] acq_line;
-  logic               sample_acq;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acq_line <= '0;
-    end else begin
-      acq_line <= {acq_line[AcqTaps-2:0], acq_q};
-    end
-  end
-
-  assign sample_acq = acq_line[AcqTapWidth'(ReadStageLatency-1)+AcqTapWidth'(in_q.slot)];
 
   // Restart and forced apply requests
   //
@@ -289,7 +261,7 @@ module hdq_trigger
     read_d.trap                = in_q.trap;
     read_d.saturated           = in_q.saturated;
     read_d.settled             = in_q.settled;
-    read_d.acquiring           = sample_acq && channel_cfg.enable;
+    read_d.acquiring           = in_q.acq && channel_cfg.enable;
     read_d.restart             = restart_seen[in_q.slot] || force_seen[in_q.slot];
     read_d.force_close         = force_seen[in_q.slot];
     read_d.count               = time_code.sample_count[EVENT_TIME_WIDTH-1:0];
@@ -733,12 +705,6 @@ module hdq_trigger
   assert property (@(posedge clk) disable iff (!rst_n)
     trig.valid && trig.report |-> awaiting_report[trig.slot])
   else $error("slot %0d reported with no event open", trig.slot);
-
-  // The ACQ_EN tap relies on slot s reaching the read stage in phase s
-  a_read_stage_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_q.valid && time_code.locked |-> time_code.phase == in_q.slot)
-  else $error("slot %0d reached the read stage in phase %0d", in_q.slot, time_code.phase);
 
   a_live_not_dead :
   assert property (@(posedge clk) disable iff (!rst_n)

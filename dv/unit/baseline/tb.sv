@@ -124,6 +124,11 @@ module tb;
   // gate_latency cycles after that.
   int cycle = -1;
 
+  // ACQ_EN only passes through, so any pattern that changes between sample periods will do
+  function automatic logic acq_of(int row);
+    return 1'(row / NUM_SLOTS / 5 % 2);
+  endfunction
+
   task automatic check_output(int row);
     int slot;
     int index;
@@ -132,7 +137,7 @@ module tb;
     checked++;
     if (bl_sample.valid !== rows[row].valid || bl_sample.slot !== SLOT_WIDTH'(slot) ||
         bl_sample.index !== INDEX_WIDTH'(rows[row].count) || int'(bl_sample.x) != rows[row].x ||
-        bl_sample.saturated !== rows[row].saturated) begin
+        bl_sample.saturated !== rows[row].saturated || bl_sample.acq !== acq_of(row)) begin
       errors++;
       $error("sample %0d slot %0d: passed through wrongly", index, slot);
     end
@@ -166,7 +171,8 @@ module tb;
             slot: SLOT_WIDTH'(next % NUM_SLOTS),
             index: INDEX_WIDTH'(rows[next].count),
             x: SAMPLE_WIDTH'(rows[next].x),
-            saturated: rows[next].saturated
+            saturated: rows[next].saturated,
+            acq: acq_of(next)
         };
         time_code <= '{
             locked: 1'b1,

@@ -22,6 +22,7 @@ module tb;
   logic        [SLOT_WIDTH-1:0]                 frame_phase;
   logic                                         realign;
   logic        [ NUM_LANES-1:0]                 test_pattern;
+  logic                                         acq_enable;
   hdq_cfg_t                                     cfg;
   hdq_time_t                                    time_code;
   hdq_sample_t [ NUM_LANES-1:0]                 sample;
@@ -53,6 +54,7 @@ module tb;
         .frame_seen   (frame_seen[lane]),
         .lane_delay   (lane_delay[lane]),
         .lane_locked  (lane_locked[lane]),
+        .acq_enable   (acq_enable),
         .cfg          (cfg),
         .test_pattern (test_pattern[lane]),
         .time_code    (time_code),
@@ -119,6 +121,14 @@ module tb;
     return (k * 7 + channel * 5) % 37 == 0;
   endfunction
 
+  // ACQ_EN changes in runs of one to a few cycles, so every phase of a sample period
+  // sees a change
+  function automatic logic acq_of(int port_cycle);
+    return ((port_cycle * 13 + port_cycle / 3) % 7) < 3;
+  endfunction
+
+  logic acq_port[int];
+
   function automatic int pattern_code_of(int channel, int k);
     int value;
     value = (pattern_start[channel] + k) % (CodeMax + 1);
@@ -143,6 +153,8 @@ module tb;
     logic [NUM_LANES-1:0] frame_now;
     logic [NUM_LANES-1:0] valid_now;
     port_cycle = cycle + 1;
+    acq_enable <= acq_of(port_cycle);
+    acq_port[port_cycle] = acq_of(port_cycle);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       int position;
       int k;
@@ -224,6 +236,12 @@ module tb;
       errors++;
       $error("lane %0d: slot %0d at cycle %0d is off the sample period", lane, slot, cycle);
       return;
+    end
+    // ACQ_EN as it stood in the port cycle before the sample period started
+    if (acq_port.exists(first_port - 1) && sample[lane].acq !== acq_port[first_port-1]) begin
+      errors++;
+      $error("lane %0d slot %0d at cycle %0d: acq %0b, expected %0b", lane, slot, cycle,
+             sample[lane].acq, acq_port[first_port-1]);
     end
     if (skip_data[lane]) return;
     k = (first_port - latest_offset) / NUM_SLOTS;

@@ -67,11 +67,11 @@ module tb;
       $error("cycle %0d: valid %b, expected %b", cycle, shaped.valid, expect_valid);
     end else if (expect_valid) begin
       if (shaped.slot !== source.slot || shaped.index !== source.index ||
-          shaped.saturated !== source.saturated) begin
+          shaped.saturated !== source.saturated || shaped.acq !== source.acq) begin
         errors++;
-        $error("cycle %0d: slot %0d index %0d saturated %b, expected %0d %0d %b", cycle,
-               shaped.slot, shaped.index, shaped.saturated, source.slot, source.index,
-               source.saturated);
+        $error("cycle %0d: slot %0d index %0d saturated %b acq %b, expected %0d %0d %b %b", cycle,
+               shaped.slot, shaped.index, shaped.saturated, shaped.acq, source.slot, source.index,
+               source.saturated, source.acq);
       end
       if ($isunknown({shaped.fast, shaped.fast_sub, shaped.trap, shaped.settled})) begin
         errors++;
@@ -168,7 +168,8 @@ module tb;
             x: SAMPLE_WIDTH'(fields[4]),
             y: SAMPLE_WIDTH'(fields[5]),
             saturated: fields[6] != 0,
-            settled: fields[7] != 0
+            settled: fields[7] != 0,
+            acq: 1'($urandom)
         };
         ch_restart = NUM_SLOTS'(fields[8]);
       end else begin

@@ -370,7 +370,7 @@ def run_model(stimulus, settled):
                 pending = [True] * NUM_SLOTS
                 commit_sample = n
             elif command[0] == "ACQ":
-                acq_from[n + 4] = bool(command[2])
+                acq_from[n] = bool(command[2])
             elif command[0] == "FORCE":
                 forces.add(command[2])
         if n in acq_from:

@@ -251,14 +251,13 @@ def main():
     expect.append(dict(type="force", slot=0, sample=4006))
     expect_events(0, 4000, 4000, 1, forced_close=1)
 
-    # Acquisition off. The trigger takes ACQ_EN as it stood when the ports took
-    # the sample, which in this bench is four samples before the command row.
+    # Acquisition off. ACQ_EN comes with each sample, from the command row on.
     commands.append(("ACQ", 4500, 0))
     commands.append(("ACQ", 4800, 1))
     for slot in range(NUM_SLOTS):
         wave.pulse(slot, 4600, 300, rise=3, flat=6, fall=4)
         expect_events(slot, 4590, 4610, 0)
-        expect.append(dict(type="not_live", slot=slot, first=4504, last=4803))
+        expect.append(dict(type="not_live", slot=slot, first=4500, last=4799))
 
     # Random part: Poisson pulses, spikes, saturation, commits and forced applies
     for slot in range(NUM_SLOTS):

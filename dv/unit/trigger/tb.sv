@@ -42,7 +42,6 @@ module tb;
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
-      .acq_enable (acq_enable),
       .ch_restart (ch_restart),
       .force_apply(force_apply),
       .time_code  (time_code),
@@ -269,7 +268,8 @@ module tb;
       return;
     end
 
-    // Shadow writes, commits and acquisition at slot 0 of their sample
+    // Shadow writes, commits and acquisition at slot 0 of their sample. ACQ_EN travels
+    // with the sample, as the input stage gives it.
     if (slot == 0) begin
       foreach (commands[index]) begin
         if (commands[index].sample != n) continue;
@@ -280,7 +280,7 @@ module tb;
           commit_sample = n;
           foreach (pending[pending_slot]) pending[pending_slot] = 1'b1;
         end else if (commands[index].kind == "ACQ") begin
-          acq_enable <= commands[index].slot[0];
+          acq_enable = commands[index].slot[0];
         end
       end
     end
@@ -293,6 +293,7 @@ module tb;
     shaped.fast_sub <= fast_sub_value[n][slot];
     shaped.trap <= TRAP_WIDTH'(trap_value[n][slot]);
     shaped.saturated <= saturated_value[n][slot];
+    shaped.acq <= acq_enable;
     shaped.settled <= n >= init_settle && !(n >= settle_low_from[slot] && n < settle_low_to[slot]);
     time_code.sample_count <= TIME_WIDTH'(start_index + n + lead + ((slot >= lead_phase) ? 1 : 0));
     driven_sample = n;
@@ -309,7 +310,7 @@ module tb;
   task automatic log_driven();
     if (shaped.valid) begin
       $fdisplay(samples_log, "%0d %0d %0d %0d", driven_sample, driven_slot, shaped.settled,
-                acq_enable);
+                shaped.acq);
     end
   endtask
 
