@@ -348,6 +348,16 @@ stream bit for bit and checks the test's targets.
      - ENG_PERIOD 2, 1, 3 and 1 ms by COMMIT under traffic
      - request times, no merge, snapshot counters against the model
      - engineering period
+   * - ``ecc_errors_under_traffic``
+     - bits flipped in the RAM models' storage under traffic with a random
+       sink: single errors in a data, a link and a free-list word, a double
+       error in the data word of a resident event, and double errors in a
+       link and a free-list word read while the stream is stalled
+     - ERROR_COUNTS, IRQ_STATUS and ``irq`` after each, exactly one LOST for
+       the data error, every list emptied and counted for the others, group
+       reads throughout, the stream against the model, which reads each flip
+       and the cycle its word was read from the input log
+     - SECDED in the buffer, ERROR_COUNTS at the top level
 
 Pairing is not built, so ``highgain_sat_lowgain_ok`` fails and is listed in
 ``dv/tests/known_issues.list``. The reference model refuses a run it does not

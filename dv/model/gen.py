@@ -505,6 +505,28 @@ def budget_burst_cap(seed):
     return plan
 
 
+
+def ecc_errors_under_traffic(seed):
+    # Four bursts of traffic. Single-bit errors land in the first, a data
+    # double error on the lone event of channel 5 in the quiet after it, a
+    # link double error after the second and a free-list double error on the
+    # lone event of channel 9 after the third. A link word is read only where
+    # a list holds three events or more, so the sink stalls before each.
+    rate = 100_000
+    bursts = [(FIRST_PULSE, 16000), (21000, 29000), (34000, 42000), (48000, 56000)]
+    pulses = []
+    for index, (start, end) in enumerate(bursts):
+        pulses += _random_pulses(seed, 10 + index, range(NUM_CHANNELS), rate, start, end)
+    data_target, free_target = 17500, 43500
+    pulses += [(5, data_target + 0.5, 2000.0), (9, free_target + 0.5, 2000.0)]
+    plan = Plan(58000, pulses=pulses)
+    plan.params.update({"single_data": 6000, "single_free": 7000, "single_link_stall": 8000,
+                        "single_link": 14000, "data_stall": 15000, "data_target": data_target,
+                        "data_resume": 19000, "link_stall": 23000, "link_flip": 30000,
+                        "free_stall": 40000, "free_arm": 43000, "free_target": free_target,
+                        "traffic_d": 48000, "data_channel": 5, "free_channel": 9})
+    return plan
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

@@ -134,6 +134,12 @@ function automatic void sink_stalls(input longint stall_length, input longint ru
   $fdisplay(inputs_log, "%0d SINK stalls %0d %0d", cycle, stall_length, run_length);
 endfunction
 
+// accept count more packets, then stall
+function automatic void sink_release_packets(input longint count);
+  u_sink.release_packets(count);
+  $fdisplay(inputs_log, "%0d SINK packets %0d", cycle, count);
+endfunction
+
 function automatic void sink_never_ready();
   u_sink.never_ready();
   $fdisplay(inputs_log, "%0d SINK never", cycle);

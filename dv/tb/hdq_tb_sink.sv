@@ -17,7 +17,8 @@ module hdq_tb_sink
     ReadyAlways,
     ReadyRandom,
     ReadyStalls,
-    ReadyNever
+    ReadyNever,
+    ReadyPackets
   } ready_mode_e;
 
   localparam int MaxPacketWords = 1024;
@@ -29,6 +30,7 @@ module hdq_tb_sink
   longint run_cycles;
   longint phase_left;
   bit in_stall;
+  longint packets_left;
 
   logic [31:0] words[$];
   longint unsigned first_cycle;
@@ -52,6 +54,7 @@ module hdq_tb_sink
     run_cycles = 0;
     phase_left = 0;
     in_stall = 0;
+    packets_left = 0;
     beats = 0;
     packets = 0;
     errors = 0;
@@ -72,6 +75,12 @@ module hdq_tb_sink
 
   function automatic void never_ready();
     mode = ReadyNever;
+  endfunction
+
+  // ready until count more packets have ended, then never
+  function automatic void release_packets(input longint count);
+    mode = ReadyPackets;
+    packets_left = count;
   endfunction
 
   function automatic void random_ready(input int unsigned percent);
@@ -95,6 +104,10 @@ module hdq_tb_sink
     case (mode)
       ReadyAlways: ready = 1'b1;
       ReadyNever: ready = 1'b0;
+      ReadyPackets: begin
+        if (tvalid === 1'b1 && tready && tlast === 1'b1 && packets_left > 0) packets_left--;
+        ready = packets_left > 0;
+      end
       ReadyRandom: ready = (rng % 100) < ready_percent;
       ReadyStalls: begin
         if (phase_left <= 0) begin

@@ -117,6 +117,7 @@ module tb;
   `include "hdq_tb_apb.svh"
   `include "hdq_tb_checks.svh"
   `include "hdq_tb_ops.svh"
+  `include "hdq_tb_upsets.svh"
   `include "tests.svh"
 
   // watchdog

@@ -28,6 +28,8 @@ class RunInputs:
     gaps: list = field(default_factory=list)
     sink: list = field(default_factory=list)
     stream: list = field(default_factory=list)
+    ecc: list = field(default_factory=list)
+    ecc_reads: list = field(default_factory=list)
 
 
 class LogError(ValueError):
@@ -77,6 +79,13 @@ def read_inputs(path: str | Path) -> RunInputs:
                 elif kind == "STREAM":
                     # packet in progress (1 or 0) and its header ahead of this edge
                     inputs.stream.append((cycle, bool(int(rest[0])), int(rest[1], 16)))
+                elif kind == "ECC":
+                    # bits flipped in a RAM word, and the cycle that word was written when it was
+                    # flipped while resident
+                    written = int(rest[3]) if len(rest) > 3 else None
+                    inputs.ecc.append((cycle, rest[0], int(rest[1]), int(rest[2]), written))
+                elif kind == "ECC_READ":
+                    inputs.ecc_reads.append((cycle, rest[0], int(rest[1])))
                 else:
                     raise LogError(f"{path}:{number}: unknown entry {kind}")
             except (IndexError, ValueError) as error:

@@ -201,6 +201,9 @@ class Flush:
     # channel of the event packet in progress on the stream as the flush
     # acts, -1 for none, None when the testbench did not log the stream
     held: int | None = None
+    # A double error in a data word loses only its own event: the cycle the
+    # word was written, which names the event. None for a flush.
+    written: int | None = None
 
 
 @dataclass
@@ -321,6 +324,8 @@ def _epoch_inputs(inputs: logs.RunInputs, release: int, stop: int) -> logs.RunIn
     part.utc = [(cycle, word) for cycle, word in inputs.utc if release + LOCK_START_DELAY <= cycle < stop]
     part.gaps = list(inputs.gaps)
     part.stream = [entry for entry in inputs.stream if inside(entry[0])]
+    part.ecc = [entry for entry in inputs.ecc if inside(entry[0])]
+    part.ecc_reads = [entry for entry in inputs.ecc_reads if inside(entry[0])]
     earlier = [mode for mode in inputs.sink if mode[0] < release]
     part.sink = earlier[-1:] + [mode for mode in inputs.sink if inside(mode[0])]
     return part
@@ -571,6 +576,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         if data & config.CMD_FLUSH:
             low, high = _flush_bounds(inputs, act)
             flushes.append(Flush(act, low, high, _held_channel(inputs, act)))
+    ecc_counts = _ecc_actions(inputs, departures, flushes, notes)
     if any(any(enable for enable, _, _ in system.pairs) for _, system in system_changes):
         raise UnsupportedCase("pairing is not modeled")
 
@@ -624,6 +630,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     )
     expected.start, expected.stop = release, stop
     expected.flushes, expected.flush_losses = flushes, flush_losses
+    expected.ecc_counts = ecc_counts
     expected.scale = scale
     expected.timeline = timeline
     expected.pending = _pending_spans(results, effects.commit_cycles, timeline)
@@ -779,6 +786,10 @@ def _admission(reports: list[Report], departures, system_changes, release: int, 
             departed += 1
 
     def flush(at: Flush):
+        if at.written is not None:
+            depart_until(at.act - 1)
+            _lose_failed_word(at, admitted, sent, lost, flush_losses, notes)
+            return
         # a packet already presented completes; it is the next to leave
         # and leaves before anything admitted after the flush can
         depart_until(at.act - 1)
@@ -823,7 +834,7 @@ def _admission(reports: list[Report], departures, system_changes, release: int, 
             notes.append(f"admission at cycle {report.cycle} is within 16 cycles of the end of the free-list rebuild")
         flushing = False
         for at in flushes:
-            if at.act <= report.cycle < at.end_high:
+            if at.written is None and at.act <= report.cycle < at.end_high:
                 flushing = True
                 if report.cycle >= at.end_low:
                     notes.append(f"admission at cycle {report.cycle} falls where the flush of cycle {at.act} may have ended")
@@ -838,6 +849,88 @@ def _admission(reports: list[Report], departures, system_changes, release: int, 
     for at in pending_flushes:
         flush(at)
     return admitted, decisions, flush_losses
+
+
+# Cycles after a RAM read with a double error in which the stream must stand
+# still, so that the flush it starts finds the same packets sent and presented
+ECC_FLUSH_QUIET = 16
+# An event is named by the write of its data word: the only admitted report
+# decided this many cycles or fewer before that write
+ECC_WRITE_WINDOW = 256
+STATUS_BUFFER_READY = 2
+
+
+def _ecc_actions(inputs: logs.RunInputs, departures, flushes: list, notes: list):
+    """Effects of the RAM upsets that the testbench logged, once each word has been read.
+
+    A flipped word matters only when it is read, so every flip must have its
+    ECC_READ line. A double error in a link or free-list word acts as a flush
+    at the read, and one in a data word loses the event whose word it was.
+    Returns (read cycle, bits) of every flip read, for ERROR_COUNTS.
+    """
+    counts = []
+    reads = sorted(inputs.ecc_reads)
+    event_ends = [(packet.first_cycle, packet.last_cycle) for packet in departures if packet.kind == "event"]
+    for cycle, ram, bits, address, written in inputs.ecc:
+        read = next((at for at, name, where in reads if name == ram and where == address and at >= cycle), None)
+        if read is None:
+            notes.append(f"the {ram} word at {address} flipped at cycle {cycle} is never read")
+            continue
+        counts.append((read, bits))
+        if bits < 2:
+            continue
+        if ram == "data":
+            if written is None:
+                notes.append(f"the {ram} word at {address} flipped at cycle {cycle} names no event")
+                continue
+            flushes.append(Flush(read, read, read + FLUSH_STATUS_SLACK, None, written))
+            continue
+        states = [(at, busy, header) for at, busy, header in inputs.stream if read <= at <= read + ECC_FLUSH_QUIET]
+        held = _held_channel(inputs, read)
+        if held is None or len({(busy, header) for _, busy, header in states}) != 1:
+            notes.append(f"the stream changed while the {ram} error read at cycle {read} flushed the buffer")
+        if any(read <= at <= read + ECC_FLUSH_QUIET for first, last in event_ends for at in (first, last)):
+            notes.append(f"an event packet moved while the {ram} error read at cycle {read} flushed the buffer")
+        low, high = _rebuild_bounds(inputs, read)
+        flushes.append(Flush(read, low, high, held))
+    flushes.sort(key=lambda flush: flush.act)
+    return counts
+
+
+def _rebuild_bounds(inputs: logs.RunInputs, act: int) -> tuple[int, int]:
+    """Bounds on the end of the flush and rebuild after a RAM error, from the STATUS reads after it.
+
+    The buffer is back when a read shows BUFFER_READY set and FLUSH_BUSY clear.
+    """
+    low, high = act + 1, NEVER
+    for access in inputs.apb:
+        if access.write or access.error or access.address != config.REG_STATUS or access.cycle <= act:
+            continue
+        seen_at = access.cycle - 1
+        ready = access.data >> STATUS_BUFFER_READY & 1 and not access.data >> config.STATUS_FLUSH_BUSY & 1
+        if not ready:
+            low = max(low, seen_at + 1)
+        elif seen_at < high:
+            high = seen_at
+            break
+    return low - FLUSH_STATUS_SLACK, high + FLUSH_STATUS_SLACK
+
+
+def _lose_failed_word(at: Flush, admitted: dict, sent: list, lost: list, flush_losses: list, notes: list):
+    """Drop into LOST the resident event whose data word, written at `at.written`, failed at `at.act`."""
+    candidates = [report for queue in admitted.values() for report in queue if at.written - ECC_WRITE_WINDOW <= report.cycle <= at.written]
+    if len(candidates) != 1:
+        notes.append(f"{len(candidates)} admitted reports could own the data word written at cycle {at.written}")
+        return
+    report = candidates[0]
+    queue = admitted[report.channel]
+    if queue.index(report) < sent[report.channel]:
+        notes.append(f"the event whose data word failed at cycle {at.act} had left before")
+        return
+    queue.remove(report)
+    report.flushed = True
+    lost[report.channel] += 1
+    flush_losses.append((at.act, report.channel, 1))
 
 
 def _time_packets(inputs: logs.RunInputs, timeline: Timeline, samples: int, scale: TimeScale, stop: int = NEVER):
@@ -1054,6 +1147,9 @@ def _check_engineering(expected: Expected, observed, mismatches, test, seed):
         errors = fields["error_counts"]
         drops = sum(1 for cycle in getattr(expected, "time_drop_cycles", []) if cycle < grant_from)
         want = (min(drops, 255) << 16) | (min(merged, 255) << 24)
+        for bits, shift in ((1, 0), (2, 8)):
+            corrected = sum(1 for cycle, flipped in getattr(expected, "ecc_counts", []) if flipped == bits and cycle < grant_from)
+            want |= min(corrected, 255) << shift
         if errors != want:
             mismatches.append(Mismatch(test, seed, first, "engineering ERROR_COUNTS", f"{want:08x}", f"{errors:08x}"))
     # every tick before the end of the run must have produced or joined a packet

@@ -1,0 +1,147 @@
+// Upsets of the event buffer's RAM words and of the configuration copies, included in the
+// testbench scope. Every flip is made in the storage of a simulation model, never through a
+// port of the design, and is logged where the reference model reads its inputs.
+
+localparam int RamData = 0;
+localparam int RamLink = 1;
+localparam int RamFree = 2;
+localparam int NumRams = 3;
+// cycles after a link or free-list flush in which the stream must stand still
+localparam int FlushQuietCycles = 16;
+
+string ram_names[NumRams] = '{"data", "link", "free"};
+
+// last write of each RAM, seen at its ports
+longint unsigned ram_write_cycle[NumRams];
+int unsigned ram_write_addr[NumRams];
+
+// A flip armed on a RAM lands on the word of its next read, in the half cycle before the
+// edge that reads it.
+bit ram_armed[NumRams];
+int ram_armed_bits[NumRams];
+
+// A flip made into a resident word is consumed by the first read of that address.
+bit ram_watching[NumRams];
+int unsigned ram_watch_addr[NumRams];
+
+// consumption of the last flip of each RAM
+longint unsigned ram_consumed_cycle[NumRams];
+int unsigned ram_consumed_count[NumRams];
+
+// stream state after a flush by a link or free-list error
+longint unsigned stream_check_edge;
+
+initial begin
+  foreach (ram_armed[ram]) begin
+    ram_armed[ram] = 1'b0;
+    ram_watching[ram] = 1'b0;
+    ram_write_cycle[ram] = 0;
+    ram_write_addr[ram] = 0;
+    ram_consumed_cycle[ram] = 0;
+    ram_consumed_count[ram] = 0;
+  end
+  stream_check_edge = 0;
+end
+
+// Bits 3, or 0 and 1, exist in every code word.
+function automatic logic [127:0] flip_pattern(input int bits);
+  return (bits == 1) ? 128'h8 : 128'h3;
+endfunction
+
+function automatic void ram_flip(input int ram, input int unsigned addr, input int bits);
+  case (ram)
+    RamData: u_dut.u_evbuf.u_data_ram.mem[addr] ^= flip_pattern(bits);
+    RamLink: u_dut.u_evbuf.u_link_ram.mem[addr] ^= flip_pattern(bits);
+    default: u_dut.u_evbuf.u_free_ram.mem[addr] ^= flip_pattern(bits);
+  endcase
+endfunction
+
+function automatic void log_stream_state(input longint unsigned edge_index);
+  if (u_sink.words.size() > 0) $fdisplay(inputs_log, "%0d STREAM 1 %08h", edge_index, u_sink.words[0]);
+  else if (tvalid === 1'b1) $fdisplay(inputs_log, "%0d STREAM 1 %08h", edge_index, tdata);
+  else $fdisplay(inputs_log, "%0d STREAM 0 00000000", edge_index);
+endfunction
+
+// Port activity of one RAM, seen half a cycle before the edge that acts on it. The cycle
+// count already holds that edge.
+function automatic void ram_port(input int ram, input logic ce, input logic we,
+                                 input int unsigned addr);
+  if (!rst_n || ce !== 1'b1) return;
+  if (we) begin
+    if (ram_watching[ram] && addr == ram_watch_addr[ram]) begin
+      fail($sformatf("the %s word at %0d was written again before it was read", ram_names[ram],
+                     addr));
+      ram_watching[ram] = 1'b0;
+    end
+    ram_write_cycle[ram] = cycle;
+    ram_write_addr[ram]  = addr;
+    return;
+  end
+  if (ram_armed[ram]) begin
+    ram_flip(ram, addr, ram_armed_bits[ram]);
+    ram_armed[ram] = 1'b0;
+    $fdisplay(inputs_log, "%0d ECC %s %0d %0d", cycle, ram_names[ram], ram_armed_bits[ram], addr);
+    consumed(ram, addr);
+  end else if (ram_watching[ram] && addr == ram_watch_addr[ram]) begin
+    ram_watching[ram] = 1'b0;
+    consumed(ram, addr);
+  end
+endfunction
+
+function automatic void consumed(input int ram, input int unsigned addr);
+  $fdisplay(inputs_log, "%0d ECC_READ %s %0d", cycle, ram_names[ram], addr);
+  ram_consumed_cycle[ram] = cycle;
+  ram_consumed_count[ram]++;
+  if (ram != RamData && ram_armed_bits[ram] == 2) begin
+    log_stream_state(cycle);
+    stream_check_edge = cycle + FlushQuietCycles;
+  end
+endfunction
+
+always @(negedge clk) begin
+  ram_port(RamData, u_dut.u_evbuf.u_data_ram.ce, u_dut.u_evbuf.u_data_ram.we,
+           int'(u_dut.u_evbuf.u_data_ram.addr));
+  ram_port(RamLink, u_dut.u_evbuf.u_link_ram.ce, u_dut.u_evbuf.u_link_ram.we,
+           int'(u_dut.u_evbuf.u_link_ram.addr));
+  ram_port(RamFree, u_dut.u_evbuf.u_free_ram.ce, u_dut.u_evbuf.u_free_ram.we,
+           int'(u_dut.u_evbuf.u_free_ram.addr));
+  // a second look at the stream, which the model compares with the first
+  if (stream_check_edge != 0 && cycle == stream_check_edge) begin
+    log_stream_state(cycle);
+    stream_check_edge = 0;
+  end
+end
+
+// Flip bits of the word that the RAM reads next.
+function automatic void arm_ram_flip(input int ram, input int bits);
+  ram_armed[ram] = 1'b1;
+  ram_armed_bits[ram] = bits;
+endfunction
+
+// Flip bits of the word last written, which must stay resident until it is read.
+task automatic flip_last_written(input int ram, input int bits);
+  @(negedge clk);
+  ram_flip(ram, ram_write_addr[ram], bits);
+  ram_armed_bits[ram] = bits;
+  ram_watching[ram] = 1'b1;
+  ram_watch_addr[ram] = ram_write_addr[ram];
+  $fdisplay(inputs_log, "%0d ECC %s %0d %0d %0d", cycle, ram_names[ram], bits,
+            ram_write_addr[ram], ram_write_cycle[ram]);
+endtask
+
+// Wait until the last flip of a RAM has been read, the count-th read of a flip on it.
+task automatic wait_consumed(input int ram, input int unsigned count, input longint limit);
+  longint unsigned start;
+  start = cycle;
+  while (ram_consumed_count[ram] < count) begin
+    @(posedge clk);
+    if (cycle % 1024 == 0) kick();
+    if (cycle - start > limit) begin
+      fail($sformatf("the %s flip was not read within %0d cycles", ram_names[ram], limit));
+      ram_armed[ram] = 1'b0;
+      ram_watching[ram] = 1'b0;
+      return;
+    end
+  end
+  kick();
+endtask
