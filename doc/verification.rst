@@ -358,6 +358,16 @@ stream bit for bit and checks the test's targets.
        reads throughout, the stream against the model, which reads each flip
        and the cycle its word was read from the input log
      - SECDED in the buffer, ERROR_COUNTS at the top level
+   * - ``config_upset_under_traffic``
+     - one bit of one copy upset at a time under traffic, in the shadow
+       NORMAL_DEADTIME, SHARE and CH_THR(9) before a COMMIT, in the pending
+       NORMAL_DEADTIME and CH_THR(9) while channels take them, and in the
+       active set of channel 9 and the system set, each bit upset again in a
+       second copy one scrub period later
+     - shadow reads return the vote, CONFIG_CORRECTIONS one more for each
+       upset, CONFIG_UPSET and ``irq``, the stream against the model, which
+       sees only the values written
+     - triplicated configuration and scrubber
 
 Pairing is not built, so ``highgain_sat_lowgain_ok`` fails and is listed in
 ``dv/tests/known_issues.list``. The reference model refuses a run it does not
@@ -367,8 +377,6 @@ its model check.
 
 Planned tests for parts not built yet:
 
-* ``config_upset``: the same upsets as ``unit_ctrl`` at the top level, with
-  pulses on channel 9 checked against the model. It is not written yet.
 * ``cfd_timing``: pulses at every 1/16 sample offset, checked against the
   model's constant-fraction time. It waits for the CFD.
 

@@ -527,6 +527,13 @@ def ecc_errors_under_traffic(seed):
                         "traffic_d": 48000, "data_channel": 5, "free_channel": 9})
     return plan
 
+
+def config_upset_under_traffic(seed):
+    # traffic on every channel while copies of the configuration are upset
+    plan = Plan(26000, pulses=_random_pulses(seed, 20, range(NUM_CHANNELS), 60_000, FIRST_PULSE, 24000))
+    plan.params.update({"first_upset": 6000, "spacing": 2000})
+    return plan
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

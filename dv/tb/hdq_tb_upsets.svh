@@ -145,3 +145,38 @@ task automatic wait_consumed(input int ram, input int unsigned count, input long
   end
   kick();
 endtask
+
+// Configuration words whose copies the tests upset
+localparam int UpsetShadowDeadtime = 0;
+localparam int UpsetShadowShare = 1;
+localparam int UpsetShadowThreshold9 = 2;
+localparam int UpsetPendingDeadtime = 3;
+localparam int UpsetPendingThreshold9 = 4;
+localparam int UpsetActiveChannel9 = 5;
+localparam int UpsetActiveSystem = 6;
+
+string upset_names[7] = '{"shadow NORMAL_DEADTIME", "shadow SHARE", "shadow CH_THR(9)",
+                          "pending NORMAL_DEADTIME", "pending CH_THR(9)", "active channel 9",
+                          "active system"};
+
+// Flip one bit of one copy, half a cycle before an edge, as an upset of its flop.
+task automatic flip_config_copy(input int word, input int copy, input int bit_index);
+  @(negedge clk);
+  case (word)
+    UpsetShadowDeadtime:
+    u_dut.u_ctrl.u_config.g_shadow_global[0].u_word.copies[copy][bit_index] ^= 1'b1;
+    UpsetShadowShare:
+    u_dut.u_ctrl.u_config.g_shadow_global[13].u_word.copies[copy][bit_index] ^= 1'b1;
+    UpsetShadowThreshold9:
+    u_dut.u_ctrl.u_config.g_shadow_channel[9].g_word[0].u_word.copies[copy][bit_index] ^= 1'b1;
+    UpsetPendingDeadtime:
+    u_dut.u_ctrl.u_config.g_pending_lane[0].u_word.copies[copy][bit_index] ^= 1'b1;
+    UpsetPendingThreshold9:
+    u_dut.u_ctrl.u_config.g_pending_channel[9].g_word[0].u_word.copies[copy][bit_index] ^= 1'b1;
+    UpsetActiveChannel9:
+    u_dut.u_ctrl.u_config.g_active_channel[9].u_word.copies[copy][bit_index] ^= 1'b1;
+    default: u_dut.u_ctrl.u_config.u_active_system.copies[copy][bit_index] ^= 1'b1;
+  endcase
+  $fdisplay(inputs_log, "%0d UPSET %0d %0d %0d", cycle, word, copy, bit_index);
+  note($sformatf("upset of copy %0d bit %0d of the %s word", copy, bit_index, upset_names[word]));
+endtask

@@ -43,6 +43,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "veto_quick_reopen.svh"
 `include "commit_forced_report.svh"
 `include "ecc_errors_under_traffic.svh"
+`include "config_upset_under_traffic.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -102,6 +103,7 @@ bit test_claimed;
 `HDQ_TEST(veto_quick_reopen, veto_quick_reopen)
 `HDQ_TEST(commit_forced_report, commit_forced_report)
 `HDQ_TEST(ecc_errors_under_traffic, ecc_errors_under_traffic)
+`HDQ_TEST(config_upset_under_traffic, config_upset_under_traffic)
 
 `undef HDQ_TEST
 

@@ -30,6 +30,7 @@ class RunInputs:
     stream: list = field(default_factory=list)
     ecc: list = field(default_factory=list)
     ecc_reads: list = field(default_factory=list)
+    upsets: list = field(default_factory=list)
 
 
 class LogError(ValueError):
@@ -86,6 +87,10 @@ def read_inputs(path: str | Path) -> RunInputs:
                     inputs.ecc.append((cycle, rest[0], int(rest[1]), int(rest[2]), written))
                 elif kind == "ECC_READ":
                     inputs.ecc_reads.append((cycle, rest[0], int(rest[1])))
+                elif kind == "UPSET":
+                    # one copy of a configuration word, which the vote hides and the scrubber
+                    # corrects, so the model takes no action on it
+                    inputs.upsets.append((cycle, int(rest[0]), int(rest[1]), int(rest[2])))
                 else:
                     raise LogError(f"{path}:{number}: unknown entry {kind}")
             except (IndexError, ValueError) as error:
