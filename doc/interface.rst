@@ -892,11 +892,20 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 * A channel that has found no idle sample 131,072 sample periods (524,288
   cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
   the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
-  The report of that forced event is classified and scaled with the new set
-  (its NORMAL_DEADTIME and ENERGY_SHIFT). An event already closed and
-  awaiting its report is reported at once with FORCED, with the forced apply's
-  sample as its report point, because its flat-top sample may not have come
-  yet. Its energy is then not defined.
+  An event awaiting its report, open or already closed, is reported at once
+  with FORCED, with the forced apply's sample ``a`` as its report point,
+  because its flat-top sample may not have come yet. The report is classified
+  and scaled with the new set (its NORMAL_DEADTIME and ENERGY_SHIFT), and its
+  energy is
+
+  ``E = clamp((T(min(a, o + PEAK_DELAY)) - T(o - 1)) >>> ENERGY_SHIFT, 0, 65535)``
+
+  with the difference taken modulo 2^40 as usual, ``PEAK_DELAY`` of the set
+  the event opened with and ``ENERGY_SHIFT`` of the new set. So an event
+  reported before its flat-top sample takes the trapezoid of sample ``a``,
+  and one reported after it keeps ``T(o + PEAK_DELAY)`` even when the new
+  set's ``PEAK_DELAY`` would point at ``a``. The restart comes after ``a``, so
+  ``T(a)`` is computed on the history before it.
   ``IRQ_STATUS.COMMIT_FORCED`` is set, and with the last channel
   ``COMMIT_DONE`` too. The bound is longer than any legal pulse and hold-off.
 * A second COMMIT while channels are pending copies the shadow again, marks

@@ -106,13 +106,15 @@ module hdq_pulse
   end
 
   // A forced apply can report before the flat-top sample, and then the latest
-  // trapezoid stands in for it.
+  // trapezoid stands in for it. A flat-top strobe in the report cycle itself is not
+  // taken over a stored one, because a forced apply's new PEAK_DELAY can raise a
+  // second strobe on the apply sample.
   always_ff @(posedge clk) begin
     p1_base_q <= base_trap_q[trig.slot];
-    if (trig.peak || !peak_seen_q[trig.slot]) begin
-      p1_peak_q <= trig.trap;
-    end else begin
+    if (peak_seen_q[trig.slot]) begin
       p1_peak_q <= peak_trap_q[trig.slot];
+    end else begin
+      p1_peak_q <= trig.trap;
     end
   end
 

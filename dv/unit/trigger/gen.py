@@ -251,6 +251,17 @@ def main():
     expect.append(dict(type="force", slot=0, sample=4006))
     expect_events(0, 4000, 4000, 1, forced_close=1)
 
+    # Forced apply after the flat-top sample, with a new PEAK_DELAY that reaches the apply
+    # sample. The energy still uses the flat-top sample of the event's own setting.
+    wave.pulse(0, 4400, 300, rise=3, flat=200, fall=4)
+    for slot in range(NUM_SLOTS):
+        commands.append(("SET", 4402, slot, dict(INITIAL[0], peak_delay=60) if slot == 0 else
+                         INITIAL[slot] if slot != 3 else dict(INITIAL[3], thr_hi=45)))
+    commands.append(("COMMIT", 4402))
+    commands.append(("FORCE", 4460, 0))
+    expect.append(dict(type="force", slot=0, sample=4460))
+    expect_events(0, 4400, 4400, 1, forced_close=1)
+
     # Acquisition off. ACQ_EN comes with each sample, from the command row on.
     commands.append(("ACQ", 4500, 0))
     commands.append(("ACQ", 4800, 1))
