@@ -978,11 +978,21 @@ for:
 
 Reads of write-only registers return 0.
 
+Reserved bits, the bits of a register that its field list below does not
+name, read as 0 and ignore writes. A write that sets them changes nothing in
+them and is not refused for them, and the range checks look at the named
+fields only. For example, writing ``0xFFFF_FFFF`` to ``IRQ_MASK`` sets bits
+8:0 and reads back ``0x0000_01FF``, and ``CH_TRIM`` reads its 14-bit field
+with bits 31:14 zero, not sign-extended. The rule covers every register of the
+map. ``BASELINE`` has no reserved bits, because its field is sign-extended to
+32 bits.
+
 Registers
 ---------
 
 Access: RO read-only, RW read-write, WO write-only, W1C write one to clear,
-SH shadowed read-write (acts through COMMIT). A status event sets its
+SH shadowed read-write (acts through COMMIT). Bits that a register's fields do
+not name are reserved (see APB access). A status event sets its
 ``IRQ_STATUS`` bit in the next cycle and ``irq`` one cycle later. An event in
 the cycle of a clearing write leaves the bit set.
 
