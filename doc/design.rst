@@ -241,6 +241,15 @@ as the gates of its samples come back, and the gate of the last sample
 decides it. A block is also dropped when a sample is saturated or invalid or
 the indices skip.
 
+Gates come back one per valid sample and in sample order, so we count per
+channel the gates still due (``gates_due``). A new block records that count
+as ``stale`` and lets that many gates pass before it takes any, since they
+belong to samples before its first. This matters after a TIME_SET load that
+moves the index back onto the start of the block in progress: the samples
+just before the load have the same indices as the new block's first ones,
+and their late gates must not mark it. A new block also goes into the record
+of the block it cut rather than into the one still waiting for its last gate.
+
 Decided blocks go through a seven-stage window pipeline that handles one
 channel a cycle:
 
@@ -258,11 +267,20 @@ The level is 20 bits, 16 integer and 4 fraction. Recovery starts when a
 hold-off ends and ends at the first accepted block whose step is within the
 slew limit.
 
-The level in use is switched only at block starts. A block's result is ready
-long before the block after next begins (the shortest block is 8 samples, 32
-cycles), so block ``j`` is used from the first sample of block ``j+2``
-whatever the gate latency. The subtraction ``y = clip16(x - level)`` works on
-the registered sample and leaves with the sample's ``settled`` flag.
+The level in use is switched only at block starts. A block's result may be
+used from ``4 * (2^B + 1)`` cycles after its last sample entered, which is
+the start of block ``j+2`` when no load moved the index. The completing
+sample stamps that cycle (``ready_at``) into the record from a free-running
+cycle count, and the decision carries it down the window pipeline. When the
+rounded level is written, a per-channel countdown (``wait_left``) is loaded
+with the cycles still to go, and until it runs out block starts are offered
+the level and ``settled`` from before that decision (``level_prior``). The
+earlier decision may always be used, because completed blocks lie at least
+``2^B`` periods apart. The decision itself is ready long before, since the
+shortest wait is 36 cycles and the gate comes back 13 cycles after the
+sample left, and an assertion checks that no decision is later than its
+``ready_at``. The subtraction ``y = clip16(x - level)`` works on the
+registered sample and leaves with the sample's ``settled`` flag.
 
 A restart (``ch_restart`` from control or from a relock) drops all blocks
 not yet decided and clears the window with the channel's next gate. A forced

@@ -245,8 +245,11 @@ the target by at most ``FILTER.BASELINE_SLEW`` (in 1/16 counts). A recovery
 starts when a saturation hold-off ends and ends at the first accepted block
 whose step to the target is within the slew limit.
 
-The result of block ``j`` is used from the first sample of block ``j + 2`` on.
-The baseline-subtracted sample is
+The result of a block (its acceptance or rejection, with the ``b`` and the
+settling it leaves) is used from the first block start that comes
+``2^B + 1`` or more sample periods after the block's last sample, with the
+block's own ``B``. Without a TIME_SET load that is the first sample of block
+``j + 2`` for block ``j``. The baseline-subtracted sample is
 
 ``y = clip16(x - ((b + 8) >>> 4))``
 
@@ -266,11 +269,25 @@ After reset ``b`` is 0.
 
 ``BASELINE(n)`` reads the integer part ``(b + 8) >>> 4`` of the baseline in
 use, as a signed 16-bit value. After reacquisition the channel counts as
-settled, and the new ``b`` is used, from the first sample of block ``j8 + 2``,
-where ``j8`` is the eighth accepted block. A block uses the ``B`` and slew in
+settled, and the new ``b`` is used, from the block start at which the result
+of the eighth accepted block is first used. A block uses the ``B`` and slew in
 force at its first sample, and a block with an invalid sample, or one across
 which the sample index does not advance by one per sample (a TIME_SET load),
 is never accepted.
+
+Loads. Each sample's gate applies only to the block that summed the sample.
+A TIME_SET load can give a sample after the load the index of a sample before
+it, and the gate of the earlier sample still never marks a block that starts
+after the load. Example with ``B`` = 3: block ``0x40`` to ``0x47`` ends at
+sample period ``p``, periods ``p + 1`` and ``p + 2`` carry ``0x48`` and
+``0x49``, and a load makes period ``p + 3`` carry ``0x48`` again. The block
+started at ``p + 1`` is cut and never accepted. The new block ``0x48`` runs
+from ``p + 3`` to ``p + 10`` and is judged only on its own gates, however the
+gates of ``p + 1`` and ``p + 2`` turned out. The result of block ``0x40`` is
+used from ``p + 11`` (index ``0x50``), the first block start at or after
+``p + 9``, where without the load it would have been used from ``p + 9``. A
+second load before ``p + 11`` only changes which period holds the first block
+start at or after ``p + 9``.
 
 Shaping
 ~~~~~~~

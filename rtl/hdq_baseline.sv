@@ -2,8 +2,9 @@
 // We sum each channel's samples in index-aligned blocks of 2^B and decide a block when
 // the trigger's gate for its last sample comes back. Accepted sums enter an eight-block
 // window whose mean moves the level directly or, after a hold-off, by at most the slew
-// step. The level in use is switched only at block starts, so a block's result is
-// picked up at the start of the block after next whatever the gate latency.
+// step. The level in use is switched only at block starts, and a block's result is
+// offered to them from 2^B + 1 sample periods after its last sample, which is the start
+// of the block after next unless a TIME_SET load moved the index.
 module hdq_baseline
   import hdq_pkg::*;
 #(
@@ -45,6 +46,11 @@ module hdq_baseline
   localparam int unsigned StageRound = 7;
   localparam int unsigned NumOpStages = StageRound;
   localparam logic [WindowCountWidth-1:0] WindowFull = WindowCountWidth'(BASELINE_BLOCKS);
+  // Gates still to come for the summed samples of a slot. The decision of a block must
+  // be in use 2^3 + 1 periods after its last sample, so fewer than 16 are ever due.
+  localparam int unsigned GateDueWidth = 4;
+  // Cycle stamps, which span at most 4 * (2^6 + 1) cycles
+  localparam int unsigned StampWidth = 10;
 
   typedef logic [INDEX_WIDTH-1:0] index_t;
   typedef logic [ShiftWidth-1:0] shift_t;
@@ -54,11 +60,16 @@ module hdq_baseline
   typedef logic signed [BASELINE_WIDTH-1:0] level_t;
   typedef logic signed [StepWidth-1:0] step_t;
   typedef logic signed [SAMPLE_WIDTH-1:0] sample_t;
+  typedef logic [GateDueWidth-1:0] gate_due_t;
+  typedef logic [StampWidth-1:0] stamp_t;
 
   // One block of one channel. The input side fills it and the gate side marks it, and it
   // stays live until its last gate decides it or it can no longer be accepted. It keeps
   // the B and slew it was started with, since a restart may change both while the
-  // block still waits for its gates.
+  // block still waits for its gates. Gates come back in sample order, so a block first
+  // lets pass the gates still due for samples before its own (stale), which a TIME_SET
+  // load can give the same indices. ready_at is the input cycle from which its result
+  // may be used.
   typedef struct packed {
     logic       live;
     index_t     start;
@@ -69,6 +80,8 @@ module hdq_baseline
     logic       gated;
     logic       holdoff;
     logic       discarded;
+    gate_due_t  stale;
+    stamp_t     ready_at;
   } block_record_t;
 
   // One step of the window and level pipeline, one channel per cycle
@@ -76,6 +89,7 @@ module hdq_baseline
     logic                        valid;
     logic [SLOT_WIDTH-1:0]       slot;
     logic                        decide;
+    stamp_t                      ready_at;
     logic                        accept_normal;
     logic                        accept_filling;
     block_sum_t                  sum;
@@ -117,6 +131,11 @@ module hdq_baseline
   level_t        [NUM_SLOTS-1:0]                       level;
   sample_t       [NUM_SLOTS-1:0]                       level_rounded;
   logic          [NUM_SLOTS-1:0]                       settled_state;
+  sample_t       [NUM_SLOTS-1:0]                       level_prior;
+  logic          [NUM_SLOTS-1:0]                       settled_prior;
+  stamp_t        [NUM_SLOTS-1:0]                       wait_left;
+  gate_due_t     [NUM_SLOTS-1:0]                       gates_due;
+  stamp_t                                              cycle_count;
   sample_t       [NUM_SLOTS-1:0]                       level_used;
   logic          [NUM_SLOTS-1:0]                       settled_used;
   logic          [NUM_SLOTS-1:0]                       level_held;
@@ -151,6 +170,8 @@ module hdq_baseline
   index_t                         staged_mask;
   logic                           staged_open;
   logic                           staged_continues;
+  logic                           staged_target;
+  gate_due_t                      staged_stale;
 
   assign in_slot   = sample.slot;
   assign in_shift  = cfg.ch[LANE*NUM_SLOTS+32'(in_slot)].baseline_shift;
@@ -184,6 +205,14 @@ module hdq_baseline
       staged_record.start == (staged.index & ~staged_mask) &&
       staged.index == last_index[staged.slot] + 1'b1;
 
+  // A new block replaces the current one unless that one waits for its gates. A load can
+  // start a block while the block before it still waits, and the current block is then
+  // the one the load cut.
+  assign staged_target = (staged_record.live && staged_record.complete) ?
+      !current_record[staged.slot] : current_record[staged.slot];
+  assign staged_stale = gates_due[staged.slot] -
+      gate_due_t'(gate.valid && gate.slot == staged.slot);
+
   // Gate side
   logic          [SLOT_WIDTH-1:0] gate_slot;
   logic          [NumRecords-1:0] gate_hit;
@@ -197,9 +226,6 @@ module hdq_baseline
 
   assign gate_slot = gate.slot;
 
-  // A TIME_SET load can start a block at the start index of the block it cut, while gates
-  // of samples before the load are still on their way. An open block therefore takes only
-  // gates of samples it has already summed, since gates follow their samples.
   always_comb begin
     gate_hit = '0;
     gate_last = '0;
@@ -209,8 +235,8 @@ module hdq_baseline
       index_t mask;
       candidate = records[gate_slot][record];
       mask = block_mask(candidate.shift);
-      if (gate.valid && candidate.live && (gate.index & ~mask) == candidate.start &&
-          (candidate.complete || (gate.index & mask) <= (last_index[gate_slot] & mask))) begin
+      if (gate.valid && candidate.live && candidate.stale == '0 &&
+          (gate.index & ~mask) == candidate.start) begin
         gate_hit[record] = 1'b1;
         if ((gate.index & mask) == mask) begin
           gate_last[record] = 1'b1;
@@ -228,6 +254,7 @@ module hdq_baseline
     new_op = '0;
     new_op.slot = gate_slot;
     new_op.decide = |gate_last;
+    new_op.ready_at = decided_record.ready_at;
     new_op.accept_normal = decided_record.complete &&
         !decided_record.gated && !gate.gate && !decided_record.discarded && !gate.reacquire;
     new_op.accept_filling = decided_record.complete &&
@@ -256,6 +283,9 @@ module hdq_baseline
       if (gate.valid) begin
         holdoff_last[gate_slot] <= gate.holdoff;
         for (int record = 0; record < NumRecords; record++) begin
+          if (records[gate_slot][record].stale != '0) begin
+            next[gate_slot][record].stale = records[gate_slot][record].stale - 1'b1;
+          end
           if (gate_hit[record]) begin
             next[gate_slot][record].gated = records[gate_slot][record].gated || gate.gate;
             next[gate_slot][record].holdoff = records[gate_slot][record].holdoff || gate.holdoff;
@@ -276,7 +306,7 @@ module hdq_baseline
           if (staged_open) begin
             next[staged.slot][current_record[staged.slot]].live = 1'b0;
           end
-          next[staged.slot][!current_record[staged.slot]] = '{
+          next[staged.slot][staged_target] = '{
               live: !staged.saturated,
               start: staged.index,
               shift: staged.shift,
@@ -285,15 +315,21 @@ module hdq_baseline
               complete: 1'b0,
               gated: 1'b0,
               holdoff: 1'b0,
-              discarded: 1'b0
+              discarded: 1'b0,
+              stale: staged_stale,
+              ready_at: '0
           };
-          current_record[staged.slot] <= !current_record[staged.slot];
+          current_record[staged.slot] <= staged_target;
         end else if (staged_continues) begin
           next[staged.slot][current_record[staged.slot]].sum =
               staged.sum_before + BlockSumWidth'(staged.x);
           next[staged.slot][current_record[staged.slot]].live =
               next[staged.slot][current_record[staged.slot]].live && !staged.saturated;
           next[staged.slot][current_record[staged.slot]].complete = staged.last;
+          // The last sample entered a cycle ago, and the start of the block after next
+          // enters 2^B + 1 periods after it
+          next[staged.slot][current_record[staged.slot]].ready_at =
+              cycle_count + (stamp_t'(NUM_SLOTS) << staged.shift) + stamp_t'(NUM_SLOTS - 1);
         end else if (staged_open) begin
           next[staged.slot][current_record[staged.slot]].live = 1'b0;
         end
@@ -321,6 +357,21 @@ module hdq_baseline
         end else if (pending_clear_now && gate_slot == SLOT_WIDTH'(slot)) begin
           clear_pending[slot] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Gates due and cycle count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gates_due   <= '0;
+      cycle_count <= '0;
+    end else begin
+      cycle_count <= cycle_count + 1'b1;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        gates_due[slot] <= gates_due[slot] +
+            gate_due_t'(staged.valid && staged.slot == SLOT_WIDTH'(slot)) -
+            gate_due_t'(gate.valid && gate_slot == SLOT_WIDTH'(slot));
       end
     end
   end
@@ -433,18 +484,44 @@ module hdq_baseline
     end
   end
 
-  // Rounded level and settling, the state that block starts pick up
+  // Rounded level and settling, the state that block starts pick up. Until the latest
+  // decision may be used, block starts get the state from before it (prior), which
+  // always may be, because decided blocks lie at least 2^B periods apart. A clear
+  // unsettles both at once.
+  stamp_t round_wait;
+
+  assign round_wait = op[StageRound].ready_at - (cycle_count + 1'b1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_rounded <= '0;
       settled_state <= '0;
-    end else if (op[StageRound].valid) begin
-      level_rounded[op[StageRound].slot] <= sample_t'((StepWidth'(op[StageRound].level) +
-                                                   StepWidth'(8)) >>> BASELINE_FRAC);
-      if (op[StageRound].clear) begin
-        settled_state[op[StageRound].slot] <= 1'b0;
-      end else if (op[StageRound].completes) begin
-        settled_state[op[StageRound].slot] <= 1'b1;
+      level_prior   <= '0;
+      settled_prior <= '0;
+      wait_left     <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (wait_left[slot] != '0) begin
+          wait_left[slot] <= wait_left[slot] - 1'b1;
+        end
+      end
+      if (op[StageRound].valid) begin
+        level_rounded[op[StageRound].slot] <= sample_t'((StepWidth'(op[StageRound].level) +
+                                                     StepWidth'(8)) >>> BASELINE_FRAC);
+        if (op[StageRound].clear) begin
+          settled_state[op[StageRound].slot] <= 1'b0;
+        end else if (op[StageRound].completes) begin
+          settled_state[op[StageRound].slot] <= 1'b1;
+        end
+        if (op[StageRound].decide) begin
+          level_prior[op[StageRound].slot] <= level_rounded[op[StageRound].slot];
+          wait_left[op[StageRound].slot]   <= round_wait[StampWidth-1] ? '0 : round_wait;
+        end
+        if (op[StageRound].clear) begin
+          settled_prior[op[StageRound].slot] <= 1'b0;
+        end else if (op[StageRound].decide) begin
+          settled_prior[op[StageRound].slot] <= settled_state[op[StageRound].slot];
+        end
       end
     end
   end
@@ -465,15 +542,21 @@ module hdq_baseline
   // reacquisition completes, so that blocks decided around the restart never show. A
   // restart counts from the sample at the input in its own cycle.
   logic    restart_now;
+  logic    offer_latest;
+  sample_t level_offer;
+  logic    settled_offer;
   logic    settled_ready;
   logic    level_switch;
   sample_t level_now;
   logic    settled_now;
 
   assign restart_now = ch_restart[in_slot];
-  assign settled_ready = settled_state[in_slot] && !clear_busy[in_slot] && !restart_now;
+  assign offer_latest = wait_left[in_slot] == '0;
+  assign level_offer = offer_latest ? level_rounded[in_slot] : level_prior[in_slot];
+  assign settled_offer = offer_latest ? settled_state[in_slot] : settled_prior[in_slot];
+  assign settled_ready = settled_offer && !clear_busy[in_slot] && !restart_now;
   assign level_switch = in_first && ((!level_held[in_slot] && !restart_now) || settled_ready);
-  assign level_now = level_switch ? level_rounded[in_slot] : level_used[in_slot];
+  assign level_now = level_switch ? level_offer : level_used[in_slot];
   assign settled_now = level_switch ? settled_ready : settled_used[in_slot] && !restart_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -568,10 +651,21 @@ module hdq_baseline
     else $error("lane %0d slot %0d: two blocks wait for their gates", LANE, slot);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) sample.valid && in_first |-> !awaiting(
-      records[in_slot][!current_record[in_slot]]
+  assert property (@(posedge clk) disable iff (!rst_n) staged.valid && staged.first |-> !awaiting(
+      records[staged.slot][staged_target]
   ))
-  else $error("lane %0d slot %0d: block overwritten before its gate came back", LANE, in_slot);
+  else $error("lane %0d slot %0d: block overwritten before its gate came back", LANE, staged.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n) gate.valid |-> gates_due[gate.slot] != '0)
+  else $error("lane %0d slot %0d: gate of a sample that was never summed", LANE, gate.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n) staged.valid |-> gates_due[staged.slot] != '1)
+  else $error("lane %0d slot %0d: too many gates due", LANE, staged.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op[StageRound].valid && op[StageRound].decide |-> !round_wait[StampWidth-1])
+  else
+    $error("lane %0d slot %0d: block decided after its result was due", LANE, op[StageRound].slot);
 
   assert property (@(posedge clk) disable iff (!rst_n)
     sample.valid |-> in_shift >= shift_t'(MinShift) && in_shift <= shift_t'(MaxShift))

@@ -14,21 +14,12 @@ SAMPLES = 4000
 SHIFTS = (3, 4, 5, 6)
 SLEWS = (0, 4, 16, 64, 300, 4000, 65535)
 INDEX_MODULUS = 256
-LOAD_KINDS = ("same_start_open", "same_start_done", "other_start")
+LOAD_KINDS = ("same_start_open", "same_start_done", "other_start", "short_back", "twice")
 # Samples kept between a load and a restart, so that each sees the block grid it expects
 LOAD_SPACING = 80
 
 
-def pickup_distance(gate_latency):
-    """Samples after a block's last by which its result surely reaches the block starts.
-
-    A load that starts a block sooner than this would leave it to the gate latency whether
-    the new block picks the result up, so loads are kept clear of that.
-    """
-    return model.ceil_div(12 + gate_latency, 4) + 1
-
-
-def channel_stimulus(rng, samples, gate_latency):
+def channel_stimulus(rng, samples):
     shift = rng.choice(SHIFTS)
     current_shift = shift
     slew = rng.choice(SLEWS)
@@ -49,41 +40,49 @@ def channel_stimulus(rng, samples, gate_latency):
     pending_load = None
     last_load = -LOAD_SPACING
     last_restart = -LOAD_SPACING
-    distance = pickup_distance(gate_latency)
+    second_load = None
 
     for index in range(samples):
         row = {"restart": False, "shift": 0, "slew": 0, "restart_delay": -1}
 
         # TIME_SET loads. One kind moves the count back to the start of the block in
         # progress, one back to the start of the block that has just ended, while its gates
-        # are still due, and one to another block start.
+        # are still due, and one to another block start. The short kinds move it back by one
+        # to three samples onto the start of the block in progress, right after the block
+        # before it ended, once or twice within the gate latency.
         if index > 0:
             count = (count + 1) % INDEX_MODULUS
         size = 1 << current_shift
         block_offset = count & (size - 1)
         if (pending_load is None and pending_restart is None and index - last_restart > LOAD_SPACING
-                and rng.random() < 0.004):
+                and rng.random() < 0.006):
             pending_load = rng.choice(LOAD_KINDS)
         if pending_load is not None and index - last_restart > LOAD_SPACING:
             start = count - block_offset
             loaded = None
             if pending_load == "same_start_done" and block_offset == 0:
                 loaded = start - size
-            elif pending_load != "same_start_done" and size - 1 < distance:
-                pending_load = "same_start_done"
-            elif pending_load == "same_start_open" and block_offset >= distance:
+            elif pending_load == "same_start_open" and block_offset >= 1:
                 loaded = start
-            elif pending_load == "other_start" and block_offset >= distance:
+            elif pending_load == "other_start" and block_offset >= 1:
                 loaded = start + size * rng.randrange(1, INDEX_MODULUS // size)
+            elif pending_load in ("short_back", "twice") and block_offset == rng.randint(1, 3):
+                loaded = start
+                if pending_load == "twice":
+                    second_load = (index + rng.randint(1, 3), start)
             if loaded is not None:
                 count = loaded % INDEX_MODULUS
                 pending_load = None
                 last_load = index
+        if second_load is not None and index == second_load[0]:
+            count = second_load[1] % INDEX_MODULUS
+            second_load = None
+            last_load = index
 
         # Restarts with new settings. A third come in the cycle after a block's first
         # sample was taken, with B kept, so that block straddles the restart. Another
         # third come just before a block start, while the window clear is still on its way.
-        if (pending_restart is None and pending_load is None and index > 20
+        if (pending_restart is None and pending_load is None and second_load is None and index > 20
                 and index - last_load > LOAD_SPACING and rng.random() < 0.001):
             kind = rng.choice(("straddle", "before_start", "anywhere"))
             if kind == "straddle":
@@ -180,14 +179,15 @@ def main():
 
     rng = random.Random(args.seed)
     gate_latency = {0: 24, 1: 1}.get(args.seed % 3, rng.randint(1, 24))
-    gates_for_invalid = rng.random() < 0.5
+    # The trigger returns one gate for every valid sample and none for an invalid one
+    gates_for_invalid = False
     shifts = []
     slews = []
     samples = []
     for _ in range(SLOTS):
-        shift, slew, rows = channel_stimulus(rng, SAMPLES, gate_latency)
+        shift, slew, rows = channel_stimulus(rng, SAMPLES)
         for row in rows:
-            row["gate_sent"] = row["valid"] or gates_for_invalid
+            row["gate_sent"] = row["valid"]
         shifts.append(shift)
         slews.append(slew)
         samples.append(rows)

@@ -42,8 +42,9 @@ class Channel:
     """Baseline of one channel as the specification states it.
 
     Decisions and clears are taken in sample order. Their results reach the samples at
-    block starts: a block's result from the start of the block after next, a forced
-    close's unsettling from reacquire_delay samples after it, a restart at once.
+    block starts: a block's result from the first block start 2^B + 1 samples or more
+    after its last sample, a forced close's unsettling from reacquire_delay samples after
+    it, a restart at once.
     """
 
     def __init__(self, shift, slew, gate_latency, counts):
@@ -133,7 +134,7 @@ class Channel:
                 else:
                     self.level = target
                     self.recovery = False
-        visible_from = self.block_start(block.last + 1, 2)
+        visible_from = self.block_start(block.last + (1 << block.shift) + 1, 1)
         self.events.append((visible_from, self.rounded(self.level), self.settled))
 
     def step(self, index, sample):
