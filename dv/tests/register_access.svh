@@ -2,25 +2,29 @@
 
 typedef struct {
   addr_t addr;
-  logic [31:0] mask;
   logic [31:0] value;
 } reg_expect_t;
 
 typedef struct {
   addr_t addr;
-  logic [31:0] mask;
   logic [31:0] legal;
   logic [31:0] illegal;
 } reg_range_t;
 
-task automatic expect_read(input addr_t addr, input logic [31:0] mask, input logic [31:0] expected);
+typedef struct {
+  addr_t addr;
+  logic [31:0] written;
+  logic [31:0] value;
+} reg_reserved_t;
+
+// Whole words: bits that no field names read 0.
+task automatic expect_read(input addr_t addr, input logic [31:0] expected);
   logic [31:0] value;
   logic slverr;
   apb_read_status(addr, 3'b000, value, slverr);
   if (slverr) fail($sformatf("PSLVERR on read of %s", reg_name(addr)));
-  else if ((value & mask) !== (expected & mask)) begin
-    fail($sformatf(
-         "%s reads %08h, expected %08h under mask %08h", reg_name(addr), value, expected, mask));
+  else if (value !== expected) begin
+    fail($sformatf("%s reads %08h, expected %08h", reg_name(addr), value, expected));
   end
 endtask
 
@@ -40,6 +44,7 @@ endtask
 task automatic test_register_access();
   reg_expect_t resets[$];
   reg_range_t ranges[$];
+  reg_reserved_t reserved[$];
   addr_t read_only[$];
   addr_t unmapped[$];
   logic [31:0] value;
@@ -49,34 +54,34 @@ task automatic test_register_access();
 
   // reset values
   resets = '{
-      '{ID, '1, ID_VALUE},
-      '{VERSION, '1, VERSION_VALUE},
-      '{CTRL, '1, 32'h0},
-      '{COMMIT_PENDING, 32'hffff, 32'h0},
-      '{IRQ_STATUS, IrqAll, 32'h0},
-      '{IRQ_MASK, IrqAll, 32'h0},
-      '{TIME_LOAD_HI, 32'hff_ffff, 32'h0},
-      '{TIME_LOAD_LO, 32'hff_ffff, 32'h0},
-      '{PPS_PERIOD, '1, 32'h0},
-      '{ERROR_COUNTS, '1, 32'h0},
-      '{LANE_STATUS, 32'hff, 32'h0f},
-      '{CONFIG_CORRECTIONS, 32'hffff, 32'h0}
+      '{ID, ID_VALUE},
+      '{VERSION, VERSION_VALUE},
+      '{CTRL, 32'h0},
+      '{COMMIT_PENDING, 32'h0},
+      '{IRQ_STATUS, 32'h0},
+      '{IRQ_MASK, 32'h0},
+      '{TIME_LOAD_HI, 32'h0},
+      '{TIME_LOAD_LO, 32'h0},
+      '{PPS_PERIOD, 32'h0},
+      '{ERROR_COUNTS, 32'h0},
+      '{LANE_STATUS, 32'h0f},
+      '{CONFIG_CORRECTIONS, 32'h0}
   };
-  for (int lane = 0; lane < 4; lane++) resets.push_back('{PATTERN_ERRORS(lane), 32'hffff, 32'h0});
+  for (int lane = 0; lane < 4; lane++) resets.push_back('{PATTERN_ERRORS(lane), 32'h0});
   for (addr_t addr = 12'h080; addr <= 12'h0C0; addr += 4)
-    resets.push_back('{addr, '1, reset_value(addr)});
-  for (int index = 0; index < NumPairs; index++) resets.push_back('{PAIR(index), '1, 32'h0});
+    resets.push_back('{addr, reset_value(addr)});
+  for (int index = 0; index < NumPairs; index++) resets.push_back('{PAIR(index), 32'h0});
   for (int channel = 0; channel < NumChannels; channel++) begin
-    resets.push_back('{CH_THR(channel), '1, thr(40, 64)});
-    resets.push_back('{CH_MODE(channel), 32'h7, 32'h4});
-    resets.push_back('{CH_TRIM(channel), 32'h3fff, 32'h0});
-    resets.push_back('{CH_SHAPE(channel), 32'hf_ffff, shape(32, 16, 0)});
-    resets.push_back('{CH_PZ(channel), 32'hffff, 32'h0});
+    resets.push_back('{CH_THR(channel), thr(40, 64)});
+    resets.push_back('{CH_MODE(channel), 32'h4});
+    resets.push_back('{CH_TRIM(channel), 32'h0});
+    resets.push_back('{CH_SHAPE(channel), shape(32, 16, 0)});
+    resets.push_back('{CH_PZ(channel), 32'h0});
     for (int index = 0; index < CountersPerChannel - 1; index++) begin
-      resets.push_back('{counter(channel, index), '1, 32'h0});
+      resets.push_back('{counter(channel, index), 32'h0});
     end
   end
-  foreach (resets[index]) expect_read(resets[index].addr, resets[index].mask, resets[index].value);
+  foreach (resets[index]) expect_read(resets[index].addr, resets[index].value);
 
   // read-only registers refuse writes and keep their value
   read_only = '{
@@ -95,68 +100,91 @@ task automatic test_register_access();
       BASELINE(15)
   };
   foreach (read_only[index]) expect_write_error(read_only[index], 32'h5);
-  expect_read(ID, '1, ID_VALUE);
-  expect_read(FLUX(3), '1, 32'h0);
+  expect_read(ID, ID_VALUE);
+  expect_read(FLUX(3), 32'h0);
 
   // write-only registers read 0
-  expect_read(COMMIT, '1, 32'h0);
-  expect_read(CMD, '1, 32'h0);
+  expect_read(COMMIT, 32'h0);
+  expect_read(CMD, 32'h0);
 
-  // read-write fields
+  // read-write fields, written with every reserved bit set
   apb_write(IRQ_MASK, 32'hffff_ffff);
-  expect_read(IRQ_MASK, IrqAll, IrqAll);
+  expect_read(IRQ_MASK, IrqAll);
   apb_write(IRQ_MASK, 32'h0);
-  apb_write(TIME_LOAD_HI, 32'h00ab_cdef);
-  expect_read(TIME_LOAD_HI, 32'hff_ffff, 32'hab_cdef);
-  apb_write(TIME_LOAD_LO, 32'h0012_3456);
-  expect_read(TIME_LOAD_LO, 32'hff_ffff, 32'h12_3456);
-  apb_write(CTRL, 32'h0000_00f0);
-  expect_read(CTRL, 32'hf1, 32'hf0);
+  apb_write(TIME_LOAD_HI, 32'hffab_cdef);
+  expect_read(TIME_LOAD_HI, 32'h00ab_cdef);
+  apb_write(TIME_LOAD_LO, 32'hff12_3456);
+  expect_read(TIME_LOAD_LO, 32'h0012_3456);
+  apb_write(CTRL, 32'hffff_fff0);
+  expect_read(CTRL, 32'h0000_00f0);
   apb_write(CTRL, 32'h0);
 
   // write one to clear on a clear register changes nothing
   apb_write(IRQ_STATUS, IrqAll);
-  expect_read(IRQ_STATUS, IrqAll, 32'h0);
+  expect_read(IRQ_STATUS, 32'h0);
 
   // byte strobes and an ignored PPROT
   apb_write(NORMAL_DEADTIME, 32'd450);
   apb_write(NORMAL_DEADTIME, 32'h0000_77ff, 4'b0001);
-  expect_read(NORMAL_DEADTIME, 32'hffff, 32'h01ff);
+  expect_read(NORMAL_DEADTIME, 32'h01ff);
   apb_write(CH_THR(4), thr(10, 20));
   apb_write(CH_THR(4), 32'h1234_5678, 4'b1100);
-  expect_read(CH_THR(4), '1, {16'h1234, 16'd10});
+  expect_read(CH_THR(4), {16'h1234, 16'd10});
   apb_write_status(CH_PZ(7), 32'h0000_0321, 4'hf, 3'b111, slverr);
   expect_flag("PSLVERR with PPROT 7", slverr, 1'b0);
-  expect_read(CH_PZ(7), 32'hffff, 32'h321);
+  expect_read(CH_PZ(7), 32'h321);
 
   // A write outside the legal range is refused and the shadow value stays.
   ranges = '{
-      '{NORMAL_DEADTIME, 32'hffff, 32'd16, 32'd15},
-      '{SAT_HOLDOFF, 32'hffff, 32'd1, 32'd0},
-      '{MAX_DURATION, 32'hffff, 32'd16, 32'd15},
-      '{QUAL, 32'hffff, qual(1, 255), qual(0, 12)},
-      '{QUAL, 32'hffff, qual(255, 1), qual(12, 0)},
-      '{FILTER, 32'hffff_0073, filter(3, 3, 16), filter(3, 2, 16)},
-      '{FILTER, 32'hffff_0073, filter(0, 6, 16), filter(0, 7, 16)},
-      '{ENERGY, 32'h1fff_03ff, energy(1, 8, 6), energy(0, 8, 6)},
-      '{ENERGY, 32'h1fff_03ff, energy(1023, 8, 6), energy(0, 8, 6)},
-      '{CFD, 32'hff7f, 32'h0000_1011, 32'h0000_1010},
-      '{CFD, 32'hff7f, 32'h0000_107f, 32'h0000_100f},
-      '{LINK_BUDGET, 32'hffff, 32'd4500, 32'd4501},
-      '{BUDGET_BURST, 32'hffff, 32'd1, 32'd0},
-      '{MIN_RESERVE, 32'h1ff, 32'd256, 32'd257},
-      '{RAMP, 32'hf, 32'd12, 32'd13},
-      '{ENG_PERIOD, 32'h3ff, 32'd1, 32'd0},
-      '{ENG_PERIOD, 32'h3ff, 32'd1000, 32'd1001},
-      '{CH_SHAPE(5), 32'hf_ffff, shape(1, 0, 0), shape(0, 0, 0)},
-      '{CH_SHAPE(5), 32'hf_ffff, shape(128, 128, 0), shape(129, 16, 0)},
-      '{CH_SHAPE(5), 32'hf_ffff, shape(128, 128, 0), shape(32, 129, 0)}
+      '{NORMAL_DEADTIME, 32'd16, 32'd15},
+      '{SAT_HOLDOFF, 32'd1, 32'd0},
+      '{MAX_DURATION, 32'd16, 32'd15},
+      '{QUAL, qual(1, 255), qual(0, 12)},
+      '{QUAL, qual(255, 1), qual(12, 0)},
+      '{FILTER, filter(3, 3, 16), filter(3, 2, 16)},
+      '{FILTER, filter(0, 6, 16), filter(0, 7, 16)},
+      '{ENERGY, energy(1, 8, 6), energy(0, 8, 6)},
+      '{ENERGY, energy(1023, 8, 6), energy(0, 8, 6)},
+      '{CFD, 32'h0000_1011, 32'h0000_1010},
+      '{CFD, 32'h0000_107f, 32'h0000_100f},
+      '{LINK_BUDGET, 32'd4500, 32'd4501},
+      '{BUDGET_BURST, 32'd1, 32'd0},
+      '{MIN_RESERVE, 32'd256, 32'd257},
+      '{RAMP, 32'd12, 32'd13},
+      '{ENG_PERIOD, 32'd1, 32'd0},
+      '{ENG_PERIOD, 32'd1000, 32'd1001},
+      '{CH_SHAPE(5), shape(1, 0, 0), shape(0, 0, 0)},
+      '{CH_SHAPE(5), shape(128, 128, 0), shape(129, 16, 0)},
+      '{CH_SHAPE(5), shape(128, 128, 0), shape(32, 129, 0)}
   };
   foreach (ranges[index]) begin
     apb_write(ranges[index].addr, ranges[index].legal);
-    expect_read(ranges[index].addr, ranges[index].mask, ranges[index].legal);
+    expect_read(ranges[index].addr, ranges[index].legal);
     expect_write_error(ranges[index].addr, ranges[index].illegal);
-    expect_read(ranges[index].addr, ranges[index].mask, ranges[index].legal);
+    expect_read(ranges[index].addr, ranges[index].legal);
+  end
+
+  // Shadowed registers keep their fields and drop the reserved bits. CH_TRIM
+  // is not sign-extended.
+  reserved = '{
+      '{QUAL, 32'hffff_0c0c, qual(12, 12)},
+      '{FILTER, 32'hffff_ffce, filter(2, 4, 16'hffff)},
+      '{VETO, 32'hfffe_fc05, veto(5, 0)},
+      '{CPD_MASK, 32'hffff_0000, 32'h0},
+      '{PAIR_WINDOW, 32'hffff_ff03, 32'h3},
+      '{MIN_RESERVE, 32'hffff_fe10, 32'h10},
+      '{SHARE, 32'hffff_f100, 32'h100},
+      '{RAMP, 32'hffff_fff6, 32'h6},
+      '{ENG_PERIOD, 32'hffff_fc05, 32'h5},
+      '{PAIR(3), 32'hffff_fe21, pair(1, 2) & ~32'h100},
+      '{CH_MODE(2), 32'hffff_fffc, 32'h4},
+      '{CH_TRIM(2), 32'hffff_e123, 32'h0000_2123},
+      '{CH_SHAPE(2), 32'hfff0_1020, shape(32, 16, 0)},
+      '{CH_PZ(2), 32'hffff_0007, 32'h7}
+  };
+  foreach (reserved[index]) begin
+    apb_write(reserved[index].addr, reserved[index].written);
+    expect_read(reserved[index].addr, reserved[index].value);
   end
 
   // addresses with no register, and unaligned ones
@@ -196,7 +224,7 @@ task automatic test_register_access();
   expect_count("NORMAL_DEADTIME after the range checks", value[15:0], 16);
 
   // with no upset the scrubber corrects nothing
-  expect_read(CONFIG_CORRECTIONS, 32'hffff, 32'h0);
+  expect_read(CONFIG_CORRECTIONS, 32'h0);
   apb_read(IRQ_STATUS, value);
   expect_flag("IRQ_STATUS.CONFIG_UPSET", value[IrqConfigUpset], 1'b0);
 endtask

@@ -46,20 +46,20 @@ task automatic test_reset_loses_events();
   sink_always_ready();
 
   // registers and counters at their reset values
-  expect_read(CTRL, '1, 32'h0);
-  expect_read(COMMIT_PENDING, 32'hffff, 32'h0);
-  expect_read(IRQ_STATUS, 32'hff, 32'h0);
-  expect_read(IRQ_MASK, 32'hff, 32'h0);
-  expect_read(TIME_LOAD_HI, 32'hff_ffff, 32'h0);
-  expect_read(TIME_LOAD_LO, 32'hff_ffff, 32'h0);
-  expect_read(PPS_PERIOD, '1, 32'h0);
-  expect_read(ERROR_COUNTS, '1, 32'h0);
-  for (addr_t addr = 12'h080; addr <= 12'h0C0; addr += 4) expect_read(addr, '1, reset_value(addr));
+  expect_read(CTRL, 32'h0);
+  expect_read(COMMIT_PENDING, 32'h0);
+  expect_read(IRQ_STATUS, 32'h0);
+  expect_read(IRQ_MASK, 32'h0);
+  expect_read(TIME_LOAD_HI, 32'h0);
+  expect_read(TIME_LOAD_LO, 32'h0);
+  expect_read(PPS_PERIOD, 32'h0);
+  expect_read(ERROR_COUNTS, 32'h0);
+  for (addr_t addr = 12'h080; addr <= 12'h0C0; addr += 4) expect_read(addr, reset_value(addr));
   for (int channel = 0; channel < NumChannels; channel++) begin
-    expect_read(CH_THR(channel), '1, thr(40, 64));
-    expect_read(CH_TRIM(channel), 32'h3fff, 32'h0);
+    expect_read(CH_THR(channel), thr(40, 64));
+    expect_read(CH_TRIM(channel), 32'h0);
     for (int index = 0; index < CountersPerChannel - 1; index++) begin
-      expect_read(counter(channel, index), '1, 32'h0);
+      expect_read(counter(channel, index), 32'h0);
     end
   end
   wait_status(StatusLocked, 1'b1, 2_000);
