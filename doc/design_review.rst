@@ -174,7 +174,8 @@ Cases found during design and in reviews of the RTL
    * - ACQ_EN was read when a sample reached the trigger's read stage, about
        four sample periods after the ports took it.
      - wrong result
-     - A delay line gives each slot the ACQ_EN value of its own port cycle.
+     - Each sample carries the ACQ_EN of its sample period from the input
+       stage (see the row on the delay line below).
      - ``eng_period_change``, ``budget_burst_cap``, ``unit_trigger``
    * - A forced apply sent an event that was closed and awaiting its report at
        once, before its flat-top sample, without FORCED.
@@ -185,8 +186,9 @@ Cases found during design and in reviews of the RTL
        block in progress left two open records with one start, and a gate
        matched both.
      - wrong result
-     - A block's first sample closes a record still open, and an open record
-       takes only gates of samples it has summed.
+     - A block's first sample closes a record still open, and a new block
+       lets pass the gates still due for earlier samples (see the row on
+       short loads below).
      - ``unit_baseline`` (loads back into and after a block),
        ``time_now_read_phases``
    * - UTC strobes closer than three cycles lost a packet with the time FIFO
@@ -196,3 +198,49 @@ Cases found during design and in reviews of the RTL
        is a number.
      - ``unit_timebase``, ``formal/timebase.sby`` tasks ``utc_any`` and
        ``utc_any_count``
+   * - The SECDED position table was written out in both the encoder and the
+       decoder. A change to one of them alone leaves words that the other
+       decodes into wrong data, with no error flagged.
+     - data corruption (latent)
+     - One table in the package, read by both.
+     - ``unit_evbuf``, ``unit_sched``, ``proof_evbuf``
+   * - The trigger aligned ACQ_EN to a sample through an 18-tap delay line
+       tuned to one read-stage latency and checked only modulo 4. One more
+       pipeline stage in the baseline or the shaper would make a CTRL write
+       act on the wrong sample period with every check passing.
+     - wrong result (latent)
+     - The input stage takes ACQ_EN for each sample period and the sample
+       carries it through the baseline and the shaper to the trigger, as it
+       carries ``valid``. The delay line and its assertion are gone.
+     - ``unit_lane_in`` (ACQ_EN changing at every phase),
+       ``unit_trigger``, ``acq_disable_open_event``, ``eng_period_change``
+   * - Reserved register bits were not specified, so the register tests read
+       them through masks and a design that kept written reserved bits would
+       pass.
+     - missing rule
+     - The specification states that reserved bits read 0 and ignore writes.
+       The control unit already stored only the named fields.
+     - ``unit_ctrl`` (full-width reads after random writes),
+       ``register_access``
+   * - A forced apply that reports an event before its flat-top sample gave
+       an energy the specification left undefined, and one after it took
+       the apply sample's trapezoid when the new set's PEAK_DELAY pointed
+       there.
+     - wrong result
+     - The energy is ``T(min(a, o + PEAK_DELAY)) - T(o - 1)`` with the
+       event's PEAK_DELAY, shifted and clamped as usual. The pulse stage
+       keeps a stored flat-top trapezoid over a strobe in the report cycle.
+     - ``unit_trigger`` (forced apply after the flat top with a new
+       PEAK_DELAY), ``commit_forced_report``
+   * - A TIME_SET that moved the count back by one to three samples onto a
+       baseline block start let the late gates of the samples before the
+       load mark the new block, put the new block into the record of the
+       block that still waited for its last gate, and left it to the gate
+       latency whether that block's result was used at the new block start.
+     - wrong result
+     - Gates are counted per channel and a new block lets pass those due for
+       earlier samples. A new block replaces the block it cut. A result is
+       used from the first block start ``2^B + 1`` periods or more after the
+       block's last sample.
+     - ``unit_baseline`` (loads back by one to three samples, once and
+       twice within the gate latency), ``time_set_block_start``
