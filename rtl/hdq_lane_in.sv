@@ -116,10 +116,11 @@ module hdq_lane_in
 
   // ACQ_EN of each sample period
   //
-  // Slot 0 of a period leaves three cycles after the port took its latest marker. We
-  // give the four samples of the period the ACQ_EN of the port cycle before that marker,
-  // so a CTRL write acts from the first period that starts after the cycle following
-  // it. The history is kept by cycle, not by slot, because the slot count jumps at a lock.
+  // Slot 0 of a period enters the output register two cycles after the port took its
+  // latest marker, when the oldest of three cycles of history is the port cycle before
+  // that marker. The four samples of the period get that value, so a CTRL write acts
+  // from the first period that starts after the cycle following it. The history is kept
+  // by cycle, not by slot, because the slot count jumps at a lock.
   localparam int unsigned AcqHistory = 3;
 
   logic [AcqHistory-1:0] acq_history;
