@@ -184,10 +184,14 @@ stream bit for bit and checks the test's targets.
      - one NORMAL event a channel, baseline on the pedestal, LIVE
      - path from each lane to the stream
    * - ``frame_lock_phase``
-     - reset released at each of the four phases with lane 1 one cycle late
-     - one event a channel, energies rising with the channel, opens 400
-       samples apart
-     - review: slot not locked to the marker, one cycle of skew
+     - reset released at each of the four phases with lane 1 one cycle late,
+       and after three of the releases a lane skew change before the lock,
+       one of them after that lane's first marker
+     - every event against the model, ALIGN_ERROR from the lock on the lane
+       that moved after its marker, and on the others one event a channel,
+       energies rising with the channel, opens 400 samples apart
+     - review: slot not locked to the marker, one cycle of skew, skew change
+       before the first lock
    * - ``deadtime_extend``
      - three pulses on channel 3, the second inside the dead time
      - two events, the second is the third pulse, LIVE bound
@@ -307,10 +311,13 @@ stream bit for bit and checks the test's targets.
        throughout
      - review: flush with a packet on the stream
    * - ``realign_skew_change``
-     - lock with one lane late, two more lanes move late, REALIGN
-     - ALIGN_ERROR and its interrupt before REALIGN, cleared after, channels
-       and times right on the kept grid
-     - frame lock
+     - lock with one lane late, then three rounds of skew changes each
+       followed by REALIGN, the first keeping the grid, the second moving it
+       one cycle earlier and the third one cycle later
+     - ALIGN_ERROR and its interrupt before each REALIGN, cleared after, every
+       event against the model, and after each relock one event a channel
+       with energies rising and opens 250 samples apart
+     - frame lock, REALIGN that moves the sample grid
    * - ``reset_loses_events``
      - reset with events open, in flight to admission, resident and on the
        stream, a STATUS read in the first cycle after reset
@@ -371,9 +378,8 @@ stream bit for bit and checks the test's targets.
 
 Pairing is not built, so ``highgain_sat_lowgain_ok`` fails and is listed in
 ``dv/tests/known_issues.list``. The reference model refuses a run it does not
-cover (pairing, a REALIGN that moves the sample grid, a skew change before
-the first lock) rather than guess, so a test that needs one of these fails
-its model check.
+cover (pairing) rather than guess, so a test that needs it fails its model
+check.
 
 Planned tests for parts not built yet:
 

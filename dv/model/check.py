@@ -189,7 +189,7 @@ def live_counter(expected):
     """LIVE(ch) of the model at a cycle, from its per-sample live flags."""
     model = importlib.import_module("hdq_model.model")
     epoch = last_epoch(expected)
-    timeline = model.Timeline(epoch.first_edge)
+    timeline = getattr(epoch, "timeline", None) or model.Timeline(epoch.first_edge)
     cumulative = [np.concatenate([[0], np.cumsum(result.live, dtype=np.int64)])
                   for result in epoch.channels]
 

@@ -348,20 +348,29 @@ def flush_under_traffic(seed):
 
 
 def realign_skew_change(seed):
-    # Lanes 0 and 2 move from no skew to one cycle, which keeps lane 1 the
-    # latest and the sample grid in place. One pulse on channel 0 arrives
-    # while lane 0 is off its locked phase.
+    # Three skew changes, each followed by a REALIGN. In the first, lanes 0
+    # and 2 move from no skew to one cycle, which keeps lane 1 the latest and
+    # the sample grid in place. In the second, lanes 0 to 2 move back to no
+    # skew, which moves the grid one cycle earlier, and in the third lane 3
+    # moves to one cycle, which moves it one cycle later again. One pulse on
+    # channel 0 arrives while lane 0 is off its locked phase, and every
+    # channel has a pulse after each relock.
     first = FIRST_PULSE
-    change_at = first + 5000
-    realign_at = change_at + 1500
-    after = realign_at + 1500
-    pulses = [(channel, first + 250 * channel + 0.5, 600 + 150 * channel) for channel in range(NUM_CHANNELS)]
-    pulses += [(channel, change_at + 300 + 100 * index, 1800.0) for index, channel in enumerate((4, 7, 13, 14))]
-    pulses.append((0, change_at + 800.25, 2200.0))
-    pulses += [(channel, after + 250 * channel + 0.75, 600 + 150 * channel) for channel in range(NUM_CHANNELS)]
-    plan = Plan(after + 250 * NUM_CHANNELS + 2000, pulses=pulses, skew=(0, 1, 0, 0))
-    plan.params.update({"change_at": change_at, "realign_at": realign_at, "after": after, "spacing": 250,
-                        "new_skew_0": 1, "new_skew_2": 1})
+    spacing = 250
+    rounds = 3
+    change_at = [first + 5000 + 9000 * index for index in range(rounds)]
+    pulses = [(channel, first + spacing * channel + 0.5, 600 + 150 * channel) for channel in range(NUM_CHANNELS)]
+    for index, change in enumerate(change_at):
+        pulses += [(channel, change + 300 + 100 * slot, 1800.0) for slot, channel in enumerate((4, 7, 13, 14))]
+        pulses.append((0, change + 800.25, 2200.0))
+        after = change + 3000
+        pulses += [(channel, after + spacing * channel + 0.25 * (index + 1), 600 + 150 * channel)
+                   for channel in range(NUM_CHANNELS)]
+    plan = Plan(change_at[-1] + 3000 + spacing * NUM_CHANNELS + 2000, pulses=pulses, skew=(0, 1, 0, 0))
+    plan.params.update({"spacing": spacing, "rounds": rounds})
+    for index, change in enumerate(change_at):
+        plan.params.update({f"change_at_{index}": change, f"realign_at_{index}": change + 1500,
+                            f"after_{index}": change + 3000})
     return plan
 
 

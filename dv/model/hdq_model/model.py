@@ -120,39 +120,127 @@ def lfsr_step(value: int) -> int:
     return (value >> 1) ^ (0xB400 if value & 1 else 0)
 
 
-def lock_edge(skew: list[int], start: int) -> tuple[int, int]:
-    """Edge of the latest marker of sample 0, and the file period that becomes sample 0."""
-    if max(skew) - min(skew) > 1:
-        raise UnsupportedCase(f"lane skew {skew} spans more than one cycle, so lock never completes")
-    firsts = []
-    for lane_skew in skew:
-        period = max(0, -(-(start - lane_skew) // CYCLES_PER_SAMPLE))
-        firsts.append(CYCLES_PER_SAMPLE * period + lane_skew)
-    locked = max(firsts)
-    latest = max(skew)
-    period = (locked - latest) // CYCLES_PER_SAMPLE + 1
-    return CYCLES_PER_SAMPLE * period + latest, period
+def _first_marker(skew, lane: int, start: int) -> int:
+    """First capture edge at or after `start` at which the lane shows its frame marker."""
+    edge = start
+    while (edge - skew.at(edge)[lane]) % CYCLES_PER_SAMPLE:
+        edge += 1
+    return edge
+
+
+def _lock(skew, start: int, stop: int = NEVER) -> tuple[int, list[int]]:
+    """Edge at which a lock that starts at `start` completes, and the skew each lane locked on.
+
+    Each lane takes the phase of its first marker, so a skew change before
+    that marker counts and one after it leaves the lane off its phase.
+    """
+    while start < stop:
+        firsts = [_first_marker(skew, lane, start) for lane in range(NUM_LANES)]
+        locked = [skew.at(edge)[lane] for lane, edge in enumerate(firsts)]
+        if max(locked) - min(locked) <= 1:
+            return max(firsts), locked
+        if len({value % CYCLES_PER_SAMPLE for value in locked}) <= 2:
+            raise UnsupportedCase(f"lanes lock on skews {locked}, whose phases wrap round the period")
+        # an alignment error, and lock starts again with the next markers
+        raise UnsupportedCase(f"lanes lock on skews {locked}, which span more than one cycle")
+    return NEVER, []
+
+
+def _grid_edge_after(edge: int, grid: int) -> int:
+    """First edge after `edge` at which the latest lane, at skew `grid`, shows a marker."""
+    return edge + 1 + (grid - edge - 1) % CYCLES_PER_SAMPLE
+
+
+def _relocks(inputs, skew, first_edge: int, first_skew: list, locked_at: int, stop: int, notes: list):
+    """The timeline, the locks as (first sample, skews), their spans and the REALIGNs.
+
+    A REALIGN acts in the cycle after its write. The relock completes at edge
+    L, and the first sample of the new grid starts at the latest lane's first
+    marker after L. The sample counter keeps counting on the old period
+    boundaries up to that edge, so the period before it is one to four cycles
+    long.
+    """
+    moves = []
+    timeline = Timeline(first_edge)
+    locks = [(0, list(first_skew))]
+    lock_spans = []
+    lock_from = locked_at + 1
+    realigns = []
+    for access in inputs.apb:
+        if not access.write or access.error or access.address != config.REG_CMD or not access.data & config.CMD_REALIGN:
+            continue
+        act = access.cycle + 1
+        if act >= stop:
+            continue
+        locked_at, new_skew = _lock(skew, act, stop)
+        if locked_at >= stop:
+            lock_spans.append((lock_from, act, locks[-1][1]))
+            lock_from = NEVER
+            break
+        if _lock(skew, act + 1, stop)[0] != locked_at:
+            notes.append(f"REALIGN at cycle {access.cycle}: a marker at the acting edge decides which period the lock takes")
+        edge = _grid_edge_after(locked_at, max(new_skew))
+        restart = timeline.sample_at(edge - 1) + 1
+        if edge != timeline.edge_of(restart):
+            moves.append((restart, edge))
+            timeline = Timeline(first_edge, moves)
+        lock_spans.append((lock_from, act, locks[-1][1]))
+        lock_from = locked_at + 1
+        locks.append((restart, new_skew))
+        realigns.append((act, restart))
+    if lock_from != NEVER:
+        lock_spans.append((lock_from, NEVER, locks[-1][1]))
+    return timeline, locks, lock_spans, realigns
 
 
 class Timeline:
-    """Maps port edges to sample indices once the lanes are locked."""
+    """Maps port edges to sample indices once the lanes are locked.
 
-    def __init__(self, first_edge: int):
+    A relock that moves the grid starts a new segment: (first sample, its
+    edge). The sample before it ends where the new grid starts.
+    """
+
+    def __init__(self, first_edge: int, moves=()):
         self.first_edge = first_edge
+        self.segments = [(0, first_edge)] + sorted(moves)
 
-    def sample_at(self, edge: int) -> int:
-        return (edge - self.first_edge) // CYCLES_PER_SAMPLE
+    def moved(self) -> bool:
+        return len(self.segments) > 1
+
+    def sample_at(self, edge):
+        """Sample period that contains this edge."""
+        scalar = np.isscalar(edge)
+        edge = np.asarray(edge, dtype=np.int64)
+        value = (edge - self.first_edge) // CYCLES_PER_SAMPLE
+        for start, at in self.segments[1:]:
+            value = np.where(edge >= at, start + (edge - at) // CYCLES_PER_SAMPLE, np.minimum(value, start - 1))
+        return int(value) if scalar else value
 
     def sample_after(self, edge: int) -> int:
         """First sample period that starts after this edge."""
-        return max(0, (edge - self.first_edge) // CYCLES_PER_SAMPLE + 1)
+        return self.first_starting_at(edge + 1)
 
     def first_starting_at(self, edge: int) -> int:
         """First sample period that starts at or after this edge."""
-        return max(0, -(-(edge - self.first_edge) // CYCLES_PER_SAMPLE))
+        sample = self.sample_at(edge)
+        if self.edge_of(sample) < edge:
+            sample += 1
+        return max(0, sample)
 
     def edge_of(self, sample, slot: int = 0):
-        return self.first_edge + CYCLES_PER_SAMPLE * sample + slot
+        if not self.moved():
+            return self.first_edge + CYCLES_PER_SAMPLE * sample + slot
+        scalar = np.isscalar(sample)
+        sample = np.asarray(sample, dtype=np.int64)
+        edge = self.first_edge + CYCLES_PER_SAMPLE * sample
+        for start, at in self.segments[1:]:
+            edge = np.where(sample >= start, at + CYCLES_PER_SAMPLE * (sample - start), edge)
+        edge = edge + slot
+        return int(edge) if scalar else edge
+
+    def phase_at(self, edge: int) -> int:
+        """Port cycles since the start of the sample period of this edge."""
+        return edge - self.edge_of(self.sample_at(edge))
 
 
 class TimeScale:
@@ -360,15 +448,6 @@ def _held_channel(inputs: logs.RunInputs, act: int) -> int | None:
     return None
 
 
-def _relock(skew: list[int], start: int) -> int:
-    """Edge of the latest first marker at or after `start`."""
-    firsts = []
-    for lane_skew in skew:
-        period = max(0, -(-(start - lane_skew) // CYCLES_PER_SAMPLE))
-        firsts.append(CYCLES_PER_SAMPLE * period + lane_skew)
-    return max(firsts)
-
-
 class LaneSkew:
     """Skew of each lane at a capture edge, from the SKEW lines of the input log.
 
@@ -398,20 +477,21 @@ class LaneSkew:
         return any(low <= cycle <= high for cycle, _, _ in self.changes)
 
 
-def _remap_lanes(codes, over_range, first_period, available, locked_skew: np.ndarray, skew: LaneSkew):
+def _remap_lanes(codes, over_range, file_periods: np.ndarray, locked_skew: np.ndarray, skew: LaneSkew):
     """Codes as the lanes deliver them on the locked phases.
 
     A lane whose skew changed after its lock keeps sampling on the locked
     phase until REALIGN, so its channels take the words of neighbouring slots
-    (and, at slot 0, of the previous period). `locked_skew` holds the locked
-    skew of every lane for each of the `available` periods. Returns the
-    epoch's codes and over-range bits, channel by channel, from
-    `first_period` on.
+    (and, at slot 0, of the previous period). `file_periods` holds the file
+    period of each sample, which a relock onto a new grid can move by one,
+    and `locked_skew` the locked skew of every lane for each sample. Returns
+    the epoch's codes and over-range bits, channel by channel.
     """
-    periods = first_period + np.arange(available, dtype=np.int64)
+    periods = file_periods
+    available = len(periods)
     last = codes.shape[1] - 1
-    out_codes = codes[:, first_period : first_period + available].copy()
-    out_over = over_range[:, first_period : first_period + available].copy()
+    out_codes = codes[:, periods].copy()
+    out_over = over_range[:, periods].copy()
     for lane in range(NUM_LANES):
         locked = locked_skew[lane, :available]
         for slot in range(NUM_SLOTS):
@@ -437,7 +517,8 @@ def _align_errors(skew: LaneSkew, spans, end: int):
     errors = []
     for start, stop, locks in spans:
         for lane in range(NUM_LANES):
-            edges = [cycle for cycle, changed, _ in skew.changes if changed == lane and start <= cycle < min(stop, end)]
+            # a lane can be off its phase from the lock on, when its skew changed after its first marker
+            edges = [start] + [cycle for cycle, changed, _ in skew.changes if changed == lane and start <= cycle < min(stop, end)]
             for cycle in edges:
                 actual = skew.at(cycle)[lane]
                 if actual == locks[lane]:
@@ -495,56 +576,34 @@ def _unlocked(instance_id: int, release: int, stop: int, run_end: int, inputs: l
 def _predict(inputs, codes, over_range, departures, reads, release: int, stop: int, run_end: int, workers) -> Expected:
     """One reset epoch: lock, channels, veto, admission and time packets."""
     notes = []
-    first_edge, first_period = lock_edge(inputs.skew, release + LOCK_START_DELAY)
+    skew = LaneSkew(inputs.skew, inputs.skew_changes)
+    locked_at, first_skew = _lock(skew, release + LOCK_START_DELAY, stop)
+    if locked_at >= stop:
+        return _unlocked(inputs.instance_id, release, stop, run_end, inputs, reads)
+    first_edge = _grid_edge_after(locked_at, max(first_skew))
     if first_edge >= stop:
         return _unlocked(inputs.instance_id, release, stop, run_end, inputs, reads)
-    timeline = Timeline(first_edge)
-    file_samples = codes.shape[1] - first_period
-    if file_samples <= 0:
-        raise UnsupportedCase("the stimulus ends before the lanes lock")
+    timeline, locks, lock_spans, realigns = _relocks(inputs, skew, first_edge, first_skew, locked_at, stop, notes)
+
     if stop == NEVER:
-        samples = max(file_samples, timeline.sample_at(run_end) + 1) + PAD_SAMPLES
+        first_period = (first_edge - max(first_skew)) // CYCLES_PER_SAMPLE
+        samples = max(codes.shape[1] - first_period, timeline.sample_at(run_end) + 1) + PAD_SAMPLES
     else:
         samples = timeline.sample_at(stop) + 2
-    available = min(file_samples, samples)
+    locked_skew = np.zeros((NUM_LANES, samples), dtype=np.int64)
+    for first, lanes in locks:
+        locked_skew[:, min(first, samples) :] = np.array(lanes, dtype=np.int64)[:, None]
+    grid = locked_skew.max(axis=0)
+    offsets = locked_skew - grid
+    # file period of each sample, from the latest lane's marker
+    file_periods = (timeline.edge_of(np.arange(samples)) - grid) // CYCLES_PER_SAMPLE
+    available = int(np.searchsorted(file_periods, codes.shape[1]))
+    if available <= 0:
+        raise UnsupportedCase("the stimulus ends before the lanes lock")
     pad = samples - available
 
     effects = _apb_timeline(inputs, timeline, samples)
     system_changes = effects.system_changes
-
-    # Each lock fixes the phase of every lane. A REALIGN onto a changed skew
-    # keeps the grid only while the latest lane stays the same.
-    skew = LaneSkew(inputs.skew, inputs.skew_changes)
-    if skew.changed_between(release, first_edge + CYCLES_PER_SAMPLE):
-        raise UnsupportedCase("a lane skew changed before the lanes locked")
-    grid = max(inputs.skew)
-    locks = [(0, list(inputs.skew))]
-    lock_spans = []
-    lock_from = first_edge
-    realigns = []
-    for cycle, data, _ in effects.commands:
-        if not data & config.CMD_REALIGN:
-            continue
-        act = cycle + 1
-        new_skew = skew.at(act)
-        if max(new_skew) - min(new_skew) > 1:
-            raise UnsupportedCase(f"REALIGN at cycle {cycle} onto lane skew {new_skew}, which spans more than one cycle")
-        locked = _relock(new_skew, act)
-        if skew.changed_between(act, locked + CYCLES_PER_SAMPLE):
-            raise UnsupportedCase(f"a lane skew changed while the lanes relocked after cycle {cycle}")
-        if max(new_skew) != grid:
-            raise UnsupportedCase(f"REALIGN at cycle {cycle} onto lane skew {new_skew} moves the sample grid, and the index of the period in which the new lock takes hold is not specified")
-        if _relock(new_skew, act + 1) != locked:
-            notes.append(f"REALIGN at cycle {cycle}: a marker at the acting edge decides which period the lock takes")
-        lock_spans.append((lock_from, act, locks[-1][1]))
-        lock_from = locked
-        restart = timeline.sample_at(locked) + 1
-        locks.append((restart, new_skew))
-        realigns.append((act, restart))
-    lock_spans.append((lock_from, NEVER, locks[-1][1]))
-    offsets = np.zeros((NUM_LANES, samples), dtype=np.int64)
-    for first, locked_skew in locks:
-        offsets[:, min(first, samples) :] = (np.array(locked_skew, dtype=np.int64) - grid)[:, None]
 
     # lane valid per channel sample, from the port edge of each slot
     edges = [timeline.edge_of(np.arange(samples), slot) for slot in range(NUM_SLOTS)]
@@ -582,7 +641,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
 
     initial = config.SettingSet()
     loads = [(sample, scale.count(sample)) for sample, _ in scale.loads]
-    lane_codes, lane_over = _remap_lanes(codes, over_range, first_period, available, offsets[:, :available] + grid, skew)
+    lane_codes, lane_over = _remap_lanes(codes, over_range, file_periods[:available], locked_skew[:, :available], skew)
     jobs = [
         (
             channel,
@@ -692,7 +751,7 @@ def _enable_at(result: ChannelResult, timeline: Timeline, cycle: int, notes: lis
     of ENABLE whose cycles straddle `cycle` is reported as undecided.
     """
     slot = result.channel % NUM_SLOTS
-    sample = (cycle - slot - timeline.first_edge) // CYCLES_PER_SAMPLE
+    sample = timeline.sample_at(cycle - slot)
     enable = _filter_config_at(result, sample).enable
     previous = result.applied[0][1].enable
     for at, candidate, _, _ in result.applied[1:]:
@@ -933,25 +992,29 @@ def _lose_failed_word(at: Flush, admitted: dict, sent: list, lost: list, flush_l
     flush_losses.append((at.act, report.channel, 1))
 
 
+def _port_time(timeline: Timeline, scale: TimeScale, edge: int):
+    """Counter value and fraction of a port cycle: time 0 and no fraction before the first lock.
+
+    A cycle past the fourth of a period that a relock stretched has no
+    fraction in the specification, so its fraction is left open.
+    """
+    if edge < timeline.first_edge:
+        return 0, None
+    phase = timeline.phase_at(edge)
+    return scale.count(timeline.sample_at(edge)), (4 * phase if phase < CYCLES_PER_SAMPLE else None)
+
+
 def _time_packets(inputs: logs.RunInputs, timeline: Timeline, samples: int, scale: TimeScale, stop: int = NEVER):
     """Time packets in queue order, and the cycle each was queued before the reset at `stop`."""
     queued = []
     previous = None
     for edge in inputs.pps:
-        offset = edge - timeline.first_edge
-        if offset >= 0:
-            count, fraction = scale.count(offset // CYCLES_PER_SAMPLE), 4 * (offset % CYCLES_PER_SAMPLE)
-        else:
-            count, fraction = 0, None
+        count, fraction = _port_time(timeline, scale, edge)
         period = 0 if previous is None else edge - previous
         previous = edge
         queued.append((edge, 1, ("pps", count >> HALF_TIME_BITS, count & HALF_MASK, fraction, period)))
     for edge, word in inputs.utc:
-        offset = edge - timeline.first_edge
-        if offset >= 0:
-            count, fraction = scale.count(offset // CYCLES_PER_SAMPLE), 4 * (offset % CYCLES_PER_SAMPLE)
-        else:
-            count, fraction = 0, None
+        count, fraction = _port_time(timeline, scale, edge)
         queued.append((edge, 2, ("utc", count >> HALF_TIME_BITS, count & HALF_MASK, fraction, word)))
     # carries at every PTime wrap of the counter, and one per load
     boundaries = [0] + [at for at, _ in scale.loads] + [samples]

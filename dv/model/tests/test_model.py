@@ -291,11 +291,18 @@ def test_skew_change_keeps_the_old_lock_until_realign(tmp_path):
     assert [report.channel for report in shifted.reports] == [1, 1]
     assert shifted.align_errors == [(0, change + 3, NEVER)]
 
-    # a REALIGN now makes lane 0 the latest lane, which moves the grid
+    # A REALIGN now makes lane 0 the latest lane, which moves the grid one
+    # cycle later. The relock completes at lane 0's first marker after the
+    # act, in sample 5001. The counter keeps the old boundaries, so sample
+    # 5002 lasts one cycle and 5003 starts on the new grid.
     at = plain.timeline.edge_of(5000) + 2
     write_run(tmp_path, f"{change} SKEW 0 1\n{at} APBW 010 00000001 f 0 0\n", pulses=pulses)
-    with pytest.raises(UnsupportedCase):
-        run_model(tmp_path, workers=1)
+    moved = run_model(tmp_path, workers=1)
+    assert moved.timeline.segments[1:] == [(5003, plain.timeline.edge_of(5002) + 1)]
+    assert moved.timeline.sample_at(plain.timeline.edge_of(5002)) == 5002
+    assert [report.channel for report in moved.reports] == [1, 0]
+    assert moved.reports[1].event.open == plain.reports[1].event.open + 1
+    assert moved.reports[1].cycle == plain.reports[1].cycle + 1
 
 
 def test_realign_onto_a_skew_that_keeps_the_grid(tmp_path):
@@ -321,6 +328,31 @@ def test_realign_onto_a_skew_that_keeps_the_grid(tmp_path):
     for result in expected.channels:
         invalid = np.flatnonzero(~result.valid)
         assert len(invalid) and 5000 <= invalid[0] and invalid[-1] <= 5003
+
+
+def test_skew_change_before_the_first_lock(tmp_path):
+    pulses = ((0, 4000.25, 2000.0), (4, 4500.25, 2000.0))
+    config = adc.StimConfig(samples=9000, pulses=pulses, quiet_samples=4000)
+    adc.write_stimulus(adc.generate_stimulus(config, 3), tmp_path)
+    head = ["0 INSTANCE 1", "0 SKEW 0 0", "0 SKEW 1 1", "0 SKEW 2 0", "0 SKEW 3 0", "0 RESET_ASSERT", "10 RESET_RELEASE",
+            "40 APBW 008 00000001 f 0 0"]
+    (tmp_path / "packets.log").write_text("")
+    (tmp_path / "inputs.log").write_text("\n".join(head) + "\n")
+    plain = run_model(tmp_path, workers=1)
+    # Lane 1 moves to no skew before its first marker, so every lane locks
+    # on phase 0 and the grid is one cycle earlier.
+    (tmp_path / "inputs.log").write_text("\n".join(head) + "\n11 SKEW 1 0\n")
+    early = run_model(tmp_path, workers=1)
+    assert early.first_edge == plain.first_edge - 1
+    assert [r.packet for r in early.reports] == [r.packet for r in plain.reports]
+    assert not early.align_errors
+    # Lane 0 moves to one cycle after its first marker: it stays locked on
+    # phase 0 and shows ALIGN_ERROR from its first marker at phase 1.
+    (tmp_path / "inputs.log").write_text("\n".join(head) + "\n14 SKEW 0 1\n")
+    late = run_model(tmp_path, workers=1)
+    assert late.first_edge == plain.first_edge
+    assert [(lane, low) for lane, low, _ in late.align_errors] == [(0, 17)]
+    assert [r.channel for r in late.reports] == [1, 4]
 
 
 def _eng_changes(*changes):
