@@ -365,6 +365,14 @@ stream bit for bit and checks the test's targets.
        reads throughout, the stream against the model, which reads each flip
        and the cycle its word was read from the input log
      - SECDED in the buffer, ERROR_COUNTS at the top level
+   * - ``commit_forced_report_energy``
+     - trains of short square pulses on channels 2, 6 and 10, each opening
+       right after the report point of the one before, and a COMMIT of a new
+       NORMAL_DEADTIME, ENERGY_SHIFT and PEAK_DELAY applied by force
+     - one FORCED event a channel, open at the apply sample, closed before
+       its flat-top sample and closed after it, each against the model's
+       energy rule for an early report
+     - commit time-out with an event awaiting its report
    * - ``config_upset_under_traffic``
      - one bit of one copy upset at a time under traffic, in the shadow
        NORMAL_DEADTIME, SHARE and CH_THR(9) before a COMMIT, in the pending

@@ -543,6 +543,31 @@ def config_upset_under_traffic(seed):
     plan.params.update({"first_upset": 6000, "spacing": 2000})
     return plan
 
+
+def commit_forced_report_energy(seed):
+    # Trains of 50-sample square pulses on channels 2, 6 and 10, one every
+    # PEAK_DELAY + PILEUP_GUARD + 1 (456) samples, so each opens right after
+    # the report point of the one before and the channel is never idle. A
+    # COMMIT at commit_at is then applied by force 131,072 sample periods
+    # later, at about forced_at. The last pulse of each train leaves an event
+    # awaiting its report there: channel 2 still open 40 samples after its
+    # open, channel 6 closed and before its flat-top sample (120 after the
+    # open, PEAK_DELAY 200), and channel 10 closed and past it (300 after).
+    first, high, period = FIRST_PULSE, 50, 456
+    commit_at = first + 3000
+    forced_at = commit_at + 131_072 - 4
+    last_pulses = {2: (40, 42), 6: (120, 50), 10: (300, 150)}
+    plan = Plan(forced_at + 4000)
+    for channel, (offset, length) in last_pulses.items():
+        start = forced_at - offset
+        plan.step(channel, start, start + length, 1000)
+        start -= period
+        while start >= first:
+            plan.step(channel, start, start + high, 1000)
+            start -= period
+    plan.params.update({"commit_at": commit_at, "forced_at": forced_at})
+    return plan
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

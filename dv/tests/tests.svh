@@ -44,6 +44,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "commit_forced_report.svh"
 `include "ecc_errors_under_traffic.svh"
 `include "config_upset_under_traffic.svh"
+`include "commit_forced_report_energy.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -104,6 +105,7 @@ bit test_claimed;
 `HDQ_TEST(commit_forced_report, commit_forced_report)
 `HDQ_TEST(ecc_errors_under_traffic, ecc_errors_under_traffic)
 `HDQ_TEST(config_upset_under_traffic, config_upset_under_traffic)
+`HDQ_TEST(commit_forced_report_energy, commit_forced_report_energy)
 
 `undef HDQ_TEST
 

@@ -667,28 +667,32 @@ class ChannelModel:
         last = sample - 1
         new = self.pending.config
         if self.last_report >= sample:
-            # an event closed and awaiting its report leaves at once with FORCED
-            event = self.events[-1]
-            event.forced = True
-            event.report = last
-            event.early_set = new
-            self.last_report = last
-            self.await_spans[-1] = (event.open, sample)
+            self._report_at_forced_apply(self.events[-1], last, new)
         if self.trig_open:
             if self.is_event:
                 self._close(last, last, True)
-                # The forced report is classified and scaled with the new set.
-                event = self.events[-1]
-                old = event.config
-                if any(getattr(old, name) != getattr(new, name) for name in ("peak_delay", "pileup_guard", "veto_window", "rise_qual")):
-                    self.undecided.append(f"channel {self.channel}: the event forced at sample {sample} changes PEAK_DELAY, PILEUP_GUARD, VETO_WINDOW or RISE_QUAL, and which set places its report is not specified")
-                event.config = replace(old, normal_deadtime=new.normal_deadtime, energy_shift=new.energy_shift)
+                self._report_at_forced_apply(self.events[-1], last, new)
             else:
                 self._close(last, last, False)
         self.dead_end = min(self.dead_end, sample)
         self.dead_spans = [(start, min(end, sample)) for start, end in self.dead_spans]
         self.rise_count = 0
         self._land(last, forced=True)
+
+    def _report_at_forced_apply(self, event: ChannelEvent, apply: int, new: ChannelConfig) -> None:
+        """An event awaiting its report, open or closed, leaves at the forced apply's sample with FORCED.
+
+        It is classified and scaled with the new set (NORMAL_DEADTIME and
+        ENERGY_SHIFT) and keeps the rest of the set it opened with, PEAK_DELAY
+        included, and its energy takes the trapezoid of the apply sample when
+        that comes before its flat-top sample.
+        """
+        event.forced = True
+        event.report = apply
+        event.early_set = new
+        event.config = replace(event.config, normal_deadtime=new.normal_deadtime, energy_shift=new.energy_shift)
+        self.last_report = apply
+        self.await_spans[-1] = (event.open, apply + 1)
 
     # main loop
 
@@ -773,15 +777,9 @@ class ChannelModel:
         classifies and scales the event are not given, so each is noted only
         where the readings differ for this event.
         """
-        cfg, new = event.config, event.early_set
+        cfg = event.config
         where = f"channel {self.channel}: the event opened at {event.open} and reported early at {event.report} by a forced apply"
         peak = event.open + cfg.peak_delay
-        if peak > event.report:
-            self.undecided.append(f"{where} has no flat-top sample yet (due at {peak}), and its energy is not specified")
-        elif new.energy_shift != cfg.energy_shift:
-            self.undecided.append(f"{where} changes ENERGY_SHIFT, and which set scales it is not specified")
-        if not event.saturated and (event.duration >= cfg.normal_deadtime) != (event.duration >= new.normal_deadtime):
-            self.undecided.append(f"{where} changes class with the new NORMAL_DEADTIME, and which set classifies it is not specified")
         cut = np.searchsorted(crossings, event.report, side="right"), np.searchsorted(crossings, peak + cfg.pileup_guard, side="right")
         if cut[1] > cut[0] and not kept:
             self.undecided.append(f"{where} has a rising crossing in its pile-up window after the report, and whether it counts is not specified")
@@ -812,10 +810,12 @@ class ChannelModel:
             cfg = event.config
             peak = event.open + cfg.peak_delay
             before = valid_positions[np.searchsorted(valid_positions, event.open) - 1]
-            if peak >= n or not self.valid[peak]:
+            # a forced apply before the flat top takes the trapezoid of its own sample
+            sampled = min(peak, event.report) if event.early_set is not None else peak
+            if sampled >= n or not self.valid[sampled]:
                 event.energy = -1
             else:
-                event.energy = shaping.energy(trap[peak], trap[before], cfg.energy_shift)
+                event.energy = shaping.energy(trap[sampled], trap[before], cfg.energy_shift)
             event.duration = min(event.close - event.open, DURATION_MAX)
             if event.saturated:
                 event.event_class = CLASS_SATURATED

@@ -6,6 +6,7 @@ import numpy as np
 import pytest
 
 from hdq_model import adc, config
+from hdq_model import shaping
 from hdq_model.channel import ChannelModel, Commit
 
 NEVER = 1 << 62
@@ -307,8 +308,9 @@ def test_forced_report_takes_the_new_set():
     # the same event without the time-out, read with ENERGY_SHIFT 2
     alone = ChannelModel(0, code, over_range, valid, acq, replace(cfg, energy_shift=2)).run()
     assert alone.events[0].energy == event.energy > 0
+    # the report keeps the PEAK_DELAY of the set it opened with
     moved = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(700, replace(new, peak_delay=50), timeout=900)]).run()
-    assert moved.undecided
+    assert moved.events[0].energy == event.energy and not moved.undecided
 
 
 def test_forced_apply_reports_an_awaiting_event_at_once():
@@ -323,8 +325,12 @@ def test_forced_apply_reports_an_awaiting_event_at_once():
     assert event.energy == plain.events[0].energy and event.event_class == plain.events[0].event_class
     assert [sample for sample, *_ in result.applied[1:]] == [699]
 
-    # with the flat top still to come, the energy is left open
+    # with the flat top still to come, the energy takes the trapezoid of the apply sample
     late = replace(cfg, peak_delay=200, pileup_guard=8)
     waiting = ChannelModel(0, code, over_range, valid, acq, late, commits=[Commit(640, late, timeout=700)]).run()
-    assert waiting.events[0].forced and waiting.events[0].report == 699
-    assert any("flat-top" in note for note in waiting.undecided)
+    (event,) = waiting.events
+    assert event.forced and event.report == 699 and not waiting.undecided
+    assert event.energy == shaping.energy(waiting.trap[699], waiting.trap[599], late.energy_shift) != plain.events[0].energy
+    # a new PEAK_DELAY that points at the apply sample does not move it back
+    pointing = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, replace(cfg, peak_delay=99), timeout=700)]).run()
+    assert pointing.events[0].energy == plain.events[0].energy
