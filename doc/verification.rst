@@ -373,6 +373,16 @@ stream bit for bit and checks the test's targets.
        its flat-top sample and closed after it, each against the model's
        energy rule for an early report
      - commit time-out with an event awaiting its report
+   * - ``time_set_block_start``
+     - four TIME_SET loads while stopped, each setting the count back by 1, 2
+       or 3 samples onto the block that started right after a block ended,
+       the last followed 4 samples later by a second load, each on a channel
+       with saturated samples between the block end and the load, a pedestal
+       step just before and a pulse just after
+     - the event energies against the model, and BASELINE latched in the
+       middle of the block that starts at each load against the model's
+       delayed block result
+     - baseline blocks across a load
    * - ``config_upset_under_traffic``
      - one bit of one copy upset at a time under traffic, in the shadow
        NORMAL_DEADTIME, SHARE and CH_THR(9) before a COMMIT, in the pending

@@ -398,6 +398,48 @@ def check_fairness(run, failures):
                               f"{read['flux']} - {read['lost']} != {read['sent']}")
 
 
+# A BASELINE read returns the value latched by the last FLUX read of its
+# channel. The sample of the baseline in use at the latch cycle is taken with
+# this many samples of slack before it.
+BASELINE_LATCH_SLACK = 3
+BASELINE_OFFSET = 0x2C
+FLUX_OFFSET = 0x00
+
+
+def check_baseline_reads(run, expected, failures):
+    """Each BASELINE read against the model's baseline at its group's latch."""
+    if expected is None:
+        failures.error("no model prediction, so the BASELINE reads are unchecked")
+        return
+    epoch = last_epoch(expected)
+    latched = {}
+    checked = 0
+    for cycle, kind, fields in run.inputs:
+        if kind != "APBR" or cycle < run.last_release or fields[-1] != "0":
+            continue
+        address = int(fields[0], 16)
+        if not 0x400 <= address < 0x800:
+            continue
+        channel, offset = (address - 0x400) >> 6, address & 0x3F
+        if offset == FLUX_OFFSET:
+            latched[channel] = cycle - 3
+        elif offset == BASELINE_OFFSET:
+            if channel not in latched:
+                failures.error(f"BASELINE({channel}) read at cycle {cycle} before any FLUX read of its channel")
+                continue
+            sample = epoch.timeline.sample_at(latched[channel])
+            baseline = epoch.channels[channel].baseline
+            allowed = {int(value) for value in baseline[max(sample - BASELINE_LATCH_SLACK, 0) : sample + 1]}
+            seen = int(fields[1], 16) & 0xFFFF
+            seen -= (1 << 16) if seen >> 15 else 0
+            checked += 1
+            if seen not in allowed:
+                failures.mismatch(cycle, f"BASELINE({channel}) in {sorted(allowed)}", seen)
+    if not checked:
+        failures.error("the test read no BASELINE")
+    print(f"baseline: {checked} reads checked")
+
+
 TARGETS = {
     "flare_200k": ("loss", "live"),
     "flare_200k_short": ("loss", "live"),
@@ -405,6 +447,7 @@ TARGETS = {
     "pileup_132k_short": ("pileup",),
     "fairness_quarter": ("fairness",),
     "fairness_quarter_short": ("fairness",),
+    "time_set_block_start": ("baseline",),
 }
 
 
@@ -436,6 +479,8 @@ def main(argv=None):
         check_pileup(run, failures)
     if "fairness" in targets:
         check_fairness(run, failures)
+    if "baseline" in targets:
+        check_baseline_reads(run, expected, failures)
 
     events = len(run.events())
     if failures.count:

@@ -43,11 +43,16 @@ class Plan:
             lanes=adc.LaneOptions(skew=tuple(skew), gaps=tuple(gaps)),
         )
         self.steps = []
+        self.saturations = []
         self.params = {}
 
     def step(self, channel, start, end, level):
         """Shift one channel's input by level, as a baseline upset does."""
         self.steps.append((channel, int(start), int(end), int(level)))
+
+    def saturate(self, channel, period):
+        """Set the over-range bit of one sample of one channel."""
+        self.saturations.append((channel, int(period)))
 
     def write(self, out, seed):
         os.makedirs(out, exist_ok=True)
@@ -56,6 +61,8 @@ class Plan:
             shifted = stim.codes[channel, start:end].astype(int) + level
             stim.over_range[channel, start:end] |= shifted > adc.FULL_SCALE
             stim.codes[channel, start:end] = shifted.clip(0, adc.FULL_SCALE)
+        for channel, period in self.saturations:
+            stim.over_range[channel, period] = True
         adc.write_stimulus(stim, out)
         for key, value in adc.lane_params(self.config.lanes).items():
             self.params.setdefault(key, value)
@@ -566,6 +573,34 @@ def commit_forced_report_energy(seed):
             plan.step(channel, start, start + high, 1000)
             start -= period
     plan.params.update({"commit_at": commit_at, "forced_at": forced_at})
+    return plan
+
+
+def time_set_block_start(seed):
+    # Four TIME_SET cases while stopped, each on its own channel: a load that
+    # sets the count back by 1, 2 and 3 samples onto the block that started
+    # right after a block ended, and one back by 2 followed 4 samples later by
+    # a second load back onto the same block start. 8-sample blocks. Each
+    # channel has saturated samples between the block end and the load, a
+    # pedestal step 28 samples before the load so that each block's result
+    # differs from the one before, and a pulse 12 samples after the load.
+    # Sample n is file period n + LOCK_PERIOD, with the reset released at
+    # phase 0 and no lane skew, and the count equals n until the first load.
+    lock_period = 7
+    cases = [(3, 8001, 1), (7, 11003, 2), (11, 14006, 3), (15, 17000, 2)]
+    index_offset = 0
+    plan = Plan(20000, pulses=[(channel, start + 12 + lock_period + 0.5, 1500.0) for channel, start, _ in cases])
+    for number, (channel, start, back) in enumerate(cases):
+        value = start - index_offset - back
+        if value % 8 or (value - 1) % 8 != 7:
+            raise ValueError(f"case {number}: load value {value} is not a block start after a block end")
+        for sample in range(start - back, start):
+            plan.saturate(channel, sample + lock_period)
+        plan.step(channel, start - 28 + lock_period, 20000, 200)
+        plan.params.update({f"load_at_{number}": start, f"load_value_{number}": value, f"channel_{number}": channel})
+        index_offset = start - value
+    plan.params.update({"cases": len(cases), "second_load_at": 17004, "second_load_value": 17000 - index_offset,
+                        "lock_period": lock_period})
     return plan
 
 TESTS = {

@@ -45,6 +45,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "ecc_errors_under_traffic.svh"
 `include "config_upset_under_traffic.svh"
 `include "commit_forced_report_energy.svh"
+`include "time_set_block_start.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -106,6 +107,7 @@ bit test_claimed;
 `HDQ_TEST(ecc_errors_under_traffic, ecc_errors_under_traffic)
 `HDQ_TEST(config_upset_under_traffic, config_upset_under_traffic)
 `HDQ_TEST(commit_forced_report_energy, commit_forced_report_energy)
+`HDQ_TEST(time_set_block_start, time_set_block_start)
 
 `undef HDQ_TEST
 

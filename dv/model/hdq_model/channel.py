@@ -69,7 +69,6 @@ class ChannelResult:
     y: np.ndarray
     baseline: np.ndarray
     applied: list
-    doubts: list = field(default_factory=list)
     qualified: np.ndarray | None = None
     undecided: list = field(default_factory=list)
 
@@ -138,7 +137,7 @@ def _first_run(flags: np.ndarray, positions, start: int, need: int, carry: int):
 
 
 class ChannelModel:
-    def __init__(self, channel, code, over_range, valid, acq, config: ChannelConfig, commits=(), pad: int = 0, loads=(), relocks=(), merge_at_load=False):
+    def __init__(self, channel, code, over_range, valid, acq, config: ChannelConfig, commits=(), pad: int = 0, loads=(), relocks=()):
         self.channel = channel
         code = np.asarray(code, dtype=np.int64)
         over_range = np.asarray(over_range, dtype=bool)
@@ -184,11 +183,11 @@ class ChannelModel:
         self.zero = 0
         self.origin = 0
         self.rejected: set[int] = set()
-        self.doubts: list[str] = []
+        # last samples of the blocks around TIME_SET loads, and the b each
+        # block would use but for a load that delayed a result
+        self.block_ends: dict[int, int] = {}
+        self.patched: dict[int, int] = {}
         self.undecided: list[str] = []
-        # the other reading of a load on a block end: the ended block runs on
-        # to the next multiple and is rejected with those samples
-        self.merge_at_load = merge_at_load
         self.pending = None
         self.scheduled = None
         self.tcfg = config
@@ -610,20 +609,62 @@ class ChannelModel:
         last = self._block_of(sample - 1)
         aligned = self._start(last + 1) == sample
         start = sample + (-value) % size
-        if aligned and start != sample and not self.merge_at_load:
+        # last samples of the blocks whose results are not in use yet, on the old grid
+        ends = {block: self.block_ends.get(block, self._start(block + 1) - 1) for block in range(last - 2, last)}
+        first_new = last + 1
+        if aligned and start != sample:
             # the samples up to the next multiple form a block with no start
-            self.doubts.append(f"channel {self.channel}: TIME_SET at sample {sample} lands on a block end with a count that is not a multiple")
+            ends[last] = sample - 1
             self.rejected.add(last + 1)
             self.origin = start - (last + 2) * size
+            first_new = last + 2
         elif not aligned or start != sample:
             self.rejected.add(last)
             self.origin = start - (last + 1) * size
+        else:
+            ends[last] = sample - 1
+        for block in range(last, first_new):
+            ends.setdefault(block, start - 1)
         done = self._block_of(sample)
         if self.mode == "normal" and done > self.decided:
             # a block cut short at the load ends here
             self._decide(self.decided, np.zeros(done - self.decided, dtype=bool), commit=True)
         if self.mode == "reacq":
             self._plan_reacquisition(self.unsettled[-1][0])
+        else:
+            self._delay_results(ends, first_new)
+
+    def _delay_results(self, ends: dict, first_new: int) -> None:
+        """Use each block's result from the first block start 2^B + 1 or more periods after its last sample.
+
+        Without a load that is block j + 2, which is where the block decisions
+        put it, so only the blocks just before a load can move. `ends` holds
+        the last sample of each of them, and `first_new` is the first block
+        of the new grid.
+        """
+        size = self.size
+        self.block_ends.update(ends)
+        uses = {}
+        for block, end in ends.items():
+            if block + 2 < first_new:
+                continue
+            use = first_new
+            while self._start(use) < end + size + 1:
+                use += 1
+            uses[block] = use
+        if not uses:
+            return
+        for block in range(first_new, max(uses.values()) + 1):
+            taken = [other for other, use in uses.items() if use <= block]
+            source = max(taken) if taken else None
+            if source == block - 2:
+                continue
+            if block not in self.patched:
+                self.patched[block] = int(self.b_after[block])
+            if source is None:
+                self.b_after[block] = self.b_after[first_new - 1]
+            else:
+                self.b_after[block] = self.patched.get(source + 2, self.b_after[source + 2])
 
     def _keep_reacquired(self, sample: int) -> None:
         """Move the blocks accepted before a load into the window and plan the rest from the load."""
@@ -716,10 +757,6 @@ class ChannelModel:
                 limits.append(self._start(self.j8 + 1))
             if self.loads:
                 limits.append(self.loads[0][0])
-                at, value = self.loads[0]
-                ending = self._block_of(at - 1)
-                if self.merge_at_load and pos < at and self._start(ending + 1) == at and value % self.size:
-                    self.rejected.add(ending)
             if self.relocks:
                 limits.append(self.relocks[0])
             boundary = min(limits)
@@ -857,7 +894,6 @@ class ChannelModel:
             y=self.y,
             baseline=self.b_used,
             applied=self.applied,
-            doubts=self.doubts,
             qualified=np.array(self.open_qualified, dtype=np.int64),
             undecided=self.undecided,
         )

@@ -259,20 +259,6 @@ class TimeScale:
 
 def _run_channel(arguments) -> ChannelResult:
     result = ChannelModel(*arguments).run()
-    result.baseline_other = None
-    if result.doubts:
-        # A doubt that changes no event and no live sample is no doubt. The
-        # baseline may still differ for a few blocks, so the engineering
-        # check takes either reading.
-        other = ChannelModel(*arguments, merge_at_load=True).run()
-        same = (
-            [vars(event) for event in other.events] == [vars(event) for event in result.events]
-            and np.array_equal(other.live, result.live)
-            and np.array_equal(other.opens, result.opens)
-        )
-        if same:
-            result.doubts = []
-            result.baseline_other = ((other.baseline + 8) >> 4).astype(np.int16)
     # keep what the checks use, so that the workers return little
     result.y = result.trap = None
     result.baseline = ((result.baseline + 8) >> 4).astype(np.int16)
@@ -665,7 +651,6 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         results = [_run_channel(job) for job in jobs]
     for result in results:
         result.valid = valid[result.channel]
-        notes += [f"{doubt}, and the two readings of such a load predict differently" for doubt in result.doubts]
         notes += result.undecided
 
     reports = [report for report in _reports(results, timeline, system_changes, scale, samples, notes) if report.cycle < stop]
@@ -1189,9 +1174,6 @@ def _check_engineering(expected: Expected, observed, mismatches, test, seed):
                 mismatches.append(Mismatch(test, seed, first, f"engineering LIVE({channel})", (int(live[channel][lo_sample]), int(live[channel][hi_sample])), seen["live"]))
             used = expected.channels[channel].baseline
             values = set(used[max(lo_sample, 0) : hi_sample + 1].tolist())
-            other = getattr(expected.channels[channel], "baseline_other", None)
-            if other is not None:
-                values |= set(other[max(lo_sample, 0) : hi_sample + 1].tolist())
             if fields["baselines"][channel] not in values:
                 mismatches.append(Mismatch(test, seed, first, f"engineering BASELINE({channel})", sorted(values), fields["baselines"][channel]))
         # the free list also holds the entries of events staged or dequeued ahead

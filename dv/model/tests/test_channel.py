@@ -17,6 +17,9 @@ def reference_channel(code, over_range, valid, acq, cfg, loads=()):
 
     Blocks run from one sample whose counter value is a multiple of the block
     size to the next, and `loads` lists the TIME_SET loads as (sample, value).
+    A load ends the block in progress, and the samples after it up to the next
+    multiple belong to no block. The result of a block is used from the first
+    block start 2^B + 1 or more samples after its last sample.
     """
     samples = len(code)
     corrected = adc.FULL_SCALE - code if cfg.invert else code
@@ -26,7 +29,8 @@ def reference_channel(code, over_range, valid, acq, cfg, loads=()):
     width = 1 << cfg.fast_shift
 
     b = 0
-    b_after = {}
+    b_used = 0
+    pending = []  # (last sample, b after the block, whether it settles the channel)
     window = []
     reacquiring = True
     recovery = False
@@ -36,11 +40,9 @@ def reference_channel(code, over_range, valid, acq, cfg, loads=()):
     block_ok = True
     loaded = dict(loads)
     count = 0
-    block = -1
     block_first = 0
     block_length = 0
     block_jump = False
-    settle_block = None
 
     restart_f = 0
     last_report = -1
@@ -64,15 +66,16 @@ def reference_channel(code, over_range, valid, acq, cfg, loads=()):
     for n in range(samples):
         if n in loaded:
             count = loaded[n]
-            block_jump = block_jump or n > 0
+            # samples up to the next multiple belong to no block
+            block_first, block_length, block_jump = n, 0, True
         if count % size == 0:
-            block += 1
             block_first, block_length, block_jump = n, 0, False
-            if block == settle_block:
-                settled_from = n
+            while pending and pending[0][0] + size + 1 <= n:
+                _, b_used, settles = pending.pop(0)
+                if settles:
+                    settled_from = n
         block_length += 1
         count += 1
-        b_used = b_after.get(block - 2, 0)
         if n and valid[n] and not valid[n - 1]:
             # the filters restart at the first valid sample after a gap
             restart_f = n
@@ -155,8 +158,9 @@ def reference_channel(code, over_range, valid, acq, cfg, loads=()):
 
         mask_ok = valid[n] and (not (sat[n] or holdoff) if reacquiring else not gate)
         block_ok = block_ok and mask_ok
-        if (loaded.get(n + 1, count)) % size == 0:
+        if n + 1 in loaded or count % size == 0:
             accepted = block_ok and block_first >= accept_from and block_length == size and not block_jump
+            settles = False
             if accepted:
                 window.append(int(x[block_first : block_first + size].sum()))
                 window = window[-8:]
@@ -165,7 +169,7 @@ def reference_channel(code, over_range, valid, acq, cfg, loads=()):
                     if len(window) == 8:
                         reacquiring = False
                         b = target
-                        settle_block = block + 2
+                        settles = True
                 elif recovery:
                     step = target - b
                     if abs(step) <= cfg.baseline_slew:
@@ -174,14 +178,14 @@ def reference_channel(code, over_range, valid, acq, cfg, loads=()):
                         b += cfg.baseline_slew if step > 0 else -cfg.baseline_slew
                 else:
                     b = target
-            b_after[block] = b
+            pending.append((n, b, settles))
             block_ok = True
 
         if forced_now:
             window = []
             reacquiring = True
             settled_from = NEVER
-            settle_block = None
+            pending = [(end, value, False) for end, value, _ in pending]
             accept_from = n + 1
 
     return events, opens, live, y, crossings
@@ -258,7 +262,7 @@ def test_channel_blocks_follow_time_loads(loads):
     assert not np.array_equal(result.y, plain.y)
 
 
-def test_load_on_a_block_end_has_two_readings():
+def test_load_on_a_block_end_ends_that_block():
     record = stimulus(3, 9000, rate=10e3)
     code, over_range = record.codes[0].astype(np.int64), record.over_range[0]
     valid = np.ones(record.samples, dtype=bool)
@@ -266,15 +270,30 @@ def test_load_on_a_block_end_has_two_readings():
     cfg = config.ChannelConfig(pz_m=67)
     # 16-sample blocks from 0, so 3008 ends a block and 5 is not a multiple
     loads = ((3008, 5),)
-
-    merged = ChannelModel(0, code, over_range, valid, acq, cfg, loads=loads, merge_at_load=True).run()
+    result = ChannelModel(0, code, over_range, valid, acq, cfg, loads=loads).run()
     events, _, live, y, _ = reference_channel(code, over_range, valid, acq, cfg, loads)
-    assert [(e.open, e.qualified, e.close, e.close_last, e.forced, e.saturated) for e in merged.events] == events
-    assert np.array_equal(merged.y, y) and np.array_equal(merged.live, live)
+    assert [(e.open, e.qualified, e.close, e.close_last, e.forced, e.saturated) for e in result.events] == events
+    assert np.array_equal(result.y, y) and np.array_equal(result.live, live)
 
-    split = ChannelModel(0, code, over_range, valid, acq, cfg, loads=loads).run()
-    assert split.doubts and not merged.doubts
-    assert not np.array_equal(split.baseline, merged.baseline)
+
+def test_load_back_onto_a_block_start_delays_the_result():
+    # A step in the input makes each block's result differ from the one
+    # before. 8-sample blocks: 3007 ends a block, and a load at 3009, 3010 or
+    # 3011 gives it the count of 3008 again, so the new block starts at the
+    # load and the result of the block ending at 3007 is used from 3017 or
+    # later instead of 3009 (or 3010, 3011 for a second load close behind).
+    code = np.full(6000, 1000, dtype=np.int64) + (np.arange(6000) % 3)
+    code[2990:] += 40
+    over_range = np.zeros(6000, dtype=bool)
+    valid = np.ones(6000, dtype=bool)
+    acq = np.ones(6000, dtype=bool)
+    cfg = config.ChannelConfig(baseline_shift=3, thr_lo=10000, thr_hi=12000)
+    for loads in (((3009, 3008),), ((3010, 3008),), ((3011, 3008),), ((3009, 3008), (3013, 3008))):
+        result = ChannelModel(0, code, over_range, valid, acq, cfg, loads=loads).run()
+        _, _, live, y, _ = reference_channel(code, over_range, valid, acq, cfg, loads)
+        assert np.array_equal(result.y, y) and np.array_equal(result.live, live), loads
+    plain = ChannelModel(0, code, over_range, valid, acq, cfg).run()
+    assert not np.array_equal(result.y, plain.y)
 
 
 def square_record(samples, pulses, level=1000):
