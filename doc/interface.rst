@@ -909,6 +909,11 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 * A channel that has found no idle sample 131,072 sample periods (524,288
   cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
   the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
+  Exactly, with ``C`` the port cycle in which the COMMIT access completes, a
+  channel still pending after its status of port cycle ``C + 524,288`` (an
+  idle status in that cycle still applies the set normally) takes it by force
+  at its first sample ``a`` whose trigger status leaves in port cycle
+  ``C + 524,292`` or later, that is ``M(a) + s + 18 >= C + 524,292``.
   An event awaiting its report, open or already closed, is reported at once
   with FORCED, with the forced apply's sample ``a`` as its report point,
   because its flat-top sample may not have come yet. The report is classified
