@@ -52,11 +52,12 @@ class ChannelEvent:
 
 @dataclass
 class Commit:
-    """A pending set: first sample whose status may take it, and the sample of the forced apply."""
+    """A pending set: first sample whose status may take it, the sample after the forced apply's, and the last sample that may take it idle."""
 
     sample: int
     config: ChannelConfig
     timeout: int = NEVER
+    last_idle: int = NEVER
 
 
 @dataclass
@@ -445,7 +446,7 @@ class ChannelModel:
         breaks = np.flatnonzero(~valid | self.sat[pos:stop] | above)
         end = pos + int(breaks[0]) if len(breaks) else stop
         landing = None
-        if self.pending is not None and max(pos, self.pending.sample) < end:
+        if self.pending is not None and max(pos, self.pending.sample) < end and max(pos, self.pending.sample) <= self.pending.last_idle:
             landing = max(pos, self.pending.sample)
             end = landing + 1
         self.b_after[first + 2 : last + 3] = saved
@@ -526,7 +527,7 @@ class ChannelModel:
                         idle_at = np.flatnonzero(valid & ~above & ~holdoff)
                     frm = max(i, self.dead_end - pos, self.pending.sample - pos, self.last_report + 1 - pos)
                     k = np.searchsorted(idle_at, frm)
-                    if k < len(idle_at):
+                    if k < len(idle_at) and pos + int(idle_at[k]) <= self.pending.last_idle:
                         stops.append((int(idle_at[k]), "land"))
                 if stops:
                     at, reason = min(stops)

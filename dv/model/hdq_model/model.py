@@ -33,7 +33,11 @@ VETO_MASK_CYCLE = 22  # CPD_MASK and ENABLE of a CPD open at M(q) + 22, q the la
 VETO_ACTION_CYCLE = 31  # exemption and VETO.ACTION at M(R) + slot + 31
 COMMIT_STATUS_DELAY = 18  # trigger status of sample n at M(n) + slot + 18
 COMMIT_FIRST_STATUS = 2  # first status cycle that may take a set, after the COMMIT completes
-COMMIT_TIMEOUT_SAMPLES = 131_072
+# A channel still pending after its status of cycle C + COMMIT_IDLE_LIMIT, C
+# the COMMIT's completion, is forced at its first sample whose status comes
+# at C + COMMIT_FORCE_STATUS or later.
+COMMIT_IDLE_LIMIT = 524_288
+COMMIT_FORCE_STATUS = 524_292
 SYSTEM_SETTING_DELAY = 1
 ADMISSION_SETTING_DELAY = 2
 TIME_SET_DELAY = 2  # the load lands on the first period starting this many edges after the CMD write
@@ -310,8 +314,11 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> A
                 settings = registers.settings()
                 commit_cycles.append(access.cycle)
                 for channel in range(NUM_CHANNELS):
-                    first = timeline.first_starting_at(access.cycle + COMMIT_FIRST_STATUS - COMMIT_STATUS_DELAY - channel % NUM_SLOTS)
-                    channel_commits[channel].append(Commit(first, settings.channels[channel], first + COMMIT_TIMEOUT_SAMPLES))
+                    status = access.cycle - COMMIT_STATUS_DELAY - channel % NUM_SLOTS
+                    first = timeline.first_starting_at(status + COMMIT_FIRST_STATUS)
+                    forced = timeline.first_starting_at(status + COMMIT_FORCE_STATUS)
+                    last_idle = timeline.first_starting_at(status + COMMIT_IDLE_LIMIT + 1) - 1
+                    channel_commits[channel].append(Commit(first, settings.channels[channel], forced + 1, last_idle))
                 system_changes.append((access.cycle + SYSTEM_SETTING_DELAY, settings.system))
         elif access.address == config.REG_CTRL:
             ctrl = config.merge_bytes(ctrl, access.data, access.strobe)

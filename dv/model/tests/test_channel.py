@@ -296,6 +296,18 @@ def test_load_back_onto_a_block_start_delays_the_result():
     assert not np.array_equal(result.y, plain.y)
 
 
+def test_no_idle_take_after_the_idle_limit():
+    # the report point is 840, so 841 is the first idle sample
+    code, over_range, valid, acq = square_record(1500, [(600, 30)])
+    cfg = replace(SQUARE, peak_delay=40, pileup_guard=200)
+    taken = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, cfg, timeout=843, last_idle=841)]).run()
+    assert [(sample, forced) for sample, _, _, forced in taken.applied[1:]] == [(841, False)]
+    # idle at 841, but past the last sample that may take the set idle
+    forced = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, cfg, timeout=843, last_idle=840)]).run()
+    assert [(sample, forced) for sample, _, _, forced in forced.applied[1:]] == [(842, True)]
+    assert not forced.events[0].forced
+
+
 def square_record(samples, pulses, level=1000):
     code = np.full(samples, 1000, dtype=np.int64)
     for start, length in pulses:
