@@ -357,7 +357,8 @@ stream bit for bit and checks the test's targets.
      - engineering period
    * - ``ecc_errors_under_traffic``
      - bits flipped in the RAM models' storage under traffic with a random
-       sink: single errors in a data, a link and a free-list word, a double
+       sink: single errors in a data and a free-list word, then in both words
+       of one dequeue (data and link), a double
        error in the data word of a resident event, and double errors in a
        link and a free-list word read while the stream is stalled
      - ERROR_COUNTS, IRQ_STATUS and ``irq`` after each, exactly one LOST for

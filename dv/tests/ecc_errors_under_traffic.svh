@@ -80,16 +80,24 @@ task automatic test_ecc_errors_under_traffic();
   expect_error_counts("after a free-list single error", 2, 0);
   expect_irq_and_clear("after a free-list single error", IrqSingleError);
 
-  // a link word is read only where a list holds a backlog
+  // A link word is read only where a list holds a backlog. The data and link
+  // words of one dequeue both hold a single error, which counts two.
   wait_sample(param("single_link_stall"));
   sink_never_ready();
   wait_sample(param("single_link"));
   arm_ram_flip(RamLink, 1);
+  arm_ram_flip(RamData, 1);
   sink_random(60);
   wait_consumed(RamLink, 1, 100_000);
+  wait_consumed(RamData, 2, 100_000);
+  if (ram_consumed_cycle[RamData] > ram_consumed_cycle[RamLink] + 4 ||
+      ram_consumed_cycle[RamLink] > ram_consumed_cycle[RamData] + 4) begin
+    note($sformatf("the data and link flips were read at cycles %0d and %0d, in two dequeues",
+                   ram_consumed_cycle[RamData], ram_consumed_cycle[RamLink]));
+  end
   wait_cycles(8);
-  expect_error_counts("after a link single error", 3, 0);
-  expect_irq_and_clear("after a link single error", IrqSingleError);
+  expect_error_counts("after single errors in a data and a link word", 4, 0);
+  expect_irq_and_clear("after single errors in a data and a link word", IrqSingleError);
   read_all_groups();
 
   // A double error in the data word of the lone event of a channel, held in
@@ -104,9 +112,9 @@ task automatic test_ecc_errors_under_traffic();
   flip_last_written(RamData, 2);
   wait_sample(param("data_resume"));
   sink_random(60);
-  wait_consumed(RamData, 2, 200_000);
+  wait_consumed(RamData, 3, 200_000);
   wait_cycles(8);
-  expect_error_counts("after a data double error", 3, 1);
+  expect_error_counts("after a data double error", 4, 1);
   expect_irq_and_clear("after a data double error", IrqDoubleError);
   wait_stream_idle(64, 100_000);
   read_group(int'(param("data_channel")), flux, lost, sent, resident);
@@ -129,7 +137,7 @@ task automatic test_ecc_errors_under_traffic();
   end
   if (ram_consumed_count[RamLink] < 2) fail("no link word was read after eight packets");
   wait_cycles(FlushQuietCycles + 8);
-  expect_error_counts("after a link double error", 3, 2);
+  expect_error_counts("after a link double error", 4, 2);
   expect_irq_and_clear("after a link double error", IrqDoubleError);
   wait_rebuilt("link double error");
   expect_emptied("link double error");
@@ -144,7 +152,7 @@ task automatic test_ecc_errors_under_traffic();
   arm_ram_flip(RamFree, 2);
   wait_consumed(RamFree, 2, 4 * (param("free_target") - param("free_arm") + 2000));
   wait_cycles(FlushQuietCycles + 8);
-  expect_error_counts("after a free-list double error", 3, 3);
+  expect_error_counts("after a free-list double error", 4, 3);
   expect_irq_and_clear("after a free-list double error", IrqDoubleError);
   wait_rebuilt("free-list double error");
   expect_emptied("free-list double error");
@@ -155,6 +163,6 @@ task automatic test_ecc_errors_under_traffic();
   read_all_groups();
   wait_sample(param("end") - 500);
   stop_acquisition();
-  expect_error_counts("at the end", 3, 3);
+  expect_error_counts("at the end", 4, 3);
   if (irq !== 1'b0) fail("irq set at the end with no error pending");
 endtask
