@@ -433,3 +433,42 @@ def test_veto_takes_its_settings_at_fixed_cycles(tmp_path):
     own = vetoed_with(pairs + [(edge(q5b) + model.VETO_MASK_CYCLE, cpd), (edge(q9 - 5), 1 << 9), (exempt_cycle, 0)])
     assert edge(q9 - 5) > edge(reports[5, 6000].report) + model.VETO_ACTION_CYCLE
     assert own == {(5, 4000): True, (15, 4020): False, (15, 5700): False, (5, 6000): True, (9, 7000): True, (15, 7010): True}
+
+
+def test_buffer_errors_take_their_events(tmp_path):
+    # the three events leave 40 cycles after admission, so each is resident for a while
+    write_run(tmp_path)
+    plain = run_model(tmp_path, workers=1)
+    first, second = plain.admitted[5]
+    # a double error in the data word written 5 cycles after the first event's admission loses it alone
+    read = first.cycle + 20
+    data = f"{first.cycle + 10} ECC data 2 17 {first.cycle + 5}\n{read} ECC_READ data 17\n"
+    write_run(tmp_path, data)
+    write_packets(tmp_path, [line for line in stream_from(plain) if line[0] != first.cycle + 40])
+    lost = run_model(tmp_path, workers=1)
+    assert [r.event.open for r in lost.admitted[5]] == [second.event.open]
+    assert (read, 5, 1) in lost.flush_losses and lost.ecc_counts == [(read, 2)]
+    assert compare(lost, read_packet_log(tmp_path / "packets.log")) == []
+    # the stream that still sends it shows an extra event
+    write_packets(tmp_path, stream_from(plain))
+    assert compare(lost, read_packet_log(tmp_path / "packets.log"))
+
+    # a flip that is never read is no prediction
+    write_run(tmp_path, f"{first.cycle + 10} ECC data 2 17 {first.cycle + 5}\n")
+    assert any("never read" in note for note in run_model(tmp_path, workers=1).notes)
+
+    # A double error in a link word empties the buffer at its read, with the
+    # stream quiet and the buffer back by the STATUS read after it.
+    read = second.cycle + 10
+    status = f"{read + 200} APBR 014 00000005 0\n"
+    link = f"{read} ECC link 2 40\n{read} ECC_READ link 40\n{read} STREAM 0 00000000\n{read + 16} STREAM 0 00000000\n"
+    write_run(tmp_path, link + status)
+    write_packets(tmp_path, [line for line in stream_from(plain) if line[1] < read])
+    flushed = run_model(tmp_path, workers=1)
+    assert [r.event.open for r in flushed.admitted[5]] == [first.event.open]
+    assert (read, 5, 1) in flushed.flush_losses and not flushed.notes
+    assert compare(flushed, read_packet_log(tmp_path / "packets.log")) == []
+    # an event packet that moves while the flush acts leaves the prediction open
+    moved = link.replace(f"{read + 16} STREAM 0 00000000", f"{read + 16} STREAM 1 8a000000")
+    write_run(tmp_path, moved + status)
+    assert any("stream changed" in note for note in run_model(tmp_path, workers=1).notes)
