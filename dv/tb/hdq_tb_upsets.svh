@@ -57,7 +57,8 @@ function automatic void ram_flip(input int ram, input int unsigned addr, input i
 endfunction
 
 function automatic void log_stream_state(input longint unsigned edge_index);
-  if (u_sink.words.size() > 0) $fdisplay(inputs_log, "%0d STREAM 1 %08h", edge_index, u_sink.words[0]);
+  if (u_sink.words.size() > 0)
+    $fdisplay(inputs_log, "%0d STREAM 1 %08h", edge_index, u_sink.words[0]);
   else if (tvalid === 1'b1) $fdisplay(inputs_log, "%0d STREAM 1 %08h", edge_index, tdata);
   else $fdisplay(inputs_log, "%0d STREAM 0 00000000", edge_index);
 endfunction
@@ -69,8 +70,8 @@ function automatic void ram_port(input int ram, input logic ce, input logic we,
   if (!rst_n || ce !== 1'b1) return;
   if (we) begin
     if (ram_watching[ram] && addr == ram_watch_addr[ram]) begin
-      fail($sformatf("the %s word at %0d was written again before it was read", ram_names[ram],
-                     addr));
+      fail($sformatf("the %s word at %0d was written again before it was read", ram_names[ram], addr
+           ));
       ram_watching[ram] = 1'b0;
     end
     ram_write_cycle[ram] = cycle;
@@ -123,10 +124,10 @@ task automatic flip_last_written(input int ram, input int bits);
   @(negedge clk);
   ram_flip(ram, ram_write_addr[ram], bits);
   ram_armed_bits[ram] = bits;
-  ram_watching[ram] = 1'b1;
+  ram_watching[ram]   = 1'b1;
   ram_watch_addr[ram] = ram_write_addr[ram];
-  $fdisplay(inputs_log, "%0d ECC %s %0d %0d %0d", cycle, ram_names[ram], bits,
-            ram_write_addr[ram], ram_write_cycle[ram]);
+  $fdisplay(inputs_log, "%0d ECC %s %0d %0d %0d", cycle, ram_names[ram], bits, ram_write_addr[ram],
+            ram_write_cycle[ram]);
 endtask
 
 // Wait until the last flip of a RAM has been read, the count-th read of a flip on it.
@@ -155,9 +156,15 @@ localparam int UpsetPendingThreshold9 = 4;
 localparam int UpsetActiveChannel9 = 5;
 localparam int UpsetActiveSystem = 6;
 
-string upset_names[7] = '{"shadow NORMAL_DEADTIME", "shadow SHARE", "shadow CH_THR(9)",
-                          "pending NORMAL_DEADTIME", "pending CH_THR(9)", "active channel 9",
-                          "active system"};
+string upset_names[7] = '{
+    "shadow NORMAL_DEADTIME",
+    "shadow SHARE",
+    "shadow CH_THR(9)",
+    "pending NORMAL_DEADTIME",
+    "pending CH_THR(9)",
+    "active channel 9",
+    "active system"
+};
 
 // Flip one bit of one copy, half a cycle before an edge, as an upset of its flop.
 task automatic flip_config_copy(input int word, input int copy, input int bit_index);

@@ -45,8 +45,8 @@ task automatic test_commit_forced_report_energy();
     foreach (found[event_index]) if (event_forced(found[event_index].header)) forced++;
     expect_count($sformatf("FORCED events on channel %0d", ForcedEnergyChannels[index]), forced, 1);
     if (found.size() == 0 || !event_forced(found[found.size()-1].header)) begin
-      fail($sformatf("the last event of channel %0d is not the forced one",
-                     ForcedEnergyChannels[index]));
+      fail($sformatf(
+           "the last event of channel %0d is not the forced one", ForcedEnergyChannels[index]));
     end
   end
   read_all_groups();

@@ -34,7 +34,8 @@ task automatic expect_shadow(input addr_t addr, input logic [31:0] value);
   logic [31:0] seen;
   apb_read(addr, seen);
   if (seen !== value) begin
-    fail($sformatf("%s reads %08h with one copy upset, expected %08h", reg_name(addr), seen, value));
+    fail($sformatf("%s reads %08h with one copy upset, expected %08h", reg_name(addr), seen, value
+         ));
   end
 endtask
 

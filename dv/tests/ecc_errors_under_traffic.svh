@@ -11,8 +11,8 @@ endtask
 task automatic expect_irq_and_clear(input string when, input int bit_index);
   logic [31:0] value;
   apb_read(IRQ_STATUS, value);
-  expect_count($sformatf("IRQ_STATUS %s", when), value & ((1 << IrqSingleError) | (1 << IrqDoubleError)),
-               1 << bit_index);
+  expect_count($sformatf("IRQ_STATUS %s", when),
+               value & ((1 << IrqSingleError) | (1 << IrqDoubleError)), 1 << bit_index);
   expect_flag($sformatf("irq %s", when), irq, 1'b1);
   apb_write(IRQ_STATUS, 32'h1 << bit_index);
   wait_cycles(2);
@@ -92,8 +92,11 @@ task automatic test_ecc_errors_under_traffic();
   wait_consumed(RamData, 2, 100_000);
   if (ram_consumed_cycle[RamData] > ram_consumed_cycle[RamLink] + 4 ||
       ram_consumed_cycle[RamLink] > ram_consumed_cycle[RamData] + 4) begin
-    note($sformatf("the data and link flips were read at cycles %0d and %0d, in two dequeues",
-                   ram_consumed_cycle[RamData], ram_consumed_cycle[RamLink]));
+    note($sformatf(
+         "the data and link flips were read at cycles %0d and %0d, in two dequeues",
+         ram_consumed_cycle[RamData],
+         ram_consumed_cycle[RamLink]
+         ));
   end
   wait_cycles(8);
   expect_error_counts("after single errors in a data and a link word", 4, 0);

@@ -15,7 +15,7 @@ task automatic test_realign_skew_change();
   longint unsigned relock_cycle;
   int skew_now[NumLanes];
 
-  spacing = param("spacing");
+  spacing  = param("spacing");
   skew_now = '{0, 1, 0, 0};
   bring_up();
   set_all_thresholds(40, 64);

@@ -13,8 +13,8 @@ task automatic load_count_at(input longint at, input longint value);
   wait_edge(4 * at + LockEdge - 7);
   apb_write(CMD, TIME_SET);
   if (apb_last_cycle + 2 <= 4 * (at - 1) + LockEdge || apb_last_cycle + 2 > 4 * at + LockEdge) begin
-    fail($sformatf("TIME_SET completed at cycle %0d, which does not load at sample %0d",
-                   apb_last_cycle, at));
+    fail($sformatf(
+         "TIME_SET completed at cycle %0d, which does not load at sample %0d", apb_last_cycle, at));
   end
 endtask
 
@@ -25,8 +25,8 @@ task automatic read_baseline_at(input int channel, input longint sample);
   wait_edge(4 * sample + LockEdge - 1);
   apb_read(FLUX(channel), flux);
   apb_read(BASELINE(channel), baseline);
-  note($sformatf("BASELINE(%0d) %0d latched at sample %0d", channel, $signed(baseline[15:0]),
-                 sample));
+  note($sformatf("BASELINE(%0d) %0d latched at sample %0d", channel, $signed(baseline[15:0]), sample
+       ));
 endtask
 
 task automatic test_time_set_block_start();
@@ -72,7 +72,8 @@ task automatic test_time_set_block_start();
     stop_acquisition();
     wait_status(StatusStopped, 1'b1, 4_000);
     events_of(channel, found);
-    expect_count($sformatf("events of channel %0d after load %0d", channel, index), found.size(), 1);
+    expect_count($sformatf("events of channel %0d after load %0d", channel, index), found.size(),
+                 1);
   end
   read_all_groups();
 endtask
