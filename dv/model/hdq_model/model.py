@@ -351,12 +351,19 @@ def _system_at(changes, cycle, admission: bool = False):
 
 
 def _sink_word_cycles(inputs: logs.RunInputs, budget: int) -> float:
-    """Cycles per word that the sink and the budget allow at worst, for the drain bound."""
+    """Cycles per word that the sink and the budget allow at worst, for the drain bound.
+
+    A sink that stalls for good ends the drain, but one that stalls for a
+    while and runs again by the end only delays it, and the drain is counted
+    to the end of the run.
+    """
     worst = 1.0
-    for _, fields in inputs.sink:
+    for index, (_, fields) in enumerate(inputs.sink):
         mode = fields[0]
-        if mode == "never":
-            return float("inf")
+        if mode in ("never", "packets"):
+            if index == len(inputs.sink) - 1:
+                return float("inf")
+            continue
         if mode == "random":
             worst = max(worst, 100.0 / max(1, 100 - int(fields[1])))
         elif mode == "stalls":
