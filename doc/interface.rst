@@ -249,8 +249,11 @@ the target by at most ``FILTER.BASELINE_SLEW`` (in 1/16 counts). A recovery
 starts when a saturation hold-off ends and ends at the first accepted block
 whose step to the target is within the slew limit.
 
-The result of block ``j`` is used from the first sample of block ``j + 2`` on.
-The baseline-subtracted sample is
+The result of a block (its acceptance or rejection, with the ``b`` and the
+settling it leaves) is used from the first block start that comes
+``2^B + 1`` or more sample periods after the block's last sample, with the
+block's own ``B``. Without a TIME_SET load that is the first sample of block
+``j + 2`` for block ``j``. The baseline-subtracted sample is
 
 ``y = clip16(x - ((b + 8) >>> 4))``
 
@@ -270,11 +273,25 @@ After reset ``b`` is 0.
 
 ``BASELINE(n)`` reads the integer part ``(b + 8) >>> 4`` of the baseline in
 use, as a signed 16-bit value. After reacquisition the channel counts as
-settled, and the new ``b`` is used, from the first sample of block ``j8 + 2``,
-where ``j8`` is the eighth accepted block. A block uses the ``B`` and slew in
+settled, and the new ``b`` is used, from the block start at which the result
+of the eighth accepted block is first used. A block uses the ``B`` and slew in
 force at its first sample, and a block with an invalid sample, or one across
 which the sample index does not advance by one per sample (a TIME_SET load),
 is never accepted.
+
+Loads. Each sample's gate applies only to the block that summed the sample.
+A TIME_SET load can give a sample after the load the index of a sample before
+it, and the gate of the earlier sample still never marks a block that starts
+after the load. Example with ``B`` = 3: block ``0x40`` to ``0x47`` ends at
+sample period ``p``, periods ``p + 1`` and ``p + 2`` carry ``0x48`` and
+``0x49``, and a load makes period ``p + 3`` carry ``0x48`` again. The block
+started at ``p + 1`` is cut and never accepted. The new block ``0x48`` runs
+from ``p + 3`` to ``p + 10`` and is judged only on its own gates, however the
+gates of ``p + 1`` and ``p + 2`` turned out. The result of block ``0x40`` is
+used from ``p + 11`` (index ``0x50``), the first block start at or after
+``p + 9``, where without the load it would have been used from ``p + 9``. A
+second load before ``p + 11`` only changes which period holds the first block
+start at or after ``p + 9``.
 
 Shaping
 ~~~~~~~
@@ -900,18 +917,31 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   admission settings (MIN_RESERVE, SHARE, RAMP, LFSR_SEED) one cycle later. No channel applies a set in that cycle, so a
   channel idle then takes the new set at its next idle sample. LINK_BUDGET and BUDGET_BURST act at the next packet boundary.
 * A channel that has found no idle sample 131,072 sample periods (524,288
-  cycles) after the COMMIT takes the pending set by force. The forced apply's
-  sample ``m`` is the first sample under the new set. An open event is closed
-  there with FORCED (``c = m``, and sample ``m`` counts in its class) and
-  reported at once, with ``m`` as its report point, the trigger is CLOSED,
-  dead time and hold-off end, and the channel restarts. The constant-fraction
-  timing of such a report takes crossings up to ``m - 1``, and the pairing
-  stage counts the high gain's saturation up to ``m``.
-  The report of that forced event is classified and scaled with the new set
-  (its NORMAL_DEADTIME and ENERGY_SHIFT). An event already closed and
-  awaiting its report is reported at once with FORCED, with the forced apply's
-  sample as its report point, because its flat-top sample may not have come
-  yet. Its energy is then not defined.
+  cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
+  the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
+  Exactly, with ``C`` the port cycle in which the COMMIT access completes, a
+  channel still pending after its status of port cycle ``C + 524,288`` (an
+  idle status in that cycle still applies the set normally) takes it by force
+  at its first sample ``a`` whose trigger status leaves in port cycle
+  ``C + 524,292`` or later, that is ``M(a) + s + 18 >= C + 524,292``.
+  Sample ``a`` is the first sample under the new set. An event awaiting its
+  report, open or already closed, is reported at once with FORCED, with ``a``
+  as its report point, because its flat-top sample may not have come yet. An
+  open event is closed there (``c = a``, and sample ``a`` counts in its
+  class). The constant-fraction timing of such a report takes crossings up to
+  ``a - 1``, and the pairing stage counts the high gain's saturation up to
+  ``a``. The report is classified
+  and scaled with the new set (its NORMAL_DEADTIME and ENERGY_SHIFT), and its
+  energy is
+
+  ``E = clamp((T(min(a, o + PEAK_DELAY)) - T(o - 1)) >>> ENERGY_SHIFT, 0, 65535)``
+
+  with the difference taken modulo 2^40 as usual, ``PEAK_DELAY`` of the set
+  the event opened with and ``ENERGY_SHIFT`` of the new set. So an event
+  reported before its flat-top sample takes the trapezoid of sample ``a``,
+  and one reported after it keeps ``T(o + PEAK_DELAY)`` even when the new
+  set's ``PEAK_DELAY`` would point at ``a``. The restart comes after ``a``, so
+  ``T(a)`` is computed on the history before it.
   ``IRQ_STATUS.COMMIT_FORCED`` is set, and with the last channel
   ``COMMIT_DONE`` too. The bound is longer than any legal pulse and hold-off.
 * A second COMMIT while channels are pending copies the shadow again, marks
@@ -984,11 +1014,21 @@ for:
 
 Reads of write-only registers return 0.
 
+Reserved bits, the bits of a register that its field list below does not
+name, read as 0 and ignore writes. A write that sets them changes nothing in
+them and is not refused for them, and the range checks look at the named
+fields only. For example, writing ``0xFFFF_FFFF`` to ``IRQ_MASK`` sets bits
+8:0 and reads back ``0x0000_01FF``, and ``CH_TRIM`` reads its 14-bit field
+with bits 31:14 zero, not sign-extended. The rule covers every register of the
+map. ``BASELINE`` has no reserved bits, because its field is sign-extended to
+32 bits.
+
 Registers
 ---------
 
 Access: RO read-only, RW read-write, WO write-only, W1C write one to clear,
-SH shadowed read-write (acts through COMMIT). A status event sets its
+SH shadowed read-write (acts through COMMIT). Bits that a register's fields do
+not name are reserved (see APB access). A status event sets its
 ``IRQ_STATUS`` bit in the next cycle and ``irq`` one cycle later. An event in
 the cycle of a clearing write leaves the bit set.
 

@@ -184,10 +184,14 @@ stream bit for bit and checks the test's targets.
      - one NORMAL event a channel, baseline on the pedestal, LIVE
      - path from each lane to the stream
    * - ``frame_lock_phase``
-     - reset released at each of the four phases with lane 1 one cycle late
-     - one event a channel, energies rising with the channel, opens 400
-       samples apart
-     - review: slot not locked to the marker, one cycle of skew
+     - reset released at each of the four phases with lane 1 one cycle late,
+       and after three of the releases a lane skew change before the lock,
+       one of them after that lane's first marker
+     - every event against the model, ALIGN_ERROR from the lock on the lane
+       that moved after its marker, and on the others one event a channel,
+       energies rising with the channel, opens 400 samples apart
+     - review: slot not locked to the marker, one cycle of skew, skew change
+       before the first lock
    * - ``deadtime_extend``
      - three pulses on channel 3, the second inside the dead time
      - two events, the second is the third pulse, LIVE bound
@@ -307,10 +311,13 @@ stream bit for bit and checks the test's targets.
        throughout
      - review: flush with a packet on the stream
    * - ``realign_skew_change``
-     - lock with one lane late, two more lanes move late, REALIGN
-     - ALIGN_ERROR and its interrupt before REALIGN, cleared after, channels
-       and times right on the kept grid
-     - frame lock
+     - lock with one lane late, then three rounds of skew changes each
+       followed by REALIGN, the first keeping the grid, the second moving it
+       one cycle earlier and the third one cycle later
+     - ALIGN_ERROR and its interrupt before each REALIGN, cleared after, every
+       event against the model, and after each relock one event a channel
+       with energies rising and opens 250 samples apart
+     - frame lock, REALIGN that moves the sample grid
    * - ``reset_loses_events``
      - reset with events open, in flight to admission, resident and on the
        stream, a STATUS read in the first cycle after reset
@@ -348,17 +355,53 @@ stream bit for bit and checks the test's targets.
      - ENG_PERIOD 2, 1, 3 and 1 ms by COMMIT under traffic
      - request times, no merge, snapshot counters against the model
      - engineering period
+   * - ``ecc_errors_under_traffic``
+     - bits flipped in the RAM models' storage under traffic with a random
+       sink: single errors in a data and a free-list word, then in both words
+       of one dequeue (data and link), a double
+       error in the data word of a resident event, and double errors in a
+       link and a free-list word read while the stream is stalled
+     - ERROR_COUNTS, IRQ_STATUS and ``irq`` after each, exactly one LOST for
+       the data error, every list emptied and counted for the others, group
+       reads throughout, the stream against the model, which reads each flip
+       and the cycle its word was read from the input log
+     - SECDED in the buffer, ERROR_COUNTS at the top level
+   * - ``commit_forced_report_energy``
+     - trains of short square pulses on channels 2, 6 and 10, each opening
+       right after the report point of the one before, and a COMMIT of a new
+       NORMAL_DEADTIME, ENERGY_SHIFT and PEAK_DELAY applied by force
+     - one FORCED event a channel, open at the apply sample, closed before
+       its flat-top sample and closed after it, each against the model's
+       energy rule for an early report
+     - commit time-out with an event awaiting its report
+   * - ``time_set_block_start``
+     - four TIME_SET loads while stopped, each setting the count back by 1, 2
+       or 3 samples onto the block that started right after a block ended,
+       the last followed 4 samples later by a second load, each on a channel
+       with saturated samples between the block end and the load, a pedestal
+       step just before and a pulse just after
+     - the event energies against the model, and BASELINE latched in the
+       middle of the block that starts at each load against the model's
+       delayed block result
+     - baseline blocks across a load
+   * - ``config_upset_under_traffic``
+     - one bit of one copy upset at a time under traffic, in the shadow
+       NORMAL_DEADTIME, SHARE and CH_THR(9) before a COMMIT, in the pending
+       NORMAL_DEADTIME and CH_THR(9) while channels take them, and in the
+       active set of channel 9 and the system set, each bit upset again in a
+       second copy one scrub period later
+     - shadow reads return the vote, CONFIG_CORRECTIONS one more for each
+       upset, CONFIG_UPSET and ``irq``, the stream against the model, which
+       sees only the values written
+     - triplicated configuration and scrubber
 
 Pairing is not built, so ``highgain_sat_lowgain_ok`` fails and is listed in
 ``dv/tests/known_issues.list``. The reference model refuses a run it does not
-cover (pairing, a REALIGN that moves the sample grid, a skew change before
-the first lock) rather than guess, so a test that needs one of these fails
-its model check.
+cover (pairing) rather than guess, so a test that needs it fails its model
+check.
 
 Planned tests for parts not built yet:
 
-* ``config_upset``: the same upsets as ``unit_ctrl`` at the top level, with
-  pulses on channel 9 checked against the model. It is not written yet.
 * ``cfd_timing``: pulses at every 1/16 sample offset, checked against the
   model's constant-fraction time. It waits for the CFD.
 

@@ -92,6 +92,36 @@ package hdq_pkg;
   localparam int unsigned COMMIT_TIMEOUT_SAMPLES = 131_072;
   localparam int unsigned STREAM_WIDTH = 32;
 
+  // SECDED code of the buffer RAMs
+  //
+  // Data bit i sits at the i-th Hamming position, counting from 3, that is not
+  // a power of two. The encoder and the decoder both read this one table, and
+  // a narrower word uses its first entries.
+  localparam int unsigned SECDED_MAX_DATA = EVENT_WIDTH;
+  localparam int unsigned SECDED_POSITION_WIDTH = $clog2(
+      SECDED_MAX_DATA + $clog2(SECDED_MAX_DATA) + 2
+  );
+  typedef logic [SECDED_MAX_DATA-1:0][SECDED_POSITION_WIDTH-1:0] secded_positions_t;
+
+  // Only SECDED_POSITIONS calls this, so it never runs in simulation
+  /* verilator coverage_off */
+  function automatic secded_positions_t secded_table();
+    secded_positions_t positions;
+    int unsigned position;
+    position = 3;
+    for (int unsigned index = 0; index < SECDED_MAX_DATA; index++) begin
+      while ((position & (position - 1)) == 0) begin
+        position++;
+      end
+      positions[index] = SECDED_POSITION_WIDTH'(position);
+      position++;
+    end
+    return positions;
+  endfunction
+  /* verilator coverage_on */
+
+  localparam secded_positions_t SECDED_POSITIONS = secded_table();
+
   // Channel modes and event classes
   typedef enum logic {
     MODE_BASELINE_SUB = 1'b0,
@@ -200,13 +230,15 @@ package hdq_pkg;
     logic [FRACTION_WIDTH-1:0]    fraction;
   } hdq_event_t;
 
-  // Lane sample streams, one channel per cycle, slot equal to the common phase
+  // Lane sample streams, one channel per cycle, slot equal to the common phase. Each
+  // sample carries the CTRL.ACQ_EN of its sample period from the input stage on.
   typedef struct packed {
     logic                           valid;
     logic [SLOT_WIDTH-1:0]          slot;
     logic [INDEX_WIDTH-1:0]         index;
     logic signed [SAMPLE_WIDTH-1:0] x;
     logic                           saturated;
+    logic                           acq;
   } hdq_sample_t;
 
   typedef struct packed {
@@ -217,6 +249,7 @@ package hdq_pkg;
     logic signed [SAMPLE_WIDTH-1:0] y;
     logic                           saturated;
     logic                           settled;
+    logic                           acq;
   } hdq_bl_sample_t;
 
   typedef struct packed {
@@ -228,6 +261,7 @@ package hdq_pkg;
     logic signed [TRAP_WIDTH-1:0]   trap;
     logic                           saturated;
     logic                           settled;
+    logic                           acq;
   } hdq_shaped_t;
 
   // Per-sample gate from the trigger back to the baseline

@@ -43,11 +43,16 @@ class Plan:
             lanes=adc.LaneOptions(skew=tuple(skew), gaps=tuple(gaps)),
         )
         self.steps = []
+        self.saturations = []
         self.params = {}
 
     def step(self, channel, start, end, level):
         """Shift one channel's input by level, as a baseline upset does."""
         self.steps.append((channel, int(start), int(end), int(level)))
+
+    def saturate(self, channel, period):
+        """Set the over-range bit of one sample of one channel."""
+        self.saturations.append((channel, int(period)))
 
     def write(self, out, seed):
         os.makedirs(out, exist_ok=True)
@@ -56,6 +61,8 @@ class Plan:
             shifted = stim.codes[channel, start:end].astype(int) + level
             stim.over_range[channel, start:end] |= shifted > adc.FULL_SCALE
             stim.codes[channel, start:end] = shifted.clip(0, adc.FULL_SCALE)
+        for channel, period in self.saturations:
+            stim.over_range[channel, period] = True
         adc.write_stimulus(stim, out)
         for key, value in adc.lane_params(self.config.lanes).items():
             self.params.setdefault(key, value)
@@ -348,20 +355,29 @@ def flush_under_traffic(seed):
 
 
 def realign_skew_change(seed):
-    # Lanes 0 and 2 move from no skew to one cycle, which keeps lane 1 the
-    # latest and the sample grid in place. One pulse on channel 0 arrives
-    # while lane 0 is off its locked phase.
+    # Three skew changes, each followed by a REALIGN. In the first, lanes 0
+    # and 2 move from no skew to one cycle, which keeps lane 1 the latest and
+    # the sample grid in place. In the second, lanes 0 to 2 move back to no
+    # skew, which moves the grid one cycle earlier, and in the third lane 3
+    # moves to one cycle, which moves it one cycle later again. One pulse on
+    # channel 0 arrives while lane 0 is off its locked phase, and every
+    # channel has a pulse after each relock.
     first = FIRST_PULSE
-    change_at = first + 5000
-    realign_at = change_at + 1500
-    after = realign_at + 1500
-    pulses = [(channel, first + 250 * channel + 0.5, 600 + 150 * channel) for channel in range(NUM_CHANNELS)]
-    pulses += [(channel, change_at + 300 + 100 * index, 1800.0) for index, channel in enumerate((4, 7, 13, 14))]
-    pulses.append((0, change_at + 800.25, 2200.0))
-    pulses += [(channel, after + 250 * channel + 0.75, 600 + 150 * channel) for channel in range(NUM_CHANNELS)]
-    plan = Plan(after + 250 * NUM_CHANNELS + 2000, pulses=pulses, skew=(0, 1, 0, 0))
-    plan.params.update({"change_at": change_at, "realign_at": realign_at, "after": after, "spacing": 250,
-                        "new_skew_0": 1, "new_skew_2": 1})
+    spacing = 250
+    rounds = 3
+    change_at = [first + 5000 + 9000 * index for index in range(rounds)]
+    pulses = [(channel, first + spacing * channel + 0.5, 600 + 150 * channel) for channel in range(NUM_CHANNELS)]
+    for index, change in enumerate(change_at):
+        pulses += [(channel, change + 300 + 100 * slot, 1800.0) for slot, channel in enumerate((4, 7, 13, 14))]
+        pulses.append((0, change + 800.25, 2200.0))
+        after = change + 3000
+        pulses += [(channel, after + spacing * channel + 0.25 * (index + 1), 600 + 150 * channel)
+                   for channel in range(NUM_CHANNELS)]
+    plan = Plan(change_at[-1] + 3000 + spacing * NUM_CHANNELS + 2000, pulses=pulses, skew=(0, 1, 0, 0))
+    plan.params.update({"spacing": spacing, "rounds": rounds})
+    for index, change in enumerate(change_at):
+        plan.params.update({f"change_at_{index}": change, f"realign_at_{index}": change + 1500,
+                            f"after_{index}": change + 3000})
     return plan
 
 
@@ -504,6 +520,88 @@ def budget_burst_cap(seed):
     plan.params.update({"first": first, "spacing": spacing, "late_round": late_round})
     return plan
 
+
+
+def ecc_errors_under_traffic(seed):
+    # Four bursts of traffic. Single-bit errors land in the first, a data
+    # double error on the lone event of channel 5 in the quiet after it, a
+    # link double error after the second and a free-list double error on the
+    # lone event of channel 9 after the third. A link word is read only where
+    # a list holds three events or more, so the sink stalls before each.
+    rate = 100_000
+    bursts = [(FIRST_PULSE, 16000), (21000, 29000), (34000, 42000), (48000, 56000)]
+    pulses = []
+    for index, (start, end) in enumerate(bursts):
+        pulses += _random_pulses(seed, 10 + index, range(NUM_CHANNELS), rate, start, end)
+    data_target, free_target = 17500, 43500
+    pulses += [(5, data_target + 0.5, 2000.0), (9, free_target + 0.5, 2000.0)]
+    plan = Plan(58000, pulses=pulses)
+    plan.params.update({"single_data": 6000, "single_free": 7000, "single_link_stall": 8000,
+                        "single_link": 14000, "data_stall": 15000, "data_target": data_target,
+                        "data_resume": 19000, "link_stall": 23000, "link_flip": 30000,
+                        "free_stall": 40000, "free_arm": 43000, "free_target": free_target,
+                        "traffic_d": 48000, "data_channel": 5, "free_channel": 9})
+    return plan
+
+
+def config_upset_under_traffic(seed):
+    # traffic on every channel while copies of the configuration are upset
+    plan = Plan(26000, pulses=_random_pulses(seed, 20, range(NUM_CHANNELS), 60_000, FIRST_PULSE, 24000))
+    plan.params.update({"first_upset": 6000, "spacing": 2000})
+    return plan
+
+
+def commit_forced_report_energy(seed):
+    # Trains of 50-sample square pulses on channels 2, 6 and 10, one every
+    # PEAK_DELAY + PILEUP_GUARD + 1 (456) samples, so each opens right after
+    # the report point of the one before and the channel is never idle. A
+    # COMMIT at commit_at is then applied by force 131,072 sample periods
+    # later, at about forced_at. The last pulse of each train leaves an event
+    # awaiting its report there: channel 2 still open 40 samples after its
+    # open, channel 6 closed and before its flat-top sample (120 after the
+    # open, PEAK_DELAY 200), and channel 10 closed and past it (300 after).
+    first, high, period = FIRST_PULSE, 50, 456
+    commit_at = first + 3000
+    forced_at = commit_at + 131_072 - 4
+    last_pulses = {2: (40, 42), 6: (120, 50), 10: (300, 150)}
+    plan = Plan(forced_at + 4000)
+    for channel, (offset, length) in last_pulses.items():
+        start = forced_at - offset
+        plan.step(channel, start, start + length, 1000)
+        start -= period
+        while start >= first:
+            plan.step(channel, start, start + high, 1000)
+            start -= period
+    plan.params.update({"commit_at": commit_at, "forced_at": forced_at})
+    return plan
+
+
+def time_set_block_start(seed):
+    # Four TIME_SET cases while stopped, each on its own channel: a load that
+    # sets the count back by 1, 2 and 3 samples onto the block that started
+    # right after a block ended, and one back by 2 followed 4 samples later by
+    # a second load back onto the same block start. 8-sample blocks. Each
+    # channel has saturated samples between the block end and the load, a
+    # pedestal step 28 samples before the load so that each block's result
+    # differs from the one before, and a pulse 12 samples after the load.
+    # Sample n is file period n + LOCK_PERIOD, with the reset released at
+    # phase 0 and no lane skew, and the count equals n until the first load.
+    lock_period = 7
+    cases = [(3, 8001, 1), (7, 11003, 2), (11, 14006, 3), (15, 17000, 2)]
+    index_offset = 0
+    plan = Plan(20000, pulses=[(channel, start + 12 + lock_period + 0.5, 1500.0) for channel, start, _ in cases])
+    for number, (channel, start, back) in enumerate(cases):
+        value = start - index_offset - back
+        if value % 8 or (value - 1) % 8 != 7:
+            raise ValueError(f"case {number}: load value {value} is not a block start after a block end")
+        for sample in range(start - back, start):
+            plan.saturate(channel, sample + lock_period)
+        plan.step(channel, start - 28 + lock_period, 20000, 200)
+        plan.params.update({f"load_at_{number}": start, f"load_value_{number}": value, f"channel_{number}": channel})
+        index_offset = start - value
+    plan.params.update({"cases": len(cases), "second_load_at": 17004, "second_load_value": 17000 - index_offset,
+                        "lock_period": lock_period})
+    return plan
 
 TESTS = {
     name: func

@@ -52,11 +52,12 @@ class ChannelEvent:
 
 @dataclass
 class Commit:
-    """A pending set: first sample whose status may take it, and the sample of the forced apply."""
+    """A pending set: first sample whose status may take it, the sample after the forced apply's, and the last sample that may take it idle."""
 
     sample: int
     config: ChannelConfig
     timeout: int = NEVER
+    last_idle: int = NEVER
 
 
 @dataclass
@@ -69,7 +70,6 @@ class ChannelResult:
     y: np.ndarray
     baseline: np.ndarray
     applied: list
-    doubts: list = field(default_factory=list)
     qualified: np.ndarray | None = None
     undecided: list = field(default_factory=list)
 
@@ -138,7 +138,7 @@ def _first_run(flags: np.ndarray, positions, start: int, need: int, carry: int):
 
 
 class ChannelModel:
-    def __init__(self, channel, code, over_range, valid, acq, config: ChannelConfig, commits=(), pad: int = 0, loads=(), relocks=(), merge_at_load=False):
+    def __init__(self, channel, code, over_range, valid, acq, config: ChannelConfig, commits=(), pad: int = 0, loads=(), relocks=()):
         self.channel = channel
         code = np.asarray(code, dtype=np.int64)
         over_range = np.asarray(over_range, dtype=bool)
@@ -184,11 +184,11 @@ class ChannelModel:
         self.zero = 0
         self.origin = 0
         self.rejected: set[int] = set()
-        self.doubts: list[str] = []
+        # last samples of the blocks around TIME_SET loads, and the b each
+        # block would use but for a load that delayed a result
+        self.block_ends: dict[int, int] = {}
+        self.patched: dict[int, int] = {}
         self.undecided: list[str] = []
-        # the other reading of a load on a block end: the ended block runs on
-        # to the next multiple and is rejected with those samples
-        self.merge_at_load = merge_at_load
         self.pending = None
         self.scheduled = None
         self.tcfg = config
@@ -446,7 +446,7 @@ class ChannelModel:
         breaks = np.flatnonzero(~valid | self.sat[pos:stop] | above)
         end = pos + int(breaks[0]) if len(breaks) else stop
         landing = None
-        if self.pending is not None and max(pos, self.pending.sample) < end:
+        if self.pending is not None and max(pos, self.pending.sample) < end and max(pos, self.pending.sample) <= self.pending.last_idle:
             landing = max(pos, self.pending.sample)
             end = landing + 1
         self.b_after[first + 2 : last + 3] = saved
@@ -527,7 +527,7 @@ class ChannelModel:
                         idle_at = np.flatnonzero(valid & ~above & ~holdoff)
                     frm = max(i, self.dead_end - pos, self.pending.sample - pos, self.last_report + 1 - pos)
                     k = np.searchsorted(idle_at, frm)
-                    if k < len(idle_at):
+                    if k < len(idle_at) and pos + int(idle_at[k]) <= self.pending.last_idle:
                         stops.append((int(idle_at[k]), "land"))
                 if stops:
                     at, reason = min(stops)
@@ -610,20 +610,62 @@ class ChannelModel:
         last = self._block_of(sample - 1)
         aligned = self._start(last + 1) == sample
         start = sample + (-value) % size
-        if aligned and start != sample and not self.merge_at_load:
+        # last samples of the blocks whose results are not in use yet, on the old grid
+        ends = {block: self.block_ends.get(block, self._start(block + 1) - 1) for block in range(last - 2, last)}
+        first_new = last + 1
+        if aligned and start != sample:
             # the samples up to the next multiple form a block with no start
-            self.doubts.append(f"channel {self.channel}: TIME_SET at sample {sample} lands on a block end with a count that is not a multiple")
+            ends[last] = sample - 1
             self.rejected.add(last + 1)
             self.origin = start - (last + 2) * size
+            first_new = last + 2
         elif not aligned or start != sample:
             self.rejected.add(last)
             self.origin = start - (last + 1) * size
+        else:
+            ends[last] = sample - 1
+        for block in range(last, first_new):
+            ends.setdefault(block, start - 1)
         done = self._block_of(sample)
         if self.mode == "normal" and done > self.decided:
             # a block cut short at the load ends here
             self._decide(self.decided, np.zeros(done - self.decided, dtype=bool), commit=True)
         if self.mode == "reacq":
             self._plan_reacquisition(self.unsettled[-1][0])
+        else:
+            self._delay_results(ends, first_new)
+
+    def _delay_results(self, ends: dict, first_new: int) -> None:
+        """Use each block's result from the first block start 2^B + 1 or more periods after its last sample.
+
+        Without a load that is block j + 2, which is where the block decisions
+        put it, so only the blocks just before a load can move. `ends` holds
+        the last sample of each of them, and `first_new` is the first block
+        of the new grid.
+        """
+        size = self.size
+        self.block_ends.update(ends)
+        uses = {}
+        for block, end in ends.items():
+            if block + 2 < first_new:
+                continue
+            use = first_new
+            while self._start(use) < end + size + 1:
+                use += 1
+            uses[block] = use
+        if not uses:
+            return
+        for block in range(first_new, max(uses.values()) + 1):
+            taken = [other for other, use in uses.items() if use <= block]
+            source = max(taken) if taken else None
+            if source == block - 2:
+                continue
+            if block not in self.patched:
+                self.patched[block] = int(self.b_after[block])
+            if source is None:
+                self.b_after[block] = self.b_after[first_new - 1]
+            else:
+                self.b_after[block] = self.patched.get(source + 2, self.b_after[source + 2])
 
     def _keep_reacquired(self, sample: int) -> None:
         """Move the blocks accepted before a load into the window and plan the rest from the load."""
@@ -667,28 +709,32 @@ class ChannelModel:
         last = sample - 1
         new = self.pending.config
         if self.last_report >= sample:
-            # an event closed and awaiting its report leaves at once with FORCED
-            event = self.events[-1]
-            event.forced = True
-            event.report = last
-            event.early_set = new
-            self.last_report = last
-            self.await_spans[-1] = (event.open, sample)
+            self._report_at_forced_apply(self.events[-1], last, new)
         if self.trig_open:
             if self.is_event:
                 self._close(last, last, True)
-                # The forced report is classified and scaled with the new set.
-                event = self.events[-1]
-                old = event.config
-                if any(getattr(old, name) != getattr(new, name) for name in ("peak_delay", "pileup_guard", "veto_window", "rise_qual")):
-                    self.undecided.append(f"channel {self.channel}: the event forced at sample {sample} changes PEAK_DELAY, PILEUP_GUARD, VETO_WINDOW or RISE_QUAL, and which set places its report is not specified")
-                event.config = replace(old, normal_deadtime=new.normal_deadtime, energy_shift=new.energy_shift)
+                self._report_at_forced_apply(self.events[-1], last, new)
             else:
                 self._close(last, last, False)
         self.dead_end = min(self.dead_end, sample)
         self.dead_spans = [(start, min(end, sample)) for start, end in self.dead_spans]
         self.rise_count = 0
         self._land(last, forced=True)
+
+    def _report_at_forced_apply(self, event: ChannelEvent, apply: int, new: ChannelConfig) -> None:
+        """An event awaiting its report, open or closed, leaves at the forced apply's sample with FORCED.
+
+        It is classified and scaled with the new set (NORMAL_DEADTIME and
+        ENERGY_SHIFT) and keeps the rest of the set it opened with, PEAK_DELAY
+        included, and its energy takes the trapezoid of the apply sample when
+        that comes before its flat-top sample.
+        """
+        event.forced = True
+        event.report = apply
+        event.early_set = new
+        event.config = replace(event.config, normal_deadtime=new.normal_deadtime, energy_shift=new.energy_shift)
+        self.last_report = apply
+        self.await_spans[-1] = (event.open, apply + 1)
 
     # main loop
 
@@ -712,10 +758,6 @@ class ChannelModel:
                 limits.append(self._start(self.j8 + 1))
             if self.loads:
                 limits.append(self.loads[0][0])
-                at, value = self.loads[0]
-                ending = self._block_of(at - 1)
-                if self.merge_at_load and pos < at and self._start(ending + 1) == at and value % self.size:
-                    self.rejected.add(ending)
             if self.relocks:
                 limits.append(self.relocks[0])
             boundary = min(limits)
@@ -773,15 +815,9 @@ class ChannelModel:
         classifies and scales the event are not given, so each is noted only
         where the readings differ for this event.
         """
-        cfg, new = event.config, event.early_set
+        cfg = event.config
         where = f"channel {self.channel}: the event opened at {event.open} and reported early at {event.report} by a forced apply"
         peak = event.open + cfg.peak_delay
-        if peak > event.report:
-            self.undecided.append(f"{where} has no flat-top sample yet (due at {peak}), and its energy is not specified")
-        elif new.energy_shift != cfg.energy_shift:
-            self.undecided.append(f"{where} changes ENERGY_SHIFT, and which set scales it is not specified")
-        if not event.saturated and (event.duration >= cfg.normal_deadtime) != (event.duration >= new.normal_deadtime):
-            self.undecided.append(f"{where} changes class with the new NORMAL_DEADTIME, and which set classifies it is not specified")
         cut = np.searchsorted(crossings, event.report, side="right"), np.searchsorted(crossings, peak + cfg.pileup_guard, side="right")
         if cut[1] > cut[0] and not kept:
             self.undecided.append(f"{where} has a rising crossing in its pile-up window after the report, and whether it counts is not specified")
@@ -812,10 +848,12 @@ class ChannelModel:
             cfg = event.config
             peak = event.open + cfg.peak_delay
             before = valid_positions[np.searchsorted(valid_positions, event.open) - 1]
-            if peak >= n or not self.valid[peak]:
+            # a forced apply before the flat top takes the trapezoid of its own sample
+            sampled = min(peak, event.report) if event.early_set is not None else peak
+            if sampled >= n or not self.valid[sampled]:
                 event.energy = -1
             else:
-                event.energy = shaping.energy(trap[peak], trap[before], cfg.energy_shift)
+                event.energy = shaping.energy(trap[sampled], trap[before], cfg.energy_shift)
             event.duration = min(event.close - event.open, DURATION_MAX)
             if event.saturated:
                 event.event_class = CLASS_SATURATED
@@ -857,7 +895,6 @@ class ChannelModel:
             y=self.y,
             baseline=self.b_used,
             applied=self.applied,
-            doubts=self.doubts,
             qualified=np.array(self.open_qualified, dtype=np.int64),
             undecided=self.undecided,
         )

@@ -33,7 +33,11 @@ VETO_MASK_CYCLE = 22  # CPD_MASK and ENABLE of a CPD open at M(q) + 22, q the la
 VETO_ACTION_CYCLE = 31  # exemption and VETO.ACTION at M(R) + slot + 31
 COMMIT_STATUS_DELAY = 18  # trigger status of sample n at M(n) + slot + 18
 COMMIT_FIRST_STATUS = 2  # first status cycle that may take a set, after the COMMIT completes
-COMMIT_TIMEOUT_SAMPLES = 131_072
+# A channel still pending after its status of cycle C + COMMIT_IDLE_LIMIT, C
+# the COMMIT's completion, is forced at its first sample whose status comes
+# at C + COMMIT_FORCE_STATUS or later.
+COMMIT_IDLE_LIMIT = 524_288
+COMMIT_FORCE_STATUS = 524_292
 SYSTEM_SETTING_DELAY = 1
 ADMISSION_SETTING_DELAY = 2
 TIME_SET_DELAY = 2  # the load lands on the first period starting this many edges after the CMD write
@@ -120,39 +124,127 @@ def lfsr_step(value: int) -> int:
     return (value >> 1) ^ (0xB400 if value & 1 else 0)
 
 
-def lock_edge(skew: list[int], start: int) -> tuple[int, int]:
-    """Edge of the latest marker of sample 0, and the file period that becomes sample 0."""
-    if max(skew) - min(skew) > 1:
-        raise UnsupportedCase(f"lane skew {skew} spans more than one cycle, so lock never completes")
-    firsts = []
-    for lane_skew in skew:
-        period = max(0, -(-(start - lane_skew) // CYCLES_PER_SAMPLE))
-        firsts.append(CYCLES_PER_SAMPLE * period + lane_skew)
-    locked = max(firsts)
-    latest = max(skew)
-    period = (locked - latest) // CYCLES_PER_SAMPLE + 1
-    return CYCLES_PER_SAMPLE * period + latest, period
+def _first_marker(skew, lane: int, start: int) -> int:
+    """First capture edge at or after `start` at which the lane shows its frame marker."""
+    edge = start
+    while (edge - skew.at(edge)[lane]) % CYCLES_PER_SAMPLE:
+        edge += 1
+    return edge
+
+
+def _lock(skew, start: int, stop: int = NEVER) -> tuple[int, list[int]]:
+    """Edge at which a lock that starts at `start` completes, and the skew each lane locked on.
+
+    Each lane takes the phase of its first marker, so a skew change before
+    that marker counts and one after it leaves the lane off its phase.
+    """
+    while start < stop:
+        firsts = [_first_marker(skew, lane, start) for lane in range(NUM_LANES)]
+        locked = [skew.at(edge)[lane] for lane, edge in enumerate(firsts)]
+        if max(locked) - min(locked) <= 1:
+            return max(firsts), locked
+        if len({value % CYCLES_PER_SAMPLE for value in locked}) <= 2:
+            raise UnsupportedCase(f"lanes lock on skews {locked}, whose phases wrap round the period")
+        # an alignment error, and lock starts again with the next markers
+        raise UnsupportedCase(f"lanes lock on skews {locked}, which span more than one cycle")
+    return NEVER, []
+
+
+def _grid_edge_after(edge: int, grid: int) -> int:
+    """First edge after `edge` at which the latest lane, at skew `grid`, shows a marker."""
+    return edge + 1 + (grid - edge - 1) % CYCLES_PER_SAMPLE
+
+
+def _relocks(inputs, skew, first_edge: int, first_skew: list, locked_at: int, stop: int, notes: list):
+    """The timeline, the locks as (first sample, skews), their spans and the REALIGNs.
+
+    A REALIGN acts in the cycle after its write. The relock completes at edge
+    L, and the first sample of the new grid starts at the latest lane's first
+    marker after L. The sample counter keeps counting on the old period
+    boundaries up to that edge, so the period before it is one to four cycles
+    long.
+    """
+    moves = []
+    timeline = Timeline(first_edge)
+    locks = [(0, list(first_skew))]
+    lock_spans = []
+    lock_from = locked_at + 1
+    realigns = []
+    for access in inputs.apb:
+        if not access.write or access.error or access.address != config.REG_CMD or not access.data & config.CMD_REALIGN:
+            continue
+        act = access.cycle + 1
+        if act >= stop:
+            continue
+        locked_at, new_skew = _lock(skew, act, stop)
+        if locked_at >= stop:
+            lock_spans.append((lock_from, act, locks[-1][1]))
+            lock_from = NEVER
+            break
+        if _lock(skew, act + 1, stop)[0] != locked_at:
+            notes.append(f"REALIGN at cycle {access.cycle}: a marker at the acting edge decides which period the lock takes")
+        edge = _grid_edge_after(locked_at, max(new_skew))
+        restart = timeline.sample_at(edge - 1) + 1
+        if edge != timeline.edge_of(restart):
+            moves.append((restart, edge))
+            timeline = Timeline(first_edge, moves)
+        lock_spans.append((lock_from, act, locks[-1][1]))
+        lock_from = locked_at + 1
+        locks.append((restart, new_skew))
+        realigns.append((act, restart))
+    if lock_from != NEVER:
+        lock_spans.append((lock_from, NEVER, locks[-1][1]))
+    return timeline, locks, lock_spans, realigns
 
 
 class Timeline:
-    """Maps port edges to sample indices once the lanes are locked."""
+    """Maps port edges to sample indices once the lanes are locked.
 
-    def __init__(self, first_edge: int):
+    A relock that moves the grid starts a new segment: (first sample, its
+    edge). The sample before it ends where the new grid starts.
+    """
+
+    def __init__(self, first_edge: int, moves=()):
         self.first_edge = first_edge
+        self.segments = [(0, first_edge)] + sorted(moves)
 
-    def sample_at(self, edge: int) -> int:
-        return (edge - self.first_edge) // CYCLES_PER_SAMPLE
+    def moved(self) -> bool:
+        return len(self.segments) > 1
+
+    def sample_at(self, edge):
+        """Sample period that contains this edge."""
+        scalar = np.isscalar(edge)
+        edge = np.asarray(edge, dtype=np.int64)
+        value = (edge - self.first_edge) // CYCLES_PER_SAMPLE
+        for start, at in self.segments[1:]:
+            value = np.where(edge >= at, start + (edge - at) // CYCLES_PER_SAMPLE, np.minimum(value, start - 1))
+        return int(value) if scalar else value
 
     def sample_after(self, edge: int) -> int:
         """First sample period that starts after this edge."""
-        return max(0, (edge - self.first_edge) // CYCLES_PER_SAMPLE + 1)
+        return self.first_starting_at(edge + 1)
 
     def first_starting_at(self, edge: int) -> int:
         """First sample period that starts at or after this edge."""
-        return max(0, -(-(edge - self.first_edge) // CYCLES_PER_SAMPLE))
+        sample = self.sample_at(edge)
+        if self.edge_of(sample) < edge:
+            sample += 1
+        return max(0, sample)
 
     def edge_of(self, sample, slot: int = 0):
-        return self.first_edge + CYCLES_PER_SAMPLE * sample + slot
+        if not self.moved():
+            return self.first_edge + CYCLES_PER_SAMPLE * sample + slot
+        scalar = np.isscalar(sample)
+        sample = np.asarray(sample, dtype=np.int64)
+        edge = self.first_edge + CYCLES_PER_SAMPLE * sample
+        for start, at in self.segments[1:]:
+            edge = np.where(sample >= start, at + CYCLES_PER_SAMPLE * (sample - start), edge)
+        edge = edge + slot
+        return int(edge) if scalar else edge
+
+    def phase_at(self, edge: int) -> int:
+        """Port cycles since the start of the sample period of this edge."""
+        return edge - self.edge_of(self.sample_at(edge))
 
 
 class TimeScale:
@@ -171,20 +263,6 @@ class TimeScale:
 
 def _run_channel(arguments) -> ChannelResult:
     result = ChannelModel(*arguments).run()
-    result.baseline_other = None
-    if result.doubts:
-        # A doubt that changes no event and no live sample is no doubt. The
-        # baseline may still differ for a few blocks, so the engineering
-        # check takes either reading.
-        other = ChannelModel(*arguments, merge_at_load=True).run()
-        same = (
-            [vars(event) for event in other.events] == [vars(event) for event in result.events]
-            and np.array_equal(other.live, result.live)
-            and np.array_equal(other.opens, result.opens)
-        )
-        if same:
-            result.doubts = []
-            result.baseline_other = ((other.baseline + 8) >> 4).astype(np.int16)
     # keep what the checks use, so that the workers return little
     result.y = result.trap = None
     result.baseline = ((result.baseline + 8) >> 4).astype(np.int16)
@@ -201,6 +279,9 @@ class Flush:
     # channel of the event packet in progress on the stream as the flush
     # acts, -1 for none, None when the testbench did not log the stream
     held: int | None = None
+    # A double error in a data word loses only its own event: the cycle the
+    # word was written, which names the event. None for a flush.
+    written: int | None = None
 
 
 @dataclass
@@ -233,8 +314,11 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> A
                 settings = registers.settings()
                 commit_cycles.append(access.cycle)
                 for channel in range(NUM_CHANNELS):
-                    first = timeline.first_starting_at(access.cycle + COMMIT_FIRST_STATUS - COMMIT_STATUS_DELAY - channel % NUM_SLOTS)
-                    channel_commits[channel].append(Commit(first, settings.channels[channel], first + COMMIT_TIMEOUT_SAMPLES))
+                    status = access.cycle - COMMIT_STATUS_DELAY - channel % NUM_SLOTS
+                    first = timeline.first_starting_at(status + COMMIT_FIRST_STATUS)
+                    forced = timeline.first_starting_at(status + COMMIT_FORCE_STATUS)
+                    last_idle = timeline.first_starting_at(status + COMMIT_IDLE_LIMIT + 1) - 1
+                    channel_commits[channel].append(Commit(first, settings.channels[channel], forced + 1, last_idle))
                 system_changes.append((access.cycle + SYSTEM_SETTING_DELAY, settings.system))
         elif access.address == config.REG_CTRL:
             ctrl = config.merge_bytes(ctrl, access.data, access.strobe)
@@ -267,12 +351,19 @@ def _system_at(changes, cycle, admission: bool = False):
 
 
 def _sink_word_cycles(inputs: logs.RunInputs, budget: int) -> float:
-    """Cycles per word that the sink and the budget allow at worst, for the drain bound."""
+    """Cycles per word that the sink and the budget allow at worst, for the drain bound.
+
+    A sink that stalls for good ends the drain, but one that stalls for a
+    while and runs again by the end only delays it, and the drain is counted
+    to the end of the run.
+    """
     worst = 1.0
-    for _, fields in inputs.sink:
+    for index, (_, fields) in enumerate(inputs.sink):
         mode = fields[0]
-        if mode == "never":
-            return float("inf")
+        if mode in ("never", "packets"):
+            if index == len(inputs.sink) - 1:
+                return float("inf")
+            continue
         if mode == "random":
             worst = max(worst, 100.0 / max(1, 100 - int(fields[1])))
         elif mode == "stalls":
@@ -321,6 +412,8 @@ def _epoch_inputs(inputs: logs.RunInputs, release: int, stop: int) -> logs.RunIn
     part.utc = [(cycle, word) for cycle, word in inputs.utc if release + LOCK_START_DELAY <= cycle < stop]
     part.gaps = list(inputs.gaps)
     part.stream = [entry for entry in inputs.stream if inside(entry[0])]
+    part.ecc = [entry for entry in inputs.ecc if inside(entry[0])]
+    part.ecc_reads = [entry for entry in inputs.ecc_reads if inside(entry[0])]
     earlier = [mode for mode in inputs.sink if mode[0] < release]
     part.sink = earlier[-1:] + [mode for mode in inputs.sink if inside(mode[0])]
     return part
@@ -355,15 +448,6 @@ def _held_channel(inputs: logs.RunInputs, act: int) -> int | None:
     return None
 
 
-def _relock(skew: list[int], start: int) -> int:
-    """Edge of the latest first marker at or after `start`."""
-    firsts = []
-    for lane_skew in skew:
-        period = max(0, -(-(start - lane_skew) // CYCLES_PER_SAMPLE))
-        firsts.append(CYCLES_PER_SAMPLE * period + lane_skew)
-    return max(firsts)
-
-
 class LaneSkew:
     """Skew of each lane at a capture edge, from the SKEW lines of the input log.
 
@@ -393,20 +477,21 @@ class LaneSkew:
         return any(low <= cycle <= high for cycle, _, _ in self.changes)
 
 
-def _remap_lanes(codes, over_range, first_period, available, locked_skew: np.ndarray, skew: LaneSkew):
+def _remap_lanes(codes, over_range, file_periods: np.ndarray, locked_skew: np.ndarray, skew: LaneSkew):
     """Codes as the lanes deliver them on the locked phases.
 
     A lane whose skew changed after its lock keeps sampling on the locked
     phase until REALIGN, so its channels take the words of neighbouring slots
-    (and, at slot 0, of the previous period). `locked_skew` holds the locked
-    skew of every lane for each of the `available` periods. Returns the
-    epoch's codes and over-range bits, channel by channel, from
-    `first_period` on.
+    (and, at slot 0, of the previous period). `file_periods` holds the file
+    period of each sample, which a relock onto a new grid can move by one,
+    and `locked_skew` the locked skew of every lane for each sample. Returns
+    the epoch's codes and over-range bits, channel by channel.
     """
-    periods = first_period + np.arange(available, dtype=np.int64)
+    periods = file_periods
+    available = len(periods)
     last = codes.shape[1] - 1
-    out_codes = codes[:, first_period : first_period + available].copy()
-    out_over = over_range[:, first_period : first_period + available].copy()
+    out_codes = codes[:, periods].copy()
+    out_over = over_range[:, periods].copy()
     for lane in range(NUM_LANES):
         locked = locked_skew[lane, :available]
         for slot in range(NUM_SLOTS):
@@ -432,7 +517,8 @@ def _align_errors(skew: LaneSkew, spans, end: int):
     errors = []
     for start, stop, locks in spans:
         for lane in range(NUM_LANES):
-            edges = [cycle for cycle, changed, _ in skew.changes if changed == lane and start <= cycle < min(stop, end)]
+            # a lane can be off its phase from the lock on, when its skew changed after its first marker
+            edges = [start] + [cycle for cycle, changed, _ in skew.changes if changed == lane and start <= cycle < min(stop, end)]
             for cycle in edges:
                 actual = skew.at(cycle)[lane]
                 if actual == locks[lane]:
@@ -490,56 +576,34 @@ def _unlocked(instance_id: int, release: int, stop: int, run_end: int, inputs: l
 def _predict(inputs, codes, over_range, departures, reads, release: int, stop: int, run_end: int, workers) -> Expected:
     """One reset epoch: lock, channels, veto, admission and time packets."""
     notes = []
-    first_edge, first_period = lock_edge(inputs.skew, release + LOCK_START_DELAY)
+    skew = LaneSkew(inputs.skew, inputs.skew_changes)
+    locked_at, first_skew = _lock(skew, release + LOCK_START_DELAY, stop)
+    if locked_at >= stop:
+        return _unlocked(inputs.instance_id, release, stop, run_end, inputs, reads)
+    first_edge = _grid_edge_after(locked_at, max(first_skew))
     if first_edge >= stop:
         return _unlocked(inputs.instance_id, release, stop, run_end, inputs, reads)
-    timeline = Timeline(first_edge)
-    file_samples = codes.shape[1] - first_period
-    if file_samples <= 0:
-        raise UnsupportedCase("the stimulus ends before the lanes lock")
+    timeline, locks, lock_spans, realigns = _relocks(inputs, skew, first_edge, first_skew, locked_at, stop, notes)
+
     if stop == NEVER:
-        samples = max(file_samples, timeline.sample_at(run_end) + 1) + PAD_SAMPLES
+        first_period = (first_edge - max(first_skew)) // CYCLES_PER_SAMPLE
+        samples = max(codes.shape[1] - first_period, timeline.sample_at(run_end) + 1) + PAD_SAMPLES
     else:
         samples = timeline.sample_at(stop) + 2
-    available = min(file_samples, samples)
+    locked_skew = np.zeros((NUM_LANES, samples), dtype=np.int64)
+    for first, lanes in locks:
+        locked_skew[:, min(first, samples) :] = np.array(lanes, dtype=np.int64)[:, None]
+    grid = locked_skew.max(axis=0)
+    offsets = locked_skew - grid
+    # file period of each sample, from the latest lane's marker
+    file_periods = (timeline.edge_of(np.arange(samples)) - grid) // CYCLES_PER_SAMPLE
+    available = int(np.searchsorted(file_periods, codes.shape[1]))
+    if available <= 0:
+        raise UnsupportedCase("the stimulus ends before the lanes lock")
     pad = samples - available
 
     effects = _apb_timeline(inputs, timeline, samples)
     system_changes = effects.system_changes
-
-    # Each lock fixes the phase of every lane. A REALIGN onto a changed skew
-    # keeps the grid only while the latest lane stays the same.
-    skew = LaneSkew(inputs.skew, inputs.skew_changes)
-    if skew.changed_between(release, first_edge + CYCLES_PER_SAMPLE):
-        raise UnsupportedCase("a lane skew changed before the lanes locked")
-    grid = max(inputs.skew)
-    locks = [(0, list(inputs.skew))]
-    lock_spans = []
-    lock_from = first_edge
-    realigns = []
-    for cycle, data, _ in effects.commands:
-        if not data & config.CMD_REALIGN:
-            continue
-        act = cycle + 1
-        new_skew = skew.at(act)
-        if max(new_skew) - min(new_skew) > 1:
-            raise UnsupportedCase(f"REALIGN at cycle {cycle} onto lane skew {new_skew}, which spans more than one cycle")
-        locked = _relock(new_skew, act)
-        if skew.changed_between(act, locked + CYCLES_PER_SAMPLE):
-            raise UnsupportedCase(f"a lane skew changed while the lanes relocked after cycle {cycle}")
-        if max(new_skew) != grid:
-            raise UnsupportedCase(f"REALIGN at cycle {cycle} onto lane skew {new_skew} moves the sample grid, and the index of the period in which the new lock takes hold is not specified")
-        if _relock(new_skew, act + 1) != locked:
-            notes.append(f"REALIGN at cycle {cycle}: a marker at the acting edge decides which period the lock takes")
-        lock_spans.append((lock_from, act, locks[-1][1]))
-        lock_from = locked
-        restart = timeline.sample_at(locked) + 1
-        locks.append((restart, new_skew))
-        realigns.append((act, restart))
-    lock_spans.append((lock_from, NEVER, locks[-1][1]))
-    offsets = np.zeros((NUM_LANES, samples), dtype=np.int64)
-    for first, locked_skew in locks:
-        offsets[:, min(first, samples) :] = (np.array(locked_skew, dtype=np.int64) - grid)[:, None]
 
     # lane valid per channel sample, from the port edge of each slot
     edges = [timeline.edge_of(np.arange(samples), slot) for slot in range(NUM_SLOTS)]
@@ -571,12 +635,13 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         if data & config.CMD_FLUSH:
             low, high = _flush_bounds(inputs, act)
             flushes.append(Flush(act, low, high, _held_channel(inputs, act)))
+    ecc_counts = _ecc_actions(inputs, departures, flushes, notes)
     if any(any(enable for enable, _, _ in system.pairs) for _, system in system_changes):
         raise UnsupportedCase("pairing is not modeled")
 
     initial = config.SettingSet()
     loads = [(sample, scale.count(sample)) for sample, _ in scale.loads]
-    lane_codes, lane_over = _remap_lanes(codes, over_range, first_period, available, offsets[:, :available] + grid, skew)
+    lane_codes, lane_over = _remap_lanes(codes, over_range, file_periods[:available], locked_skew[:, :available], skew)
     jobs = [
         (
             channel,
@@ -600,7 +665,6 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         results = [_run_channel(job) for job in jobs]
     for result in results:
         result.valid = valid[result.channel]
-        notes += [f"{doubt}, and the two readings of such a load predict differently" for doubt in result.doubts]
         notes += result.undecided
 
     reports = [report for report in _reports(results, timeline, system_changes, scale, samples, notes) if report.cycle < stop]
@@ -624,6 +688,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     )
     expected.start, expected.stop = release, stop
     expected.flushes, expected.flush_losses = flushes, flush_losses
+    expected.ecc_counts = ecc_counts
     expected.scale = scale
     expected.timeline = timeline
     expected.pending = _pending_spans(results, effects.commit_cycles, timeline)
@@ -685,7 +750,7 @@ def _enable_at(result: ChannelResult, timeline: Timeline, cycle: int, notes: lis
     of ENABLE whose cycles straddle `cycle` is reported as undecided.
     """
     slot = result.channel % NUM_SLOTS
-    sample = (cycle - slot - timeline.first_edge) // CYCLES_PER_SAMPLE
+    sample = timeline.sample_at(cycle - slot)
     enable = _filter_config_at(result, sample).enable
     previous = result.applied[0][1].enable
     for at, candidate, _, _ in result.applied[1:]:
@@ -779,6 +844,10 @@ def _admission(reports: list[Report], departures, system_changes, release: int, 
             departed += 1
 
     def flush(at: Flush):
+        if at.written is not None:
+            depart_until(at.act - 1)
+            _lose_failed_word(at, admitted, sent, lost, flush_losses, notes)
+            return
         # a packet already presented completes; it is the next to leave
         # and leaves before anything admitted after the flush can
         depart_until(at.act - 1)
@@ -823,7 +892,7 @@ def _admission(reports: list[Report], departures, system_changes, release: int, 
             notes.append(f"admission at cycle {report.cycle} is within 16 cycles of the end of the free-list rebuild")
         flushing = False
         for at in flushes:
-            if at.act <= report.cycle < at.end_high:
+            if at.written is None and at.act <= report.cycle < at.end_high:
                 flushing = True
                 if report.cycle >= at.end_low:
                     notes.append(f"admission at cycle {report.cycle} falls where the flush of cycle {at.act} may have ended")
@@ -840,25 +909,111 @@ def _admission(reports: list[Report], departures, system_changes, release: int, 
     return admitted, decisions, flush_losses
 
 
+# Cycles after a RAM read with a double error in which the stream must stand
+# still, so that the flush it starts finds the same packets sent and presented
+ECC_FLUSH_QUIET = 16
+# An event is named by the write of its data word: the only admitted report
+# decided this many cycles or fewer before that write
+ECC_WRITE_WINDOW = 256
+STATUS_BUFFER_READY = 2
+
+
+def _ecc_actions(inputs: logs.RunInputs, departures, flushes: list, notes: list):
+    """Effects of the RAM upsets that the testbench logged, once each word has been read.
+
+    A flipped word matters only when it is read, so every flip must have its
+    ECC_READ line. A double error in a link or free-list word acts as a flush
+    at the read, and one in a data word loses the event whose word it was.
+    Returns (read cycle, bits) of every flip read, for ERROR_COUNTS.
+    """
+    counts = []
+    reads = sorted(inputs.ecc_reads)
+    event_ends = [(packet.first_cycle, packet.last_cycle) for packet in departures if packet.kind == "event"]
+    for cycle, ram, bits, address, written in inputs.ecc:
+        read = next((at for at, name, where in reads if name == ram and where == address and at >= cycle), None)
+        if read is None:
+            notes.append(f"the {ram} word at {address} flipped at cycle {cycle} is never read")
+            continue
+        counts.append((read, bits))
+        if bits < 2:
+            continue
+        if ram == "data":
+            if written is None:
+                notes.append(f"the {ram} word at {address} flipped at cycle {cycle} names no event")
+                continue
+            flushes.append(Flush(read, read, read + FLUSH_STATUS_SLACK, None, written))
+            continue
+        states = [(at, busy, header) for at, busy, header in inputs.stream if read <= at <= read + ECC_FLUSH_QUIET]
+        held = _held_channel(inputs, read)
+        if held is None or len({(busy, header) for _, busy, header in states}) != 1:
+            notes.append(f"the stream changed while the {ram} error read at cycle {read} flushed the buffer")
+        if any(read <= at <= read + ECC_FLUSH_QUIET for first, last in event_ends for at in (first, last)):
+            notes.append(f"an event packet moved while the {ram} error read at cycle {read} flushed the buffer")
+        low, high = _rebuild_bounds(inputs, read)
+        flushes.append(Flush(read, low, high, held))
+    flushes.sort(key=lambda flush: flush.act)
+    return counts
+
+
+def _rebuild_bounds(inputs: logs.RunInputs, act: int) -> tuple[int, int]:
+    """Bounds on the end of the flush and rebuild after a RAM error, from the STATUS reads after it.
+
+    The buffer is back when a read shows BUFFER_READY set and FLUSH_BUSY clear.
+    """
+    low, high = act + 1, NEVER
+    for access in inputs.apb:
+        if access.write or access.error or access.address != config.REG_STATUS or access.cycle <= act:
+            continue
+        seen_at = access.cycle - 1
+        ready = access.data >> STATUS_BUFFER_READY & 1 and not access.data >> config.STATUS_FLUSH_BUSY & 1
+        if not ready:
+            low = max(low, seen_at + 1)
+        elif seen_at < high:
+            high = seen_at
+            break
+    return low - FLUSH_STATUS_SLACK, high + FLUSH_STATUS_SLACK
+
+
+def _lose_failed_word(at: Flush, admitted: dict, sent: list, lost: list, flush_losses: list, notes: list):
+    """Drop into LOST the resident event whose data word, written at `at.written`, failed at `at.act`."""
+    candidates = [report for queue in admitted.values() for report in queue if at.written - ECC_WRITE_WINDOW <= report.cycle <= at.written]
+    if len(candidates) != 1:
+        notes.append(f"{len(candidates)} admitted reports could own the data word written at cycle {at.written}")
+        return
+    report = candidates[0]
+    queue = admitted[report.channel]
+    if queue.index(report) < sent[report.channel]:
+        notes.append(f"the event whose data word failed at cycle {at.act} had left before")
+        return
+    queue.remove(report)
+    report.flushed = True
+    lost[report.channel] += 1
+    flush_losses.append((at.act, report.channel, 1))
+
+
+def _port_time(timeline: Timeline, scale: TimeScale, edge: int):
+    """Counter value and fraction of a port cycle: time 0 and no fraction before the first lock.
+
+    A cycle past the fourth of a period that a relock stretched has no
+    fraction in the specification, so its fraction is left open.
+    """
+    if edge < timeline.first_edge:
+        return 0, None
+    phase = timeline.phase_at(edge)
+    return scale.count(timeline.sample_at(edge)), (4 * phase if phase < CYCLES_PER_SAMPLE else None)
+
+
 def _time_packets(inputs: logs.RunInputs, timeline: Timeline, samples: int, scale: TimeScale, stop: int = NEVER):
     """Time packets in queue order, and the cycle each was queued before the reset at `stop`."""
     queued = []
     previous = None
     for edge in inputs.pps:
-        offset = edge - timeline.first_edge
-        if offset >= 0:
-            count, fraction = scale.count(offset // CYCLES_PER_SAMPLE), 4 * (offset % CYCLES_PER_SAMPLE)
-        else:
-            count, fraction = 0, None
+        count, fraction = _port_time(timeline, scale, edge)
         period = 0 if previous is None else edge - previous
         previous = edge
         queued.append((edge, 1, ("pps", count >> HALF_TIME_BITS, count & HALF_MASK, fraction, period)))
     for edge, word in inputs.utc:
-        offset = edge - timeline.first_edge
-        if offset >= 0:
-            count, fraction = scale.count(offset // CYCLES_PER_SAMPLE), 4 * (offset % CYCLES_PER_SAMPLE)
-        else:
-            count, fraction = 0, None
+        count, fraction = _port_time(timeline, scale, edge)
         queued.append((edge, 2, ("utc", count >> HALF_TIME_BITS, count & HALF_MASK, fraction, word)))
     # carries at every PTime wrap of the counter, and one per load
     boundaries = [0] + [at for at, _ in scale.loads] + [samples]
@@ -1033,9 +1188,6 @@ def _check_engineering(expected: Expected, observed, mismatches, test, seed):
                 mismatches.append(Mismatch(test, seed, first, f"engineering LIVE({channel})", (int(live[channel][lo_sample]), int(live[channel][hi_sample])), seen["live"]))
             used = expected.channels[channel].baseline
             values = set(used[max(lo_sample, 0) : hi_sample + 1].tolist())
-            other = getattr(expected.channels[channel], "baseline_other", None)
-            if other is not None:
-                values |= set(other[max(lo_sample, 0) : hi_sample + 1].tolist())
             if fields["baselines"][channel] not in values:
                 mismatches.append(Mismatch(test, seed, first, f"engineering BASELINE({channel})", sorted(values), fields["baselines"][channel]))
         # the free list also holds the entries of events staged or dequeued ahead
@@ -1054,6 +1206,9 @@ def _check_engineering(expected: Expected, observed, mismatches, test, seed):
         errors = fields["error_counts"]
         drops = sum(1 for cycle in getattr(expected, "time_drop_cycles", []) if cycle < grant_from)
         want = (min(drops, 255) << 16) | (min(merged, 255) << 24)
+        for bits, shift in ((1, 0), (2, 8)):
+            corrected = sum(1 for cycle, flipped in getattr(expected, "ecc_counts", []) if flipped == bits and cycle < grant_from)
+            want |= min(corrected, 255) << shift
         if errors != want:
             mismatches.append(Mismatch(test, seed, first, "engineering ERROR_COUNTS", f"{want:08x}", f"{errors:08x}"))
     # every tick before the end of the run must have produced or joined a packet
