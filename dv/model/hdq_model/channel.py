@@ -48,6 +48,8 @@ class ChannelEvent:
     report: int = 0
     # set taken by a forced apply that reported this event before its report point
     early_set: ChannelConfig | None = None
+    # first saturated sample from the open on, -1 for none
+    first_sat: int = -1
 
 
 @dataclass
@@ -591,11 +593,12 @@ class ChannelModel:
                 dead = max(dead, self.open + cfg.sat_holdoff)
             self.dead_end = max(self.dead_end, dead)
             self.dead_spans.append((self.open, dead))
-            report = max(last, self.open + cfg.peak_delay + cfg.pileup_guard, self.open + cfg.veto_window + cfg.rise_qual - 1)
+            report = max(last, self.open + cfg.peak_delay + cfg.pileup_guard, self.open + cfg.veto_window + cfg.rise_qual - 1, self.qualified + 16)
             self.last_report = report
             self.await_spans.append((self.open, report + 1))
             event = ChannelEvent(self.channel, self.open, self.qualified, close, last, forced, saturated, cfg)
             event.report = report
+            event.first_sat = self.first_sat
             self.events.append(event)
         self.trig_open = False
         self.rise_count = 0

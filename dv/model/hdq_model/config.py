@@ -138,6 +138,32 @@ class RegisterFile:
     def settings(self) -> SettingSet:
         return decode_settings(self.words)
 
+    def refusal(self, address: int, data: int, strobe: int = 0xF) -> str | None:
+        """Why a write to PAIR(p) or PAIR_WINDOW returns PSLVERR, or None when it is taken."""
+        value = merge_bytes(self.words.get(address, 0), data, strobe)
+        if address == REG_PAIR_WINDOW:
+            window = _field(value, 7, 0)
+            return f"PAIR_WINDOW {window} above {PAIR_WINDOW_MAX}" if window > PAIR_WINDOW_MAX else None
+        pair = (address - REG_PAIR_BASE) // 4
+        enable, high, low = bool(_field(value, 8, 8)), _field(value, 3, 0), _field(value, 7, 4)
+        if not enable:
+            return None
+        if high == low:
+            return f"PAIR({pair}) enabled with HI_GAIN = LO_GAIN = {high}"
+        for other in range(NUM_PAIRS):
+            word = self.words.get(REG_PAIR_BASE + 4 * other, 0)
+            if other != pair and _field(word, 8, 8) and {high, low} & {_field(word, 3, 0), _field(word, 7, 4)}:
+                return f"PAIR({pair}) names a channel of the enabled PAIR({other})"
+        return None
+
+
+PAIR_WINDOW_MAX = 15
+
+
+def is_pair_setting(address: int) -> bool:
+    """PAIR(p) and PAIR_WINDOW, whose write checks the model predicts."""
+    return address == REG_PAIR_WINDOW or REG_PAIR_BASE <= address < REG_PAIR_BASE + 4 * NUM_PAIRS and address % 4 == 0
+
 
 def encode_settings(settings: SettingSet) -> dict[int, int]:
     first = settings.channels[0]

@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import adc, config, logs, packets
+from . import adc, config, logs, packets, pairing
 from .channel import NEVER, ChannelModel, ChannelResult, Commit, UnsupportedCase
 
 NUM_CHANNELS = 16
@@ -68,6 +68,8 @@ class Report:
     draw: int = -1
     packet: packets.Event | None = None
     flushed: bool = False
+    # absorbed by its pair's kept report: never reaches admission, counts in MERGED
+    absorbed: bool = False
 
 
 @dataclass
@@ -96,6 +98,11 @@ class Expected:
     flush_losses: list = field(default_factory=list)
     epochs: list = field(default_factory=list)
     align_errors: list = field(default_factory=list)
+    # (stage cycle, channel) of every absorbed and every vetoed report
+    merged: list = field(default_factory=list)
+    vetoed: list = field(default_factory=list)
+    apb_reads: list = field(default_factory=list)
+    apb_errors: list = field(default_factory=list)
 
 
 @dataclass(frozen=True)
@@ -211,6 +218,7 @@ class ApbEffects:
     commands: list
     commit_cycles: list
     pattern: list  # (lane, first edge, end edge) while test-pattern mode is on
+    errors: list = field(default_factory=list)  # (cycle, address, expected refusal, PSLVERR seen)
 
 
 def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> ApbEffects:
@@ -225,7 +233,16 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> A
     ctrl = 0
     pattern_from = [None] * NUM_LANES
     pattern = []
+    errors = []
     for access in inputs.apb:
+        if access.write and config.is_pair_setting(access.address):
+            # the model decides these refusals, and a refused write changes nothing
+            refusal = registers.refusal(access.address, access.data, access.strobe)
+            if (refusal is not None) != access.error:
+                errors.append((access.cycle, access.address, refusal or "no PSLVERR", access.error))
+            if refusal is None:
+                registers.write(access.address, access.data, access.strobe)
+            continue
         if not access.write or access.error:
             continue
         if access.address == config.REG_COMMIT:
@@ -254,7 +271,7 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> A
     for lane, start in enumerate(pattern_from):
         if start is not None:
             pattern.append((lane, start, NEVER))
-    return ApbEffects(channel_commits, system_changes, acq, commands, commit_cycles, pattern)
+    return ApbEffects(channel_commits, system_changes, acq, commands, commit_cycles, pattern, errors)
 
 
 def _system_at(changes, cycle, admission: bool = False):
@@ -571,8 +588,6 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         if data & config.CMD_FLUSH:
             low, high = _flush_bounds(inputs, act)
             flushes.append(Flush(act, low, high, _held_channel(inputs, act)))
-    if any(any(enable for enable, _, _ in system.pairs) for _, system in system_changes):
-        raise UnsupportedCase("pairing is not modeled")
 
     initial = config.SettingSet()
     loads = [(sample, scale.count(sample)) for sample, _ in scale.loads]
@@ -603,7 +618,10 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         notes += [f"{doubt}, and the two readings of such a load predict differently" for doubt in result.doubts]
         notes += result.undecided
 
-    reports = [report for report in _reports(results, timeline, system_changes, scale, samples, notes) if report.cycle < stop]
+    reports = _reports(results, timeline, system_changes, scale, samples, notes)
+    events = [event for result in results for event in result.events]
+    absorbed = pairing.apply_pairing(reports, events, timeline, lambda cycle: _system_at(system_changes, cycle), notes)
+    reports = [report for report in reports if report.cycle < stop]
     admitted, decisions, flush_losses = _admission(reports, departures, system_changes, release, notes, flushes)
     time_packets, time_queue = _time_packets(inputs, timeline, samples, scale, stop)
     expected = Expected(
@@ -628,6 +646,10 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     expected.timeline = timeline
     expected.pending = _pending_spans(results, effects.commit_cycles, timeline)
     expected.align_errors = _align_errors(skew, lock_spans, stop)
+    expected.merged = sorted((pairing.stage_cycle(timeline, report.event), report.channel) for report in absorbed if report.cycle < stop)
+    expected.vetoed = sorted((pairing.stage_cycle(timeline, report.event), report.channel) for report in reports if report.vetoed and not report.absorbed)
+    expected.apb_reads = [access for access in inputs.apb if not access.write]
+    expected.apb_errors = effects.errors
     return expected
 
 
@@ -800,6 +822,8 @@ def _admission(reports: list[Report], departures, system_changes, release: int, 
     for report in reports:
         while pending_flushes and pending_flushes[0].act <= report.cycle:
             flush(pending_flushes.pop(0))
+        if report.absorbed:
+            continue
         if report.discarded:
             decisions.append((report.cycle, report))
             continue
@@ -921,7 +945,10 @@ def _expected_time_stream(expected: Expected, observed: list[packets.Packet], mi
 
 def _counts_at(expected: Expected, cycle: int):
     """FLUX, LOST and class counts per channel from decisions up to `cycle`."""
-    counts = {channel: dict(flux=0, lost=0, normal=0, ultrawide=0, saturated=0, pileup=0, vetoed=0) for channel in range(NUM_CHANNELS)}
+    counts = {channel: dict(flux=0, lost=0, normal=0, ultrawide=0, saturated=0, pileup=0, vetoed=0, merged=0) for channel in range(NUM_CHANNELS)}
+    for stage, channel in expected.merged:
+        if stage <= cycle:
+            counts[channel]["merged"] += 1
     for decided, report in expected.decisions:
         if decided > cycle:
             break
@@ -975,6 +1002,37 @@ def _check_reads(expected: Expected, observed, mismatches, test, seed):
                 mismatches.append(Mismatch(test, seed, read["done"], f"group read of channel {channel}: {name.upper()}", value, read[name]))
 
 
+MERGED_OFFSET = 0x24
+VETOED_OFFSET = 0x28
+
+
+def _check_merged_reads(expected: Expected, mismatches, test, seed):
+    """Every read of MERGED(ch) and VETOED(ch), each counted at its stage cycle M(R) + s + 31.
+
+    After a read of FLUX(ch), and until the next FLUX read, the channel's
+    counters return the values latched by it. Otherwise a read returns the
+    live value at its own latch cycle.
+    """
+    counted = {MERGED_OFFSET: ("MERGED", expected.merged), VETOED_OFFSET: ("VETOED", expected.vetoed)}
+    group_latch = None  # (channel, latch cycle) of the last FLUX read
+    for access in expected.apb_reads:
+        if access.error or not config.REG_COUNTER_BASE <= access.address < config.REG_COUNTER_BASE + NUM_CHANNELS * config.COUNTER_STRIDE:
+            continue
+        channel, offset = divmod(access.address - config.REG_COUNTER_BASE, config.COUNTER_STRIDE)
+        latch = access.cycle - GROUP_LATCH_BEFORE_DONE
+        if offset == 0:
+            group_latch = (channel, latch)
+            continue
+        if offset not in counted:
+            continue
+        if group_latch is not None and group_latch[0] == channel:
+            latch = group_latch[1]
+        name, stages = counted[offset]
+        want = sum(1 for stage, counted_channel in stages if counted_channel == channel and stage <= latch - COUNTER_DELAY)
+        if access.data & MASK32 != want & MASK32:
+            mismatches.append(Mismatch(test, seed, access.cycle, f"read of {name}({channel})", want, access.data))
+
+
 def _check_engineering(expected: Expected, observed, mismatches, test, seed):
     eng = [packet for packet in observed if packet.kind == "eng"]
     events_by_cycle = sorted((packet.last_cycle, packet.fields["event"].channel) for packet in observed if packet.kind == "event")
@@ -1022,11 +1080,9 @@ def _check_engineering(expected: Expected, observed, mismatches, test, seed):
             if (seen["flux"] - seen["lost"] - seen["resident"]) & MASK32 != seen["sent"]:
                 mismatches.append(Mismatch(test, seed, first, f"engineering FLUX - LOST - RESIDENT = SENT on channel {channel}", seen["sent"], (seen["flux"] - seen["lost"] - seen["resident"]) & MASK32))
             resident_total += seen["resident"]
-            for name in ("flux", "lost", "normal", "ultrawide", "saturated", "pileup", "vetoed"):
+            for name in ("flux", "lost", "normal", "ultrawide", "saturated", "pileup", "vetoed", "merged"):
                 if not before[channel][name] <= seen[name] <= after[channel][name]:
                     mismatches.append(Mismatch(test, seed, first, f"engineering {name.upper()}({channel})", (before[channel][name], after[channel][name]), seen[name]))
-            if seen["merged"] != 0:
-                mismatches.append(Mismatch(test, seed, first, f"engineering MERGED({channel})", 0, seen["merged"]))
             lo_sample = max(timeline.sample_at(grant_from) - LIVE_SLACK_SAMPLES, 0)
             hi_sample = min(timeline.sample_at(first) + 1, len(live[channel]) - 1)
             if not live[channel][lo_sample] <= seen["live"] <= live[channel][hi_sample]:
@@ -1133,7 +1189,10 @@ def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str
             break
 
     _check_reads(expected, observed, mismatches, test, seed)
+    _check_merged_reads(expected, mismatches, test, seed)
     _check_engineering(expected, observed, mismatches, test, seed)
+    for cycle, address, refusal, seen in expected.apb_errors:
+        mismatches.append(Mismatch(test, seed, cycle, f"PSLVERR of the write to {address:03x}", refusal, "PSLVERR" if seen else "no PSLVERR"))
     return mismatches
 
 

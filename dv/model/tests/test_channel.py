@@ -147,7 +147,7 @@ def reference_channel(code, over_range, valid, acq, cfg, loads=()):
                     if saturated:
                         end = max(end, opened + cfg.sat_holdoff)
                     dead_end = max(dead_end, end)
-                    last_report = max(last, opened + cfg.peak_delay + cfg.pileup_guard, opened + cfg.veto_window + cfg.rise_qual - 1)
+                    last_report = max(last, opened + cfg.peak_delay + cfg.pileup_guard, opened + cfg.veto_window + cfg.rise_qual - 1, qualified + 16)
                     events.append((opened, qualified, c, last, forced_now, saturated))
                 trig_open = False
                 fall_count = 0
