@@ -38,7 +38,9 @@ def match_events(events, timeline, system_at, notes: list) -> dict:
     is matched with the other channel's event that qualified at q' with
     q - q' <= PAIR_WINDOW and is not matched yet, under PAIR and PAIR_WINDOW
     in force at M(q) + 22. A channel has at most one event in any 16
-    samples, because its report point is at least q + 16.
+    samples, because its report point is at least q + 16. An event whose
+    report has reached the stage before the match (only after a forced
+    apply) is not matched.
     """
     matches = {}
     latest = {}  # channel -> its last event so far
@@ -51,12 +53,16 @@ def match_events(events, timeline, system_at, notes: list) -> dict:
             other = low if event.channel == high else high
             partner = latest.get(other)
             if partner is not None and id(partner) not in matches and event.qualified - partner.qualified <= system.pair_window:
-                if stage_cycle(timeline, partner) <= setting_cycle:
+                # A forced apply can report the partner before this match. A
+                # report that has reached the stage went out alone, so its
+                # event is matched no more.
+                passed = stage_cycle(timeline, partner)
+                if passed == setting_cycle:
                     notes.append(
-                        f"channel {partner.channel}: the event that qualified at {partner.qualified} was reported at {partner.report}, "
-                        f"before channel {event.channel} qualified at {event.qualified} within PAIR_WINDOW, and whether they match is not specified"
+                        f"channel {partner.channel}: the event that qualified at {partner.qualified} reaches the stage in cycle {passed}, "
+                        f"the cycle in which channel {event.channel} would match it, and which comes first is not specified"
                     )
-                else:
+                elif passed > setting_cycle:
                     pair = (event, partner) if event.channel == high else (partner, event)
                     match = Match(*pair)
                     matches[id(event)] = matches[id(partner)] = match

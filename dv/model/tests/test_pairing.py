@@ -114,10 +114,10 @@ def test_matched_event_is_not_matched_again():
     assert [r.channel for r in absorbed] == [5, 5]
 
 
-def test_partner_reported_before_the_match_is_undecided():
+def test_partner_reported_before_the_match_goes_alone():
     # an early forced report at 100 reaches the stage before the partner's match at 103
-    _, absorbed, notes = run([Event(4, 99, 100), Event(5, 103, 160)])
-    assert not absorbed and notes
+    reports, absorbed, notes = run([Event(4, 99, 100), Event(5, 103, 160)])
+    assert not absorbed and not notes and not any(r.packet.paired for r in reports)
     # a report at 101 reaches it one cycle after the match
     _, absorbed, notes = run([Event(4, 99, 101), Event(5, 103, 160)])
     assert absorbed and not notes
