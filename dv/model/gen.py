@@ -505,6 +505,194 @@ def budget_burst_cap(seed):
     return plan
 
 
+# Dual-gain pairing. Square steps give opens to the sample: with FAST_SHIFT 0
+# the trigger sees a step of 1000 counts at its first sample. A step of 20000
+# clips at full scale, so every sample of it is saturated.
+SQUARE = 1000
+CLIP = 20000
+
+
+def _square(plan, channel, start, length, level=SQUARE):
+    plan.step(channel, start, start + length, level)
+
+
+def _saturating(plan, channel, start, length, clipped=5, lead=2):
+    """A square pulse that clips after its first samples.
+
+    A pulse whose open sample is saturated opens in its own hold-off and is
+    no event, so the clip starts `lead` samples after the step.
+    """
+    _square(plan, channel, start, lead)
+    _square(plan, channel, start + lead, clipped, CLIP)
+    _square(plan, channel, start + lead + clipped, length - lead - clipped)
+
+
+def pair_tie_same_cycle(seed):
+    # Three rounds of equal square pulses 20 samples long, so that both
+    # reports of a pulse come at open + 48: neither saturated, the high gain
+    # clipped, the low gain clipped. Pair 0 has both channels in slot 1 of
+    # lanes 0 and 1, pair 1 the low gain one slot ahead on lane 2, pair 2
+    # slot 3 against slot 0 of the next sample period (the low-gain pulse one
+    # sample later), pair 3 slots 2 and 3 of two lanes. Pair 4 puts a
+    # one-sample clip on a long high-gain pulse at and just after the low
+    # gain's report point.
+    first, spacing, length = FIRST_PULSE, 1500, 20
+    pairs = ((1, 5, 0), (11, 10, 0), (3, 12, 1), (6, 15, 0))
+    plan = Plan(first + 4 * spacing + 2000)
+    for round_index in range(3):
+        start = first + round_index * spacing
+        for high, low, late in pairs:
+            if round_index == 1:
+                _saturating(plan, high, start, length)
+            else:
+                _square(plan, high, start, length)
+            if round_index == 2:
+                _saturating(plan, low, start + late, length)
+            else:
+                _square(plan, low, start + late, length)
+    for round_index, clip_at in enumerate((48, 49)):
+        start = first + round_index * spacing
+        _square(plan, 9, start, 200)
+        _square(plan, 9, start + clip_at, 1, CLIP)
+        _square(plan, 13, start, length)
+    plan.params.update({"first": first, "spacing": spacing, "rounds": 3})
+    return plan
+
+
+def pair_unmatched_window_edge(seed):
+    # Square pulses 6 samples long with RISE_QUAL and FALL_QUAL 4 and
+    # PEAK_DELAY 1, so the report point is q + 16. In each round pair 0 has
+    # the low gain W samples after the high gain, pair 1 W + 1, pair 2 the
+    # high gain W after the low gain and pair 3 W + 1. The rounds run with
+    # PAIR_WINDOW 15 (the earlier pulse clipped in the second) and 0.
+    first, spacing, length = FIRST_PULSE, 1500, 6
+    plan = Plan(first + 4 * spacing + 2000)
+    for round_index, window in enumerate((15, 15, 0)):
+        start = first + round_index * spacing
+        for (early, late), gap in (((0, 5), window), ((2, 7), window + 1), ((13, 8), window), ((15, 10), window + 1)):
+            if round_index == 1:
+                _saturating(plan, early, start, length, 2)
+            else:
+                _square(plan, early, start, length)
+            _square(plan, late, start + gap, length)
+    plan.params.update({"first": first, "spacing": spacing})
+    return plan
+
+
+def pair_commit_mid_pulse(seed):
+    # A: a clipped high-gain pulse on channel 4 open for 1500 samples, its
+    # low gain kept at open + 48, and a COMMIT that disables the pair and
+    # sets PAIR_WINDOW to 0 in between; a second low-gain pulse after it.
+    # B and C: the low gain opens 12 samples before the high gain, with a
+    # COMMIT between the two qualifications that disables pair 1 (B) or
+    # enables pair 2 (C). D: the same with PAIR_WINDOW widened from 4 to 15.
+    first, spacing = FIRST_PULSE, 3000
+    plan = Plan(first + 5 * spacing + 2000)
+    case_a = first
+    _saturating(plan, 4, case_a, 1500)
+    _square(plan, 5, case_a, 20)
+    _square(plan, 5, case_a + 600, 20)
+    for index, (high, low, gap) in enumerate(((8, 9, 12), (12, 13, 12), (0, 1, 10))):
+        start = first + (index + 1) * spacing
+        _square(plan, low, start, 20)
+        _square(plan, high, start + gap, 20)
+    plan.params.update({"case_a": case_a, "case_b": first + spacing, "case_c": first + 2 * spacing,
+                        "case_d": first + 3 * spacing, "commit_a": case_a + 300})
+    return plan
+
+
+def pair_veto(seed):
+    # CPD 15 against pairs 0 (4, 5), 1 (8, 9) and 2 (0, 1) with VETO_WINDOW
+    # 10, one case a round: flagging in the first three rounds, discarding in
+    # the last three. Entries are (high, low, low-gain delay, high gain
+    # clipped, CPD offset from the high-gain open).
+    first, spacing = FIRST_PULSE, 1000
+    cases = ((4, 5, 0, False, 5), (8, 9, 12, False, 22), (0, 1, 12, True, 22),
+             (4, 5, 0, False, 5), (0, 1, 12, True, -10), (8, 9, 0, True, 3))
+    plan = Plan(first + (len(cases) + 1) * spacing + 2000)
+    for index, (high, low, delay, clipped, cpd) in enumerate(cases):
+        start = first + index * spacing
+        if clipped:
+            _saturating(plan, high, start, 20)
+        else:
+            _square(plan, high, start, 20)
+        _square(plan, low, start + delay, 20)
+        _square(plan, 15, start + cpd, 20)
+    plan.params.update({"first": first, "spacing": spacing, "discard_from": 3})
+    return plan
+
+
+# The commit time-out and the square train that keeps channels 2 and 3 busy
+# through it: events 600 samples high, then exactly FALL_QUAL (200) low, and
+# a pulse that opens while the event awaits its report (VETO_WINDOW 1000).
+COMMIT_TIMEOUT_SAMPLES = 131_072
+TRAIN_PERIOD = 1600
+
+
+def pair_partner_lost(seed):
+    # A: ACQ_EN cleared while the absorbed high gain is still open, and
+    # between the two opens of a pulse. B: REALIGN while it is open. C: a
+    # COMMIT that restarts both channels while it is open, then a pulse on
+    # each channel alone. D: the commit time-out, landing while both
+    # channels of a pair await the report of a matched pulse. E: reset
+    # while the absorbed high gain is open, then pulses alone and a pair.
+    first = FIRST_PULSE
+    case_a, case_b, case_c = first, first + 6000, first + 10000
+    train = first + 18000
+    # the forced apply lands about 4 samples before commit + time-out, and
+    # should fall 100 samples into an event's wait for its report
+    train_events = 82
+    commit_d = train + TRAIN_PERIOD * train_events + 905 + 4 - COMMIT_TIMEOUT_SAMPLES
+    train_end = train + TRAIN_PERIOD * (train_events + 8)
+    case_e = train_end + 2000
+    after_e = case_e + 4000
+    plan = Plan(after_e + 8000)
+    _saturating(plan, 4, case_a, 2000)
+    _square(plan, 5, case_a, 20)
+    _square(plan, 5, case_a + 3000, 20)
+    _square(plan, 4, case_a + 3010, 20)
+    _saturating(plan, 8, case_b, 2000)
+    _square(plan, 9, case_b, 20)
+    _saturating(plan, 12, case_c, 2000)
+    _square(plan, 13, case_c, 20)
+    _square(plan, 13, case_c + 3000, 20)
+    _square(plan, 12, case_c + 5000, 20)
+    for period_start in range(train, train_end, TRAIN_PERIOD):
+        for channel in (2, 3):
+            _square(plan, channel, period_start, 600)
+            _square(plan, channel, period_start + 800, 600)
+    _saturating(plan, 4, case_e, 2000)
+    _square(plan, 5, case_e, 20)
+    _square(plan, 4, after_e, 20)
+    _square(plan, 5, after_e + 2000, 20)
+    _square(plan, 4, after_e + 4000, 20)
+    _square(plan, 5, after_e + 4003, 20)
+    plan.params.update({"case_a": case_a, "case_b": case_b, "case_c": case_c, "train": train,
+                        "commit_d": commit_d, "train_end": train_end, "case_e": case_e,
+                        "after_e": after_e, "cycle_budget": 4 * (after_e + 8000) + 600_000})
+    return plan
+
+
+FLARE_PAIRS = ((0, 4), (5, 1), (2, 3), (7, 6), (8, 12), (13, 9), (10, 11), (15, 14))
+
+
+def pair_flare(seed):
+    # One pulse train a detector at 200 kcps, read through a high gain with
+    # ringing and a low gain at an eighth of it. One pulse in a hundred
+    # clips the high gain and rarely the low gain.
+    duration_ms = 1.0
+    samples = FIRST_PULSE + int(duration_ms * SAMPLES_PER_MS) + 2000
+    spectrum = adc.Spectrum(lines=(adc.Line(662.0, 0.6, 0.03),), continuum=0.39, continuum_kev=(30.0, 2000.0),
+                            overload=0.01, overload_kev=(9000.0, 60000.0))
+    channels = [QUIET] * NUM_CHANNELS
+    for high, _ in FLARE_PAIRS:
+        channels[high] = replace(HIGH_GAIN, rate_cps=200_000, spectrum=spectrum)
+    pairs = [adc.GainPair(high, low, 0.125) for high, low in FLARE_PAIRS]
+    plan = Plan(samples, channels=channels, pairs=pairs)
+    plan.params["traffic_end"] = samples - 2000
+    return plan
+
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

@@ -42,6 +42,13 @@ localparam longint SamplesPerMs = 112_500;
 `include "veto_mask_change.svh"
 `include "veto_quick_reopen.svh"
 `include "commit_forced_report.svh"
+`include "pair_common.svh"
+`include "pair_tie_same_cycle.svh"
+`include "pair_unmatched_window_edge.svh"
+`include "pair_commit_mid_pulse.svh"
+`include "pair_veto.svh"
+`include "pair_partner_lost.svh"
+`include "pair_flare.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -100,6 +107,12 @@ bit test_claimed;
 `HDQ_TEST(veto_mask_change, veto_mask_change)
 `HDQ_TEST(veto_quick_reopen, veto_quick_reopen)
 `HDQ_TEST(commit_forced_report, commit_forced_report)
+`HDQ_TEST(pair_tie_same_cycle, pair_tie_same_cycle)
+`HDQ_TEST(pair_unmatched_window_edge, pair_unmatched_window_edge)
+`HDQ_TEST(pair_commit_mid_pulse, pair_commit_mid_pulse)
+`HDQ_TEST(pair_veto, pair_veto)
+`HDQ_TEST(pair_partner_lost, pair_partner_lost)
+`HDQ_TEST(pair_flare, pair_flare)
 
 `undef HDQ_TEST
 
