@@ -12,6 +12,7 @@ rtl/hdq_shaper_fast.sv
 rtl/hdq_trigger.sv
 rtl/hdq_pulse.sv
 rtl/hdq_lane.sv
+rtl/hdq_pair.sv
 rtl/hdq_pairveto.sv
 rtl/hdq_timebase.sv
 rtl/hdq_rates.sv

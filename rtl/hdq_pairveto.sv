@@ -1,8 +1,10 @@
-// Anticoincidence veto across the sixteen channels.
-// We collect every Schmitt open of one sample period from the four lanes, keep for each
-// channel the periods since its last open, and give each new event a verdict: vetoed
-// if a CPD channel opened within VETO_WINDOW before it, or opens while its countdown
-// runs. Reports wait a fixed number of cycles so the verdict is final when they pass.
+// Dual-gain pairing and anticoincidence veto across the sixteen channels.
+// We collect every Schmitt open of one sample period from the four lanes. The pairing
+// unit matches the period's events and marks each report as it enters, kept or absorbed.
+// For the veto we keep for each channel the periods since its last open and give each
+// new event a verdict: vetoed if a CPD channel opened within VETO_WINDOW before it, or
+// opens while its countdown runs. Reports wait a fixed number of cycles so the verdict
+// is final when they pass, and an absorbed report then counts in MERGED only.
 module hdq_pairveto
   import hdq_pkg::*;
 #(
@@ -198,13 +200,29 @@ module hdq_pairveto
     end
   end
 
-  // Reports wait for the verdict
-  logic       [REPORT_DELAY:0][NUM_LANES-1:0] delay_valid;
-  hdq_event_t [REPORT_DELAY:0][NUM_LANES-1:0] delay_event;
+  // Pairing, decided as each report enters
+  hdq_pair_verdict_t [NUM_LANES-1:0] pair_verdict;
+
+  hdq_pair u_pair (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .period_done (period_done),
+      .period_event(period_event),
+      .lane_status (lane_status),
+      .lane_report (lane_report),
+      .pair_verdict(pair_verdict)
+  );
+
+  // Reports wait for the veto verdict
+  logic              [REPORT_DELAY:0][NUM_LANES-1:0] delay_valid;
+  hdq_event_t        [REPORT_DELAY:0][NUM_LANES-1:0] delay_event;
+  hdq_pair_verdict_t [REPORT_DELAY:0][NUM_LANES-1:0] delay_pair;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_delay_in
     assign delay_valid[0][lane] = lane_report[lane].valid;
     assign delay_event[0][lane] = lane_report[lane].event_data;
+    assign delay_pair[0][lane]  = pair_verdict[lane];
   end
 
   for (genvar stage = 0; stage < REPORT_DELAY; stage++) begin : g_report_pipe
@@ -212,8 +230,10 @@ module hdq_pairveto
       if (!rst_n) begin
         delay_valid[stage+1] <= '0;
         delay_event[stage+1] <= '0;
+        delay_pair[stage+1]  <= '0;
       end else begin
         delay_valid[stage+1] <= delay_valid[stage];
+        delay_pair[stage+1]  <= delay_pair[stage];
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           if (delay_valid[stage][lane]) begin
             delay_event[stage+1][lane] <= delay_event[stage][lane];
@@ -223,29 +243,44 @@ module hdq_pairveto
     end
   end
 
-  // Flag or discard
+  // Absorb, flag or discard
+  //
+  // An absorbed report still takes its verdict entry, so the channel's next report
+  // reads its own.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       admit_report <= '0;
+      merged_inc   <= '0;
       vetoed_inc   <= '0;
       report_entry <= '0;
     end else begin
+      merged_inc <= '0;
       vetoed_inc <= '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        logic                           incoming;
-        hdq_event_t                     incoming_event;
-        logic       [CHANNEL_WIDTH-1:0] channel;
-        logic                           vetoed;
+        logic                                  incoming;
+        hdq_event_t                            incoming_event;
+        hdq_pair_verdict_t                     incoming_pair;
+        logic              [CHANNEL_WIDTH-1:0] channel;
+        logic                                  absorbed;
+        logic                                  vetoed;
         incoming = delay_valid[REPORT_DELAY][lane];
         incoming_event = delay_event[REPORT_DELAY][lane];
+        incoming_pair = delay_pair[REPORT_DELAY][lane];
         channel = incoming_event.channel;
-        vetoed = incoming && verdict[channel][report_entry[channel]] && !cfg.sys.cpd_mask[channel];
+        absorbed = incoming && incoming_pair.absorb;
+        vetoed = incoming && !absorbed && verdict[channel][report_entry[channel]]
+            && !cfg.sys.cpd_mask[channel];
 
-        admit_report[lane].valid <= incoming && !(vetoed && cfg.sys.veto_discard);
+        admit_report[lane].valid <= incoming && !absorbed && !(vetoed && cfg.sys.veto_discard);
         if (incoming) begin
           admit_report[lane].event_data <= incoming_event;
+          admit_report[lane].event_data.flags.paired <= incoming_pair.paired;
+          admit_report[lane].event_data.flags.gain_low <= incoming_pair.gain_low;
           admit_report[lane].event_data.flags.veto <= vetoed;
           report_entry[channel] <= !report_entry[channel];
+        end
+        if (absorbed) begin
+          merged_inc[channel] <= 1'b1;
         end
         if (vetoed) begin
           vetoed_inc[channel] <= 1'b1;
@@ -253,9 +288,6 @@ module hdq_pairveto
       end
     end
   end
-
-  // Pairing is not built yet, so no report is absorbed
-  assign merged_inc = '0;
 
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert
@@ -270,6 +302,39 @@ module hdq_pairveto
         lane_status[lane].valid && lane_status[0].valid |->
         lane_status[lane].slot == lane_status[0].slot)
     else $error("hdq_pairveto: lane %0d status out of step", lane);
+  end
+
+  // An absorbed report never reaches admission and counts in MERGED alone, and every
+  // other report reaches admission unless the veto discards it
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert_pass
+    logic [CHANNEL_WIDTH-1:0] channel;
+    assign channel = delay_event[REPORT_DELAY][lane].channel;
+
+    a_absorbed_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        delay_valid[REPORT_DELAY][lane] && delay_pair[REPORT_DELAY][lane].absorb
+          |=> !admit_report[lane].valid && merged_inc[$past(
+        channel
+    )] && !vetoed_inc[$past(
+        channel
+    )])
+    else $error("hdq_pairveto: absorbed report of channel %0d went on", channel);
+
+    a_kept_passed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        delay_valid[REPORT_DELAY][lane] && !delay_pair[REPORT_DELAY][lane].absorb
+          |=> !merged_inc[$past(
+        channel
+    )] && (admit_report[lane].valid || cfg.sys.veto_discard && vetoed_inc[$past(
+        channel
+    )]))
+    else $error("hdq_pairveto: report of channel %0d neither passed nor discarded", channel);
+
+    a_paired_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        admit_report[lane].valid |-> !admit_report[lane].event_data.flags.gain_low
+          || admit_report[lane].event_data.flags.paired)
+    else $error("hdq_pairveto: GAIN_LOW without PAIRED on lane %0d", lane);
   end
 
   // Verdict entries held per channel, from the open to the report that reads it

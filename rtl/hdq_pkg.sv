@@ -44,6 +44,7 @@ package hdq_pkg;
 
   // System setting fields
   localparam int unsigned PAIR_WINDOW_WIDTH = 8;
+  localparam int unsigned PAIR_WINDOW_MAX = 15;
   localparam int unsigned BUDGET_WIDTH = 16;
   localparam int unsigned RESERVE_WIDTH = 9;
   localparam int unsigned SHARE_WIDTH = 12;
@@ -83,6 +84,8 @@ package hdq_pkg;
   localparam int unsigned SINGLE_ERROR_WIDTH = 2;
   // Cycles a report waits in the veto stage for its verdict
   localparam int unsigned VETO_REPORT_DELAY = 8;
+  // Cycles from a lane's status of a sample to the report of that report point
+  localparam int unsigned STATUS_TO_REPORT = 5;
 
   // Control
   localparam int unsigned APB_ADDR_WIDTH = 12;
@@ -257,6 +260,13 @@ package hdq_pkg;
     logic       valid;
     hdq_event_t event_data;
   } hdq_report_t;
+
+  // Outcome of a report at the pairing stage
+  typedef struct packed {
+    logic absorb;
+    logic paired;
+    logic gain_low;
+  } hdq_pair_verdict_t;
 
   // Trigger to pulse stage, one channel per cycle
   typedef struct packed {

@@ -333,8 +333,8 @@ module hdq_top
 
 `ifndef SYNTHESIS
   // Each lane report reaches admission on its own lane a fixed time later, unless
-  // the veto stage discards it and counts it. Admission decodes the channel
-  // within the lane it arrives on.
+  // pairing absorbs it or the veto discards it, and either is counted. Admission
+  // decodes the channel within the lane it arrives on.
   localparam int unsigned VetoLatency = VETO_REPORT_DELAY + 1;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert
@@ -358,7 +358,7 @@ module hdq_top
     assert property (@(posedge clk) disable iff (!rst_n_sync)
       sent_valid[VetoLatency-1]
         |-> admit_report[lane].valid && admit_report[lane].event_data.channel == sent_channel
-          || !admit_report[lane].valid && vetoed_inc[sent_channel])
+          || !admit_report[lane].valid && (vetoed_inc[sent_channel] || merged_inc[sent_channel]))
     else
       $error(
           "hdq_top: report of channel %0d lost between lane %0d and admission", sent_channel, lane
