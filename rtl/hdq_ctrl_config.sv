@@ -324,8 +324,28 @@ module hdq_ctrl_config
       GMinReserve: legal = value[8:0] <= 9'(MaxMinReserve);
       GRamp: legal = value[3:0] <= 4'(MaxRamp);
       GEngPeriod: legal = value[9:0] != '0 && value[9:0] <= 10'(MaxEngPeriodMs);
+      GPairWindow: legal = value[PAIR_WINDOW_WIDTH-1:0] <= PAIR_WINDOW_WIDTH'(PAIR_WINDOW_MAX);
       default: legal = 1'b1;
     endcase
+    return legal;
+  endfunction
+
+  // An enabled pair names two channels, and no channel of another enabled pair
+  function automatic logic pair_legal(input int unsigned written, input word_t value,
+                                      input word_t [GlobalWords-1:0] shadow);
+    pair_reg_t pair;
+    pair_reg_t other;
+    logic      legal;
+    pair  = pair_reg_t'(value);
+    legal = !pair.enable || pair.hi_gain != pair.lo_gain;
+    for (int index = 0; index < NUM_PAIRS; index++) begin
+      other = pair_reg_t'(shadow[GPair+index]);
+      if (pair.enable && other.enable && index != written && (
+          other.hi_gain == pair.hi_gain || other.hi_gain == pair.lo_gain ||
+          other.lo_gain == pair.hi_gain || other.lo_gain == pair.lo_gain)) begin
+        legal = 1'b0;
+      end
+    end
     return legal;
   endfunction
 
@@ -469,6 +489,11 @@ module hdq_ctrl_config
     for (int index = 0; index < GlobalWords; index++) begin
       global_ok[index] = global_legal(
           index, merge_bytes(shadow_global[index], lookup_wdata, lookup_strb) & global_mask(index));
+    end
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      word_t written;
+      written = merge_bytes(shadow_global[GPair+pair], lookup_wdata, lookup_strb);
+      global_ok[GPair+pair] = pair_legal(pair, written & global_mask(GPair + pair), shadow_global);
     end
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       shape_ok[channel] =

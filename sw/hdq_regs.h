@@ -199,6 +199,7 @@ extern "C" {
 #define HDQ_CPD_MASK_RESET    0x00000000u
 #define HDQ_PAIR_WINDOW_SHIFT 0u
 #define HDQ_PAIR_WINDOW_MASK  0x000000FFu
+#define HDQ_PAIR_WINDOW_MAX   15u
 #define HDQ_PAIR_WINDOW_RESET 4u
 
 /* LINK_BUDGET in event words per 10 us, and BUDGET_BURST in credits */
@@ -242,6 +243,8 @@ extern "C" {
 #define HDQ_PAIR_ENABLE_SHIFT  8u
 #define HDQ_PAIR_ENABLE_MASK   0x00000100u
 #define HDQ_PAIR_RESET         0x00000000u
+/* A PAIR write is refused (PSLVERR) when it leaves an enabled pair with
+   HI_GAIN == LO_GAIN, or a channel named by two enabled pairs of the shadow set. */
 
 /* Channel registers, all shadowed */
 #define HDQ_CHANNEL_BASE   0x100u

@@ -166,7 +166,8 @@ module tb;
       'h0B0: return value[8:0] <= 256;
       'h0B8: return value[3:0] <= 12;
       'h0C0: return value[9:0] >= 1 && value[9:0] <= 1000;
-      default: return 1'b1;
+      'h0A4: return value[7:0] <= 15;
+      default: return addr < 'h0E0 || addr >= 'h100 || pair_legal(addr, value);
     endcase
   endfunction
 
@@ -198,6 +199,22 @@ module tb;
   int unsigned m_stop_count;
   bit [NUM_CHANNELS-1:0] m_event_active;
   bit [NUM_LANES-1:0] m_align_prev;
+
+  // An enabled pair names two channels that no other enabled pair of the shadow set names
+  function automatic bit pair_legal(input int unsigned addr, input bit [31:0] value);
+    bit [3:0] high = value[3:0];
+    bit [3:0] low = value[7:4];
+    if (!value[8]) return 1'b1;
+    if (high == low) return 1'b0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      bit [31:0] other = m_shadow['h0E0/4+p];
+      if ('h0E0 + 4 * p == addr || !other[8]) continue;
+      if (other[3:0] == high || other[3:0] == low || other[7:4] == high || other[7:4] == low) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // Triplicated words in the scrubber's order: shadow, pending, active
   localparam int unsigned ChannelWords = 5;
@@ -956,8 +973,13 @@ module tb;
       'h0B0: v[8:0] = $urandom_range(256, 0);
       'h0B8: v[3:0] = $urandom_range(12, 0);
       'h0C0: v[9:0] = $urandom_range(1000, 1);
+      'h0A4: v[7:0] = $urandom_range(15, 0);
       default: ;
     endcase
+    if (addr >= 'h0E0 && addr < 'h100) begin
+      v[3:0] = $urandom_range(15, 0);
+      v[7:4] = $urandom_range(15, 0);
+    end
     return v;
   endfunction
 
@@ -1167,6 +1189,35 @@ module tb;
       write_reg('h10C, 32'h0000_0081);
       write_reg('h10C, 32'h0000_8180);
       write_reg('h10C, 32'h0000_8080);
+      write_reg('h0A4, 16);
+      write_reg('h0A4, 15);
+      write_reg('h0A4, 0);
+
+      // Pairs: a channel with itself, a channel named by another enabled pair in either
+      // role, a disabled pair that names it, and byte writes that enable or rename
+      write_reg('h0E0, 32'h0000_0133);
+      write_reg('h0E0, 32'h0000_0154);
+      write_reg('h0E4, 32'h0000_0165);
+      write_reg('h0E4, 32'h0000_0145);
+      write_reg('h0E4, 32'h0000_0176);
+      write_reg('h0E8, 32'h0000_0087);
+      write_reg('h0E8, 32'h0000_0117);
+      write_reg('h0E8, 32'h0000_0198);
+      write_reg('h0EC, 32'h0000_0087);
+      write_reg('h0EC, 32'h0000_0100, 4'b0010);
+      write_reg('h0EC, 32'h0000_0099, 4'b0001);
+      write_reg('h0EC, 32'h0000_00A9, 4'b0001);
+      write_reg('h0E0, 32'h0000_0054);
+      write_reg('h0E4, 32'h0000_0154);
+      write_reg('h0E0, 32'h0000_0145);
+      write_reg('h0E0, 32'h0000_01BA);
+      for (int i = 0; i < 60; i++) begin
+        write_reg('h0E0 + 4 * $urandom_range(7), pick_value('h0E0),
+                  ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF);
+      end
+      for (int p = 0; p < NUM_PAIRS; p++) read_reg('h0E0 + 4 * p, value);
+      write_reg('h00C, 1);
+      idle_cycles(4);
     end
 
     // TIME_SET while running, then while stopped
