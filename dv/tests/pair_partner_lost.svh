@@ -54,6 +54,8 @@ task automatic test_pair_partner_lost();
   wait_sample(param("case_c") + 2800);
   wait_commit_done(20_000);
 
+  // each channel alone after the restart
+  wait_sample(param("case_c") + 6200);
   wait_stream_idle(64, 100_000);
   expect_paired("A, ACQ_EN", 4, 0, 0, 0, 1);
   expect_paired("A, ACQ_EN", 5, 2, 1, 1, 0);
@@ -85,7 +87,7 @@ task automatic test_pair_partner_lost();
   wait_sample(param("case_e") + 1300);
   pair_bring_up();
   pair_lost_configure();
-  wait_sample(param("after_e") + 5000);
+  wait_sample(param("after_e") + 5500);
   wait_stream_idle(64, 100_000);
   expect_paired("E, after the reset", 4, 2, 1, 0, 0);
   expect_paired("E, after the reset", 5, 1, 0, 0, 1);

@@ -150,7 +150,9 @@ task automatic test_register_access();
       '{ENG_PERIOD, 32'h3ff, 32'd1000, 32'd1001},
       '{CH_SHAPE(5), 32'hf_ffff, shape(1, 0, 0), shape(0, 0, 0)},
       '{CH_SHAPE(5), 32'hf_ffff, shape(128, 128, 0), shape(129, 16, 0)},
-      '{CH_SHAPE(5), 32'hf_ffff, shape(128, 128, 0), shape(32, 129, 0)}
+      '{CH_SHAPE(5), 32'hf_ffff, shape(128, 128, 0), shape(32, 129, 0)},
+      '{PAIR_WINDOW, 32'hff, 32'd15, 32'd16},
+      '{PAIR_WINDOW, 32'hff, 32'd0, 32'd255}
   };
   foreach (ranges[index]) begin
     apb_write(ranges[index].addr, ranges[index].legal);
@@ -158,6 +160,31 @@ task automatic test_register_access();
     expect_write_error(ranges[index].addr, ranges[index].illegal);
     expect_read(ranges[index].addr, ranges[index].mask, ranges[index].legal);
   end
+
+  // A pair may not name one channel twice, nor a channel of another enabled
+  // pair. A refused write leaves the pair as it was.
+  apb_write(PAIR(0), pair(4, 5));
+  expect_write_error(PAIR(1), pair(6, 5));
+  expect_write_error(PAIR(1), pair(4, 7));
+  expect_write_error(PAIR(1), pair(5, 4));
+  expect_write_error(PAIR(2), pair(9, 9));
+  expect_read(PAIR(2), '1, 32'h0);
+  apb_write(PAIR(2), {23'h0, 1'b0, 4'd9, 4'd9});
+  expect_read(PAIR(2), '1, 32'h99);
+  apb_write(PAIR(1), {23'h0, 1'b0, 4'd6, 4'd5});
+  expect_write_error(PAIR(1), 32'h0000_0100);
+  expect_read(PAIR(1), '1, 32'h65);
+  apb_write_status(PAIR(1), 32'h0000_0100, 4'b0010, 3'b000, slverr);
+  expect_flag("PSLVERR on enabling PAIR(1) by its strobe", slverr, 1'b1);
+  expect_read(PAIR(1), '1, 32'h65);
+  apb_write(PAIR(0), pair(5, 4));
+  apb_write(PAIR(0), {23'h0, 1'b0, 4'd4, 4'd5});
+  apb_write(PAIR(1), pair(5, 6));
+  apb_write_status(PAIR(0), 32'h0000_0100, 4'b0010, 3'b000, slverr);
+  expect_flag("PSLVERR on enabling PAIR(0) by its strobe", slverr, 1'b1);
+  expect_read(PAIR(0), '1, 32'h45);
+  apb_write(PAIR(3), pair(15, 0));
+  for (int index = 0; index < NumPairs; index++) apb_write(PAIR(index), 32'h0);
 
   // addresses with no register, and unaligned ones
   unmapped = '{

@@ -74,6 +74,8 @@ class ChannelResult:
     doubts: list = field(default_factory=list)
     qualified: np.ndarray | None = None
     undecided: list = field(default_factory=list)
+    # an event still open at the end of the record, which pairing can match
+    open_event: ChannelEvent | None = None
 
 
 def _spans_mask(length: int, spans) -> np.ndarray:
@@ -863,4 +865,12 @@ class ChannelModel:
             doubts=self.doubts,
             qualified=np.array(self.open_qualified, dtype=np.int64),
             undecided=self.undecided,
+            open_event=self._open_event(),
         )
+
+    def _open_event(self) -> ChannelEvent | None:
+        if not (self.trig_open and self.is_event):
+            return None
+        event = ChannelEvent(self.channel, self.open, self.qualified, NEVER, NEVER, False, False, self.tcfg, report=NEVER)
+        event.first_sat = self.first_sat
+        return event

@@ -619,7 +619,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         notes += result.undecided
 
     reports = _reports(results, timeline, system_changes, scale, samples, notes)
-    events = [event for result in results for event in result.events]
+    events = [event for result in results for event in result.events + [result.open_event] if event is not None]
     absorbed = pairing.apply_pairing(reports, events, timeline, lambda cycle: _system_at(system_changes, cycle), notes)
     reports = [report for report in reports if report.cycle < stop]
     admitted, decisions, flush_losses = _admission(reports, departures, system_changes, release, notes, flushes)

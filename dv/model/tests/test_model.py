@@ -401,3 +401,44 @@ def test_veto_takes_its_settings_at_fixed_cycles(tmp_path):
     own = vetoed_with(pairs + [(edge(q5b) + model.VETO_MASK_CYCLE, cpd), (edge(q9 - 5), 1 << 9), (exempt_cycle, 0)])
     assert edge(q9 - 5) > edge(reports[5, 6000].report) + model.VETO_ACTION_CYCLE
     assert own == {(5, 4000): True, (15, 4020): False, (15, 5700): False, (5, 6000): True, (9, 7000): True, (15, 7010): True}
+
+
+def test_pairing_keeps_one_report_and_counts_merged(tmp_path):
+    # pair 0 of channels 5 (high) and 9 (low) with the PAIR_WINDOW of 4: the
+    # pulses at 4000 and 5000 are apart, the low-gain copy of the first
+    # qualifies with it, and a PAIR write with HI_GAIN = LO_GAIN is refused
+    pulses = PULSES + ((9, 4000.5, 250.0),)
+    setup = "44 APBW 0e0 00000955 f 0 1\n48 APBW 0e0 00000195 f 0 0\n52 APBW 00c 00000001 f 0 0\n"
+    write_run(tmp_path, setup, pulses=pulses)
+    expected = run_model(tmp_path, workers=1)
+    assert expected.apb_errors == []
+    absorbed = [report for report in expected.reports if report.absorbed]
+    assert [(report.channel, report.event.open) for report in absorbed] == [(9, absorbed[0].event.open)]
+    kept = [report for report in expected.reports if report.packet.paired]
+    assert [report.channel for report in kept] == [5] and not kept[0].packet.gain_low
+    assert [len(expected.admitted[channel]) for channel in (5, 9)] == [2, 1]
+    assert [channel for _, channel in expected.merged] == [9]
+    lines = stream_from(expected)
+    write_packets(tmp_path, lines)
+    assert compare(expected, read_packet_log(tmp_path / "packets.log")) == []
+
+    # MERGED read after a FLUX read of its channel takes that latch
+    stage = expected.merged[0][0]
+    reads = f"{stage + 3} APBR 640 00000000 0\n{stage + 10} APBR 664 00000000 0\n{stage + 20} APBR 640 00000000 0\n{stage + 30} APBR 664 00000001 0\n"
+    write_run(tmp_path, setup + reads, pulses=pulses)
+    expected = run_model(tmp_path, workers=1)
+    assert compare(expected, read_packet_log(tmp_path / "packets.log")) == []
+    wrong = reads.replace("664 00000001", "664 00000000")
+    write_run(tmp_path, setup + wrong, pulses=pulses)
+    expected = run_model(tmp_path, workers=1)
+    kinds = [m.kind for m in compare(expected, read_packet_log(tmp_path / "packets.log"))]
+    assert kinds == ["read of MERGED(9)"]
+
+    # the absorbed report on the stream, and a PSLVERR the model does not expect
+    absorbed_line = _event_lines(expected, absorbed, gap=60)
+    write_run(tmp_path, setup.replace("0e0 00000955 f 0 1", "0e0 00000955 f 0 0"), pulses=pulses)
+    write_packets(tmp_path, lines + absorbed_line)
+    expected = run_model(tmp_path, workers=1)
+    kinds = [m.kind for m in compare(expected, read_packet_log(tmp_path / "packets.log"))]
+    assert "PSLVERR of the write to 0e0" in kinds
+    assert any(kind == "extra event on channel 9" or kind.startswith("event 0 of channel 9") for kind in kinds), kinds
