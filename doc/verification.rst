@@ -226,7 +226,10 @@ stream bit for bit and checks the test's targets.
      - access in the first cycle after reset
    * - ``register_access``
      - reset values, read-only, write-only, W1C, byte strobes, PPROT, range
-       limits, unmapped and unaligned addresses, TIME_SET while running
+       limits (PAIR_WINDOW 16 included), PAIR writes naming a channel twice
+       or a channel of another enabled pair (by the whole word and by the
+       ENABLE byte alone), unmapped and unaligned addresses, TIME_SET while
+       running
      - all values and PSLVERR cases, no refused write reaches the set
      - register map, review: TIME_SET only when stopped
    * - ``time_rollover_pps_event``
@@ -299,6 +302,50 @@ stream bit for bit and checks the test's targets.
      - low gain kept for the saturated pulse, high gain for the small one,
        MERGED on both
      - corner case: high gain saturated, review: pairing
+   * - ``pair_tie_same_cycle``
+     - square pulses on five pairs: both reports in one cycle on two lanes,
+       in one sample period of one lane, in adjacent cycles (across a
+       period boundary too), each unclipped, with the high gain clipped and
+       with the low gain clipped; a one-sample clip of a long high-gain
+       pulse at the low gain's report point and one sample after it
+     - gain kept, PAIRED, GAIN_LOW and MERGED of each channel
+     - decision order at the stage, the saturation rule at ``R1``
+   * - ``pair_unmatched_window_edge``
+     - RISE_QUAL and FALL_QUAL 4, PEAK_DELAY 1, PILEUP_GUARD, VETO_WINDOW
+       and CFD_WINDOW 0, so the report point is ``q + 16``; partners
+       qualifying 15 and 16 samples apart in both orders, the earlier one
+       clipped or not, then PAIR_WINDOW 0 with 0 and 1 sample
+     - matched at the window and alone one sample past it
+     - window edge, the ``q + 16`` report-point term
+   * - ``pair_commit_mid_pulse``
+     - COMMIT that disables a pair and sets PAIR_WINDOW 0 while the match
+       is open, and COMMITs between the two qualifications that disable a
+       pair, enable one and widen the window
+     - the match holds across the commit, a later pulse of the same
+       channel goes out alone, the later qualification's settings decide
+     - PAIR and PAIR_WINDOW setting cycle
+   * - ``pair_veto``
+     - CPD 15 against three pairs: both vetoed, only the absorbed one, only
+       the kept one, flagging and then discarding
+     - VETO flag and discard follow the kept report alone, VETOED and
+       MERGED
+     - pairing before veto
+   * - ``pair_partner_lost``
+     - a matched pulse whose second report is at risk: ACQ_EN cleared while
+       it is open and between the opens, REALIGN, a COMMIT that restarts
+       both channels, the commit time-out while both events await their
+       reports (VETO_WINDOW 1000, square trains that never go idle), a
+       reset; then pulses alone and a pair after each
+     - every absorbed report counted in MERGED and none sent, nothing
+       absorbed from a later pulse, COMMIT_FORCED, the forced report kept
+     - review: pairing, partner at risk
+   * - ``pair_flare``
+     - eight detectors at 200 kcps each through a high gain with ringing
+       and a low gain at an eighth (``GainPair``), one pulse in a hundred
+       clipping, sink ready 70 % of cycles, 1 ms
+     - every event bit exact, FLUX, LOST, SENT and MERGED of every channel
+       read in rounds under traffic
+     - pairing at full rate
    * - ``flush_under_traffic``
      - six channels resident behind a stalled sink with one packet
        presented, FLUSH, then traffic again
@@ -349,11 +396,9 @@ stream bit for bit and checks the test's targets.
      - request times, no merge, snapshot counters against the model
      - engineering period
 
-Pairing is not built, so ``highgain_sat_lowgain_ok`` fails and is listed in
-``dv/tests/known_issues.list``. The reference model refuses a run it does not
-cover (pairing, a REALIGN that moves the sample grid, a skew change before
-the first lock) rather than guess, so a test that needs one of these fails
-its model check.
+The reference model refuses a run it does not cover (a REALIGN that moves
+the sample grid, a skew change before the first lock) rather than guess, so
+a test that needs one of these fails its model check.
 
 Planned tests for parts not built yet:
 
@@ -369,13 +414,37 @@ Reference model
 from the specification without reading the RTL. It works at event level, is
 bit exact, and covers input trim, baseline, exact-integer trapezoid and fast filter,
 trigger, dead time, hold-off, forced close, live time, classes, pile-up and
-report point, veto, admission with the LFSR drop, the accounting and the time
-packets. Admission takes the departure cycle of each packet from the sink's
+report point, veto, dual-gain pairing, admission with the LFSR drop, the
+accounting and the time packets. Admission takes the departure cycle of each packet from the sink's
 log, so it predicts each drop for a given seed. CFD timing follows the
 specification's interim rule (fraction 0, NO_CFD). The model's own tests
 (``python3 -m pytest`` in ``dv/model``) check the trapezoid against SciPy's
 ``lfilter`` bit for bit, and against an ideal real-valued pole-zero within the
 rounding bound of the specification.
+
+Pairing in the model
+~~~~~~~~~~~~~~~~~~~~
+
+``hdq_model/pairing.py`` sits between the veto verdicts and admission. It
+takes every event of the epoch in order of its qualification sample, an
+event still open at a reset included, and matches it with the other
+channel's last event when that one is not matched yet and qualified at most
+PAIR_WINDOW samples earlier, under the PAIR and PAIR_WINDOW in force in port
+cycle ``M(q) + 22``. An event whose report reached the stage before that
+cycle (only after a forced apply) is not matched. The first report is the
+one with the lower report point, then the lower slot, and the high gain in
+a tie. The low gain is kept when the high-gain event has a saturated sample
+from its open to that report point, leaving out the samples after its close
+when its fall run has qualified by then. The kept report gets PAIRED and
+GAIN_LOW and keeps its own verdict. The absorbed report is dropped before
+admission and counted in MERGED at ``M(R) + s + 31``.
+
+Every read of MERGED and VETOED is checked against those stage cycles, with
+the group latch of the last FLUX read of the same channel, and the
+engineering packet's MERGED words against the window of its grant. The
+model also predicts PSLVERR for every write to PAIR and PAIR_WINDOW, takes
+only the writes it accepts into the shadow set, and reports a write whose
+PSLVERR differs.
 
 Invariants in the testbench
 ---------------------------
