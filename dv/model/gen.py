@@ -43,11 +43,16 @@ class Plan:
             lanes=adc.LaneOptions(skew=tuple(skew), gaps=tuple(gaps)),
         )
         self.steps = []
+        self.flags = []
         self.params = {}
 
     def step(self, channel, start, end, level):
         """Shift one channel's input by level, as a baseline upset does."""
         self.steps.append((channel, int(start), int(end), int(level)))
+
+    def flag(self, channel, sample):
+        """Set the ADC over-range bit of one sample and leave its code."""
+        self.flags.append((channel, int(sample)))
 
     def write(self, out, seed):
         os.makedirs(out, exist_ok=True)
@@ -56,6 +61,8 @@ class Plan:
             shifted = stim.codes[channel, start:end].astype(int) + level
             stim.over_range[channel, start:end] |= shifted > adc.FULL_SCALE
             stim.codes[channel, start:end] = shifted.clip(0, adc.FULL_SCALE)
+        for channel, sample in self.flags:
+            stim.over_range[channel, sample] = True
         adc.write_stimulus(stim, out)
         for key, value in adc.lane_params(self.config.lanes).items():
             self.params.setdefault(key, value)
@@ -535,7 +542,9 @@ def pair_tie_same_cycle(seed):
     # slot 3 against slot 0 of the next sample period (the low-gain pulse one
     # sample later), pair 3 slots 2 and 3 of two lanes. Pair 4 puts a
     # one-sample clip on a long high-gain pulse at and just after the low
-    # gain's report point.
+    # gain's report point, then an over-range flag on a pedestal sample after
+    # the high gain's close, with its fall run qualified by that report point
+    # and not yet.
     first, spacing, length = FIRST_PULSE, 1500, 20
     pairs = ((1, 5, 0), (11, 10, 0), (3, 12, 1), (6, 15, 0))
     plan = Plan(first + 4 * spacing + 2000)
@@ -555,7 +564,12 @@ def pair_tie_same_cycle(seed):
         _square(plan, 9, start, 200)
         _square(plan, 9, start + clip_at, 1, CLIP)
         _square(plan, 13, start, length)
-    plan.params.update({"first": first, "spacing": spacing, "rounds": 3})
+    for round_index, high_length in ((2, 27), (3, 37)):
+        start = first + round_index * spacing
+        _square(plan, 9, start + 3, high_length)
+        plan.flag(9, start + 45)
+        _square(plan, 13, start, length)
+    plan.params.update({"first": first, "spacing": spacing, "rounds": 4})
     return plan
 
 

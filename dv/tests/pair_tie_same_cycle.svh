@@ -27,7 +27,9 @@ task automatic test_pair_tie_same_cycle();
   expect_paired("adjacent slots of two lanes", 6, 2, 2, 0, 1);
   expect_paired("adjacent slots of two lanes", 15, 1, 1, 1, 2);
 
-  // a clip at the low gain's report point keeps the low gain, one sample later the high
-  expect_paired("clip at R1", 13, 1, 1, 1, 1);
-  expect_paired("clip after R1", 9, 1, 1, 0, 1);
+  // A clip at the low gain's report point keeps the low gain, one sample
+  // later the high gain. An over-range sample after the high gain's close
+  // counts only while its fall run has not qualified.
+  expect_paired("saturated by R1", 13, 2, 2, 2, 2);
+  expect_paired("saturated by R1", 9, 2, 2, 0, 2);
 endtask

@@ -140,3 +140,11 @@ def test_pair_register_checks():
     assert registers.refusal(config.REG_PAIR_WINDOW, 15) is None
     assert registers.refusal(config.REG_PAIR_WINDOW, 16) is not None
     assert registers.refusal(config.REG_PAIR_WINDOW, 0x1000) is None
+
+
+def test_event_open_at_the_end_still_matches():
+    # the high gain never closes before the epoch ends; the low gain reported first is kept
+    high = Event(4, 100, 1 << 62, close=1 << 62, close_last=1 << 62, first_sat=105)
+    reports, absorbed, _ = run([high, Event(5, 101, 140)])
+    low = [r for r in reports if r.channel == 5][0]
+    assert low.packet.paired and low.packet.gain_low
