@@ -600,8 +600,10 @@ def pair_commit_mid_pulse(seed):
     # B and C: the low gain opens 12 samples before the high gain, with a
     # COMMIT between the two qualifications that disables pair 1 (B) or
     # enables pair 2 (C). D: the same with PAIR_WINDOW widened from 4 to 15.
+    # E: a match of 4 and 5 like A, a COMMIT that pairs 4 with 6 and 5 with 7
+    # while the high gain is open, then a pulse on 5 and 7 and one on 4 and 6.
     first, spacing = FIRST_PULSE, 3000
-    plan = Plan(first + 5 * spacing + 2000)
+    plan = Plan(first + 6 * spacing + 2000)
     case_a = first
     _saturating(plan, 4, case_a, 1500)
     _square(plan, 5, case_a, 20)
@@ -610,8 +612,15 @@ def pair_commit_mid_pulse(seed):
         start = first + (index + 1) * spacing
         _square(plan, low, start, 20)
         _square(plan, high, start + gap, 20)
+    case_e = first + 4 * spacing
+    _saturating(plan, 4, case_e, 1500)
+    _square(plan, 5, case_e, 20)
+    _square(plan, 5, case_e + 600, 20)
+    _square(plan, 7, case_e + 600, 20)
+    _square(plan, 4, case_e + 2000, 20)
+    _square(plan, 6, case_e + 2000, 20)
     plan.params.update({"case_a": case_a, "case_b": first + spacing, "case_c": first + 2 * spacing,
-                        "case_d": first + 3 * spacing, "commit_a": case_a + 300})
+                        "case_d": first + 3 * spacing, "case_e": case_e, "commit_a": case_a + 300})
     return plan
 
 

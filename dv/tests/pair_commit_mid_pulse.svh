@@ -45,11 +45,24 @@ task automatic test_pair_commit_mid_pulse();
   // D: the window widened from 4 to 15 between qualifications 10 samples apart
   apb_write(PAIR_WINDOW, 15);
   pair_commit_between(param("case_d"));
-  wait_sample(param("case_d") + 1000);
+
+  // E: both channels of an open match paired anew while the high gain is open
+  wait_sample(param("case_e") - 500);
+  wait_commit_done(20_000);
+  apb_write(PAIR(0), pair(4, 5));
+  commit_and_wait();
+  wait_sample(param("case_e") + 300);
+  apb_write(PAIR(0), pair(4, 6));
+  apb_write(PAIR(1), pair(7, 5));
+  apb_write(COMMIT, 1);
+  wait_sample(param("case_e") + 3000);
+  wait_commit_done(20_000);
   wait_stream_idle(64, 100_000);
 
-  expect_paired("A, match across the commit", 4, 0, 0, 0, 1);
-  expect_paired("A, match across the commit", 5, 2, 1, 1, 0);
+  expect_paired("A and E, match across the commit", 4, 1, 1, 0, 2);
+  expect_paired("A and E, match across the commit", 5, 3, 2, 2, 1);
+  expect_paired("E, channel 5 paired anew", 7, 1, 1, 0, 0);
+  expect_paired("E, channel 4 paired anew", 6, 0, 0, 0, 1);
   expect_paired("B, disabled between", 8, 1, 0, 0, 0);
   expect_paired("B, disabled between", 9, 1, 0, 0, 0);
   expect_paired("C, enabled between", 12, 1, 1, 0, 0);

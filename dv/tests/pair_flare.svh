@@ -1,5 +1,5 @@
-// Eight dual-gain detectors at 200 kcps each with a random sink, and the
-// counters read under traffic
+// Eight dual-gain detectors at 200 kcps each with a random sink, the counters
+// read under traffic and an engineering packet in the middle
 
 task automatic test_pair_flare();
   logic [31:0] flux, lost, sent, resident;
@@ -17,6 +17,7 @@ task automatic test_pair_flare();
   apb_write(PAIR(6), pair(10, 11));
   apb_write(PAIR(7), pair(15, 14));
   apb_write(PAIR_WINDOW, 15);
+  apb_write(ENG_PERIOD, 1);
   commit_and_wait();
   sink_random(30);
   start_acquisition();
