@@ -307,7 +307,9 @@ stream bit for bit and checks the test's targets.
        in one sample period of one lane, in adjacent cycles (across a
        period boundary too), each unclipped, with the high gain clipped and
        with the low gain clipped; a one-sample clip of a long high-gain
-       pulse at the low gain's report point and one sample after it
+       pulse at the low gain's report point and one sample after it, and an
+       over-range sample after the high gain's close with its fall run
+       qualified by that report point and not yet
      - gain kept, PAIRED, GAIN_LOW and MERGED of each channel
      - decision order at the stage, the saturation rule at ``R1``
    * - ``pair_unmatched_window_edge``
@@ -319,7 +321,8 @@ stream bit for bit and checks the test's targets.
      - window edge, the ``q + 16`` report-point term
    * - ``pair_commit_mid_pulse``
      - COMMIT that disables a pair and sets PAIR_WINDOW 0 while the match
-       is open, and COMMITs between the two qualifications that disable a
+       is open, one that pairs both channels of an open match with new
+       partners, and COMMITs between the two qualifications that disable a
        pair, enable one and widen the window
      - the match holds across the commit, a later pulse of the same
        channel goes out alone, the later qualification's settings decide
@@ -342,9 +345,9 @@ stream bit for bit and checks the test's targets.
    * - ``pair_flare``
      - eight detectors at 200 kcps each through a high gain with ringing
        and a low gain at an eighth (``GainPair``), one pulse in a hundred
-       clipping, sink ready 70 % of cycles, 1 ms
+       clipping, sink ready 70 % of cycles, ENG_PERIOD 1 ms, 1 ms
      - every event bit exact, FLUX, LOST, SENT and MERGED of every channel
-       read in rounds under traffic
+       read in rounds under traffic, MERGED in the engineering packet
      - pairing at full rate
    * - ``flush_under_traffic``
      - six channels resident behind a stalled sink with one packet
