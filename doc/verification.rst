@@ -303,7 +303,8 @@ stream bit for bit and checks the test's targets.
        MERGED on both
      - corner case: high gain saturated, review: pairing
    * - ``pair_tie_same_cycle``
-     - square pulses on five pairs: both reports in one cycle on two lanes,
+     - square pulses on five pairs, lane 1 a cycle late: both reports in
+       one cycle on two lanes,
        in one sample period of one lane, in adjacent cycles (across a
        period boundary too), each unclipped, with the high gain clipped and
        with the low gain clipped; a one-sample clip of a long high-gain

@@ -547,7 +547,8 @@ def pair_tie_same_cycle(seed):
     # and not yet.
     first, spacing, length = FIRST_PULSE, 1500, 20
     pairs = ((1, 5, 0), (11, 10, 0), (3, 12, 1), (6, 15, 0))
-    plan = Plan(first + 4 * spacing + 2000)
+    # lane 1 a cycle late, so that the lanes meet the stage only after deskew
+    plan = Plan(first + 4 * spacing + 2000, skew=(0, 1, 0, 0))
     for round_index in range(3):
         start = first + round_index * spacing
         for high, low, late in pairs:
