@@ -323,8 +323,9 @@ stream bit for bit and checks the test's targets.
    * - ``pair_commit_mid_pulse``
      - COMMIT that disables a pair and sets PAIR_WINDOW 0 while the match
        is open, one that pairs both channels of an open match with new
-       partners, and COMMITs between the two qualifications that disable a
-       pair, enable one and widen the window
+       partners, COMMITs between the two qualifications that disable a
+       pair, enable one and widen the window, and six that disable a pair
+       one cycle apart across ``M(q) + 22``
      - the match holds across the commit, a later pulse of the same
        channel goes out alone, the later qualification's settings decide
      - PAIR and PAIR_WINDOW setting cycle

@@ -603,8 +603,12 @@ def pair_commit_mid_pulse(seed):
     # enables pair 2 (C). D: the same with PAIR_WINDOW widened from 4 to 15.
     # E: a match of 4 and 5 like A, a COMMIT that pairs 4 with 6 and 5 with 7
     # while the high gain is open, then a pulse on 5 and 7 and one on 4 and 6.
+    # F: six rounds of pair 4 (14, 10), the low gain 8 samples ahead, with a
+    # COMMIT that disables the pair one cycle later each round, across the
+    # cycle M(q) + 22 of the high gain's qualification.
     first, spacing = FIRST_PULSE, 3000
-    plan = Plan(first + 6 * spacing + 2000)
+    case_f, rounds_f, spacing_f = first + 6 * spacing, 6, 1000
+    plan = Plan(case_f + rounds_f * spacing_f + 2000)
     case_a = first
     _saturating(plan, 4, case_a, 1500)
     _square(plan, 5, case_a, 20)
@@ -620,8 +624,13 @@ def pair_commit_mid_pulse(seed):
     _square(plan, 7, case_e + 600, 20)
     _square(plan, 4, case_e + 2000, 20)
     _square(plan, 6, case_e + 2000, 20)
+    for index in range(rounds_f):
+        start = case_f + index * spacing_f
+        _square(plan, 10, start, 20)
+        _square(plan, 14, start + 8, 20)
     plan.params.update({"case_a": case_a, "case_b": first + spacing, "case_c": first + 2 * spacing,
-                        "case_d": first + 3 * spacing, "case_e": case_e, "commit_a": case_a + 300})
+                        "case_d": first + 3 * spacing, "case_e": case_e, "commit_a": case_a + 300,
+                        "case_f": case_f, "rounds_f": rounds_f, "spacing_f": spacing_f})
     return plan
 
 

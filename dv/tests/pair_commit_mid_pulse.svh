@@ -59,6 +59,25 @@ task automatic test_pair_commit_mid_pulse();
   wait_commit_done(20_000);
   wait_stream_idle(64, 100_000);
 
+  // F: the disabling COMMIT one cycle later each round, around the cycle
+  // M(q) + 22 of the high gain's qualification (sample first + 19)
+  apb_write(PAIR(4), pair(14, 10));
+  commit_and_wait();
+  for (int round_index = 0; round_index < param("rounds_f"); round_index++) begin
+    longint start;
+    start = param("case_f") + round_index * param("spacing_f");
+    apb_write(PAIR(4), {23'h0, 1'b0, 4'd10, 4'd14});
+    wait_sample(start + 23);
+    wait_cycles(round_index);
+    apb_write(COMMIT, 1);
+    wait_sample(start + 500);
+    wait_commit_done(20_000);
+    apb_write(PAIR(4), pair(14, 10));
+    commit_and_wait();
+  end
+  wait_sample(param("case_f") + param("rounds_f") * param("spacing_f"));
+  wait_stream_idle(64, 100_000);
+
   expect_paired("A and E, match across the commit", 4, 1, 1, 0, 2);
   expect_paired("A and E, match across the commit", 5, 3, 2, 2, 1);
   expect_paired("E, channel 5 paired anew", 7, 1, 1, 0, 0);
