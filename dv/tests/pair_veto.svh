@@ -5,6 +5,8 @@ task automatic test_pair_veto();
   logic [31:0] vetoed;
   logic [31:0] flux;
   int vetoed_expected[int];
+  int absorbed_of[6] = '{5, 9, 0, 5, 0, 8};
+  int kept_of[6] = '{4, 8, 1, 4, 1, 9};
 
   pair_bring_up();
   apb_write(SAT_HOLDOFF, 16);
@@ -17,9 +19,25 @@ task automatic test_pair_veto();
   commit_and_wait();
   start_acquisition();
 
-  wait_sample(param("first") + param("discard_from") * param("spacing") - 300);
-  apb_write(VETO, veto(10, 1'b1));
-  commit_and_wait();
+  // Group reads back to back while each round's reports pass the stage, so
+  // that some latch falls within a few cycles of a MERGED or VETOED step
+  for (int round_index = 0; round_index < 6; round_index++) begin
+    longint start;
+    start = param("first") + round_index * param("spacing");
+    if (round_index == param("discard_from")) begin
+      wait_sample(start - 300);
+      apb_write(VETO, veto(10, 1'b1));
+      commit_and_wait();
+    end
+    wait_sample(start + 40);
+    wait_cycles(4 * round_index);
+    repeat (10) begin
+      apb_read(FLUX(absorbed_of[round_index]), flux);
+      apb_read(MERGED(absorbed_of[round_index]), vetoed);
+      apb_read(FLUX(kept_of[round_index]), flux);
+      apb_read(VETOED(kept_of[round_index]), vetoed);
+    end
+  end
   wait_sample(param("first") + 7 * param("spacing"));
   wait_stream_idle(64, 100_000);
 
