@@ -342,14 +342,18 @@ module hdq_pairveto
 
   logic [NUM_CHANNELS-1:0]                verdict_write;
   logic [NUM_CHANNELS-1:0]                verdict_read;
+  logic [NUM_CHANNELS-1:0]                verdict_read_due;
   logic [NUM_CHANNELS-1:0][HeldWidth-1:0] entries_held;
 
   always_comb begin
     verdict_write = min_done ? min_event : '0;
-    verdict_read  = '0;
+    verdict_read = '0;
+    verdict_read_due = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (delay_valid[REPORT_DELAY][lane]) begin
         verdict_read[delay_event[REPORT_DELAY][lane].channel] = 1'b1;
+        verdict_read_due[delay_event[REPORT_DELAY][lane].channel] =
+            !delay_event[REPORT_DELAY][lane].flags.forced_close;
       end
     end
   end
@@ -377,10 +381,12 @@ module hdq_pairveto
         verdict_read[channel] |-> entries_held[channel] != '0)
     else $error("hdq_pairveto: report of channel %0d without a verdict", channel);
 
-    // When the report reads the latest event's verdict, its window must have ended
+    // When the report reads the latest event's verdict, its window must have ended, unless
+    // a forced apply sent it at once
     a_verdict_final :
     assert property (@(posedge clk) disable iff (!rst_n)
-        verdict_read[channel] && entries_held[channel] == HeldWidth'(1) |-> countdown[channel] == '0)
+        verdict_read_due[channel] && entries_held[channel] == HeldWidth'(1)
+          |-> countdown[channel] == '0)
     else $error("hdq_pairveto: report of channel %0d before its veto window ended", channel);
   end
 `endif

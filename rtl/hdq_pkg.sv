@@ -84,10 +84,11 @@ package hdq_pkg;
   localparam int unsigned SINGLE_ERROR_WIDTH = 2;
   // Cycles a report waits in the veto stage for its verdict
   localparam int unsigned VETO_REPORT_DELAY = 8;
-  // Cycles from a lane's status of a sample to the report of that report point
-  localparam int unsigned STATUS_TO_REPORT = 5;
   // Cycles from the trigger's report strobe to the lane's report
   localparam int unsigned PULSE_LATENCY = 4;
+  // Cycles from a lane's status of a sample to the report of that report point, one
+  // more for the trigger's output register
+  localparam int unsigned STATUS_TO_REPORT = PULSE_LATENCY + 1;
   // Samples from an event's qualification to its earliest report, so that a pair
   // partner (PAIR_WINDOW at most 15) has qualified first
   localparam int unsigned PAIR_REACH = 16;
