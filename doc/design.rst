@@ -6,7 +6,7 @@ The block processes 16 channels on one 450 MHz clock, four cycles for every
 four channels of a lane through it in turn, one channel a cycle, so there are
 four filters, four triggers and four classifiers rather than sixteen. Each
 lane turns ADC words into event reports. The reports of all four lanes pass
-one veto stage, are admitted into a shared SRAM buffer by the loss policy,
+one pairing and veto stage, are admitted into a shared SRAM buffer by the loss policy,
 and leave on a 32-bit AXI4-Stream behind the time and engineering packets.
 Control holds the one configuration struct (``hdq_cfg_t`` in ``hdq_pkg``)
 that all units read.
@@ -77,9 +77,9 @@ Block diagram
    * - ``hdq_lane``
      - 4
      - wraps the five lane stages
-   * - ``hdq_pairveto``
+   * - ``hdq_pairveto``, ``hdq_pair``
      - 1
-     - anticoincidence veto (pairing is not built)
+     - dual-gain pairing, anticoincidence veto, fixed report delay
    * - ``hdq_timebase``
      - 1
      - 48-bit sample counter, PPS, UTC, time packet FIFO
@@ -164,7 +164,7 @@ ignored where it matters.
    * - lane report to admission
      - ``hdq_pairveto``
      - 9
-     - fixed delay so that the veto verdict is ready
+     - pairing as the report enters, fixed delay so that the veto verdict is ready
    * - report to decision
      - ``hdq_sched_admit``
      - 1
@@ -468,32 +468,112 @@ The baseline window pipeline holds up to seven channels at once, and its
 stages never touch the same channel's window in overlapping cycles because a
 channel decides at most one block every 32 cycles.
 
-Veto (``hdq_pairveto``)
------------------------
+Pairing and veto (``hdq_pairveto``, ``hdq_pair``)
+--------------------------------------------------
 
-The veto works per sample period. During the four cycles of a period it
-collects the Schmitt opens and event opens that the four lanes report in
-their status. At the end of the period each channel's ``since`` counter (11
-bits, saturating) restarts at 0 on an open or counts up. The CPD view of it is
-kept only for channels that are in ``CPD_MASK`` and enabled. A two-stage
-minimum tree finds the nearest CPD open.
+Both rules work per sample period. During the four cycles of a period
+``hdq_pairveto`` collects the Schmitt opens and event opens that the four lanes
+report in their status, and in the cycle after the last slot's status
+(``period_done``, port cycle ``M(q) + 22``) hands them to the veto and to the
+pairing unit, which both take their settings in that cycle. Reports then pass
+the stage in three steps: the pairing unit marks each report in the cycle it
+enters (``M(R) + s + 23``), the report waits in an 8-cycle delay line, and in
+the last cycle (``M(R) + s + 31``) it is absorbed, flagged or discarded and
+registered towards admission.
 
-Each channel holds two verdict entries and a countdown. An event open
-writes the next entry with ``since <= VETO_WINDOW`` for the nearest CPD and
-starts a countdown of ``VETO_WINDOW`` periods, during which any CPD open sets
-that entry. Reports wait 8 cycles in a delay line and one more in the output
-register, so the verdict of the last counted period is in place when they
-pass, and each report reads the oldest entry. With RISE_QUAL of 1 or 2 the
-channel's next event can open before the previous report has passed the
-delay line, which is why one entry is not enough; a third open can only come
-after the first report has read its entry. A vetoed
-report of a channel outside the mask gets the VETO flag or, with
-``VETO.ACTION`` set, is dropped, and either way ``vetoed_inc`` counts it.
+Pairing. ``hdq_pair`` keeps one record per channel for the event that awaits
+its report:
 
-Opens are matched by the period in which they qualify, not the period of
-their first sample. That is the same rule as the specification's when both
-channels use the same ``RISE_QUAL``. Pairing is not built, and
-``merged_inc`` is tied to 0.
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``pending``
+     - the event has qualified and its report has not entered yet
+   * - ``age``
+     - sample periods since it qualified, saturating at 15
+   * - ``matched``, ``partner``, ``high_gain``
+     - the match, the partner's channel number and the channel's role in it
+   * - ``decided``, ``keep``
+     - the partner's report came first, and whether this report is kept
+
+In the cycle after ``period_done`` each new event writes its channel's record.
+The pair settings are turned into a per-channel view (in a pair, partner,
+role) when the period is taken, so a new event matches when its partner has a
+new event in the same period, or a pending, unmatched record younger than
+``PAIR_WINDOW`` periods. The partner's record then takes the match too. From
+then on the match lives only in the two records, each holding the other's
+channel number, so a COMMIT that disables or renames the pair in mid-pulse
+changes nothing until both reports have passed, and a new pair that reuses a
+channel finds that channel's record busy and does not match it.
+
+A report enters one cycle after it leaves the lane. If its record is matched
+and undecided it is the first report of the pulse. It decides the gain from
+the high-gain channel's saturation at the report's own sample: the unit keeps,
+for every channel, ``event_saturated`` from the trigger status of its last
+four samples, indexed by the two low bits of the sample index, and the report
+looks it up with its own lane's status index of five cycles earlier. Invalid
+samples repeat the last valid value, as the trigger holds its state. The first
+report writes the outcome into its partner's record, and the second report
+just reads it. A tie needs no special case: two reports of one match in one
+cycle have the same report point, so both look up the same sample and agree.
+A record is cleared as its report enters, and the channel's next event can
+only qualify in the next sample period, which is written four cycles later, so
+one record per channel is enough.
+
+Each report leaves the unit with three bits (``absorb``, ``paired``,
+``gain_low``) that travel down the delay line beside it. Matching needs every
+partner within the window to have qualified before the first report enters.
+The report point lies at least ``q + 16``, and an assertion checks that an
+unforced report never enters with a record younger than 15 periods. A forced
+apply can report earlier. Its record is cleared and excluded from matching in
+the cycle it enters, so a partner that qualifies later goes out alone.
+
+Veto. At the end of the period each channel's ``since`` counter (11 bits,
+saturating) restarts at 0 on an open or counts up. The CPD view of it is kept
+only for channels that are in ``CPD_MASK`` and enabled. A two-stage minimum
+tree finds the nearest CPD open. Each channel holds two verdict entries and a
+countdown. An event open writes the next entry with ``since <= VETO_WINDOW``
+for the nearest CPD and starts a countdown of ``VETO_WINDOW`` periods, during
+which any CPD open sets that entry. Each report reads the oldest entry when it
+leaves the delay line, absorbed reports included, so the entries stay in step.
+With RISE_QUAL of 1 or 2 the channel's next event can open before the previous
+report has passed the delay line, which is why one entry is not enough; a third
+open can only come after the first report has read its entry.
+
+Output. An absorbed report is dropped and counted in ``merged_inc`` and never
+in ``vetoed_inc``. Any other report carries PAIRED and GAIN_LOW from the
+pairing unit, and if it is vetoed and outside the mask it gets the VETO flag or,
+with ``VETO.ACTION`` set, is dropped, and either way ``vetoed_inc`` counts it.
+Both counts reach the counters three cycles later.
+
+Opens are matched, and vetoed, by the period in which they qualify, not the
+period of their first sample. That is the same rule as the specification's
+when both channels use the same ``RISE_QUAL``.
+
+.. list-table:: Pairing cycle budget (port cycles)
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``M(q) + 18 + s``
+     - trigger status of sample ``q``, slot ``s``
+   * - ``M(q) + 22``
+     - period taken, pair settings and window sampled
+   * - ``M(q) + 23``
+     - match, records written at the end of the cycle
+   * - ``M(R) + 18 + s``
+     - status of the report sample, its saturation stored
+   * - ``M(R) + 23 + s``
+     - report enters, gain decided, partner's record written
+   * - ``M(R) + 31 + s``
+     - absorbed, flagged or discarded, ``merged_inc`` and ``vetoed_inc``
+
+The longest new path is the decision as a report enters: a 4-to-1 record
+select, a 16-to-1 and a 4-to-1 select of the saturation bits, and the decode
+of the partner's channel into the record write enables, about fifteen gate
+levels and well inside one cycle.
 
 Time base (``hdq_timebase``)
 ----------------------------
@@ -823,6 +903,5 @@ makes the baseline reacquire without a shaper restart.
 Not built yet
 -------------
 
-Pairing and the constant-fraction timing are specified but not built. The
-veto stage passes every report through unpaired, and every event carries
+The constant-fraction timing is specified but not built. Every event carries
 NO_CFD with fraction 0.

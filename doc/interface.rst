@@ -543,10 +543,11 @@ stage decides the gain kept. Reports reach the stage in the order of their
 report point ``R``, then their slot. Two reports with the same ``R`` and slot
 (on two lanes) come in one cycle, and the high-gain report then counts
 first. The low gain is kept when the high-gain event has saturated by the
-first report point ``R1``: one of its samples from ``o`` to ``R1`` is
-saturated, leaving out the samples after its close when its fall run has
-qualified by ``R1``. When the high-gain report is the first, that is its
-class SATURATED. Otherwise the high gain is kept.
+first report point ``R1``: one of its samples from ``o`` to ``R1``, both
+included, is saturated, leaving out the samples after its close when its
+fall run has qualified at ``R1`` or earlier. A saturation first seen at
+``R1 + 1`` keeps the high gain. When the high-gain report is the first, that
+is its class SATURATED. Otherwise the high gain is kept.
 
 The kept report goes out under its own channel with PAIRED set, and with
 GAIN_LOW set when it is the low gain's. The other report is absorbed: it
