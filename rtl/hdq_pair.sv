@@ -51,22 +51,25 @@ module hdq_pair
   } pair_record_t;
 
   // Pair settings as each channel sees them
+  //
+  // A legal set names a channel in one enabled pair at most, so the pairs are ORed
+  // rather than chained by priority, which keeps this a short path.
   pair_view_t [NUM_CHANNELS-1:0] view_d;
 
   always_comb begin
     view_d = '0;
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      if (cfg.sys.pairs[pair].enable) begin
-        view_d[cfg.sys.pairs[pair].hi_gain] = '{
-            in_pair: 1'b1,
-            high_gain: 1'b1,
-            partner: cfg.sys.pairs[pair].lo_gain
-        };
-        view_d[cfg.sys.pairs[pair].lo_gain] = '{
-            in_pair: 1'b1,
-            high_gain: 1'b0,
-            partner: cfg.sys.pairs[pair].hi_gain
-        };
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        logic high_here;
+        logic low_here;
+        high_here = cfg.sys.pairs[pair].enable
+            && cfg.sys.pairs[pair].hi_gain == CHANNEL_WIDTH'(channel);
+        low_here = cfg.sys.pairs[pair].enable
+            && cfg.sys.pairs[pair].lo_gain == CHANNEL_WIDTH'(channel);
+        view_d[channel].in_pair |= high_here || low_here;
+        view_d[channel].high_gain |= high_here;
+        view_d[channel].partner |= (high_here ? cfg.sys.pairs[pair].lo_gain : '0)
+            | (low_here ? cfg.sys.pairs[pair].hi_gain : '0);
       end
     end
   end
@@ -399,10 +402,12 @@ module hdq_pair
           && partner_kept[channel] != pair_verdict[lane].paired)
     else $error("hdq_pair: second report of channel %0d repeats the first outcome", channel);
 
-    // Two reports of one match in one cycle keep one of them
+    // Two reports of one match in one cycle keep one of them. A decided record's partner
+    // may report a later event in the same cycle, so only undecided records count.
     a_same_cycle_one_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        matched_entry && partner_same_cycle |-> partner_paired != pair_verdict[lane].paired)
+        matched_entry && report_first[lane] && partner_same_cycle
+          |-> partner_paired != pair_verdict[lane].paired)
     else $error("hdq_pair: reports of one match in one cycle disagree");
 
     // An absorbed report has its kept partner passed on or still due
