@@ -351,6 +351,12 @@ stream bit for bit and checks the test's targets.
      - every event bit exact, FLUX, LOST, SENT and MERGED of every channel
        read in rounds under traffic, MERGED in the engineering packet
      - pairing at full rate
+   * - ``pair_flare_commits``
+     - the stimulus of ``pair_flare`` with a COMMIT every 9,000 cycles that
+       disables four pairs and names the gains of the other four the other
+       way round, then restores them
+     - as ``pair_flare``, with matches open across every commit
+     - pair settings changed under traffic
    * - ``flush_under_traffic``
      - six channels resident behind a stalled sink with one packet
        presented, FLUSH, then traffic again

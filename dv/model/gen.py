@@ -710,10 +710,17 @@ FLARE_PAIRS = ((0, 4), (5, 1), (2, 3), (7, 6), (8, 12), (13, 9), (10, 11), (15, 
 
 
 def pair_flare(seed):
+    return _pair_flare(1.0)
+
+
+def pair_flare_commits(seed):
+    return _pair_flare(1.0)
+
+
+def _pair_flare(duration_ms):
     # One pulse train a detector at 200 kcps, read through a high gain with
     # ringing and a low gain at an eighth of it. One pulse in a hundred
     # clips the high gain and rarely the low gain.
-    duration_ms = 1.0
     samples = FIRST_PULSE + int(duration_ms * SAMPLES_PER_MS) + 2000
     spectrum = adc.Spectrum(lines=(adc.Line(662.0, 0.6, 0.03),), continuum=0.39, continuum_kev=(30.0, 2000.0),
                             overload=0.01, overload_kev=(9000.0, 60000.0))

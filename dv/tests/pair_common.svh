@@ -1,5 +1,10 @@
 // Shared steps of the pairing tests
 
+// high and low gain of each detector of the flare tests
+localparam int FlarePairs[8][2] = '{
+    '{0, 4}, '{5, 1}, '{2, 3}, '{7, 6}, '{8, 12}, '{13, 9}, '{10, 11}, '{15, 14}
+};
+
 // Square pulses open on their first sample only with the fast filter off
 task automatic pair_bring_up();
   bring_up();

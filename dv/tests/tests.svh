@@ -49,6 +49,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "pair_veto.svh"
 `include "pair_partner_lost.svh"
 `include "pair_flare.svh"
+`include "pair_flare_commits.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -113,6 +114,7 @@ bit test_claimed;
 `HDQ_TEST(pair_veto, pair_veto)
 `HDQ_TEST(pair_partner_lost, pair_partner_lost)
 `HDQ_TEST(pair_flare, pair_flare)
+`HDQ_TEST(pair_flare_commits, pair_flare_commits)
 
 `undef HDQ_TEST
 
