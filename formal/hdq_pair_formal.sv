@@ -29,10 +29,10 @@ module hdq_pair_formal
     input logic [1:0]      veto_window
 );
 
-  // Two channels on lane 0 and two on lane 1, in slots 0 and 1, so reports can tie,
-  // share a lane or follow in the next cycle
+  // Two channels on lane 0 and two on lane 1, in slots 0 and 3, so reports can tie,
+  // share a lane, follow in the next cycle across a period, or enter in the cycle of a match
   localparam int unsigned ProofChannels = 4;
-  localparam logic [ProofChannels-1:0][CHANNEL_WIDTH-1:0] Channel = {4'd5, 4'd4, 4'd1, 4'd0};
+  localparam logic [ProofChannels-1:0][CHANNEL_WIDTH-1:0] Channel = {4'd7, 4'd4, 4'd3, 4'd0};
   localparam logic [CHANNEL_WIDTH-1:0] CpdChannel = 4'd15;
   localparam int unsigned AgeWidth = 5;
   localparam int unsigned ExitDelay = REPORT_DELAY + 1;
@@ -118,7 +118,7 @@ module hdq_pair_formal
     for (int index = 0; index < ProofChannels; index++) begin
       in_slot[index] = slot == Channel[index][SLOT_WIDTH-1:0];
       reporting[index] = in_slot[index] && pending[index] && report_in[index]
-          && (32'(age[index]) >= REPORT_GAP || forced_in[index] && age[index] != '0);
+          && (32'(age[index]) >= REPORT_GAP || forced_in[index]);
       opening[index] = in_slot[index] && !pending[index] && open_in[index];
     end
   end
@@ -230,6 +230,7 @@ module hdq_pair_formal
   logic         [ProofChannels-1:0] enter_kept;
   logic         [ProofChannels-1:0] enter_absorbed;
   proof_index_t [ProofChannels-1:0] enter_partner;
+  proof_index_t [ProofChannels-1:0] record_partner;
 
   always_comb begin
     for (int index = 0; index < ProofChannels; index++) begin
@@ -241,10 +242,11 @@ module hdq_pair_formal
       enter_kept[index] = enter[index] && u_pairveto.pair_verdict[lane].paired;
       enter_absorbed[index] = enter[index] && u_pairveto.pair_verdict[lane].absorb;
       partner = u_pairveto.u_pair.record[Channel[index]].partner;
-      enter_partner[index] = '0;
+      record_partner[index] = '0;
       for (int other = 0; other < ProofChannels; other++) begin
-        if (Channel[other] == partner) enter_partner[index] = proof_index_t'(other);
+        if (Channel[other] == partner) record_partner[index] = proof_index_t'(other);
       end
+      enter_partner[index] = record_partner[index];
     end
   end
 
@@ -321,6 +323,12 @@ module hdq_pair_formal
     a_owed_absorbed :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(enter[index] && owe_absorbed[index]) || enter_absorbed[index]);
+
+    // An undecided match has both events still due
+    a_match_partner_due :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(u_pairveto.u_pair.record[Self].pending && u_pairveto.u_pair.record[Self].matched
+          && !u_pairveto.u_pair.record[Self].decided) || due[index] && due[record_partner[index]]);
 
     // An absorbed first report leaves its kept partner still due
     a_absorbed_partner_due :

@@ -24,8 +24,9 @@ module hdq_pair
     output hdq_pair_verdict_t [NUM_LANES-1:0] pair_verdict
 );
 
-  localparam int unsigned AgeWidth = $clog2(PAIR_WINDOW_MAX + 1);
-  localparam logic [AgeWidth-1:0] AgeMax = AgeWidth'(PAIR_WINDOW_MAX);
+  // Ages count sample periods up to the report point's reach
+  localparam int unsigned AgeWidth = $clog2(PAIR_REACH + 1);
+  localparam logic [AgeWidth-1:0] AgeMax = AgeWidth'(PAIR_REACH);
   // Saturation is kept for four samples of each channel, indexed by the sample
   localparam int unsigned HistoryDepth = 4;
   localparam int unsigned HistoryIndexWidth = $clog2(HistoryDepth);
@@ -74,27 +75,33 @@ module hdq_pair
     end
   end
 
-  // Opens and settings of the period, taken together
+  // Matches are made in the cycle the period is taken, so a report that enters in that
+  // cycle or earlier (report point before q) finds no match. The names keep the
+  // period's opens and settings together.
   logic                               match_due;
   logic       [     NUM_CHANNELS-1:0] match_event;
   pair_view_t [     NUM_CHANNELS-1:0] match_view;
   logic       [PAIR_WINDOW_WIDTH-1:0] match_window;
 
+  assign match_due    = period_done;
+  assign match_event  = period_event;
+  assign match_view   = view_d;
+  assign match_window = cfg.sys.pair_window;
+
+  // Sample periods, from the index of every status whether valid or not, so that ages
+  // count samples even while the lanes are invalid
+  logic [INDEX_WIDTH-1:0] index_last;
+  logic                   period_tick;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      match_due    <= 1'b0;
-      match_event  <= '0;
-      match_view   <= '0;
-      match_window <= '0;
+      index_last <= '0;
     end else begin
-      match_due <= period_done;
-      if (period_done) begin
-        match_event  <= period_event;
-        match_view   <= view_d;
-        match_window <= cfg.sys.pair_window;
-      end
+      index_last <= lane_status[0].index;
     end
   end
+
+  assign period_tick = lane_status[0].index != index_last;
 
   // Saturation of each channel's event by sample
   //
@@ -211,7 +218,7 @@ module hdq_pair
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         pair_record_t next;
         next = record[channel];
-        if (match_due && next.pending && next.age != AgeMax) begin
+        if (period_tick && next.pending && next.age != AgeMax) begin
           next.age = next.age + 1'b1;
         end
         if (match_old[channel]) begin
@@ -286,8 +293,8 @@ module hdq_pair
     else $error("hdq_pair: report of channel %0d with no event recorded", channel);
 
     // Every partner within the window has been matched before the first report of a
-    // pulse enters, since the report point lies at least 16 samples after q. A forced
-    // apply may report earlier.
+    // pulse enters, since the report point lies at least PAIR_REACH samples after q. A
+    // forced apply may report earlier.
     a_window_closed :
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_report[lane].valid && !lane_report[lane].event_data.flags.forced_close
@@ -419,10 +426,10 @@ module hdq_pair
   end
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_assert_record
-    // A new event finds its channel's previous report gone
+    // A new event finds its channel's previous report gone, or entering in this cycle
     a_record_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        match_due && match_event[channel] |-> !record[channel].pending && !entering[channel])
+        match_due && match_event[channel] |-> !record[channel].pending || entering[channel])
     else $error("hdq_pair: channel %0d opened while its record is held", channel);
 
     // A decision lands only on a match still due

@@ -137,7 +137,8 @@ module tb;
   endfunction
 
   function automatic logic lane_invalid(int lane, int sample);
-    return lane == invalid_lane && sample >= invalid_from && sample < invalid_until;
+    return (lane == invalid_lane || invalid_lane == NUM_LANES) && sample >= invalid_from
+        && sample < invalid_until;
   endfunction
 
   // An invalid sample holds the trigger state, so the last valid sample stands for it
@@ -419,8 +420,9 @@ module tb;
         end
       end
 
-      // Matching, after the reports of this cycle, for the period that just ended
-      if (slot == 2'd1 && period > 0) model_match(int'(period) - 1);
+      // Matching, in the cycle the stage takes the period that just ended, after the
+      // reports that enter in that cycle
+      if (slot == 2'd0 && period > 0) model_match(int'(period) - 1);
 
       if (slot == 2'd3) period++;
       slot = slot + 1'b1;
@@ -796,11 +798,24 @@ module tb;
                   q + 4, q + 22));
     expect_outcome("forced report", 6, q, 1'b0, 1'b0, 1'b0);
     expect_outcome("forced report", 10, q + 4, 1'b0, 1'b0, 1'b0);
-    // The forced report enters in the very cycle the partner's open is matched
-    run_pair_case("forced report meets the match", 4, 9, 8, plan(
+    // A forced report with its report point one sample before the partner's qualification
+    // enters in the very cycle of the match and goes out alone; at the same sample it is
+    // matched
+    run_pair_case("forced report before the partner", 7, 9, 8, plan(
+                  q, q + 2, NoSaturation, NoSaturation, 1'b1), plan(q + 3, q + 22));
+    expect_outcome("forced report before the partner", 7, q, 1'b0, 1'b0, 1'b0);
+    expect_outcome("forced report before the partner", 9, q + 3, 1'b0, 1'b0, 1'b0);
+    run_pair_case("forced report with the partner", 4, 9, 8, plan(
                   q, q + 3, NoSaturation, NoSaturation, 1'b1), plan(q + 3, q + 22));
-    expect_outcome("forced report meets the match", 4, q, 1'b0, 1'b0, 1'b0);
-    expect_outcome("forced report meets the match", 9, q + 3, 1'b0, 1'b0, 1'b0);
+    expect_outcome("forced report with the partner", 4, q, 1'b0, 1'b1, 1'b0);
+    expect_outcome("forced report with the partner", 9, q + 3, 1'b1, 1'b0, 1'b0);
+
+    // Invalid samples of every lane between two opens still count in the window
+    invalid_from  = q + 1;
+    invalid_until = q + 7;
+    run_pair_case("window over invalid samples", 6, 10, 4, plan(q, q + 40), plan(q + 8, q + 40), 0,
+                  1'b0, -1, '0, NUM_LANES);
+    expect_outcome("window over invalid samples", 10, q + 8, 1'b0, 1'b0, 1'b0);
 
     // Veto with pairing: the low gain alone is in a CPD window, the kept high gain is not
     // vetoed and neither counts in VETOED; then both vetoed, flagged and discarded
