@@ -492,17 +492,20 @@ its report:
    * - ``pending``
      - the event has qualified and its report has not entered yet
    * - ``age``
-     - sample periods since it qualified, saturating at 15
+     - sample periods since it qualified, saturating at 16
    * - ``matched``, ``partner``, ``high_gain``
      - the match, the partner's channel number and the channel's role in it
    * - ``decided``, ``keep``
      - the partner's report came first, and whether this report is kept
 
-In the cycle after ``period_done`` each new event writes its channel's record.
-The pair settings are turned into a per-channel view (in a pair, partner,
-role) when the period is taken, so a new event matches when its partner has a
-new event in the same period, or a pending, unmatched record younger than
-``PAIR_WINDOW`` periods. The partner's record then takes the match too. From
+In the ``period_done`` cycle each new event writes its channel's record. The
+pair settings of that cycle are ORed into a per-channel view (in a pair,
+partner, role), which is safe because a legal set names a channel once, and a
+new event matches when its partner has a new event in the same period, or a
+pending, unmatched record younger than ``PAIR_WINDOW`` periods. The partner's
+record then takes the match too. Ages step whenever the sample index on the
+status stream changes, valid sample or not, so a stretch of invalid samples
+still counts in the window as the specification's sample indices do. From
 then on the match lives only in the two records, each holding the other's
 channel number, so a COMMIT that disables or renames the pair in mid-pulse
 changes nothing until both reports have passed, and a new pair that reuses a
@@ -526,9 +529,11 @@ Each report leaves the unit with three bits (``absorb``, ``paired``,
 ``gain_low``) that travel down the delay line beside it. Matching needs every
 partner within the window to have qualified before the first report enters.
 The report point lies at least ``q + 16``, and an assertion checks that an
-unforced report never enters with a record younger than 15 periods. A forced
-apply can report earlier. Its record is cleared and excluded from matching in
-the cycle it enters, so a partner that qualifies later goes out alone.
+unforced report never enters with a record younger than 16 periods. A forced
+apply can report earlier. Its record is cleared as the report enters, and a
+report that enters in the match cycle itself is left out of that match, so an
+event whose report point lies before the partner's qualifying sample ``q``
+is never matched, and one at ``q`` or later is.
 
 Veto. At the end of the period each channel's ``since`` counter (11 bits,
 saturating) restarts at 0 on an open or counts up. The CPD view of it is kept
@@ -560,9 +565,8 @@ when both channels use the same ``RISE_QUAL``.
    * - ``M(q) + 18 + s``
      - trigger status of sample ``q``, slot ``s``
    * - ``M(q) + 22``
-     - period taken, pair settings and window sampled
-   * - ``M(q) + 23``
-     - match, records written at the end of the cycle
+     - period taken, pair settings and window sampled, match, records written
+       at the end of the cycle
    * - ``M(R) + 18 + s``
      - status of the report sample, its saturation stored
    * - ``M(R) + 23 + s``
@@ -570,10 +574,13 @@ when both channels use the same ``RISE_QUAL``.
    * - ``M(R) + 31 + s``
      - absorbed, flagged or discarded, ``merged_inc`` and ``vetoed_inc``
 
-The longest new path is the decision as a report enters: a 4-to-1 record
-select, a 16-to-1 and a 4-to-1 select of the saturation bits, and the decode
-of the partner's channel into the record write enables, about fifteen gate
-levels and well inside one cycle.
+The longest new paths end at the records. From the settings they run through
+the per-channel view and the partner's 16-to-1 select into the match, and from
+a report as it enters through the 4-to-1 record select, the saturation lookup
+and the decode of the partner's channel into the record write enables. In a
+synthesis of ``hdq_pairveto`` alone at the slow corner, with the settings
+arriving 400 ps and the lane ports 150 ps into the cycle, the worst of them
+has 695 ps of slack.
 
 Time base (``hdq_timebase``)
 ----------------------------
