@@ -75,19 +75,6 @@ module hdq_pair
     end
   end
 
-  // Matches are made in the cycle the period is taken, so a report that enters in that
-  // cycle or earlier (report point before q) finds no match. The names keep the
-  // period's opens and settings together.
-  logic                               match_due;
-  logic       [     NUM_CHANNELS-1:0] match_event;
-  pair_view_t [     NUM_CHANNELS-1:0] match_view;
-  logic       [PAIR_WINDOW_WIDTH-1:0] match_window;
-
-  assign match_due    = period_done;
-  assign match_event  = period_event;
-  assign match_view   = view_d;
-  assign match_window = cfg.sys.pair_window;
-
   // Sample periods, from the index of every status whether valid or not, so that ages
   // count samples even while the lanes are invalid
   logic [INDEX_WIDTH-1:0] index_last;
@@ -189,7 +176,8 @@ module hdq_pair
     end
   end
 
-  // Matches of the period
+  // Matches of the period, made in the cycle it is taken, so a report that enters in
+  // that cycle or earlier (report point before q) finds no match
   logic [NUM_CHANNELS-1:0] eligible;
   logic [NUM_CHANNELS-1:0] match_new;
   logic [NUM_CHANNELS-1:0] match_old;
@@ -198,19 +186,22 @@ module hdq_pair
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       eligible[channel] = record[channel].pending && !record[channel].matched
           && !entering[channel]
-          && PAIR_WINDOW_WIDTH'(record[channel].age) < match_window;
+          && PAIR_WINDOW_WIDTH'(record[channel].age) < cfg.sys.pair_window;
     end
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       logic [CHANNEL_WIDTH-1:0] partner;
-      partner = match_view[channel].partner;
-      match_new[channel] = match_due && match_event[channel] && match_view[channel].in_pair
-          && (match_event[partner] || eligible[partner]);
-      match_old[channel] = match_due && eligible[channel] && match_view[channel].in_pair
-          && match_event[partner];
+      partner = view_d[channel].partner;
+      match_new[channel] = period_done && period_event[channel] && view_d[channel].in_pair
+          && (period_event[partner] || eligible[partner]);
+      match_old[channel] = period_done && eligible[channel] && view_d[channel].in_pair
+          && period_event[partner];
     end
   end
 
   // Records
+  //
+  // The next period's first status ticks in the cycle a new record is written, and the
+  // record starts at 0 regardless, so at the match of period n its age is n - q - 1.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record <= '0;
@@ -223,8 +214,8 @@ module hdq_pair
         end
         if (match_old[channel]) begin
           next.matched   = 1'b1;
-          next.high_gain = match_view[channel].high_gain;
-          next.partner   = match_view[channel].partner;
+          next.high_gain = view_d[channel].high_gain;
+          next.partner   = view_d[channel].partner;
         end
         if (decide_write[channel]) begin
           next.decided = 1'b1;
@@ -233,13 +224,13 @@ module hdq_pair
         if (entering[channel]) begin
           next = '0;
         end
-        if (match_due && match_event[channel]) begin
+        if (period_done && period_event[channel]) begin
           next = '{
               pending: 1'b1,
               age: '0,
               matched: match_new[channel],
-              high_gain: match_view[channel].high_gain,
-              partner: match_view[channel].partner,
+              high_gain: view_d[channel].high_gain,
+              partner: view_d[channel].partner,
               decided: 1'b0,
               keep: 1'b0
           };
@@ -343,9 +334,9 @@ module hdq_pair
       id = next_match_id;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         logic [CHANNEL_WIDTH-1:0] partner;
-        partner = match_view[channel].partner;
+        partner = view_d[channel].partner;
         // A match of two new events is numbered once, from its lower channel
-        if (match_new[channel] && (!match_event[partner] || channel < 32'(partner))) begin
+        if (match_new[channel] && (!period_event[partner] || channel < 32'(partner))) begin
           match_id[channel] <= id;
           match_id[partner] <= id;
           id = id + 1'b1;
@@ -429,7 +420,7 @@ module hdq_pair
     // A new event finds its channel's previous report gone, or entering in this cycle
     a_record_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        match_due && match_event[channel] |-> !record[channel].pending || entering[channel])
+        period_done && period_event[channel] |-> !record[channel].pending || entering[channel])
     else $error("hdq_pair: channel %0d opened while its record is held", channel);
 
     // A decision lands only on a match still due
