@@ -107,7 +107,8 @@ module hdq_pair_formal
   end
 
   // Events of the proof channels: an open, then a report at least REPORT_GAP samples
-  // later (any later sample when forced), then maybe the next open
+  // later (any later sample when forced), then maybe the next open. The age is the
+  // samples since the open as the channel's slot comes round.
   logic [ProofChannels-1:0]               in_slot;
   logic [ProofChannels-1:0]               opening;
   logic [ProofChannels-1:0]               reporting;
@@ -131,7 +132,7 @@ module hdq_pair_formal
       for (int index = 0; index < ProofChannels; index++) begin
         if (opening[index]) begin
           pending[index] <= 1'b1;
-          age[index]     <= '0;
+          age[index]     <= AgeWidth'(1);
         end else if (reporting[index]) begin
           pending[index] <= 1'b0;
         end else if (in_slot[index] && age[index] != '1) begin
