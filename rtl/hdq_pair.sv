@@ -13,7 +13,8 @@ module hdq_pair
 
     input hdq_cfg_t cfg,
 
-    // Event opens of the sample period that qualified, in the cycle M(q) + 22
+    // Event opens of the sample period that qualified, in the cycle M(q) + 22, which
+    // comes once a sample period whether the lanes are valid or not
     input logic                    period_done,
     input logic [NUM_CHANNELS-1:0] period_event,
 
@@ -74,21 +75,6 @@ module hdq_pair
       end
     end
   end
-
-  // Sample periods, from the index of every status whether valid or not, so that ages
-  // count samples even while the lanes are invalid
-  logic [INDEX_WIDTH-1:0] index_last;
-  logic                   period_tick;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      index_last <= '0;
-    end else begin
-      index_last <= lane_status[0].index;
-    end
-  end
-
-  assign period_tick = lane_status[0].index != index_last;
 
   // Saturation of each channel's event by sample
   //
@@ -200,8 +186,8 @@ module hdq_pair
 
   // Records
   //
-  // The next period's first status ticks in the cycle a new record is written, and the
-  // record starts at 0 regardless, so at the match of period n its age is n - q - 1.
+  // Every record ages in the cycle a period is taken, except the new ones, so at the
+  // match of period n a record of period q has the age n - q - 1.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record <= '0;
@@ -209,7 +195,7 @@ module hdq_pair
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         pair_record_t next;
         next = record[channel];
-        if (period_tick && next.pending && next.age != AgeMax) begin
+        if (period_done && next.pending && next.age != AgeMax) begin
           next.age = next.age + 1'b1;
         end
         if (match_old[channel]) begin

@@ -29,51 +29,40 @@ module hdq_pairveto
   localparam int unsigned WindowWidth = 10;
 
   // Opens of one sample period
+  //
+  // A period ends when the sample index on the status stream changes, in the cycle of
+  // the next period's first status, valid or not. The veto's ages and the pairing
+  // window therefore count sample periods even while lanes are invalid.
   logic [NUM_CHANNELS-1:0] collect_open;
   logic [NUM_CHANNELS-1:0] collect_event;
+  logic [ INDEX_WIDTH-1:0] index_last;
   logic                    period_done;
   logic [NUM_CHANNELS-1:0] period_open;
   logic [NUM_CHANNELS-1:0] period_event;
-  logic                    last_slot;
 
-  always_comb begin
-    last_slot = 1'b0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (lane_status[lane].valid && lane_status[lane].slot == SLOT_WIDTH'(NUM_SLOTS - 1)) begin
-        last_slot = 1'b1;
-      end
-    end
-  end
+  assign period_done  = lane_status[0].index != index_last;
+  assign period_open  = collect_open;
+  assign period_event = collect_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       collect_open  <= '0;
       collect_event <= '0;
-      period_done   <= 1'b0;
-      period_open   <= '0;
-      period_event  <= '0;
+      index_last    <= '0;
     end else begin
       logic [NUM_CHANNELS-1:0] open_now;
       logic [NUM_CHANNELS-1:0] event_now;
-      open_now  = collect_open;
-      event_now = collect_event;
+      open_now  = period_done ? '0 : collect_open;
+      event_now = period_done ? '0 : collect_event;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (lane_status[lane].valid && lane_status[lane].schmitt_open) begin
           open_now[lane*NUM_SLOTS+32'(lane_status[lane].slot)]  = 1'b1;
           event_now[lane*NUM_SLOTS+32'(lane_status[lane].slot)] = lane_status[lane].event_open;
         end
       end
-
-      period_done <= last_slot;
-      if (last_slot) begin
-        period_open   <= open_now;
-        period_event  <= event_now;
-        collect_open  <= '0;
-        collect_event <= '0;
-      end else begin
-        collect_open  <= open_now;
-        collect_event <= event_now;
-      end
+      collect_open  <= open_now;
+      collect_event <= event_now;
+      index_last    <= lane_status[0].index;
     end
   end
 

@@ -817,6 +817,36 @@ module tb;
                   1'b0, -1, '0, NUM_LANES);
     expect_outcome("window over invalid samples", 10, q + 8, 1'b0, 1'b0, 1'b0);
 
+    // The veto window also counts invalid samples: a CPD open 7 samples before an event
+    // with VETO_WINDOW 4, and 8 before one with VETO_WINDOW 8, every lane invalid between
+    directed = 1'b1;
+    random_gap_spread = 0;
+    report_floor = MinReportGap;
+    start_case(4, 1'b0);
+    cfg.sys.pairs = '0;
+    cfg.ch[2].veto_window = 10'd8;
+    invalid_lane = NUM_LANES;
+    invalid_from = q + 1;
+    invalid_until = q + 7;
+    planned[CpdChannel].push_back(plan(q, 0));
+    planned[1].push_back(plan(q + 7, q + 30));
+    planned[2].push_back(plan(q + 8, q + 30));
+    rst_n = 1'b1;
+    repeat ((q + 32) * 4) @(negedge clk);
+    finish_case("veto over invalid samples");
+    if (!seen_veto.exists(
+            event_key(1, q + 7)
+        ) || !seen_veto.exists(
+            event_key(2, q + 8)
+        ) || seen_veto[event_key(
+            1, q+7
+        )] != 1'b0 || seen_veto[event_key(
+            2, q+8
+        )] != 1'b1) begin
+      $error("veto over invalid samples: verdicts wrong or missing");
+      errors++;
+    end
+
     // Veto with pairing: the low gain alone is in a CPD window, the kept high gain is not
     // vetoed and neither counts in VETOED; then both vetoed, flagged and discarded
     for (int discard = 0; discard < 2; discard++) begin
