@@ -473,9 +473,14 @@ Pairing and veto (``hdq_pairveto``, ``hdq_pair``)
 
 Both rules work per sample period. During the four cycles of a period
 ``hdq_pairveto`` collects the Schmitt opens and event opens that the four lanes
-report in their status, and in the cycle after the last slot's status
-(``period_done``, port cycle ``M(q) + 22``) hands them to the veto and to the
-pairing unit, which both take their settings in that cycle. Reports then pass
+report in their status. The period ends when the sample index on lane 0's
+status changes, which is the cycle after the last slot's status (port cycle
+``M(q) + 22``), and in that cycle (``period_done``) the opens go to the veto
+and to the pairing unit, which both take their settings then. The index runs
+on the time base whether the samples are valid or not, so a period ends even
+while every lane is invalid, and the veto's ages and countdowns and the
+pairing window count sample periods, as the specification's sample indices
+do. Reports then pass
 the stage in three steps: the pairing unit marks each report in the cycle it
 enters (``M(R) + s + 23``), the report waits in an 8-cycle delay line, and in
 the last cycle (``M(R) + s + 31``) it is absorbed, flagged or discarded and
@@ -503,9 +508,7 @@ pair settings of that cycle are ORed into a per-channel view (in a pair,
 partner, role), which is safe because a legal set names a channel once, and a
 new event matches when its partner has a new event in the same period, or a
 pending, unmatched record younger than ``PAIR_WINDOW`` periods. The partner's
-record then takes the match too. Ages step whenever the sample index on the
-status stream changes, valid sample or not, so a stretch of invalid samples
-still counts in the window as the specification's sample indices do. From
+record then takes the match too. Records age at every ``period_done``. From
 then on the match lives only in the two records, each holding the other's
 channel number, so a COMMIT that disables or renames the pair in mid-pulse
 changes nothing until both reports have passed, and a new pair that reuses a
