@@ -31,6 +31,7 @@ LOCK_START_DELAY = 2  # first edge that can record a marker, after the RESET_REL
 ADMISSION_DELAY = 33  # decision of a report at M(R) + slot + 33
 VETO_MASK_CYCLE = 22  # CPD_MASK and ENABLE of a CPD open at M(q) + 22, q the later qualification
 VETO_ACTION_CYCLE = 31  # exemption and VETO.ACTION at M(R) + slot + 31
+EARLY_VERDICT_REACH = 0  # CPD opens qualifying this many samples past an early forced report still count
 COMMIT_STATUS_DELAY = 18  # trigger status of sample n at M(n) + slot + 18
 COMMIT_FIRST_STATUS = 2  # first status cycle that may take a set, after the COMMIT completes
 COMMIT_TIMEOUT_SAMPLES = 131_072
@@ -620,7 +621,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
 
     reports = _reports(results, timeline, system_changes, scale, samples, notes)
     events = [event for result in results for event in result.events + [result.open_event] if event is not None]
-    absorbed = pairing.apply_pairing(reports, events, timeline, lambda cycle: _system_at(system_changes, cycle), notes)
+    absorbed = pairing.apply_pairing(reports, events, timeline, lambda cycle: _system_at(system_changes, cycle))
     reports = [report for report in reports if report.cycle < stop]
     admitted, decisions, flush_losses = _admission(reports, departures, system_changes, release, notes, flushes)
     time_packets, time_queue = _time_packets(inputs, timeline, samples, scale, stop)
@@ -758,8 +759,9 @@ def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, s
                 opens = qualified[channel]
                 low, high = np.searchsorted(opens, event.qualified - window), np.searchsorted(opens, event.qualified + window, side="right")
                 counting = [int(cpd_qualified) for cpd_qualified in opens[low:high] if cpd_counts(channel, max(int(cpd_qualified), event.qualified))]
-                if event.early_set is not None and any(cpd_qualified > event.report for cpd_qualified in counting):
-                    notes.append(f"channel {report.channel}: a CPD open qualifies after the early forced report of the event opened at {event.open}, and whether it vetoes is not specified")
+                if event.early_set is not None:
+                    # an early forced report takes the verdict as it stands at its report point
+                    counting = [cpd_qualified for cpd_qualified in counting if cpd_qualified <= event.report + EARLY_VERDICT_REACH]
                 if counting:
                     report.vetoed = True
                     break

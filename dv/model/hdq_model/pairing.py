@@ -31,7 +31,7 @@ def pair_of(system, channel: int):
     return None
 
 
-def match_events(events, timeline, system_at, notes: list) -> dict:
+def match_events(events, timeline, system_at) -> dict:
     """Match events by their qualification samples; returns a Match for each event matched.
 
     Events are taken in order of qualification. An event that qualifies at q
@@ -39,8 +39,7 @@ def match_events(events, timeline, system_at, notes: list) -> dict:
     q - q' <= PAIR_WINDOW and is not matched yet, under PAIR and PAIR_WINDOW
     in force at M(q) + 22. A channel has at most one event in any 16
     samples, because its report point is at least q + 16. An event whose
-    report has reached the stage before the match (only after a forced
-    apply) is not matched.
+    report point lies before q (only after a forced apply) is not matched.
     """
     matches = {}
     latest = {}  # channel -> its last event so far
@@ -52,17 +51,10 @@ def match_events(events, timeline, system_at, notes: list) -> dict:
             high, low = names
             other = low if event.channel == high else high
             partner = latest.get(other)
+            # a forced apply can report the partner before this event
+            # qualifies, and then it went out alone
             if partner is not None and id(partner) not in matches and event.qualified - partner.qualified <= system.pair_window:
-                # A forced apply can report the partner before this match. A
-                # report that has reached the stage went out alone, so its
-                # event is matched no more.
-                passed = stage_cycle(timeline, partner)
-                if passed == setting_cycle:
-                    notes.append(
-                        f"channel {partner.channel}: the event that qualified at {partner.qualified} reaches the stage in cycle {passed}, "
-                        f"the cycle in which channel {event.channel} would match it, and which comes first is not specified"
-                    )
-                elif passed > setting_cycle:
+                if partner.report >= event.qualified:
                     pair = (event, partner) if event.channel == high else (partner, event)
                     match = Match(*pair)
                     matches[id(event)] = matches[id(partner)] = match
@@ -91,13 +83,13 @@ def decide(match: Match) -> None:
     match.keep_low = saturated_by(high, match.first.report)
 
 
-def apply_pairing(reports: list, events, timeline, system_at, notes: list) -> list:
+def apply_pairing(reports: list, events, timeline, system_at) -> list:
     """Mark kept reports PAIRED (and GAIN_LOW) and absorbed reports; returns the absorbed.
 
     `reports` carry their own veto verdict and packet. An absorbed report
     never reaches admission and counts only in MERGED, at its stage cycle.
     """
-    matches = match_events(events, timeline, system_at, notes)
+    matches = match_events(events, timeline, system_at)
     for match in {id(match): match for match in matches.values()}.values():
         decide(match)
     absorbed = []
