@@ -441,8 +441,8 @@ takes every event of the epoch in order of its qualification sample, an
 event still open at a reset included, and matches it with the other
 channel's last event when that one is not matched yet and qualified at most
 PAIR_WINDOW samples earlier, under the PAIR and PAIR_WINDOW in force in port
-cycle ``M(q) + 22``. An event whose report reached the stage before that
-cycle (only after a forced apply) is not matched. The first report is the
+cycle ``M(q) + 22``. An event whose report point lies before ``q`` (only
+after a forced apply) is not matched. The first report is the
 one with the lower report point, then the lower slot, and the high gain in
 a tie. The low gain is kept when the high-gain event has a saturated sample
 from its open to that report point, leaving out the samples after its close
