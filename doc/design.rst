@@ -583,7 +583,7 @@ a report as it enters through the 4-to-1 record select, the saturation lookup
 and the decode of the partner's channel into the record write enables. In a
 synthesis of ``hdq_pairveto`` alone at the slow corner, with the settings
 arriving 400 ps and the lane ports 150 ps into the cycle, the worst of them
-has 695 ps of slack.
+has 883 ps of slack.
 
 Time base (``hdq_timebase``)
 ----------------------------
