@@ -167,23 +167,46 @@ module hdq_pairveto
   logic [NUM_CHANNELS-1:0]                  report_entry;
   logic [NUM_CHANNELS-1:0][WindowWidth-1:0] countdown;
 
+  // A report ends its event's countdown after the update of its report point's period.
+  // That update comes at M(R) + 25, and the report enters at M(R) + s + 23, so on slots
+  // 0 and 1 one more update is let through. Only a report sent early by a forced apply
+  // still has a countdown running, and CPD opens after its report point do not count.
+  logic [NUM_CHANNELS-1:0]                  countdown_stop;
+  logic [NUM_CHANNELS-1:0]                  stop_after_next;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict    <= '0;
-      open_entry <= '0;
-      countdown  <= '0;
-    end else if (min_done) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (min_event[channel]) begin
-          verdict[channel][open_entry[channel]] <=
-              SinceWidth'(cfg.ch[channel].veto_window) >= min_since;
-          countdown[channel] <= cfg.ch[channel].veto_window;
-          open_entry[channel] <= !open_entry[channel];
-        end else if (countdown[channel] != '0) begin
-          countdown[channel] <= countdown[channel] - 1'b1;
-          if (min_cpd_open) begin
-            verdict[channel][!open_entry[channel]] <= 1'b1;
+      verdict         <= '0;
+      open_entry      <= '0;
+      countdown       <= '0;
+      countdown_stop  <= '0;
+      stop_after_next <= '0;
+    end else begin
+      if (min_done) begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          if (min_event[channel]) begin
+            verdict[channel][open_entry[channel]] <=
+                SinceWidth'(cfg.ch[channel].veto_window) >= min_since;
+            countdown[channel] <= cfg.ch[channel].veto_window;
+            open_entry[channel] <= !open_entry[channel];
+            countdown_stop[channel] <= 1'b0;
+          end else if (countdown_stop[channel] && !stop_after_next[channel]) begin
+            countdown[channel] <= '0;
+            countdown_stop[channel] <= 1'b0;
+          end else if (countdown[channel] != '0) begin
+            countdown[channel] <= countdown[channel] - 1'b1;
+            if (min_cpd_open) begin
+              verdict[channel][!open_entry[channel]] <= 1'b1;
+            end
           end
+          stop_after_next[channel] <= 1'b0;
+        end
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_report[lane].valid) begin
+          countdown_stop[lane_report[lane].event_data.channel] <= 1'b1;
+          stop_after_next[lane_report[lane].event_data.channel] <=
+              lane_report[lane].event_data.channel[SLOT_WIDTH-1:0] < SLOT_WIDTH'(2);
         end
       end
     end

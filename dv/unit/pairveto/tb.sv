@@ -86,6 +86,7 @@ module tb;
   typedef struct {
     int   channel;
     int   open_period;
+    int   veto_until;
     logic absorbed;
     logic paired;
     logic gain_low;
@@ -118,14 +119,16 @@ module tb;
     return open_period * NUM_CHANNELS + channel;
   endfunction
 
-  function automatic logic model_veto(int channel, int open_period);
+  // A report sent early by a forced apply counts CPD opens up to its report point only
+  function automatic logic model_veto(int channel, int open_period, int veto_until);
     int window;
     if (cfg.sys.cpd_mask[channel]) return 1'b0;
     window = int'(cfg.ch[channel].veto_window);
     for (int cpd = 0; cpd < NUM_CHANNELS; cpd++) begin
       if (!cfg.sys.cpd_mask[cpd] || !cfg.ch[cpd].enable) continue;
       for (int i = 0; i < cpd_opens[cpd].size(); i++) begin
-        if (cpd_opens[cpd][i] >= open_period - window && cpd_opens[cpd][i] <= open_period + window)
+        if (cpd_opens[cpd][i] >= open_period - window && cpd_opens[cpd][i] <= open_period + window
+            && cpd_opens[cpd][i] <= veto_until)
           return 1'b1;
       end
     end
@@ -236,9 +239,15 @@ module tb;
   endtask
 
   // A report entering the stage, in arrival order
-  task automatic model_enter(int channel, int report_sample, logic same_cycle_partner);
+  task automatic model_enter(int channel, int report_sample, logic same_cycle_partner,
+                             logic forced);
     expected_t result;
-    result = '{channel: channel, open_period: model[channel].open_period, default: 1'b0};
+    result = '{
+        channel: channel,
+        open_period: model[channel].open_period,
+        veto_until: forced ? report_sample : NoSaturation,
+        default: 1'b0
+    };
     if (!model[channel].live) begin
       $error("model: report of channel %0d with no event", channel);
       errors++;
@@ -416,7 +425,7 @@ module tb;
           end
           // Report sample: the report's status went out ReportLatency cycles earlier
           model_enter(channel, (int'(period) * NUM_SLOTS + int'(slot) - ReportLatency) / NUM_SLOTS,
-                      partner_here);
+                      partner_here, lane_report[lane].event_data.flags.forced_close);
         end
       end
 
@@ -443,7 +452,7 @@ module tb;
             errors++;
           end else begin
             exp = expected[channel].pop_front();
-            vetoed = model_veto(channel, exp.open_period);
+            vetoed = model_veto(channel, exp.open_period, exp.veto_until);
             events++;
             seen_veto[event_key(channel, exp.open_period)] =
                 admit_report[lane].event_data.flags.veto;
@@ -505,9 +514,10 @@ module tb;
               vetoes++;
               vetoed_model[channel]++;
               if (exp.paired) vetoed_kept++;
-              if (exp.absorbed || !model_veto(channel, exp.open_period)) begin
-                $error("channel %0d open %0d: discarded, expected absorbed %0d vetoed %0d", channel,
-                       exp.open_period, exp.absorbed, model_veto(channel, exp.open_period));
+              if (exp.absorbed || !model_veto(channel, exp.open_period, exp.veto_until)) begin
+                $error("channel %0d open %0d: discarded, expected absorbed %0d vetoed %0d",
+                       channel, exp.open_period, exp.absorbed, model_veto(channel, exp.open_period,
+                                                                          exp.veto_until));
                 errors++;
               end
             end
@@ -845,6 +855,33 @@ module tb;
         )] != 1'b1) begin
       $error("veto over invalid samples: verdicts wrong or missing");
       errors++;
+    end
+
+    // A forced report counts the CPD opens up to its report point, on every slot
+    for (int after = 0; after < 2; after++) begin
+      directed = 1'b1;
+      random_gap_spread = 0;
+      report_floor = MinReportGap;
+      start_case(8, 1'b0);
+      cfg.sys.pairs = '0;
+      for (int channel = 1; channel <= 4; channel++) begin
+        planned[channel].push_back(plan(q, q + 3, NoSaturation, NoSaturation, 1'b1));
+      end
+      planned[CpdChannel].push_back(plan(q + 3 + after, 0));
+      rst_n = 1'b1;
+      repeat ((q + 32) * 4) @(negedge clk);
+      finish_case("veto of a forced report");
+      for (int channel = 1; channel <= 4; channel++) begin
+        if (!seen_veto.exists(
+                event_key(channel, q)
+            ) || seen_veto[event_key(
+                channel, q
+            )] != (after == 0)) begin
+          $error("veto of a forced report, CPD at R + %0d: channel %0d verdict wrong or missing",
+                 after, channel);
+          errors++;
+        end
+      end
     end
 
     // Veto with pairing: the low gain alone is in a CPD window, the kept high gain is not
