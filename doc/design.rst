@@ -548,7 +548,12 @@ which any CPD open sets that entry. Each report reads the oldest entry when it
 leaves the delay line, absorbed reports included, so the entries stay in step.
 With RISE_QUAL of 1 or 2 the channel's next event can open before the previous
 report has passed the delay line, which is why one entry is not enough; a third
-open can only come after the first report has read its entry.
+open can only come after the first report has read its entry. A report that
+enters the stage stops its event's countdown after the update of its report
+point's period (one more update passes on slots 0 and 1, whose reports enter
+before that update). Only a report sent early by a forced apply still has a
+countdown running then, so for it exactly the CPD opens up to its report point
+count.
 
 Output. An absorbed report is dropped and counted in ``merged_inc`` and never
 in ``vetoed_inc``. Any other report carries PAIRED and GAIN_LOW from the
