@@ -1,8 +1,10 @@
-// Anticoincidence veto across the sixteen channels.
-// We collect every Schmitt open of one sample period from the four lanes, keep for each
-// channel the periods since its last open, and give each new event a verdict: vetoed
-// if a CPD channel opened within VETO_WINDOW before it, or opens while its countdown
-// runs. Reports wait a fixed number of cycles so the verdict is final when they pass.
+// Dual-gain pairing and anticoincidence veto across the sixteen channels.
+// We collect every Schmitt open of one sample period from the four lanes. The pairing
+// unit matches the period's events and marks each report as it enters, kept or absorbed.
+// For the veto we keep for each channel the periods since its last open and give each
+// new event a verdict: vetoed if a CPD channel opened within VETO_WINDOW before it, or
+// opens while its countdown runs. Reports wait a fixed number of cycles so the verdict
+// is final when they pass, and an absorbed report then counts in MERGED only.
 module hdq_pairveto
   import hdq_pkg::*;
 #(
@@ -27,51 +29,40 @@ module hdq_pairveto
   localparam int unsigned WindowWidth = 10;
 
   // Opens of one sample period
+  //
+  // A period ends when the sample index on the status stream changes, in the cycle of
+  // the next period's first status, valid or not. The veto's ages and the pairing
+  // window therefore count sample periods even while lanes are invalid.
   logic [NUM_CHANNELS-1:0] collect_open;
   logic [NUM_CHANNELS-1:0] collect_event;
+  logic [ INDEX_WIDTH-1:0] index_last;
   logic                    period_done;
   logic [NUM_CHANNELS-1:0] period_open;
   logic [NUM_CHANNELS-1:0] period_event;
-  logic                    last_slot;
 
-  always_comb begin
-    last_slot = 1'b0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (lane_status[lane].valid && lane_status[lane].slot == SLOT_WIDTH'(NUM_SLOTS - 1)) begin
-        last_slot = 1'b1;
-      end
-    end
-  end
+  assign period_done  = lane_status[0].index != index_last;
+  assign period_open  = collect_open;
+  assign period_event = collect_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       collect_open  <= '0;
       collect_event <= '0;
-      period_done   <= 1'b0;
-      period_open   <= '0;
-      period_event  <= '0;
+      index_last    <= '0;
     end else begin
       logic [NUM_CHANNELS-1:0] open_now;
       logic [NUM_CHANNELS-1:0] event_now;
-      open_now  = collect_open;
-      event_now = collect_event;
+      open_now  = period_done ? '0 : collect_open;
+      event_now = period_done ? '0 : collect_event;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (lane_status[lane].valid && lane_status[lane].schmitt_open) begin
           open_now[lane*NUM_SLOTS+32'(lane_status[lane].slot)]  = 1'b1;
           event_now[lane*NUM_SLOTS+32'(lane_status[lane].slot)] = lane_status[lane].event_open;
         end
       end
-
-      period_done <= last_slot;
-      if (last_slot) begin
-        period_open   <= open_now;
-        period_event  <= event_now;
-        collect_open  <= '0;
-        collect_event <= '0;
-      end else begin
-        collect_open  <= open_now;
-        collect_event <= event_now;
-      end
+      collect_open  <= open_now;
+      collect_event <= event_now;
+      index_last    <= lane_status[0].index;
     end
   end
 
@@ -176,35 +167,74 @@ module hdq_pairveto
   logic [NUM_CHANNELS-1:0]                  report_entry;
   logic [NUM_CHANNELS-1:0][WindowWidth-1:0] countdown;
 
+  // A report ends its event's countdown after the update of its report point's period.
+  // That update comes at M(R) + 25, and the report enters at M(R) + s + 23, so on slots
+  // 0 and 1 one more update is let through. Only a report sent early by a forced apply
+  // still has a countdown running, and CPD opens after its report point do not count.
+  logic [NUM_CHANNELS-1:0]                  countdown_stop;
+  logic [NUM_CHANNELS-1:0]                  stop_after_next;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict    <= '0;
-      open_entry <= '0;
-      countdown  <= '0;
-    end else if (min_done) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (min_event[channel]) begin
-          verdict[channel][open_entry[channel]] <=
-              SinceWidth'(cfg.ch[channel].veto_window) >= min_since;
-          countdown[channel] <= cfg.ch[channel].veto_window;
-          open_entry[channel] <= !open_entry[channel];
-        end else if (countdown[channel] != '0) begin
-          countdown[channel] <= countdown[channel] - 1'b1;
-          if (min_cpd_open) begin
-            verdict[channel][!open_entry[channel]] <= 1'b1;
+      verdict         <= '0;
+      open_entry      <= '0;
+      countdown       <= '0;
+      countdown_stop  <= '0;
+      stop_after_next <= '0;
+    end else begin
+      if (min_done) begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          if (min_event[channel]) begin
+            verdict[channel][open_entry[channel]] <=
+                SinceWidth'(cfg.ch[channel].veto_window) >= min_since;
+            countdown[channel] <= cfg.ch[channel].veto_window;
+            open_entry[channel] <= !open_entry[channel];
+            countdown_stop[channel] <= 1'b0;
+          end else if (countdown_stop[channel] && !stop_after_next[channel]) begin
+            countdown[channel] <= '0;
+            countdown_stop[channel] <= 1'b0;
+          end else if (countdown[channel] != '0) begin
+            countdown[channel] <= countdown[channel] - 1'b1;
+            if (min_cpd_open) begin
+              verdict[channel][!open_entry[channel]] <= 1'b1;
+            end
           end
+          stop_after_next[channel] <= 1'b0;
+        end
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_report[lane].valid) begin
+          countdown_stop[lane_report[lane].event_data.channel] <= 1'b1;
+          stop_after_next[lane_report[lane].event_data.channel] <=
+              lane_report[lane].event_data.channel[SLOT_WIDTH-1:0] < SLOT_WIDTH'(2);
         end
       end
     end
   end
 
-  // Reports wait for the verdict
-  logic       [REPORT_DELAY:0][NUM_LANES-1:0] delay_valid;
-  hdq_event_t [REPORT_DELAY:0][NUM_LANES-1:0] delay_event;
+  // Pairing, decided as each report enters
+  hdq_pair_verdict_t [NUM_LANES-1:0] pair_verdict;
+
+  hdq_pair u_pair (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .period_done (period_done),
+      .period_event(period_event),
+      .lane_status (lane_status),
+      .lane_report (lane_report),
+      .pair_verdict(pair_verdict)
+  );
+
+  // Reports wait for the veto verdict
+  logic              [REPORT_DELAY:0][NUM_LANES-1:0] delay_valid;
+  hdq_event_t        [REPORT_DELAY:0][NUM_LANES-1:0] delay_event;
+  hdq_pair_verdict_t [REPORT_DELAY:0][NUM_LANES-1:0] delay_pair;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_delay_in
     assign delay_valid[0][lane] = lane_report[lane].valid;
     assign delay_event[0][lane] = lane_report[lane].event_data;
+    assign delay_pair[0][lane]  = pair_verdict[lane];
   end
 
   for (genvar stage = 0; stage < REPORT_DELAY; stage++) begin : g_report_pipe
@@ -212,8 +242,10 @@ module hdq_pairveto
       if (!rst_n) begin
         delay_valid[stage+1] <= '0;
         delay_event[stage+1] <= '0;
+        delay_pair[stage+1]  <= '0;
       end else begin
         delay_valid[stage+1] <= delay_valid[stage];
+        delay_pair[stage+1]  <= delay_pair[stage];
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           if (delay_valid[stage][lane]) begin
             delay_event[stage+1][lane] <= delay_event[stage][lane];
@@ -223,29 +255,44 @@ module hdq_pairveto
     end
   end
 
-  // Flag or discard
+  // Absorb, flag or discard
+  //
+  // An absorbed report still takes its verdict entry, so the channel's next report
+  // reads its own.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       admit_report <= '0;
+      merged_inc   <= '0;
       vetoed_inc   <= '0;
       report_entry <= '0;
     end else begin
+      merged_inc <= '0;
       vetoed_inc <= '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        logic                           incoming;
-        hdq_event_t                     incoming_event;
-        logic       [CHANNEL_WIDTH-1:0] channel;
-        logic                           vetoed;
+        logic                                  incoming;
+        hdq_event_t                            incoming_event;
+        hdq_pair_verdict_t                     incoming_pair;
+        logic              [CHANNEL_WIDTH-1:0] channel;
+        logic                                  absorbed;
+        logic                                  vetoed;
         incoming = delay_valid[REPORT_DELAY][lane];
         incoming_event = delay_event[REPORT_DELAY][lane];
+        incoming_pair = delay_pair[REPORT_DELAY][lane];
         channel = incoming_event.channel;
-        vetoed = incoming && verdict[channel][report_entry[channel]] && !cfg.sys.cpd_mask[channel];
+        absorbed = incoming && incoming_pair.absorb;
+        vetoed = incoming && !absorbed && verdict[channel][report_entry[channel]]
+            && !cfg.sys.cpd_mask[channel];
 
-        admit_report[lane].valid <= incoming && !(vetoed && cfg.sys.veto_discard);
+        admit_report[lane].valid <= incoming && !absorbed && !(vetoed && cfg.sys.veto_discard);
         if (incoming) begin
           admit_report[lane].event_data <= incoming_event;
+          admit_report[lane].event_data.flags.paired <= incoming_pair.paired;
+          admit_report[lane].event_data.flags.gain_low <= incoming_pair.gain_low;
           admit_report[lane].event_data.flags.veto <= vetoed;
           report_entry[channel] <= !report_entry[channel];
+        end
+        if (absorbed) begin
+          merged_inc[channel] <= 1'b1;
         end
         if (vetoed) begin
           vetoed_inc[channel] <= 1'b1;
@@ -253,9 +300,6 @@ module hdq_pairveto
       end
     end
   end
-
-  // Pairing is not built yet, so no report is absorbed
-  assign merged_inc = '0;
 
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert
@@ -272,19 +316,56 @@ module hdq_pairveto
     else $error("hdq_pairveto: lane %0d status out of step", lane);
   end
 
+  // An absorbed report never reaches admission and counts in MERGED alone, and every
+  // other report reaches admission unless the veto discards it
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert_pass
+    logic [CHANNEL_WIDTH-1:0] channel;
+    assign channel = delay_event[REPORT_DELAY][lane].channel;
+
+    a_absorbed_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        delay_valid[REPORT_DELAY][lane] && delay_pair[REPORT_DELAY][lane].absorb
+          |=> !admit_report[lane].valid && merged_inc[$past(
+        channel
+    )] && !vetoed_inc[$past(
+        channel
+    )])
+    else $error("hdq_pairveto: absorbed report of channel %0d went on", channel);
+
+    a_kept_passed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        delay_valid[REPORT_DELAY][lane] && !delay_pair[REPORT_DELAY][lane].absorb
+          |=> !merged_inc[$past(
+        channel
+    )] && (admit_report[lane].valid || cfg.sys.veto_discard && vetoed_inc[$past(
+        channel
+    )]))
+    else $error("hdq_pairveto: report of channel %0d neither passed nor discarded", channel);
+
+    a_paired_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        admit_report[lane].valid |-> !admit_report[lane].event_data.flags.gain_low
+          || admit_report[lane].event_data.flags.paired)
+    else $error("hdq_pairveto: GAIN_LOW without PAIRED on lane %0d", lane);
+  end
+
   // Verdict entries held per channel, from the open to the report that reads it
   localparam int unsigned HeldWidth = $clog2(NumEntries + 1);
 
   logic [NUM_CHANNELS-1:0]                verdict_write;
   logic [NUM_CHANNELS-1:0]                verdict_read;
+  logic [NUM_CHANNELS-1:0]                verdict_read_due;
   logic [NUM_CHANNELS-1:0][HeldWidth-1:0] entries_held;
 
   always_comb begin
     verdict_write = min_done ? min_event : '0;
-    verdict_read  = '0;
+    verdict_read = '0;
+    verdict_read_due = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (delay_valid[REPORT_DELAY][lane]) begin
         verdict_read[delay_event[REPORT_DELAY][lane].channel] = 1'b1;
+        verdict_read_due[delay_event[REPORT_DELAY][lane].channel] =
+            !delay_event[REPORT_DELAY][lane].flags.forced_close;
       end
     end
   end
@@ -312,10 +393,12 @@ module hdq_pairveto
         verdict_read[channel] |-> entries_held[channel] != '0)
     else $error("hdq_pairveto: report of channel %0d without a verdict", channel);
 
-    // When the report reads the latest event's verdict, its window must have ended
+    // When the report reads the latest event's verdict, its window must have ended, unless
+    // a forced apply sent it at once
     a_verdict_final :
     assert property (@(posedge clk) disable iff (!rst_n)
-        verdict_read[channel] && entries_held[channel] == HeldWidth'(1) |-> countdown[channel] == '0)
+        verdict_read_due[channel] && entries_held[channel] == HeldWidth'(1)
+          |-> countdown[channel] == '0)
     else $error("hdq_pairveto: report of channel %0d before its veto window ended", channel);
   end
 `endif

@@ -46,6 +46,14 @@ localparam longint SamplesPerMs = 112_500;
 `include "config_upset_under_traffic.svh"
 `include "commit_forced_report_energy.svh"
 `include "time_set_block_start.svh"
+`include "pair_common.svh"
+`include "pair_tie_same_cycle.svh"
+`include "pair_unmatched_window_edge.svh"
+`include "pair_commit_mid_pulse.svh"
+`include "pair_veto.svh"
+`include "pair_partner_lost.svh"
+`include "pair_flare.svh"
+`include "pair_flare_commits.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -108,6 +116,13 @@ bit test_claimed;
 `HDQ_TEST(config_upset_under_traffic, config_upset_under_traffic)
 `HDQ_TEST(commit_forced_report_energy, commit_forced_report_energy)
 `HDQ_TEST(time_set_block_start, time_set_block_start)
+`HDQ_TEST(pair_tie_same_cycle, pair_tie_same_cycle)
+`HDQ_TEST(pair_unmatched_window_edge, pair_unmatched_window_edge)
+`HDQ_TEST(pair_commit_mid_pulse, pair_commit_mid_pulse)
+`HDQ_TEST(pair_veto, pair_veto)
+`HDQ_TEST(pair_partner_lost, pair_partner_lost)
+`HDQ_TEST(pair_flare, pair_flare)
+`HDQ_TEST(pair_flare_commits, pair_flare_commits)
 
 `undef HDQ_TEST
 
