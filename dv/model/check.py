@@ -398,6 +398,23 @@ def check_fairness(run, failures):
                               f"{read['flux']} - {read['lost']} != {read['sent']}")
 
 
+def check_time_order(run, failures):
+    """Time tags (28-bit time and fraction) never decrease within a channel, modulo the wrap.
+
+    A TIME_SET load starts a new scale, so the order is checked between loads.
+    """
+    loads = [cycle for cycle, address, data in run.register_writes() if address == 0x010 and data & 0x4]
+    last = {}
+    for packet in run.events():
+        event = packet.fields["event"]
+        scale = sum(1 for cycle in loads if cycle < packet.last_cycle)
+        tag = (event.time << 4 | event.fraction) & pk.MASK32
+        key = (event.channel, scale)
+        if key in last and (tag - last[key]) & pk.MASK32 >= 1 << 31:
+            failures.mismatch(packet.last_cycle, f"channel {event.channel} time tag at or after {last[key]:#x}", f"{tag:#x}")
+        last[key] = tag
+
+
 TARGETS = {
     "flare_200k": ("loss", "live"),
     "flare_200k_short": ("loss", "live"),
@@ -427,6 +444,7 @@ def main(argv=None):
     if expected is not None:
         compare_stream(run, expected, failures)
 
+    check_time_order(run, failures)
     targets = TARGETS.get(args.test, ())
     if "loss" in targets:
         check_no_loss(run, expected, failures)

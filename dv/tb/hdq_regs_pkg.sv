@@ -139,6 +139,11 @@ package hdq_regs_pkg;
     return {12'h0, 4'(pz_shift), 8'(flat), 8'(rise)};
   endfunction
 
+  function automatic logic [31:0] cfd(input int unsigned delay, input int unsigned fraction,
+                                      input int unsigned window, input int unsigned arm);
+    return {16'(arm), 8'(window), 1'b0, 3'(fraction), 4'(delay)};
+  endfunction
+
   function automatic logic [31:0] veto(input int unsigned window, input bit discard);
     return {15'h0, discard, 6'h0, 10'(window)};
   endfunction
@@ -161,7 +166,7 @@ package hdq_regs_pkg;
       QUAL: return qual(12, 12);
       FILTER: return filter(2, 4, 16);
       ENERGY: return energy(40, 8, 6);
-      CFD: return {16'h0, 8'd16, 1'b0, 3'd4, 4'd4};
+      CFD: return cfd(4, 4, 16, 512);
       PAIR_WINDOW: return 4;
       LINK_BUDGET: return 4500;
       BUDGET_BURST: return 64;

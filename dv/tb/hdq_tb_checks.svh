@@ -1,9 +1,5 @@
 // Stream and counter checks, included in the testbench scope
 
-// The constant-fraction timing is not built, so every event must carry
-// NO_CFD and fraction 0. Clear this once it is.
-localparam bit CfdBuilt = 1'b0;
-
 longint unsigned last_reset_release;
 
 // software's copy of the shadow, committed and previously committed sets
@@ -138,8 +134,8 @@ function automatic void check_event(input longint unsigned last_cycle, input log
   if (!rule_met) fail($sformatf("%s: class %0d breaks its Table 1 rule", where, event_class));
 
   // flags that need a feature switched on
-  if (!CfdBuilt && (!event_no_cfd(header) || event_fraction(body) != 0)) begin
-    fail($sformatf("%s: NO_CFD clear or fraction set, but the CFD is not built", where));
+  if (event_no_cfd(header) && event_fraction(body) != 0) begin
+    fail($sformatf("%s: NO_CFD with a fraction", where));
   end
   if ((event_paired(header) || event_gain_low(header)) && !any_pair_enabled()) begin
     fail($sformatf("%s: PAIRED or GAIN_LOW set with no pair enabled", where));

@@ -6,7 +6,7 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
-from . import shaping
+from . import cfd, shaping
 from .config import MODE_FIXED, ChannelConfig
 
 ADC_FULL_SCALE = 16383
@@ -48,6 +48,10 @@ class ChannelEvent:
     report: int = 0
     # set taken by a forced apply that reported this event before its report point
     early_set: ChannelConfig | None = None
+    # constant-fraction timing: the crossing n0 (None without one) and its fraction
+    crossing: int | None = None
+    fraction: int = 0
+    no_cfd: bool = True
 
 
 @dataclass
@@ -135,6 +139,11 @@ def _first_run(flags: np.ndarray, positions, start: int, need: int, carry: int):
     if tail == len(rest) and carry and begin == 0:
         return None, True, carry + tail, None
     return None, False, tail, local(size - tail)
+
+
+def _timing_reach(opened: int, qualified: int, cfg: ChannelConfig) -> int:
+    """Report point terms for the pair partner's qualification and the CFD window's last crossing."""
+    return max(qualified + 16, opened + cfg.cfd_window + 1)
 
 
 class ChannelModel:
@@ -591,7 +600,7 @@ class ChannelModel:
                 dead = max(dead, self.open + cfg.sat_holdoff)
             self.dead_end = max(self.dead_end, dead)
             self.dead_spans.append((self.open, dead))
-            report = max(last, self.open + cfg.peak_delay + cfg.pileup_guard, self.open + cfg.veto_window + cfg.rise_qual - 1)
+            report = max(last, self.open + cfg.peak_delay + cfg.pileup_guard, self.open + cfg.veto_window + cfg.rise_qual - 1, _timing_reach(self.open, self.qualified, cfg))
             self.last_report = report
             self.await_spans.append((self.open, report + 1))
             event = ChannelEvent(self.channel, self.open, self.qualified, close, last, forced, saturated, cfg)
@@ -786,6 +795,25 @@ class ChannelModel:
         if cut[1] > cut[0] and not kept:
             self.undecided.append(f"{where} has a rising crossing in its pile-up window after the report, and whether it counts is not specified")
 
+    def _time_events(self) -> None:
+        """Constant-fraction timing of every event, with the settings in force at each sample.
+
+        The CFD settings are trigger settings, acting from the sample after the
+        take, and FAST_SHIFT acts from the restart four samples later.
+        """
+        n = self.samples
+        delay, fraction, arm, shift = (np.zeros(n, dtype=np.int64) for _ in range(4))
+        for index, (at, cfg, _, _) in enumerate(self.applied):
+            trigger_from, filter_from = (0, 0) if index == 0 else (at + 1, at + 4)
+            delay[trigger_from:], fraction[trigger_from:], arm[trigger_from:] = cfg.cfd_delay, cfg.cfd_fraction, cfg.cfd_arm
+            shift[filter_from:] = cfg.fast_shift
+        restart = np.zeros(n, dtype=bool)
+        restart[[sample for sample in self.restarts if sample < n]] = True
+        events = [cfd.CfdEvent(event.open, event.qualified, event.report, event.config.cfd_window, event.early_set is not None) for event in self.events]
+        times = cfd.cfd_times(self.y, self.sat, restart, delay, fraction, shift, arm, events, valid=self.valid)
+        for event, timing in zip(sorted(self.events, key=lambda item: item.open), times):
+            event.crossing, event.fraction, event.no_cfd = timing.crossing, timing.fraction, timing.no_cfd
+
     def _finish(self) -> ChannelResult:
         n = self.samples
         cuts = sorted(set(self.restarts) | set(int(v) for v in self.gap_restarts) | {n})
@@ -831,6 +859,8 @@ class ChannelModel:
             if event.early_set is not None:
                 kept = early[1] > early[0] or np.searchsorted(crossings, event.report, side="right") > late[0]
                 self._early_doubts(event, crossings, kept)
+
+        self._time_events()
 
         open_mask = _spans_mask(n, self.open_spans)
         if self.trig_open:

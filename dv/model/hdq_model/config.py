@@ -37,6 +37,7 @@ class ChannelConfig:
     cfd_delay: int = 4
     cfd_fraction: int = 4
     cfd_window: int = 16
+    cfd_arm: int = 512
     veto_window: int = 0
 
     PRE_TRIGGER = ("enable", "mode", "invert", "trim", "rise", "flat", "pz_m", "pz_shift", "fast_shift", "baseline_shift", "baseline_slew")
@@ -149,7 +150,7 @@ def encode_settings(settings: SettingSet) -> dict[int, int]:
         REG_QUAL: first.rise_qual | first.fall_qual << 8,
         REG_FILTER: first.fast_shift | first.baseline_shift << 4 | first.baseline_slew << 16,
         REG_ENERGY: first.peak_delay | first.pileup_guard << 16 | first.energy_shift << 24,
-        REG_CFD: first.cfd_delay | first.cfd_fraction << 4 | first.cfd_window << 8,
+        REG_CFD: first.cfd_delay | first.cfd_fraction << 4 | first.cfd_window << 8 | first.cfd_arm << 16,
         REG_VETO: first.veto_window | int(system.veto_discard) << 16,
         REG_CPD_MASK: system.cpd_mask,
         REG_PAIR_WINDOW: system.pair_window,
@@ -194,6 +195,7 @@ def decode_settings(words: dict[int, int]) -> SettingSet:
         cfd_delay=_field(cfd, 3, 0),
         cfd_fraction=_field(cfd, 6, 4),
         cfd_window=_field(cfd, 15, 8),
+        cfd_arm=_field(cfd, 31, 16),
         veto_window=_field(veto, 9, 0),
     )
     channels = []

@@ -697,6 +697,13 @@ def _enable_at(result: ChannelResult, timeline: Timeline, cycle: int, notes: lis
     return enable
 
 
+def _event_time(event, scale: TimeScale) -> int:
+    """Time code of the crossing sample less one, or of the open without a crossing."""
+    if event.no_cfd:
+        return scale.count(event.open) & EVENT_TIME_MASK
+    return (scale.count(event.crossing) - 1) & EVENT_TIME_MASK
+
+
 def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, scale: TimeScale, samples: int, notes: list) -> list[Report]:
     reports = []
     for result in results:
@@ -745,13 +752,13 @@ def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, s
         report.packet = packets.Event(
             channel=event.channel,
             event_class=event.event_class,
-            time=scale.count(event.open) & EVENT_TIME_MASK,
-            fraction=0,
+            time=_event_time(event, scale),
+            fraction=event.fraction,
             energy=event.energy,
             duration=event.duration,
             piled_up=event.piled_up,
             veto=report.vetoed and not system.veto_discard,
-            no_cfd=True,
+            no_cfd=event.no_cfd,
             forced=event.forced,
         )
     return reports

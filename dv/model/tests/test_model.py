@@ -211,7 +211,8 @@ def test_second_reset_starts_again(tmp_path):
     assert len(again) == 1
     shift = (second.first_edge - first.first_edge) // 4
     assert again[0].event.open == reports[2].event.open - shift
-    assert again[0].packet.time == reports[2].event.open - shift
+    assert not again[0].packet.no_cfd
+    assert again[0].packet.time == reports[2].event.crossing - 1 - shift
 
     # the first event left, the second was lost with the reset
     write_packets(tmp_path, _event_lines(expected, [reports[0]]) + _event_lines(expected, again))
@@ -264,7 +265,9 @@ def test_time_set_moves_event_times(tmp_path):
     expected = run_model(tmp_path, workers=1)
     first = expected.timeline.first_starting_at(69 + 2)
     for report in expected.reports:
-        count = (3 << 24) + 0x100 + report.event.open - first
+        # the crossing's time code less one
+        assert not report.packet.no_cfd
+        count = (3 << 24) + 0x100 + report.event.crossing - first - 1
         assert report.packet.time == count & ((1 << 28) - 1)
     assert expected.time_packets[0] == ("carry", 3, True)
 
