@@ -388,9 +388,11 @@ forced apply from control closes an open event with FORCED and clears the
 channel's event state in the same step.
 
 The report of an event leaves at the first sample where the event is closed
-and its age ``n - o`` has reached both ``PEAK_DELAY + PILEUP_GUARD`` and
-``VETO_WINDOW + RISE_QUAL - 1``, since a CPD open is seen only once its rise
-qualifies. The trigger also marks the open record (``record_start``,
+and its age ``n - o`` has reached ``PEAK_DELAY + PILEUP_GUARD``,
+``VETO_WINDOW + RISE_QUAL - 1`` (a CPD open is seen only once its rise
+qualifies), ``RISE_QUAL - 1 + PAIR_REACH`` (16, so a pair partner has
+qualified) and ``CFD_WINDOW + 1``. S0 forms the four reaches and S1 compares
+the age with each of them in parallel. The trigger also marks the open record (``record_start``,
 the trapezoid of the sample before ``o`` is kept) and the flat-top sample
 (``peak``, at ``n - o = PEAK_DELAY``) for the pulse stage.
 

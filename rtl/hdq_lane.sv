@@ -116,13 +116,14 @@ module hdq_lane
   // Report point
   //
   // We count samples from each event open on the status stream, independently of
-  // the trigger's own ages. A report must wait at least VETO_WINDOW samples after
-  // the qualifying sample and reach o + PEAK_DELAY + PILEUP_GUARD, where the open
-  // o lies RISE_QUAL - 1 samples before that sample. Forced closes are left out,
-  // because a forced apply reports at once and the trigger flags a close at
-  // MAX_DURATION the same way.
+  // the trigger's own ages. The open o lies RISE_QUAL - 1 samples before the
+  // qualifying sample q that the status marks. A report must come at or after
+  // q + VETO_WINDOW, q + PAIR_REACH, o + PEAK_DELAY + PILEUP_GUARD and
+  // o + CFD_WINDOW + 1. Forced closes are left out, because a forced apply
+  // reports at once and the trigger flags a close at MAX_DURATION the same way.
+  // Status leads the trigger's report strobe by its output register.
   localparam int unsigned OpenAgeWidth = 16;
-  localparam int unsigned StatusToReport = 5;
+  localparam int unsigned StatusToReport = PULSE_LATENCY + 1;
   localparam logic [OpenAgeWidth-1:0] OpenAgeMax = '1;
 
   logic        [     NUM_SLOTS-1:0][OpenAgeWidth-1:0] open_age;
@@ -131,6 +132,8 @@ module hdq_lane
   int unsigned                                        veto_window;
   int unsigned                                        rise_qual;
   int unsigned                                        pileup_end;
+  int unsigned                                        cfd_window;
+  logic                                               checked_report;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,20 +161,31 @@ module hdq_lane
   assign rise_qual = 32'(cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)].rise_qual);
   assign pileup_end = 32'(cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)].peak_delay)
                     + 32'(cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)].pileup_guard);
+  assign cfd_window = 32'(cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)].cfd_window);
+  assign checked_report = trig.valid && trig.report && !trig.forced_close;
 
   a_report_after_veto_reach :
   assert property (@(posedge clk) disable iff (!rst_n)
-    trig.valid && trig.report && !trig.forced_close |-> 32'(open_age[trig.slot]) >= veto_window)
+    checked_report |-> 32'(open_age[trig.slot]) >= veto_window)
   else
     $error(
         "hdq_lane: slot %0d reported %0d samples after its open", trig.slot, open_age[trig.slot]
     );
 
+  a_report_after_pair_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    checked_report |-> 32'(open_age[trig.slot]) >= PAIR_REACH)
+  else $error("hdq_lane: slot %0d reported before its pair partner could qualify", trig.slot);
+
   a_report_after_pileup_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    trig.valid && trig.report && !trig.forced_close
-      |-> 32'(open_age[trig.slot]) + rise_qual >= pileup_end + 1)
+    checked_report |-> 32'(open_age[trig.slot]) + rise_qual >= pileup_end + 1)
   else $error("hdq_lane: slot %0d reported before its pile-up window ended", trig.slot);
+
+  a_report_after_cfd_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    checked_report |-> 32'(open_age[trig.slot]) + rise_qual >= cfd_window + 2)
+  else $error("hdq_lane: slot %0d reported before its timing window ended", trig.slot);
 
   // Reports leave on the common phase of their slot, which the veto delay relies on
   a_report_on_slot :

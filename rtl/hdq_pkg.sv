@@ -83,6 +83,11 @@ package hdq_pkg;
   localparam int unsigned SINGLE_ERROR_WIDTH = 2;
   // Cycles a report waits in the veto stage for its verdict
   localparam int unsigned VETO_REPORT_DELAY = 8;
+  // Cycles from the trigger's report strobe to the lane's report
+  localparam int unsigned PULSE_LATENCY = 4;
+  // Samples from an event's qualification to its earliest report, so that a pair
+  // partner (PAIR_WINDOW at most 15) has qualified first
+  localparam int unsigned PAIR_REACH = 16;
 
   // Control
   localparam int unsigned APB_ADDR_WIDTH = 12;

@@ -214,6 +214,17 @@ module hdq_pulse
     trig.valid && trig.report |-> record_since_report[trig.slot])
   else $error("hdq_pulse: slot %0d reports a record taken before its previous report", trig.slot);
 
+  // The lane's report latency, which the lane's own checks count on
+  a_report_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig.valid && trig.report |-> ##PULSE_LATENCY report.valid)
+  else $error("hdq_pulse: report strobe without a report %0d cycles later", PULSE_LATENCY);
+
+  a_no_report_without_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(trig.valid && trig.report) |-> ##PULSE_LATENCY !report.valid)
+  else $error("hdq_pulse: report with no report strobe %0d cycles earlier", PULSE_LATENCY);
+
   // Every report but a forced one comes at or after the flat-top sample
   a_peak_before_report :
   assert property (@(posedge clk) disable iff (!rst_n)

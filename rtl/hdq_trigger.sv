@@ -98,6 +98,7 @@ module hdq_trigger
     logic [PEAK_DELAY_WIDTH-1:0]    peak_delay;
     logic [PILEUP_GUARD_WIDTH-1:0]  pileup_guard;
     logic [VETO_WINDOW_WIDTH-1:0]   veto_window;
+    logic [CFD_WINDOW_WIDTH-1:0]    cfd_window;
   } trig_cfg_t;
 
   // Read stage to S0
@@ -144,6 +145,8 @@ module hdq_trigger
     logic [WINDOW_WIDTH-1:0]        window_end;
     cross_t                         prior_reach;
     logic [WINDOW_WIDTH-1:0]        veto_reach;
+    logic [WINDOW_WIDTH-1:0]        pair_reach;
+    logic [WINDOW_WIDTH-1:0]        cfd_reach;
     age_t                           guard_load;
     age_t                           holdoff_load;
     logic [EVENT_TIME_WIDTH-1:0]    count;
@@ -306,6 +309,7 @@ module hdq_trigger
     read_d.cfg.peak_delay      = channel_cfg.peak_delay;
     read_d.cfg.pileup_guard    = channel_cfg.pileup_guard;
     read_d.cfg.veto_window     = channel_cfg.veto_window;
+    read_d.cfg.cfd_window      = channel_cfg.cfd_window;
     read_d.state               = state_q[in_q.slot];
   end
 
@@ -354,6 +358,10 @@ module hdq_trigger
     // A CPD open at o + VETO_WINDOW is known only once its rise qualifies
     s1_d.veto_reach = WINDOW_WIDTH'(s0_cfg.veto_window) + WINDOW_WIDTH'(s0_cfg.rise_qual)
                     - WINDOW_WIDTH'(1);
+    // The pair partner qualifies by q + 16, and a crossing at o + CFD_WINDOW is
+    // interpolated by the sample after it
+    s1_d.pair_reach = WINDOW_WIDTH'(s0_cfg.rise_qual) + WINDOW_WIDTH'(PAIR_REACH - 1);
+    s1_d.cfd_reach = WINDOW_WIDTH'(s0_cfg.cfd_window) + WINDOW_WIDTH'(1);
     s1_d.guard_load = s0_cfg.normal_deadtime - age_t'(1);
     s1_d.holdoff_load = s0_cfg.sat_holdoff - age_t'(1);
     s1_d.count = read_q.count;
@@ -413,7 +421,9 @@ module hdq_trigger
   assign s1_crossing = !s1_q.force_close && s1_q.above && s1_armed;
   assign s1_in_window = (s1_q.record_age != '0) && (s1_q.record_age <= AGE_WIDTH'(s1_q.window_end));
   assign s1_report_due = (s1_q.record_age >= AGE_WIDTH'(s1_q.window_end))
-                       && (s1_q.record_age >= AGE_WIDTH'(s1_q.veto_reach));
+                       && (s1_q.record_age >= AGE_WIDTH'(s1_q.veto_reach))
+                       && (s1_q.record_age >= AGE_WIDTH'(s1_q.pair_reach))
+                       && (s1_q.record_age >= AGE_WIDTH'(s1_q.cfd_reach));
 
   // Rise run
   assign s1_rise_start = !s1_q.force_close && s1_closed && s1_q.above && (s1_state.run == '0);

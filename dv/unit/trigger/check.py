@@ -11,9 +11,11 @@ NUM_SLOTS = 4
 LANE = 1
 TRAP_BITS = 40
 REPORT_LATENCY = 9
+# Samples from the qualification to the earliest report (the pair partner's reach)
+PAIR_REACH = 16
 CFG_FIELDS = ("enable", "thr_lo", "thr_hi", "rise", "flat", "rise_qual", "fall_qual",
               "normal_deadtime", "sat_holdoff", "max_duration", "peak_delay", "pileup_guard",
-              "energy_shift", "veto_window", "trim")
+              "energy_shift", "veto_window", "trim", "cfd_window")
 FRONT_END = ("enable", "rise", "flat", "trim")
 NORMAL, ULTRAWIDE, SATURATED = 0, 1, 2
 
@@ -273,8 +275,11 @@ class Channel:
         event = self.event
         if event is not None and event.closed:
             age = n - event.record.o
+            qualified_age = cfg["rise_qual"] - 1
             if (age >= cfg["peak_delay"] + cfg["pileup_guard"]
-                    and age >= cfg["veto_window"] + cfg["rise_qual"] - 1):
+                    and age >= qualified_age + cfg["veto_window"]
+                    and age >= qualified_age + PAIR_REACH
+                    and age >= cfg["cfd_window"] + 1):
                 if event.record.peak is None:
                     self.errors.append(f"slot {self.slot}: report at {n} before the flat top")
                 report = self.report(n, sample, event)

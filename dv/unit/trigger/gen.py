@@ -13,25 +13,29 @@ QUIET_TAIL = 1500
 # Order of the settings on SET and INIT lines, shared with the testbench and check.py
 CFG_FIELDS = ("enable", "thr_lo", "thr_hi", "rise", "flat", "rise_qual", "fall_qual",
               "normal_deadtime", "sat_holdoff", "max_duration", "peak_delay", "pileup_guard",
-              "energy_shift", "veto_window", "trim")
+              "energy_shift", "veto_window", "trim", "cfd_window")
 
 # Starting sets, one a channel, each chosen to exercise a different corner
 INITIAL = [
     dict(enable=1, thr_lo=20, thr_hi=40, rise=8, flat=4, rise_qual=4, fall_qual=4,
          normal_deadtime=60, sat_holdoff=150, max_duration=400, peak_delay=12, pileup_guard=4,
-         energy_shift=2, veto_window=0, trim=0),
+         energy_shift=2, veto_window=0, trim=0,
+         cfd_window=2),
     # flat-top sample before the open qualifies, veto window beyond the dead time
     dict(enable=1, thr_lo=20, thr_hi=40, rise=4, flat=2, rise_qual=8, fall_qual=6,
          normal_deadtime=50, sat_holdoff=120, max_duration=180, peak_delay=4, pileup_guard=2,
-         energy_shift=0, veto_window=70, trim=0),
+         energy_shift=0, veto_window=70, trim=0,
+         cfd_window=30),
     # single-sample qualification in both directions
     dict(enable=1, thr_lo=20, thr_hi=40, rise=16, flat=0, rise_qual=1, fall_qual=1,
          normal_deadtime=30, sat_holdoff=80, max_duration=100, peak_delay=6, pileup_guard=6,
-         energy_shift=3, veto_window=10, trim=0),
+         energy_shift=3, veto_window=10, trim=0,
+         cfd_window=0),
     # the documents' defaults scaled down
     dict(enable=1, thr_lo=20, thr_hi=40, rise=32, flat=16, rise_qual=12, fall_qual=12,
          normal_deadtime=100, sat_holdoff=200, max_duration=600, peak_delay=40, pileup_guard=8,
-         energy_shift=6, veto_window=0, trim=0),
+         energy_shift=6, veto_window=0, trim=0,
+         cfd_window=16),
 ]
 
 
@@ -90,7 +94,7 @@ def random_set(rng):
                 sat_holdoff=rng.randint(20, 300), max_duration=rng.randint(16, 400),
                 peak_delay=rng.randint(1, 60), pileup_guard=rng.randint(0, 10),
                 energy_shift=rng.randint(0, 8), veto_window=rng.randint(0, 100),
-                trim=rng.choice([0, 0, 0, 5]))
+                trim=rng.choice([0, 0, 0, 5]), cfd_window=rng.randint(0, 40))
 
 
 def main():

@@ -4,7 +4,7 @@ module tb;
 
   localparam int unsigned LANE = 1;
   localparam int unsigned MAX_SAMPLES = 20000;
-  localparam int unsigned CFG_FIELDS = 15;
+  localparam int unsigned CFG_FIELDS = 16;
   localparam int unsigned MAX_OUTPUT_LATENCY = 16;
   localparam int unsigned DRAIN_CYCLES = 40;
 
@@ -173,6 +173,7 @@ module tb;
     result.energy_shift    = 5'(values[12]);
     result.veto_window     = 10'(values[13]);
     result.trim            = 14'(values[14]);
+    result.cfd_window      = 8'(values[15]);
     return result;
   endfunction
 
