@@ -415,6 +415,64 @@ def check_time_order(run, failures):
         last[key] = tag
 
 
+CFD_TARGET = 1 / 16
+CFD_HEIGHT_BINS = 6
+CFD_BIN_MINIMUM = 20
+
+
+def check_cfd_subsample(run, expected, failures, gated):
+    """Time tags against the true arrivals: spread about the mean and walk with height.
+
+    Both targets are 1/16 sample. The noisy variant only reports its figures.
+    """
+    if expected is None or run.truth is None or not len(run.truth):
+        failures.error("no model prediction or no truth, so the timing figures are unchecked")
+        return
+    offset = last_epoch(expected).first_period
+    delays, heights = [], []
+    for packet in run.events():
+        event = packet.fields["event"]
+        if event.no_cfd:
+            failures.mismatch(packet.last_cycle, f"channel {event.channel} event timed", "NO_CFD")
+            continue
+        tag = event.time + event.fraction / 16 + offset
+        rows = run.truth[run.truth["channel"] == event.channel]
+        before = rows[rows["time"] <= tag]
+        if not len(before) or tag - before["time"][-1] > 16:
+            failures.mismatch(packet.last_cycle, f"channel {event.channel} pulse before the tag {tag:.4f}", "none")
+            continue
+        delays.append(tag - float(before["time"][-1]))
+        heights.append(float(before["amplitude"][-1]))
+    if len(delays) != len(run.truth):
+        failures.mismatch(-1, f"{len(run.truth)} timed events, one a pulse", len(delays))
+    if len(delays) < 2:
+        failures.error("too few timed events to measure")
+        return
+    delays, heights = np.array(delays), np.array(heights)
+    deviation = delays - delays.mean()
+    worst = float(np.abs(deviation).max())
+    rms = float(deviation.std())
+    edges = np.geomspace(heights.min(), heights.max() * (1 + 1e-9), CFD_HEIGHT_BINS + 1)
+    means = []
+    for low, high in zip(edges[:-1], edges[1:]):
+        inside = (heights >= low) & (heights < high)
+        if inside.sum() >= CFD_BIN_MINIMUM:
+            means.append(float(delays[inside].mean()))
+            print(f"cfd: heights {low:7.0f} to {high:7.0f}: {inside.sum():4d} events, mean delay {means[-1]:.4f} samples")
+    walk = max(means) - min(means) if len(means) >= 2 else float("nan")
+    print(f"cfd: {len(delays)} events, mean delay {delays.mean():.4f} samples, worst deviation "
+          f"{worst:.4f}, rms {rms:.4f}, walk {walk:.4f} over {len(means)} height bins "
+          f"(targets {CFD_TARGET:.4f})")
+    if not gated:
+        return
+    if len(means) < 2:
+        failures.error("fewer than two height bins, so the walk is unmeasured")
+    if worst > CFD_TARGET:
+        failures.mismatch(-1, f"tag deviation within {CFD_TARGET:.4f} sample", f"{worst:.4f}")
+    if walk > CFD_TARGET:
+        failures.mismatch(-1, f"amplitude walk within {CFD_TARGET:.4f} sample", f"{walk:.4f}")
+
+
 TARGETS = {
     "flare_200k": ("loss", "live"),
     "flare_200k_short": ("loss", "live"),
@@ -422,6 +480,8 @@ TARGETS = {
     "pileup_132k_short": ("pileup",),
     "fairness_quarter": ("fairness",),
     "fairness_quarter_short": ("fairness",),
+    "cfd_subsample": ("cfd_figures",),
+    "cfd_subsample_noisy": ("cfd_report",),
 }
 
 
@@ -454,6 +514,8 @@ def main(argv=None):
         check_pileup(run, failures)
     if "fairness" in targets:
         check_fairness(run, failures)
+    if "cfd_figures" in targets or "cfd_report" in targets:
+        check_cfd_subsample(run, expected, failures, "cfd_figures" in targets)
 
     events = len(run.events())
     if failures.count:

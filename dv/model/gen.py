@@ -505,6 +505,120 @@ def budget_burst_cap(seed):
     return plan
 
 
+# Constant-fraction timing. Heights run from 200 counts, where b reaches
+# about -3.7 times the height and so arms with margin over CFD_ARM = 512,
+# to 15000, under the 15383 counts left above the 1000-count pedestal.
+CFD_LOWEST = 200.0
+CFD_HIGHEST = 15000.0
+CFD_SPACING = 2500
+
+
+def _cfd_subsample(seed, channel_stim, per_channel):
+    import numpy as np  # pylint: disable=import-outside-toplevel
+    rng = np.random.default_rng([seed, 11])
+    pulses = []
+    for channel in range(NUM_CHANNELS):
+        for index in range(per_channel):
+            start = FIRST_PULSE + CFD_SPACING * index + 97 * channel + rng.uniform(0.0, 1.0)
+            height = float(np.exp(rng.uniform(np.log(CFD_LOWEST), np.log(CFD_HIGHEST))))
+            pulses.append((channel, start, height))
+    plan = Plan(FIRST_PULSE + CFD_SPACING * per_channel + 2000, channels=[channel_stim] * NUM_CHANNELS,
+                pulses=pulses)
+    plan.params.update({"pulses_per_channel": per_channel, "last_pulse": FIRST_PULSE + CFD_SPACING * (per_channel - 1) + 1600})
+    return plan
+
+
+def cfd_subsample(seed):
+    return _cfd_subsample(seed, replace(QUIET, noise=0.0), 100)
+
+
+def cfd_subsample_noisy(seed):
+    return _cfd_subsample(seed, QUIET, 60)
+
+
+def cfd_settings_commit(seed):
+    # Poisson traffic on every channel, a new CFD set every 250 us, and one
+    # commit 5 samples into a directed pulse on channel 5
+    import numpy as np  # pylint: disable=import-outside-toplevel
+    rng = np.random.default_rng([seed, 12])
+    end = FIRST_PULSE + 3 * SAMPLES_PER_MS
+    pulses = _random_pulses(seed, 13, range(NUM_CHANNELS), 20_000, FIRST_PULSE, end, amplitudes=(150.0, 8000.0))
+    mid_pulse = FIRST_PULSE + 2 * SAMPLES_PER_MS + 0.5
+    pulses = [pulse for pulse in pulses if pulse[0] != 5 or abs(pulse[1] - mid_pulse) > 700]
+    pulses.append((5, mid_pulse, 3000.0))
+    plan = Plan(end + 3000, pulses=pulses)
+    arms = (0, 100, 512, 3000, 20000, 65535)
+    commits = []
+    at = FIRST_PULSE + 1000
+    while at < end - 1000:
+        commits.append((at, int(rng.integers(1, 16)), int(rng.integers(1, 8)), int(rng.integers(0, 256)),
+                        int(rng.choice(arms))))
+        at += SAMPLES_PER_MS // 4
+    # Before the directed pulse the defaults, which time it. The set that
+    # arrives in mid-pulse never arms, so it would leave the event NO_CFD.
+    commits = [commit for commit in commits if abs(commit[0] - mid_pulse) > 1000]
+    commits += [(int(mid_pulse) - 600, 4, 4, 16, 512), (int(mid_pulse) + 5, 4, 4, 16, 65535)]
+    commits.sort()
+    for index, (at, delay, fraction, window, arm) in enumerate(commits):
+        plan.params[f"commit_{index}_at"] = at
+        plan.params[f"commit_{index}_cfd"] = delay | fraction << 4 | window << 8 | arm << 16
+    plan.params.update({"commits": len(commits), "mid_pulse": int(mid_pulse), "mid_channel": 5,
+                        "traffic_end": end})
+    return plan
+
+
+FORCED_CHANNELS = (0, 1, 2, 3, 4, 5, 6, 7, 13, 14, 15)
+
+
+def cfd_no_crossing(seed):
+    # CFD_DELAY 15, CFD_FRACTION 7, CFD_WINDOW 20 and CFD_ARM 12000, with
+    # RISE_QUAL and FALL_QUAL 1, PEAK_DELAY 1 and SAT_HOLDOFF 40:
+    #   channel 8: pulses of 150 to 450 counts never arm (b about -22 times the height)
+    #   channel 9: the reference pulse crosses 34 samples after its start, past o + 20
+    #   channel 10: a reference pulse and a square pulse into saturation
+    #   channel 11: a slow pulse crosses 74 samples after its start
+    #   channel 12: 30-sample square pulses cross 18 samples after the start (timed)
+    # Channels 0 to 7 are held open from before ACQ_EN by a step, so a commit
+    # made on it is forced after the time-out. The step ends in a saturated
+    # sample, whose hold-off keeps the channel busy until a 10-sample square
+    # pulse starts. That event closes 13 samples after its start and crosses at
+    # 15, and the pulses start 8 to 18 samples before the nominal forced apply.
+    # Channels 13 to 15 do the same.
+    holdoff = 40
+    step_start = FIRST_PULSE
+    commit_at = step_start + 50
+    # the forced apply in stimulus samples, from the COMMIT written at commit_at
+    forced = commit_at + 131_072 - 3
+    # noiseless, so that b stays exactly 0 between a square pulse and its crossing
+    quiet = replace(QUIET, noise=0.0)
+    slow = replace(quiet, shape=adc.PulseShape(rise_ns=800.0, decay_ns=3000.0))
+    channels = [slow if channel == 11 else quiet for channel in range(NUM_CHANNELS)]
+    first = step_start + 1000
+    pulses = []
+    for index, height in enumerate((150.0, 250.0, 350.0, 450.0)):
+        pulses.append((8, first + 1500 * index + 0.25, height))
+    for index, height in enumerate((1000.0, 3000.0, 8000.0)):
+        pulses.append((9, first + 1500 * index + 0.5, height))
+        pulses.append((11, first + 4000 * index + 0.75, height))
+    pulses.append((10, first + 0.125, 60000.0))
+    plan = Plan(forced + 3000, channels=channels, pulses=pulses)
+    for index in range(3):
+        start = first + 1500 * index
+        plan.step(12, start, start + 30, 2000)
+    # a square pulse whose second sample saturates
+    saturating = first + 12000
+    plan.step(10, saturating, saturating + 1, 2000)
+    plan.step(10, saturating + 1, saturating + 100, 20000)
+    for index, channel in enumerate(FORCED_CHANNELS):
+        pulse = forced - 8 - index
+        step_end = pulse - holdoff + 1
+        plan.step(channel, step_start, step_end, 3000)
+        plan.step(channel, step_end - 1, step_end, 20000)
+        plan.step(channel, pulse, pulse + 10, 2000)
+    plan.params.update({"commit_at": commit_at, "forced": forced, "sat_holdoff": holdoff, "first": first})
+    return plan
+
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

@@ -42,6 +42,9 @@ localparam longint SamplesPerMs = 112_500;
 `include "veto_mask_change.svh"
 `include "veto_quick_reopen.svh"
 `include "commit_forced_report.svh"
+`include "cfd_subsample.svh"
+`include "cfd_settings_commit.svh"
+`include "cfd_no_crossing.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -100,6 +103,10 @@ bit test_claimed;
 `HDQ_TEST(veto_mask_change, veto_mask_change)
 `HDQ_TEST(veto_quick_reopen, veto_quick_reopen)
 `HDQ_TEST(commit_forced_report, commit_forced_report)
+`HDQ_TEST(cfd_subsample, cfd_subsample)
+`HDQ_TEST(cfd_subsample_noisy, cfd_subsample)
+`HDQ_TEST(cfd_settings_commit, cfd_settings_commit)
+`HDQ_TEST(cfd_no_crossing, cfd_no_crossing)
 
 `undef HDQ_TEST
 

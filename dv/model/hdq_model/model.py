@@ -626,6 +626,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     expected.flushes, expected.flush_losses = flushes, flush_losses
     expected.scale = scale
     expected.timeline = timeline
+    expected.first_period = first_period
     expected.pending = _pending_spans(results, effects.commit_cycles, timeline)
     expected.align_errors = _align_errors(skew, lock_spans, stop)
     return expected
