@@ -348,6 +348,31 @@ stream bit for bit and checks the test's targets.
      - ENG_PERIOD 2, 1, 3 and 1 ms by COMMIT under traffic
      - request times, no merge, snapshot counters against the model
      - engineering period
+   * - ``cfd_subsample``
+     - default CFD settings, 100 noiseless reference pulses a channel, one at
+       a time, arrivals uniform over a sample, heights log-uniform from 200
+       to 15,000 counts
+     - every pulse timed, tag minus arrival within 1/16 sample of its mean,
+       mean moving less than 1/16 sample over six height bins
+     - timing to 1/16 sample, amplitude walk
+   * - ``cfd_subsample_noisy``
+     - as ``cfd_subsample`` with 2-count noise, 60 pulses a channel
+     - every pulse timed, the rms against the arrivals is reported
+     - timing under noise
+   * - ``cfd_settings_commit``
+     - Poisson traffic at 20 kcps, a random CFD set (CFD_ARM from 0 to 65,535,
+       CFD_WINDOW 0 to 255) committed every 250 us, one set that never arms
+       committed 5 samples into a pulse
+     - the event in mid-commit timed with its own set, COMMIT_PENDING clear
+     - CFD settings by commit
+   * - ``cfd_no_crossing``
+     - CFD_DELAY 15, CFD_FRACTION 7, CFD_WINDOW 20, CFD_ARM 12,000, pulses
+       too small to arm, too slow for the delay and into saturation, and 11
+       channels held open across a commit, each with a short pulse 8 to 18
+       samples before the forced apply
+     - NO_CFD with fraction 0 on each no-crossing case, square pulses timed,
+       forced events both with and without a crossing
+     - every no-crossing case the ports can reach
 
 Pairing is not built, so ``highgain_sat_lowgain_ok`` fails and is listed in
 ``dv/tests/known_issues.list``. The reference model refuses a run it does not
@@ -359,8 +384,6 @@ Planned tests for parts not built yet:
 
 * ``config_upset``: the same upsets as ``unit_ctrl`` at the top level, with
   pulses on channel 9 checked against the model. It is not written yet.
-* ``cfd_timing``: pulses at every 1/16 sample offset, checked against the
-  model's constant-fraction time. It waits for the CFD.
 
 Reference model
 ---------------
@@ -371,11 +394,40 @@ bit exact, and covers input trim, baseline, exact-integer trapezoid and fast fil
 trigger, dead time, hold-off, forced close, live time, classes, pile-up and
 report point, veto, admission with the LFSR drop, the accounting and the time
 packets. Admission takes the departure cycle of each packet from the sink's
-log, so it predicts each drop for a given seed. CFD timing follows the
-specification's interim rule (fraction 0, NO_CFD). The model's own tests
+log, so it predicts each drop for a given seed. The model's own tests
 (``python3 -m pytest`` in ``dv/model``) check the trapezoid against SciPy's
 ``lfilter`` bit for bit, and against an ideal real-valued pole-zero within the
 rounding bound of the specification.
+
+Constant-fraction timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hdq_model/cfd.py`` times the events of one channel from its per-sample
+arrays (``y``, saturated, filter restarts, valid) and the ``CFD_DELAY``,
+``CFD_FRACTION``, ``FAST_SHIFT`` and ``CFD_ARM`` in force at each sample.
+It builds ``G`` and ``b``, arms and finds the crossings in array operations,
+and then picks each event's crossing from its open, qualification, report
+point and window. The channel model calls it after the run, so every event of
+every top-level test carries the model's time, fraction and NO_CFD, and the
+stream is compared with these bit for bit. The unit testbench of the CFD can
+call the same function.
+
+Two readings are taken where the specification leaves room. A crossing with
+a saturated sample in its range is no candidate at all, so an earlier clean
+crossing in the window can still time the event. A crossing before the last
+filter restart up to the end of the event's window (or its early report) is
+not taken. The self-tests check the step example (``r = 2F`` at
+``n0 = s + D``), height-independent timing on a linear rise, each
+no-crossing case, the window and report-point rules, per-sample settings, and
+20 random records against a sample-by-sample reading of the same rules.
+
+``cfd_subsample`` measures the timing on the stream. Each tag
+(``time + fraction / 16``) minus the true arrival of its pulse gives a delay.
+The worst deviation of a delay from the run's mean and the spread of the mean
+delay over six logarithmic height bins are both held to 1/16 sample. Heights
+start at 200 counts, where ``b`` falls to about 3.7 times the height with the
+default settings and so arms with margin over ``CFD_ARM`` = 512, and stop at
+15,000 counts, below the 15,383 left above the pedestal.
 
 Invariants in the testbench
 ---------------------------
@@ -387,11 +439,13 @@ These checks run on all packets and group reads of the top-level tests:
 * SENT of a group read lies between the event packets on the stream at the
   FLUX read's setup edge and at its completion edge, and SENT in an
   engineering packet equals the event packets before it.
-* Event times never decrease within a channel. Each event is placed by the
-  last carry packet, and a LOAD carry starts a new scale.
+* Event times, with their fractions, never decrease within a channel. Each
+  event is placed by the last carry packet, and a LOAD carry starts a new
+  scale. The check after the run repeats this on the 28-bit time and
+  fraction modulo their wrap, between TIME_SET loads.
 * Every class meets its Table 1 rule under the settings before or after the
   last commit.
-* NO_CFD is set and the fraction is 0. PAIRED and GAIN_LOW appear only with a
+* An event with NO_CFD has fraction 0. PAIRED and GAIN_LOW appear only with a
   pair enabled, and VETO only on a channel outside a non-empty CPD mask.
 * Each header carries ``instance_id`` and a known type, every packet has the
   length of its type, and engineering sequence numbers count up from 0.
