@@ -250,3 +250,42 @@ def test_against_the_sample_by_sample_reading(seed):
     got = cfd_times(y, saturated, restart, delay, fraction, shift, arm, events, valid=valid)
     want = reference_times(y, saturated, valid, restart, delay, fraction, shift, arm, events)
     assert [tuple(item.__dict__.values()) for item in got] == want
+
+
+def test_time_order_check_catches_a_tag_that_goes_back():
+    import sys
+    from pathlib import Path
+
+    sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+    import check  # pylint: disable=import-outside-toplevel
+    from hdq_model import packets
+
+    def stream(tags):
+        events = []
+        for index, (channel, time, fraction) in enumerate(tags):
+            event = packets.Event(channel=channel, event_class=0, time=time, fraction=fraction, no_cfd=False)
+            events.append(packets.Packet("event", (), 0, {"event": event}, 10 * index, 10 * index + 1))
+        return events
+
+    class Stream:
+        def __init__(self, tags, loads=()):
+            self.tags, self.loads = tags, loads
+
+        def events(self):
+            return stream(self.tags)
+
+        def register_writes(self):
+            return [(cycle, 0x010, 0x4) for cycle in self.loads]
+
+    def failures_of(run):
+        failures = check.Failures("time_order", 1)
+        check.check_time_order(run, failures)
+        return failures.count
+
+    wrap = (1 << 28) - 1
+    assert failures_of(Stream([(0, 100, 3), (1, 90, 0), (0, 100, 4)])) == 0
+    assert failures_of(Stream([(0, wrap - 5, 3), (0, wrap, 15), (0, 2, 0)])) == 0
+    assert failures_of(Stream([(0, 100, 3), (0, 100, 2)])) == 1
+    assert failures_of(Stream([(0, 100, 3), (0, 99, 15)])) == 1
+    # a TIME_SET load between the two starts a new scale
+    assert failures_of(Stream([(0, 100, 3), (0, 50, 0)], loads=(5,))) == 0
