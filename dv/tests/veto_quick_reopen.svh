@@ -19,6 +19,10 @@ task automatic test_veto_quick_reopen();
   apb_write(ENERGY, energy(40, 8, 6));
   apb_write(VETO, veto(2, 1'b0));
   apb_write(CPD_MASK, 32'(1 << QuickCpd));
+  // With a fraction of 3/8, b of each square pulse steps from -4 to +4 times
+  // its height 5 samples after the open, so noise cannot move the crossing
+  // and the event times lie exactly as far apart as the opens.
+  apb_write(CFD, cfd(4, 3, 16, 512));
   commit_and_wait();
   start_acquisition();
 
@@ -31,6 +35,8 @@ task automatic test_veto_quick_reopen();
     expect_count($sformatf("channel %0d events", QuickDetectors[index]), found.size(), 2);
     if (found.size() == 2) begin
       // the second open must fall just after the first report, or the case is missed
+      expect_flag($sformatf("channel %0d first event NO_CFD", QuickDetectors[index]),
+                  event_no_cfd(found[0].header), 1'b0);
       gap = event_ptime(found[1].body) - event_ptime(found[0].body);
       expect_count($sformatf("channel %0d open spacing", QuickDetectors[index]), gap,
                    QuickReportDelay + 1 + index % 3);
