@@ -29,6 +29,11 @@ module hdq_trigger_formal
   localparam int unsigned TriggerLatency = 4;
   localparam int unsigned PulseLatency = 4;
   localparam int unsigned OffsetWidth = 8;
+  // The timing window, and the latest report age that the report point can reach past
+  // a close with these settings: q + PAIR_REACH with RISE_QUAL up to 3, which also
+  // covers o + CFD_WINDOW + 1, PEAK_DELAY and the veto window
+  localparam int unsigned CfdWindow = 16;
+  localparam int unsigned ReportReach = PAIR_REACH + 2;
   localparam int unsigned HistoryWidth = 3;
   localparam logic signed [SAMPLE_WIDTH-1:0] ThresholdLow = 16'sd20;
   localparam logic signed [SAMPLE_WIDTH-1:0] ThresholdHigh = 16'sd40;
@@ -78,6 +83,7 @@ module hdq_trigger_formal
   hdq_shaped_t    shaped;
   hdq_gate_t      gate;
   hdq_trig_t      trig;
+  hdq_cfd_t       cfd;
   hdq_ch_status_t status;
   hdq_report_t    report;
 
@@ -97,6 +103,7 @@ module hdq_trigger_formal
       cfg.ch[channel].peak_delay      = 10'(peak_delay);
       cfg.ch[channel].pileup_guard    = 8'd0;
       cfg.ch[channel].veto_window     = 10'(veto_window);
+      cfg.ch[channel].cfd_window      = 8'(CfdWindow);
     end
   end
 
@@ -131,7 +138,6 @@ module hdq_trigger_formal
     shaped.slot            = slot;
     shaped.index           = sample_count[INDEX_WIDTH-1:0];
     shaped.fast            = fast;
-    shaped.fast_sub        = fast;
     shaped.saturated       = sample_valid && saturated;
     shaped.settled         = settled;
   end
@@ -152,6 +158,27 @@ module hdq_trigger_formal
       .status     (status)
   );
 
+  // No property reads the timing, so every report goes without a crossing. The
+  // marks keep the pulse stage's alignment check satisfied in simulation.
+  logic [PULSE_LATENCY-2:0]                 cfd_valid_last;
+  logic [PULSE_LATENCY-2:0][SLOT_WIDTH-1:0] cfd_slot_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfd_valid_last <= '0;
+      cfd_slot_last  <= '0;
+    end else begin
+      cfd_valid_last <= {cfd_valid_last[PULSE_LATENCY-3:0], trig.valid};
+      cfd_slot_last  <= {cfd_slot_last[PULSE_LATENCY-3:0], trig.slot};
+    end
+  end
+
+  always_comb begin
+    cfd       = '0;
+    cfd.valid = cfd_valid_last[PULSE_LATENCY-2];
+    cfd.slot  = cfd_slot_last[PULSE_LATENCY-2];
+  end
+
   hdq_pulse #(
       .LANE(0)
   ) u_pulse (
@@ -159,6 +186,7 @@ module hdq_trigger_formal
       .rst_n (rst_n),
       .cfg   (cfg),
       .trig  (trig),
+      .cfd   (cfd),
       .report(report)
   );
 
@@ -379,7 +407,7 @@ module hdq_trigger_formal
             || !u_trigger.state_q[channel].candidate_live)
           && u_trigger.state_q[channel].event_saturated == saturated_to_fall
           && u_trigger.state_q[channel].duration < 16'(since_open[channel])
-          && 32'(since_open[channel]) <= 32'(max_duration) + 8 + 32'(rise_qual)
+          && 32'(since_open[channel]) <= 32'(max_duration) + ReportReach + 32'(rise_qual)
           && (u_trigger.state_q[channel].event_forced || !saturated_to_fall
             || 32'(u_trigger.state_q[channel].duration) >= 32'(sat_holdoff))));
     a_rise_run_state :

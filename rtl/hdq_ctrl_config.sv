@@ -117,7 +117,7 @@ module hdq_ctrl_config
   } energy_reg_t;
 
   typedef struct packed {
-    logic [15:0] reserved_high;
+    logic [15:0] cfd_arm;
     logic [7:0]  cfd_window;
     logic        reserved_low;
     logic [2:0]  cfd_fraction;
@@ -172,7 +172,14 @@ module hdq_ctrl_config
       mask = filter_reg_t'{baseline_slew: '1, baseline_shift: '1, fast_shift: '1, default: '0};
       GEnergy:
       mask = energy_reg_t'{energy_shift: '1, pileup_guard: '1, peak_delay: '1, default: '0};
-      GCfd: mask = cfd_reg_t'{cfd_window: '1, cfd_fraction: '1, cfd_delay: '1, default: '0};
+      GCfd:
+      mask = cfd_reg_t'{
+          cfd_arm: '1,
+          cfd_window: '1,
+          cfd_fraction: '1,
+          cfd_delay: '1,
+          default: '0
+      };
       GVeto: mask = veto_reg_t'{action: 1'b1, veto_window: '1, default: '0};
       GPairWindow: mask = word_t'(8'hFF);
       GMinReserve: mask = word_t'(9'h1FF);
@@ -235,6 +242,7 @@ module hdq_ctrl_config
       };
       GCfd:
       value = cfd_reg_t'{
+          cfd_arm: CH_CFG_RESET.cfd_arm,
           cfd_window: CH_CFG_RESET.cfd_window,
           cfd_fraction: CH_CFG_RESET.cfd_fraction,
           cfd_delay: CH_CFG_RESET.cfd_delay,
@@ -399,6 +407,7 @@ module hdq_ctrl_config
     result.cfd_delay       = cfd.cfd_delay;
     result.cfd_fraction    = cfd.cfd_fraction;
     result.cfd_window      = cfd.cfd_window;
+    result.cfd_arm         = cfd.cfd_arm;
     result.veto_window     = veto.veto_window;
     return result;
   endfunction

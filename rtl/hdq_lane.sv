@@ -1,7 +1,8 @@
 // One lane of four time-multiplexed channels, from the ADC port to event reports.
 // Each stage handles one channel per cycle in slot order, so every per-channel
 // loop has the four cycles of a sample period to close. The trigger feeds its
-// gate back to the baseline and its idle and live state out to control and rates.
+// gate back to the baseline and its idle and live state out to control and rates,
+// and the constant-fraction timing runs beside the trigger and the pulse stage.
 module hdq_lane
   import hdq_pkg::*;
 #(
@@ -41,6 +42,7 @@ module hdq_lane
   hdq_shaped_t    shaped;
   hdq_gate_t      gate;
   hdq_trig_t      trig;
+  hdq_cfd_t       cfd;
 
   hdq_lane_in #(
       .LANE(LANE)
@@ -102,6 +104,17 @@ module hdq_lane
       .status     (status)
   );
 
+  hdq_cfd #(
+      .LANE(LANE)
+  ) u_cfd (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg),
+      .shaped(shaped),
+      .trig  (trig),
+      .cfd   (cfd)
+  );
+
   hdq_pulse #(
       .LANE(LANE)
   ) u_pulse (
@@ -109,6 +122,7 @@ module hdq_lane
       .rst_n (rst_n),
       .cfg   (cfg),
       .trig  (trig),
+      .cfd   (cfd),
       .report(report)
   );
 

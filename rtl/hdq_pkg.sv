@@ -30,6 +30,8 @@ package hdq_pkg;
 
   // Channel setting fields
   localparam int unsigned FAST_SHIFT_WIDTH = 2;
+  // Moving sum G of the fast filter before its shift, up to 2^3 samples
+  localparam int unsigned FAST_SUM_WIDTH = SAMPLE_WIDTH + 2 ** FAST_SHIFT_WIDTH - 1;
   localparam int unsigned BASELINE_SHIFT_WIDTH = 3;
   localparam int unsigned SLEW_WIDTH = 16;
   localparam int unsigned QUAL_WIDTH = 8;
@@ -40,6 +42,7 @@ package hdq_pkg;
   localparam int unsigned CFD_DELAY_WIDTH = 4;
   localparam int unsigned CFD_FRACTION_WIDTH = 3;
   localparam int unsigned CFD_WINDOW_WIDTH = 8;
+  localparam int unsigned CFD_ARM_WIDTH = 16;
   localparam int unsigned VETO_WINDOW_WIDTH = 10;
 
   // System setting fields
@@ -143,6 +146,7 @@ package hdq_pkg;
     logic [CFD_DELAY_WIDTH-1:0]      cfd_delay;
     logic [CFD_FRACTION_WIDTH-1:0]   cfd_fraction;
     logic [CFD_WINDOW_WIDTH-1:0]     cfd_window;
+    logic [CFD_ARM_WIDTH-1:0]        cfd_arm;
     logic [VETO_WINDOW_WIDTH-1:0]    veto_window;
   } hdq_ch_cfg_t;
 
@@ -225,14 +229,16 @@ package hdq_pkg;
   } hdq_bl_sample_t;
 
   typedef struct packed {
-    logic                           valid;
-    logic [SLOT_WIDTH-1:0]          slot;
-    logic [INDEX_WIDTH-1:0]         index;
-    logic signed [SAMPLE_WIDTH-1:0] fast;
-    logic signed [SAMPLE_WIDTH-1:0] fast_sub;
-    logic signed [TRAP_WIDTH-1:0]   trap;
-    logic                           saturated;
-    logic                           settled;
+    logic                             valid;
+    logic [SLOT_WIDTH-1:0]            slot;
+    logic [INDEX_WIDTH-1:0]           index;
+    logic signed [SAMPLE_WIDTH-1:0]   fast;
+    logic signed [FAST_SUM_WIDTH-1:0] fast_sum;
+    logic [FAST_SHIFT_WIDTH-1:0]      fast_shift;
+    logic signed [TRAP_WIDTH-1:0]     trap;
+    logic                             saturated;
+    logic                             settled;
+    logic                             restart;
   } hdq_shaped_t;
 
   // Per-sample gate from the trigger back to the baseline
@@ -265,19 +271,29 @@ package hdq_pkg;
 
   // Trigger to pulse stage, one channel per cycle
   typedef struct packed {
-    logic                           valid;
-    logic [SLOT_WIDTH-1:0]          slot;
-    logic signed [SAMPLE_WIDTH-1:0] fast_sub;
-    logic signed [TRAP_WIDTH-1:0]   trap;
-    logic [EVENT_TIME_WIDTH-1:0]    sample_time;
-    logic                           record_start;
-    logic                           peak;
-    logic                           report;
-    logic                           forced_close;
-    logic                           saturated;
-    logic                           piled_up;
-    logic [DURATION_WIDTH-1:0]      duration;
+    logic                         valid;
+    logic [SLOT_WIDTH-1:0]        slot;
+    logic signed [TRAP_WIDTH-1:0] trap;
+    logic [EVENT_TIME_WIDTH-1:0]  sample_time;
+    logic                         record_start;
+    logic                         event_open;
+    logic                         peak;
+    logic                         report;
+    logic                         report_early;
+    logic                         forced_close;
+    logic                         saturated;
+    logic                         piled_up;
+    logic [DURATION_WIDTH-1:0]    duration;
   } hdq_trig_t;
+
+  // Constant-fraction timing of the report in the pulse stage's last step
+  typedef struct packed {
+    logic                        valid;
+    logic [SLOT_WIDTH-1:0]       slot;
+    logic                        found;
+    logic [EVENT_TIME_WIDTH-1:0] sample_time;
+    logic [FRACTION_WIDTH-1:0]   fraction;
+  } hdq_cfd_t;
 
   // Time base to the lanes
   typedef struct packed {
@@ -458,6 +474,7 @@ package hdq_pkg;
       cfd_delay: 4'd4,
       cfd_fraction: 3'd4,
       cfd_window: 8'd16,
+      cfd_arm: 16'd512,
       veto_window: 10'd0
   };
 

@@ -2,7 +2,8 @@
 // For each channel we keep the trapezoid of the sample before the open and at the
 // flat-top sample, captured on the trigger's record and peak strobes. When the
 // trigger marks the report point, the energy, class and payload are formed over
-// three more stages and the report leaves the lane.
+// three more stages, the constant-fraction time joins in the last one, and the
+// report leaves the lane.
 module hdq_pulse
   import hdq_pkg::*;
 #(
@@ -13,6 +14,7 @@ module hdq_pulse
 
     input  hdq_cfg_t    cfg,
     input  hdq_trig_t   trig,
+    input  hdq_cfd_t    cfd,
     output hdq_report_t report
 );
 
@@ -169,6 +171,11 @@ module hdq_pulse
     end
   end
 
+  // Constant-fraction time, or the open sample without a crossing
+  logic [EVENT_TIME_WIDTH-1:0] p3_time;
+
+  assign p3_time = cfd.found ? cfd.sample_time : p3_q.open_time;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report <= '0;
@@ -178,18 +185,17 @@ module hdq_pulse
       report.event_data.channel            <= {LANE_ID, p3_q.slot};
       report.event_data.event_class        <= p3_q.event_class;
       report.event_data.flags.piled_up     <= p3_q.piled_up;
-      report.event_data.flags.no_cfd       <= 1'b1;
+      report.event_data.flags.no_cfd       <= !cfd.found;
       report.event_data.flags.forced_close <= p3_q.forced_close;
       report.event_data.payload            <= p3_payload;
-      report.event_data.stime_lsb          <= p3_q.open_time[EVENT_TIME_WIDTH-1:HALF_TIME_WIDTH];
-      report.event_data.ptime              <= p3_q.open_time[HALF_TIME_WIDTH-1:0];
+      report.event_data.stime_lsb          <= p3_time[EVENT_TIME_WIDTH-1:HALF_TIME_WIDTH];
+      report.event_data.ptime              <= p3_time[HALF_TIME_WIDTH-1:0];
+      report.event_data.fraction           <= cfd.found ? cfd.fraction : '0;
     end
   end
 
-  // The fast filter on the baseline-subtracted sample is carried here for the
-  // constant-fraction timing, which does not read it yet.
   logic unused_inputs;
-  assign unused_inputs = ^{trig.fast_sub, cfg, p0_cfg, p3_q.energy_shift};
+  assign unused_inputs = ^{cfg, p0_cfg, p3_q.energy_shift, trig.event_open, trig.report_early};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -224,6 +230,56 @@ module hdq_pulse
   assert property (@(posedge clk) disable iff (!rst_n)
     !(trig.valid && trig.report) |-> ##PULSE_LATENCY !report.valid)
   else $error("hdq_pulse: report with no report strobe %0d cycles earlier", PULSE_LATENCY);
+
+  // The timing in the last stage belongs to the report's own sample
+  a_cfd_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p3_q.valid |-> cfd.valid && cfd.slot == p3_q.slot)
+  else $error("hdq_pulse: timing of slot %0d met the report of slot %0d", cfd.slot, p3_q.slot);
+
+  // Time tags never decrease within a channel. The reference is dropped when a
+  // channel's sample time does not step by one, which a gap in valid samples or a
+  // TIME_SET load does, and tags are compared modulo 2^32 in 1/16 samples.
+  localparam int unsigned TagWidth = EVENT_TIME_WIDTH + FRACTION_WIDTH;
+
+  logic [NUM_SLOTS-1:0]                       tag_known;
+  logic [NUM_SLOTS-1:0]                       time_seen;
+  logic [NUM_SLOTS-1:0][EVENT_TIME_WIDTH-1:0] time_last;
+  logic [NUM_SLOTS-1:0][        TagWidth-1:0] tag_last;
+  logic [ TagWidth-1:0]                       p3_tag;
+  logic [ TagWidth-1:0]                       tag_step;
+
+  assign p3_tag   = {p3_time, cfd.found ? cfd.fraction : FRACTION_WIDTH'(0)};
+  assign tag_step = p3_tag - tag_last[p3_q.slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_known <= '0;
+      time_seen <= '0;
+      time_last <= '0;
+      tag_last  <= '0;
+    end else begin
+      if (trig.valid) begin
+        time_seen[trig.slot] <= 1'b1;
+        time_last[trig.slot] <= trig.sample_time;
+        if (!time_seen[trig.slot] || trig.sample_time != time_last[trig.slot] + 1'b1) begin
+          tag_known[trig.slot] <= 1'b0;
+        end
+      end
+      if (p3_q.valid) begin
+        tag_known[p3_q.slot] <= 1'b1;
+        tag_last[p3_q.slot]  <= p3_tag;
+      end
+    end
+  end
+
+  a_time_never_decreases :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p3_q.valid && tag_known[p3_q.slot] |-> !tag_step[TagWidth-1])
+  else
+    $error(
+        "hdq_pulse: slot %0d time tag 0x%0h after 0x%0h", p3_q.slot, p3_tag, tag_last[p3_q.slot]
+    );
 
   // Every report but a forced one comes at or after the flat-top sample
   a_peak_before_report :

@@ -40,12 +40,13 @@ module hdq_shaper
   localparam int unsigned FastShiftWidth = 2;
 
   typedef struct packed {
-    logic                   valid;
-    logic [SLOT_WIDTH-1:0]  slot;
-    logic [INDEX_WIDTH-1:0] index;
-    logic                   saturated;
-    logic                   settled;
-    logic                   restart;
+    logic                      valid;
+    logic [SLOT_WIDTH-1:0]     slot;
+    logic [INDEX_WIDTH-1:0]    index;
+    logic                      saturated;
+    logic                      settled;
+    logic                      restart;
+    logic [FastShiftWidth-1:0] fast_shift;
   } tag_t;
 
   typedef struct packed {
@@ -54,8 +55,8 @@ module hdq_shaper
   } pole_zero_t;
 
   typedef struct packed {
-    logic [SAMPLE_WIDTH-1:0] fast;
-    logic [SAMPLE_WIDTH-1:0] fast_sub;
+    logic [SAMPLE_WIDTH-1:0]   fast;
+    logic [FAST_SUM_WIDTH-1:0] fast_sum;
   } filters_t;
 
   // Restart requests
@@ -109,7 +110,8 @@ module hdq_shaper
           index: bl_sample.index,
           saturated: bl_sample.saturated,
           settled: bl_sample.settled,
-          restart: in_restart
+          restart: in_restart,
+          fast_shift: in_cfg.fast_shift
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,19 +133,17 @@ module hdq_shaper
   logic [SAMPLE_WIDTH-1:0] y_s1;
   logic [RISE_WIDTH-1:0] rise_s1;
   logic [FLAT_WIDTH-1:0] flat_s1;
-  logic [FastShiftWidth-1:0] fast_shift_s1;
   trigger_mode_e mode_s1;
   pole_zero_t [5:1] pole_zero;
 
   always_ff @(posedge clk) begin
-    position_s1   <= cycle_count[CycleWidth-1:SLOT_WIDTH];
-    x_s1          <= bl_sample.x;
-    y_s1          <= bl_sample.y;
-    rise_s1       <= in_cfg.rise;
-    flat_s1       <= in_cfg.flat;
-    fast_shift_s1 <= in_cfg.fast_shift;
-    mode_s1       <= in_cfg.mode;
-    pole_zero[1]  <= '{pz_m: in_cfg.pz_m, pz_shift: in_cfg.pz_shift};
+    position_s1  <= cycle_count[CycleWidth-1:SLOT_WIDTH];
+    x_s1         <= bl_sample.x;
+    y_s1         <= bl_sample.y;
+    rise_s1      <= in_cfg.rise;
+    flat_s1      <= in_cfg.flat;
+    mode_s1      <= in_cfg.mode;
+    pole_zero[1] <= '{pz_m: in_cfg.pz_m, pz_shift: in_cfg.pz_shift};
     for (int i = 2; i <= 5; i++) begin
       pole_zero[i] <= pole_zero[i-1];
     end
@@ -209,11 +209,11 @@ module hdq_shaper
       .rst_n        (rst_n),
       .slot         (tag[1].slot),
       .restart      (tag[1].restart),
-      .shift        (fast_shift_s1),
+      .shift        (tag[1].fast_shift),
       .trigger_input(mode_s1 == MODE_FIXED ? x_s1 : y_s1),
       .sub_input    (y_s1),
       .fast         (filters_s3.fast),
-      .fast_sub     (filters_s3.fast_sub)
+      .fast_sum     (filters_s3.fast_sum)
   );
 
   always_ff @(posedge clk) begin
@@ -323,10 +323,12 @@ module hdq_shaper
           slot: tag[Latency].slot,
           index: tag[Latency].index,
           fast: filters[Latency].fast,
-          fast_sub: filters[Latency].fast_sub,
+          fast_sum: filters[Latency].fast_sum,
+          fast_shift: tag[Latency].fast_shift,
           trap: trap_s9,
           saturated: tag[Latency].saturated,
-          settled: tag[Latency].settled
+          settled: tag[Latency].settled,
+          restart: tag[Latency].restart
       };
 
   // Settings of other lanes and of later units

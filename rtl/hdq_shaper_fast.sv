@@ -1,5 +1,5 @@
-// Fast filters of one lane: floor of the mean of the last 2^S samples, on the
-// trigger input and on the baseline-subtracted sample
+// Fast filters of one lane: floor of the mean of the last 2^S samples on the
+// trigger input, and the sum G of the last 2^S baseline-subtracted samples
 module hdq_shaper_fast
   import hdq_pkg::*;
 #(
@@ -16,8 +16,8 @@ module hdq_shaper_fast
     input logic [SAMPLE_WIDTH-1:0] sub_input,
 
     // Filter outputs, two cycles later
-    output logic [SAMPLE_WIDTH-1:0] fast,
-    output logic [SAMPLE_WIDTH-1:0] fast_sub
+    output logic [  SAMPLE_WIDTH-1:0] fast,
+    output logic [FAST_SUM_WIDTH-1:0] fast_sum
 );
 
   localparam int unsigned NumFilters = 2;
@@ -27,13 +27,13 @@ module hdq_shaper_fast
   localparam int unsigned PairCount = WindowLength / 2 - 1;
   localparam int unsigned SumWidth = SAMPLE_WIDTH + MaxShift;
 
-  logic [SAMPLE_WIDTH-1:0] filter_input [NumFilters];
-  logic [SAMPLE_WIDTH-1:0] filter_output[NumFilters];
+  localparam int unsigned TriggerFilter = 0;
+  localparam int unsigned TimingFilter = 1;
 
-  assign filter_input[0] = trigger_input;
-  assign filter_input[1] = sub_input;
-  assign fast = filter_output[0];
-  assign fast_sub = filter_output[1];
+  logic [SAMPLE_WIDTH-1:0] filter_input[NumFilters];
+
+  assign filter_input[TriggerFilter] = trigger_input;
+  assign filter_input[TimingFilter]  = sub_input;
 
   logic [SHIFT_WIDTH-1:0] shift_s2;
 
@@ -90,12 +90,11 @@ module hdq_shaper_fast
       end
     end
 
-    // Stage 3: wider sums and the shift
+    // Stage 3: wider sums, and the shift on the trigger input
     logic signed [SumWidth-1:0] quad_newer;
     logic signed [SumWidth-1:0] quad_older;
     logic signed [SumWidth-1:0] total;
     logic signed [SumWidth-1:0] selected;
-    logic signed [SumWidth-1:0] mean;
 
     always_comb begin
       quad_newer = SumWidth'(pair_s2[0]) + SumWidth'(pair_s2[1]);
@@ -107,20 +106,33 @@ module hdq_shaper_fast
         SHIFT_WIDTH'(2): selected = quad_newer;
         default: selected = total;
       endcase
-      mean = selected >>> shift_s2;
     end
 
-    always_ff @(posedge clk) begin
-      filter_output[f] <= mean[SAMPLE_WIDTH-1:0];
-    end
+    if (f == TriggerFilter) begin : g_mean
+      logic signed [SumWidth-1:0] mean;
 
-    // The mean of 16-bit samples fits in 16 bits
-    logic unused_mean;
-    assign unused_mean = ^mean[SumWidth-1:SAMPLE_WIDTH];
+      assign mean = selected >>> shift_s2;
+
+      always_ff @(posedge clk) begin
+        fast <= mean[SAMPLE_WIDTH-1:0];
+      end
+
+      // The mean of 16-bit samples fits in 16 bits
+      logic unused_mean;
+      assign unused_mean = ^mean[SumWidth-1:SAMPLE_WIDTH];
+    end else begin : g_sum
+      always_ff @(posedge clk) begin
+        fast_sum <= FAST_SUM_WIDTH'(selected);
+      end
+    end
 
   end
 
 `ifndef SYNTHESIS
+  if (SumWidth != FAST_SUM_WIDTH) begin : g_sum_width
+    $error("hdq_shaper_fast: sum width %0d differs from FAST_SUM_WIDTH", SumWidth);
+  end
+
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({slot, restart}))
   else $error("hdq_shaper_fast: unknown slot or restart");

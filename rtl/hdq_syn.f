@@ -10,6 +10,8 @@ rtl/hdq_shaper.sv
 rtl/hdq_shaper_delay.sv
 rtl/hdq_shaper_fast.sv
 rtl/hdq_trigger.sv
+rtl/hdq_cfd_divide.sv
+rtl/hdq_cfd.sv
 rtl/hdq_pulse.sv
 rtl/hdq_lane.sv
 rtl/hdq_pairveto.sv

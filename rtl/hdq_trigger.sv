@@ -107,7 +107,6 @@ module hdq_trigger
     logic [SLOT_WIDTH-1:0]          slot;
     logic [INDEX_WIDTH-1:0]         index;
     logic signed [SAMPLE_WIDTH-1:0] fast;
-    logic signed [SAMPLE_WIDTH-1:0] fast_sub;
     logic signed [TRAP_WIDTH-1:0]   trap;
     logic                           saturated;
     logic                           settled;
@@ -122,80 +121,78 @@ module hdq_trigger
 
   // S0 to S1
   typedef struct packed {
-    logic                           valid;
-    logic [SLOT_WIDTH-1:0]          slot;
-    logic [INDEX_WIDTH-1:0]         index;
-    logic signed [SAMPLE_WIDTH-1:0] fast_sub;
-    logic signed [TRAP_WIDTH-1:0]   trap;
-    logic                           saturated;
-    logic                           settled;
-    logic                           acquiring;
-    logic                           restart;
-    logic                           force_close;
-    logic                           above;
-    logic                           below;
-    logic                           rise_hit;
-    logic                           fall_hit;
-    run_t                           run_next;
-    logic                           past_max;
-    logic                           holdoff_block;
-    logic                           in_deadtime;
-    age_t                           record_age;
-    logic                           peak_hit;
-    logic [WINDOW_WIDTH-1:0]        window_end;
-    cross_t                         prior_reach;
-    logic [WINDOW_WIDTH-1:0]        veto_reach;
-    logic [WINDOW_WIDTH-1:0]        pair_reach;
-    logic [WINDOW_WIDTH-1:0]        cfd_reach;
-    age_t                           guard_load;
-    age_t                           holdoff_load;
-    logic [EVENT_TIME_WIDTH-1:0]    count;
-    logic [INDEX_WIDTH-1:0]         lag;
-    chan_state_t                    state;
+    logic                         valid;
+    logic [SLOT_WIDTH-1:0]        slot;
+    logic [INDEX_WIDTH-1:0]       index;
+    logic signed [TRAP_WIDTH-1:0] trap;
+    logic                         saturated;
+    logic                         settled;
+    logic                         acquiring;
+    logic                         restart;
+    logic                         force_close;
+    logic                         above;
+    logic                         below;
+    logic                         rise_hit;
+    logic                         fall_hit;
+    run_t                         run_next;
+    logic                         past_max;
+    logic                         holdoff_block;
+    logic                         in_deadtime;
+    age_t                         record_age;
+    logic                         peak_hit;
+    logic [WINDOW_WIDTH-1:0]      window_end;
+    cross_t                       prior_reach;
+    logic [WINDOW_WIDTH-1:0]      veto_reach;
+    logic [WINDOW_WIDTH-1:0]      pair_reach;
+    logic [WINDOW_WIDTH-1:0]      cfd_reach;
+    age_t                         guard_load;
+    age_t                         holdoff_load;
+    logic [EVENT_TIME_WIDTH-1:0]  count;
+    logic [INDEX_WIDTH-1:0]       lag;
+    chan_state_t                  state;
   } s1_t;
 
   // S1 to S2
   typedef struct packed {
-    logic                           valid;
-    logic [SLOT_WIDTH-1:0]          slot;
-    logic signed [SAMPLE_WIDTH-1:0] fast_sub;
-    logic signed [TRAP_WIDTH-1:0]   trap;
-    logic [EVENT_TIME_WIDTH-1:0]    sample_time;
-    logic                           saturated;
-    logic                           settled;
-    logic                           restart;
-    logic                           force_close;
-    logic                           live;
-    logic                           armed_next;
-    logic                           crossing;
-    logic                           rise_start;
-    logic                           rise_more;
-    logic                           rise_abort;
-    logic                           qualify;
-    logic                           new_event;
-    logic                           record_start;
-    logic                           prior_hit;
-    logic                           post_hit;
-    logic                           peak;
-    logic                           forced_close;
-    logic                           fall_start;
-    logic                           fall_more;
-    logic                           fall_cancel;
-    logic                           closing;
-    logic                           event_closing;
-    logic                           class_saturated;
-    age_t                           close_duration;
-    logic                           report;
-    logic                           report_forced;
-    logic                           report_saturated;
-    logic                           report_piled;
-    age_t                           report_duration;
-    run_t                           run_next;
-    age_t                           guard_load;
-    age_t                           holdoff_load;
-    hdq_ch_status_t                 status;
-    hdq_gate_t                      gate;
-    chan_state_t                    state;
+    logic                         valid;
+    logic [SLOT_WIDTH-1:0]        slot;
+    logic signed [TRAP_WIDTH-1:0] trap;
+    logic [EVENT_TIME_WIDTH-1:0]  sample_time;
+    logic                         saturated;
+    logic                         settled;
+    logic                         restart;
+    logic                         force_close;
+    logic                         live;
+    logic                         armed_next;
+    logic                         crossing;
+    logic                         rise_start;
+    logic                         rise_more;
+    logic                         rise_abort;
+    logic                         qualify;
+    logic                         new_event;
+    logic                         record_start;
+    logic                         prior_hit;
+    logic                         post_hit;
+    logic                         peak;
+    logic                         forced_close;
+    logic                         fall_start;
+    logic                         fall_more;
+    logic                         fall_cancel;
+    logic                         closing;
+    logic                         event_closing;
+    logic                         class_saturated;
+    age_t                         close_duration;
+    logic                         report;
+    logic                         report_forced;
+    logic                         report_saturated;
+    logic                         report_piled;
+    age_t                         report_duration;
+    run_t                         run_next;
+    age_t                         guard_load;
+    age_t                         holdoff_load;
+    hdq_ch_status_t               status;
+    hdq_gate_t                    gate;
+    chan_state_t                  state;
   } s2_t;
 
   function automatic age_t age_step(input age_t age);
@@ -288,7 +285,6 @@ module hdq_trigger
     read_d.slot                = in_q.slot;
     read_d.index               = in_q.index;
     read_d.fast                = in_q.fast;
-    read_d.fast_sub            = in_q.fast_sub;
     read_d.trap                = in_q.trap;
     read_d.saturated           = in_q.saturated;
     read_d.settled             = in_q.settled;
@@ -335,7 +331,6 @@ module hdq_trigger
     s1_d.valid = read_q.valid;
     s1_d.slot = read_q.slot;
     s1_d.index = read_q.index;
-    s1_d.fast_sub = read_q.fast_sub;
     s1_d.trap = read_q.trap;
     s1_d.saturated = read_q.saturated;
     s1_d.settled = read_q.settled;
@@ -458,7 +453,6 @@ module hdq_trigger
     s2_d = '0;
     s2_d.valid = s1_q.valid;
     s2_d.slot = s1_q.slot;
-    s2_d.fast_sub = s1_q.fast_sub;
     s2_d.trap = s1_q.trap;
     s2_d.sample_time = s1_q.count - EVENT_TIME_WIDTH'(s1_q.lag);
     s2_d.saturated = s1_q.saturated;
@@ -682,12 +676,13 @@ module hdq_trigger
     end else begin
       trig.valid        <= s2_q.valid;
       trig.slot         <= s2_q.slot;
-      trig.fast_sub     <= s2_q.fast_sub;
       trig.trap         <= s2_q.trap;
       trig.sample_time  <= s2_q.sample_time;
       trig.record_start <= s2_q.valid && s2_q.record_start;
+      trig.event_open   <= s2_q.valid && s2_q.new_event;
       trig.peak         <= s2_q.valid && s2_q.peak;
       trig.report       <= s2_q.valid && s2_q.report;
+      trig.report_early <= s2_q.valid && s2_q.report && s2_q.force_close;
       trig.forced_close <= s2_q.report_forced;
       trig.saturated    <= s2_q.report_saturated;
       trig.piled_up     <= s2_q.report_piled;
@@ -695,9 +690,12 @@ module hdq_trigger
     end
   end
 
-  // Inputs that only later stages of the lane use
+  // Inputs that only other stages of the lane use
   logic unused_inputs;
   assign unused_inputs = ^{
+    in_q.fast_sum,
+    in_q.fast_shift,
+    in_q.restart,
     time_code.locked,
     time_code.phase,
     time_code.sample_start,

@@ -182,7 +182,9 @@ extern "C" {
 #define HDQ_CFD_FRACTION_MIN   1u
 #define HDQ_CFD_WINDOW_SHIFT   8u
 #define HDQ_CFD_WINDOW_MASK    0x0000FF00u
-#define HDQ_CFD_RESET          0x00001044u
+#define HDQ_CFD_ARM_SHIFT      16u
+#define HDQ_CFD_ARM_MASK       0xFFFF0000u
+#define HDQ_CFD_RESET          0x02001044u
 
 /* VETO */
 #define HDQ_VETO_WINDOW_SHIFT   0u

@@ -96,10 +96,10 @@ def read_log(directory, cycles):
             values = [log_value(word) for word in line.split()]
         except ValueError as error:
             raise CheckError(f"{path}: unreadable line: {line.strip()}") from error
-        if len(values) != 9 or values[0] is None:
-            raise CheckError(f"{path}: expected 9 fields: {line}")
-        rows[values[0]] = dict(zip(("valid", "slot", "index", "fast", "fast_sub", "trap", "saturated",
-                                    "settled"), values[1:]))
+        if len(values) != 11 or values[0] is None:
+            raise CheckError(f"{path}: expected 11 fields: {line}")
+        rows[values[0]] = dict(zip(("valid", "slot", "index", "fast", "fast_sum", "trap", "saturated",
+                                    "settled", "fast_shift", "restart"), values[1:]))
     for cycle in range(cycles + LATENCY):
         if cycle not in rows:
             raise CheckError(f"{path}: cycle {cycle} missing")
@@ -171,14 +171,16 @@ def expected_segment(segment):
     width = 2 ** shape["fast_shift"]
     trigger_input = x if shape["mode"] == MODE_FIXED else y
     fast = lfilter(np.ones(width), [1.0], trigger_input)
-    fast_sub = lfilter(np.ones(width), [1.0], y)
+    fast_sum = lfilter(np.ones(width), [1.0], y)
 
     results = []
     for position, sample in enumerate(segment):
         results.append({
             "trap": wrap(int(trap[position]), TRAP_BITS),
             "fast": int(fast[position]) // width,
-            "fast_sub": int(fast_sub[position]) // width,
+            "fast_sum": int(fast_sum[position]),
+            "fast_shift": shape["fast_shift"],
+            "restart": int(position == 0),
             "settled": int(position >= 2 * k + m and sample["settled"] != 0),
             "shaper_settled": position >= 2 * k + m,
         })
@@ -239,7 +241,8 @@ def main():
             sample, result = want
             fields = {"valid": 1, "slot": sample["slot"], "index": sample["index"],
                       "saturated": sample["saturated"], "trap": result["trap"], "fast": result["fast"],
-                      "fast_sub": result["fast_sub"], "settled": result["settled"]}
+                      "fast_sum": result["fast_sum"], "fast_shift": result["fast_shift"],
+                      "restart": result["restart"], "settled": result["settled"]}
             compared += 1
         for name, value in fields.items():
             if row[name] != value:

@@ -73,7 +73,16 @@ module tb;
                shaped.slot, shaped.index, shaped.saturated, source.slot, source.index,
                source.saturated);
       end
-      if ($isunknown({shaped.fast, shaped.fast_sub, shaped.trap, shaped.settled})) begin
+      if ($isunknown(
+              {
+                shaped.fast,
+                shaped.fast_sum,
+                shaped.fast_shift,
+                shaped.trap,
+                shaped.settled,
+                shaped.restart
+              }
+          )) begin
         errors++;
         $error("cycle %0d: unknown bits in a valid output", cycle);
       end
@@ -122,9 +131,10 @@ module tb;
     for (int cycle = 0; cycle < cycles + Latency + 2; cycle++) begin
       @(negedge clk);
       // Signed fields go through casts, which one simulator needs to print them right
-      $fwrite(log_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, shaped.valid, shaped.slot,
-              shaped.index, int'(shaped.fast), int'(shaped.fast_sub), longint'(shaped.trap),
-              shaped.saturated, shaped.settled);
+      $fwrite(log_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, shaped.valid,
+              shaped.slot, shaped.index, int'(shaped.fast), int'(shaped.fast_sum),
+              longint'(shaped.trap), shaped.saturated, shaped.settled, shaped.fast_shift,
+              shaped.restart);
       check_outputs(cycle);
 
       if (cycle < cycles) begin

@@ -1,4 +1,6 @@
 rtl/hdq_pkg.sv
 rtl/hdq_trigger.sv
+rtl/hdq_cfd_divide.sv
+rtl/hdq_cfd.sv
 rtl/hdq_pulse.sv
 dv/unit/trigger/tb.sv

@@ -1,4 +1,5 @@
-// Unit testbench of the trigger and pulse stages of one lane
+// Unit testbench of the trigger and pulse stages of one lane. The moving sum for
+// the constant-fraction timing is held at zero, so every event leaves with NO_CFD.
 module tb;
   import hdq_pkg::*;
 
@@ -33,6 +34,7 @@ module tb;
   hdq_shaped_t                    shaped;
   hdq_gate_t                      gate;
   hdq_trig_t                      trig;
+  hdq_cfd_t                       cfd;
   hdq_ch_status_t                 status;
   hdq_report_t                    report;
 
@@ -52,6 +54,17 @@ module tb;
       .status     (status)
   );
 
+  hdq_cfd #(
+      .LANE(LANE)
+  ) u_cfd (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg),
+      .shaped(shaped),
+      .trig  (trig),
+      .cfd   (cfd)
+  );
+
   hdq_pulse #(
       .LANE(LANE)
   ) u_pulse (
@@ -59,6 +72,7 @@ module tb;
       .rst_n (rst_n),
       .cfg   (cfg),
       .trig  (trig),
+      .cfd   (cfd),
       .report(report)
   );
 
@@ -72,7 +86,6 @@ module tb;
   cfg_values_t initial_values[NUM_SLOTS];
   command_t commands[$];
   shortint fast_value[MAX_SAMPLES][NUM_SLOTS];
-  shortint fast_sub_value[MAX_SAMPLES][NUM_SLOTS];
   longint trap_value[MAX_SAMPLES][NUM_SLOTS];
   bit saturated_value[MAX_SAMPLES][NUM_SLOTS];
 
@@ -147,7 +160,6 @@ module tb;
         count = $fscanf(handle, "%d %d %d %d", fast, fast_sub, trap, saturated);
         if (count != 4) $fatal(1, "stimulus: short sample line %0d", sample);
         fast_value[sample][slot] = shortint'(fast);
-        fast_sub_value[sample][slot] = shortint'(fast_sub);
         trap_value[sample][slot] = trap;
         saturated_value[sample][slot] = saturated[0];
       end
@@ -291,7 +303,9 @@ module tb;
     shaped.slot <= SLOT_WIDTH'(slot);
     shaped.index <= INDEX_WIDTH'(start_index + n);
     shaped.fast <= fast_value[n][slot];
-    shaped.fast_sub <= fast_sub_value[n][slot];
+    shaped.fast_sum <= '0;
+    shaped.fast_shift <= CH_CFG_RESET.fast_shift;
+    shaped.restart <= n <= invalid_head;
     shaped.trap <= TRAP_WIDTH'(trap_value[n][slot]);
     shaped.saturated <= saturated_value[n][slot];
     shaped.settled <= n >= init_settle && !(n >= settle_low_from[slot] && n < settle_low_to[slot]);
