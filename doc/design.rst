@@ -23,10 +23,13 @@ Block diagram
                      hdq_lane (x4, LANE = 0..3)
    adc_data/ovr  +------------------------------------------------------------+
    adc_frame  -->| hdq_lane_in -> hdq_baseline -> hdq_shaper -> hdq_trigger   |
-   adc_valid     |      ^              ^     (delay RAM)   gate |    |       |
-                 |      |              +------------------------+    v       |
-                 |      |                               status   hdq_pulse   |
-                 +------|------------------------------------|--------|------+
+   adc_valid     |      ^              ^     (delay RAM)   gate |  | |  trig  |
+                 |      |              +------------------------+  | v        |
+                 |      |                       G (shaped) --> hdq_cfd        |
+                 |      |                                          | | time   |
+                 |      |                               status     v v        |
+                 |      |                                 |     hdq_pulse    |
+                 +------|---------------------------------|--------|---------+
         hdq_frame_align-+                                    |        | report
                                                              v        v
                                             hdq_pairveto (opens, veto, delay)
@@ -71,12 +74,15 @@ Block diagram
    * - ``hdq_trigger``
      - 4
      - Schmitt trigger, dead time, hold-off, liveness, report point, pile-up
+   * - ``hdq_cfd``, ``hdq_cfd_divide``
+     - 4
+     - constant-fraction timing and its interpolation
    * - ``hdq_pulse``
      - 4
-     - energy, class, payload, event report
+     - energy, class, payload, event time, event report
    * - ``hdq_lane``
      - 4
-     - wraps the five lane stages
+     - wraps the six lane stages
    * - ``hdq_pairveto``
      - 1
      - anticoincidence veto (pairing is not built)
@@ -160,7 +166,11 @@ ignored where it matters.
    * - ``trig`` to report
      - ``hdq_pulse``
      - 4
-     -
+     - ``PULSE_LATENCY`` in ``hdq_pkg``
+   * - ``shaped`` to event time
+     - ``hdq_cfd``
+     - 8
+     - beside the trigger, meets the last pulse stage
    * - lane report to admission
      - ``hdq_pairveto``
      - 9
@@ -277,7 +287,7 @@ The shaper computes, per channel, ``d = y(n) - y(n-k) - y(n-l) + y(n-k-l)``,
        the restart, enable only the taps that reach back to or after it
    * - 2, 3
      - delay line (``hdq_shaper_delay``) gives the three taps, fast filters
-       (``hdq_shaper_fast``) give ``fast`` and ``fast_sub``
+       (``hdq_shaper_fast``) give ``fast`` and ``fast_sum``
    * - 4
      - ``d`` (18 bits), and the channel's ``p`` is read
    * - 5
@@ -312,9 +322,10 @@ on, and only while the baseline is settled as well.
 
 The fast filters keep the last seven samples of each channel in flops, two
 copies (one on the trigger input, ``x`` in FIXED mode and ``y`` otherwise, one
-always on ``y`` for timing). Stage 2 forms pair sums, stage 3 picks the sum of
-``2^S`` samples and shifts it right arithmetically, which is the floor of the
-mean.
+always on ``y`` for timing). Stage 2 forms pair sums, and stage 3 picks the sum
+of ``2^S`` samples. The trigger's copy is shifted right arithmetically, which
+is the floor of the mean, and the timing copy leaves as the sum ``G`` (19
+bits), with the sample's ``S`` and restart flag beside it.
 
 Delay-line schedule
 ~~~~~~~~~~~~~~~~~~~
@@ -420,7 +431,78 @@ classes. The class follows
 Table 1 of the GECAM reference ("The SiPM Array Data Acquisition Algorithm
 Applied to the GECAM Satellite Payload", section 3.2). A forced apply can
 report before the flat-top sample, and then the latest trapezoid stands in
-for it. The CFD is not built, so each report has NO_CFD set and fraction 0.
+for it. In its last stage the report takes its time from ``hdq_cfd``: the
+crossing's time and fraction, or the open sample with fraction 0 and NO_CFD.
+An assertion there checks that time tags never decrease within a channel.
+
+Constant-fraction timing (``hdq_cfd``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The CFD works on the moving sum ``G`` that ``hdq_shaper_fast`` forms before
+its shift, so it keeps the low bits that the trigger's mean drops. The shaper
+hands ``G`` over on ``shaped`` with the sample's filter width ``S`` and its
+restart flag. The CFD reads ``CFD_DELAY``, ``CFD_FRACTION``, ``CFD_ARM`` and
+``CFD_WINDOW`` in the cycle in which the trigger reads its own settings for the
+same sample, so a set applied at sample ``n`` acts from ``n + 1`` here as well,
+and nothing in the CFD ever restarts a channel.
+
+.. list-table:: CFD stages (cycles after ``shaped``)
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - C1
+     - 1
+     - ``G(n - D)`` from the channel's history of 15 sums (emptied by a
+       restart), ``8 G(n - D) - 4 G`` for the top bit of ``F`` and
+       ``G + 2 G`` for the low bits
+   * - C2
+     - 2
+     - ``b(n)`` (23 bits) and ``-CFD_ARM``
+   * - C3
+     - 3
+     - channel's arming bit, previous ``b`` and samples since the last
+       saturated sample are read and written back; crossing, arming, and the
+       divider's operands ``-b(n0 - 1)`` and ``b(n0) - b(n0 - 1)``
+   * - D1 to D4
+     - 4 to 7
+     - restoring division (``hdq_cfd_divide``), one quotient bit a stage
+   * - E
+     - 8
+     - channel's latest crossing and event crossing are read and written
+       back, and the report's time goes to the pulse stage
+
+``F * G`` is split so that no stage holds more than one 23-bit add. The
+divider takes an operand pair every cycle, whether the sample crosses or not,
+so it needs no handshake and every crossing of every slot is interpolated.
+Its operands carry a tag (valid, slot, restart, crossing, window) through the
+four steps. A crossing whose span ``n0 - D - 2^S`` to ``n0`` holds a saturated
+sample disarms like any other but is not marked as a crossing for the event
+stage. The span is checked against a count of sample periods since the last
+saturated sample, which saturates above 23 (``D + 2^S`` at most).
+
+The event stage sees the trigger's marks of the same sample (the open,
+``record_start``, the qualification of an event, ``event_open``, and the
+report, with ``report_early`` for one sent by a forced apply), three cycles
+after ``trig``. At an open it takes the latest crossing if it lies at most
+``W`` valid samples back. Up to the qualification each new crossing within
+``W`` of the open replaces it, and after the qualification only the first
+crossing up to ``o + W`` is taken. A report forgets the latest crossing, so the
+next event never takes a crossing at or before this report point. A restart
+disarms in C3, forgets the latest crossing and, up to the qualification, the
+event's crossing too.
+
+The event stage runs in the cycle in which the pulse stage's last step holds
+the same sample, and the divider's result for that sample arrives in the same
+cycle. A report at ``o + W + 1`` therefore has the fraction of a crossing at
+``o + W`` with a sample to spare. An early report by a forced apply comes in
+the sample that carries the apply and takes the event state from before that
+sample, so it uses crossings up to the apply's sample, all of them
+interpolated. Take ``D = 4``, ``F = 4``, ``S = 0`` and a step of 1,000 at
+sample ``s``: ``b`` is -4,000 from ``s`` to ``s + 3``, which arms, and 4,000
+at ``s + 4``, so ``r = floor(16 * 4000 / 8000) = 8`` and the time is
+``s + 3`` and 8/16.
 
 Channel-state register files
 ----------------------------
@@ -463,6 +545,16 @@ stage that updates it and written back before the slot comes round again.
      - latest, base and peak trapezoids, open time
      - P0
      - P0
+   * - ``hdq_cfd``
+     - history of 15 ``G``, arming bit, previous ``b``, samples since the
+       last saturated sample
+     - C1 and C3
+     - C1 and C3
+   * - ``hdq_cfd``
+     - latest crossing (time, fraction, age), event search (phase, age since
+       the open, crossing found, time, fraction)
+     - E
+     - E
 
 The baseline window pipeline holds up to seven channels at once, and its
 stages never touch the same channel's window in overlapping cycles because a
@@ -718,6 +810,9 @@ with FORCED. ``commit_done`` is raised when the last pending channel applies,
 
 Every word of the shadow, pending and active sets is an ``hdq_ctrl_tmr``
 word of three copies with a bitwise majority on its output, 217 words in all.
+An active channel word holds the whole ``hdq_ch_cfg_t`` (234 bits), so a new
+field such as ``CFD_ARM`` widens words and leaves their count and the scrub
+order unchanged.
 Loads write all three copies, and a scrub index visits one word a cycle,
 rewrites its copies with the vote and reports a correction when they
 differed. Because the copies are equal from reset, synthesis would merge them
@@ -823,6 +918,5 @@ makes the baseline reacquire without a shaper restart.
 Not built yet
 -------------
 
-Pairing and the constant-fraction timing are specified but not built. The
-veto stage passes every report through unpaired, and every event carries
-NO_CFD with fraction 0.
+Pairing is specified but not built. The veto stage passes every report
+through unpaired.
