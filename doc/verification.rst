@@ -412,11 +412,10 @@ every top-level test carries the model's time, fraction and NO_CFD, and the
 stream is compared with these bit for bit. The unit testbench of the CFD can
 call the same function.
 
-Two readings are taken where the specification leaves room. A crossing with
-a saturated sample in its range is no candidate at all, so an earlier clean
-crossing in the window can still time the event. A crossing before the last
-filter restart up to the end of the event's window (or its early report) is
-not taken. The self-tests check the step example (``r = 2F`` at
+A crossing with a saturated sample in its range is no candidate at all, so
+an earlier clean crossing in the window can still time the event, and a
+restart after a crossing drops it only when the restart comes at or before
+the event's ``q``. The self-tests check the step example (``r = 2F`` at
 ``n0 = s + D``), height-independent timing on a linear rise, each
 no-crossing case, the window and report-point rules, per-sample settings, and
 20 random records against a sample-by-sample reading of the same rules.

@@ -134,7 +134,8 @@ def select(found: Crossings, events, start, valid) -> list[CfdTime]:
         early_edge = _step(positions, event.open, -event.window)
         late_edge = _step(positions, event.open, event.window)
         last = min(late_edge, event.report)
-        floor = max(early_edge, int(start[min(last, len(start) - 1)]))
+        # a restart after a crossing and at or before q drops it
+        floor = max(early_edge, int(start[min(event.qualified, len(start) - 1)]))
         if previous_report is not None:
             floor = max(floor, previous_report + 1)
 

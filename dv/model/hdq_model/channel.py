@@ -686,6 +686,7 @@ class ChannelModel:
         if self.trig_open:
             if self.is_event:
                 self._close(last, last, True)
+                self._report_forced_open(last, sample)
                 # The forced report is classified and scaled with the new set.
                 event = self.events[-1]
                 old = event.config
@@ -698,6 +699,13 @@ class ChannelModel:
         self.dead_spans = [(start, min(end, sample)) for start, end in self.dead_spans]
         self.rise_count = 0
         self._land(last, forced=True)
+
+    def _report_forced_open(self, last: int, sample: int) -> None:
+        """An open event closed by a forced apply is reported at once, at the apply's sample."""
+        event = self.events[-1]
+        event.report = last
+        self.last_report = last
+        self.await_spans[-1] = (event.open, sample)
 
     # main loop
 

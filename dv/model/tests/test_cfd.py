@@ -105,6 +105,16 @@ def test_restart_between_arming_and_crossing():
     [result] = timing(y, [event(50, window=6)], valid=valid)
     # the window counts valid samples, so it now reaches 57
     assert result.crossing == 57
+    # a restart after q leaves the event's crossing alone, one at or before q drops it
+    y = np.zeros(200, dtype=np.int64)
+    y[40:] = 1000
+    restart = np.zeros(len(y), dtype=bool)
+    restart[50] = True
+    [result] = timing(y, [event(41, rise_qual=8)], restart=restart)
+    assert result.crossing == 44
+    # the restarted history arms again and crosses D samples after the restart
+    [result] = timing(y, [event(41, rise_qual=10)], restart=restart)
+    assert result.crossing == 54
 
 
 def test_latest_crossing_up_to_qualification_then_first_after():
@@ -201,7 +211,7 @@ def reference_times(y, saturated, valid, restart, delay, fraction, shift, arm, e
         low, high = move(item.open, -item.window), move(item.open, item.window)
         last = min(high, item.report)
         candidates = [
-            (n, r) for n, r, usable, history in crossings if usable and n > previous and n >= starts[min(last, length - 1)] and low <= n <= last
+            (n, r) for n, r, usable, history in crossings if usable and n > previous and n >= starts[item.qualified] and low <= n <= last
         ]
         before = [c for c in candidates if c[0] <= item.qualified]
         after = [c for c in candidates if c[0] > item.qualified]
