@@ -428,6 +428,12 @@ start at 200 counts, where ``b`` falls to about 3.7 times the height with the
 default settings and so arms with margin over ``CFD_ARM`` = 512, and stop at
 15,000 counts, below the 15,383 left above the pedestal.
 
+The worst deviation sits close to the target. Over seeds 1 to 5 the model
+gives 0.055 to 0.066 sample, the largest on pulses under 300 counts, where
+rounding to integer codes moves the crossing, and within 0.035 sample above
+2,000 counts. The walk stays under 0.005 sample. Seed 4 misses the target and
+is listed as a known issue.
+
 Invariants in the testbench
 ---------------------------
 
