@@ -430,7 +430,7 @@ default settings and so arms with margin over ``CFD_ARM`` = 512, and stop at
 
 The worst deviation sits close to the target. Over seeds 1 to 5 the model
 gives 0.055 to 0.066 sample, the largest on pulses under 300 counts, where
-rounding to integer codes moves the crossing, and within 0.035 sample above
+rounding to integer codes moves the crossing, and within 0.036 sample above
 2,000 counts. The walk stays under 0.005 sample. Seed 4 misses the target and
 is listed as a known issue.
 
