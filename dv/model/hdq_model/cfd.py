@@ -12,7 +12,10 @@ EIGHTHS = 8
 
 @dataclass(frozen=True)
 class CfdEvent:
-    """What the timing needs of one event: open, qualification, report point and window."""
+    """What the timing needs of one event: open, qualification, report point and window.
+
+    An early report (by a forced apply) takes no crossing after its report point.
+    """
 
     open: int
     qualified: int
@@ -133,7 +136,7 @@ def select(found: Crossings, events, start, valid) -> list[CfdTime]:
     for event in sorted(events, key=lambda item: item.open):
         early_edge = _step(positions, event.open, -event.window)
         late_edge = _step(positions, event.open, event.window)
-        last = min(late_edge, event.report)
+        last = min(late_edge, event.report) if event.early else late_edge
         # a restart after a crossing and at or before q drops it
         floor = max(early_edge, int(start[min(event.qualified, len(start) - 1)]))
         if previous_report is not None:

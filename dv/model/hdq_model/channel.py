@@ -817,7 +817,8 @@ class ChannelModel:
             shift[filter_from:] = cfg.fast_shift
         restart = np.zeros(n, dtype=bool)
         restart[[sample for sample in self.restarts if sample < n]] = True
-        events = [cfd.CfdEvent(event.open, event.qualified, event.report, event.config.cfd_window, event.early_set is not None) for event in self.events]
+        # only a forced apply reports an event before its window has passed
+        events = [cfd.CfdEvent(event.open, event.qualified, event.report, event.config.cfd_window, event.report <= event.open + event.config.cfd_window) for event in self.events]
         times = cfd.cfd_times(self.y, self.sat, restart, delay, fraction, shift, arm, events, valid=self.valid)
         for event, timing in zip(sorted(self.events, key=lambda item: item.open), times):
             event.crossing, event.fraction, event.no_cfd = timing.crossing, timing.fraction, timing.no_cfd

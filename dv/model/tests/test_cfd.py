@@ -209,7 +209,7 @@ def reference_times(y, saturated, valid, restart, delay, fraction, shift, arm, e
     previous = -1
     for item in events:
         low, high = move(item.open, -item.window), move(item.open, item.window)
-        last = min(high, item.report)
+        last = min(high, item.report) if item.early else high
         candidates = [
             (n, r) for n, r, usable, history in crossings if usable and n > previous and n >= starts[item.qualified] and low <= n <= last
         ]
