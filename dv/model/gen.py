@@ -537,8 +537,8 @@ def cfd_subsample_noisy(seed):
 
 
 def cfd_settings_commit(seed):
-    # Poisson traffic on every channel, a new CFD set every 250 us, and one
-    # commit 5 samples into a directed pulse on channel 5
+    # Poisson traffic on every channel, a new CFD set and FAST_SHIFT every
+    # 250 us, and one commit 5 samples into a directed pulse on channel 5
     import numpy as np  # pylint: disable=import-outside-toplevel
     rng = np.random.default_rng([seed, 12])
     end = FIRST_PULSE + 3 * SAMPLES_PER_MS
@@ -548,20 +548,22 @@ def cfd_settings_commit(seed):
     pulses.append((5, mid_pulse, 3000.0))
     plan = Plan(end + 3000, pulses=pulses)
     arms = (0, 100, 512, 3000, 20000, 65535)
+    # FAST_SHIFT changes too, which restarts G with the channel
     commits = []
     at = FIRST_PULSE + 1000
     while at < end - 1000:
         commits.append((at, int(rng.integers(1, 16)), int(rng.integers(1, 8)), int(rng.integers(0, 256)),
-                        int(rng.choice(arms))))
+                        int(rng.choice(arms)), int(rng.integers(0, 4))))
         at += SAMPLES_PER_MS // 4
     # Before the directed pulse the defaults, which time it. The set that
     # arrives in mid-pulse never arms, so it would leave the event NO_CFD.
     commits = [commit for commit in commits if abs(commit[0] - mid_pulse) > 1000]
-    commits += [(int(mid_pulse) - 600, 4, 4, 16, 512), (int(mid_pulse) + 5, 4, 4, 16, 65535)]
+    commits += [(int(mid_pulse) - 600, 4, 4, 16, 512, 2), (int(mid_pulse) + 5, 4, 4, 16, 65535, 2)]
     commits.sort()
-    for index, (at, delay, fraction, window, arm) in enumerate(commits):
+    for index, (at, delay, fraction, window, arm, fast_shift) in enumerate(commits):
         plan.params[f"commit_{index}_at"] = at
         plan.params[f"commit_{index}_cfd"] = delay | fraction << 4 | window << 8 | arm << 16
+        plan.params[f"commit_{index}_fast_shift"] = fast_shift
     plan.params.update({"commits": len(commits), "mid_pulse": int(mid_pulse), "mid_channel": 5,
                         "traffic_end": end})
     return plan

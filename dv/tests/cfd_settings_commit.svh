@@ -1,5 +1,5 @@
-// CFD_DELAY, CFD_FRACTION, CFD_WINDOW and CFD_ARM committed under traffic,
-// once in the middle of a pulse
+// CFD_DELAY, CFD_FRACTION, CFD_WINDOW, CFD_ARM and FAST_SHIFT committed under
+// traffic, once in the middle of a pulse
 
 task automatic test_cfd_settings_commit();
   event_t found[$];
@@ -15,6 +15,7 @@ task automatic test_cfd_settings_commit();
   for (int index = 0; index < int'(param("commits")); index++) begin
     wait_sample(param($sformatf("commit_%0d_at", index)));
     apb_write(CFD, 32'(param($sformatf("commit_%0d_cfd", index))));
+    apb_write(FILTER, filter(int'(param($sformatf("commit_%0d_fast_shift", index))), 4, 16));
     apb_write(COMMIT, 1);
   end
   wait_sample(param("traffic_end") + 1000);
