@@ -361,8 +361,8 @@ stream bit for bit and checks the test's targets.
      - timing under noise
    * - ``cfd_settings_commit``
      - Poisson traffic at 20 kcps, a random CFD set (CFD_ARM from 0 to 65,535,
-       CFD_WINDOW 0 to 255) committed every 250 us, one set that never arms
-       committed 5 samples into a pulse
+       CFD_WINDOW 0 to 255) and FAST_SHIFT committed every 250 us, one set
+       that never arms committed 5 samples into a pulse
      - the event in mid-commit timed with its own set, COMMIT_PENDING clear
      - CFD settings by commit
    * - ``cfd_no_crossing``
