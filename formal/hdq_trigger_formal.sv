@@ -3,7 +3,9 @@ module hdq_trigger_formal
   import hdq_pkg::*;
 #(
     // A forced apply ends the hold-off, so the hold-off checks run only without one
-    parameter bit ALLOW_FORCE = 1'b0
+    parameter bit ALLOW_FORCE = 1'b0,
+    // Samples from the qualification to the earliest report, shortened for covers
+    parameter int unsigned PARTNER_REACH = PAIR_REACH
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -30,10 +32,10 @@ module hdq_trigger_formal
   localparam int unsigned PulseLatency = 4;
   localparam int unsigned OffsetWidth = 8;
   // The timing window, and the latest report age that the report point can reach past
-  // a close with these settings: q + PAIR_REACH with RISE_QUAL up to 3, which also
+  // a close with these settings: q + PARTNER_REACH with RISE_QUAL up to 3, which also
   // covers o + CFD_WINDOW + 1, PEAK_DELAY and the veto window
-  localparam int unsigned CfdWindow = 16;
-  localparam int unsigned ReportReach = PAIR_REACH + 2;
+  localparam int unsigned CfdWindow = PARTNER_REACH;
+  localparam int unsigned ReportReach = PARTNER_REACH + 2 > 8 ? PARTNER_REACH + 2 : 8;
   localparam int unsigned HistoryWidth = 3;
   localparam logic signed [SAMPLE_WIDTH-1:0] ThresholdLow = 16'sd20;
   localparam logic signed [SAMPLE_WIDTH-1:0] ThresholdHigh = 16'sd40;
@@ -143,7 +145,8 @@ module hdq_trigger_formal
   end
 
   hdq_trigger #(
-      .LANE(0)
+      .LANE         (0),
+      .PARTNER_REACH(PARTNER_REACH)
   ) u_trigger (
       .clk        (clk),
       .rst_n      (rst_n),

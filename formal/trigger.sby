@@ -4,7 +4,8 @@
 # prove: every property, without forced apply, by k-induction at depth 8 (unbounded).
 # forced: the close and class properties with forced apply, by k-induction at depth 8.
 # cover: a saturated report, a late saturation and a live sample after a hold-off,
-# to depth 40.
+# to depth 40, with the earliest report 2 samples after the qualification instead
+# of 16 so that a report fits in the trace.
 [tasks]
 prove
 forced
@@ -24,7 +25,7 @@ smtbmc yices
 [script]
 prove: read_slang -D FORMAL -D SYNTHESIS -G ALLOW_FORCE=0 hdq_pkg.sv hdq_trigger.sv hdq_pulse.sv hdq_trigger_formal.sv --top hdq_trigger_formal
 forced: read_slang -D FORMAL -D SYNTHESIS -G ALLOW_FORCE=1 hdq_pkg.sv hdq_trigger.sv hdq_pulse.sv hdq_trigger_formal.sv --top hdq_trigger_formal
-cover: read_slang -D FORMAL -D SYNTHESIS -G ALLOW_FORCE=0 hdq_pkg.sv hdq_trigger.sv hdq_pulse.sv hdq_trigger_formal.sv --top hdq_trigger_formal
+cover: read_slang -D FORMAL -D SYNTHESIS -G ALLOW_FORCE=0 -G PARTNER_REACH=2 hdq_pkg.sv hdq_trigger.sv hdq_pulse.sv hdq_trigger_formal.sv --top hdq_trigger_formal
 prep -top hdq_trigger_formal
 
 [files]

@@ -27,9 +27,11 @@ module hdq_cfd
   localparam int unsigned DivideWidth = BipolarWidth;
   localparam int unsigned ArmFloorWidth = CFD_ARM_WIDTH + 1;
   // Samples since the last saturated one, saturating above the widest span D + 2^S
-  localparam int unsigned SatAgeWidth = 5;
+  localparam int unsigned MaxSatSpan = (2 ** CFD_DELAY_WIDTH - 1) + 2 ** (2 ** FAST_SHIFT_WIDTH - 1);
+  localparam int unsigned SatAgeWidth = $clog2(MaxSatSpan + 2);
   localparam int unsigned SatReachWidth = SatAgeWidth;
   localparam int unsigned AgeWidth = CFD_WINDOW_WIDTH + 1;
+  // The event stage meets the pulse stage's last step
   localparam int unsigned MarkDelay = PULSE_LATENCY - 1;
 
   typedef logic signed [FAST_SUM_WIDTH-1:0] sum_t;

@@ -7,7 +7,10 @@
 module hdq_trigger
   import hdq_pkg::*;
 #(
-    parameter int unsigned LANE = 0
+    parameter int unsigned LANE = 0,
+    // Samples from the qualification to the earliest report. Only a proof harness
+    // shortens it, to keep its traces short.
+    parameter int unsigned PARTNER_REACH = PAIR_REACH
 ) (
     input logic clk,
     input logic rst_n,
@@ -355,7 +358,7 @@ module hdq_trigger
                     - WINDOW_WIDTH'(1);
     // The pair partner qualifies by q + 16, and a crossing at o + CFD_WINDOW is
     // interpolated by the sample after it
-    s1_d.pair_reach = WINDOW_WIDTH'(s0_cfg.rise_qual) + WINDOW_WIDTH'(PAIR_REACH - 1);
+    s1_d.pair_reach = WINDOW_WIDTH'(s0_cfg.rise_qual) + WINDOW_WIDTH'(PARTNER_REACH - 1);
     s1_d.cfd_reach = WINDOW_WIDTH'(s0_cfg.cfd_window) + WINDOW_WIDTH'(1);
     s1_d.guard_load = s0_cfg.normal_deadtime - age_t'(1);
     s1_d.holdoff_load = s0_cfg.sat_holdoff - age_t'(1);
