@@ -367,7 +367,8 @@ stream bit for bit and checks the test's targets.
      - CFD settings by commit
    * - ``cfd_no_crossing``
      - CFD_DELAY 15, CFD_FRACTION 7, CFD_WINDOW 20, CFD_ARM 12,000, pulses
-       too small to arm, too slow for the delay and into saturation, and 11
+       too small to arm, too slow for the delay, into saturation and cut by
+       two invalid samples after the arming, and 11
        channels held open across a commit, each with a short pulse 8 to 18
        samples before the forced apply
      - NO_CFD with fraction 0 on each no-crossing case, square pulses timed,

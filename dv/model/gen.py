@@ -575,7 +575,8 @@ FORCED_CHANNELS = (0, 1, 2, 3, 4, 5, 6, 7, 13, 14, 15)
 def cfd_no_crossing(seed):
     # CFD_DELAY 15, CFD_FRACTION 7, CFD_WINDOW 20 and CFD_ARM 12000, with
     # RISE_QUAL and FALL_QUAL 1, PEAK_DELAY 1 and SAT_HOLDOFF 40:
-    #   channel 8: pulses of 150 to 450 counts never arm (b about -22 times the height)
+    #   channel 8: pulses of 150 to 450 counts never arm (b about -22 times the
+    #   height), and a square pulse is cut by invalid samples
     #   channel 9: the reference pulse crosses 34 samples after its start, past o + 20
     #   channel 10: a reference pulse and a square pulse into saturation
     #   channel 11: a slow pulse crosses 74 samples after its start
@@ -603,7 +604,11 @@ def cfd_no_crossing(seed):
         pulses.append((9, first + 1500 * index + 0.5, height))
         pulses.append((11, first + 4000 * index + 0.75, height))
     pulses.append((10, first + 0.125, 60000.0))
-    plan = Plan(forced + 3000, channels=channels, pulses=pulses)
+    # a square pulse like channel 12's, cut by 2 invalid samples on lane 2
+    # 10 samples after its start, between its arming and its crossing
+    cut = first + 20000
+    plan = Plan(forced + 3000, channels=channels, pulses=pulses, gaps=((2, CYCLES_PER_SAMPLE * (cut + 10), 8),))
+    plan.step(8, cut, cut + 30, 2000)
     for index in range(3):
         start = first + 1500 * index
         plan.step(12, start, start + 30, 2000)

@@ -1,5 +1,6 @@
 // Events without a crossing: too small to arm, too slow for the delay, a
-// saturating edge and a forced apply before the crossing
+// saturating edge, invalid samples after the arming and a forced apply before
+// the crossing
 
 task automatic test_cfd_no_crossing();
   event_t found[$];
@@ -28,11 +29,11 @@ task automatic test_cfd_no_crossing();
   wait_sample(param("end"));
   wait_stream_idle(64, 100_000);
 
-  // small, slow and saturating pulses carry NO_CFD
+  // small, cut, slow and saturating pulses carry NO_CFD
   for (int channel = 8; channel <= 11; channel++) begin
     events_of(channel, found);
     expect_count($sformatf("channel %0d events", channel), found.size(), channel == 10 ? 2 :
-                 channel == 8 ? 4 : 3);
+                 channel == 8 ? 5 : 3);
     foreach (found[index]) begin
       expect_flag($sformatf("channel %0d event %0d NO_CFD", channel, index),
                   event_no_cfd(found[index].header), 1'b1);
