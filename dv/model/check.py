@@ -430,8 +430,10 @@ def check_cfd_subsample(run, expected, failures, gated):
         return
     offset = last_epoch(expected).first_period
     delays, heights = [], []
+    fractions = set()
     for packet in run.events():
         event = packet.fields["event"]
+        fractions.add(event.fraction)
         if event.no_cfd:
             failures.mismatch(packet.last_cycle, f"channel {event.channel} event timed", "NO_CFD")
             continue
@@ -465,6 +467,9 @@ def check_cfd_subsample(run, expected, failures, gated):
           f"(targets {CFD_TARGET:.4f})")
     if not gated:
         return
+    # arrivals uniform over a sample reach every fraction
+    if len(fractions) != 16:
+        failures.mismatch(-1, "all 16 fractions on the stream", sorted(fractions))
     if len(means) < 2:
         failures.error("fewer than two height bins, so the walk is unmeasured")
     if worst > CFD_TARGET:
