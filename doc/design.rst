@@ -454,17 +454,17 @@ and nothing in the CFD ever restarts a channel.
      - Work
    * - C1
      - 1
-     - ``G(n - D)`` from the channel's history of 15 sums (emptied by a
-       restart), ``8 G(n - D) - 4 G`` for the top bit of ``F`` and
-       ``G + 2 G`` for the low bits
+     - settings, and ``G(n - D)`` from the channel's history of 15 sums
+       (emptied by a restart)
    * - C2
      - 2
-     - ``b(n)`` (23 bits) and ``-CFD_ARM``
+     - ``b(n) = 8 G(n - D) - F G(n)`` (23 bits) as one four-operand sum,
+       ``-CFD_ARM``, and the channel's previous ``b`` is read
    * - C3
      - 3
-     - channel's arming bit, previous ``b`` and samples since the last
-       saturated sample are read and written back; crossing, arming, and the
-       divider's operands ``-b(n0 - 1)`` and ``b(n0) - b(n0 - 1)``
+     - channel's arming bit and samples since the last saturated sample are
+       read and written back, previous ``b`` written; crossing, arming, and
+       the divider's operands ``-b(n0 - 1)`` and ``b(n0) - b(n0 - 1)``
    * - D1 to D4
      - 4 to 7
      - restoring division (``hdq_cfd_divide``), one quotient bit a stage
@@ -473,7 +473,10 @@ and nothing in the CFD ever restarts a channel.
      - channel's latest crossing and event crossing are read and written
        back, and the report's time goes to the pulse stage
 
-``F * G`` is split so that no stage holds more than one 23-bit add. The
+``F * G`` is the sum of ``G``, ``2 G`` and ``4 G`` as the bits of ``F``
+select them, so ``b`` is one carry-save tree and one 23-bit adder in C2. C1
+holds only the history and settings multiplexers, and the previous ``b`` is
+read a stage ahead of C3's subtraction to keep the slot decode off it. The
 divider takes an operand pair every cycle, whether the sample crosses or not,
 so it needs no handshake and every crossing of every slot is interpolated.
 Its operands carry a tag (valid, slot, restart, crossing, window) through the
@@ -548,7 +551,7 @@ stage that updates it and written back before the slot comes round again.
    * - ``hdq_cfd``
      - history of 15 ``G``, arming bit, previous ``b``, samples since the
        last saturated sample
-     - C1 and C3
+     - C1, C2 (previous ``b``) and C3
      - C1 and C3
    * - ``hdq_cfd``
      - latest crossing (time, fraction, age), event search (phase, age since

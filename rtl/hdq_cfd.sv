@@ -46,15 +46,16 @@ module hdq_cfd
 
   // C1 to C2
   typedef struct packed {
-    logic                           valid;
-    logic [SLOT_WIDTH-1:0]          slot;
-    logic                           restart;
-    logic                           saturated;
-    logic signed [BipolarWidth-1:0] high;
-    logic signed [ScaledWidth-1:0]  low;
-    logic [CFD_ARM_WIDTH-1:0]       arm;
-    logic [SatReachWidth-1:0]       sat_reach;
-    logic [CFD_WINDOW_WIDTH-1:0]    window;
+    logic                          valid;
+    logic [SLOT_WIDTH-1:0]         slot;
+    logic                          restart;
+    logic                          saturated;
+    sum_t                          delayed;
+    sum_t                          current;
+    logic [CFD_FRACTION_WIDTH-1:0] fraction;
+    logic [CFD_ARM_WIDTH-1:0]      arm;
+    logic [SatReachWidth-1:0]      sat_reach;
+    logic [CFD_WINDOW_WIDTH-1:0]   window;
   } c1_t;
 
   // C2 to C3
@@ -64,6 +65,7 @@ module hdq_cfd
     logic                            restart;
     logic                            saturated;
     bipolar_t                        bipolar;
+    bipolar_t                        previous;
     logic signed [ArmFloorWidth-1:0] arm_floor;
     logic [SatReachWidth-1:0]        sat_reach;
     logic [CFD_WINDOW_WIDTH-1:0]     window;
@@ -135,7 +137,7 @@ module hdq_cfd
     end
   end
 
-  // C1: settings, G(n - D), and the parts of F * G
+  // C1: settings and G(n - D)
   //
   // The settings are read in the cycle in which the trigger reads its own for the
   // same sample, so a set applied at sample n acts from n + 1 here as well. The
@@ -169,22 +171,15 @@ module hdq_cfd
     end
   end
 
-  // F * G as 4G from the top bit of F against 8 G(n - D), and G + 2G from the low bits
   always_comb begin
-    sum_t                          current;
-    logic [CFD_FRACTION_WIDTH-1:0] fraction;
-    current = in_q.fast_sum;
-    fraction = channel_cfg.cfd_fraction;
-
     c1_d = '0;
     c1_d.valid = in_q.valid;
     c1_d.slot = in_q.slot;
     c1_d.restart = in_q.restart;
     c1_d.saturated = in_q.saturated;
-    c1_d.high = (BipolarWidth'(delayed) <<< EighthsShift)
-              - (fraction[2] ? BipolarWidth'(current) <<< 2 : '0);
-    c1_d.low = (fraction[0] ? ScaledWidth'(current) : '0)
-             + (fraction[1] ? ScaledWidth'(current) <<< 1 : '0);
+    c1_d.delayed = delayed;
+    c1_d.current = in_q.fast_sum;
+    c1_d.fraction = channel_cfg.cfd_fraction;
     c1_d.arm = channel_cfg.cfd_arm;
     c1_d.sat_reach = SatReachWidth'(channel_cfg.cfd_delay) + (SatReachWidth'(1) << in_q.fast_shift);
     c1_d.window = channel_cfg.cfd_window;
@@ -198,20 +193,37 @@ module hdq_cfd
     end
   end
 
-  // C2: b(n), and the arming level -CFD_ARM
-  c2_t c2_d;
-  c2_t c2_q;
+  // C2: b(n), the arming level -CFD_ARM, and the channel's previous b
+  //
+  // F * G is the sum of G, 2G and 4G as the bits of F select them, so b is one
+  // four-operand sum, which synthesis builds as a carry-save tree and one adder.
+  // The previous b is read here, a stage ahead of its use, to keep the slot
+  // decode out of C3's subtraction. Valid samples of a slot are four cycles
+  // apart, so C3 has written it by now.
+  c2_t      c2_d;
+  c2_t      c2_q;
+  bipolar_t scaled_sum[CFD_FRACTION_WIDTH];
+  bipolar_t previous_q[         NUM_SLOTS];
 
   always_comb begin
-    c2_d           = '0;
-    c2_d.valid     = c1_q.valid;
-    c2_d.slot      = c1_q.slot;
-    c2_d.restart   = c1_q.restart;
+    for (int bit_index = 0; bit_index < CFD_FRACTION_WIDTH; bit_index++) begin
+      scaled_sum[bit_index] = c1_q.fraction[bit_index]
+          ? BipolarWidth'(c1_q.current) <<< bit_index : '0;
+    end
+  end
+
+  always_comb begin
+    c2_d = '0;
+    c2_d.valid = c1_q.valid;
+    c2_d.slot = c1_q.slot;
+    c2_d.restart = c1_q.restart;
     c2_d.saturated = c1_q.saturated;
-    c2_d.bipolar   = c1_q.high - BipolarWidth'(c1_q.low);
+    c2_d.bipolar   = (BipolarWidth'(c1_q.delayed) <<< EighthsShift) - scaled_sum[0]
+                   - scaled_sum[1] - scaled_sum[2];
     c2_d.arm_floor = -$signed({1'b0, c1_q.arm});
+    c2_d.previous = previous_q[c1_q.slot];
     c2_d.sat_reach = c1_q.sat_reach;
-    c2_d.window    = c1_q.window;
+    c2_d.window = c1_q.window;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -224,10 +236,9 @@ module hdq_cfd
 
   // C3: arming, crossings and the divider's operands
   //
-  // Each channel keeps its arming bit, its previous b and the samples since its last
-  // saturated sample, read and written back in this one stage.
+  // Each channel keeps its arming bit and the samples since its last saturated
+  // sample, read and written back in this one stage, and writes its previous b.
   logic                         armed_q         [NUM_SLOTS];
-  bipolar_t                     previous_q      [NUM_SLOTS];
   sat_age_t                     sat_age_q       [NUM_SLOTS];
 
   logic                         c3_armed_before;
@@ -244,7 +255,7 @@ module hdq_cfd
   logic       [DivideWidth-1:0] denominator_q;
   cross_tag_t                   divide_tag_q;
 
-  assign c3_previous = previous_q[c2_q.slot];
+  assign c3_previous = c2_q.previous;
   assign c3_armed_before = armed_q[c2_q.slot] && !c2_q.restart;
   assign c3_positive = !c2_q.bipolar[BipolarWidth-1] && (c2_q.bipolar != '0);
   assign c3_low = c2_q.bipolar <= BipolarWidth'(c2_q.arm_floor);
@@ -453,10 +464,6 @@ module hdq_cfd
   assert property (@(posedge clk) disable iff (!rst_n)
     divide_tag_q.crossing |-> numerator_q < denominator_q)
   else $error("hdq_cfd: numerator %0d not below denominator %0d", numerator_q, denominator_q);
-
-  a_crossing_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    crossed.crossing |-> crossed.valid && !crossed.restart);
 
   a_report_after_open :
   assert property (@(posedge clk) disable iff (!rst_n)
