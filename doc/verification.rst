@@ -77,8 +77,9 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        pole-zero tails, steps and full-scale stretches, every rise from 1 to
        128, flat tops of 0, 128 and random, extreme PZ values, restart pulses
        0 to 3 cycles ahead, invalid gaps and a reset
-     - ``trap`` bit for bit, ``fast``, ``fast_sub``, ``settled`` and the
-       pass-through fields in each cycle, and the delay-line tap assertion
+     - ``trap`` bit for bit, ``fast``, the moving sum ``G`` with its
+       ``FAST_SHIFT`` and restart flag, ``settled`` and the pass-through fields
+       in each cycle, and the delay-line tap assertion
      - ``check.py``, SciPy ``lfilter`` in float64 on each stretch between
        restarts
    * - ``unit_trigger``
@@ -86,10 +87,19 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        (dead-time extension, pile-up window edges, class boundary, saturation
        in fall runs, hold-off, forced close, aborted rises, restart arming,
        commit in mid-pulse, forced apply, acquisition off) and a random
-       Poisson part
+       Poisson part with random ``CFD_WINDOW``
      - status and gate of each sample, the applies, and each report with its
-       cycle, class, flags, payload and time
+       cycle (the report point with its ``q + 16`` and ``o + CFD_WINDOW + 1``
+       terms), class, flags, payload and time
      - ``check.py``, a sample-by-sample model of the trigger and pulse rules
+   * - ``unit_cfd``
+     - ``hdq_cfd`` of one lane from moving sums, saturation, restart and
+       valid flags, per-sample settings and trigger marks: one event of each
+       no-crossing case, crossings on both sides of the qualification, then
+       Poisson pulses with gaps, restarts, saturation, setting changes and
+       early forced reports, with times near the 28-bit wrap on odd seeds
+     - each event's time, fraction and NO_CFD
+     - ``hdq_model.cfd``, the reference timing of the top-level model
    * - ``unit_pairveto``
      - ``hdq_pairveto`` with random opens on all channels, windows of 0, 5,
        16, 100 and 1,023, flag and discard, a disabled CPD channel
