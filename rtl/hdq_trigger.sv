@@ -754,6 +754,28 @@ module hdq_trigger
   a_live_not_dead :
   assert property (@(posedge clk) disable iff (!rst_n)
     status.live |-> !gate.holdoff && (!status.event_active || status.event_open));
+
+  // The timing's marks follow the status of the same sample, and an early report is
+  // a forced report
+  logic event_open_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_open_last <= 1'b0;
+    end else begin
+      event_open_last <= status.valid && status.event_open;
+    end
+  end
+
+  a_event_open_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig.valid |-> trig.event_open == event_open_last)
+  else $error("slot %0d: event open mark out of step with the status", trig.slot);
+
+  a_early_report_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig.valid && trig.report_early |-> trig.report && trig.forced_close)
+  else $error("slot %0d: early report without a forced report", trig.slot);
 `endif
 
 endmodule
