@@ -77,8 +77,9 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        pole-zero tails, steps and full-scale stretches, every rise from 1 to
        128, flat tops of 0, 128 and random, extreme PZ values, restart pulses
        0 to 3 cycles ahead, invalid gaps and a reset
-     - ``trap`` bit for bit, ``fast``, ``fast_sub``, ``settled`` and the
-       pass-through fields in each cycle, and the delay-line tap assertion
+     - ``trap`` bit for bit, ``fast``, the moving sum ``G`` with its
+       ``FAST_SHIFT`` and restart flag, ``settled`` and the pass-through fields
+       in each cycle, and the delay-line tap assertion
      - ``check.py``, SciPy ``lfilter`` in float64 on each stretch between
        restarts
    * - ``unit_trigger``
@@ -86,10 +87,19 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        (dead-time extension, pile-up window edges, class boundary, saturation
        in fall runs, hold-off, forced close, aborted rises, restart arming,
        commit in mid-pulse, forced apply, acquisition off) and a random
-       Poisson part
+       Poisson part with random ``CFD_WINDOW``
      - status and gate of each sample, the applies, and each report with its
-       cycle, class, flags, payload and time
+       cycle (the report point with its ``q + 16`` and ``o + CFD_WINDOW + 1``
+       terms), class, flags, payload and time
      - ``check.py``, a sample-by-sample model of the trigger and pulse rules
+   * - ``unit_cfd``
+     - ``hdq_cfd`` of one lane from moving sums, saturation, restart and
+       valid flags, per-sample settings and trigger marks: one event of each
+       no-crossing case, crossings on both sides of the qualification, then
+       Poisson pulses with gaps, restarts, saturation, setting changes and
+       early forced reports, with times near the 28-bit wrap on odd seeds
+     - each event's time, fraction and NO_CFD
+     - ``hdq_model.cfd``, the reference timing of the top-level model
    * - ``unit_pairveto``
      - ``hdq_pairveto`` with random opens on all channels, windows of 0, 5,
        16, 100 and 1,023, flag and discard, a disabled CPD channel
@@ -452,14 +462,35 @@ stream bit for bit and checks the test's targets.
        upset, CONFIG_UPSET and ``irq``, the stream against the model, which
        sees only the values written
      - triplicated configuration and scrubber
+   * - ``cfd_subsample``
+     - default CFD settings, 100 noiseless reference pulses a channel, one at
+       a time, arrivals uniform over a sample, heights log-uniform from 200
+       to 15,000 counts
+     - every pulse timed, tag minus arrival within 1/16 sample of its mean,
+       mean moving less than 1/16 sample over six height bins
+     - timing to 1/16 sample, amplitude walk
+   * - ``cfd_subsample_noisy``
+     - as ``cfd_subsample`` with 2-count noise, 60 pulses a channel
+     - every pulse timed, the rms against the arrivals is reported
+     - timing under noise
+   * - ``cfd_settings_commit``
+     - Poisson traffic at 20 kcps, a random CFD set (CFD_ARM from 0 to 65,535,
+       CFD_WINDOW 0 to 255) and FAST_SHIFT committed every 250 us, one set
+       that never arms committed 5 samples into a pulse
+     - the event in mid-commit timed with its own set, COMMIT_PENDING clear
+     - CFD settings by commit
+   * - ``cfd_no_crossing``
+     - CFD_DELAY 15, CFD_FRACTION 7, CFD_WINDOW 20, CFD_ARM 12,000, pulses
+       too small to arm, too slow for the delay, into saturation and cut by
+       two invalid samples after the arming, and 11
+       channels held open across a commit, each with a short pulse 8 to 18
+       samples before the forced apply
+     - NO_CFD with fraction 0 on each no-crossing case, square pulses timed,
+       forced events both with and without a crossing
+     - every no-crossing case the ports can reach
 
 The reference model refuses a run it does not cover rather than guess, so a
 test that needs such a case fails its model check.
-
-Planned tests for parts not built yet:
-
-* ``cfd_timing``: pulses at every 1/16 sample offset, checked against the
-  model's constant-fraction time. It waits for the CFD.
 
 Reference model
 ---------------
@@ -468,13 +499,48 @@ Reference model
 from the specification without reading the RTL. It works at event level, is
 bit exact, and covers input trim, baseline, exact-integer trapezoid and fast filter,
 trigger, dead time, hold-off, forced close, live time, classes, pile-up and
-report point, veto, dual-gain pairing, admission with the LFSR drop, the
-accounting and the time packets. Admission takes the departure cycle of each packet from the sink's
-log, so it predicts each drop for a given seed. CFD timing follows the
-specification's interim rule (fraction 0, NO_CFD). The model's own tests
+report point, constant-fraction timing, veto, dual-gain pairing, admission
+with the LFSR drop, the accounting and the time packets. Admission takes the
+departure cycle of each packet from the sink's log, so it predicts each drop
+for a given seed. The model's own tests
 (``python3 -m pytest`` in ``dv/model``) check the trapezoid against SciPy's
 ``lfilter`` bit for bit, and against an ideal real-valued pole-zero within the
 rounding bound of the specification.
+
+Constant-fraction timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hdq_model/cfd.py`` times the events of one channel from its per-sample
+arrays (``y``, saturated, filter restarts, valid) and the ``CFD_DELAY``,
+``CFD_FRACTION``, ``FAST_SHIFT`` and ``CFD_ARM`` in force at each sample.
+It builds ``G`` and ``b``, arms and finds the crossings in array operations,
+and then picks each event's crossing from its open, qualification, report
+point and window. The channel model calls it after the run, so every event of
+every top-level test carries the model's time, fraction and NO_CFD, and the
+stream is compared with these bit for bit. The unit testbench of the CFD can
+call the same function.
+
+A crossing with a saturated sample in its range is no candidate at all, so
+an earlier clean crossing in the window can still time the event, and a
+restart after a crossing drops it only when the restart comes at or before
+the event's ``q``. The self-tests check the step example (``r = 2F`` at
+``n0 = s + D``), height-independent timing on a linear rise, each
+no-crossing case, the window and report-point rules, per-sample settings, and
+20 random records against a sample-by-sample reading of the same rules.
+
+``cfd_subsample`` measures the timing on the stream. Each tag
+(``time + fraction / 16``) minus the true arrival of its pulse gives a delay.
+The worst deviation of a delay from the run's mean and the spread of the mean
+delay over six logarithmic height bins are both held to 1/16 sample. Heights
+start at 200 counts, where ``b`` falls to about 3.7 times the height with the
+default settings and so arms with margin over ``CFD_ARM`` = 512, and stop at
+15,000 counts, below the 15,383 left above the pedestal.
+
+The worst deviation sits close to the target. Over seeds 1 to 5 the model
+gives 0.055 to 0.066 sample, the largest on pulses under 300 counts, where
+rounding to integer codes moves the crossing, and within 0.036 sample above
+2,000 counts. The walk stays under 0.005 sample. Seed 4 misses the target and
+is listed as a known issue.
 
 Pairing in the model
 ~~~~~~~~~~~~~~~~~~~~
@@ -510,11 +576,13 @@ These checks run on all packets and group reads of the top-level tests:
 * SENT of a group read lies between the event packets on the stream at the
   FLUX read's setup edge and at its completion edge, and SENT in an
   engineering packet equals the event packets before it.
-* Event times never decrease within a channel. Each event is placed by the
-  last carry packet, and a LOAD carry starts a new scale.
+* Event times, with their fractions, never decrease within a channel. Each
+  event is placed by the last carry packet, and a LOAD carry starts a new
+  scale. The check after the run repeats this on the 28-bit time and
+  fraction modulo their wrap, between TIME_SET loads.
 * Every class meets its Table 1 rule under the settings before or after the
   last commit.
-* NO_CFD is set and the fraction is 0. PAIRED and GAIN_LOW appear only with a
+* An event with NO_CFD has fraction 0. PAIRED and GAIN_LOW appear only with a
   pair enabled, and VETO only on a channel outside a non-empty CPD mask.
 * Each header carries ``instance_id`` and a known type, every packet has the
   length of its type, and engineering sequence numbers count up from 0.

@@ -7,7 +7,10 @@
 module hdq_trigger
   import hdq_pkg::*;
 #(
-    parameter int unsigned LANE = 0
+    parameter int unsigned LANE = 0,
+    // Samples from the qualification to the earliest report. Only a proof harness
+    // shortens it, to keep its traces short.
+    parameter int unsigned PARTNER_REACH = PAIR_REACH
 ) (
     input logic clk,
     input logic rst_n,
@@ -106,7 +109,6 @@ module hdq_trigger
     logic [SLOT_WIDTH-1:0]          slot;
     logic [INDEX_WIDTH-1:0]         index;
     logic signed [SAMPLE_WIDTH-1:0] fast;
-    logic signed [SAMPLE_WIDTH-1:0] fast_sub;
     logic signed [TRAP_WIDTH-1:0]   trap;
     logic                           saturated;
     logic                           settled;
@@ -121,80 +123,78 @@ module hdq_trigger
 
   // S0 to S1
   typedef struct packed {
-    logic                           valid;
-    logic [SLOT_WIDTH-1:0]          slot;
-    logic [INDEX_WIDTH-1:0]         index;
-    logic signed [SAMPLE_WIDTH-1:0] fast_sub;
-    logic signed [TRAP_WIDTH-1:0]   trap;
-    logic                           saturated;
-    logic                           settled;
-    logic                           acquiring;
-    logic                           restart;
-    logic                           force_close;
-    logic                           above;
-    logic                           below;
-    logic                           rise_hit;
-    logic                           fall_hit;
-    run_t                           run_next;
-    logic                           past_max;
-    logic                           holdoff_block;
-    logic                           in_deadtime;
-    age_t                           record_age;
-    logic                           peak_hit;
-    logic [WINDOW_WIDTH-1:0]        window_end;
-    cross_t                         prior_reach;
-    logic [WINDOW_WIDTH-1:0]        veto_reach;
-    logic [WINDOW_WIDTH-1:0]        pair_reach;
-    logic [WINDOW_WIDTH-1:0]        cfd_reach;
-    age_t                           guard_load;
-    age_t                           holdoff_load;
-    logic [EVENT_TIME_WIDTH-1:0]    count;
-    logic [INDEX_WIDTH-1:0]         lag;
-    chan_state_t                    state;
+    logic                         valid;
+    logic [SLOT_WIDTH-1:0]        slot;
+    logic [INDEX_WIDTH-1:0]       index;
+    logic signed [TRAP_WIDTH-1:0] trap;
+    logic                         saturated;
+    logic                         settled;
+    logic                         acquiring;
+    logic                         restart;
+    logic                         force_close;
+    logic                         above;
+    logic                         below;
+    logic                         rise_hit;
+    logic                         fall_hit;
+    run_t                         run_next;
+    logic                         past_max;
+    logic                         holdoff_block;
+    logic                         in_deadtime;
+    age_t                         record_age;
+    logic                         peak_hit;
+    logic [WINDOW_WIDTH-1:0]      window_end;
+    cross_t                       prior_reach;
+    logic [WINDOW_WIDTH-1:0]      veto_reach;
+    logic [WINDOW_WIDTH-1:0]      pair_reach;
+    logic [WINDOW_WIDTH-1:0]      cfd_reach;
+    age_t                         guard_load;
+    age_t                         holdoff_load;
+    logic [EVENT_TIME_WIDTH-1:0]  count;
+    logic [INDEX_WIDTH-1:0]       lag;
+    chan_state_t                  state;
   } s1_t;
 
   // S1 to S2
   typedef struct packed {
-    logic                           valid;
-    logic [SLOT_WIDTH-1:0]          slot;
-    logic signed [SAMPLE_WIDTH-1:0] fast_sub;
-    logic signed [TRAP_WIDTH-1:0]   trap;
-    logic [EVENT_TIME_WIDTH-1:0]    sample_time;
-    logic                           saturated;
-    logic                           settled;
-    logic                           restart;
-    logic                           force_close;
-    logic                           live;
-    logic                           armed_next;
-    logic                           crossing;
-    logic                           rise_start;
-    logic                           rise_more;
-    logic                           rise_abort;
-    logic                           qualify;
-    logic                           new_event;
-    logic                           record_start;
-    logic                           prior_hit;
-    logic                           post_hit;
-    logic                           peak;
-    logic                           forced_close;
-    logic                           fall_start;
-    logic                           fall_more;
-    logic                           fall_cancel;
-    logic                           closing;
-    logic                           event_closing;
-    logic                           class_saturated;
-    age_t                           close_duration;
-    logic                           report;
-    logic                           report_forced;
-    logic                           report_saturated;
-    logic                           report_piled;
-    age_t                           report_duration;
-    run_t                           run_next;
-    age_t                           guard_load;
-    age_t                           holdoff_load;
-    hdq_ch_status_t                 status;
-    hdq_gate_t                      gate;
-    chan_state_t                    state;
+    logic                         valid;
+    logic [SLOT_WIDTH-1:0]        slot;
+    logic signed [TRAP_WIDTH-1:0] trap;
+    logic [EVENT_TIME_WIDTH-1:0]  sample_time;
+    logic                         saturated;
+    logic                         settled;
+    logic                         restart;
+    logic                         force_close;
+    logic                         live;
+    logic                         armed_next;
+    logic                         crossing;
+    logic                         rise_start;
+    logic                         rise_more;
+    logic                         rise_abort;
+    logic                         qualify;
+    logic                         new_event;
+    logic                         record_start;
+    logic                         prior_hit;
+    logic                         post_hit;
+    logic                         peak;
+    logic                         forced_close;
+    logic                         fall_start;
+    logic                         fall_more;
+    logic                         fall_cancel;
+    logic                         closing;
+    logic                         event_closing;
+    logic                         class_saturated;
+    age_t                         close_duration;
+    logic                         report;
+    logic                         report_forced;
+    logic                         report_saturated;
+    logic                         report_piled;
+    age_t                         report_duration;
+    run_t                         run_next;
+    age_t                         guard_load;
+    age_t                         holdoff_load;
+    hdq_ch_status_t               status;
+    hdq_gate_t                    gate;
+    chan_state_t                  state;
   } s2_t;
 
   function automatic age_t age_step(input age_t age);
@@ -260,7 +260,6 @@ module hdq_trigger
     read_d.slot                = in_q.slot;
     read_d.index               = in_q.index;
     read_d.fast                = in_q.fast;
-    read_d.fast_sub            = in_q.fast_sub;
     read_d.trap                = in_q.trap;
     read_d.saturated           = in_q.saturated;
     read_d.settled             = in_q.settled;
@@ -307,7 +306,6 @@ module hdq_trigger
     s1_d.valid = read_q.valid;
     s1_d.slot = read_q.slot;
     s1_d.index = read_q.index;
-    s1_d.fast_sub = read_q.fast_sub;
     s1_d.trap = read_q.trap;
     s1_d.saturated = read_q.saturated;
     s1_d.settled = read_q.settled;
@@ -332,7 +330,7 @@ module hdq_trigger
                     - WINDOW_WIDTH'(1);
     // The pair partner qualifies by q + 16, and a crossing at o + CFD_WINDOW is
     // interpolated by the sample after it
-    s1_d.pair_reach = WINDOW_WIDTH'(s0_cfg.rise_qual) + WINDOW_WIDTH'(PAIR_REACH - 1);
+    s1_d.pair_reach = WINDOW_WIDTH'(s0_cfg.rise_qual) + WINDOW_WIDTH'(PARTNER_REACH - 1);
     s1_d.cfd_reach = WINDOW_WIDTH'(s0_cfg.cfd_window) + WINDOW_WIDTH'(1);
     s1_d.guard_load = s0_cfg.normal_deadtime - age_t'(1);
     s1_d.holdoff_load = s0_cfg.sat_holdoff - age_t'(1);
@@ -430,7 +428,6 @@ module hdq_trigger
     s2_d = '0;
     s2_d.valid = s1_q.valid;
     s2_d.slot = s1_q.slot;
-    s2_d.fast_sub = s1_q.fast_sub;
     s2_d.trap = s1_q.trap;
     s2_d.sample_time = s1_q.count - EVENT_TIME_WIDTH'(s1_q.lag);
     s2_d.saturated = s1_q.saturated;
@@ -654,12 +651,13 @@ module hdq_trigger
     end else begin
       trig.valid        <= s2_q.valid;
       trig.slot         <= s2_q.slot;
-      trig.fast_sub     <= s2_q.fast_sub;
       trig.trap         <= s2_q.trap;
       trig.sample_time  <= s2_q.sample_time;
       trig.record_start <= s2_q.valid && s2_q.record_start;
+      trig.event_open   <= s2_q.valid && s2_q.new_event;
       trig.peak         <= s2_q.valid && s2_q.peak;
       trig.report       <= s2_q.valid && s2_q.report;
+      trig.report_early <= s2_q.valid && s2_q.report && s2_q.force_close;
       trig.forced_close <= s2_q.report_forced;
       trig.saturated    <= s2_q.report_saturated;
       trig.piled_up     <= s2_q.report_piled;
@@ -667,9 +665,12 @@ module hdq_trigger
     end
   end
 
-  // Inputs that only later stages of the lane use
+  // Inputs that only other stages of the lane use
   logic unused_inputs;
   assign unused_inputs = ^{
+    in_q.fast_sum,
+    in_q.fast_shift,
+    in_q.restart,
     time_code.locked,
     time_code.phase,
     time_code.sample_start,
@@ -719,6 +720,28 @@ module hdq_trigger
   a_live_not_dead :
   assert property (@(posedge clk) disable iff (!rst_n)
     status.live |-> !gate.holdoff && (!status.event_active || status.event_open));
+
+  // The timing's marks follow the status of the same sample, and an early report is
+  // a forced report
+  logic event_open_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_open_last <= 1'b0;
+    end else begin
+      event_open_last <= status.valid && status.event_open;
+    end
+  end
+
+  a_event_open_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig.valid |-> trig.event_open == event_open_last)
+  else $error("slot %0d: event open mark out of step with the status", trig.slot);
+
+  a_early_report_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig.valid && trig.report_early |-> trig.report && trig.forced_close)
+  else $error("slot %0d: early report without a forced report", trig.slot);
 `endif
 
 endmodule

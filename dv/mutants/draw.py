@@ -271,7 +271,7 @@ def main():
 
     new_table = not options.table.is_file()
     with open(options.table, "a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=COLUMNS)
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
         if new_table:
             writer.writeheader()
         writer.writerows(rows)

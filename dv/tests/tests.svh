@@ -54,6 +54,9 @@ localparam longint SamplesPerMs = 112_500;
 `include "pair_partner_lost.svh"
 `include "pair_flare.svh"
 `include "pair_flare_commits.svh"
+`include "cfd_subsample.svh"
+`include "cfd_settings_commit.svh"
+`include "cfd_no_crossing.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -123,6 +126,10 @@ bit test_claimed;
 `HDQ_TEST(pair_partner_lost, pair_partner_lost)
 `HDQ_TEST(pair_flare, pair_flare)
 `HDQ_TEST(pair_flare_commits, pair_flare_commits)
+`HDQ_TEST(cfd_subsample, cfd_subsample)
+`HDQ_TEST(cfd_subsample_noisy, cfd_subsample)
+`HDQ_TEST(cfd_settings_commit, cfd_settings_commit)
+`HDQ_TEST(cfd_no_crossing, cfd_no_crossing)
 
 `undef HDQ_TEST
 

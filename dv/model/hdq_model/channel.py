@@ -6,7 +6,7 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
-from . import shaping
+from . import cfd, shaping
 from .config import MODE_FIXED, ChannelConfig
 
 ADC_FULL_SCALE = 16383
@@ -50,6 +50,10 @@ class ChannelEvent:
     early_set: ChannelConfig | None = None
     # first saturated sample from the open on, -1 for none
     first_sat: int = -1
+    # constant-fraction timing: the crossing n0 (None without one) and its fraction
+    crossing: int | None = None
+    fraction: int = 0
+    no_cfd: bool = True
 
 
 @dataclass
@@ -139,6 +143,11 @@ def _first_run(flags: np.ndarray, positions, start: int, need: int, carry: int):
     if tail == len(rest) and carry and begin == 0:
         return None, True, carry + tail, None
     return None, False, tail, local(size - tail)
+
+
+def _timing_reach(opened: int, qualified: int, cfg: ChannelConfig) -> int:
+    """Report point terms for the pair partner's qualification and the CFD window's last crossing."""
+    return max(qualified + 16, opened + cfg.cfd_window + 1)
 
 
 class ChannelModel:
@@ -595,7 +604,7 @@ class ChannelModel:
                 dead = max(dead, self.open + cfg.sat_holdoff)
             self.dead_end = max(self.dead_end, dead)
             self.dead_spans.append((self.open, dead))
-            report = max(last, self.open + cfg.peak_delay + cfg.pileup_guard, self.open + cfg.veto_window + cfg.rise_qual - 1, self.qualified + 16)
+            report = max(last, self.open + cfg.peak_delay + cfg.pileup_guard, self.open + cfg.veto_window + cfg.rise_qual - 1, _timing_reach(self.open, self.qualified, cfg))
             self.last_report = report
             self.await_spans.append((self.open, report + 1))
             event = ChannelEvent(self.channel, self.open, self.qualified, close, last, forced, saturated, cfg)
@@ -718,7 +727,13 @@ class ChannelModel:
         if self.trig_open:
             if self.is_event:
                 self._close(last, last, True)
-                self._report_at_forced_apply(self.events[-1], last, new)
+                self._report_forced_open(last, sample)
+                # The forced report is classified and scaled with the new set.
+                event = self.events[-1]
+                old = event.config
+                if any(getattr(old, name) != getattr(new, name) for name in ("peak_delay", "pileup_guard", "veto_window", "rise_qual")):
+                    self.undecided.append(f"channel {self.channel}: the event forced at sample {sample} changes PEAK_DELAY, PILEUP_GUARD, VETO_WINDOW or RISE_QUAL, and which set places its report is not specified")
+                event.config = replace(old, normal_deadtime=new.normal_deadtime, energy_shift=new.energy_shift)
             else:
                 self._close(last, last, False)
         self.dead_end = min(self.dead_end, sample)
@@ -726,20 +741,12 @@ class ChannelModel:
         self.rise_count = 0
         self._land(last, forced=True)
 
-    def _report_at_forced_apply(self, event: ChannelEvent, apply: int, new: ChannelConfig) -> None:
-        """An event awaiting its report, open or closed, leaves at the forced apply's sample with FORCED.
-
-        It is classified and scaled with the new set (NORMAL_DEADTIME and
-        ENERGY_SHIFT) and keeps the rest of the set it opened with, PEAK_DELAY
-        included, and its energy takes the trapezoid of the apply sample when
-        that comes before its flat-top sample.
-        """
-        event.forced = True
-        event.report = apply
-        event.early_set = new
-        event.config = replace(event.config, normal_deadtime=new.normal_deadtime, energy_shift=new.energy_shift)
-        self.last_report = apply
-        self.await_spans[-1] = (event.open, apply + 1)
+    def _report_forced_open(self, last: int, sample: int) -> None:
+        """An open event closed by a forced apply is reported at once, at the apply's sample."""
+        event = self.events[-1]
+        event.report = last
+        self.last_report = last
+        self.await_spans[-1] = (event.open, sample)
 
     # main loop
 
@@ -827,6 +834,26 @@ class ChannelModel:
         if cut[1] > cut[0] and not kept:
             self.undecided.append(f"{where} has a rising crossing in its pile-up window after the report, and whether it counts is not specified")
 
+    def _time_events(self) -> None:
+        """Constant-fraction timing of every event, with the settings in force at each sample.
+
+        The CFD settings are trigger settings, acting from the sample after the
+        take, and FAST_SHIFT acts from the restart four samples later.
+        """
+        n = self.samples
+        delay, fraction, arm, shift = (np.zeros(n, dtype=np.int64) for _ in range(4))
+        for index, (at, cfg, _, _) in enumerate(self.applied):
+            trigger_from, filter_from = (0, 0) if index == 0 else (at + 1, at + 4)
+            delay[trigger_from:], fraction[trigger_from:], arm[trigger_from:] = cfg.cfd_delay, cfg.cfd_fraction, cfg.cfd_arm
+            shift[filter_from:] = cfg.fast_shift
+        restart = np.zeros(n, dtype=bool)
+        restart[[sample for sample in self.restarts if sample < n]] = True
+        # only a forced apply reports an event before its window has passed
+        events = [cfd.CfdEvent(event.open, event.qualified, event.report, event.config.cfd_window, event.report <= event.open + event.config.cfd_window) for event in self.events]
+        times = cfd.cfd_times(self.y, self.sat, restart, delay, fraction, shift, arm, events, valid=self.valid)
+        for event, timing in zip(sorted(self.events, key=lambda item: item.open), times):
+            event.crossing, event.fraction, event.no_cfd = timing.crossing, timing.fraction, timing.no_cfd
+
     def _finish(self) -> ChannelResult:
         n = self.samples
         cuts = sorted(set(self.restarts) | set(int(v) for v in self.gap_restarts) | {n})
@@ -874,6 +901,8 @@ class ChannelModel:
             if event.early_set is not None:
                 kept = early[1] > early[0] or np.searchsorted(crossings, event.report, side="right") > late[0]
                 self._early_doubts(event, crossings, kept)
+
+        self._time_events()
 
         open_mask = _spans_mask(n, self.open_spans)
         if self.trig_open:
