@@ -821,6 +821,9 @@ def _pair_flare(duration_ms):
     pairs = [adc.GainPair(high, low, 0.125) for high, low in FLARE_PAIRS]
     plan = Plan(samples, channels=channels, pairs=pairs)
     plan.params["traffic_end"] = samples - 2000
+    return plan
+
+
 # Constant-fraction timing. Heights run from 200 counts, where b reaches
 # about -3.7 times the height and so arms with margin over CFD_ARM = 512,
 # to 15000, under the 15383 counts left above the 1000-count pedestal.

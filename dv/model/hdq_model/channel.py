@@ -727,13 +727,7 @@ class ChannelModel:
         if self.trig_open:
             if self.is_event:
                 self._close(last, last, True)
-                self._report_forced_open(last, sample)
-                # The forced report is classified and scaled with the new set.
-                event = self.events[-1]
-                old = event.config
-                if any(getattr(old, name) != getattr(new, name) for name in ("peak_delay", "pileup_guard", "veto_window", "rise_qual")):
-                    self.undecided.append(f"channel {self.channel}: the event forced at sample {sample} changes PEAK_DELAY, PILEUP_GUARD, VETO_WINDOW or RISE_QUAL, and which set places its report is not specified")
-                event.config = replace(old, normal_deadtime=new.normal_deadtime, energy_shift=new.energy_shift)
+                self._report_at_forced_apply(self.events[-1], last, new)
             else:
                 self._close(last, last, False)
         self.dead_end = min(self.dead_end, sample)
@@ -741,12 +735,20 @@ class ChannelModel:
         self.rise_count = 0
         self._land(last, forced=True)
 
-    def _report_forced_open(self, last: int, sample: int) -> None:
-        """An open event closed by a forced apply is reported at once, at the apply's sample."""
-        event = self.events[-1]
-        event.report = last
-        self.last_report = last
-        self.await_spans[-1] = (event.open, sample)
+    def _report_at_forced_apply(self, event: ChannelEvent, apply: int, new: ChannelConfig) -> None:
+        """An event awaiting its report, open or closed, leaves at the forced apply's sample with FORCED.
+
+        It is classified and scaled with the new set (NORMAL_DEADTIME and
+        ENERGY_SHIFT) and keeps the rest of the set it opened with, PEAK_DELAY
+        included, and its energy takes the trapezoid of the apply sample when
+        that comes before its flat-top sample.
+        """
+        event.forced = True
+        event.report = apply
+        event.early_set = new
+        event.config = replace(event.config, normal_deadtime=new.normal_deadtime, energy_shift=new.energy_shift)
+        self.last_report = apply
+        self.await_spans[-1] = (event.open, apply + 1)
 
     # main loop
 
@@ -848,8 +850,13 @@ class ChannelModel:
             shift[filter_from:] = cfg.fast_shift
         restart = np.zeros(n, dtype=bool)
         restart[[sample for sample in self.restarts if sample < n]] = True
-        # only a forced apply reports an event before its window has passed
-        events = [cfd.CfdEvent(event.open, event.qualified, event.report, event.config.cfd_window, event.report <= event.open + event.config.cfd_window) for event in self.events]
+        # Only a forced apply reports an event before its window has passed. Its
+        # report point is the apply sample, a filter restart, so the timing
+        # takes crossings up to the sample before it.
+        events = []
+        for event in self.events:
+            reach = event.report - 1 if event.early_set is not None else event.report
+            events.append(cfd.CfdEvent(event.open, event.qualified, reach, event.config.cfd_window, reach <= event.open + event.config.cfd_window))
         times = cfd.cfd_times(self.y, self.sat, restart, delay, fraction, shift, arm, events, valid=self.valid)
         for event, timing in zip(sorted(self.events, key=lambda item: item.open), times):
             event.crossing, event.fraction, event.no_cfd = timing.crossing, timing.fraction, timing.no_cfd

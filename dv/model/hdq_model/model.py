@@ -603,8 +603,8 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         return _unlocked(inputs.instance_id, release, stop, run_end, inputs, reads)
     timeline, locks, lock_spans, realigns = _relocks(inputs, skew, first_edge, first_skew, locked_at, stop, notes)
 
+    first_period = (first_edge - max(first_skew)) // CYCLES_PER_SAMPLE
     if stop == NEVER:
-        first_period = (first_edge - max(first_skew)) // CYCLES_PER_SAMPLE
         samples = max(codes.shape[1] - first_period, timeline.sample_at(run_end) + 1) + PAD_SAMPLES
     else:
         samples = timeline.sample_at(stop) + 2
