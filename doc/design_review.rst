@@ -29,9 +29,10 @@ First review
    * - Pairing against the latest open: the low-gain channel opens again before
        the saturated high-gain report, so the photon is sent twice.
      - duplicated events
-     - Pulses are matched at their opens and one record a pair is kept until
-       the second report consumes it. Pairing is specified but not built.
-     - ``highgain_sat_lowgain_ok`` (known issue until pairing is built)
+     - Pulses are matched at their opens and each channel keeps one record
+       for its event until the second report of the match consumes it.
+     - ``highgain_sat_lowgain_ok``, ``pair_flare``, ``unit_pairveto``, pair
+       proof
    * - Veto checked at the report point: a second CPD open falls outside the
        window of a saturated event's late report.
      - wrong result
@@ -244,3 +245,51 @@ Cases found during design and in reviews of the RTL
        block's last sample.
      - ``unit_baseline`` (loads back by one to three samples, once and
        twice within the gate latency), ``time_set_block_start``
+   * - The constant-fraction rule of the first specification,
+       ``h(n) = g(n - D) * F / 8 - g(n)`` with the first crossing in
+       ``[o - W, o + W]``, does not time the edge. With ``D`` = 4, ``F`` = 4 and
+       a 34-sample rise, ``h`` stays negative from the edge to past the window,
+       so the only crossings are noise before the pulse, and without noise
+       every event is NO_CFD.
+     - wrong result
+     - The bipolar ``b(n) = 8 G(n - D) - F G(n)`` on the fast sum, armed at
+       ``-CFD_ARM``, with the latest crossing up to the qualification or else
+       the first one after it within the window, never at or before the
+       previous report point.
+     - ``unit_cfd``, ``cfd_subsample``, ``cfd_no_crossing``
+   * - A PAIR_WINDOW longer than the quickest report latency lets the first
+       report of a pulse pass the stage before its partner opens, so it goes
+       out unpaired and the partner's report goes out too.
+     - duplicated events
+     - PAIR_WINDOW is at most 15 and every report point is at least
+       ``q + 16``.
+     - ``pair_unmatched_window_edge``, ``unit_pairveto``
+   * - A forced apply reports at once, so its report can reach the pairing
+       stage before a partner qualifies within the window. The decision is
+       made as the report enters the stage, while the first rule counted
+       from the cycle it leaves, and the two disagreed by up to two samples.
+     - wrong result
+     - An event whose report point lies before the partner's qualification
+       sample is not matched.
+     - ``unit_pairveto`` (forced reports on both sides of the boundary)
+   * - The pairing and veto windows aged only on sample periods with a valid
+       lane, so a REALIGN in mid-pulse let PAIR_WINDOW 4 match two opens 52
+       samples apart.
+     - wrong result
+     - Ages step on every change of the sample index, valid or not.
+     - ``unit_pairveto`` (window over invalid samples)
+   * - The veto verdict of an event reported early by a forced apply was not
+       final when the report passed, and a later CPD open could still change
+       it.
+     - wrong result
+     - Such a report takes the verdict that stands at its report point, and
+       its countdown ends there.
+     - ``pair_partner_lost``, ``unit_pairveto`` (forced reports on every slot)
+   * - An open event closed by a forced apply was specified to wait for its
+       usual report point, which the ``q + 16`` and ``o + CFD_WINDOW + 1``
+       terms can put after the apply, while the trigger reports it at once.
+     - model mismatch
+     - The specification reports it at once at the apply sample, whose
+       samples count in its class, while its timing takes crossings up to the
+       sample before.
+     - ``cfd_no_crossing``, ``commit_forced_report_energy``

@@ -36,11 +36,11 @@ A test passes only when all its steps exit 0 and the simulation log holds
 build failure is a failure. Top-level tests start ``hdq_top`` from a random
 two-state value drawn from the seed, and a unit test does the same for the
 modules named in its ``random_init`` file. Failing tests that are accepted for
-now are listed in ``dv/tests/known_issues.list`` (name, seed, reason), which
-does not exist yet.
+now are listed in ``dv/tests/known_issues.list`` (name, seed, reason). They
+are reported and do not fail ``make test``.
 
-At present ``dv/tests/ci.list`` holds the 25 top-level tests and none of the
-unit tests, so the unit tests run only by name.
+``dv/tests/ci.list`` holds every top-level test, every unit test and the
+simulation twins of the proof harnesses, each with its seed.
 
 Unit tests
 ----------
@@ -646,6 +646,23 @@ one run of each task.
      - 4 channels
      - cover, depth 12
      - 3 s
+   * - ``pair`` ``prove``
+     - After an absorbed first report the partner's report is kept, and after
+       a kept one it is absorbed. Two reports of one match in one cycle keep
+       exactly one. An undecided match has both events still due, and an
+       absorbed first report leaves its kept partner due. An absorbed report
+       never reaches admission and counts only in MERGED. Every other report
+       reaches admission or is discarded by the veto.
+     - 2 pairs over 4 channels, PAIR_WINDOW 0 to 2, a 1-cycle report delay,
+       VETO_WINDOW 0
+     - BMC from reset, depth 22
+     - 18 s
+   * - ``pair`` ``cover``
+     - a tie, a kept low gain, an absorbed first report and a vetoed kept
+       report are reached
+     - as ``prove``
+     - cover, depth 22
+     - 17 s
 
 The buffer proof is unbounded at 4 entries. At 8 entries only the bounded
 task passes, because the induction did not finish in 20 minutes, and 16
@@ -672,10 +689,18 @@ SAT_HOLDOFF of a saturated one is live, that the hold-off gate is exactly that
 window, and that a saturated event lasts at least SAT_HOLDOFF and is reported
 SATURATED, with and without the commit time-out's forced apply.
 
-The three proof harnesses (event buffer, time base, classifier) also run in
-the simulator under random testbenches in ``formal/sim/``, as the tests
-``proof_evbuf``, ``proof_timebase`` and ``proof_trigger`` of the CI list, so
-every proved property and the design's own assertions are checked there too.
+The pairing proof (``formal/pair.sby``) is bounded only. It shortens the
+stage's report delay to one cycle and sets VETO_WINDOW to 0 to stay fast. Its
+simulation twin runs the real 8-cycle delay, windows up to 15 and the
+``q + 16`` report gap. The classifier proof's cover task shortens the
+trigger's partner reach to 2 samples (a parameter only the harness sets),
+because a saturated report at the full reach of 16 needs about 90 steps.
+
+The four proof harnesses (event buffer, time base, classifier, pairing) also
+run in the simulator under random testbenches in ``formal/sim/``, as the tests
+``proof_evbuf``, ``proof_timebase``, ``proof_trigger`` and ``proof_pair`` of
+the CI list, so every proved property and the design's own assertions are
+checked there too.
 The classifier harness found a report sent before its flat-top sample when a
 forced apply met an event awaiting its report. Such a report now carries
 FORCED, as the specification states.
