@@ -11,13 +11,13 @@ in `doc/design.rst`, and the test plan in `doc/verification.rst`.
 
 ```
  adc lane 0..3 -> input -> baseline -> shaper -> trigger -> pulse/class --+   (x4 lanes)
-                   ^ frame lock          (one SRAM        (4-entry state  |
-                                          per lane)        per lane)      v
- pps, utc -> time base -> time packet FIFO ---------+            veto (16 channels)
-                                                    |                     |
- rates, live time -> engineering packet ----------->+             admission (reserve,
-                                                    |             share, LFSR drop)
-                                                    v                     |
+                   ^ frame lock          (one SRAM  \        |             |
+                                          per lane)  +-> CFD timing -------+
+ pps, utc -> time base -> time packet FIFO ---------+                       v
+                                                    |        dual-gain pairing, veto (16 channels)
+ rates, live time -> engineering packet ----------->+                       |
+                                                    |             admission (reserve,
+                                                    v             share, LFSR drop)
                        AXI4-Stream <- serializer <- scheduler <- event buffer (4,096 x 64
                                                     time > eng >           + SECDED,
                                                     round robin,           per-channel lists)
@@ -44,7 +44,7 @@ make test TEST=normal_each_channel SEED=1
 | `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check |
 
 `.ci/run` installs what the flow needs and runs the test command above, then
-lint, test, elab and the mutants. Which tool runs each step, and its version,
+lint, test, elab, coverage, the proofs and the mutants. Which tool runs each step, and its version,
 is in `tools/README.rst`.
 
 ## Features
@@ -68,6 +68,14 @@ Each feature below is built and passes the tests named in
   saturated) with energy, compressed energy and duration, the piled-up flag
   (including pulses in dead time) and a report point that covers the veto
   window.
+- Constant-fraction timing of every event to 1/16 sample: an armed crossing
+  of the bipolar signal formed from the fast sum and its delayed copy, with
+  programmable delay, fraction, window and arming level, interpolated by one
+  pipelined restoring divider per lane, and a flag for events without a
+  crossing.
+- Dual-gain pairing of up to eight high- and low-gain channel pairs, matched
+  at their opens, keeping the low gain when the high gain saturated, with
+  the other report absorbed and counted in MERGED.
 - The anticoincidence veto against CPD channels, flagging or discarding.
 - A 48-bit time base as STime and PTime with carry packets, PPS latch with
   fraction, PPS-to-PPS count, UTC capture of strobes in any cycle, a 32-packet
