@@ -527,6 +527,7 @@ TARGETS = {
     "fairness_quarter_short": ("fairness",),
     "time_set_block_start": ("baseline",),
     "cfd_subsample": ("cfd_figures",),
+    "cfd_subsample_tuned": ("cfd_figures",),
     "cfd_subsample_noisy": ("cfd_report",),
 }
 

@@ -832,7 +832,7 @@ CFD_HIGHEST = 15000.0
 CFD_SPACING = 2500
 
 
-def _cfd_subsample(seed, channel_stim, per_channel):
+def _cfd_subsample(seed, channel_stim, per_channel, delay=4, arm=512):
     import numpy as np  # pylint: disable=import-outside-toplevel
     rng = np.random.default_rng([seed, 11])
     pulses = []
@@ -843,7 +843,8 @@ def _cfd_subsample(seed, channel_stim, per_channel):
             pulses.append((channel, start, height))
     plan = Plan(FIRST_PULSE + CFD_SPACING * per_channel + 2000, channels=[channel_stim] * NUM_CHANNELS,
                 pulses=pulses)
-    plan.params.update({"pulses_per_channel": per_channel, "last_pulse": FIRST_PULSE + CFD_SPACING * (per_channel - 1) + 1600})
+    plan.params.update({"pulses_per_channel": per_channel, "last_pulse": FIRST_PULSE + CFD_SPACING * (per_channel - 1) + 1600,
+                        "cfd_delay": delay, "cfd_arm": arm})
     return plan
 
 
@@ -853,6 +854,14 @@ def cfd_subsample(seed):
 
 def cfd_subsample_noisy(seed):
     return _cfd_subsample(seed, QUIET, 60)
+
+
+# CFD_DELAY 3 puts the crossing about seven samples into the reference pulse,
+# where its edge is steeper than at the default delay. The shorter delay makes
+# b shallower before the crossing, so CFD_ARM drops to 256 to arm the
+# 200-count pulses.
+def cfd_subsample_tuned(seed):
+    return _cfd_subsample(seed, replace(QUIET, noise=0.0), 100, delay=3, arm=256)
 
 
 def cfd_settings_commit(seed):

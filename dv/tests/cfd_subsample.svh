@@ -6,7 +6,7 @@ task automatic test_cfd_subsample();
 
   bring_up();
   set_all_thresholds(40, 64);
-  apb_write(CFD, cfd(4, 4, 16, 512));
+  apb_write(CFD, cfd(param("cfd_delay"), 4, 16, param("cfd_arm")));
   commit_and_wait();
   start_acquisition();
 

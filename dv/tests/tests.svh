@@ -128,6 +128,7 @@ bit test_claimed;
 `HDQ_TEST(pair_flare_commits, pair_flare_commits)
 `HDQ_TEST(cfd_subsample, cfd_subsample)
 `HDQ_TEST(cfd_subsample_noisy, cfd_subsample)
+`HDQ_TEST(cfd_subsample_tuned, cfd_subsample)
 `HDQ_TEST(cfd_settings_commit, cfd_settings_commit)
 `HDQ_TEST(cfd_no_crossing, cfd_no_crossing)
 
