@@ -50,6 +50,9 @@ GATE_CHECKS := dv/gate/hdq_gate_known.sv
 TEST ?=
 SEED ?= 1
 TEST_TIMEOUT ?= 900
+# The coverage builds run the 20 ms flare and pile-up tests about three times
+# slower than the simulator does
+COVERAGE_TIMEOUT ?= 2400
 RANDOM_INIT ?= 1
 COVERAGE ?= 0
 GATE ?= 0
@@ -137,7 +140,7 @@ test:
 coverage:
 	@rm -rf $(BUILD)/coverage
 	@status=0; \
-	$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 BUILD=$(BUILD)/coverage || status=1; \
+	$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 BUILD=$(BUILD)/coverage TEST_TIMEOUT=$(COVERAGE_TIMEOUT) || status=1; \
 	$(PYTHON) dv/scripts/coverage.py --build $(BUILD)/coverage || status=1; \
 	exit $$status
 

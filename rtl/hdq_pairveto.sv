@@ -320,27 +320,34 @@ module hdq_pairveto
   // other report reaches admission unless the veto discards it
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert_pass
     logic [CHANNEL_WIDTH-1:0] channel;
+    logic [CHANNEL_WIDTH-1:0] channel_q;
+    logic                     absorbed_q;
+    logic                     kept_q;
+
     assign channel = delay_event[REPORT_DELAY][lane].channel;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        channel_q  <= '0;
+        absorbed_q <= 1'b0;
+        kept_q     <= 1'b0;
+      end else begin
+        channel_q  <= channel;
+        absorbed_q <= delay_valid[REPORT_DELAY][lane] && delay_pair[REPORT_DELAY][lane].absorb;
+        kept_q     <= delay_valid[REPORT_DELAY][lane] && !delay_pair[REPORT_DELAY][lane].absorb;
+      end
+    end
 
     a_absorbed_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        delay_valid[REPORT_DELAY][lane] && delay_pair[REPORT_DELAY][lane].absorb
-          |=> !admit_report[lane].valid && merged_inc[$past(
-        channel
-    )] && !vetoed_inc[$past(
-        channel
-    )])
-    else $error("hdq_pairveto: absorbed report of channel %0d went on", channel);
+        absorbed_q |-> !admit_report[lane].valid && merged_inc[channel_q] && !vetoed_inc[channel_q])
+    else $error("hdq_pairveto: absorbed report of channel %0d went on", channel_q);
 
     a_kept_passed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        delay_valid[REPORT_DELAY][lane] && !delay_pair[REPORT_DELAY][lane].absorb
-          |=> !merged_inc[$past(
-        channel
-    )] && (admit_report[lane].valid || cfg.sys.veto_discard && vetoed_inc[$past(
-        channel
-    )]))
-    else $error("hdq_pairveto: report of channel %0d neither passed nor discarded", channel);
+        kept_q |-> !merged_inc[channel_q]
+          && (admit_report[lane].valid || cfg.sys.veto_discard && vetoed_inc[channel_q]))
+    else $error("hdq_pairveto: report of channel %0d neither passed nor discarded", channel_q);
 
     a_paired_flags :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -159,7 +159,8 @@ module tb;
             trap: '0,
             saturated: line.saturated,
             settled: 1'b1,
-            restart: line.restart
+            restart: line.restart,
+            acq: 1'b1
         };
         cfg.ch[LANE*NUM_SLOTS+slot].cfd_delay <= line.delay;
         cfg.ch[LANE*NUM_SLOTS+slot].cfd_fraction <= line.fraction;
