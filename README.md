@@ -98,54 +98,61 @@ Each feature below is built and passes the tests named in
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Area, cells plus macros | at most 0.2 mm² | 0.0870 mm² (54,633 µm² logic, 32,335 µm² macros, 340,402 cells) | `make synth` |
-| Clock, slow corner | 450 MHz (2.222 ns) | setup slack +69 ps by the layout estimate, +35 ps with ideal clocks | `make synth` |
+| Area, cells plus macros | at most 0.2 mm² | 0.0962 mm² (63,885 µm² logic, 32,335 µm² macros, 397,778 cells) | `make synth` |
+| Clock, slow corner | 450 MHz (2.222 ns) | setup slack +57 ps by the layout estimate, +22 ps with ideal clocks | `make synth` |
 | Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,937 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
 | Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
 | Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT | `make test TEST=fairness_quarter SEED=28` |
-| Tests of the CI list (41 top-level, 12 unit, 3 proof harness) | all pass | 55 passed, 1 known issue (`highgain_sat_lowgain_ok`) | `make test` |
-| Proofs (event buffer, scheduler, time base, classifier hold-off) | all pass | 14 passed | `make formal` |
-| Planted faults, 30 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Line and branch coverage | 90 % of lines and branches | 99.8 % of lines (2,517 of 2,522) and 99.8 % of branches (831 of 833) over the whole CI list in Verilator, 7 exclusions each with its reason, 5 of 5 cover properties reached | `make coverage` |
-| Layout of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations, setup +160 ps, hold +17 ps, equivalent with the RTL's open values left free (reset glitches not checked, see `tools/README.rst`) | `make pnr` |
-| Synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | passes, every control output known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
+| Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample of its mean, mean moving less than 1/16 sample with height | default settings: worst 0.0575 sample, walk 0.0021 on seed 62, worst 0.0662 (missed) on seed 4; CFD_DELAY 3 and CFD_ARM 256: worst 0.0534 and 0.0492, walk 0.0042 and 0.0028, on seeds 4 and 62 | `make test TEST=cfd_subsample SEED=62` (and `SEED=4`), `make test TEST=cfd_subsample_tuned SEED=4` (and `SEED=62`) |
+| Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
+| Tests of the CI list (59 top-level, 13 unit, 4 proof harness) | all pass | 75 passed, 1 known issue (`cfd_subsample` seed 4) | `make test` |
+| Proofs (event buffer, scheduler, time base, classifier hold-off, pairing) | all pass | 16 passed | `make formal` |
+| Planted faults, 30 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (m027, m029), 1 waived (m025) | `make mutants` |
+| Line and branch coverage | 90 % of lines and branches | 99.9 % of lines (2,948 of 2,952) and 99.8 % of branches (973 of 975) over the whole CI list in Verilator, 6 exclusions each with its reason, 5 of 5 cover properties reached | `make coverage` |
+| Layout of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | not run on this revision. On the revision before the constant-fraction timing and the pairing: 0 unrouted nets, 0 router DRC violations, setup +160 ps, hold +17 ps, equivalent with the RTL's open values left free | `make pnr` |
+| Synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | not run on this revision. On the revision before: passes, every control output known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
 
-Every figure above was measured on the RTL of this revision. `.ci/run` on a
-clean clone with HOME unset passed in 8 min 36 s on 8 cores.
+Every figure above except the two marked "not run on this revision" was
+measured on the RTL of this revision. `.ci/run` on a clean clone with HOME
+unset ran readme, lint, test, elab, the proofs and the mutants to a pass in
+38 minutes on 8 cores. Its coverage step failed there, on two time-outs of
+the coverage build and three checks that failed only in Verilator; after the
+fix, `make coverage` alone passed in 29 minutes.
 
 ## Known issues
 
-- Pairing of high- and low-gain channels is specified but not built. PAIR
-  registers have no effect, MERGED stays 0, and `highgain_sat_lowgain_ok`
-  fails (listed in `dv/tests/known_issues.list`).
-- The constant-fraction timing is specified but not built. Every event carries
-  the NO_CFD flag and fraction 0, so its time is the open sample.
+- With the default CFD settings (CFD_DELAY 4, CFD_ARM 512), `cfd_subsample`
+  seed 4 misses the 1/16-sample timing target: its worst tag deviation is
+  0.0662 sample, on a 227-count pulse, while the stream matches the model bit
+  for bit. On pulses under about 300 counts the rounding of the ADC codes
+  moves the crossing. With CFD_DELAY 3 and CFD_ARM 256, which put the crossing
+  on the steeper part of the reference pulse's edge, the target is met on the
+  same seed (`cfd_subsample_tuned`, 0.0534). The reset values were left as
+  they are. The failing seed stays in `dv/tests/known_issues.list`.
 - Planted fault m025 is waived: it is equivalent by reading, and its
   equivalence proof did not finish (`dv/mutants/waivers.list`).
 - The event buffer proof is unbounded only at 4 entries. At 8 entries it is
   bounded (depth 24), and the induction at 8 and 16 entries did not finish.
-- A TIME_SET that moves the count back by one to three samples onto a
-  baseline block start can let gates of the samples before the load reject
-  the new block, and two loads within the gate latency are not tested. The
-  specification does not say when the result of a block cut short by a load
-  is first used.
+- The pairing proof is bounded (depth 22 from reset) and runs with a
+  one-cycle report delay and VETO_WINDOW 0. Its simulation twin covers the
+  full delay and windows. The classifier proof's cover task uses a shortened
+  partner reach of 2 samples.
+- The pairing stage ORs the enabled pairs into its per-channel view. A
+  channel named in two enabled pairs, which the PAIR write check refuses and
+  only an uncorrected double upset of the configuration could produce, would
+  merge partners. Only a simulation assertion catches it.
 - INVERT and TRIM act one sample after the restart that a change of them
   causes, so the first sample of the restarted history still has the old
   trim. The specification states this timing.
-- An event awaiting its report at a forced apply is reported at once with
-  FORCED and an undefined energy. No top-level test reaches this case; the
-  classifier's unit test and proof harness do.
-- Upsets of the configuration copies are injected only in the control unit's
-  testbench, not at the top level. The scrub index, the correction counter
-  and the interrupt bits are single copies.
-- No top-level test checks ERROR_COUNTS. The SECDED counts are checked in the
-  buffer's and the rates' unit tests.
-- The reference model does not cover pairing, a REALIGN that moves the sample
-  grid or a skew change before the first lock, and a test that needs one
-  fails its model check. What reserved register bits read as is not
-  specified, and the tests mask them.
-- The SECDED position table is written in both the encoder and the decoder;
-  moving it into the package would retire two planted faults' lines.
+- The scrub index, the correction counter and the interrupt bits of the
+  triplicated configuration are single copies.
+- The specification does not say whether a rising crossing after a report
+  that a forced apply sent early, inside that event's pile-up window, sets
+  PILED_UP. The model marks such a run undecided, so a test that reaches the
+  case fails its model check.
+- Layout (`make pnr`) and the gate-level run (`GATE=1`) were not run on this
+  revision. Their figures above are from the revision before the
+  constant-fraction timing and the pairing.
 
 ## Layout of the repository
 
