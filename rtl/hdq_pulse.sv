@@ -175,8 +175,10 @@ module hdq_pulse
 
   // Constant-fraction time, or the open sample without a crossing
   logic [EVENT_TIME_WIDTH-1:0] p3_time;
+  logic [  FRACTION_WIDTH-1:0] p3_fraction;
 
-  assign p3_time = cfd.found ? cfd.sample_time : p3_q.open_time;
+  assign p3_time     = cfd.found ? cfd.sample_time : p3_q.open_time;
+  assign p3_fraction = cfd.found ? cfd.fraction : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,7 +194,7 @@ module hdq_pulse
       report.event_data.payload            <= p3_payload;
       report.event_data.stime_lsb          <= p3_time[EVENT_TIME_WIDTH-1:HALF_TIME_WIDTH];
       report.event_data.ptime              <= p3_time[HALF_TIME_WIDTH-1:0];
-      report.event_data.fraction           <= cfd.found ? cfd.fraction : '0;
+      report.event_data.fraction           <= p3_fraction;
     end
   end
 
@@ -251,7 +253,7 @@ module hdq_pulse
   logic [ TagWidth-1:0]                       p3_tag;
   logic [ TagWidth-1:0]                       tag_step;
 
-  assign p3_tag   = {p3_time, cfd.found ? cfd.fraction : FRACTION_WIDTH'(0)};
+  assign p3_tag   = {p3_time, p3_fraction};
   assign tag_step = p3_tag - tag_last[p3_q.slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
