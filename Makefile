@@ -49,6 +49,8 @@ GATE_CHECKS := dv/gate/hdq_gate_known.sv
 
 TEST ?=
 SEED ?= 1
+# Test list of make test, dv/tests/ci.list unless given
+TEST_LIST ?=
 TEST_TIMEOUT ?= 900
 # The coverage builds run the 20 ms flare and pile-up tests about three times
 # slower than the simulator does
@@ -85,6 +87,7 @@ PNR_RESULTS = $(BUILD)/pnr/results/asap7/$(TOP)/base
 include tools/tools.mk
 
 RUNTEST = $(PYTHON) dv/scripts/runtest.py --build $(BUILD) --timeout $(TEST_TIMEOUT) --jobs $(NPROC) \
+	$(if $(TEST_LIST),--list $(TEST_LIST)) \
 	$(if $(filter verilator,$(SIM)),--sim verilator,--sim-run $(SIM_RUN)) \
 	$(if $(filter 0,$(RANDOM_INIT)),--no-random-init) $(if $(filter 1,$(COVERAGE)),--coverage) \
 	$(if $(filter 1,$(GATE)),--netlist $(BUILD)/synth/$(TOP).v --cell-models "$(CELL_MODELS) $(GATE_MODELS) $(GATE_CHECKS)")
@@ -96,7 +99,7 @@ help:
 	@echo "make elab                     synthesis elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "make test                     the CI test list (dv/tests/ci.list), in parallel"
 	@echo "make test TEST=name SEED=n    one test; SIM=verilator, COVERAGE=1, RANDOM_INIT=0, GATE=1"
-	@echo "make coverage                 the CI test list in Verilator, line and branch coverage of rtl/"
+	@echo "make coverage                 the CI test list less coverage_skip.list in Verilator, line and branch coverage of rtl/"
 	@echo "make formal                   every proof in formal/"
 	@echo "make synth                    synthesis of $(TOP) at the slow corner, area and slack"
 	@echo "make pnr                      layout to GDS from the synthesized netlist, then equivalence"
@@ -136,12 +139,18 @@ test:
 	@mkdir -p $(BUILD)
 	@$(RUNTEST) $(if $(TEST),--test $(TEST) --seed $(SEED))
 
-# The CI list in Verilator with coverage, in a build folder of its own
+# The CI list in Verilator with coverage, in a build folder of its own, less
+# the long rate runs named in dv/tests/coverage_skip.list
+COVERAGE_SKIP := dv/tests/coverage_skip.list
 coverage:
-	@rm -rf $(BUILD)/coverage
+	@rm -rf $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
+	@awk 'NR == FNR { if ($$0 !~ /^#/ && NF) skip[$$1 " " $$2] = 1; next } !(($$1 " " $$2) in skip)' \
+	  $(COVERAGE_SKIP) dv/tests/ci.list > $(BUILD)/coverage/tests.list
+	@grep -v '^#' $(COVERAGE_SKIP) | sed 's/^/left out of the coverage run: /'
 	@status=0; \
-	$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 BUILD=$(BUILD)/coverage TEST_TIMEOUT=$(COVERAGE_TIMEOUT) || status=1; \
-	$(PYTHON) dv/scripts/coverage.py --build $(BUILD)/coverage || status=1; \
+	$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 BUILD=$(BUILD)/coverage TEST_TIMEOUT=$(COVERAGE_TIMEOUT) \
+	  TEST_LIST=$(BUILD)/coverage/tests.list || status=1; \
+	$(PYTHON) dv/scripts/coverage.py --build $(BUILD)/coverage --list $(BUILD)/coverage/tests.list || status=1; \
 	exit $$status
 
 formal:

@@ -38,7 +38,7 @@ make test TEST=normal_each_channel SEED=1
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make formal` | the SymbiYosys proofs in `formal/` |
-| `make coverage` | the CI list in Verilator with line and branch coverage, per file, with the exclusions and their reasons |
+| `make coverage` | the CI list, less the two 20 ms rate runs of `dv/tests/coverage_skip.list`, in Verilator with line and branch coverage, per file, with the exclusions and their reasons |
 | `make mutants` | the planted faults of `dv/mutants/mutants.csv` against their tests |
 | `make synth` | synthesis of `hdq_top` at the slow corner, with area and slack |
 | `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check |
