@@ -7,4 +7,5 @@ rtl/hdq_sched_fifo.sv
 rtl/hdq_sched_poll.sv
 rtl/hdq_sched_admit.sv
 rtl/hdq_sched.sv
+dv/tb/hdq_tb_cover_admit.sv
 dv/unit/sched/tb.sv
