@@ -17,10 +17,12 @@ INDEX_MODULUS = 256
 LOAD_KINDS = ("same_start_open", "same_start_done", "other_start", "short_back", "twice")
 # Samples kept between a load and a restart, so that each sees the block grid it expects
 LOAD_SPACING = 80
+# Blocks at the start of a channel kept free of pulses, restarts and invalid samples, so
+# that its window fills with its first B even at B = 6
+QUIET_BLOCKS = 12
 
 
-def channel_stimulus(rng, samples):
-    shift = rng.choice(SHIFTS)
+def channel_stimulus(rng, samples, shift):
     current_shift = shift
     slew = rng.choice(SLEWS)
     level = rng.randint(300, 6000)
@@ -41,6 +43,7 @@ def channel_stimulus(rng, samples):
     last_load = -LOAD_SPACING
     last_restart = -LOAD_SPACING
     second_load = None
+    quiet = QUIET_BLOCKS << shift
 
     for index in range(samples):
         row = {"restart": False, "shift": 0, "slew": 0, "restart_delay": -1}
@@ -82,7 +85,7 @@ def channel_stimulus(rng, samples):
         # Restarts with new settings. A third come in the cycle after a block's first
         # sample was taken, with B kept, so that block straddles the restart. Another
         # third come just before a block start, while the window clear is still on its way.
-        if (pending_restart is None and pending_load is None and second_load is None and index > 20
+        if (pending_restart is None and pending_load is None and second_load is None and index > quiet
                 and index - last_load > LOAD_SPACING and rng.random() < 0.001):
             kind = rng.choice(("straddle", "before_start", "anywhere"))
             if kind == "straddle":
@@ -108,7 +111,8 @@ def channel_stimulus(rng, samples):
             level += rng.randint(-40, 40)
 
         # Pulses: gated while they last and for a guard after them, saturating ones hold off
-        if pulse_left == 0 and guard_left == 0 and holdoff_left == 0 and rng.random() < 0.01:
+        if (pulse_left == 0 and guard_left == 0 and holdoff_left == 0 and index > quiet
+                and rng.random() < 0.01):
             pulse_length = rng.randint(10, 200)
             pulse_left = pulse_length
             saturating = rng.random() < 0.25
@@ -147,12 +151,12 @@ def channel_stimulus(rng, samples):
             if holdoff_left == 0:
                 level += step_after_holdoff
         # A lone over-range sample that the trigger did not gate
-        stray = rng.random() < 0.003
+        stray = index > quiet and rng.random() < 0.003
         if stray:
             saturated = True
 
         # Short invalid stretches
-        if invalid_left == 0 and rng.random() < 0.002:
+        if invalid_left == 0 and index > quiet and rng.random() < 0.002:
             invalid_left = rng.randint(1, 20)
         valid = invalid_left == 0
         if invalid_left > 0:
@@ -184,8 +188,9 @@ def main():
     shifts = []
     slews = []
     samples = []
-    for _ in range(SLOTS):
-        shift, slew, rows = channel_stimulus(rng, SAMPLES)
+    # Each channel starts with its own B, so every B from 3 to 6 fills a window
+    for first_shift in rng.sample(SHIFTS, SLOTS):
+        shift, slew, rows = channel_stimulus(rng, SAMPLES, first_shift)
         for row in rows:
             row["gate_sent"] = row["valid"]
         shifts.append(shift)

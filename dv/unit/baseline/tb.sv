@@ -154,6 +154,24 @@ module tb;
     end
   endtask
 
+  // Cover points, counted by the checker bound into the unit
+  task automatic check_cover();
+    int unsigned counts[string];
+    for (int shift = 3; shift <= 6; shift++) begin
+      counts[$sformatf("window filled with B %0d", shift)] = dut.u_cover_baseline.filled[shift];
+    end
+    counts["restart straddling a block"] = dut.u_cover_baseline.straddled;
+    counts["slew-limited step"] = dut.u_cover_baseline.slewed;
+    counts["refill after reacquisition"] = dut.u_cover_baseline.refilled;
+    foreach (counts[name]) begin
+      $display("cover %s: %0d", name, counts[name]);
+      if (counts[name] == 0) begin
+        errors++;
+        $error("cover point not reached: %s", name);
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
       int next;
@@ -230,6 +248,7 @@ module tb;
       errors++;
       $error("checked %0d of %0d outputs", checked, total);
     end
+    check_cover();
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
