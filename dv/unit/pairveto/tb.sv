@@ -327,8 +327,15 @@ module tb;
             report.event_data.channel = 4'(channel);
             report.event_data.ptime = 24'(current[channel].open_period);
             report.event_data.flags.forced_close = current[channel].forced;
-            report.event_data.event_class = plan_saturated(current[channel], int'(period)) ?
-                CLASS_SATURATED : CLASS_NORMAL;
+            // The stage passes the class through, so a third of the clean events are
+            // labelled ULTRAWIDE to cover its absorbs and discards too
+            if (plan_saturated(current[channel], int'(period))) begin
+              report.event_data.event_class = CLASS_SATURATED;
+            end else if (current[channel].open_period % 3 == 0) begin
+              report.event_data.event_class = CLASS_ULTRAWIDE;
+            end else begin
+              report.event_data.event_class = CLASS_NORMAL;
+            end
             pending[channel] = 1'b0;
             last_report[channel] = int'(period);
           end
