@@ -114,6 +114,25 @@ module tb;
       .tready  (tready)
   );
 
+  hdq_tb_cover u_cover (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (apb_if.psel),
+      .penable(apb_if.penable),
+      .pwrite (apb_if.pwrite),
+      .paddr  (apb_if.paddr),
+      .pwdata (apb_if.pwdata),
+      .pstrb  (apb_if.pstrb),
+      .prdata (apb_if.prdata),
+      .pready (apb_if.pready),
+      .pslverr(apb_if.pslverr),
+      .tdata  (tdata),
+      .tvalid (tvalid),
+      .tready (tready),
+      .tlast  (tlast),
+      .irq    (irq)
+  );
+
   `include "hdq_tb_apb.svh"
   `include "hdq_tb_checks.svh"
   `include "hdq_tb_ops.svh"
