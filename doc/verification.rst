@@ -493,6 +493,14 @@ stream bit for bit and checks the test's targets.
      - NO_CFD with fraction 0 on each no-crossing case, square pulses timed,
        forced events both with and without a crossing
      - every no-crossing case the ports can reach
+   * - ``time_packets_backpressure``
+     - a TIME_SET 30,000 samples short of a PTime wrap, then 20 kcps on all
+       channels, ENG_PERIOD 1 ms, a PPS edge and two UTC strobes three cycles
+       apart every few thousand cycles, the sink ready in 35 % of cycles
+     - one LOAD carry and a wrap carry, every PPS and UTC packet, an
+       engineering packet, the stream against the model
+     - every packet type stalled on its first word and, where it has them,
+       on later words
 
 The reference model refuses a run it does not cover rather than guess, so a
 test that needs such a case fails its model check.

@@ -201,6 +201,15 @@ def time_fifo_full(seed):
     return Plan(FIRST_PULSE + 20000)
 
 
+def time_packets_backpressure(seed):
+    # 1.2 ms of events at 20 kcps a channel, past the first engineering tick,
+    # with PPS and UTC every few thousand cycles and the wrap 30,000 samples
+    # after the load
+    plan = Plan(FIRST_PULSE + 1.2 * SAMPLES_PER_MS, channels=rate_channels(20_000))
+    plan.params.update({"wrap_after": 30_000, "ready_percent": 35, "time_spacing": 3000})
+    return plan
+
+
 def group_read_under_traffic(seed):
     # lane 2 loses its deserializer lock for 400 cycles in mid-run
     return Plan(SAMPLES_PER_MS, channels=rate_channels(100_000), gaps=((2, 200_000, 400),))

@@ -57,6 +57,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "cfd_subsample.svh"
 `include "cfd_settings_commit.svh"
 `include "cfd_no_crossing.svh"
+`include "time_packets_backpressure.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -131,6 +132,7 @@ bit test_claimed;
 `HDQ_TEST(cfd_subsample_tuned, cfd_subsample)
 `HDQ_TEST(cfd_settings_commit, cfd_settings_commit)
 `HDQ_TEST(cfd_no_crossing, cfd_no_crossing)
+`HDQ_TEST(time_packets_backpressure, time_packets_backpressure)
 
 `undef HDQ_TEST
 
