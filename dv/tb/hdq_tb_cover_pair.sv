@@ -124,20 +124,14 @@ module hdq_tb_cover_pair
     end
   end
 
-  // A reset that comes while a match waits for its second report. The flag is left
-  // without reset so that the cycle of the reset still sees it.
+  // A match still waiting for its second report when reset comes
   logic partner_due;
-  logic partner_due_q;
 
   always_comb begin
     partner_due = 1'b0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       partner_due |= record[channel].pending && record[channel].decided;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    partner_due_q <= partner_due;
   end
 
   c_pair_high_first_high_kept :
@@ -170,7 +164,7 @@ module hdq_tb_cover_pair
   cover property (@(posedge clk) disable iff (!rst_n) second_forced);
 
   c_pair_reset_with_partner_due :
-  cover property (@(posedge clk) !rst_n && partner_due_q);
+  cover property (@(posedge clk) rst_n && partner_due ##1 !rst_n);
 
   c_pair_matched_at_window_edge :
   cover property (@(posedge clk) disable iff (!rst_n) matched_at_edge);
