@@ -585,6 +585,24 @@ def commit_forced_report_energy(seed):
     return plan
 
 
+def admission_full_buffer(seed):
+    # Trains of 8-sample square pulses, one every 32 samples, behind a sink
+    # that never takes a word. Channels 0 to 11 fill the buffer up to the
+    # reserve of the idle channels 12 to 15 (4 x 64 entries), which then take
+    # their reserve and fill it. The sink opens at release.
+    first, high, period = FIRST_PULSE, 8, 32
+    early_end = first + 11_500
+    late_start, late_end = early_end + 500, early_end + 500 + 100 * period
+    release = late_end + 500
+    plan = Plan(release + 4000)
+    for channel in range(NUM_CHANNELS):
+        start, end = (first, early_end) if channel < 12 else (late_start, late_end)
+        for pulse in range(start + channel, end, period):
+            plan.step(channel, pulse, pulse + high, 1000)
+    plan.params.update({"release": release})
+    return plan
+
+
 def time_set_block_start(seed):
     # Four TIME_SET cases while stopped, each on its own channel: a load that
     # sets the count back by 1, 2 and 3 samples onto the block that started

@@ -57,6 +57,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "cfd_subsample.svh"
 `include "cfd_settings_commit.svh"
 `include "cfd_no_crossing.svh"
+`include "admission_full_buffer.svh"
 `include "time_packets_backpressure.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
@@ -133,6 +134,7 @@ bit test_claimed;
 `HDQ_TEST(cfd_settings_commit, cfd_settings_commit)
 `HDQ_TEST(cfd_no_crossing, cfd_no_crossing)
 `HDQ_TEST(time_packets_backpressure, time_packets_backpressure)
+`HDQ_TEST(admission_full_buffer, admission_full_buffer)
 
 `undef HDQ_TEST
 
