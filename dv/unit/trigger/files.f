@@ -5,4 +5,5 @@ rtl/hdq_cfd.sv
 rtl/hdq_pulse.sv
 dv/tb/hdq_tb_cover_cfd.sv
 dv/tb/hdq_tb_cover_pulse.sv
+dv/tb/hdq_tb_cover_trigger.sv
 dv/unit/trigger/tb.sv
