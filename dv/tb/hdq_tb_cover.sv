@@ -81,6 +81,7 @@ module hdq_tb_cover
   function automatic region_e region_of(input logic [11:0] addr);
     logic [5:0] offset;
     if (addr[1:0] != 2'b00) return RegionUnaligned;
+    if (addr >= 12'h800) return RegionUnmapped;
     if (addr >= 12'h400) begin
       offset = 6'(addr[5:0]);
       return offset <= 6'h2C ? RegionCounter : RegionUnmapped;
