@@ -652,6 +652,28 @@ def _saturating(plan, channel, start, length, clipped=5, lead=2):
     _square(plan, channel, start + lead + clipped, length - lead - clipped)
 
 
+def flags_each_class(seed):
+    # On channels 1 and 2 a short pulse opens an event, a second one opens the
+    # trigger in its dead time, and a third just after the dead time is an
+    # event piled up by the second: 600 samples long (ULTRAWIDE) on channel 1,
+    # clipped (SATURATED, closed at MAX_DURATION) on channel 2. Channel 5 has
+    # a 600-sample pulse with a hit on CPD channel 15 five samples later.
+    start = FIRST_PULSE + 500
+    plan = Plan(start + 8000)
+    for channel in (1, 2):
+        _square(plan, channel, start, 20)
+        _square(plan, channel, start + 420, 20)
+    _square(plan, 1, start + 480, 600)
+    _saturating(plan, 2, start + 480, 100)
+    _square(plan, 5, start + 1000, 600)
+    _square(plan, 15, start + 1005, 20)
+    # both gains of pair 8 and 9 clip, so the low gain is kept as SATURATED
+    _saturating(plan, 8, start + 1500, 100)
+    _saturating(plan, 9, start + 1500, 100)
+    plan.params["max_duration"] = 2000
+    return plan
+
+
 def pair_tie_same_cycle(seed):
     # Three rounds of equal square pulses 20 samples long, so that both
     # reports of a pulse come at open + 48: neither saturated, the high gain

@@ -59,6 +59,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "cfd_no_crossing.svh"
 `include "admission_full_buffer.svh"
 `include "time_packets_backpressure.svh"
+`include "flags_each_class.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -134,6 +135,7 @@ bit test_claimed;
 `HDQ_TEST(cfd_settings_commit, cfd_settings_commit)
 `HDQ_TEST(cfd_no_crossing, cfd_no_crossing)
 `HDQ_TEST(time_packets_backpressure, time_packets_backpressure)
+`HDQ_TEST(flags_each_class, flags_each_class)
 `HDQ_TEST(admission_full_buffer, admission_full_buffer)
 
 `undef HDQ_TEST
