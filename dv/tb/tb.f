@@ -13,4 +13,5 @@ dv/tb/hdq_tb_cover_pulse.sv
 dv/tb/hdq_tb_cover_pair.sv
 dv/tb/hdq_tb_cover_veto.sv
 dv/tb/hdq_tb_cover_admit.sv
+dv/tb/hdq_tb_cover_trigger.sv
 dv/tb/tb.sv
