@@ -100,6 +100,8 @@ module hdq_tb_cover_admit
 
 endmodule
 
+// A gate-level netlist keeps no RTL hierarchy to bind into
+`ifndef HDQ_GATE_LEVEL
 bind hdq_sched_admit hdq_tb_cover_admit u_cover_admit (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -115,3 +117,4 @@ bind hdq_sched_admit hdq_tb_cover_admit u_cover_admit (
     .random_drop  (random_drop),
     .admit        (admit)
 );
+`endif

@@ -161,6 +161,8 @@ module hdq_tb_cover_cfd
 
 endmodule
 
+// A gate-level netlist keeps no RTL hierarchy to bind into
+`ifndef HDQ_GATE_LEVEL
 bind hdq_cfd hdq_tb_cover_cfd u_cover_cfd (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -179,3 +181,4 @@ bind hdq_cfd hdq_tb_cover_cfd u_cover_cfd (
     .report_early  (marks.report_early),
     .found         (result.found)
 );
+`endif

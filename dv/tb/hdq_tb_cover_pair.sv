@@ -186,6 +186,8 @@ module hdq_tb_cover_pair
 
 endmodule
 
+// A gate-level netlist keeps no RTL hierarchy to bind into
+`ifndef HDQ_GATE_LEVEL
 bind hdq_pair hdq_tb_cover_pair u_cover_pair (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -202,3 +204,4 @@ bind hdq_pair hdq_tb_cover_pair u_cover_pair (
     .record_bits     (record),
     .view_bits       (view_d)
 );
+`endif

@@ -38,6 +38,8 @@ module hdq_tb_cover_pulse
 
 endmodule
 
+// A gate-level netlist keeps no RTL hierarchy to bind into
+`ifndef HDQ_GATE_LEVEL
 bind hdq_pulse hdq_tb_cover_pulse u_cover_pulse (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -46,3 +48,4 @@ bind hdq_pulse hdq_tb_cover_pulse u_cover_pulse (
     .early      (trig.report_early),
     .event_class(p0_class)
 );
+`endif

@@ -17,6 +17,8 @@ module hdq_tb_cover_trigger (
 
 endmodule
 
+// A gate-level netlist keeps no RTL hierarchy to bind into
+`ifndef HDQ_GATE_LEVEL
 bind hdq_trigger hdq_tb_cover_trigger u_cover_trigger (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -24,3 +26,4 @@ bind hdq_trigger hdq_tb_cover_trigger u_cover_trigger (
     .before_open(s2_q.state.prior_pileup),
     .after_open (s2_q.state.post_pileup || s2_q.post_hit)
 );
+`endif

@@ -88,6 +88,8 @@ module hdq_tb_cover_veto
 
 endmodule
 
+// A gate-level netlist keeps no RTL hierarchy to bind into
+`ifndef HDQ_GATE_LEVEL
 bind hdq_pairveto hdq_tb_cover_veto u_cover_veto (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -105,3 +107,4 @@ bind hdq_pairveto hdq_tb_cover_veto u_cover_veto (
     .verdict        (verdict),
     .report_entry   (report_entry)
 );
+`endif
