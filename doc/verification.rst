@@ -23,7 +23,9 @@ never from the RTL.
    * - ``make test``
      - the CI list ``dv/tests/ci.list``, in parallel
    * - ``make coverage``
-     - the CI list in Verilator with line and branch coverage of ``rtl/``
+     - the CI list less ``dv/tests/coverage_skip.list`` in Verilator, with
+       line and branch coverage of ``rtl/``, cover properties and covergroup
+       bins
    * - ``make formal``
      - all tasks of the ``.sby`` files in ``formal/``
    * - ``make mutants``
@@ -493,6 +495,17 @@ stream bit for bit and checks the test's targets.
      - NO_CFD with fraction 0 on each no-crossing case, square pulses timed,
        forced events both with and without a crossing
      - every no-crossing case the ports can reach
+   * - ``flags_each_class``
+     - MAX_DURATION 2,000 with SAT_HOLDOFF 7,875, CPD channel 15 with a
+       50-sample flagging window. On channels 1 and 2 a short pulse, a
+       second one in its dead time and a third just after the dead time,
+       600 samples long on channel 1 and clipped on channel 2. A 600-sample
+       pulse on channel 5 with a CPD hit 5 samples later, and a pulse that
+       clips both gains of pair 8 and 9.
+     - a piled-up ULTRAWIDE event, a piled-up SATURATED event with FORCED, a
+       vetoed ULTRAWIDE event, the low gain kept as SATURATED, the stream
+       against the model
+     - class by flag crosses that no other test reaches
    * - ``time_packets_backpressure``
      - a TIME_SET 30,000 samples short of a PTime wrap, then 20 kcps on all
        channels, ENG_PERIOD 1 ms, a PPS edge and two UTC strobes three cycles
@@ -774,19 +787,137 @@ Coverage
 --------
 
 ``make coverage`` runs the CI list in Verilator with ``--coverage-line`` and
-``--coverage-user`` and merges the results of all tests. It fails when line
-or branch coverage of ``rtl/`` is below 90 %. There are no exclusions. The
-``ifndef SYNTHESIS`` checker code counts like any other line, since it runs in
-all simulations. No coverage run has been recorded for this revision.
+``--coverage-user``. Each test writes its own coverage data, and
+``dv/scripts/coverage.py`` merges them with ``verilator_coverage``. A point
+counts as reached when any instance reached it in any test. The script prints
+line and branch coverage for each file of ``rtl/`` and fails when either total
+is below 90 %. The ``ifndef SYNTHESIS`` checker code counts like any other
+line, since it runs in all simulations.
+
+The run leaves out the two 20 ms rate tests named in
+``dv/tests/coverage_skip.list``, ``flare_200k`` and ``pileup_132k``. Each takes
+over 20 minutes in the coverage build, and their short versions in the CI list
+(``flare_200k_short``, ``pileup_132k_short``) run the same traffic. Both still
+run in ``make test``.
+
+Exclusions. Code between a ``verilator coverage_off`` and ``coverage_on``
+pragma leaves no point, and so does the rest of a block after
+``coverage_block_off``. The comment line directly above the pragma gives the
+reason, and the report lists every span with it. A span without a reason, or a
+pragma without its partner, fails the run. These are the spans today:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Reason given above the span
+   * - ``hdq_ctrl_config.sv``
+     - only the word index parameters call this function, so it never runs
+       in simulation
+   * - ``hdq_ctrl_config.sv``
+     - only the MASK parameters of the channel words call this function
+   * - ``hdq_ctrl_config.sv``
+     - every caller passes one of the five channel word indices
+   * - ``hdq_ctrl_config.sv``
+     - coverage counts a declaration among the assertions as a block of its
+       own, which is never entered
+   * - ``hdq_frame_align.sv``
+     - the four lock states fill the 2-bit code, so no value reaches the arm
+   * - ``hdq_pkg.sv``
+     - only SECDED_POSITIONS calls this function
+
+Functional coverage. The same run counts every cover property of ``rtl/`` and
+``dv/tb/`` and every covergroup bin. Each must be reached by some test. A
+point that the tests cannot reach is named in
+``dv/tests/coverage_unreached.list`` with its reason (a cover property by its
+label, a bin as ``covergroup.coverpoint.bin``). The run fails on any other
+point left at zero, on a listed point that was reached after all, on a listed
+name that matches no point and on a hit illegal bin.
+
+Verilator 5.052 writes each covergroup bin into the coverage data under its
+name, and merging adds the counts, so bins and cover properties are counted
+the same way. It ignores ``ignore_bins`` and ``illegal_bins`` of a cross
+(``binsof`` is not supported) and returns 0 from ``get_coverage()``. We
+therefore remove an impossible combination in a coverpoint of the combined
+fields, where both simulators honour ``ignore_bins``, and only use the bins of
+the data. The simulator compiles and samples the same covergroups.
+
+The last ``make coverage`` ran the 76 tests of its list (75 passed, and
+``cfd_subsample`` seed 4 failed only its known timing target, after a complete
+simulation). It came before ``flags_each_class`` was added and before the
+forced apply was respecified as a take at the sample before it, so that
+revision has not had a coverage run yet.
+
+.. list-table:: Last coverage run
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Lines of ``rtl/``
+     - 99.9 % (2,949 of 2,953)
+   * - Branches of ``rtl/``
+     - 99.8 % (973 of 975)
+   * - Cover properties and bins reached
+     - 185 of 188 (50 cover properties, 138 bins)
+
+The three bins left were the crosses of SATURATED with PILED_UP, with FORCED
+and with the low gain kept. ``flags_each_class`` was written for them. Run
+alone in the coverage build of the same revision and merged with the 76 runs,
+it reaches all three, which gives 188 of 188 with the line and branch figures
+unchanged.
 
 Cover points
 ~~~~~~~~~~~~
 
-Verilator gives covergroups no usable figure, so we write each cover point as
-a check at the end of the run that fails the test when the point was not
-reached. The rest are still planned.
+Each cover point below is counted in one of three ways: by a unit test's own
+check, which fails the test when the point was not reached, by a cover
+property, or by a covergroup bin. Cover properties and bins are counted over
+the merged run by ``make coverage``.
 
-.. list-table::
+The covergroups of ``dv/tb/hdq_tb_cover.sv`` sample only the ports of
+``hdq_top``. They decode the stream packets and APB accesses as the
+specification lays them out.
+
+.. list-table:: Port covergroups
+   :header-rows: 1
+   :widths: 18 24 58
+
+   * - Covergroup
+     - Sampled at
+     - Bins
+   * - ``cg_event``
+     - the last word of each event packet
+     - channel 0 to 15, each class, fraction 0 to 15 and NO_CFD, each flag
+       clear and set, unpaired, high gain kept and low gain kept, and the
+       crosses of class with PILED_UP, VETO, NO_CFD, FORCED and the pairing
+       outcome, of the pairing outcome with VETO and of FORCED with NO_CFD.
+       A NO_CFD event with a fraction other than 0 and GAIN_LOW without
+       PAIRED are ignored, because the packet rules exclude them.
+   * - ``cg_stream_stall``
+     - each cycle with TVALID high and TREADY low
+     - first, middle and last word of each packet type stalled (an event
+       packet has no middle word, and a carry packet only its first)
+   * - ``cg_time_packet``
+     - the last word of each other packet
+     - carry, PPS, UTC and engineering packets, a wrap carry and a LOAD
+       carry
+   * - ``cg_apb``
+     - each completed access
+     - reads, counter reads, reads of write-only registers, full and partial
+       writes, writes of range-checked registers and of PAIR, commands with
+       and without TIME_SET, a W1C write, and each PSLVERR case: unaligned
+       read and write, unmapped read and write, a write to a read-only
+       register or a counter, a value out of range, a PAIR conflict and a
+       TIME_SET while running
+   * - ``cg_irq_source``
+     - each read of IRQ_STATUS
+     - each of the nine bits read as set
+   * - ``cg_irq_pin``
+     - each cycle out of reset
+     - ``irq`` rising and falling
+
+.. list-table:: Cover points by unit
    :header-rows: 1
    :widths: 14 56 30
 
@@ -799,9 +930,11 @@ reached. The rest are still planned.
        phases, test-pattern mismatches counted
      - ``unit_lane_in`` (directed)
    * - baseline
-     - each ``B`` from 3 to 6, a restart straddling a block, a slew-limited
-       step, a refill after reacquisition
-     - drawn by ``unit_baseline``, not yet checked as reached
+     - a window filled with each ``B`` from 3 to 6, a restart while a block
+       is open, a slew-limited step, a window refilled after a
+       reacquisition
+     - ``unit_baseline`` (counted in a bound checker, which fails the test
+       on a point not reached)
    * - shaper
      - every rise from 1 to 128 with at least 40 settled samples, ``l`` and
        ``k + l`` delays from 1 to 24, flat tops 0 and 128, restart pulses 0
@@ -811,15 +944,38 @@ reached. The rest are still planned.
    * - shaper
      - each tap served from the assembly flops and from the window, a
        restart with and ahead of its sample, settled output
-     - SVA cover properties in ``hdq_shaper`` and ``hdq_shaper_delay``
+     - cover properties in ``hdq_shaper`` and ``hdq_shaper_delay``
    * - trigger, pulse
      - each class, PILED_UP, forced close, opens that are not events,
        hold-off samples, reacquisition, applies at idle, restarts, forced
        applies, clamped energies
      - ``unit_trigger`` ``check.py``
+   * - trigger, pulse
+     - FORCED by a close at MAX_DURATION (ULTRAWIDE and SATURATED) and by a
+       forced apply (each class), PILED_UP by a crossing before the open and
+       after it
+     - cover properties in ``dv/tb/hdq_tb_cover_pulse.sv`` and
+       ``dv/tb/hdq_tb_cover_trigger.sv``
+   * - cfd
+     - each no-crossing case (too small to arm, crossing after ``o + W``,
+       saturated crossing, restart after arming, an early forced report) and
+       an early report with its crossing
+     - cover properties in ``dv/tb/hdq_tb_cover_cfd.sv``, ``cg_event``
+       fractions
+   * - pairing
+     - high and low gain first with each gain kept, the second report
+       absorbed and kept, ties with each gain kept, a forced second report,
+       a reset before the second report (the lost partner), a match at the
+       window edge and a miss past it, an early report unmatched, an
+       absorbed report of each class
+     - cover properties in ``dv/tb/hdq_tb_cover_pair.sv``
    * - pairveto
      - vetoed and clean events, discards, windows 0 and 1,023
      - ``unit_pairveto``
+   * - pairveto
+     - a CPD open before the open and during the countdown, a discarded
+       paired report, a discard of each class
+     - cover properties in ``dv/tb/hdq_tb_cover_veto.sv``
    * - timebase
      - PPS at each phase, wrap and PPS in one period, TIME_SET, FIFO full
      - ``unit_timebase`` (directed)
@@ -831,6 +987,11 @@ reached. The rest are still planned.
      - random drops, a raised reserve honoured, flush with a packet on the
        stream, budget settings, priority packets
      - ``unit_sched`` (counts checked)
+   * - admission
+     - admitted into the reserve and into the share, a random drop, drops
+       with the buffer full, the share full, in a flush and in the rebuild,
+       a drop of each class
+     - cover properties in ``dv/tb/hdq_tb_cover_admit.sv``
    * - rates
      - merged ticks, ticks while streaming, latched reads, reads of other
        channels, saturating error count, stalls, reset, grant in a tick cycle
@@ -840,10 +1001,11 @@ reached. The rest are still planned.
        TIME_SET), applies at idle, forced apply, restart and none, second
        COMMIT while pending, COMMIT_DONE, first-cycle access, reset in
        mid-traffic, interrupt rise and clear, partial strobes
-     - ``unit_ctrl`` (checked)
+     - ``unit_ctrl`` (checked), ``cg_apb`` and the interrupt covergroups at
+       the top
    * - top
-     - each test above reaching its own case
-     - the test's own checks
+     - each test above reaching its own case, and the port covergroups
+     - the test's own checks, ``make coverage``
 
 Results
 -------
