@@ -423,6 +423,26 @@ stream bit for bit and checks the test's targets.
      - ENG_PERIOD 2, 1, 3 and 1 ms by COMMIT under traffic
      - request times, no merge, snapshot counters against the model
      - engineering period
+   * - ``pattern_error_count``
+     - test-pattern mode on lane 2 over a counting ramp with planted steps,
+       then over a flat code for 20,000 samples, switched off and on again
+     - PATTERN_ERRORS of each lane, saturation at 65,535 and hold with the
+       mode off, clear when switched on, PATTERN_ERROR interrupt with its
+       mask and W1C clear
+     - lane test pattern
+   * - ``inverted_trimmed_inputs``
+     - INVERT and TRIM at both ends of their ranges on eight channels, in
+       both trigger modes, three pulses a channel on a pedestal of 15,000
+     - three NORMAL events a channel, stream against the model
+     - input polarity and trim
+   * - ``budget_burst_cap``
+     - LINK_BUDGET 450 and BUDGET_BURST 16, then 2 with SHARE 1 and RAMP 1
+       under a stalled sink, then LINK_BUDGET 90 with the burst lowered to 1
+       while an engineering packet is sent
+     - no stretch of the stream carries more event words than the burst
+       plus the credits earned, every credit used while words wait, random
+       drops seen in LOST, the engineering packet sent in 189 cycles
+     - word budget and burst cap
    * - ``ecc_errors_under_traffic``
      - bits flipped in the RAM models' storage under traffic with a random
        sink: single errors in a data and a free-list word, then in both words
