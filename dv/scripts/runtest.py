@@ -224,6 +224,9 @@ class Test:
             replace = {(ROOT / "rtl" / "hdq.f").resolve(): models + [str(self.options.netlist)]}
         try:
             write_file_list(self.files, files, replace)
+            if self.options.netlist:
+                # The testbench leaves out what reaches into the RTL hierarchy
+                files.write_text("+define+HDQ_GATE_LEVEL\n" + files.read_text())
         except (OSError, ValueError) as error:
             return ("build", "sim", str(error))
         if self.options.sim == "verilator":

@@ -48,12 +48,18 @@ function automatic logic [127:0] flip_pattern(input int bits);
   return (bits == 1) ? 128'h8 : 128'h3;
 endfunction
 
+// A gate netlist keeps none of the RTL hierarchy that the upsets reach into, so a
+// gate-level run of an upset test stops here rather than pass without its upsets.
 function automatic void ram_flip(input int ram, input int unsigned addr, input int bits);
+`ifdef HDQ_GATE_LEVEL
+  $fatal(1, "RAM upsets need the RTL hierarchy, which a gate netlist does not have");
+`else
   case (ram)
     RamData: u_dut.u_evbuf.u_data_ram.mem[addr] ^= flip_pattern(bits);
     RamLink: u_dut.u_evbuf.u_link_ram.mem[addr] ^= flip_pattern(bits);
     default: u_dut.u_evbuf.u_free_ram.mem[addr] ^= flip_pattern(bits);
   endcase
+`endif
 endfunction
 
 function automatic void log_stream_state(input longint unsigned edge_index);
@@ -100,12 +106,14 @@ function automatic void consumed(input int ram, input int unsigned addr);
 endfunction
 
 always @(negedge clk) begin
+`ifndef HDQ_GATE_LEVEL
   ram_port(RamData, u_dut.u_evbuf.u_data_ram.ce, u_dut.u_evbuf.u_data_ram.we,
            int'(u_dut.u_evbuf.u_data_ram.addr));
   ram_port(RamLink, u_dut.u_evbuf.u_link_ram.ce, u_dut.u_evbuf.u_link_ram.we,
            int'(u_dut.u_evbuf.u_link_ram.addr));
   ram_port(RamFree, u_dut.u_evbuf.u_free_ram.ce, u_dut.u_evbuf.u_free_ram.we,
            int'(u_dut.u_evbuf.u_free_ram.addr));
+`endif
   // a second look at the stream, which the model compares with the first
   if (stream_check_edge != 0 && cycle == stream_check_edge) begin
     log_stream_state(cycle);
@@ -169,6 +177,9 @@ string upset_names[7] = '{
 // Flip one bit of one copy, half a cycle before an edge, as an upset of its flop.
 task automatic flip_config_copy(input int word, input int copy, input int bit_index);
   @(negedge clk);
+`ifdef HDQ_GATE_LEVEL
+  $fatal(1, "configuration upsets need the RTL hierarchy, which a gate netlist does not have");
+`else
   case (word)
     UpsetShadowDeadtime:
     u_dut.u_ctrl.u_config.g_shadow_global[0].u_word.copies[copy][bit_index] ^= 1'b1;
@@ -184,6 +195,7 @@ task automatic flip_config_copy(input int word, input int copy, input int bit_in
     u_dut.u_ctrl.u_config.g_active_channel[9].u_word.copies[copy][bit_index] ^= 1'b1;
     default: u_dut.u_ctrl.u_config.u_active_system.copies[copy][bit_index] ^= 1'b1;
   endcase
+`endif
   $fdisplay(inputs_log, "%0d UPSET %0d %0d %0d", cycle, word, copy, bit_index);
   note($sformatf("upset of copy %0d bit %0d of the %s word", copy, bit_index, upset_names[word]));
 endtask
