@@ -83,6 +83,9 @@ PNR_CONFIG ?= $(CURDIR)/syn/config.mk
 PNR_NETLIST = $(BUILD)/synth/$(TOP).v
 PNR_LOGS = $(BUILD)/pnr/logs/asap7/$(TOP)/base
 PNR_RESULTS = $(BUILD)/pnr/results/asap7/$(TOP)/base
+PNR_REPORTS = $(BUILD)/pnr/reports/asap7/$(TOP)/base
+# Every corner of the layout settings must meet setup and hold
+PNR_CORNERS := $(shell sed -n 's/^export CORNERS *= *//p' $(PNR_CONFIG))
 
 include tools/tools.mk
 
@@ -169,7 +172,8 @@ pnr:
 	@echo "layout of $(TOP), log in $(BUILD)/pnr/flow.log"
 	@$(PNR_RUN) DESIGN_NAME=$(TOP) finish > $(BUILD)/pnr/flow.log 2>&1 || { tail -n 40 $(BUILD)/pnr/flow.log; exit 1; }
 	@failed=0; \
-	$(PYTHON) syn/pnr_check.py --logs $(PNR_LOGS) --results $(PNR_RESULTS) || failed=1; \
+	$(PYTHON) syn/pnr_check.py --logs $(PNR_LOGS) --results $(PNR_RESULTS) --reports $(PNR_REPORTS) \
+	  --corners $(PNR_CORNERS) || failed=1; \
 	$(EQ_RUN) --top $(TOP) --list $(SYN_LIST) --netlist $(PNR_RESULTS)/6_final.v --stages $(BUILD)/synth/stages \
 	  --out $(BUILD)/pnr/equivalence --libs "$(SLOW_LIBS) $(MACRO_LIBS)" --params "$(PARAMS)" || failed=1; \
 	exit $$failed

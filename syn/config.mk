@@ -38,3 +38,6 @@ export MACRO_PLACE_HALO ?= 2 2
 # Reset recovery is timed from placement on, once the reset tree is buffered
 export PRE_FLOORPLAN_TCL = $(abspath $(SYN_DIR)floorplan_pre.tcl)
 export POST_FLOORPLAN_TCL = $(abspath $(SYN_DIR)floorplan_post.tcl)
+
+# Worst slack of each corner for the sign-off check
+export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)corner_slack.tcl)

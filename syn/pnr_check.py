@@ -49,10 +49,45 @@ def unrouted_nets(def_path):
     return unrouted
 
 
+CORNER_LINE = re.compile(r"corner (\S+) (max|min)$")
+GROUP_LINE = re.compile(r"(\S+)\s+(-?\d+(?:\.\d+)?)$")
+
+
+def corner_slacks(report_path, corners):
+    """Worst slack by (corner, delay) from the slack tables of corner_slack.tcl."""
+    if not report_path.is_file():
+        raise FileNotFoundError(f"{report_path} not found")
+    slacks = {}
+    key = None
+    for number, line in enumerate(report_path.read_text().splitlines(), start=1):
+        stripped = line.strip()
+        if not stripped or set(stripped) == {"-"} or stripped.split() == ["Group", "Slack"]:
+            continue
+        corner = CORNER_LINE.match(stripped)
+        group = GROUP_LINE.match(stripped)
+        if corner:
+            key = (corner.group(1), corner.group(2))
+            if key in slacks:
+                raise ValueError(f"{report_path}:{number}: {stripped} given twice")
+            slacks[key] = None
+        elif group and key is not None:
+            value = float(group.group(2))
+            slacks[key] = value if slacks[key] is None else min(slacks[key], value)
+        else:
+            raise ValueError(f"{report_path}:{number}: unparsed line: {stripped}")
+    for corner in corners:
+        for delay in ("max", "min"):
+            if slacks.get((corner, delay)) is None:
+                raise ValueError(f"{report_path}: no {delay} slack for corner {corner}")
+    return slacks
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--logs", type=pathlib.Path, required=True, help="the flow's LOG_DIR")
     parser.add_argument("--results", type=pathlib.Path, required=True, help="the flow's RESULTS_DIR")
+    parser.add_argument("--reports", type=pathlib.Path, required=True, help="the flow's REPORTS_DIR")
+    parser.add_argument("--corners", nargs="+", required=True, help="corners that must be timed")
     options = parser.parse_args()
 
     failures = []
@@ -67,6 +102,10 @@ def main():
             ("worst setup slack (ps)", metric(final, "finish__timing__setup__ws"), ">= 0"),
             ("worst hold slack (ps)", metric(final, "finish__timing__hold__ws"), ">= 0"),
         ]
+        slacks = corner_slacks(options.reports / "6_corner_slack.rpt", options.corners)
+        for corner in options.corners:
+            checks.append((f"setup slack {corner} (ps)", slacks[(corner, "max")], ">= 0"))
+            checks.append((f"hold slack {corner} (ps)", slacks[(corner, "min")], ">= 0"))
         unrouted = unrouted_nets(options.results / "6_final.def")
     except (OSError, KeyError, ValueError) as error:
         print(f"FAIL layout checks: {error}")
@@ -81,7 +120,6 @@ def main():
     if unrouted:
         print("  " + " ".join(unrouted[:20]))
         failures.append("unrouted nets")
-    # Slacks are the worst over the corners that the flow times (CORNERS)
     return 1 if failures else 0
 
 
