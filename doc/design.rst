@@ -1041,3 +1041,43 @@ A lock or relock restarts the lane's four channels (``hdq_top`` pulses
 front-end field, and a forced apply. A forced close after ``MAX_DURATION``
 makes the baseline reacquire without a shaper restart.
 
+
+Synthesis and layout
+--------------------
+
+The block is synthesized whole at the slow corner of the ASAP7 RVT cells, then
+placed and routed from that netlist by OpenROAD-flow-scripts with the settings
+in ``syn/config.mk``. The layout is timed at the slow (WC) and fast (BC)
+corners, with the constraints of ``syn/constraints.sdc`` in both.
+
+The die is 374 um square with a 2 um core margin. The twelve macros of the
+table above (about 33,000 um2) are placed by the macro placer with a 2 um
+halo, and the standard cells (about 67,000 um2 after repair) fill the rest of
+the core to some 73 % counting the macros. The placer raises its target
+density above the 0.60 of the settings on its own when the cells need it.
+
+The constraints have one clock of 2,222 ps, and every synchronous port has a
+minimum and a maximum delay, taken from the port timing table of the
+specification. There are two exceptions:
+
+* ``rst_n`` and ``pps_async`` are false paths from their ports, because each
+  enters through a synchronizer. The synchronized reset is timed to the
+  registers it clears.
+* Until placement, the recovery and removal checks are left out
+  (``syn/floorplan_pre.tcl``), because the reset tree is then a single
+  unbuffered net that floorplan repair cannot judge. ``syn/floorplan_post.tcl``
+  takes the exception back, so recovery and removal are timed from placement
+  to sign-off.
+
+At the fast corner the ADC, APB and ``tready`` inputs, with their 100 ps
+minimum delay, arrive before the clock tree's insertion delay at their first
+registers. The repairs after clock tree synthesis and after global routing
+pad these paths with hold buffers (about 1,900 and 2,400), which is expected.
+
+The layout passes when ``syn/pnr_check.py`` finds no global or detailed route
+error, no DRC violation left by the router, every net of two or more pins
+routed in the final DEF, and no negative setup or hold slack at either corner.
+The slacks come from one slack table per corner and check, which
+``syn/corner_slack.tcl`` writes on the extracted parasitics after the final
+report. A missing report, metric or corner, or a line the check cannot read,
+fails it. The routed netlist is then proved equal to the RTL.

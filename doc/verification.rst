@@ -180,6 +180,15 @@ inputs, the packets and the group reads. After the simulation
 ``dv/model/check.py`` runs the reference model on those logs, compares the
 stream bit for bit and checks the test's targets.
 
+A gate-level run (``make test GATE=1``) puts the synthesized netlist, with the
+cell models and the macro models of ``dv/gate``, in place of the RTL and
+starts it from unknown values. ``dv/gate/hdq_gate_known.sv`` is bound into it
+and fails the run if ``tvalid``, ``tlast``, ``pready``, ``pslverr`` or ``irq``
+is unknown on any edge after reset is released. The two upset tests
+(``ecc_errors_under_traffic`` and ``config_upset_under_traffic``) flip bits
+inside the RTL hierarchy, which the netlist does not keep, so they stop with
+an error at gate level.
+
 .. list-table:: Top-level tests
    :header-rows: 1
    :widths: 22 34 26 18
@@ -841,4 +850,6 @@ Results
 -------
 
 The measured figures are in the README, produced by ``make test``,
-``make coverage``, ``make formal``, ``make mutants`` and ``make synth``.
+``make coverage``, ``make formal``, ``make mutants``, ``make synth``,
+``make pnr`` and the gate-level run of one top-level test
+(``make test GATE=1``).
