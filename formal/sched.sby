@@ -1,5 +1,7 @@
-# Scheduler poll: a channel that keeps a resident event is granted within CHANNELS grants.
-# Unbounded proofs by induction at 4 and 8 channels, and a cover of the longest wait.
+# Round-robin poll: a channel that keeps requesting is granted before CHANNELS grants go to
+# others, and each pick is the first requesting channel after the last one served.
+# prove4, prove8: every assertion of hdq_sched_poll by k-induction at depth 12, unbounded.
+# cover4: every channel reaches the longest wait, CHANNELS - 1 other grants, then its own.
 [tasks]
 prove4
 prove8
@@ -15,10 +17,11 @@ depth 12
 smtbmc yices
 
 [script]
-prove4: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=4 hdq_sched_poll.sv --top hdq_sched_poll
-prove8: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=8 hdq_sched_poll.sv --top hdq_sched_poll
-cover4: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=4 hdq_sched_poll.sv --top hdq_sched_poll
-prep -top hdq_sched_poll
+prove4: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=4 hdq_sched_poll.sv hdq_sched_formal.sv --top hdq_sched_formal
+prove8: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=8 hdq_sched_poll.sv hdq_sched_formal.sv --top hdq_sched_formal
+cover4: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=4 hdq_sched_poll.sv hdq_sched_formal.sv --top hdq_sched_formal
+prep -top hdq_sched_formal
 
 [files]
 ../rtl/hdq_sched_poll.sv
+hdq_sched_formal.sv

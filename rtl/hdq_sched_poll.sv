@@ -73,56 +73,55 @@ module hdq_sched_poll #(
     end
   end
 
-`ifdef FORMAL
-  // Service bound: while a watched channel keeps requesting, fewer than CHANNELS grants go
-  // to others before it is served. The distance term makes the bound inductive.
-  logic [ChannelWidth-1:0] watched;
-  logic [ChannelWidth:0] passed_over;
-  logic [ChannelWidth:0] distance;
+  // Round-robin order: how many channels lie after the last one served before each channel
+  function automatic int unsigned offset(input int unsigned channel,
+                                         input logic [ChannelWidth-1:0] last);
+    return channel > 32'(last) ? channel - 32'(last) - 1 : channel + CHANNELS - 32'(last) - 1;
+  endfunction
 
-  logic started;
+  logic [31:0] pick_offset;
 
-  // The watched channel is an arbitrary constant: a flop with a free initial value
-  initial started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-  always_ff @(posedge clk) watched <= watched;
-  always_comb begin
-    if (!started) begin
-      assume (!rst_n);
-    end
-  end
+  assign pick_offset = offset(32'(pick), last_served);
 
-  assign distance = (ChannelWidth + 1)'(ChannelWidth'(watched - last_served - ChannelWidth'(1)));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      passed_over <= '0;
-    end else if (!current[watched] || (grant && pick_valid && pick == watched)) begin
-      passed_over <= '0;
-    end else if (grant && pick_valid) begin
-      passed_over <= passed_over + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      f_bound : assert property (32'(passed_over) < CHANNELS);
-      f_distance : assert property (32'(passed_over) + 32'(distance) < CHANNELS);
-      f_pick : assert property (!pick_valid || current[pick]);
-      f_registered :
-      assert property (pick_valid == (current != '0) && pick == choose(current, last_served));
-      c_longest_wait :
-      cover property (32'(passed_over) == CHANNELS - 1 && grant && pick == watched);
-    end
-  end
-`else
   a_pick_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> current[pick])
+  assert property (@(posedge clk) disable iff (!rst_n) !pick_valid || current[pick])
   else $error("hdq_sched_poll: picked a channel without a request");
-  a_pick_round_robin :
-  assert property (@(posedge clk) disable iff (!rst_n) pick == choose(current, last_served))
-  else $error("hdq_sched_poll: pick %0d is not the next after %0d", pick, last_served);
-`endif
+  a_pick_any :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid == (current != '0))
+  else $error("hdq_sched_poll: pick valid differs from any request");
+
+  // Service bound per channel: while a channel keeps requesting, fewer than CHANNELS grants
+  // go to others before it is served. The distance check makes the bound inductive.
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_service
+    logic [ChannelWidth:0] passed_over;
+    logic [          31:0] distance;
+
+    assign distance = offset(channel, last_served);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed_over <= '0;
+      end else if (!current[channel] || (grant && pick_valid && 32'(pick) == channel)) begin
+        passed_over <= '0;
+      end else if (grant && pick_valid) begin
+        passed_over <= passed_over + 1'b1;
+      end
+    end
+
+    a_pick_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(pick_valid && current[channel] && distance < pick_offset))
+    else $error("hdq_sched_poll: pick passes over requesting channel %0d", channel);
+    a_service_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(passed_over) < CHANNELS)
+    else $error("hdq_sched_poll: channel %0d passed over %0d times", channel, CHANNELS);
+    a_service_distance :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(passed_over) + distance < CHANNELS)
+    else
+      $error(
+          "hdq_sched_poll: channel %0d passed over more often than its distance allows", channel
+      );
+  end
 `endif
   `undef HDQ_POLL_CHECKS
 

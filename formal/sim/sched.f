@@ -1,0 +1,3 @@
+rtl/hdq_sched_poll.sv
+formal/hdq_sched_formal.sv
+formal/sim/hdq_sched_formal_tb.sv
