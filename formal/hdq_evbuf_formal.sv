@@ -1,5 +1,16 @@
 // Proof harness of the event buffer: every channel enqueues numbered events and must get
 // them back once each, in order, from its own list
+
+// The proofs check each invariant on the state of the same cycle, so that one step of
+// induction is enough. Simulation runs them as concurrent assertions.
+`ifdef FORMAL
+`define HDQ_INVARIANT(name, expression) \
+  always_comb if (rst_n) name : assert (expression);
+`else
+`define HDQ_INVARIANT(name, expression) \
+  name : assert property (@(posedge clk) disable iff (!rst_n) expression);
+`endif
+
 module hdq_evbuf_formal
   import hdq_pkg::*;
 #(
@@ -18,8 +29,10 @@ module hdq_evbuf_formal
   localparam int unsigned AddrWidth = $clog2(ENTRIES);
   localparam int unsigned CountWidth = AddrWidth + 1;
   localparam int unsigned ChannelWidth = $clog2(CHANNELS);
-  localparam int unsigned SeqWidth = 8;
-  localparam int unsigned TagWidth = CHANNEL_WIDTH + SeqWidth;
+  // Sequence numbers wrap only past the most events a channel can have outstanding (a full
+  // buffer and two reads), and narrow tags keep the proof small
+  localparam int unsigned SeqWidth = $clog2(ENTRIES + 3);
+  localparam int unsigned TagWidth = ChannelWidth + SeqWidth;
   localparam int unsigned DataCodeWidth = TagWidth + $clog2(TagWidth + $clog2(TagWidth) + 2) + 1;
   localparam int unsigned AddrCodeWidth = AddrWidth + $clog2(AddrWidth + $clog2(AddrWidth) + 2) + 1;
 
@@ -32,10 +45,10 @@ module hdq_evbuf_formal
   typedef logic [AddrCodeWidth-1:0] addr_code_t;
   typedef logic [DataCodeWidth-1:0] data_code_t;
 
-  // Narrow events keep the proof small: the channel and a sequence number
+  // Events are the channel and a sequence number
   typedef struct packed {
-    logic [CHANNEL_WIDTH-1:0] channel;
-    logic [SeqWidth-1:0]      seq;
+    logic [ChannelWidth-1:0] channel;
+    logic [SeqWidth-1:0]     seq;
   } tag_t;
 
   typedef struct packed {
@@ -94,7 +107,7 @@ module hdq_evbuf_formal
     enq_req = '0;
     enq_req.valid = enq_valid;
     enq_req.channel = enq_channel;
-    enq_req.event_data.channel = enq_channel;
+    enq_req.event_data.channel = ChannelWidth'(enq_channel);
     enq_req.event_data.seq = seq_in[ChannelWidth'(enq_channel)];
     deq_req = '0;
     deq_req.valid = deq_valid;
@@ -249,7 +262,7 @@ module hdq_evbuf_formal
     hdq_secded_enc #(
         .DATA_WIDTH(TagWidth)
     ) u_data_code (
-        .data({CHANNEL_WIDTH'(channel), data_word[address][SeqWidth-1:0]}),
+        .data({channel, data_word[address][SeqWidth-1:0]}),
         .code(data_code)
     );
 
@@ -399,7 +412,7 @@ module hdq_evbuf_formal
   hdq_secded_enc #(
       .DATA_WIDTH(TagWidth)
   ) u_read_data_code (
-      .data({CHANNEL_WIDTH'(read_channel), seq_out[read_channel]}),
+      .data({read_channel, seq_out[read_channel]}),
       .code(read_data_code)
   );
 
@@ -426,86 +439,61 @@ module hdq_evbuf_formal
     end
   end
 
-  a_no_errors :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !list_reset && single_errors == '0 && !double_error);
-  a_one_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) !(enq_ready && deq_ready));
-  a_rsp_clean :
-  assert property (@(posedge clk) disable iff (!rst_n) !deq_rsp.valid || !deq_rsp.uncorrectable);
-  a_rsp_channel :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !deq_rsp.valid || deq_rsp.event_data.channel == deq_rsp.channel);
-  a_rsp_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !deq_rsp.valid || deq_rsp.event_data.seq == seq_out[ChannelWidth'(deq_rsp.channel)]);
-  a_total :
-  assert property (@(posedge clk) disable iff (!rst_n) !ready || total == ENTRIES);
+  `HDQ_INVARIANT(a_no_errors, !list_reset && single_errors == '0 && !double_error)
+  `HDQ_INVARIANT(a_one_slot, !(enq_ready && deq_ready))
+  `HDQ_INVARIANT(a_rsp_clean, !deq_rsp.valid || !deq_rsp.uncorrectable)
+  `HDQ_INVARIANT(a_rsp_channel,
+                 !deq_rsp.valid || deq_rsp.event_data.channel == ChannelWidth'(deq_rsp.channel))
+  `HDQ_INVARIANT(
+      a_rsp_order,
+      !deq_rsp.valid || deq_rsp.event_data.seq == seq_out[ChannelWidth'(deq_rsp.channel)])
+  `HDQ_INVARIANT(a_total, !ready || total == ENTRIES)
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel_check
-    a_outstanding :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        32'(list_count[channel]) + 32'(in_flight[channel]) ==
-        32'(SeqWidth'(seq_in[channel] - seq_out[channel])));
-    a_head :
-    assert property (@(posedge clk) disable iff (!rst_n) head_ok[channel]);
-    a_tail :
-    assert property (@(posedge clk) disable iff (!rst_n) tail_ok[channel]);
-    a_in_flight :
-    assert property (@(posedge clk) disable iff (!rst_n) flight_ok[channel]);
-    a_list_owned :
-    assert property (@(posedge clk) disable iff (!rst_n) owned_ok[channel]);
+    `HDQ_INVARIANT(a_outstanding,
+                   32'(list_count[channel]) + 32'(in_flight[channel]) ==
+        32'(SeqWidth'(seq_in[channel] - seq_out[channel])))
+    `HDQ_INVARIANT(a_head, head_ok[channel])
+    `HDQ_INVARIANT(a_tail, tail_ok[channel])
+    `HDQ_INVARIANT(a_in_flight, flight_ok[channel])
+    `HDQ_INVARIANT(a_list_owned, owned_ok[channel])
   end
 
   // Frame phase and rebuild
-  a_pending_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !prefetch_pending || (odd_cycle && !next_valid && !rebuilding));
-  a_read_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) !read_valid || (!odd_cycle && !rebuilding));
-  a_rsp_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !deq_rsp.valid || (odd_cycle && !rebuilding && 32'(deq_rsp.channel) < CHANNELS));
-  a_rebuild_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !rebuilding || (!model_valid && list_count == '0 && free_stored == '0 &&
-      read_ptr == '0 && write_ptr == '0 && !next_valid));
-  a_model_running :
-  assert property (@(posedge clk) disable iff (!rst_n) rebuilding || model_valid);
+  logic rebuild_ok;
+
+  assign rebuild_ok = !rebuilding || (!model_valid && list_count == '0 && free_stored == '0 &&
+      read_ptr == '0 && write_ptr == '0 && !next_valid);
+
+  `HDQ_INVARIANT(a_pending_phase, !prefetch_pending || (odd_cycle && !next_valid && !rebuilding))
+  `HDQ_INVARIANT(a_read_phase, !read_valid || (!odd_cycle && !rebuilding))
+  `HDQ_INVARIANT(a_rsp_phase,
+                 !deq_rsp.valid || (odd_cycle && !rebuilding && 32'(deq_rsp.channel) < CHANNELS))
+  `HDQ_INVARIANT(a_rebuild_empty, rebuild_ok)
+  `HDQ_INVARIANT(a_model_running, rebuilding || model_valid)
+  `HDQ_INVARIANT(a_model_counts, rebuilding || u_dut.counts_match)
 
   // Free FIFO
-  a_free_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_ptr == read_ptr + addr_t'(free_stored) && 32'(free_stored) <= ENTRIES);
-  a_free_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rebuilding || 32'(free_owned) == 32'(free_stored) + 32'(prefetch_pending));
-  a_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_ok);
-  a_read_stage :
-  assert property (@(posedge clk) disable iff (!rst_n) read_ok);
+  `HDQ_INVARIANT(a_free_pointers,
+                 write_ptr == read_ptr + addr_t'(free_stored) && 32'(free_stored) <= ENTRIES)
+  `HDQ_INVARIANT(a_free_owned,
+                 rebuilding || 32'(free_owned) == 32'(free_stored) + 32'(prefetch_pending))
+  `HDQ_INVARIANT(a_pending, pending_ok)
+  `HDQ_INVARIANT(a_read_stage, read_ok)
 
   for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_slot_check
-    a_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_ok[slot]);
-    a_slot_unique :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_unique[slot]);
-    a_rebuilt :
-    assert property (@(posedge clk) disable iff (!rst_n) rebuilt_ok[slot]);
+    `HDQ_INVARIANT(a_slot, slot_ok[slot])
+    `HDQ_INVARIANT(a_slot_unique, slot_unique[slot])
+    `HDQ_INVARIANT(a_rebuilt, rebuilt_ok[slot])
   end
 
   // Entries
   for (genvar address = 0; address < ENTRIES; address++) begin : g_entry_check
-    a_kind :
-    assert property (@(posedge clk) disable iff (!rst_n) rebuilding || kind_ok[address]);
-    a_entry :
-    assert property (@(posedge clk) disable iff (!rst_n) rebuilding || entry_ok[address]);
-    a_link :
-    assert property (@(posedge clk) disable iff (!rst_n) rebuilding || link_ok[address]);
-    a_next :
-    assert property (@(posedge clk) disable iff (!rst_n) rebuilding || next_ok[address]);
-    a_seq_unique :
-    assert property (@(posedge clk) disable iff (!rst_n) rebuilding || seq_unique[address]);
+    `HDQ_INVARIANT(a_kind, rebuilding || kind_ok[address])
+    `HDQ_INVARIANT(a_entry, rebuilding || entry_ok[address])
+    `HDQ_INVARIANT(a_link, rebuilding || link_ok[address])
+    `HDQ_INVARIANT(a_next, rebuilding || next_ok[address])
+    `HDQ_INVARIANT(a_seq_unique, rebuilding || seq_unique[address])
   end
 
   // Reachability
@@ -518,3 +506,5 @@ module hdq_evbuf_formal
   cover property (@(posedge clk) disable iff (!rst_n) deq_rsp.valid && flushed);
 
 endmodule
+
+`undef HDQ_INVARIANT

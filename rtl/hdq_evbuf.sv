@@ -479,6 +479,12 @@ module hdq_evbuf
   a_deq_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) deq_fire |-> count[deq_channel] != '0)
   else $error("hdq_evbuf: dequeue of an empty list");
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(enq_fire && deq_fire))
+  else $error("hdq_evbuf: enqueue and dequeue in one cycle");
+  a_enq_prefetched :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_fire |-> next_valid)
+  else $error("hdq_evbuf: enqueue without a prefetched address");
   a_channel_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       (enq_req.valid |-> 32'(enq_req.channel) < CHANNELS) and
