@@ -22,13 +22,22 @@ def tasks_of(job):
 
 
 def settings(job, task):
-    """Mode and depth as the job states them for this task."""
+    """Mode and depth as the job states them for this task, None where it states none."""
     command = ["sby", "--dumpcfg", str(job)] + ([task] if task else [])
     config = subprocess.run(command, capture_output=True, text=True, check=False).stdout
     options = config.split("[options]", 1)[-1].split("[", 1)[0]
     mode = re.search(r"^\s*mode\s+(\S+)", options, re.MULTILINE)
     depth = re.search(r"^\s*depth\s+(\d+)", options, re.MULTILINE)
-    return (mode.group(1) if mode else "unknown mode"), (depth.group(1) if depth else "default")
+    return (mode.group(1) if mode else None), (depth.group(1) if depth else None)
+
+
+def properties(workdir):
+    """Assertions and cover statements in the task's model, None if it has no model."""
+    model = workdir / "model" / "design.il"
+    if not model.is_file():
+        return None
+    flavors = re.findall(r'^\s*parameter \\FLAVOR "(\w+)"', model.read_text(), re.MULTILINE)
+    return flavors.count("assert"), flavors.count("cover")
 
 
 def run(job, task, build, timeout):
@@ -47,17 +56,26 @@ def run(job, task, build, timeout):
             process.wait()
             returncode = None
     status_file = workdir / "status"
-    status = status_file.read_text().split()[0] if status_file.is_file() else "ERROR"
-    # Only a clean exit with a PASS status counts
+    words = status_file.read_text().split() if status_file.is_file() else []
+    status = words[0] if words else "ERROR"
+    counts = properties(workdir)
+    # Only a clean exit with a PASS status counts, on a task that states its mode and depth
+    # and whose model holds what that mode checks
     if returncode is None:
         status = "TIMEOUT"
     elif returncode != 0 and status == "PASS":
         status = "ERROR"
+    elif mode is None or depth is None or counts is None:
+        status = "ERROR"
+    elif counts[1 if mode == "cover" else 0] == 0:
+        status = "EMPTY"
     seconds = time.monotonic() - start
     log_name = build / f"{name}.log"
     if log_name.is_relative_to(ROOT):
         log_name = log_name.relative_to(ROOT)
-    return status, f"{status:7} {name:32} mode {mode}, depth {depth} ({seconds:.0f} s, {log_name})"
+    checked = f"{counts[0]} assertions, {counts[1]} covers" if counts else "no model"
+    return status, (f"{status:7} {name:32} mode {mode}, depth {depth}, {checked} "
+                    f"({seconds:.0f} s, {log_name})")
 
 
 def main():
@@ -66,13 +84,17 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--proofs", type=pathlib.Path, default=ROOT / "formal", help="folder of .sby files")
     parser.add_argument("--timeout", type=float, default=1800, help="wall-clock seconds a task")
+    parser.add_argument("names", nargs="*", help="jobs to run (file names without .sby), all if none")
     options = parser.parse_args()
     options.build = options.build.resolve()
     options.build.mkdir(parents=True, exist_ok=True)
 
     jobs = sorted(options.proofs.resolve().glob("*.sby"))
-    if not jobs:
-        print(f"no proofs in {options.proofs}")
+    missing = set(options.names) - {job.stem for job in jobs}
+    if options.names:
+        jobs = [job for job in jobs if job.stem in options.names]
+    if not jobs or missing:
+        print(f"no proofs in {options.proofs}" if not missing else f"no such proof: {' '.join(sorted(missing))}")
         print("0 passed, 1 failed")
         return 1
     work = []
