@@ -22,13 +22,20 @@ def tasks_of(job):
 
 
 def settings(job, task):
-    """Mode and depth as the job states them for this task, None where it states none."""
+    """Mode, depth and engine as the job states them for this task, None where it states none.
+    Property directed reachability has no depth."""
     command = ["sby", "--dumpcfg", str(job)] + ([task] if task else [])
     config = subprocess.run(command, capture_output=True, text=True, check=False).stdout
     options = config.split("[options]", 1)[-1].split("[", 1)[0]
+    engines = config.split("[engines]", 1)[-1].split("[", 1)[0].split()
     mode = re.search(r"^\s*mode\s+(\S+)", options, re.MULTILINE)
     depth = re.search(r"^\s*depth\s+(\d+)", options, re.MULTILINE)
-    return (mode.group(1) if mode else None), (depth.group(1) if depth else None)
+    engine = " ".join(engines) or None
+    if depth:
+        depth = depth.group(1)
+    elif engine and engine.startswith("abc pdr") and mode and mode.group(1) == "prove":
+        depth = "unbounded"
+    return (mode.group(1) if mode else None), depth, engine
 
 
 def properties(workdir):
@@ -43,7 +50,7 @@ def properties(workdir):
 def run(job, task, build, timeout):
     name = job.stem + (f"_{task}" if task else "")
     workdir = build / name
-    mode, depth = settings(job, task)
+    mode, depth, engine = settings(job, task)
     start = time.monotonic()
     command = ["sby", "-f", "-d", str(workdir), str(job)] + ([task] if task else [])
     with open(build / f"{name}.log", "w") as log:
@@ -74,7 +81,7 @@ def run(job, task, build, timeout):
     if log_name.is_relative_to(ROOT):
         log_name = log_name.relative_to(ROOT)
     checked = f"{counts[0]} assertions, {counts[1]} covers" if counts else "no model"
-    return status, (f"{status:7} {name:32} mode {mode}, depth {depth}, {checked} "
+    return status, (f"{status:7} {name:24} {mode} by {engine}, depth {depth}, {checked} "
                     f"({seconds:.0f} s, {log_name})")
 
 
@@ -83,7 +90,7 @@ def main():
     parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "formal")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--proofs", type=pathlib.Path, default=ROOT / "formal", help="folder of .sby files")
-    parser.add_argument("--timeout", type=float, default=1800, help="wall-clock seconds a task")
+    parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds a task")
     parser.add_argument("names", nargs="*", help="jobs to run (file names without .sby), all if none")
     options = parser.parse_args()
     options.build = options.build.resolve()
