@@ -603,112 +603,205 @@ These checks run on all packets and group reads of the top-level tests:
 Formal proofs
 -------------
 
-The proofs run in SymbiYosys on Yosys with ``read_slang``. The times are from
-one run of each task.
+The proofs run in SymbiYosys on Yosys with ``read_slang``, on small sizes of
+the units where simulation is weakest: the buffer's ownership of each entry,
+the round robin's service bound, the time base's carry and packet order, the
+classifier's hold-off and the pairing stage's one kept report a match. Each
+``.sby`` file in ``formal/`` proves a harness that drives its unit from free
+inputs under a few environment assumptions, with reset in the first cycle only.
+``make formal`` runs every task of every file and passes only when each one
+ends in PASS. A task fails when its property fails, when the proof is
+undecided (an induction step that fails ends in UNKNOWN), when it runs past
+its time-out of 15 minutes, when its file states no mode (or no depth, for an
+engine that needs one), or when its model holds no assertion (no cover
+statement, for a cover task).
 
-.. list-table::
+.. list-table:: Proof tasks
    :header-rows: 1
-   :widths: 16 40 14 18 12
+   :widths: 15 35 16 16 7 11
 
    * - Task
-     - Property
+     - Checks
      - Size
-     - Mode
+     - Engine and depth
      - Time
-   * - ``evbuf`` ``prove4``
-     - Every channel gets its numbered events back once each, in order, on
-       its own list. List counts match the events in flight, and free plus
-       listed is the whole buffer. The ownership model holds (a prefetched
-       address is free, an enqueue writes the prefetched address, a dequeue
-       frees its own list's head, heads and tails belong to their list).
-       Strengthening invariants on the frame phase, the rebuild, the free
-       FIFO window, owner counts and the sequence numbers along each list
-       make it inductive.
-     - 4 entries, 4 channels
-     - k-induction, depth 2
-     - 108 s
-   * - ``evbuf`` ``bmc8``
-     - as ``prove4``
-     - 8 entries, 4 channels
-     - BMC from reset, depth 24
-     - 170 s
+     - Twin
+   * - ``evbuf`` ``prove4``, ``prove8``
+     - Every channel gets its numbered events back once each, in order, from
+       its own list. List counts match the events in flight, free plus listed
+       is the whole buffer, and the ownership model of ``hdq_evbuf`` holds (a
+       prefetched address is free, an enqueue writes the prefetched address, a
+       dequeue frees its own list's head, heads and tails belong to their
+       list).
+     - 4 and 8 entries, 4 channels
+     - smtbmc (bitwuzla), k-induction at depth 1, unbounded
+     - 35 s, 228 s
+     - ``proof_evbuf``
    * - ``evbuf`` ``cover``
      - a third event of one channel comes back, the buffer fills, a response
        follows a flush
      - 4 entries, 4 channels
-     - cover, depth 24
-     - 10 s
-   * - ``sched`` ``prove4``
-     - a channel that keeps requesting is granted before 4 grants go to
-       others, and the pick always has a request
-     - 4 channels
-     - k-induction, depth 12
-     - 3 s
-   * - ``sched`` ``prove8``
-     - as ``prove4`` with 8 grants
-     - 8 channels
-     - k-induction, depth 12
-     - 3 s
+     - smtbmc (yices), cover to depth 24
+     - 12 s
+     - ``proof_evbuf``
+   * - ``sched`` ``prove4``, ``prove8``
+     - A channel that keeps requesting is granted before ``CHANNELS`` grants
+       go to others. Each pick has a request, and no requesting channel lies
+       between the last one served and the pick.
+     - 4 and 8 channels
+     - smtbmc (yices), k-induction at depth 12, unbounded
+     - 3 s, 5 s
+     - ``proof_sched``
    * - ``sched`` ``cover4``
-     - the longest wait (3 other grants, then the watched channel) is reached
+     - every channel waits the longest, 3 other grants, then its own
      - 4 channels
-     - cover, depth 12
+     - smtbmc (yices), cover to depth 12
      - 3 s
+     - ``proof_sched``
+   * - ``timebase`` ``prove``
+     - The counter steps once a sample period or loads, every PTime wrap and
+       every load queues exactly one carry with the new STime, a carry leaves
+       after the packets queued before it and intact, and the drop count of
+       every cycle is the packets staged less the free places. UTC strobes
+       come in any cycles and TIME_SET loads any value.
+     - full size (48-bit count, 32-packet FIFO)
+     - smtbmc (yices), k-induction at depth 10, unbounded
+     - 15 s
+     - ``proof_timebase``
+   * - ``timebase`` ``utc_any``, ``utc_any_count``
+     - No packet is lost without being counted, with the drop rule
+       (``utc_any``) and with the loss count alone (``utc_any_count``), under
+       UTC strobes in any cycles and no reads.
+     - full size
+     - abc bmc3, bounded at depth 44 from reset
+     - 62 s, 82 s
+     - ``proof_timebase``
+   * - ``timebase`` ``cover``, ``cover_drops``
+     - a watched carry leaves behind older packets, a wrap meets a PPS edge,
+       two and three packets are dropped in one cycle
+     - full size
+     - smtbmc (yices), cover to depth 16 and 44
+     - 9 s, 44 s
+     - ``proof_timebase``
+   * - ``trigger`` ``prove``, ``forced``
+     - No sample within SAT_HOLDOFF of a saturated one is live, the hold-off
+       gate is exactly that window, and a saturated event lasts at least
+       SAT_HOLDOFF and is reported SATURATED. ``prove`` runs without the
+       commit time-out's forced apply. ``forced`` runs with it and checks the
+       close and class rules only, since a forced apply ends a hold-off.
+     - one lane of 4 channels, RISE_QUAL and FALL_QUAL 1 to 3, SAT_HOLDOFF 1
+       to 7, NORMAL_DEADTIME 1 to 31, MAX_DURATION 1 to 63, PEAK_DELAY and
+       VETO_WINDOW 0 to 3
+     - smtbmc (yices), k-induction at depth 8, unbounded
+     - 95 s, 104 s
+     - ``proof_trigger``
+   * - ``trigger`` ``cover``
+     - a saturated report, a late saturation and a live sample after a
+       hold-off
+     - as ``prove``, earliest report 2 samples after the qualification
+     - smtbmc (yices), cover to depth 40
+     - 28 s
+     - ``proof_trigger``
    * - ``pair`` ``prove``
-     - After an absorbed first report the partner's report is kept, and after
-       a kept one it is absorbed. Two reports of one match in one cycle keep
-       exactly one. An undecided match has both events still due, and an
-       absorbed first report leaves its kept partner due. An absorbed report
-       never reaches admission and counts only in MERGED. Every other report
-       reaches admission or is discarded by the veto.
-     - 2 pairs over 4 channels, PAIR_WINDOW 0 to 2, a 1-cycle report delay,
-       VETO_WINDOW 0
-     - BMC from reset, depth 22
-     - 18 s
+     - A report is kept or absorbed, never both. After an absorbed first
+       report the partner's report is kept, and after a kept one it is
+       absorbed. Two reports of one match in one cycle keep exactly one. An
+       undecided match has both events still due, and an absorbed first report
+       leaves its kept partner due. An absorbed report never reaches admission
+       and counts only in MERGED. Every other report reaches admission or is
+       discarded by the veto and counted.
+     - 2 pairs over 4 channels (0 and 3 on lane 0, 4 and 7 on lane 1), free
+       pair settings in any cycle, PAIR_WINDOW 0 to 2, VETO_WINDOW 0 to 3, the
+       8-cycle report delay
+     - abc pdr (property directed reachability), unbounded
+     - 249 s
+     - ``proof_pair``
    * - ``pair`` ``cover``
      - a tie, a kept low gain, an absorbed first report and a vetoed kept
-       report are reached
+       report
      - as ``prove``
-     - cover, depth 22
-     - 17 s
+     - smtbmc (yices), cover to depth 24
+     - 71 s
+     - ``proof_pair``
 
-The buffer proof is unbounded at 4 entries. At 8 entries only the bounded
-task passes, because the induction did not finish in 20 minutes, and 16
-entries did not finish in 10. The proof times are from one run on a loaded
-machine. The round-robin proof is on ``hdq_sched_poll`` alone,
-so the bound counts dequeue grants. The stream can show up to three more
-event packets that were dequeued ahead.
+The times are from one ``make formal`` with ``NPROC=8`` on a shared machine
+(see below).
 
-The ownership assertions of ``hdq_evbuf`` and the pick assertion of
-``hdq_sched_poll`` also run as concurrent SVA in all simulations. The service
-bound has no SVA form, and ``unit_sched`` and ``fairness_quarter`` measure
-the shares instead.
+The invariants of the buffer harness are checked on the state of the same
+cycle in the proofs and as concurrent assertions in simulation (the
+``HDQ_INVARIANT`` macro of ``formal/hdq_evbuf_formal.sv``). Yosys delays a
+clocked assertion by one cycle, so the same invariants written as concurrent
+assertions needed two steps of induction, and at 8 entries that proof did not
+finish in 20 minutes. With one step it finishes in the time given above. The
+harness's sequence numbers have just enough bits for the most events a channel
+can have outstanding (4 bits at 8 entries), which keeps the problem small. We
+also tried property directed reachability (abc pdr) on the buffer, which had
+not converged at 4 entries after two minutes, and 16 entries by induction,
+which had not finished after 25 minutes.
 
-The time base proof (``formal/timebase.sby``) shows by k-induction at depth 10
-that the counter steps once a sample period or loads, that every PTime wrap
-and every load queues exactly one carry with the new STime, that a carry
-leaves after the packets queued before it, and that the drop count of every
-cycle equals the packets staged minus the free places, with UTC strobes in
-any cycles. Its bounded tasks ``utc_any`` and ``utc_any_count`` (depth 44
-from reset, no reads) check that no packet is lost without being counted, and
-``cover_drops`` reaches three drops in one cycle. The classifier proof (``formal/trigger.sby``) shows
-by k-induction at depth 8, with small free settings, that no sample within
-SAT_HOLDOFF of a saturated one is live, that the hold-off gate is exactly that
-window, and that a saturated event lasts at least SAT_HOLDOFF and is reported
-SATURATED, with and without the commit time-out's forced apply.
+The service bound is proved on ``hdq_sched_poll`` alone, so it counts dequeue
+grants. The stream can show up to three more event packets of other channels
+that were dequeued ahead, 18 in all at 16 channels, as the specification
+states. The pairing proof draws unforced reports at least 3 samples after
+their open, which keeps the report point past PAIR_WINDOW as in the design. The
+classifier's cover task shortens the trigger's partner reach to 2 samples (a
+parameter that only the harness sets), because a saturated report at the
+full reach of 16 needs about 90 steps.
 
-The pairing proof (``formal/pair.sby``) is bounded only. It shortens the
-stage's report delay to one cycle and sets VETO_WINDOW to 0 to stay fast. Its
-simulation twin runs the real 8-cycle delay, windows up to 15 and the
-``q + 16`` report gap. The classifier proof's cover task shortens the
-trigger's partner reach to 2 samples (a parameter only the harness sets),
-because a saturated report at the full reach of 16 needs about 90 steps.
+Each property also runs as a concurrent assertion in simulation. The harness
+properties, and the assertions of ``hdq_sched_poll`` and ``hdq_evbuf`` that
+the proofs read, run in the random testbenches of ``formal/sim/``, which are
+tests of the CI list. The assertions of ``hdq_evbuf`` and ``hdq_sched_poll``
+also run in every unit and top-level test that contains them.
 
-The four proof harnesses (event buffer, time base, classifier, pairing) also
-run in the simulator under random testbenches in ``formal/sim/``, as the tests
-``proof_evbuf``, ``proof_timebase``, ``proof_trigger`` and ``proof_pair`` of
-the CI list, so every proved property and the design's own assertions are
-checked there too.
+.. list-table:: Simulation twins
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Test
+     - Harness
+     - Stimulus
+   * - ``proof_evbuf``
+     - ``hdq_evbuf_formal``
+     - 16 entries, 4 channels, 40,000 cycles of phases that lean to filling or
+       to draining, dequeues of non-empty lists, rare flushes
+   * - ``proof_sched``
+     - ``hdq_sched_formal``
+     - 16 channels, 40,000 cycles of held backlogs and sparse requests, grants
+       with stalls. Every channel must reach its longest wait.
+   * - ``proof_timebase``
+     - ``hdq_timebase_formal``
+     - 40,000 cycles, PPS at any phase, UTC strobes alone and in runs, loads
+       just below a wrap, long sink stalls
+   * - ``proof_trigger``
+     - ``hdq_trigger_formal``, with and without forced apply
+     - 200,000 cycles of pulses with random levels and saturation, invalid
+       samples, restarts and forced applies, under settings drawn from the seed
+   * - ``proof_pair``
+     - ``hdq_pair_formal``
+     - 1,000,000 cycles, PAIR_WINDOW 0 to 15, the 8-cycle report delay and
+       the real report gap of ``q + 16``, pair settings redrawn in mid-run
+
+Each testbench fails when its run missed one of the cases it counts (for
+example a flush, a full buffer or a tie).
+
+.. list-table:: Wall time of ``make formal``
+   :header-rows: 1
+
+   * - Jobs
+     - Wall time
+     - Longest task
+   * - ``NPROC=8``
+     - 4 min 16 s
+     - ``pair`` ``prove``, 249 s
+   * - ``NPROC=2``
+     - 6 min 12 s
+     - ``evbuf`` ``prove8``, 178 s
+
+Both runs shared the 8 cores with other jobs (a load average of about 30), so
+the times are high. The 16 tasks took about 9 minutes of processor time in
+all.
+
 The classifier harness found a report sent before its flat-top sample when a
 forced apply met an event awaiting its report. Such a report now carries
 FORCED, as the specification states.
