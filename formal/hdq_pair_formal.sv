@@ -4,7 +4,7 @@ module hdq_pair_formal
 #(
     // Largest PAIR_WINDOW drawn, and the shortest gap in samples from an open to its
     // unforced report, which the report point keeps above the window
-    parameter int unsigned WINDOW_MAX = 2,
+    parameter int unsigned WINDOW_MAX = PAIR_WINDOW_MAX,
     parameter int unsigned REPORT_GAP = WINDOW_MAX + 1,
     // The stage's delay line, and the largest VETO_WINDOW drawn
     parameter int unsigned REPORT_DELAY = VETO_REPORT_DELAY,
