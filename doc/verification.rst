@@ -635,14 +635,14 @@ statement, for a cover task).
        list).
      - 4 and 8 entries, 4 channels
      - smtbmc (bitwuzla), k-induction at depth 1, unbounded
-     - 35 s, 228 s
+     - 19 s, 119 s
      - ``proof_evbuf``
    * - ``evbuf`` ``cover``
      - a third event of one channel comes back, the buffer fills, a response
        follows a flush
      - 4 entries, 4 channels
      - smtbmc (yices), cover to depth 24
-     - 12 s
+     - 7 s
      - ``proof_evbuf``
    * - ``sched`` ``prove4``, ``prove8``
      - A channel that keeps requesting is granted before ``CHANNELS`` grants
@@ -650,13 +650,13 @@ statement, for a cover task).
        between the last one served and the pick.
      - 4 and 8 channels
      - smtbmc (yices), k-induction at depth 12, unbounded
-     - 3 s, 5 s
+     - 2 s, 2 s
      - ``proof_sched``
    * - ``sched`` ``cover4``
      - every channel waits the longest, 3 other grants, then its own
      - 4 channels
      - smtbmc (yices), cover to depth 12
-     - 3 s
+     - 2 s
      - ``proof_sched``
    * - ``timebase`` ``prove``
      - The counter steps once a sample period or loads, every PTime wrap and
@@ -666,7 +666,7 @@ statement, for a cover task).
        come in any cycles and TIME_SET loads any value.
      - full size (48-bit count, 32-packet FIFO)
      - smtbmc (yices), k-induction at depth 10, unbounded
-     - 15 s
+     - 9 s
      - ``proof_timebase``
    * - ``timebase`` ``utc_any``, ``utc_any_count``
      - No packet is lost without being counted, with the drop rule
@@ -674,14 +674,14 @@ statement, for a cover task).
        UTC strobes in any cycles and no reads.
      - full size
      - abc bmc3, bounded at depth 44 from reset
-     - 62 s, 82 s
+     - 30 s, 41 s
      - ``proof_timebase``
    * - ``timebase`` ``cover``, ``cover_drops``
      - a watched carry leaves behind older packets, a wrap meets a PPS edge,
        two and three packets are dropped in one cycle
      - full size
      - smtbmc (yices), cover to depth 16 and 44
-     - 9 s, 44 s
+     - 4 s, 23 s
      - ``proof_timebase``
    * - ``trigger`` ``prove``, ``forced``
      - No sample within SAT_HOLDOFF of a saturated one is live, the hold-off
@@ -693,14 +693,14 @@ statement, for a cover task).
        to 7, NORMAL_DEADTIME 1 to 31, MAX_DURATION 1 to 63, PEAK_DELAY and
        VETO_WINDOW 0 to 3
      - smtbmc (yices), k-induction at depth 8, unbounded
-     - 95 s, 104 s
+     - 46 s, 51 s
      - ``proof_trigger``
    * - ``trigger`` ``cover``
      - a saturated report, a late saturation and a live sample after a
        hold-off
      - as ``prove``, earliest report 2 samples after the qualification
      - smtbmc (yices), cover to depth 40
-     - 28 s
+     - 11 s
      - ``proof_trigger``
    * - ``pair`` ``prove``
      - A report is kept or absorbed, never both. After an absorbed first
@@ -711,17 +711,17 @@ statement, for a cover task).
        and counts only in MERGED. Every other report reaches admission or is
        discarded by the veto and counted.
      - 2 pairs over 4 channels (0 and 3 on lane 0, 4 and 7 on lane 1), free
-       pair settings in any cycle, PAIR_WINDOW 0 to 2, VETO_WINDOW 0 to 3, the
-       8-cycle report delay
+       pair settings in any cycle, PAIR_WINDOW 0 to 15, VETO_WINDOW 0 to 3,
+       the 8-cycle report delay
      - abc pdr (property directed reachability), unbounded
-     - 249 s
+     - 123 s
      - ``proof_pair``
    * - ``pair`` ``cover``
      - a tie, a kept low gain, an absorbed first report and a vetoed kept
        report
      - as ``prove``
      - smtbmc (yices), cover to depth 24
-     - 71 s
+     - 39 s
      - ``proof_pair``
 
 The times are from one ``make formal`` with ``NPROC=8`` on a shared machine
@@ -742,8 +742,8 @@ which had not finished after 25 minutes.
 The service bound is proved on ``hdq_sched_poll`` alone, so it counts dequeue
 grants. The stream can show up to three more event packets of other channels
 that were dequeued ahead, 18 in all at 16 channels, as the specification
-states. The pairing proof draws unforced reports at least 3 samples after
-their open, which keeps the report point past PAIR_WINDOW as in the design. The
+states. The pairing proof draws unforced reports at least 16 samples after
+their open, as the report point (``q + 16`` or later) keeps them. The
 classifier's cover task shortens the trigger's partner reach to 2 samples (a
 parameter that only the harness sets), because a saturated report at the
 full reach of 16 needs about 90 steps.
@@ -779,8 +779,7 @@ also run in every unit and top-level test that contains them.
        samples, restarts and forced applies, under settings drawn from the seed
    * - ``proof_pair``
      - ``hdq_pair_formal``
-     - 1,000,000 cycles, PAIR_WINDOW 0 to 15, the 8-cycle report delay and
-       the real report gap of ``q + 16``, pair settings redrawn in mid-run
+     - 1,000,000 cycles, the proof's sizes, pair settings redrawn in mid-run
 
 Each testbench fails when its run missed one of the cases it counts (for
 example a flush, a full buffer or a tie).
@@ -792,14 +791,14 @@ example a flush, a full buffer or a tie).
      - Wall time
      - Longest task
    * - ``NPROC=8``
-     - 4 min 16 s
-     - ``pair`` ``prove``, 249 s
+     - 2 min 5 s
+     - ``pair`` ``prove``, 123 s
    * - ``NPROC=2``
-     - 6 min 12 s
-     - ``evbuf`` ``prove8``, 178 s
+     - 4 min 14 s
+     - ``evbuf`` ``prove8``, 120 s
 
-Both runs shared the 8 cores with other jobs (a load average of about 30), so
-the times are high. The 16 tasks took about 9 minutes of processor time in
+Both runs shared the 8 cores with other jobs (a load average of 20 to 30), so
+the times are high. The 16 tasks took about 7 minutes of processor time in
 all.
 
 The classifier harness found a report sent before its flat-top sample when a
