@@ -635,22 +635,22 @@ statement, for a cover task).
        list).
      - 4 and 8 entries, 4 channels
      - smtbmc (bitwuzla), k-induction at depth 1, unbounded
-     - 19 s, 119 s
+     - 19 s, 146 s
      - ``proof_evbuf``
    * - ``evbuf`` ``cover``
      - a third event of one channel comes back, the buffer fills, a response
        follows a flush
      - 4 entries, 4 channels
      - smtbmc (yices), cover to depth 24
-     - 7 s
+     - 9 s
      - ``proof_evbuf``
-   * - ``sched`` ``prove4``, ``prove8``
+   * - ``sched`` ``prove4``, ``prove8``, ``prove16``
      - A channel that keeps requesting is granted before ``CHANNELS`` grants
        go to others. Each pick has a request, and no requesting channel lies
        between the last one served and the pick.
-     - 4 and 8 channels
+     - 4, 8 and 16 channels
      - smtbmc (yices), k-induction at depth 12, unbounded
-     - 2 s, 2 s
+     - 2 s, 3 s, 6 s
      - ``proof_sched``
    * - ``sched`` ``cover4``
      - every channel waits the longest, 3 other grants, then its own
@@ -674,14 +674,14 @@ statement, for a cover task).
        UTC strobes in any cycles and no reads.
      - full size
      - abc bmc3, bounded at depth 44 from reset
-     - 30 s, 41 s
+     - 39 s, 52 s
      - ``proof_timebase``
    * - ``timebase`` ``cover``, ``cover_drops``
      - a watched carry leaves behind older packets, a wrap meets a PPS edge,
        two and three packets are dropped in one cycle
      - full size
      - smtbmc (yices), cover to depth 16 and 44
-     - 4 s, 23 s
+     - 6 s, 29 s
      - ``proof_timebase``
    * - ``trigger`` ``prove``, ``forced``
      - No sample within SAT_HOLDOFF of a saturated one is live, the hold-off
@@ -693,14 +693,14 @@ statement, for a cover task).
        to 7, NORMAL_DEADTIME 1 to 31, MAX_DURATION 1 to 63, PEAK_DELAY and
        VETO_WINDOW 0 to 3
      - smtbmc (yices), k-induction at depth 8, unbounded
-     - 46 s, 51 s
+     - 52 s, 65 s
      - ``proof_trigger``
    * - ``trigger`` ``cover``
      - a saturated report, a late saturation and a live sample after a
        hold-off
      - as ``prove``, earliest report 2 samples after the qualification
      - smtbmc (yices), cover to depth 40
-     - 11 s
+     - 17 s
      - ``proof_trigger``
    * - ``pair`` ``prove``
      - A report is kept or absorbed, never both. After an absorbed first
@@ -714,14 +714,14 @@ statement, for a cover task).
        pair settings in any cycle, PAIR_WINDOW 0 to 15, VETO_WINDOW 0 to 3,
        the 8-cycle report delay
      - abc pdr (property directed reachability), unbounded
-     - 123 s
+     - 136 s
      - ``proof_pair``
    * - ``pair`` ``cover``
      - a tie, a kept low gain, an absorbed first report and a vetoed kept
        report
      - as ``prove``
      - smtbmc (yices), cover to depth 24
-     - 39 s
+     - 45 s
      - ``proof_pair``
 
 The times are from one ``make formal`` with ``NPROC=8`` on a shared machine
@@ -791,14 +791,14 @@ example a flush, a full buffer or a tie).
      - Wall time
      - Longest task
    * - ``NPROC=8``
-     - 2 min 5 s
-     - ``pair`` ``prove``, 123 s
+     - 2 min 29 s
+     - ``evbuf`` ``prove8``, 146 s
    * - ``NPROC=2``
-     - 4 min 14 s
-     - ``evbuf`` ``prove8``, 120 s
+     - 4 min 23 s
+     - ``pair`` ``prove``, 138 s
 
 Both runs shared the 8 cores with other jobs (a load average of 20 to 30), so
-the times are high. The 16 tasks took about 7 minutes of processor time in
+the times are high. The 17 tasks took about 8 minutes of processor time in
 all.
 
 The classifier harness found a report sent before its flat-top sample when a
