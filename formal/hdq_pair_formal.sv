@@ -166,6 +166,7 @@ module hdq_pair_formal
       if (reporting[index]) begin
         report_now[Channel[index][CHANNEL_WIDTH-1:SLOT_WIDTH]] = '{
             valid: 1'b1,
+            early: forced_in[index],
             event_data: '{
                 channel: Channel[index],
                 event_class: saturated_in[index] ? CLASS_SATURATED : CLASS_NORMAL,

@@ -274,7 +274,7 @@ module hdq_pair
     // forced apply may report earlier.
     a_window_closed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lane_report[lane].valid && !lane_report[lane].event_data.flags.forced_close
+        lane_report[lane].valid && !lane_report[lane].early
           |-> record[channel].age == AgeMax)
     else $error("hdq_pair: report of channel %0d entered within the pairing window", channel);
 

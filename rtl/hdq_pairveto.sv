@@ -228,11 +228,13 @@ module hdq_pairveto
 
   // Reports wait for the veto verdict
   logic              [REPORT_DELAY:0][NUM_LANES-1:0] delay_valid;
+  logic              [REPORT_DELAY:0][NUM_LANES-1:0] delay_early;
   hdq_event_t        [REPORT_DELAY:0][NUM_LANES-1:0] delay_event;
   hdq_pair_verdict_t [REPORT_DELAY:0][NUM_LANES-1:0] delay_pair;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_delay_in
     assign delay_valid[0][lane] = lane_report[lane].valid;
+    assign delay_early[0][lane] = lane_report[lane].early;
     assign delay_event[0][lane] = lane_report[lane].event_data;
     assign delay_pair[0][lane]  = pair_verdict[lane];
   end
@@ -241,10 +243,12 @@ module hdq_pairveto
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         delay_valid[stage+1] <= '0;
+        delay_early[stage+1] <= '0;
         delay_event[stage+1] <= '0;
         delay_pair[stage+1]  <= '0;
       end else begin
         delay_valid[stage+1] <= delay_valid[stage];
+        delay_early[stage+1] <= delay_early[stage];
         delay_pair[stage+1]  <= delay_pair[stage];
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           if (delay_valid[stage][lane]) begin
@@ -284,6 +288,7 @@ module hdq_pairveto
             && !cfg.sys.cpd_mask[channel];
 
         admit_report[lane].valid <= incoming && !absorbed && !(vetoed && cfg.sys.veto_discard);
+        admit_report[lane].early <= incoming && delay_early[REPORT_DELAY][lane];
         if (incoming) begin
           admit_report[lane].event_data <= incoming_event;
           admit_report[lane].event_data.flags.paired <= incoming_pair.paired;
@@ -372,7 +377,7 @@ module hdq_pairveto
       if (delay_valid[REPORT_DELAY][lane]) begin
         verdict_read[delay_event[REPORT_DELAY][lane].channel] = 1'b1;
         verdict_read_due[delay_event[REPORT_DELAY][lane].channel] =
-            !delay_event[REPORT_DELAY][lane].flags.forced_close;
+            !delay_early[REPORT_DELAY][lane];
       end
     end
   end
@@ -401,7 +406,7 @@ module hdq_pairveto
     else $error("hdq_pairveto: report of channel %0d without a verdict", channel);
 
     // When the report reads the latest event's verdict, its window must have ended, unless
-    // a forced apply sent it at once
+    // a forced apply sent it early. A close at MAX_DURATION is not exempt.
     a_verdict_final :
     assert property (@(posedge clk) disable iff (!rst_n)
         verdict_read_due[channel] && entries_held[channel] == HeldWidth'(1)

@@ -302,8 +302,11 @@ package hdq_pkg;
     logic                   event_saturated;
   } hdq_ch_status_t;
 
+  // A report sent by a forced apply before its report point is marked early. Only
+  // assertions read the mark, so synthesis drops it.
   typedef struct packed {
     logic       valid;
+    logic       early;
     hdq_event_t event_data;
   } hdq_report_t;
 

@@ -27,6 +27,7 @@ module hdq_pulse
   // Report pipeline, P1 to P3
   typedef struct packed {
     logic                          valid;
+    logic                          early;
     logic [SLOT_WIDTH-1:0]         slot;
     event_class_e                  event_class;
     logic                          piled_up;
@@ -98,6 +99,7 @@ module hdq_pulse
   always_comb begin
     p0_info              = '0;
     p0_info.valid        = trig.valid && trig.report;
+    p0_info.early        = trig.report_early;
     p0_info.slot         = trig.slot;
     p0_info.event_class  = p0_class;
     p0_info.piled_up     = trig.piled_up;
@@ -186,6 +188,7 @@ module hdq_pulse
     end else begin
       report                               <= '0;
       report.valid                         <= p3_q.valid;
+      report.early                         <= p3_q.early;
       report.event_data.channel            <= {LANE_ID, p3_q.slot};
       report.event_data.event_class        <= p3_q.event_class;
       report.event_data.flags.piled_up     <= p3_q.piled_up;
@@ -199,7 +202,7 @@ module hdq_pulse
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg, p0_cfg, p3_q.energy_shift, trig.event_open, trig.report_early};
+  assign unused_inputs = ^{cfg, p0_cfg, p3_q.energy_shift, trig.event_open};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -285,10 +288,10 @@ module hdq_pulse
         "hdq_pulse: slot %0d time tag 0x%0h after 0x%0h", p3_q.slot, p3_tag, tag_last[p3_q.slot]
     );
 
-  // Every report but a forced one comes at or after the flat-top sample
+  // Every report but an early one comes at or after the flat-top sample
   a_peak_before_report :
   assert property (@(posedge clk) disable iff (!rst_n)
-    trig.valid && trig.report && !trig.forced_close |-> trig.peak || peak_seen_q[trig.slot])
+    trig.valid && trig.report && !trig.report_early |-> trig.peak || peak_seen_q[trig.slot])
   else $error("hdq_pulse: slot %0d reported before its flat-top sample", trig.slot);
 `endif
 
