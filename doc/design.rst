@@ -438,7 +438,13 @@ the trapezoid of the sample before ``o`` is kept) and the flat-top sample
 Pile-up is found here because it shares the trigger's counters.
 ``since_cross`` counts samples since the last rising crossing (armed again by
 a sample below ``THR_LO``), which gives the crossings before the open, and the
-record's age gives those after it.
+record's age gives those after it. A restart request from control re-arms in
+the sample that takes it, ``n + 1`` for a set applied at ``n``, three samples
+ahead of the filter restart, because the request reaches the trigger then and
+the filters' own restart mark is also raised by gaps, which must not re-arm.
+A forced apply blocks every threshold decision of its sample ``a``, so ``a``
+is no crossing and an early report's flag holds the crossings up to
+``a - 1``.
 
 The gate to the baseline is high for a saturated sample, a sample that is not
 idle, and the ``NORMAL_DEADTIME`` samples from a fall start on
@@ -459,8 +465,10 @@ classes. The class follows
 Table 1 of the GECAM reference ("The SiPM Array Data Acquisition Algorithm
 Applied to the GECAM Satellite Payload", section 3.2). A forced apply can
 report before the flat-top sample, and then the latest trapezoid stands in
-for it. In its last stage the report takes its time from ``hdq_cfd``: the
-crossing's time and fraction, or the open sample with fraction 0 and NO_CFD.
+for it. Such a report leaves with ``early`` set in ``hdq_report_t``. Only
+assertions read that bit, so synthesis removes it. In its last stage the
+report takes its time from ``hdq_cfd``: the crossing's time and fraction, or
+the open sample with fraction 0 and NO_CFD.
 An assertion there checks that time tags never decrease within a channel.
 
 Constant-fraction timing (``hdq_cfd``)
@@ -654,9 +662,9 @@ one record per channel is enough.
 Each report leaves the unit with three bits (``absorb``, ``paired``,
 ``gain_low``) that travel down the delay line beside it. Matching needs every
 partner within the window to have qualified before the first report enters.
-The report point lies at least ``q + 16``, and an assertion checks that an
-unforced report never enters with a record younger than 16 periods. A forced
-apply can report earlier. Its record is cleared as the report enters, and a
+The report point lies at least ``q + 16``, and an assertion checks that a
+report not marked early never enters with a record younger than 16 periods.
+A forced apply can report earlier. Its record is cleared as the report enters, and a
 report that enters in the match cycle itself is left out of that match, so an
 event whose report point lies before the partner's qualifying sample ``q``
 is never matched, and one at ``q`` or later is.
@@ -676,7 +684,8 @@ enters the stage stops its event's countdown after the update of its report
 point's period (one more update passes on slots 0 and 1, whose reports enter
 before that update). Only a report sent early by a forced apply still has a
 countdown running then, so for it exactly the CPD opens up to its report point
-count.
+count. An assertion checks that every other report, a close at
+``MAX_DURATION`` included, finds its countdown ended.
 
 Output. An absorbed report is dropped and counted in ``merged_inc`` and never
 in ``vetoed_inc``. Any other report carries PAIRED and GAIN_LOW from the

@@ -427,11 +427,17 @@ Class (Table 1 of the reference document):
 
 Pile-up. An event is flagged PILED_UP when another rising crossing lies within
 its shaping response. A rising crossing is a sample where ``above(n)`` is true
-and ``f`` has been below ``THR_LO`` since the previous rising crossing (the
-first crossing after restart needs no re-arm). The event's own crossing is the
-one at ``o``. The flag is set when a rising crossing, in dead time or not,
-lies in ``[o - (2k + m + PILEUP_GUARD), o - 1]`` or in
-``[o + 1, o + PEAK_DELAY + PILEUP_GUARD]``.
+and ``f`` has been below ``THR_LO`` since the previous rising crossing. After
+reset, and from the first sample under the new trigger settings of a set that
+restarts the channel, the first crossing needs no re-arm. That sample is
+``n + 1`` for a set applied at ``n``, ``a + 1`` for a forced apply at ``a``
+(which is itself no crossing, see Configuration) and the first valid sample
+after a lock. Note that this is earlier than the filter restart at ``n + 4``.
+The event's own crossing is the one at ``o``. The flag is set when a rising
+crossing, in dead time or not, lies in ``[o - (2k + m + PILEUP_GUARD), o - 1]``
+or in ``[o + 1, o + PEAK_DELAY + PILEUP_GUARD]``. An event reported early by a
+forced apply takes the second range only up to the sample before its report
+point (see Configuration).
 
 Report point. The event is reported after sample
 
@@ -929,8 +935,13 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   report, open or already closed, is reported at once with FORCED, with ``a``
   as its report point, because its flat-top sample may not have come yet. An
   open event is closed there (``c = a``, and sample ``a`` counts in its
-  class). The constant-fraction timing of such a report takes crossings up to
-  ``a - 1``, and the pairing stage counts the high gain's saturation up to
+  class). At sample ``a`` the trigger starts no run and finds no rising
+  crossing, because the forced apply takes the place of its decision. The
+  constant-fraction timing of such a report takes crossings up to ``a - 1``,
+  and so does its PILED_UP flag, which counts rising crossings in
+  ``[o + 1, min(a - 1, o + PEAK_DELAY + PILEUP_GUARD)]`` besides those before
+  ``o``. Crossings after ``a`` belong to the restarted channel and can only
+  flag later events. The pairing stage counts the high gain's saturation up to
   ``a``. The report is classified
   and scaled with the new set (its NORMAL_DEADTIME and ENERGY_SHIFT), and its
   energy is
