@@ -908,7 +908,9 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 
 * Each channel takes the pending set at its first idle sample ``n`` whose
   trigger status (port cycle ``M(n) + s + 18``) comes after the COMMIT access
-  has completed. Trigger and pulse settings act from sample ``n + 1``.
+  has completed. Trigger and pulse settings act from sample ``n + 1``. The
+  channel's active set, as the pairing and veto stage reads it (ENABLE), is
+  the new one from port cycle ``M(n) + s + 19`` on.
   Settings used before the trigger (ENABLE, MODE, INVERT, TRIM, RISE, FLAT,
   PZ, FAST_SHIFT, BASELINE_SHIFT, BASELINE_SLEW) act from sample ``n + 4``
   (INVERT and TRIM from ``n + 5``), and a change of any of them restarts the
@@ -931,7 +933,9 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   idle status in that cycle still applies the set normally) takes it by force
   at its first sample ``a`` whose trigger status leaves in port cycle
   ``C + 524,292`` or later, that is ``M(a) + s + 18 >= C + 524,292``.
-  Sample ``a`` is the first sample under the new set. An event awaiting its
+  Sample ``a`` is the first sample under the new set, and the channel's
+  active set is the new one from port cycle ``C + 524,289`` on. An event
+  awaiting its
   report, open or already closed, is reported at once with FORCED, with ``a``
   as its report point, because its flat-top sample may not have come yet. An
   open event is closed there (``c = a``, and sample ``a`` counts in its
