@@ -512,8 +512,8 @@ time code of ``o``, fraction 0, and the NO_CFD flag. That happens when:
 * the rise is too slow for the delay, so its crossing comes after ``o + W``;
 * the samples around the crossing saturate (a fast rise into saturation);
 * a forced apply reports the event before its crossing (see Configuration).
-  An early report takes a crossing found up to its report sample under the
-  rules above;
+  An early report takes a crossing found up to the sample before its report
+  point under the rules above;
 * the filters restart (invalid samples) between the arming and the crossing.
 
 A forced close at ``MAX_DURATION`` does not change the timing. ``W`` counts
