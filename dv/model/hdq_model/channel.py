@@ -2,7 +2,7 @@
 
 from __future__ import annotations
 
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, replace
 
 import numpy as np
 
@@ -77,9 +77,10 @@ class ChannelResult:
     baseline: np.ndarray
     applied: list
     qualified: np.ndarray | None = None
-    undecided: list = field(default_factory=list)
     # an event still open at the end of the record, which pairing can match
     open_event: ChannelEvent | None = None
+    # samples of the rising crossings that the pile-up rule counts
+    crossings: np.ndarray | None = None
 
 
 def _spans_mask(length: int, spans) -> np.ndarray:
@@ -201,12 +202,13 @@ class ChannelModel:
         # block would use but for a load that delayed a result
         self.block_ends: dict[int, int] = {}
         self.patched: dict[int, int] = {}
-        self.undecided: list[str] = []
         self.pending = None
         self.scheduled = None
         self.tcfg = config
         self.fcfg = config
         self.applied = [(0, config, True, False)]
+        # samples from which the first rising crossing needs no re-arm
+        self.rearms: list[int] = [0]
 
         self.trig_open = False
         self.rise_count = 0
@@ -706,6 +708,7 @@ class ChannelModel:
         self._set_holdoff(new, min(sample + 1, self.samples))
         self.scheduled = (sample + 4, new, restart)
         if restart:
+            self.rearms.append(sample + 1)
             self.unsettled.append((sample + 1, NEVER))
         elif self.mode == "reacq":
             self._plan_reacquisition(self.unsettled[-1][0])
@@ -722,6 +725,19 @@ class ChannelModel:
         """The commit time-out: close what is open, end dead time and hold-off, restart."""
         last = sample - 1
         new = self.pending.config
+        # The trigger takes no decision at the apply sample, so a rise run that
+        # qualified there never opened, and an event whose fall run qualified
+        # there is still open and closes by force.
+        if self.trig_open and self.qualified == last:
+            self.trig_open = False
+            self.opens.pop()
+            self.open_qualified.pop()
+        elif not self.trig_open and self.events and self.events[-1].close_last == last and not self.events[-1].forced:
+            event = self.events[-1]
+            event.close = event.close_last = last
+            event.saturated = 0 <= event.first_sat <= last
+            if self.last_report < sample:
+                self._report_at_forced_apply(event, last, new)
         if self.last_report >= sample:
             self._report_at_forced_apply(self.events[-1], last, new)
         if self.trig_open:
@@ -787,6 +803,7 @@ class ChannelModel:
                     self._time_load(*self.loads.pop(0))
                 elif self.relocks and self.relocks[0] <= pos:
                     self.relocks.pop(0)
+                    self.rearms.append(pos)
                     self.unsettled.append((pos, NEVER))
                     self._restart(pos, pos)
                 continue
@@ -822,20 +839,6 @@ class ChannelModel:
                 cfg = candidate
         return cfg
 
-    def _early_doubts(self, event: ChannelEvent, crossings: np.ndarray, kept: bool) -> None:
-        """Note what the specification leaves open about an event reported early by a forced apply.
-
-        The energy, the pile-up window past the report and the set that
-        classifies and scales the event are not given, so each is noted only
-        where the readings differ for this event.
-        """
-        cfg = event.config
-        where = f"channel {self.channel}: the event opened at {event.open} and reported early at {event.report} by a forced apply"
-        peak = event.open + cfg.peak_delay
-        cut = np.searchsorted(crossings, event.report, side="right"), np.searchsorted(crossings, peak + cfg.pileup_guard, side="right")
-        if cut[1] > cut[0] and not kept:
-            self.undecided.append(f"{where} has a rising crossing in its pile-up window after the report, and whether it counts is not specified")
-
     def _time_events(self) -> None:
         """Constant-fraction timing of every event, with the settings in force at each sample.
 
@@ -870,17 +873,21 @@ class ChannelModel:
             trap[start:stop] = shaping.trapezoid(self.y[start:stop], cfg.rise, cfg.flat, cfg.pz_m, cfg.pz_shift)
         trap[~self.valid] = 0
 
-        # rising crossings, re-armed at every restart
+        # Rising crossings, re-armed from the first sample under a restarting
+        # set, which comes before the filter restart. The trigger takes no
+        # decision at a forced apply's sample, so it is never a crossing.
         index = np.arange(n)
         last_above = np.maximum.accumulate(np.where(self.above, index, -1))
         last_below = np.maximum.accumulate(np.where(self.below, index, -1))
         above_before = np.concatenate([[-1], last_above[:-1]])
         below_before = np.concatenate([[-1], last_below[:-1]])
+        rearms = np.array([sample for sample in self.rearms if sample < n], dtype=np.int64)
         segment = np.zeros(n, dtype=np.int64)
-        segment[np.array(self.restarts, dtype=np.int64)] = np.array(self.restarts, dtype=np.int64)
+        segment[rearms] = rearms
         segment = np.maximum.accumulate(segment)
         armed = (below_before > above_before) | (above_before < segment)
-        crossings = np.flatnonzero(self.above & armed)
+        forced_applies = [sample for sample, _, _, forced in self.applied if forced]
+        crossings = np.setdiff1d(np.flatnonzero(self.above & armed), forced_applies)
 
         valid_positions = np.flatnonzero(self.valid)
         for event in self.events:
@@ -903,11 +910,12 @@ class ChannelModel:
             shape = self._filter_config(event.open)
             reach = 2 * shape.rise + shape.flat + cfg.pileup_guard
             early = np.searchsorted(crossings, event.open - reach), np.searchsorted(crossings, event.open)
-            late = np.searchsorted(crossings, event.open + 1), np.searchsorted(crossings, peak + cfg.pileup_guard, side="right")
-            event.piled_up = bool(early[1] > early[0] or late[1] > late[0])
+            late_end = peak + cfg.pileup_guard
             if event.early_set is not None:
-                kept = early[1] > early[0] or np.searchsorted(crossings, event.report, side="right") > late[0]
-                self._early_doubts(event, crossings, kept)
+                # like its timing, an early report counts crossings up to the sample before its apply
+                late_end = min(late_end, event.report - 1)
+            late = np.searchsorted(crossings, event.open + 1), np.searchsorted(crossings, late_end, side="right")
+            event.piled_up = bool(early[1] > early[0] or late[1] > late[0])
 
         self._time_events()
 
@@ -937,8 +945,8 @@ class ChannelModel:
             baseline=self.b_used,
             applied=self.applied,
             qualified=np.array(self.open_qualified, dtype=np.int64),
-            undecided=self.undecided,
             open_event=self._open_event(),
+            crossings=crossings,
         )
 
     def _open_event(self) -> ChannelEvent | None:

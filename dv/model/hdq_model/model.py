@@ -681,7 +681,6 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         results = [_run_channel(job) for job in jobs]
     for result in results:
         result.valid = valid[result.channel]
-        notes += result.undecided
 
     reports = _reports(results, timeline, system_changes, scale, samples, notes)
     events = [event for result in results for event in result.events + [result.open_event] if event is not None]

@@ -334,14 +334,14 @@ def test_forced_report_takes_the_new_set():
     new = replace(cfg, normal_deadtime=16, energy_shift=2)
     result = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(700, new, timeout=900)]).run()
     event = result.events[0]
-    assert event.forced and event.close == 899 and not result.undecided
+    assert event.forced and event.close == 899
     assert event.event_class == 1
     # the same event without the time-out, read with ENERGY_SHIFT 2
     alone = ChannelModel(0, code, over_range, valid, acq, replace(cfg, energy_shift=2)).run()
     assert alone.events[0].energy == event.energy > 0
     # the report keeps the PEAK_DELAY of the set it opened with
     moved = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(700, replace(new, peak_delay=50), timeout=900)]).run()
-    assert moved.events[0].energy == event.energy and not moved.undecided
+    assert moved.events[0].energy == event.energy
 
 
 def test_forced_apply_reports_an_awaiting_event_at_once():
@@ -352,7 +352,7 @@ def test_forced_apply_reports_an_awaiting_event_at_once():
     # closed near 633 and awaiting its report at 840 when the time-out lands at 700
     result = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, cfg, timeout=700)]).run()
     (event,) = result.events
-    assert event.forced and event.report == 699 and not result.undecided
+    assert event.forced and event.report == 699
     assert event.energy == plain.events[0].energy and event.event_class == plain.events[0].event_class
     assert [sample for sample, *_ in result.applied[1:]] == [699]
 
@@ -360,8 +360,45 @@ def test_forced_apply_reports_an_awaiting_event_at_once():
     late = replace(cfg, peak_delay=200, pileup_guard=8)
     waiting = ChannelModel(0, code, over_range, valid, acq, late, commits=[Commit(640, late, timeout=700)]).run()
     (event,) = waiting.events
-    assert event.forced and event.report == 699 and not waiting.undecided
+    assert event.forced and event.report == 699
     assert event.energy == shaping.energy(waiting.trap[699], waiting.trap[599], late.energy_shift) != plain.events[0].energy
     # a new PEAK_DELAY that points at the apply sample does not move it back
     pointing = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, replace(cfg, peak_delay=99), timeout=700)]).run()
     assert pointing.events[0].energy == plain.events[0].energy
+
+
+def test_early_report_counts_crossings_before_the_apply_sample():
+    cfg = replace(SQUARE, peak_delay=40, pileup_guard=200)
+    # closed near 630 and awaiting its report at 840 when the apply comes at 699
+    for second, crossing, piled_up in ((690, 690, True), (698, 698, True), (699, 700, False), (700, 700, False), (720, 720, False)):
+        code, over_range, valid, acq = square_record(1500, [(600, 30), (second, 30)])
+        plain = ChannelModel(0, code, over_range, valid, acq, cfg).run()
+        assert plain.events[0].piled_up and second in plain.crossings
+        result = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, cfg, timeout=700)]).run()
+        event = result.events[0]
+        assert event.forced and event.report == 699
+        # the apply sample is no crossing, and the one after it needs no re-arm
+        assert 699 not in result.crossings and crossing in result.crossings, second
+        assert event.piled_up == piled_up, second
+    # still open at the apply sample: a gap of three samples under the fall run of four
+    code, over_range, valid, acq = square_record(1500, [(680, 10), (693, 30)])
+    for apply in (693, 694, 695):
+        result = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(682, cfg, timeout=apply + 1)]).run()
+        event = result.events[0]
+        assert event.forced and event.open == 680 and event.close == apply == event.report
+        assert event.piled_up == (693 < apply), apply
+
+
+def test_no_trigger_decision_on_the_apply_sample():
+    cfg = replace(SQUARE, peak_delay=40, pileup_guard=200)
+    # a rise run of two from 698 would qualify at the apply sample 699, so it starts again at 700
+    code, over_range, valid, acq = square_record(1500, [(600, 30), (698, 30)])
+    result = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, cfg, timeout=700)]).run()
+    assert [opened for opened, _ in result.opens.tolist()] == [600, 700]
+    # a fall run from 696 would qualify at 699, so the event is still open there
+    code, over_range, valid, acq = square_record(1500, [(600, 96)])
+    plain = ChannelModel(0, code, over_range, valid, acq, cfg).run()
+    assert plain.events[0].close == 696
+    result = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, cfg, timeout=700)]).run()
+    (event,) = result.events
+    assert event.forced and event.close == event.report == 699 and event.duration == 99
