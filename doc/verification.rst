@@ -442,6 +442,17 @@ stream bit for bit and checks the test's targets.
        its flat-top sample and closed after it, each against the model's
        energy rule for an early report
      - commit time-out with an event awaiting its report
+   * - ``commit_forced_pileup``
+     - square-pulse trains on all 16 channels that never go idle, so a
+       COMMIT is applied by force while each last event awaits its report
+       (open on channels 0 to 7, closed on 8 to 15), and a second rising edge
+       placed from 8 samples before to 40 samples after the apply sample
+       ``a``, inside the pile-up window
+     - one FORCED event a channel, PILED_UP set exactly when the second
+       crossing lies at or before ``a``, the stream against the model. The
+       check fails unless crossings land before ``a``, on it and one after
+       it (each with an open and a closed event) and further after it
+     - pile-up of an early forced report
    * - ``time_set_block_start``
      - four TIME_SET loads while stopped, each setting the count back by 1, 2
        or 3 samples onto the block that started right after a block ended,

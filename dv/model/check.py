@@ -518,6 +518,70 @@ def check_cfd_subsample(run, expected, failures, gated):
         failures.mismatch(-1, f"amplitude walk within {CFD_TARGET:.4f} sample", f"{walk:.4f}")
 
 
+def check_forced_pileup(run, expected, failures):
+    """Each planned second edge lies in its early report's pile-up window, on both sides of the apply.
+
+    The stream is compared with the model elsewhere. Here the run must reach
+    the cases it was written for, and PILED_UP must follow the crossings up
+    to the sample before the apply sample a, so a stimulus that slips past
+    them fails. An edge on a itself is no crossing, and the crossing comes one
+    sample later.
+    """
+    if expected is None:
+        failures.error("no model prediction, so the forced apply sample is unknown")
+        return
+    epoch = last_epoch(expected)
+    offset = epoch.first_period
+    stream = {}
+    for packet in run.events():
+        event = packet.fields["event"]
+        if event.forced:
+            stream.setdefault(event.channel, []).append(event)
+    reached = set()
+    for channel in range(NUM_CHANNELS):
+        key = f"second_{channel}"
+        if key not in run.params or f"open_at_apply_{channel}" not in run.params:
+            failures.error(f"stimulus parameters of channel {channel} are missing")
+            continue
+        edge = run.params[key] - offset
+        result = epoch.channels[channel]
+        early = [event for event in result.events if event.early_set is not None]
+        if len(early) != 1:
+            failures.mismatch(-1, f"channel {channel}: one early forced report in the model", len(early))
+            continue
+        event = early[0]
+        apply = event.report
+        still_open = event.close == apply
+        if still_open != bool(run.params[f"open_at_apply_{channel}"]):
+            failures.mismatch(-1, f"channel {channel}: event open at the apply sample {apply}", still_open)
+        crossing = apply + 1 if edge == apply else edge
+        window_end = event.open + event.config.peak_delay + event.config.pileup_guard
+        if result.crossings is None or crossing not in result.crossings or apply in result.crossings:
+            failures.mismatch(-1, f"channel {channel}: rising crossing at sample {crossing} and none at {apply}",
+                              "other crossings")
+            continue
+        if not event.open < crossing <= window_end:
+            failures.mismatch(-1, f"channel {channel}: crossing {crossing} in the pile-up window "
+                              f"{event.open + 1} to {window_end}", "outside")
+            continue
+        print(f"forced pile-up: channel {channel}: open {event.open}, apply {apply}, "
+              f"second edge {edge} ({edge - apply:+d}), {'open' if still_open else 'closed'} at the apply")
+        reached.add((min(max(edge - apply, -2), 2), still_open))
+        sent = stream.get(channel, [])
+        if len(sent) != 1:
+            failures.mismatch(-1, f"channel {channel}: one FORCED event on the stream", len(sent))
+        elif sent[0].piled_up != (crossing < apply):
+            failures.mismatch(-1, f"channel {channel}: PILED_UP {int(crossing < apply)} with the second edge "
+                              f"at {edge - apply:+d} from the apply", int(sent[0].piled_up))
+    for relation, name in ((-1, "on the last sample that counts"), (0, "on the apply sample")):
+        for still_open in (True, False):
+            if (relation, still_open) not in reached:
+                failures.error(f"no second edge {name} of {'an open' if still_open else 'a closed'} event")
+    for relation, name in ((-2, "two or more before"), (1, "one after"), (2, "two or more after")):
+        if not any(found == relation for found, _ in reached):
+            failures.error(f"no second edge {name} the apply sample")
+
+
 TARGETS = {
     "flare_200k": ("loss", "live"),
     "flare_200k_short": ("loss", "live"),
@@ -529,6 +593,7 @@ TARGETS = {
     "cfd_subsample": ("cfd_figures",),
     "cfd_subsample_tuned": ("cfd_figures",),
     "cfd_subsample_noisy": ("cfd_report",),
+    "commit_forced_pileup": ("forced_pileup",),
 }
 
 
@@ -565,6 +630,8 @@ def main(argv=None):
         check_baseline_reads(run, expected, failures)
     if "cfd_figures" in targets or "cfd_report" in targets:
         check_cfd_subsample(run, expected, failures, "cfd_figures" in targets)
+    if "forced_pileup" in targets:
+        check_forced_pileup(run, expected, failures)
 
     events = len(run.events())
     if failures.count:

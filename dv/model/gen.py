@@ -576,6 +576,42 @@ def commit_forced_report_energy(seed):
     return plan
 
 
+# Forced apply against the pile-up window. Every channel runs a train of
+# 30-sample square pulses, one every PEAK_DELAY + PILEUP_GUARD + 1 (301)
+# samples, so it is never idle and the COMMIT at commit_at is applied by force
+# at forced_at (one sample earlier on slots 2 and 3). The last event of
+# each train awaits its report there with a second pulse near the apply
+# sample, second_N the period of its rising edge. Channels 0 to 7 are still
+# open at the apply (a 14-sample pulse from forced_at - 24, then a gap shorter
+# than FALL_QUAL), channels 8 to 15 closed (a 14-sample pulse from
+# forced_at - 60). The second edges fall before, on and after the apply
+# sample in both groups, and a shift of one sample either way still leaves
+# edges on the apply sample and on the one before it.
+FORCED_PILEUP_PERIOD = 301
+FORCED_PILEUP_SECOND = (-1, 0, -2, -1, -2, 1, 0, -8, -1, 0, -2, -1, -2, 1, 0, 40)
+
+
+def commit_forced_pileup(seed):
+    first = FIRST_PULSE
+    commit_at = first + 3000
+    forced_at = commit_at + 131_072 - 2
+    plan = Plan(forced_at + 4000)
+    for channel, offset in enumerate(FORCED_PILEUP_SECOND):
+        still_open = channel < NUM_CHANNELS // 2
+        start = forced_at - (24 if still_open else 60)
+        second = forced_at + offset
+        plan.step(channel, start, start + 14, 1000)
+        plan.step(channel, second, second + 40, 1000)
+        start -= FORCED_PILEUP_PERIOD
+        while start >= first:
+            plan.step(channel, start, start + 30, 1000)
+            start -= FORCED_PILEUP_PERIOD
+        plan.params[f"second_{channel}"] = second
+        plan.params[f"open_at_apply_{channel}"] = int(still_open)
+    plan.params.update({"commit_at": commit_at, "forced_at": forced_at})
+    return plan
+
+
 def time_set_block_start(seed):
     # Four TIME_SET cases while stopped, each on its own channel: a load that
     # sets the count back by 1, 2 and 3 samples onto the block that started
