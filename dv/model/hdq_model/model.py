@@ -39,6 +39,11 @@ COMMIT_FIRST_STATUS = 2  # first status cycle that may take a set, after the COM
 # at C + COMMIT_FORCE_STATUS or later.
 COMMIT_IDLE_LIMIT = 524_288
 COMMIT_FORCE_STATUS = 524_292
+# The active set that the veto reads (ENABLE) is the taken one from the cycle
+# after the taking status, M(n) + s + 19, and from C + COMMIT_FORCE_ACTIVE on
+# after a forced apply.
+COMMIT_ACTIVE_DELAY = COMMIT_STATUS_DELAY + 1
+COMMIT_FORCE_ACTIVE = 524_289
 SYSTEM_SETTING_DELAY = 1
 ADMISSION_SETTING_DELAY = 2
 TIME_SET_DELAY = 2  # the load lands on the first period starting this many edges after the CMD write
@@ -682,7 +687,13 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     for result in results:
         result.valid = valid[result.channel]
 
-    reports = _reports(results, timeline, system_changes, scale, samples, notes)
+    # forced apply sample of each channel and COMMIT, and the cycle its set becomes active
+    forced_active = {
+        (channel, commit.timeout - 1): cycle + COMMIT_FORCE_ACTIVE
+        for channel in range(NUM_CHANNELS)
+        for commit, cycle in zip(effects.channel_commits[channel], effects.commit_cycles)
+    }
+    reports = _reports(results, timeline, system_changes, scale, samples, forced_active)
     events = [event for result in results for event in result.events + [result.open_event] if event is not None]
     absorbed = pairing.apply_pairing(reports, events, timeline, lambda cycle: _system_at(system_changes, cycle))
     reports = [report for report in reports if report.cycle < stop]
@@ -764,24 +775,23 @@ def _filter_config_at(result: ChannelResult, sample: int):
     return cfg
 
 
-def _enable_at(result: ChannelResult, timeline: Timeline, cycle: int, notes: list) -> bool:
-    """ENABLE of a channel in a port cycle: that of the sample the channel takes in or before it.
+def _enable_at(result: ChannelResult, timeline: Timeline, cycle: int, forced_active: dict) -> bool:
+    """ENABLE of a channel's active set in a port cycle.
 
-    A take at sample n loads the active set at its status cycle M(n) + s + 18,
-    while ENABLE acts on the lanes from sample n + 4, two cycles earlier. The
-    specification does not say which of the two "enabled" means, so a change
-    of ENABLE whose cycles straddle `cycle` is reported as undecided.
+    A set taken at idle sample n is active from M(n) + s + 19, and one taken
+    by force from C + 524,289, which is not the sample n + 4 at which ENABLE
+    acts on the lanes.
     """
     slot = result.channel % NUM_SLOTS
-    sample = timeline.sample_at(cycle - slot)
-    enable = _filter_config_at(result, sample).enable
-    previous = result.applied[0][1].enable
-    for at, candidate, _, _ in result.applied[1:]:
-        acting = timeline.edge_of(at + 4, slot)
-        loaded = timeline.edge_of(at, slot) + COMMIT_STATUS_DELAY
-        if candidate.enable != previous and min(acting, loaded) <= cycle <= max(acting, loaded):
-            notes.append(f"channel {result.channel}: ENABLE changes between cycles {min(acting, loaded)} and {max(acting, loaded)}, where a veto takes it at {cycle}")
-        previous = candidate.enable
+    enable = result.applied[0][1].enable
+    for at, candidate, _, forced in result.applied[1:]:
+        if forced:
+            active = forced_active[(result.channel, at)]
+        else:
+            active = timeline.edge_of(at, slot) + COMMIT_ACTIVE_DELAY
+        if active > cycle:
+            break
+        enable = candidate.enable
     return enable
 
 
@@ -792,7 +802,7 @@ def _event_time(event, scale: TimeScale) -> int:
     return (scale.count(event.crossing) - 1) & EVENT_TIME_MASK
 
 
-def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, scale: TimeScale, samples: int, notes: list) -> list[Report]:
+def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, scale: TimeScale, samples: int, forced_active: dict) -> list[Report]:
     reports = []
     for result in results:
         for event in result.events:
@@ -817,7 +827,7 @@ def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, s
         cycle = timeline.edge_of(later) + VETO_MASK_CYCLE
         if not _system_at(system_changes, cycle).cpd_mask >> channel & 1:
             return False
-        return _enable_at(by_channel[channel], timeline, cycle, notes)
+        return _enable_at(by_channel[channel], timeline, cycle, forced_active)
 
     for report in reports:
         event = report.event

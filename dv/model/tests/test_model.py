@@ -514,3 +514,36 @@ def test_pairing_keeps_one_report_and_counts_merged(tmp_path):
     kinds = [m.kind for m in compare(expected, read_packet_log(tmp_path / "packets.log"))]
     assert "PSLVERR of the write to 0e0" in kinds
     assert any(kind == "extra event on channel 9" or kind.startswith("event 0 of channel 9") for kind in kinds), kinds
+
+
+@pytest.mark.parametrize("cpd", [15, 12])
+def test_veto_reads_enable_of_the_active_set(tmp_path, cpd):
+    # The CPD has an event from 4020, whose report point lies VETO_WINDOW
+    # (1023) after it, and a Schmitt open from 5000 while it awaits that
+    # report. It is idle again when channel 5 qualifies at q5, so a COMMIT
+    # that clears its ENABLE is taken there at an idle sample n, active from
+    # M(n) + s + 19. The veto reads ENABLE at M(q5) + 22. Slot 3 bounds the
+    # delay of 19 from above and slot 0 from below.
+    slot = cpd % 4
+    pulses = ((cpd, 4020.0, 300.0), (cpd, 5000.0, 300.0), (5, 5200.0, 300.0))
+    setup = f"44 APBW 09c 000003ff f 0 0\n45 APBW 0a0 {1 << cpd:08x} f 0 0\n48 APBW 00c 00000001 f 0 0\n"
+    write_run(tmp_path, setup, pulses=pulses)
+    plain = run_model(tmp_path, workers=1)
+    edge = plain.timeline.edge_of
+    (q5,) = [int(q) for q in plain.channels[5].qualified if q > 4000]
+    assert [r.vetoed for r in plain.reports if r.channel == 5] == [True]
+    assert [opened for opened, _ in plain.channels[cpd].opens.tolist()][1:] == [4021, 5001]
+    mode = config.REG_CHANNEL_BASE + config.CHANNEL_STRIDE * cpd + 4
+
+    def vetoed_with_take_at(sample):
+        # the status of `sample` is the first at or after the COMMIT's completion plus 2
+        commit = edge(sample) + slot + model.COMMIT_STATUS_DELAY - model.COMMIT_FIRST_STATUS
+        write_run(tmp_path, setup + f"{commit - 4} APBW {mode:03x} 00000000 f 0 0\n{commit} APBW 00c 00000001 f 0 0\n", pulses=pulses)
+        expected = run_model(tmp_path, workers=1)
+        assert not expected.notes
+        assert [at for at, _, _, _ in expected.channels[cpd].applied[2:]] == [sample]
+        return [r.vetoed for r in expected.reports if r.channel == 5]
+
+    # a take at q5 is active by the read on both slots, one at q5 + 1 is not
+    assert vetoed_with_take_at(q5) == [False]
+    assert vetoed_with_take_at(q5 + 1) == [True]
