@@ -552,14 +552,123 @@ start at 200 counts, where ``b`` falls to about 3.7 times the height with the
 default settings and so arms with margin over ``CFD_ARM`` = 512, and stop at
 15,000 counts, below the 15,383 left above the pedestal.
 
-The worst deviation sits close to the target. Over seeds 1 to 5 the model
-gives 0.055 to 0.066 sample, the largest on pulses under 300 counts, where
-rounding to integer codes moves the crossing, and within 0.036 sample above
-2,000 counts. The walk stays under 0.005 sample. Seed 4 misses the target and
-is listed as a known issue. With CFD_DELAY 3 and CFD_ARM 256
-(``cfd_subsample_tuned``) the crossing sits about seven samples into the
-pulse, where the edge is steeper, and the worst deviation is 0.049 to 0.053
-sample over seeds 4, 5 and 62.
+The worst deviation sits close to the target. The table gives the figures
+of ``cfd_subsample`` (CFD_DELAY 4, CFD_ARM 512, the reset values) and
+``cfd_subsample_tuned`` (CFD_DELAY 3, CFD_ARM 256, which puts the crossing
+about seven samples into the pulse, where the edge is steeper) for seeds 1 to
+12 and 62, each run on its own with ``make test``. Every run matched the model
+bit for bit. The worst deviation and rms are taken about the run's mean delay,
+in samples.
+
+.. list-table:: Sub-sample timing against the true arrivals (target 0.0625)
+   :header-rows: 1
+
+   * - Seed
+     - Worst
+     - Rms
+     - Walk
+     - Worst, tuned
+     - Rms, tuned
+     - Walk, tuned
+   * - 1
+     - 0.0593
+     - 0.0191
+     - 0.0033
+     - 0.0490
+     - 0.0188
+     - 0.0048
+   * - 2
+     - 0.0551
+     - 0.0186
+     - 0.0042
+     - 0.0647
+     - 0.0191
+     - 0.0038
+   * - 3
+     - 0.0617
+     - 0.0193
+     - 0.0039
+     - 0.0534
+     - 0.0188
+     - 0.0054
+   * - 4
+     - 0.0662
+     - 0.0191
+     - 0.0027
+     - 0.0534
+     - 0.0189
+     - 0.0042
+   * - 5
+     - 0.0594
+     - 0.0190
+     - 0.0012
+     - 0.0492
+     - 0.0185
+     - 0.0028
+   * - 6
+     - 0.0579
+     - 0.0193
+     - 0.0053
+     - 0.0561
+     - 0.0189
+     - 0.0021
+   * - 7
+     - 0.0674
+     - 0.0193
+     - 0.0042
+     - 0.0564
+     - 0.0189
+     - 0.0035
+   * - 8
+     - 0.0586
+     - 0.0188
+     - 0.0023
+     - 0.0528
+     - 0.0191
+     - 0.0023
+   * - 9
+     - 0.0633
+     - 0.0187
+     - 0.0024
+     - 0.0528
+     - 0.0184
+     - 0.0052
+   * - 10
+     - 0.0658
+     - 0.0191
+     - 0.0045
+     - 0.0646
+     - 0.0189
+     - 0.0035
+   * - 11
+     - 0.0610
+     - 0.0192
+     - 0.0035
+     - 0.0496
+     - 0.0188
+     - 0.0029
+   * - 12
+     - 0.0623
+     - 0.0194
+     - 0.0046
+     - 0.0565
+     - 0.0194
+     - 0.0019
+   * - 62
+     - 0.0575
+     - 0.0194
+     - 0.0021
+     - 0.0520
+     - 0.0189
+     - 0.0021
+
+Neither setting meets 1/16 sample on every seed. The reset values miss on
+seeds 4, 7, 9 and 10 (up to 0.0674) and the tuned values on seeds 2 and 10
+(up to 0.0647). In each of these runs a single event exceeds the target, on
+a pulse of 204 to 274 counts, where rounding to integer codes moves the
+crossing. In those six runs the worst deviation above 2,000 counts is
+within 0.037 sample. The walk stays within 0.0054 sample on every run. The
+failing seeds are in the CI list and in the known issues.
 
 Pairing in the model
 ~~~~~~~~~~~~~~~~~~~~
