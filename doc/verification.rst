@@ -449,10 +449,22 @@ stream bit for bit and checks the test's targets.
        placed from 8 samples before to 40 samples after the apply sample
        ``a``, inside the pile-up window
      - one FORCED event a channel, PILED_UP set exactly when the second
-       crossing lies at or before ``a``, the stream against the model. The
-       check fails unless crossings land before ``a``, on it and one after
-       it (each with an open and a closed event) and further after it
+       edge comes before ``a`` (an edge on ``a`` is no crossing, and the
+       crossing one sample later no longer counts), the stream against the
+       model, and LIVE of every channel equal to the model once acquisition
+       has stopped. The check fails unless edges land two or more samples
+       before ``a``, on ``a - 1`` and on ``a`` (each with an open and a closed
+       event), and one and more samples after it
      - pile-up of an early forced report
+   * - ``commit_forced_restart``
+     - the trains of ``commit_forced_pileup`` one sample earlier, so that a
+       16-sample baseline block starts three samples after the apply sample
+       of slots 2 and 3 and four after that of slots 0 and 1
+     - LIVE of every channel equal to the model once acquisition has
+       stopped, which depends on the sample at which the forced apply
+       restarts the baseline. The check fails unless the block start falls
+       on ``a + 3`` for some channels and not for others
+     - filter restart after a forced apply
    * - ``time_set_block_start``
      - four TIME_SET loads while stopped, each setting the count back by 1, 2
        or 3 samples onto the block that started right after a block ended,

@@ -582,6 +582,54 @@ def check_forced_pileup(run, expected, failures):
             failures.error(f"no second edge {name} the apply sample")
 
 
+# ACQ_EN acts within two sample periods of its write, so reads this many
+# cycles after the stop see a LIVE that no longer moves
+LIVE_STOP_SETTLE = 64
+BASELINE_BLOCK = 16
+CTRL_ADDRESS = 0x008
+
+
+def check_live_after_stop(run, expected, failures):
+    """Each LIVE read after acquisition stops equals the model's count of live samples."""
+    if expected is None:
+        failures.error("no model prediction, so the LIVE reads are unchecked")
+        return
+    stops = [cycle for cycle, address, data in run.register_writes() if address == CTRL_ADDRESS and not data & 1]
+    if not stops:
+        failures.error("acquisition was never stopped, so no LIVE read is exact")
+        return
+    live = live_counter(expected)
+    seen = set()
+    for cycle, channel, value in live_reads(run):
+        if cycle < stops[-1] + LIVE_STOP_SETTLE:
+            continue
+        seen.add(channel)
+        want = live(channel, cycle)
+        if value != want:
+            failures.mismatch(cycle, f"LIVE({channel}) {want} after the stop", f"{value} ({value - want:+d})")
+    if len(seen) != NUM_CHANNELS:
+        failures.error(f"LIVE read after the stop on {len(seen)} of {NUM_CHANNELS} channels")
+
+
+def check_forced_restart(run, expected, failures):
+    """The forced apply must put a baseline block start three samples after it on some channels and not on others."""
+    if expected is None:
+        failures.error("no model prediction, so the forced apply samples are unknown")
+        return
+    phases = set()
+    for channel, result in enumerate(last_epoch(expected).channels):
+        forced = [sample for sample, _, _, was_forced in result.applied if was_forced]
+        if len(forced) != 1:
+            failures.mismatch(-1, f"channel {channel}: one forced apply", len(forced))
+            continue
+        phase = (forced[0] + 3) % BASELINE_BLOCK
+        phases.add(phase == 0)
+        print(f"forced restart: channel {channel}: apply {forced[0]}, a + 3 is "
+              f"{'a block start' if phase == 0 else f'{phase} samples into a block'}")
+    if phases != {True, False}:
+        failures.error("the forced applies do not fall both on and off a block start three samples later")
+
+
 TARGETS = {
     "flare_200k": ("loss", "live"),
     "flare_200k_short": ("loss", "live"),
@@ -593,7 +641,8 @@ TARGETS = {
     "cfd_subsample": ("cfd_figures",),
     "cfd_subsample_tuned": ("cfd_figures",),
     "cfd_subsample_noisy": ("cfd_report",),
-    "commit_forced_pileup": ("forced_pileup",),
+    "commit_forced_pileup": ("forced_pileup", "live_after_stop"),
+    "commit_forced_restart": ("forced_restart", "live_after_stop"),
 }
 
 
@@ -632,6 +681,10 @@ def main(argv=None):
         check_cfd_subsample(run, expected, failures, "cfd_figures" in targets)
     if "forced_pileup" in targets:
         check_forced_pileup(run, expected, failures)
+    if "forced_restart" in targets:
+        check_forced_restart(run, expected, failures)
+    if "live_after_stop" in targets:
+        check_live_after_stop(run, expected, failures)
 
     events = len(run.events())
     if failures.count:

@@ -591,9 +591,9 @@ FORCED_PILEUP_PERIOD = 301
 FORCED_PILEUP_SECOND = (-1, 0, -2, -1, -2, 1, 0, -8, -1, 0, -2, -1, -2, 1, 0, 40)
 
 
-def commit_forced_pileup(seed):
+def _forced_trains(shift):
     first = FIRST_PULSE
-    commit_at = first + 3000
+    commit_at = first + 3000 + shift
     forced_at = commit_at + 131_072 - 2
     plan = Plan(forced_at + 4000)
     for channel, offset in enumerate(FORCED_PILEUP_SECOND):
@@ -610,6 +610,17 @@ def commit_forced_pileup(seed):
         plan.params[f"open_at_apply_{channel}"] = int(still_open)
     plan.params.update({"commit_at": commit_at, "forced_at": forced_at})
     return plan
+
+
+def commit_forced_pileup(seed):
+    return _forced_trains(0)
+
+
+# The same trains one sample earlier put a 16-sample baseline block start
+# three samples after the apply sample of slots 2 and 3, and four after
+# that of slots 0 and 1.
+def commit_forced_restart(seed):
+    return _forced_trains(-1)
 
 
 def time_set_block_start(seed):
