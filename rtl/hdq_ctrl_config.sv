@@ -656,28 +656,47 @@ module hdq_ctrl_config
 
   // Apply decisions
   hdq_ch_cfg_t [NUM_CHANNELS-1:0] next_channel;
+  logic        [NUM_CHANNELS-1:0] slot_seen;
   logic        [NUM_CHANNELS-1:0] idle_seen;
   logic        [NUM_CHANNELS-1:0] apply_idle;
   logic        [NUM_CHANNELS-1:0] apply_force;
   logic        [NUM_CHANNELS-1:0] applied;
   logic                           timed_out;
+  logic                           timed_out_last;
+  logic                           idle_allowed;
 
   assign timed_out = timer == TimerWidth'(TIMEOUT_CYCLES - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timed_out_last <= 1'b0;
+    end else begin
+      timed_out_last <= timed_out;
+    end
+  end
 
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       next_channel[channel] = compose_channel(pending_lane, pending_channel[channel]);
-      idle_seen[channel] = lane_status[channel/NUM_SLOTS].valid &&
-          lane_status[channel/NUM_SLOTS].idle &&
-          lane_status[channel/NUM_SLOTS].slot == SLOT_WIDTH'(channel % NUM_SLOTS);
+      slot_seen[channel] = lane_status[channel/NUM_SLOTS].slot == SLOT_WIDTH'(channel % NUM_SLOTS);
+      idle_seen[channel] = slot_seen[channel] && lane_status[channel/NUM_SLOTS].valid &&
+          lane_status[channel/NUM_SLOTS].idle;
     end
   end
 
   // A COMMIT re-marks every channel, so nothing applies in its cycle and the old pending
   // set is never taken after the new one was copied.
-  assign apply_idle  = commit ? '0 : pending & idle_seen;
-  assign apply_force = (commit || !timed_out) ? '0 : pending & ~idle_seen;
-  assign applied     = apply_idle | apply_force;
+  //
+  // After the time-out each channel is forced in the cycle its own slot's status passes,
+  // as an idle take would be. Every stage of the lane then meets the apply on the same
+  // sample, whereas one pulse for all slots would reach the baseline and the shaper on
+  // different samples of some slots. Only the first timed-out cycle still takes an idle
+  // status normally, and the slot count runs even while a lane is invalid.
+  assign idle_allowed = !timed_out || !timed_out_last;
+  assign apply_idle = (commit || !idle_allowed) ? '0 : pending & idle_seen;
+  assign apply_force  = (commit || !timed_out) ? '0
+                      : pending & slot_seen & ~(idle_allowed ? idle_seen : '0);
+  assign applied = apply_idle | apply_force;
 
   // Active set, channels loaded by their apply and the system settings by COMMIT
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_active_channel
@@ -789,9 +808,15 @@ module hdq_ctrl_config
   assert property (@(posedge clk) disable iff (!rst_n) (applied & ~pending) == '0)
   else $error("hdq_ctrl_config: a channel applied without being pending");
 
-  a_timeout_clears_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) timed_out && !commit |=> pending == '0)
-  else $error("hdq_ctrl_config: a channel is still pending after the time-out");
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_timeout_assert
+    a_timeout_applies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        timed_out && !commit && pending[channel] && slot_seen[channel] |-> applied[channel])
+    else
+      $error(
+          "hdq_ctrl_config: channel %0d still pending at its status after the time-out", channel
+      );
+  end
 
   a_one_correction_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_corrected))
