@@ -940,7 +940,12 @@ channel.
 A channel that finds no idle sample within 524,288 cycles (131,072 sample
 periods) of the COMMIT takes the set by force. ``force_apply`` and
 ``ch_restart`` go to the lane together, and the trigger closes any open event
-with FORCED. ``commit_done`` is raised when the last pending channel applies,
+with FORCED. Each channel is forced in the cycle its own slot's status passes,
+exactly where an idle take would land, not in the time-out cycle for all. The
+baseline input runs 12 cycles and the shaper input 10 cycles ahead of the
+trigger, so one pulse for every slot would restart the two on different
+samples of some slots. Only the first timed-out cycle still takes an idle
+status as an idle take. ``commit_done`` is raised when the last pending channel applies,
 ``commit_forced`` on each forced apply.
 
 Every word of the shadow, pending and active sets is an ``hdq_ctrl_tmr``

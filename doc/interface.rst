@@ -933,9 +933,12 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   idle status in that cycle still applies the set normally) takes it by force
   at its first sample ``a`` whose trigger status leaves in port cycle
   ``C + 524,292`` or later, that is ``M(a) + s + 18 >= C + 524,292``.
-  Sample ``a`` is the first sample under the new set, and the channel's
-  active set is the new one from port cycle ``C + 524,289`` on. An event
-  awaiting its
+  Sample ``a`` is the first sample under the new set. The apply acts as a
+  take at sample ``a - 1`` would: trigger and timing settings act from ``a``,
+  the settings used before the trigger from ``a + 3`` (INVERT and TRIM from
+  ``a + 4``), the channel restarts at ``a + 3`` whether or not a front-end
+  setting changed, and the channel's active set is the new one from port
+  cycle ``M(a) + s + 15`` on. An event awaiting its
   report, open or already closed, is reported at once with FORCED, with ``a``
   as its report point, because its flat-top sample may not have come yet. An
   open event is closed there (``c = a``, and sample ``a`` counts in its
