@@ -133,8 +133,8 @@ module hdq_lane
   // the trigger's own ages. The open o lies RISE_QUAL - 1 samples before the
   // qualifying sample q that the status marks. A report must come at or after
   // q + VETO_WINDOW, q + PAIR_REACH, o + PEAK_DELAY + PILEUP_GUARD and
-  // o + CFD_WINDOW + 1. Forced closes are left out, because a forced apply
-  // reports at once and the trigger flags a close at MAX_DURATION the same way.
+  // o + CFD_WINDOW + 1. Reports sent early by a forced apply are left out, and a
+  // close at MAX_DURATION is checked like any other.
   // Status leads the trigger's report strobe by its output register.
   localparam int unsigned OpenAgeWidth = 16;
   localparam int unsigned StatusToReport = PULSE_LATENCY + 1;
@@ -176,7 +176,7 @@ module hdq_lane
   assign pileup_end = 32'(cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)].peak_delay)
                     + 32'(cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)].pileup_guard);
   assign cfd_window = 32'(cfg.ch[LANE*NUM_SLOTS+32'(trig.slot)].cfd_window);
-  assign checked_report = trig.valid && trig.report && !trig.forced_close;
+  assign checked_report = trig.valid && trig.report && !trig.report_early;
 
   a_report_after_veto_reach :
   assert property (@(posedge clk) disable iff (!rst_n)
