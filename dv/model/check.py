@@ -618,7 +618,8 @@ def check_forced_restart(run, expected, failures):
         return
     phases = set()
     for channel, result in enumerate(last_epoch(expected).channels):
-        forced = [sample for sample, _, _, was_forced in result.applied if was_forced]
+        # the model records a forced apply at a as a take at a - 1
+        forced = [sample + 1 for sample, _, _, was_forced in result.applied if was_forced]
         if len(forced) != 1:
             failures.mismatch(-1, f"channel {channel}: one forced apply", len(forced))
             continue

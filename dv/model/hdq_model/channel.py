@@ -708,7 +708,8 @@ class ChannelModel:
         self._set_holdoff(new, min(sample + 1, self.samples))
         self.scheduled = (sample + 4, new, restart)
         if restart:
-            self.rearms.append(sample + 1)
+            # a forced apply's own sample is no crossing, so it re-arms one sample later
+            self.rearms.append(sample + 2 if forced else sample + 1)
             self.unsettled.append((sample + 1, NEVER))
         elif self.mode == "reacq":
             self._plan_reacquisition(self.unsettled[-1][0])
@@ -749,7 +750,8 @@ class ChannelModel:
         self.dead_end = min(self.dead_end, sample)
         self.dead_spans = [(start, min(end, sample)) for start, end in self.dead_spans]
         self.rise_count = 0
-        self._land(last, forced=True)
+        # the apply acts as a take at the sample before it
+        self._land(last - 1, forced=True)
 
     def _report_at_forced_apply(self, event: ChannelEvent, apply: int, new: ChannelConfig) -> None:
         """An event awaiting its report, open or closed, leaves at the forced apply's sample with FORCED.
@@ -886,7 +888,7 @@ class ChannelModel:
         segment[rearms] = rearms
         segment = np.maximum.accumulate(segment)
         armed = (below_before > above_before) | (above_before < segment)
-        forced_applies = [sample for sample, _, _, forced in self.applied if forced]
+        forced_applies = [sample + 1 for sample, _, _, forced in self.applied if forced]
         crossings = np.setdiff1d(np.flatnonzero(self.above & armed), forced_applies)
 
         valid_positions = np.flatnonzero(self.valid)

@@ -40,10 +40,9 @@ COMMIT_FIRST_STATUS = 2  # first status cycle that may take a set, after the COM
 COMMIT_IDLE_LIMIT = 524_288
 COMMIT_FORCE_STATUS = 524_292
 # The active set that the veto reads (ENABLE) is the taken one from the cycle
-# after the taking status, M(n) + s + 19, and from C + COMMIT_FORCE_ACTIVE on
-# after a forced apply.
+# after the taking status, M(n) + s + 19. A forced apply at a counts as a take
+# at a - 1.
 COMMIT_ACTIVE_DELAY = COMMIT_STATUS_DELAY + 1
-COMMIT_FORCE_ACTIVE = 524_289
 SYSTEM_SETTING_DELAY = 1
 ADMISSION_SETTING_DELAY = 2
 TIME_SET_DELAY = 2  # the load lands on the first period starting this many edges after the CMD write
@@ -687,13 +686,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     for result in results:
         result.valid = valid[result.channel]
 
-    # forced apply sample of each channel and COMMIT, and the cycle its set becomes active
-    forced_active = {
-        (channel, commit.timeout - 1): cycle + COMMIT_FORCE_ACTIVE
-        for channel in range(NUM_CHANNELS)
-        for commit, cycle in zip(effects.channel_commits[channel], effects.commit_cycles)
-    }
-    reports = _reports(results, timeline, system_changes, scale, samples, forced_active)
+    reports = _reports(results, timeline, system_changes, scale, samples)
     events = [event for result in results for event in result.events + [result.open_event] if event is not None]
     absorbed = pairing.apply_pairing(reports, events, timeline, lambda cycle: _system_at(system_changes, cycle))
     reports = [report for report in reports if report.cycle < stop]
@@ -735,7 +728,9 @@ def _pending_spans(results, commit_cycles, timeline):
     spans = []
     for result in results:
         for sample, _, _, forced in result.applied[1:]:
-            spans.append((result.channel, timeline.edge_of(sample, result.channel % NUM_SLOTS) + COMMIT_STATUS_DELAY, forced))
+            # a forced apply is recorded as a take at the sample before its own
+            status = sample + 1 if forced else sample
+            spans.append((result.channel, timeline.edge_of(status, result.channel % NUM_SLOTS) + COMMIT_STATUS_DELAY, forced))
     return spans
 
 
@@ -775,21 +770,17 @@ def _filter_config_at(result: ChannelResult, sample: int):
     return cfg
 
 
-def _enable_at(result: ChannelResult, timeline: Timeline, cycle: int, forced_active: dict) -> bool:
+def _enable_at(result: ChannelResult, timeline: Timeline, cycle: int) -> bool:
     """ENABLE of a channel's active set in a port cycle.
 
-    A set taken at idle sample n is active from M(n) + s + 19, and one taken
-    by force from C + 524,289, which is not the sample n + 4 at which ENABLE
-    acts on the lanes.
+    A set taken at sample n is active from M(n) + s + 19, which is not the
+    sample n + 4 at which ENABLE acts on the lanes. The channel model records
+    a forced apply at a as a take at a - 1.
     """
     slot = result.channel % NUM_SLOTS
     enable = result.applied[0][1].enable
-    for at, candidate, _, forced in result.applied[1:]:
-        if forced:
-            active = forced_active[(result.channel, at)]
-        else:
-            active = timeline.edge_of(at, slot) + COMMIT_ACTIVE_DELAY
-        if active > cycle:
+    for at, candidate, _, _ in result.applied[1:]:
+        if timeline.edge_of(at, slot) + COMMIT_ACTIVE_DELAY > cycle:
             break
         enable = candidate.enable
     return enable
@@ -802,7 +793,7 @@ def _event_time(event, scale: TimeScale) -> int:
     return (scale.count(event.crossing) - 1) & EVENT_TIME_MASK
 
 
-def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, scale: TimeScale, samples: int, forced_active: dict) -> list[Report]:
+def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, scale: TimeScale, samples: int) -> list[Report]:
     reports = []
     for result in results:
         for event in result.events:
@@ -827,7 +818,7 @@ def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, s
         cycle = timeline.edge_of(later) + VETO_MASK_CYCLE
         if not _system_at(system_changes, cycle).cpd_mask >> channel & 1:
             return False
-        return _enable_at(by_channel[channel], timeline, cycle, forced_active)
+        return _enable_at(by_channel[channel], timeline, cycle)
 
     for report in reports:
         event = report.event

@@ -302,9 +302,10 @@ def test_no_idle_take_after_the_idle_limit():
     cfg = replace(SQUARE, peak_delay=40, pileup_guard=200)
     taken = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, cfg, timeout=843, last_idle=841)]).run()
     assert [(sample, forced) for sample, _, _, forced in taken.applied[1:]] == [(841, False)]
-    # idle at 841, but past the last sample that may take the set idle
+    # idle at 841, but past the last sample that may take the set idle, so
+    # forced at 842, which is recorded as a take at 841
     forced = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, cfg, timeout=843, last_idle=840)]).run()
-    assert [(sample, forced) for sample, _, _, forced in forced.applied[1:]] == [(842, True)]
+    assert [(sample, forced) for sample, _, _, forced in forced.applied[1:]] == [(841, True)]
     assert not forced.events[0].forced
 
 
@@ -350,11 +351,13 @@ def test_forced_apply_reports_an_awaiting_event_at_once():
     plain = ChannelModel(0, code, over_range, valid, acq, cfg).run()
     assert plain.events[0].report == 600 + 40 + 200 and not plain.events[0].forced
     # closed near 633 and awaiting its report at 840 when the time-out lands at 700
-    result = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, cfg, timeout=700)]).run()
+    channel = ChannelModel(0, code, over_range, valid, acq, cfg, commits=[Commit(640, cfg, timeout=700)])
+    result = channel.run()
     (event,) = result.events
     assert event.forced and event.report == 699
     assert event.energy == plain.events[0].energy and event.event_class == plain.events[0].event_class
-    assert [sample for sample, *_ in result.applied[1:]] == [699]
+    # the apply at 699 acts as a take at 698: the channel restarts at 702
+    assert [sample for sample, *_ in result.applied[1:]] == [698] and 702 in channel.restarts
 
     # with the flat top still to come, the energy takes the trapezoid of the apply sample
     late = replace(cfg, peak_delay=200, pileup_guard=8)
