@@ -327,6 +327,7 @@ module tb;
             report.event_data.channel = 4'(channel);
             report.event_data.ptime = 24'(current[channel].open_period);
             report.event_data.flags.forced_close = current[channel].forced;
+            report.early = current[channel].forced;
             report.event_data.event_class = plan_saturated(current[channel], int'(period)) ?
                 CLASS_SATURATED : CLASS_NORMAL;
             pending[channel] = 1'b0;
