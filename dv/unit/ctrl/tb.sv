@@ -257,6 +257,7 @@ module tb;
 
   // Coverage of what the run went through
   int unsigned n_apply_idle, n_apply_force, n_restart, n_no_restart, n_commit, n_recommit;
+  int unsigned n_force_late, n_force_over_idle;
   int unsigned n_done, n_error[K_REMOTE+1], n_range_error, n_time_set_error, n_time_set_ok;
   int unsigned n_remote, n_max_wait, n_resets_mid, n_irq_rise, n_clear, n_strobe_partial;
   int unsigned n_first_cycle;
@@ -400,8 +401,8 @@ module tb;
 
   // Compares the outputs of this cycle, then steps the model to the next cycle
   task automatic model_step();
-    bit [NUM_CHANNELS-1:0] idle_seen, apply_idle, apply_force;
-    bit commit_now;
+    bit [NUM_CHANNELS-1:0] idle_seen, slot_seen, apply_idle, apply_force;
+    bit commit_now, timed_out, first_timed_out;
     bit [8:0] irq_set, irq_clear;
     bit [ScrubWords-1:0] loaded;
     bit [31:0] clear_bits;
@@ -587,13 +588,20 @@ module tb;
 
     // Commit and apply
     for (int lane = 0; lane < NUM_LANES; lane++) begin
+      slot_seen[lane*NUM_SLOTS+lane_status[lane].slot] = 1;
       if (lane_status[lane].valid && lane_status[lane].idle) begin
         idle_seen[lane*NUM_SLOTS+lane_status[lane].slot] = 1;
       end
     end
-    apply_idle = commit_now ? '0 : m_pending & idle_seen;
-    apply_force = (commit_now || m_pending == 0 || cycle != m_commit_cycle + TimeoutCycles) ?
-        '0 : m_pending & ~idle_seen;
+    // After the time-out each pending channel is forced at its own slot's status, valid
+    // or not. Only the first timed-out cycle still takes an idle status normally.
+    timed_out = m_pending != 0 && cycle >= m_commit_cycle + TimeoutCycles;
+    first_timed_out = cycle == m_commit_cycle + TimeoutCycles;
+    apply_idle = (commit_now || (timed_out && !first_timed_out)) ? '0 : m_pending & idle_seen;
+    apply_force = (commit_now || !timed_out) ? '0 :
+        m_pending & slot_seen & ~(first_timed_out ? idle_seen : '0);
+    if (apply_force != 0 && !first_timed_out) n_force_late++;
+    if ((apply_force & idle_seen) != 0) n_force_over_idle++;
 
     m_restart = '0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -868,6 +876,7 @@ module tb;
   // Status and lane status sources
   // ---------------------------------------------------------------------------
   int unsigned idle_percent = 5;
+  int unsigned valid_percent = 90;
   bit [NUM_CHANNELS-1:0] idle_allowed = '1;
   bit quiet = 0;
   bit pattern_flood = 0;
@@ -881,7 +890,7 @@ module tb;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       automatic int unsigned ch = lane * NUM_SLOTS + phase;
       lane_status[lane] <= '0;
-      lane_status[lane].valid <= $urandom_range(99) < 90;
+      lane_status[lane].valid <= $urandom_range(99) < valid_percent;
       lane_status[lane].slot <= phase;
       lane_status[lane].index <= 8'($urandom);
       lane_status[lane].idle <= idle_allowed[ch] && $urandom_range(99) < idle_percent;
@@ -1391,11 +1400,15 @@ module tb;
     end
     if (cfg.ch[9].trim !== 14'h1A5A) fail("channel 9 lost its trim");
 
-    // Commit time-out: channels 5 and 9 never report an idle sample
+    // Commit time-out: channels 5, 7, 9, 10 and 12, on every slot, never report an idle
+    // sample before it
     upset_per_mille = 2;
     idle_allowed = '1;
     idle_allowed[5] = 0;
+    idle_allowed[7] = 0;
     idle_allowed[9] = 0;
+    idle_allowed[10] = 0;
+    idle_allowed[12] = 0;
     idle_percent = 30;
     write_reg('h020, 32'hFF);
     write_reg('h100 + 'h20 * 5, 32'h0200_0100);
@@ -1403,7 +1416,7 @@ module tb;
     write_reg('h00C, 1);
     idle_cycles(200);
     read_reg('h018, value);
-    if (value != 32'h0220) fail($sformatf("COMMIT_PENDING %h before the time-out", value));
+    if (value != 32'h16A0) fail($sformatf("COMMIT_PENDING %h before the time-out", value));
     write_reg('h01C, 32'hFF);
 
     // Pattern counters saturate while the commit waits
@@ -1417,8 +1430,17 @@ module tb;
     write_reg('h008, 32'h00);
     idle_cycles(int'(TimeoutCycles) - 300 - 70_000 - 60);
     read_reg('h018, value);
-    if (value != 32'h0220) fail($sformatf("COMMIT_PENDING %h just before the time-out", value));
-    idle_cycles(200);
+    if (value != 32'h16A0) fail($sformatf("COMMIT_PENDING %h just before the time-out", value));
+    // The stuck channels turn idle once the time-out has begun, so those whose slot's
+    // status comes after the first timed-out cycle are forced over an idle status
+    wait (cycle >= m_commit_cycle + TimeoutCycles);
+    valid_percent = 100;
+    idle_percent  = 100;
+    idle_allowed  = '1;
+    idle_cycles(8);
+    valid_percent = 90;
+    idle_percent  = 30;
+    idle_cycles(192);
     read_reg('h018, value);
     if (value != 0) fail($sformatf("COMMIT_PENDING %h after the time-out", value));
     read_reg('h01C, value);
@@ -1452,6 +1474,7 @@ module tb;
 
     // Each scenario must have happened
     if (n_first_cycle == 0 || n_apply_idle < 50 || n_apply_force == 0 || n_restart == 0 ||
+        n_force_late == 0 || n_force_over_idle == 0 ||
         n_no_restart == 0 || n_commit < 10 || n_recommit == 0 || n_done < 5 ||
         n_error[K_NONE] == 0 || n_error[K_RO] == 0 || n_error[K_REMOTE] == 0 ||
         n_range_error == 0 || n_time_set_error == 0 || n_time_set_ok == 0 || n_remote < 20 ||
@@ -1462,6 +1485,8 @@ module tb;
     end
     $display("applies %0d (restart %0d, none %0d), forced %0d, commits %0d (again %0d)",
              n_apply_idle, n_restart, n_no_restart, n_apply_force, n_commit, n_recommit);
+    $display("forced after the first timed-out cycle %0d, over an idle status %0d", n_force_late,
+             n_force_over_idle);
     $display("errors: unmapped %0d, read-only %0d, counter %0d, range %0d, time-set %0d",
              n_error[K_NONE], n_error[K_RO], n_error[K_REMOTE], n_range_error, n_time_set_error);
     $display("counter reads %0d (4 wait states %0d), resets %0d, irq rises %0d, clears %0d",
