@@ -518,6 +518,119 @@ def check_cfd_subsample(run, expected, failures, gated):
         failures.mismatch(-1, f"amplitude walk within {CFD_TARGET:.4f} sample", f"{walk:.4f}")
 
 
+def check_forced_pileup(run, expected, failures):
+    """Each planned second edge lies in its early report's pile-up window, on both sides of the apply.
+
+    The stream is compared with the model elsewhere. Here the run must reach
+    the cases it was written for, and PILED_UP must follow the crossings up
+    to the sample before the apply sample a, so a stimulus that slips past
+    them fails. An edge on a itself is no crossing, and the crossing comes one
+    sample later.
+    """
+    if expected is None:
+        failures.error("no model prediction, so the forced apply sample is unknown")
+        return
+    epoch = last_epoch(expected)
+    offset = epoch.first_period
+    stream = {}
+    for packet in run.events():
+        event = packet.fields["event"]
+        if event.forced:
+            stream.setdefault(event.channel, []).append(event)
+    reached = set()
+    for channel in range(NUM_CHANNELS):
+        key = f"second_{channel}"
+        if key not in run.params or f"open_at_apply_{channel}" not in run.params:
+            failures.error(f"stimulus parameters of channel {channel} are missing")
+            continue
+        edge = run.params[key] - offset
+        result = epoch.channels[channel]
+        early = [event for event in result.events if event.early_set is not None]
+        if len(early) != 1:
+            failures.mismatch(-1, f"channel {channel}: one early forced report in the model", len(early))
+            continue
+        event = early[0]
+        apply = event.report
+        still_open = event.close == apply
+        if still_open != bool(run.params[f"open_at_apply_{channel}"]):
+            failures.mismatch(-1, f"channel {channel}: event open at the apply sample {apply}", still_open)
+        crossing = apply + 1 if edge == apply else edge
+        window_end = event.open + event.config.peak_delay + event.config.pileup_guard
+        if result.crossings is None or crossing not in result.crossings or apply in result.crossings:
+            failures.mismatch(-1, f"channel {channel}: rising crossing at sample {crossing} and none at {apply}",
+                              "other crossings")
+            continue
+        if not event.open < crossing <= window_end:
+            failures.mismatch(-1, f"channel {channel}: crossing {crossing} in the pile-up window "
+                              f"{event.open + 1} to {window_end}", "outside")
+            continue
+        print(f"forced pile-up: channel {channel}: open {event.open}, apply {apply}, "
+              f"second edge {edge} ({edge - apply:+d}), {'open' if still_open else 'closed'} at the apply")
+        reached.add((min(max(edge - apply, -2), 2), still_open))
+        sent = stream.get(channel, [])
+        if len(sent) != 1:
+            failures.mismatch(-1, f"channel {channel}: one FORCED event on the stream", len(sent))
+        elif sent[0].piled_up != (crossing < apply):
+            failures.mismatch(-1, f"channel {channel}: PILED_UP {int(crossing < apply)} with the second edge "
+                              f"at {edge - apply:+d} from the apply", int(sent[0].piled_up))
+    for relation, name in ((-1, "on the last sample that counts"), (0, "on the apply sample")):
+        for still_open in (True, False):
+            if (relation, still_open) not in reached:
+                failures.error(f"no second edge {name} of {'an open' if still_open else 'a closed'} event")
+    for relation, name in ((-2, "two or more before"), (1, "one after"), (2, "two or more after")):
+        if not any(found == relation for found, _ in reached):
+            failures.error(f"no second edge {name} the apply sample")
+
+
+# ACQ_EN acts within two sample periods of its write, so reads this many
+# cycles after the stop see a LIVE that no longer moves
+LIVE_STOP_SETTLE = 64
+BASELINE_BLOCK = 16
+CTRL_ADDRESS = 0x008
+
+
+def check_live_after_stop(run, expected, failures):
+    """Each LIVE read after acquisition stops equals the model's count of live samples."""
+    if expected is None:
+        failures.error("no model prediction, so the LIVE reads are unchecked")
+        return
+    stops = [cycle for cycle, address, data in run.register_writes() if address == CTRL_ADDRESS and not data & 1]
+    if not stops:
+        failures.error("acquisition was never stopped, so no LIVE read is exact")
+        return
+    live = live_counter(expected)
+    seen = set()
+    for cycle, channel, value in live_reads(run):
+        if cycle < stops[-1] + LIVE_STOP_SETTLE:
+            continue
+        seen.add(channel)
+        want = live(channel, cycle)
+        if value != want:
+            failures.mismatch(cycle, f"LIVE({channel}) {want} after the stop", f"{value} ({value - want:+d})")
+    if len(seen) != NUM_CHANNELS:
+        failures.error(f"LIVE read after the stop on {len(seen)} of {NUM_CHANNELS} channels")
+
+
+def check_forced_restart(run, expected, failures):
+    """The forced apply must put a baseline block start three samples after it on some channels and not on others."""
+    if expected is None:
+        failures.error("no model prediction, so the forced apply samples are unknown")
+        return
+    phases = set()
+    for channel, result in enumerate(last_epoch(expected).channels):
+        # the model records a forced apply at a as a take at a - 1
+        forced = [sample + 1 for sample, _, _, was_forced in result.applied if was_forced]
+        if len(forced) != 1:
+            failures.mismatch(-1, f"channel {channel}: one forced apply", len(forced))
+            continue
+        phase = (forced[0] + 3) % BASELINE_BLOCK
+        phases.add(phase == 0)
+        print(f"forced restart: channel {channel}: apply {forced[0]}, a + 3 is "
+              f"{'a block start' if phase == 0 else f'{phase} samples into a block'}")
+    if phases != {True, False}:
+        failures.error("the forced applies do not fall both on and off a block start three samples later")
+
+
 TARGETS = {
     "flare_200k": ("loss", "live"),
     "flare_200k_short": ("loss", "live"),
@@ -529,6 +642,8 @@ TARGETS = {
     "cfd_subsample": ("cfd_figures",),
     "cfd_subsample_tuned": ("cfd_figures",),
     "cfd_subsample_noisy": ("cfd_report",),
+    "commit_forced_pileup": ("forced_pileup", "live_after_stop"),
+    "commit_forced_restart": ("forced_restart", "live_after_stop"),
 }
 
 
@@ -565,6 +680,12 @@ def main(argv=None):
         check_baseline_reads(run, expected, failures)
     if "cfd_figures" in targets or "cfd_report" in targets:
         check_cfd_subsample(run, expected, failures, "cfd_figures" in targets)
+    if "forced_pileup" in targets:
+        check_forced_pileup(run, expected, failures)
+    if "forced_restart" in targets:
+        check_forced_restart(run, expected, failures)
+    if "live_after_stop" in targets:
+        check_live_after_stop(run, expected, failures)
 
     events = len(run.events())
     if failures.count:
