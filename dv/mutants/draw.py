@@ -23,7 +23,7 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "seed"]
 PARENT_UNIT = {
     "frame_align": "lane_in", "shaper_delay": "shaper", "shaper_fast": "shaper", "pulse": "trigger",
     "secded_enc": "evbuf", "secded_dec": "evbuf", "sched_admit": "sched", "sched_poll": "sched",
-    "sched_fifo": "sched", "ctrl_config": "ctrl",
+    "sched_fifo": "sched", "ctrl_config": "ctrl", "cfd_divide": "cfd", "pair": "pairveto",
 }
 
 # Wrappers and shared definitions hold no unit logic
@@ -228,6 +228,7 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
     parser.add_argument("--rtl", type=pathlib.Path, default=ROOT / "rtl")
     parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--files", nargs="+", help="draw only from these RTL files (by name)")
     options = parser.parse_args()
     options.work.mkdir(parents=True, exist_ok=True)
     options.rtl = options.rtl.resolve()
@@ -238,6 +239,13 @@ def main():
             existing = list(csv.DictReader(line for line in handle if not line.startswith("#")))
     taken = {(row["file"], int(row["line"])) for row in existing}
     files = sorted(path for path in options.rtl.glob("hdq_*.sv") if path.name not in EXCLUDED)
+    if options.files:
+        wanted = {pathlib.Path(name).name for name in options.files}
+        unknown = wanted - {path.name for path in files}
+        if unknown:
+            print(f"no unit file {', '.join(sorted(unknown))} in {options.rtl}", file=sys.stderr)
+            return 1
+        files = [path for path in files if path.name in wanted]
     pool = [item for item in candidates(files) if (item[1], item[2]) not in taken]
 
     keys = {f"{item[1]}:{item[2]}": item for item in pool}
