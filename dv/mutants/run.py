@@ -175,8 +175,10 @@ def main():
     for index, (row, verdict) in enumerate(results):
         proof = ROOT / "dv" / "mutants" / f"{row['id']}_equivalence.eqy"
         if verdict == "survived" and proof.is_file():
+            start = time.monotonic()
             results[index] = (row, prove_equivalent(row, proof, options))
-            print(f"{row['id']:6} {results[index][1]:14} {proof.relative_to(ROOT)}", flush=True)
+            print(f"{row['id']:6} {results[index][1]:14} {proof.relative_to(ROOT)}"
+                  f" ({time.monotonic() - start:.0f} s)", flush=True)
 
     print()
     print(f"{'id':6} {'unit':12} {'where':28} {'test':28} {'result'}")
