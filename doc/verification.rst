@@ -716,13 +716,24 @@ FORCED, as the specification states.
 Mutants
 -------
 
-``dv/mutants/draw.py`` draws 30 lines of ``rtl/hdq_*.sv`` (the package and the
+A mutant is a one-line fault planted in a copy of the RTL, and the test named
+beside it must catch it. The table ``dv/mutants/mutants.csv`` holds one row per
+mutant: its id, unit, file and line, the old text, the new text, and the test
+and seed that must fail. Rows are only ever appended. A row leaves the table
+only when its line is gone from the RTL or the mutant does not build, and its
+id is never reused.
+
+Drawing
+~~~~~~~
+
+``dv/mutants/draw.py`` draws lines of ``rtl/hdq_*.sv`` (the package and the
 wrappers left out, as are declarations and checker code) and gives each one
 fault. The lines are shuffled with ``shuf`` from a random source built from a
-fixed seed, 15 from control lines (a condition, a case, a select, or a name
-such as ``valid``, ``count`` or ``state``) and 15 from the rest, taken from
-the units in turn. Each line's fault is drawn the same way from the
-operators that apply to it:
+fixed seed (2026), half from control lines (a condition, a case, a select, or
+a name such as ``valid``, ``count`` or ``state``) and half from the rest,
+taken from the units in turn. A line that the table already holds is not
+drawn again. Each line's fault is drawn the same way from the operators that
+apply to it:
 
 .. list-table::
    :header-rows: 1
@@ -748,19 +759,86 @@ operators that apply to it:
    * - swap ``+`` and ``-``
      - ``a + b`` to ``a - b``
 
-Each mutant is run against its unit's test, or a named top-level test for a
-unit without one. ``dv/mutants/run.py`` applies it
-to a copy of the tree and runs that test there. A survivor gets a new test or
-is shown equivalent, and at most two may be waived in
-``dv/mutants/waivers.list`` with a reason. Rows are only ever appended, and a
-row leaves the table only when its line is gone or it does not build.
+A unit is tested by its own unit test, a sub-module by its parent's (for
+example ``hdq_cfd_divide`` by ``unit_cfd`` and ``hdq_pair`` by
+``unit_pairveto``), and a unit without one by a named top-level test.
+``--files`` limits a draw to the named RTL files. The table was filled in the
+draws below, each committed before any of its rows was run. It holds 38 rows.
 
-The table ``dv/mutants/mutants.csv`` keeps one row a mutant with its id,
-unit, file and line, the old text, the new text, and the test and seed that
-must catch it. The 30 rows were drawn once, before any run. A survivor with
-a proof file ``dv/mutants/<id>_equivalence.eqy`` is rerun through eqy by
-``make mutants`` and counts only when the proof passes. The results are in the
-README.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Rows
+     - Draw
+   * - m001 to m030
+     - 30 lines across all units
+   * - m031
+     - one line, after the line of m005 was removed from the RTL
+   * - m032, m033
+     - two lines, after the SECDED table lines of m022 and m026 were removed
+   * - m034 to m041
+     - eight lines of the constant-fraction timing and the pairing
+       (``--count 8 --files hdq_cfd.sv hdq_cfd_divide.sv hdq_pair.sv``),
+       four of them control lines
+
+Running
+~~~~~~~
+
+``dv/mutants/run.py`` first runs each test of the table on an unchanged copy
+of the tree, because a test that already fails there kills nothing. It then
+copies the tree once a mutant, replaces the old text on its line (or on the
+nearest line holding it, when edits above have moved it) and runs the row's
+test with ``make test``. The mutant is killed when the test fails. A build
+error, a setup failure or a wall-clock time-out is reported as such and kills
+nothing. ``--only`` runs the named rows.
+
+A survivor is shown equivalent or gets a new test. A survivor with a proof
+file ``dv/mutants/<id>_equivalence.eqy`` is rerun through eqy against its
+copy, and it counts as equivalent only when the proof passes. Each proof
+tries SAT-based temporal induction (depth 3) on every partition first and
+hands any partition that it leaves open to the model checker (depth 3). The
+proof of m029 keeps the shaper's delay line and fast filter as black boxes,
+because their sources are the same on both sides. Their inputs are still
+compared. At most two survivors may be waived in ``dv/mutants/waivers.list``,
+each with its reason, and any other survivor fails ``make mutants``.
+
+To see that the proofs can fail, we ran them once on faults that change the
+output: ``+`` to ``-`` in the shaper's low trapezoid sum and ``==`` to ``!=``
+in the select of the fast filter's trigger input (m029's proof), and a
+dropped restart on the fast filter's even pair sums (m027's proof). All three
+ended in FAIL.
+
+Results
+~~~~~~~
+
+The last full run of ``make mutants`` on this revision ended as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Result
+     - Rows
+     - Which and why
+   * - killed
+     - 35
+     - every row except the three below, including all eight of m034 to m041
+   * - equivalent
+     - 2
+     - m027, whose extra loop pass writes a pair sum past the end of the
+       array, and m029, whose wider cast is cut back to TrapHalf + 1 bits by
+       the assignment. Both proofs pass.
+   * - waived
+     - 1
+     - m025, whose extra loop pass writes snapshot words that the same block
+       assigns again after the loop, and one word past the bank. It is
+       equivalent by reading. A proof of it settled every partition but the
+       bank's 188-word shift register, which no engine finished in 7 minutes.
+
+With two jobs (``NPROC=2``), ``make mutants`` took 169 s, of which the two
+proofs took 24 s and 30 s, on a shared machine with a load of 5 to 10. Its
+time on 8 cores of an idle machine was not measured.
 
 Coverage
 --------
