@@ -2,8 +2,7 @@
 # @ROOT@ set to the repository and @MUTANT@ to the mutated copy.
 # The delay line and the fast filter are black boxes on both sides, since the fault
 # is outside them and their sources are the same. Their inputs are still compared.
-# The SAT strategy proves the partitions in one process each, several times faster
-# than the model checker, which stays as the fallback.
+# SAT proves the partitions, and the model checker takes any that it leaves open.
 
 [gold]
 read_slang -D SYNTHESIS  @ROOT@/rtl/hdq_pkg.sv @ROOT@/rtl/hdq_ram_sp.sv @ROOT@/rtl/hdq_shaper_delay.sv @ROOT@/rtl/hdq_shaper_fast.sv @ROOT@/rtl/hdq_shaper.sv --top hdq_shaper --blackboxed-module hdq_shaper_delay --blackboxed-module hdq_shaper_fast
