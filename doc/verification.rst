@@ -836,9 +836,9 @@ The last full run of ``make mutants`` on this revision ended as below.
        equivalent by reading. A proof of it settled every partition but the
        bank's 188-word shift register, which no engine finished in 7 minutes.
 
-With two jobs (``NPROC=2``), ``make mutants`` took 169 s, of which the two
-proofs took 24 s and 30 s, on a shared machine with a load of 5 to 10. Its
-time on 8 cores of an idle machine was not measured.
+On 8 cores, ``make mutants`` took 76 s, of which the proofs of m027 and m029
+took 7 s and 15 s. The machine was shared but lightly loaded (load 2.4 at the
+start). With two jobs (``NPROC=2``) and a load of 5 to 10 it took 169 s.
 
 Coverage
 --------
