@@ -438,7 +438,13 @@ the trapezoid of the sample before ``o`` is kept) and the flat-top sample
 Pile-up is found here because it shares the trigger's counters.
 ``since_cross`` counts samples since the last rising crossing (armed again by
 a sample below ``THR_LO``), which gives the crossings before the open, and the
-record's age gives those after it.
+record's age gives those after it. A restart request from control re-arms in
+the sample that takes it, ``n + 1`` for a set applied at ``n``, three samples
+ahead of the filter restart, because the request reaches the trigger then and
+the filters' own restart mark is also raised by gaps, which must not re-arm.
+A forced apply blocks every threshold decision of its sample ``a``, so ``a``
+is no crossing and an early report's flag holds the crossings up to
+``a - 1``.
 
 The gate to the baseline is high for a saturated sample, a sample that is not
 idle, and the ``NORMAL_DEADTIME`` samples from a fall start on
@@ -459,8 +465,10 @@ classes. The class follows
 Table 1 of the GECAM reference ("The SiPM Array Data Acquisition Algorithm
 Applied to the GECAM Satellite Payload", section 3.2). A forced apply can
 report before the flat-top sample, and then the latest trapezoid stands in
-for it. In its last stage the report takes its time from ``hdq_cfd``: the
-crossing's time and fraction, or the open sample with fraction 0 and NO_CFD.
+for it. Such a report leaves with ``early`` set in ``hdq_report_t``. Only
+assertions read that bit, so synthesis removes it. In its last stage the
+report takes its time from ``hdq_cfd``: the crossing's time and fraction, or
+the open sample with fraction 0 and NO_CFD.
 An assertion there checks that time tags never decrease within a channel.
 
 Constant-fraction timing (``hdq_cfd``)
@@ -654,9 +662,9 @@ one record per channel is enough.
 Each report leaves the unit with three bits (``absorb``, ``paired``,
 ``gain_low``) that travel down the delay line beside it. Matching needs every
 partner within the window to have qualified before the first report enters.
-The report point lies at least ``q + 16``, and an assertion checks that an
-unforced report never enters with a record younger than 16 periods. A forced
-apply can report earlier. Its record is cleared as the report enters, and a
+The report point lies at least ``q + 16``, and an assertion checks that a
+report not marked early never enters with a record younger than 16 periods.
+A forced apply can report earlier. Its record is cleared as the report enters, and a
 report that enters in the match cycle itself is left out of that match, so an
 event whose report point lies before the partner's qualifying sample ``q``
 is never matched, and one at ``q`` or later is.
@@ -676,7 +684,8 @@ enters the stage stops its event's countdown after the update of its report
 point's period (one more update passes on slots 0 and 1, whose reports enter
 before that update). Only a report sent early by a forced apply still has a
 countdown running then, so for it exactly the CPD opens up to its report point
-count.
+count. An assertion checks that every other report, a close at
+``MAX_DURATION`` included, finds its countdown ended.
 
 Output. An absorbed report is dropped and counted in ``merged_inc`` and never
 in ``vetoed_inc``. Any other report carries PAIRED and GAIN_LOW from the
@@ -931,7 +940,12 @@ channel.
 A channel that finds no idle sample within 524,288 cycles (131,072 sample
 periods) of the COMMIT takes the set by force. ``force_apply`` and
 ``ch_restart`` go to the lane together, and the trigger closes any open event
-with FORCED. ``commit_done`` is raised when the last pending channel applies,
+with FORCED. Each channel is forced in the cycle its own slot's status passes,
+exactly where an idle take would land, not in the time-out cycle for all. The
+baseline input runs 12 cycles and the shaper input 10 cycles ahead of the
+trigger, so one pulse for every slot would restart the two on different
+samples of some slots. Only the first timed-out cycle still takes an idle
+status as an idle take. ``commit_done`` is raised when the last pending channel applies,
 ``commit_forced`` on each forced apply.
 
 Every word of the shadow, pending and active sets is an ``hdq_ctrl_tmr``
@@ -1041,3 +1055,43 @@ A lock or relock restarts the lane's four channels (``hdq_top`` pulses
 front-end field, and a forced apply. A forced close after ``MAX_DURATION``
 makes the baseline reacquire without a shaper restart.
 
+
+Synthesis and layout
+--------------------
+
+The block is synthesized whole at the slow corner of the ASAP7 RVT cells, then
+placed and routed from that netlist by OpenROAD-flow-scripts with the settings
+in ``syn/config.mk``. The layout is timed at the slow (WC) and fast (BC)
+corners, with the constraints of ``syn/constraints.sdc`` in both.
+
+The die is 374 um square with a 2 um core margin. The twelve macros of the
+table above (about 33,000 um2) are placed by the macro placer with a 2 um
+halo, and the standard cells (about 67,000 um2 after repair) fill the rest of
+the core to some 73 % counting the macros. The placer raises its target
+density above the 0.60 of the settings on its own when the cells need it.
+
+The constraints have one clock of 2,222 ps, and every synchronous port has a
+minimum and a maximum delay, taken from the port timing table of the
+specification. There are two exceptions:
+
+* ``rst_n`` and ``pps_async`` are false paths from their ports, because each
+  enters through a synchronizer. The synchronized reset is timed to the
+  registers it clears.
+* Until placement, the recovery and removal checks are left out
+  (``syn/floorplan_pre.tcl``), because the reset tree is then a single
+  unbuffered net that floorplan repair cannot judge. ``syn/floorplan_post.tcl``
+  takes the exception back, so recovery and removal are timed from placement
+  to sign-off.
+
+At the fast corner the ADC, APB and ``tready`` inputs, with their 100 ps
+minimum delay, arrive before the clock tree's insertion delay at their first
+registers. The repairs after clock tree synthesis and after global routing
+pad these paths with hold buffers (about 1,900 and 2,400), which is expected.
+
+The layout passes when ``syn/pnr_check.py`` finds no global or detailed route
+error, no DRC violation left by the router, every net of two or more pins
+routed in the final DEF, and no negative setup or hold slack at either corner.
+The slacks come from one slack table per corner and check, which
+``syn/corner_slack.tcl`` writes on the extracted parasitics after the final
+report. A missing report, metric or corner, or a line the check cannot read,
+fails it. The routed netlist is then proved equal to the RTL.

@@ -427,11 +427,17 @@ Class (Table 1 of the reference document):
 
 Pile-up. An event is flagged PILED_UP when another rising crossing lies within
 its shaping response. A rising crossing is a sample where ``above(n)`` is true
-and ``f`` has been below ``THR_LO`` since the previous rising crossing (the
-first crossing after restart needs no re-arm). The event's own crossing is the
-one at ``o``. The flag is set when a rising crossing, in dead time or not,
-lies in ``[o - (2k + m + PILEUP_GUARD), o - 1]`` or in
-``[o + 1, o + PEAK_DELAY + PILEUP_GUARD]``.
+and ``f`` has been below ``THR_LO`` since the previous rising crossing. After
+reset, and from the first sample under the new trigger settings of a set that
+restarts the channel, the first crossing needs no re-arm. That sample is
+``n + 1`` for a set applied at ``n``, ``a + 1`` for a forced apply at ``a``
+(which is itself no crossing, see Configuration) and the first valid sample
+after a lock. Note that this is earlier than the filter restart at ``n + 4``.
+The event's own crossing is the one at ``o``. The flag is set when a rising
+crossing, in dead time or not, lies in ``[o - (2k + m + PILEUP_GUARD), o - 1]``
+or in ``[o + 1, o + PEAK_DELAY + PILEUP_GUARD]``. An event reported early by a
+forced apply takes the second range only up to the sample before its report
+point (see Configuration).
 
 Report point. The event is reported after sample
 
@@ -506,8 +512,8 @@ time code of ``o``, fraction 0, and the NO_CFD flag. That happens when:
 * the rise is too slow for the delay, so its crossing comes after ``o + W``;
 * the samples around the crossing saturate (a fast rise into saturation);
 * a forced apply reports the event before its crossing (see Configuration).
-  An early report takes a crossing found up to its report sample under the
-  rules above;
+  An early report takes a crossing found up to the sample before its report
+  point under the rules above;
 * the filters restart (invalid samples) between the arming and the crossing.
 
 A forced close at ``MAX_DURATION`` does not change the timing. ``W`` counts
@@ -902,7 +908,9 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 
 * Each channel takes the pending set at its first idle sample ``n`` whose
   trigger status (port cycle ``M(n) + s + 18``) comes after the COMMIT access
-  has completed. Trigger and pulse settings act from sample ``n + 1``.
+  has completed. Trigger and pulse settings act from sample ``n + 1``. The
+  channel's active set, as the pairing and veto stage reads it (ENABLE), is
+  the new one from port cycle ``M(n) + s + 19`` on.
   Settings used before the trigger (ENABLE, MODE, INVERT, TRIM, RISE, FLAT,
   PZ, FAST_SHIFT, BASELINE_SHIFT, BASELINE_SLEW) act from sample ``n + 4``
   (INVERT and TRIM from ``n + 5``), and a change of any of them restarts the
@@ -925,12 +933,22 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   idle status in that cycle still applies the set normally) takes it by force
   at its first sample ``a`` whose trigger status leaves in port cycle
   ``C + 524,292`` or later, that is ``M(a) + s + 18 >= C + 524,292``.
-  Sample ``a`` is the first sample under the new set. An event awaiting its
+  Sample ``a`` is the first sample under the new set. The apply acts as a
+  take at sample ``a - 1`` would: trigger and timing settings act from ``a``,
+  the settings used before the trigger from ``a + 3`` (INVERT and TRIM from
+  ``a + 4``), the channel restarts at ``a + 3`` whether or not a front-end
+  setting changed, and the channel's active set is the new one from port
+  cycle ``M(a) + s + 15`` on. An event awaiting its
   report, open or already closed, is reported at once with FORCED, with ``a``
   as its report point, because its flat-top sample may not have come yet. An
   open event is closed there (``c = a``, and sample ``a`` counts in its
-  class). The constant-fraction timing of such a report takes crossings up to
-  ``a - 1``, and the pairing stage counts the high gain's saturation up to
+  class). At sample ``a`` the trigger starts no run and finds no rising
+  crossing, because the forced apply takes the place of its decision. The
+  constant-fraction timing of such a report takes crossings up to ``a - 1``,
+  and so does its PILED_UP flag, which counts rising crossings in
+  ``[o + 1, min(a - 1, o + PEAK_DELAY + PILEUP_GUARD)]`` besides those before
+  ``o``. Crossings after ``a`` belong to the restarted channel and can only
+  flag later events. The pairing stage counts the high gain's saturation up to
   ``a``. The report is classified
   and scaled with the new set (its NORMAL_DEADTIME and ENERGY_SHIFT), and its
   energy is

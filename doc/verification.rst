@@ -182,6 +182,15 @@ inputs, the packets and the group reads. After the simulation
 ``dv/model/check.py`` runs the reference model on those logs, compares the
 stream bit for bit and checks the test's targets.
 
+A gate-level run (``make test GATE=1``) puts the synthesized netlist, with the
+cell models and the macro models of ``dv/gate``, in place of the RTL and
+starts it from unknown values. ``dv/gate/hdq_gate_known.sv`` is bound into it
+and fails the run if ``tvalid``, ``tlast``, ``pready``, ``pslverr`` or ``irq``
+is unknown on any edge after reset is released. The two upset tests
+(``ecc_errors_under_traffic`` and ``config_upset_under_traffic``) flip bits
+inside the RTL hierarchy, which the netlist does not keep, so they stop with
+an error at gate level.
+
 .. list-table:: Top-level tests
    :header-rows: 1
    :widths: 22 34 26 18
@@ -425,6 +434,26 @@ stream bit for bit and checks the test's targets.
      - ENG_PERIOD 2, 1, 3 and 1 ms by COMMIT under traffic
      - request times, no merge, snapshot counters against the model
      - engineering period
+   * - ``pattern_error_count``
+     - test-pattern mode on lane 2 over a counting ramp with planted steps,
+       then over a flat code for 20,000 samples, switched off and on again
+     - PATTERN_ERRORS of each lane, saturation at 65,535 and hold with the
+       mode off, clear when switched on, PATTERN_ERROR interrupt with its
+       mask and W1C clear
+     - lane test pattern
+   * - ``inverted_trimmed_inputs``
+     - INVERT and TRIM at both ends of their ranges on eight channels, in
+       both trigger modes, three pulses a channel on a pedestal of 15,000
+     - three NORMAL events a channel, stream against the model
+     - input polarity and trim
+   * - ``budget_burst_cap``
+     - LINK_BUDGET 450 and BUDGET_BURST 16, then 2 with SHARE 1 and RAMP 1
+       under a stalled sink, then LINK_BUDGET 90 with the burst lowered to 1
+       while an engineering packet is sent
+     - no stretch of the stream carries more event words than the burst
+       plus the credits earned, every credit used while words wait, random
+       drops seen in LOST, the engineering packet sent in 189 cycles
+     - word budget and burst cap
    * - ``ecc_errors_under_traffic``
      - bits flipped in the RAM models' storage under traffic with a random
        sink: single errors in a data and a free-list word, then in both words
@@ -444,6 +473,29 @@ stream bit for bit and checks the test's targets.
        its flat-top sample and closed after it, each against the model's
        energy rule for an early report
      - commit time-out with an event awaiting its report
+   * - ``commit_forced_pileup``
+     - square-pulse trains on all 16 channels that never go idle, so a
+       COMMIT is applied by force while each last event awaits its report
+       (open on channels 0 to 7, closed on 8 to 15), and a second rising edge
+       placed from 8 samples before to 40 samples after the apply sample
+       ``a``, inside the pile-up window
+     - one FORCED event a channel, PILED_UP set exactly when the second
+       edge comes before ``a`` (an edge on ``a`` is no crossing, and the
+       crossing one sample later no longer counts), the stream against the
+       model, and LIVE of every channel equal to the model once acquisition
+       has stopped. The check fails unless edges land two or more samples
+       before ``a``, on ``a - 1`` and on ``a`` (each with an open and a closed
+       event), and one and more samples after it
+     - pile-up of an early forced report
+   * - ``commit_forced_restart``
+     - the trains of ``commit_forced_pileup`` one sample earlier, so that a
+       16-sample baseline block starts three samples after the apply sample
+       of slots 2 and 3 and four after that of slots 0 and 1
+     - LIVE of every channel equal to the model once acquisition has
+       stopped, which depends on the sample at which the forced apply
+       restarts the baseline. The check fails unless the block start falls
+       on ``a + 3`` for some channels and not for others
+     - filter restart after a forced apply
    * - ``time_set_block_start``
      - four TIME_SET loads while stopped, each setting the count back by 1, 2
        or 3 samples onto the block that started right after a block ended,
@@ -562,14 +614,123 @@ start at 200 counts, where ``b`` falls to about 3.7 times the height with the
 default settings and so arms with margin over ``CFD_ARM`` = 512, and stop at
 15,000 counts, below the 15,383 left above the pedestal.
 
-The worst deviation sits close to the target. Over seeds 1 to 5 the model
-gives 0.055 to 0.066 sample, the largest on pulses under 300 counts, where
-rounding to integer codes moves the crossing, and within 0.036 sample above
-2,000 counts. The walk stays under 0.005 sample. Seed 4 misses the target and
-is listed as a known issue. With CFD_DELAY 3 and CFD_ARM 256
-(``cfd_subsample_tuned``) the crossing sits about seven samples into the
-pulse, where the edge is steeper, and the worst deviation is 0.049 to 0.053
-sample over seeds 4, 5 and 62.
+The worst deviation sits close to the target. The table gives the figures
+of ``cfd_subsample`` (CFD_DELAY 4, CFD_ARM 512, the reset values) and
+``cfd_subsample_tuned`` (CFD_DELAY 3, CFD_ARM 256, which puts the crossing
+about seven samples into the pulse, where the edge is steeper) for seeds 1 to
+12 and 62, each run on its own with ``make test``. Every run matched the model
+bit for bit. The worst deviation and rms are taken about the run's mean delay,
+in samples.
+
+.. list-table:: Sub-sample timing against the true arrivals (target 0.0625)
+   :header-rows: 1
+
+   * - Seed
+     - Worst
+     - Rms
+     - Walk
+     - Worst, tuned
+     - Rms, tuned
+     - Walk, tuned
+   * - 1
+     - 0.0593
+     - 0.0191
+     - 0.0033
+     - 0.0490
+     - 0.0188
+     - 0.0048
+   * - 2
+     - 0.0551
+     - 0.0186
+     - 0.0042
+     - 0.0647
+     - 0.0191
+     - 0.0038
+   * - 3
+     - 0.0617
+     - 0.0193
+     - 0.0039
+     - 0.0534
+     - 0.0188
+     - 0.0054
+   * - 4
+     - 0.0662
+     - 0.0191
+     - 0.0027
+     - 0.0534
+     - 0.0189
+     - 0.0042
+   * - 5
+     - 0.0594
+     - 0.0190
+     - 0.0012
+     - 0.0492
+     - 0.0185
+     - 0.0028
+   * - 6
+     - 0.0579
+     - 0.0193
+     - 0.0053
+     - 0.0561
+     - 0.0189
+     - 0.0021
+   * - 7
+     - 0.0674
+     - 0.0193
+     - 0.0042
+     - 0.0564
+     - 0.0189
+     - 0.0035
+   * - 8
+     - 0.0586
+     - 0.0188
+     - 0.0023
+     - 0.0528
+     - 0.0191
+     - 0.0023
+   * - 9
+     - 0.0633
+     - 0.0187
+     - 0.0024
+     - 0.0528
+     - 0.0184
+     - 0.0052
+   * - 10
+     - 0.0658
+     - 0.0191
+     - 0.0045
+     - 0.0646
+     - 0.0189
+     - 0.0035
+   * - 11
+     - 0.0610
+     - 0.0192
+     - 0.0035
+     - 0.0496
+     - 0.0188
+     - 0.0029
+   * - 12
+     - 0.0623
+     - 0.0194
+     - 0.0046
+     - 0.0565
+     - 0.0194
+     - 0.0019
+   * - 62
+     - 0.0575
+     - 0.0194
+     - 0.0021
+     - 0.0520
+     - 0.0189
+     - 0.0021
+
+Neither setting meets 1/16 sample on every seed. The reset values miss on
+seeds 4, 7, 9 and 10 (up to 0.0674) and the tuned values on seeds 2 and 10
+(up to 0.0647). In each of these runs a single event exceeds the target, on
+a pulse of 204 to 274 counts, where rounding to integer codes moves the
+crossing. In those six runs the worst deviation above 2,000 counts is
+within 0.037 sample. The walk stays within 0.0054 sample on every run. The
+failing seeds are in the CI list and in the known issues.
 
 Pairing in the model
 ~~~~~~~~~~~~~~~~~~~~
@@ -624,112 +785,204 @@ These checks run on all packets and group reads of the top-level tests:
 Formal proofs
 -------------
 
-The proofs run in SymbiYosys on Yosys with ``read_slang``. The times are from
-one run of each task.
+The proofs run in SymbiYosys on Yosys with ``read_slang``, on small sizes of
+the units where simulation is weakest: the buffer's ownership of each entry,
+the round robin's service bound, the time base's carry and packet order, the
+classifier's hold-off and the pairing stage's one kept report a match. Each
+``.sby`` file in ``formal/`` proves a harness that drives its unit from free
+inputs under a few environment assumptions, with reset in the first cycle only.
+``make formal`` runs every task of every file and passes only when each one
+ends in PASS. A task fails when its property fails, when the proof is
+undecided (an induction step that fails ends in UNKNOWN), when it runs past
+its time-out of 15 minutes, when its file states no mode (or no depth, for an
+engine that needs one), or when its model holds no assertion (no cover
+statement, for a cover task).
 
-.. list-table::
+.. list-table:: Proof tasks
    :header-rows: 1
-   :widths: 16 40 14 18 12
+   :widths: 15 35 16 16 7 11
 
    * - Task
-     - Property
+     - Checks
      - Size
-     - Mode
+     - Engine and depth
      - Time
-   * - ``evbuf`` ``prove4``
-     - Every channel gets its numbered events back once each, in order, on
-       its own list. List counts match the events in flight, and free plus
-       listed is the whole buffer. The ownership model holds (a prefetched
-       address is free, an enqueue writes the prefetched address, a dequeue
-       frees its own list's head, heads and tails belong to their list).
-       Strengthening invariants on the frame phase, the rebuild, the free
-       FIFO window, owner counts and the sequence numbers along each list
-       make it inductive.
-     - 4 entries, 4 channels
-     - k-induction, depth 2
-     - 108 s
-   * - ``evbuf`` ``bmc8``
-     - as ``prove4``
-     - 8 entries, 4 channels
-     - BMC from reset, depth 24
-     - 170 s
+     - Twin
+   * - ``evbuf`` ``prove4``, ``prove8``
+     - Every channel gets its numbered events back once each, in order, from
+       its own list. List counts match the events in flight, free plus listed
+       is the whole buffer, and the ownership model of ``hdq_evbuf`` holds (a
+       prefetched address is free, an enqueue writes the prefetched address, a
+       dequeue frees its own list's head, heads and tails belong to their
+       list).
+     - 4 and 8 entries, 4 channels
+     - smtbmc (bitwuzla), k-induction at depth 1, unbounded
+     - 19 s, 146 s
+     - ``proof_evbuf``
    * - ``evbuf`` ``cover``
      - a third event of one channel comes back, the buffer fills, a response
        follows a flush
      - 4 entries, 4 channels
-     - cover, depth 24
-     - 10 s
-   * - ``sched`` ``prove4``
-     - a channel that keeps requesting is granted before 4 grants go to
-       others, and the pick always has a request
-     - 4 channels
-     - k-induction, depth 12
-     - 3 s
-   * - ``sched`` ``prove8``
-     - as ``prove4`` with 8 grants
-     - 8 channels
-     - k-induction, depth 12
-     - 3 s
+     - smtbmc (yices), cover to depth 24
+     - 9 s
+     - ``proof_evbuf``
+   * - ``sched`` ``prove4``, ``prove8``, ``prove16``
+     - A channel that keeps requesting is granted before ``CHANNELS`` grants
+       go to others. Each pick has a request, and no requesting channel lies
+       between the last one served and the pick.
+     - 4, 8 and 16 channels
+     - smtbmc (yices), k-induction at depth 12, unbounded
+     - 2 s, 3 s, 6 s
+     - ``proof_sched``
    * - ``sched`` ``cover4``
-     - the longest wait (3 other grants, then the watched channel) is reached
+     - every channel waits the longest, 3 other grants, then its own
      - 4 channels
-     - cover, depth 12
-     - 3 s
+     - smtbmc (yices), cover to depth 12
+     - 2 s
+     - ``proof_sched``
+   * - ``timebase`` ``prove``
+     - The counter steps once a sample period or loads, every PTime wrap and
+       every load queues exactly one carry with the new STime, a carry leaves
+       after the packets queued before it and intact, and the drop count of
+       every cycle is the packets staged less the free places. UTC strobes
+       come in any cycles and TIME_SET loads any value.
+     - full size (48-bit count, 32-packet FIFO)
+     - smtbmc (yices), k-induction at depth 10, unbounded
+     - 9 s
+     - ``proof_timebase``
+   * - ``timebase`` ``utc_any``, ``utc_any_count``
+     - No packet is lost without being counted, with the drop rule
+       (``utc_any``) and with the loss count alone (``utc_any_count``), under
+       UTC strobes in any cycles and no reads.
+     - full size
+     - abc bmc3, bounded at depth 44 from reset
+     - 39 s, 52 s
+     - ``proof_timebase``
+   * - ``timebase`` ``cover``, ``cover_drops``
+     - a watched carry leaves behind older packets, a wrap meets a PPS edge,
+       two and three packets are dropped in one cycle
+     - full size
+     - smtbmc (yices), cover to depth 16 and 44
+     - 6 s, 29 s
+     - ``proof_timebase``
+   * - ``trigger`` ``prove``, ``forced``
+     - No sample within SAT_HOLDOFF of a saturated one is live, the hold-off
+       gate is exactly that window, and a saturated event lasts at least
+       SAT_HOLDOFF and is reported SATURATED. ``prove`` runs without the
+       commit time-out's forced apply. ``forced`` runs with it and checks the
+       close and class rules only, since a forced apply ends a hold-off.
+     - one lane of 4 channels, RISE_QUAL and FALL_QUAL 1 to 3, SAT_HOLDOFF 1
+       to 7, NORMAL_DEADTIME 1 to 31, MAX_DURATION 1 to 63, PEAK_DELAY and
+       VETO_WINDOW 0 to 3
+     - smtbmc (yices), k-induction at depth 8, unbounded
+     - 52 s, 65 s
+     - ``proof_trigger``
+   * - ``trigger`` ``cover``
+     - a saturated report, a late saturation and a live sample after a
+       hold-off
+     - as ``prove``, earliest report 2 samples after the qualification
+     - smtbmc (yices), cover to depth 40
+     - 17 s
+     - ``proof_trigger``
    * - ``pair`` ``prove``
-     - After an absorbed first report the partner's report is kept, and after
-       a kept one it is absorbed. Two reports of one match in one cycle keep
-       exactly one. An undecided match has both events still due, and an
-       absorbed first report leaves its kept partner due. An absorbed report
-       never reaches admission and counts only in MERGED. Every other report
-       reaches admission or is discarded by the veto.
-     - 2 pairs over 4 channels, PAIR_WINDOW 0 to 2, a 1-cycle report delay,
-       VETO_WINDOW 0
-     - BMC from reset, depth 22
-     - 18 s
+     - A report is kept or absorbed, never both. After an absorbed first
+       report the partner's report is kept, and after a kept one it is
+       absorbed. Two reports of one match in one cycle keep exactly one. An
+       undecided match has both events still due, and an absorbed first report
+       leaves its kept partner due. An absorbed report never reaches admission
+       and counts only in MERGED. Every other report reaches admission or is
+       discarded by the veto and counted.
+     - 2 pairs over 4 channels (0 and 3 on lane 0, 4 and 7 on lane 1), free
+       pair settings in any cycle, PAIR_WINDOW 0 to 15, VETO_WINDOW 0 to 3,
+       the 8-cycle report delay
+     - abc pdr (property directed reachability), unbounded
+     - 136 s
+     - ``proof_pair``
    * - ``pair`` ``cover``
      - a tie, a kept low gain, an absorbed first report and a vetoed kept
-       report are reached
+       report
      - as ``prove``
-     - cover, depth 22
-     - 17 s
+     - smtbmc (yices), cover to depth 24
+     - 45 s
+     - ``proof_pair``
 
-The buffer proof is unbounded at 4 entries. At 8 entries only the bounded
-task passes, because the induction did not finish in 20 minutes, and 16
-entries did not finish in 10. The proof times are from one run on a loaded
-machine. The round-robin proof is on ``hdq_sched_poll`` alone,
-so the bound counts dequeue grants. The stream can show up to three more
-event packets that were dequeued ahead.
+The times are from one ``make formal`` with ``NPROC=8`` on a shared machine
+(see below).
 
-The ownership assertions of ``hdq_evbuf`` and the pick assertion of
-``hdq_sched_poll`` also run as concurrent SVA in all simulations. The service
-bound has no SVA form, and ``unit_sched`` and ``fairness_quarter`` measure
-the shares instead.
+The invariants of the buffer harness are checked on the state of the same
+cycle in the proofs and as concurrent assertions in simulation (the
+``HDQ_INVARIANT`` macro of ``formal/hdq_evbuf_formal.sv``). Yosys delays a
+clocked assertion by one cycle, so the same invariants written as concurrent
+assertions needed two steps of induction, and at 8 entries that proof did not
+finish in 20 minutes. With one step it finishes in the time given above. The
+harness's sequence numbers have just enough bits for the most events a channel
+can have outstanding (4 bits at 8 entries), which keeps the problem small. We
+also tried property directed reachability (abc pdr) on the buffer, which had
+not converged at 4 entries after two minutes, and 16 entries by induction,
+which had not finished after 25 minutes.
 
-The time base proof (``formal/timebase.sby``) shows by k-induction at depth 10
-that the counter steps once a sample period or loads, that every PTime wrap
-and every load queues exactly one carry with the new STime, that a carry
-leaves after the packets queued before it, and that the drop count of every
-cycle equals the packets staged minus the free places, with UTC strobes in
-any cycles. Its bounded tasks ``utc_any`` and ``utc_any_count`` (depth 44
-from reset, no reads) check that no packet is lost without being counted, and
-``cover_drops`` reaches three drops in one cycle. The classifier proof (``formal/trigger.sby``) shows
-by k-induction at depth 8, with small free settings, that no sample within
-SAT_HOLDOFF of a saturated one is live, that the hold-off gate is exactly that
-window, and that a saturated event lasts at least SAT_HOLDOFF and is reported
-SATURATED, with and without the commit time-out's forced apply.
+The service bound is proved on ``hdq_sched_poll`` alone, so it counts dequeue
+grants. The stream can show up to three more event packets of other channels
+that were dequeued ahead, 18 in all at 16 channels, as the specification
+states. The pairing proof draws unforced reports at least 16 samples after
+their open, as the report point (``q + 16`` or later) keeps them. The
+classifier's cover task shortens the trigger's partner reach to 2 samples (a
+parameter that only the harness sets), because a saturated report at the
+full reach of 16 needs about 90 steps.
 
-The pairing proof (``formal/pair.sby``) is bounded only. It shortens the
-stage's report delay to one cycle and sets VETO_WINDOW to 0 to stay fast. Its
-simulation twin runs the real 8-cycle delay, windows up to 15 and the
-``q + 16`` report gap. The classifier proof's cover task shortens the
-trigger's partner reach to 2 samples (a parameter only the harness sets),
-because a saturated report at the full reach of 16 needs about 90 steps.
+Each property also runs as a concurrent assertion in simulation. The harness
+properties, and the assertions of ``hdq_sched_poll`` and ``hdq_evbuf`` that
+the proofs read, run in the random testbenches of ``formal/sim/``, which are
+tests of the CI list. The assertions of ``hdq_evbuf`` and ``hdq_sched_poll``
+also run in every unit and top-level test that contains them.
 
-The four proof harnesses (event buffer, time base, classifier, pairing) also
-run in the simulator under random testbenches in ``formal/sim/``, as the tests
-``proof_evbuf``, ``proof_timebase``, ``proof_trigger`` and ``proof_pair`` of
-the CI list, so every proved property and the design's own assertions are
-checked there too.
+.. list-table:: Simulation twins
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Test
+     - Harness
+     - Stimulus
+   * - ``proof_evbuf``
+     - ``hdq_evbuf_formal``
+     - 16 entries, 4 channels, 40,000 cycles of phases that lean to filling or
+       to draining, dequeues of non-empty lists, rare flushes
+   * - ``proof_sched``
+     - ``hdq_sched_formal``
+     - 16 channels, 40,000 cycles of held backlogs and sparse requests, grants
+       with stalls. Every channel must reach its longest wait.
+   * - ``proof_timebase``
+     - ``hdq_timebase_formal``
+     - 40,000 cycles, PPS at any phase, UTC strobes alone and in runs, loads
+       just below a wrap, long sink stalls
+   * - ``proof_trigger``
+     - ``hdq_trigger_formal``, with and without forced apply
+     - 200,000 cycles of pulses with random levels and saturation, invalid
+       samples, restarts and forced applies, under settings drawn from the seed
+   * - ``proof_pair``
+     - ``hdq_pair_formal``
+     - 1,000,000 cycles, the proof's sizes, pair settings redrawn in mid-run
+
+Each testbench fails when its run missed one of the cases it counts (for
+example a flush, a full buffer or a tie).
+
+.. list-table:: Wall time of ``make formal``
+   :header-rows: 1
+
+   * - Jobs
+     - Wall time
+     - Longest task
+   * - ``NPROC=8``
+     - 2 min 29 s
+     - ``evbuf`` ``prove8``, 146 s
+   * - ``NPROC=2``
+     - 4 min 23 s
+     - ``pair`` ``prove``, 138 s
+
+Both runs shared the 8 cores with other jobs (a load average of 20 to 30), so
+the times are high. The 17 tasks took about 8 minutes of processor time in
+all.
+
 The classifier harness found a report sent before its flat-top sample when a
 forced apply met an event awaiting its report. Such a report now carries
 FORCED, as the specification states.
@@ -737,13 +990,24 @@ FORCED, as the specification states.
 Mutants
 -------
 
-``dv/mutants/draw.py`` draws 30 lines of ``rtl/hdq_*.sv`` (the package and the
+A mutant is a one-line fault planted in a copy of the RTL, and the test named
+beside it must catch it. The table ``dv/mutants/mutants.csv`` holds one row per
+mutant: its id, unit, file and line, the old text, the new text, and the test
+and seed that must fail. Rows are only ever appended. A row leaves the table
+only when its line is gone from the RTL or the mutant does not build, and its
+id is never reused.
+
+Drawing
+~~~~~~~
+
+``dv/mutants/draw.py`` draws lines of ``rtl/hdq_*.sv`` (the package and the
 wrappers left out, as are declarations and checker code) and gives each one
 fault. The lines are shuffled with ``shuf`` from a random source built from a
-fixed seed, 15 from control lines (a condition, a case, a select, or a name
-such as ``valid``, ``count`` or ``state``) and 15 from the rest, taken from
-the units in turn. Each line's fault is drawn the same way from the
-operators that apply to it:
+fixed seed (2026), half from control lines (a condition, a case, a select, or
+a name such as ``valid``, ``count`` or ``state``) and half from the rest,
+taken from the units in turn. A line that the table already holds is not
+drawn again. Each line's fault is drawn the same way from the operators that
+apply to it:
 
 .. list-table::
    :header-rows: 1
@@ -769,19 +1033,86 @@ operators that apply to it:
    * - swap ``+`` and ``-``
      - ``a + b`` to ``a - b``
 
-Each mutant is run against its unit's test, or a named top-level test for a
-unit without one. ``dv/mutants/run.py`` applies it
-to a copy of the tree and runs that test there. A survivor gets a new test or
-is shown equivalent, and at most two may be waived in
-``dv/mutants/waivers.list`` with a reason. Rows are only ever appended, and a
-row leaves the table only when its line is gone or it does not build.
+A unit is tested by its own unit test, a sub-module by its parent's (for
+example ``hdq_cfd_divide`` by ``unit_cfd`` and ``hdq_pair`` by
+``unit_pairveto``), and a unit without one by a named top-level test.
+``--files`` limits a draw to the named RTL files. The table was filled in the
+draws below, each committed before any of its rows was run. It holds 38 rows.
 
-The table ``dv/mutants/mutants.csv`` keeps one row a mutant with its id,
-unit, file and line, the old text, the new text, and the test and seed that
-must catch it. The 30 rows were drawn once, before any run. A survivor with
-a proof file ``dv/mutants/<id>_equivalence.eqy`` is rerun through eqy by
-``make mutants`` and counts only when the proof passes. The results are in the
-README.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Rows
+     - Draw
+   * - m001 to m030
+     - 30 lines across all units
+   * - m031
+     - one line, after the line of m005 was removed from the RTL
+   * - m032, m033
+     - two lines, after the SECDED table lines of m022 and m026 were removed
+   * - m034 to m041
+     - eight lines of the constant-fraction timing and the pairing
+       (``--count 8 --files hdq_cfd.sv hdq_cfd_divide.sv hdq_pair.sv``),
+       four of them control lines
+
+Running
+~~~~~~~
+
+``dv/mutants/run.py`` first runs each test of the table on an unchanged copy
+of the tree, because a test that already fails there kills nothing. It then
+copies the tree once a mutant, replaces the old text on its line (or on the
+nearest line holding it, when edits above have moved it) and runs the row's
+test with ``make test``. The mutant is killed when the test fails. A build
+error, a setup failure or a wall-clock time-out is reported as such and kills
+nothing. ``--only`` runs the named rows.
+
+A survivor is shown equivalent or gets a new test. A survivor with a proof
+file ``dv/mutants/<id>_equivalence.eqy`` is rerun through eqy against its
+copy, and it counts as equivalent only when the proof passes. Each proof
+tries SAT-based temporal induction (depth 3) on every partition first and
+hands any partition that it leaves open to the model checker (depth 3). The
+proof of m029 keeps the shaper's delay line and fast filter as black boxes,
+because their sources are the same on both sides. Their inputs are still
+compared. At most two survivors may be waived in ``dv/mutants/waivers.list``,
+each with its reason, and any other survivor fails ``make mutants``.
+
+To see that the proofs can fail, we ran them once on faults that change the
+output: ``+`` to ``-`` in the shaper's low trapezoid sum and ``==`` to ``!=``
+in the select of the fast filter's trigger input (m029's proof), and a
+dropped restart on the fast filter's even pair sums (m027's proof). All three
+ended in FAIL.
+
+Results
+~~~~~~~
+
+The last full run of ``make mutants`` on this revision ended as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Result
+     - Rows
+     - Which and why
+   * - killed
+     - 35
+     - every row except the three below, including all eight of m034 to m041
+   * - equivalent
+     - 2
+     - m027, whose extra loop pass writes a pair sum past the end of the
+       array, and m029, whose wider cast is cut back to TrapHalf + 1 bits by
+       the assignment. Both proofs pass.
+   * - waived
+     - 1
+     - m025, whose extra loop pass writes snapshot words that the same block
+       assigns again after the loop, and one word past the bank. It is
+       equivalent by reading. A proof of it settled every partition but the
+       bank's 188-word shift register, which no engine finished in 7 minutes.
+
+On 8 cores, ``make mutants`` took 76 s, of which the proofs of m027 and m029
+took 7 s and 15 s. The machine was shared but lightly loaded (load 2.4 at the
+start). With two jobs (``NPROC=2``) and a load of 5 to 10 it took 169 s.
 
 Coverage
 --------
@@ -1011,4 +1342,6 @@ Results
 -------
 
 The measured figures are in the README, produced by ``make test``,
-``make coverage``, ``make formal``, ``make mutants`` and ``make synth``.
+``make coverage``, ``make formal``, ``make mutants``, ``make synth``,
+``make pnr`` and the gate-level run of one top-level test
+(``make test GATE=1``).

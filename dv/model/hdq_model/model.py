@@ -39,6 +39,10 @@ COMMIT_FIRST_STATUS = 2  # first status cycle that may take a set, after the COM
 # at C + COMMIT_FORCE_STATUS or later.
 COMMIT_IDLE_LIMIT = 524_288
 COMMIT_FORCE_STATUS = 524_292
+# The active set that the veto reads (ENABLE) is the taken one from the cycle
+# after the taking status, M(n) + s + 19. A forced apply at a counts as a take
+# at a - 1.
+COMMIT_ACTIVE_DELAY = COMMIT_STATUS_DELAY + 1
 SYSTEM_SETTING_DELAY = 1
 ADMISSION_SETTING_DELAY = 2
 TIME_SET_DELAY = 2  # the load lands on the first period starting this many edges after the CMD write
@@ -681,9 +685,8 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         results = [_run_channel(job) for job in jobs]
     for result in results:
         result.valid = valid[result.channel]
-        notes += result.undecided
 
-    reports = _reports(results, timeline, system_changes, scale, samples, notes)
+    reports = _reports(results, timeline, system_changes, scale, samples)
     events = [event for result in results for event in result.events + [result.open_event] if event is not None]
     absorbed = pairing.apply_pairing(reports, events, timeline, lambda cycle: _system_at(system_changes, cycle))
     reports = [report for report in reports if report.cycle < stop]
@@ -725,7 +728,9 @@ def _pending_spans(results, commit_cycles, timeline):
     spans = []
     for result in results:
         for sample, _, _, forced in result.applied[1:]:
-            spans.append((result.channel, timeline.edge_of(sample, result.channel % NUM_SLOTS) + COMMIT_STATUS_DELAY, forced))
+            # a forced apply is recorded as a take at the sample before its own
+            status = sample + 1 if forced else sample
+            spans.append((result.channel, timeline.edge_of(status, result.channel % NUM_SLOTS) + COMMIT_STATUS_DELAY, forced))
     return spans
 
 
@@ -765,24 +770,19 @@ def _filter_config_at(result: ChannelResult, sample: int):
     return cfg
 
 
-def _enable_at(result: ChannelResult, timeline: Timeline, cycle: int, notes: list) -> bool:
-    """ENABLE of a channel in a port cycle: that of the sample the channel takes in or before it.
+def _enable_at(result: ChannelResult, timeline: Timeline, cycle: int) -> bool:
+    """ENABLE of a channel's active set in a port cycle.
 
-    A take at sample n loads the active set at its status cycle M(n) + s + 18,
-    while ENABLE acts on the lanes from sample n + 4, two cycles earlier. The
-    specification does not say which of the two "enabled" means, so a change
-    of ENABLE whose cycles straddle `cycle` is reported as undecided.
+    A set taken at sample n is active from M(n) + s + 19, which is not the
+    sample n + 4 at which ENABLE acts on the lanes. The channel model records
+    a forced apply at a as a take at a - 1.
     """
     slot = result.channel % NUM_SLOTS
-    sample = timeline.sample_at(cycle - slot)
-    enable = _filter_config_at(result, sample).enable
-    previous = result.applied[0][1].enable
+    enable = result.applied[0][1].enable
     for at, candidate, _, _ in result.applied[1:]:
-        acting = timeline.edge_of(at + 4, slot)
-        loaded = timeline.edge_of(at, slot) + COMMIT_STATUS_DELAY
-        if candidate.enable != previous and min(acting, loaded) <= cycle <= max(acting, loaded):
-            notes.append(f"channel {result.channel}: ENABLE changes between cycles {min(acting, loaded)} and {max(acting, loaded)}, where a veto takes it at {cycle}")
-        previous = candidate.enable
+        if timeline.edge_of(at, slot) + COMMIT_ACTIVE_DELAY > cycle:
+            break
+        enable = candidate.enable
     return enable
 
 
@@ -793,7 +793,7 @@ def _event_time(event, scale: TimeScale) -> int:
     return (scale.count(event.crossing) - 1) & EVENT_TIME_MASK
 
 
-def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, scale: TimeScale, samples: int, notes: list) -> list[Report]:
+def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, scale: TimeScale, samples: int) -> list[Report]:
     reports = []
     for result in results:
         for event in result.events:
@@ -818,7 +818,7 @@ def _reports(results: list[ChannelResult], timeline: Timeline, system_changes, s
         cycle = timeline.edge_of(later) + VETO_MASK_CYCLE
         if not _system_at(system_changes, cycle).cpd_mask >> channel & 1:
             return False
-        return _enable_at(by_channel[channel], timeline, cycle, notes)
+        return _enable_at(by_channel[channel], timeline, cycle)
 
     for report in reports:
         event = report.event

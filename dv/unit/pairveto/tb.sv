@@ -327,6 +327,7 @@ module tb;
             report.event_data.channel = 4'(channel);
             report.event_data.ptime = 24'(current[channel].open_period);
             report.event_data.flags.forced_close = current[channel].forced;
+            report.early = current[channel].forced;
             // The stage passes the class through, so a third of the clean events are
             // labelled ULTRAWIDE to cover its absorbs and discards too
             if (plan_saturated(current[channel], int'(period))) begin
