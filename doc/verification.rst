@@ -547,6 +547,16 @@ an error at gate level.
      - NO_CFD with fraction 0 on each no-crossing case, square pulses timed,
        forced events both with and without a crossing
      - every no-crossing case the ports can reach
+   * - ``admission_full_buffer``
+     - MIN_RESERVE 64 and SHARE 4095 with the sink stalled, 8-sample square
+       pulses every 32 samples on channels 0 to 11 until the buffer holds all
+       but the reserve of the idle channels 12 to 15, then trains on 12 to
+       15, then the sink released
+     - 320 events resident on each early channel, the reserve of 64 on each
+       late one, 4,096 in all, LOST on every channel, the drain against the
+       model
+     - admission with a full share and a full buffer, reserve honoured at
+       the end
    * - ``flags_each_class``
      - MAX_DURATION 2,000 with SAT_HOLDOFF 7,875, CPD channel 15 with a
        50-sample flagging window. On channels 1 and 2 a short pulse, a
