@@ -43,9 +43,9 @@ make test TEST=normal_each_channel SEED=1
 | `make synth` | synthesis of `hdq_top` at the slow corner, with area and slack |
 | `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check |
 
-`.ci/run` installs what the flow needs and runs the test command above, lint
-and elab, then the coverage run on half the cores while the tests, the proofs
-and the mutants follow one another on the other half. Which tool runs each
+`.ci/run` installs what the flow needs and runs the test command above. It
+then starts the coverage run on every core and, alongside it, runs lint, elab,
+the tests, the proofs and the mutants one after another on half the cores. Which tool runs each
 step, and its version, is in `tools/README.rst`.
 
 ## Features
