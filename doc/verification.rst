@@ -1184,11 +1184,10 @@ therefore remove an impossible combination in a coverpoint of the combined
 fields, where both simulators honour ``ignore_bins``, and only use the bins of
 the data. The simulator compiles and samples the same covergroups.
 
-The last ``make coverage`` ran the 76 tests of its list (75 passed, and
-``cfd_subsample`` seed 4 failed only its known timing target, after a complete
-simulation). It came before ``flags_each_class`` was added and before the
-forced apply was respecified as a take at the sample before it, so that
-revision has not had a coverage run yet.
+The last ``make coverage``, run by ``.ci/run`` on a clean clone of this
+revision, ran the 85 tests of its list: 79 passed, and the six timing runs of
+``dv/tests/known_issues.list`` failed only their timing target, after complete
+simulations whose coverage data is counted.
 
 .. list-table:: Last coverage run
    :header-rows: 1
@@ -1196,17 +1195,12 @@ revision has not had a coverage run yet.
    * - Figure
      - Result
    * - Lines of ``rtl/``
-     - 99.9 % (2,949 of 2,953)
+     - 99.9 % (2,969 of 2,973)
    * - Branches of ``rtl/``
-     - 99.8 % (973 of 975)
+     - 99.8 % (981 of 983)
    * - Cover properties and bins reached
-     - 185 of 188 (50 cover properties, 138 bins)
-
-The three bins left were the crosses of SATURATED with PILED_UP, with FORCED
-and with the low gain kept. ``flags_each_class`` was written for them. Run
-alone in the coverage build of the same revision and merged with the 76 runs,
-it reaches all three, which gives 188 of 188 with the line and branch figures
-unchanged.
+     - 188 of 188 (50 cover properties, 138 bins), none listed as
+       unreachable
 
 Cover points
 ~~~~~~~~~~~~

@@ -9,6 +9,10 @@ AXI4-Stream behind time and engineering packets. Flight software drives it
 over APB4. The specification is `doc/interface.rst`, the design is described
 in `doc/design.rst`, and the test plan in `doc/verification.rst`.
 
+This is version 1.0 of the block, which its VERSION register reads as
+0x00010000. Every feature below is built, and the known issues at the end hold
+no missing feature, data corruption or hang.
+
 ```
  adc lane 0..3 -> input -> baseline -> shaper -> trigger -> pulse/class --+   (x4 lanes)
                    ^ frame lock          (one SRAM  \        |             |
@@ -38,7 +42,7 @@ make test TEST=normal_each_channel SEED=1
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make formal` | the SymbiYosys proofs in `formal/` |
-| `make coverage` | the CI list, less the two 20 ms rate runs of `dv/tests/coverage_skip.list`, in Verilator with line and branch coverage, per file, with the exclusions and their reasons |
+| `make coverage` | the CI list, less the two 20 ms rate runs of `dv/tests/coverage_skip.list`, in Verilator with line, branch and functional coverage, with the exclusions and their reasons |
 | `make mutants` | the planted faults of `dv/mutants/mutants.csv` against their tests |
 | `make synth` | synthesis of `hdq_top` at the slow corner, with area and slack |
 | `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check |
@@ -97,47 +101,54 @@ Each feature below is built and passes the tests named in
 
 ## Measured results
 
+Every figure below was measured on the RTL of this release, with the make
+target named in its row.
+
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Area, cells plus macros | at most 0.2 mm² | 0.0962 mm² (63,885 µm² logic, 32,335 µm² macros, 397,778 cells) | `make synth` |
-| Clock, slow corner | 450 MHz (2.222 ns) | setup slack +57 ps by the layout estimate, +22 ps with ideal clocks | `make synth` |
+| Area, cells plus macros | at most 0.2 mm² | 0.0961 mm² (63,784 µm² logic, 32,335 µm² macros, 397,536 cells) | `make synth` |
+| Clock, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +2 ps by the layout estimate, +4 ps with ideal clocks | `make synth` |
+| Layout of the whole block, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations; setup +107.8 ps (WC) and +800.1 ps (BC), hold +36.3 ps (WC) and +13.2 ps (BC); 449,532 cells after repair on a 374 µm square die, 73.1 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 12 macros compared at their pins | `make pnr` |
+| Synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | passes bit-exact with the model, tvalid, tlast, pready, pslverr and irq known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
 | Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,937 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
 | Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
-| Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT | `make test TEST=fairness_quarter SEED=28` |
-| Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample of its mean, mean moving less than 1/16 sample with height | default settings: worst 0.0575 sample, walk 0.0021 on seed 62, worst 0.0662 (missed) on seed 4; CFD_DELAY 3 and CFD_ARM 256: worst 0.0534 and 0.0492, walk 0.0042 and 0.0028, on seeds 4 and 62 | `make test TEST=cfd_subsample SEED=62` (and `SEED=4`), `make test TEST=cfd_subsample_tuned SEED=4` (and `SEED=62`) |
+| Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel | `make test TEST=fairness_quarter SEED=28` |
+| Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release work; the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on this release | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
-| Tests of the CI list (59 top-level, 13 unit, 4 proof harness) | all pass | 75 passed, 1 known issue (`cfd_subsample` seed 4) | `make test` |
-| Proofs (event buffer, scheduler, time base, classifier hold-off, pairing) | all pass | 16 passed | `make formal` |
-| Planted faults, 30 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (m027, m029), 1 waived (m025) | `make mutants` |
-| Line and branch coverage | 90 % of lines and branches | 99.9 % of lines (2,948 of 2,952) and 99.8 % of branches (973 of 975) over the whole CI list in Verilator, 6 exclusions each with its reason, 5 of 5 cover properties reached | `make coverage` |
-| Layout of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | not run on this revision. On the revision before the constant-fraction timing and the pairing: 0 unrouted nets, 0 router DRC violations, setup +160 ps, hold +17 ps, equivalent with the RTL's open values left free | `make pnr` |
-| Synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | not run on this revision. On the revision before: passes, every control output known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
+| Tests of the CI list (69 top-level, 13 unit, 5 proof harness) | all pass | 81 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
+| Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing) | all pass, unbounded where the block has it | 17 passed. Unbounded: event buffer at 4 and 8 entries, pairing stage (report delay in full, VETO_WINDOW 0 to 3, PAIR_WINDOW 0 to 15), scheduler, time base, classifier hold-off. Bounded at depth 44: two time-base tasks on UTC strobes | `make formal` |
+| Planted faults, 38 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 35 killed, 2 proved equivalent (m027, m029), 1 waived (m025). The eight rows m034 to m041 lie on lines of the constant-fraction timing and the pairing, four of them control | `make mutants` |
+| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.9 % of lines (2,969 of 2,973) and 99.8 % of branches (981 of 983) in Verilator over the CI list less the two 20 ms runs, 6 exclusions each with its reason. 188 of 188 cover points reached (50 cover properties, 138 covergroup bins), none listed as unreachable | `make coverage` |
 
-Every figure above except the two marked "not run on this revision" was
-measured on the RTL of this revision. `.ci/run` on a clean clone with HOME
-unset ran readme, lint, test, elab, the proofs and the mutants to a pass in
-38 minutes on 8 cores. Its coverage step failed there, on two time-outs of
-the coverage build and three checks that failed only in Verilator; after the
-fix, `make coverage` alone passed in 29 minutes.
+`.ci/run` on a clean clone of this release with HOME unset passed every step
+(readme, lint, test, elab, coverage, formal, mutants) in 40 minutes on 8 cores,
+over the half-hour aim. Most of that is the coverage run, whose Verilator
+build of the whole testbench took about 13 minutes on a loaded machine. That
+run gave coverage half the cores; CI now starts coverage first, on every core.
 
 ## Known issues
 
-- With the default CFD settings (CFD_DELAY 4, CFD_ARM 512), `cfd_subsample`
-  seed 4 misses the 1/16-sample timing target: its worst tag deviation is
-  0.0662 sample, on a 227-count pulse, while the stream matches the model bit
-  for bit. On pulses under about 300 counts the rounding of the ADC codes
-  moves the crossing. With CFD_DELAY 3 and CFD_ARM 256, which put the crossing
-  on the steeper part of the reference pulse's edge, the target is met on the
-  same seed (`cfd_subsample_tuned`, 0.0534). The reset values were left as
-  they are. The failing seed stays in `dv/tests/known_issues.list`.
-- Planted fault m025 is waived: it is equivalent by reading, and its
-  equivalence proof did not finish (`dv/mutants/waivers.list`).
-- The event buffer proof is unbounded only at 4 entries. At 8 entries it is
-  bounded (depth 24), and the induction at 8 and 16 entries did not finish.
-- The pairing proof is bounded (depth 22 from reset) and runs with a
-  one-cycle report delay and VETO_WINDOW 0. Its simulation twin covers the
-  full delay and windows. The classifier proof's cover task uses a shortened
-  partner reach of 2 samples.
+- The timing target of 1/16 sample is missed on the smallest pulses. Each
+  failing run has one event over 0.0625 sample, on a pulse of 204 to 274
+  counts, while the stream matches the model bit for bit and every event above
+  2,000 counts stays within 0.037. The ADC's rounding moves the crossing on
+  such small pulses. Two settings were tried: the reset values (CFD_DELAY 4,
+  CFD_ARM 512) miss on seeds 4, 7, 9 and 10 (worst 0.0674, seed 7), and
+  CFD_DELAY 3 with CFD_ARM 256 misses on seeds 2 and 10 (worst 0.0647, seed 2).
+  The best figure is therefore 0.0647 sample over 13 seeds, against 0.0625.
+  The reset values were left as they are, since neither setting meets the
+  target on every seed. The six failing runs stay in `dv/tests/ci.list` and
+  are listed in `dv/tests/known_issues.list`.
+- Planted fault m025 is waived (`dv/mutants/waivers.list`). It is equivalent
+  by reading. In its equivalence proof every partition but the rates bank's
+  188-word shift register was proved, and that one did not finish.
+- The proofs run at small sizes: the event buffer at 4 and 8 entries (the
+  induction at 16 entries did not finish in 25 minutes), with no SECDED
+  errors injected, whose paths are checked in `unit_evbuf` only. The
+  scheduler proof covers the round robin alone, and the bound at the stream,
+  once time and engineering packets have drained, is measured by `unit_sched`
+  and `fairness_quarter`, not proved. Two time-base tasks are bounded at depth
+  44. The classifier proof's cover task uses a partner reach of 2 samples.
 - The pairing stage ORs the enabled pairs into its per-channel view. A
   channel named in two enabled pairs, which the PAIR write check refuses and
   only an uncorrected double upset of the configuration could produce, would
@@ -147,13 +158,9 @@ fix, `make coverage` alone passed in 29 minutes.
   trim. The specification states this timing.
 - The scrub index, the correction counter and the interrupt bits of the
   triplicated configuration are single copies.
-- The specification does not say whether a rising crossing after a report
-  that a forced apply sent early, inside that event's pile-up window, sets
-  PILED_UP. The model marks such a run undecided, so a test that reaches the
-  case fails its model check.
-- Layout (`make pnr`) and the gate-level run (`GATE=1`) were not run on this
-  revision. Their figures above are from the revision before the
-  constant-fraction timing and the pairing.
+- Hold slack at the fast corner is +13 ps after layout, a thin margin. It
+  closes only with the hold buffers that repair puts on the paths from the
+  inputs, whose minimum delay is 100 ps.
 
 ## Layout of the repository
 
