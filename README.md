@@ -121,10 +121,9 @@ target named in its row.
 | Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.9 % of lines (2,969 of 2,973) and 99.8 % of branches (981 of 983) in Verilator over the CI list less the two 20 ms runs, 6 exclusions each with its reason. 188 of 188 cover points reached (50 cover properties, 138 covergroup bins), none listed as unreachable | `make coverage` |
 
 `.ci/run` on a clean clone of this release with HOME unset passed every step
-(readme, lint, test, elab, coverage, formal, mutants) in 40 minutes on 8 cores,
-over the half-hour aim. Most of that is the coverage run, whose Verilator
-build of the whole testbench took about 13 minutes on a loaded machine. That
-run gave coverage half the cores; CI now starts coverage first, on every core.
+(readme, lint, test, elab, coverage, formal, mutants) in 31 minutes on 8 cores,
+just over the half-hour aim. The coverage run, whose Verilator build of the
+whole testbench is the longest single step, sets that time.
 
 ## Known issues
 
