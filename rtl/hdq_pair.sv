@@ -25,38 +25,18 @@ module hdq_pair
     output hdq_pair_verdict_t [NUM_LANES-1:0] pair_verdict
 );
 
-  // Ages count sample periods up to the report point's reach
-  localparam int unsigned AgeWidth = $clog2(PAIR_REACH + 1);
-  localparam logic [AgeWidth-1:0] AgeMax = AgeWidth'(PAIR_REACH);
+  localparam logic [PAIR_AGE_WIDTH-1:0] AgeMax = PAIR_AGE_WIDTH'(PAIR_REACH);
   // Saturation is kept for four samples of each channel, indexed by the sample
   localparam int unsigned HistoryDepth = 4;
   localparam int unsigned HistoryIndexWidth = $clog2(HistoryDepth);
 
   typedef logic [HistoryIndexWidth-1:0] history_index_t;
 
-  // Each channel's view of the pair settings
-  typedef struct packed {
-    logic                     in_pair;
-    logic                     high_gain;
-    logic [CHANNEL_WIDTH-1:0] partner;
-  } pair_view_t;
-
-  // The event of a channel from its qualification to its report
-  typedef struct packed {
-    logic                     pending;
-    logic [AgeWidth-1:0]      age;
-    logic                     matched;
-    logic                     high_gain;
-    logic [CHANNEL_WIDTH-1:0] partner;
-    logic                     decided;
-    logic                     keep;
-  } pair_record_t;
-
   // Pair settings as each channel sees them
   //
   // A legal set names a channel in one enabled pair at most, so the pairs are ORed
   // rather than chained by priority, which keeps this a short path.
-  pair_view_t [NUM_CHANNELS-1:0] view_d;
+  hdq_pair_view_t [NUM_CHANNELS-1:0] view_d;
 
   always_comb begin
     view_d = '0;
@@ -119,7 +99,7 @@ module hdq_pair
   end
 
   // Reports entering the stage
-  pair_record_t [NUM_CHANNELS-1:0] record;
+  hdq_pair_record_t [NUM_CHANNELS-1:0] record;
   logic         [NUM_CHANNELS-1:0] entering;
   logic         [NUM_CHANNELS-1:0] decide_write;
   logic         [NUM_CHANNELS-1:0] decide_keep;
@@ -193,7 +173,7 @@ module hdq_pair
       record <= '0;
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        pair_record_t next;
+        hdq_pair_record_t next;
         next = record[channel];
         if (period_done && next.pending && next.age != AgeMax) begin
           next.age = next.age + 1'b1;

@@ -317,6 +317,27 @@ package hdq_pkg;
     logic gain_low;
   } hdq_pair_verdict_t;
 
+  // Pairing stage: each channel's view of the pair settings, and the record of its
+  // event from its qualification to its report. Ages count sample periods up to the
+  // report point's reach.
+  localparam int unsigned PAIR_AGE_WIDTH = $clog2(PAIR_REACH + 1);
+
+  typedef struct packed {
+    logic                     in_pair;
+    logic                     high_gain;
+    logic [CHANNEL_WIDTH-1:0] partner;
+  } hdq_pair_view_t;
+
+  typedef struct packed {
+    logic                      pending;
+    logic [PAIR_AGE_WIDTH-1:0] age;
+    logic                      matched;
+    logic                      high_gain;
+    logic [CHANNEL_WIDTH-1:0]  partner;
+    logic                      decided;
+    logic                      keep;
+  } hdq_pair_record_t;
+
   // Trigger to pulse stage, one channel per cycle
   typedef struct packed {
     logic                         valid;

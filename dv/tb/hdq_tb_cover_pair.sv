@@ -1,13 +1,7 @@
 // Cover points of the dual-gain pairing, bound into hdq_pair.
-// The record and view types below mirror the unit's own packed structs bit for bit,
-// because the bind passes them as plain vectors.
 module hdq_tb_cover_pair
   import hdq_pkg::*;
-#(
-    localparam int unsigned AgeWidth = $clog2(PAIR_REACH + 1),
-    localparam int unsigned ViewWidth = 2 + CHANNEL_WIDTH,
-    localparam int unsigned RecordWidth = AgeWidth + CHANNEL_WIDTH + 5
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -23,33 +17,11 @@ module hdq_tb_cover_pair
     input logic              [NUM_LANES-1:0] report_first,
     input logic              [NUM_LANES-1:0] report_saturated,
 
-    input logic [NUM_CHANNELS-1:0][RecordWidth-1:0] record_bits,
-    input logic [NUM_CHANNELS-1:0][  ViewWidth-1:0] view_bits
+    input hdq_pair_record_t [NUM_CHANNELS-1:0] record,
+    input hdq_pair_view_t   [NUM_CHANNELS-1:0] view
 );
 
-  localparam logic [AgeWidth-1:0] AgeMax = AgeWidth'(PAIR_REACH);
-
-  typedef struct packed {
-    logic                     in_pair;
-    logic                     high_gain;
-    logic [CHANNEL_WIDTH-1:0] partner;
-  } pair_view_t;
-
-  typedef struct packed {
-    logic                     pending;
-    logic [AgeWidth-1:0]      age;
-    logic                     matched;
-    logic                     high_gain;
-    logic [CHANNEL_WIDTH-1:0] partner;
-    logic                     decided;
-    logic                     keep;
-  } pair_record_t;
-
-  pair_record_t [NUM_CHANNELS-1:0] record;
-  pair_view_t   [NUM_CHANNELS-1:0] view;
-
-  assign record = record_bits;
-  assign view   = view_bits;
+  localparam logic [PAIR_AGE_WIDTH-1:0] AgeMax = PAIR_AGE_WIDTH'(PAIR_REACH);
 
   // Decisions and second reports
   logic high_first_high_kept;
@@ -109,7 +81,7 @@ module hdq_tb_cover_pair
     matched_at_edge     = 1'b0;
     unmatched_past_edge = 1'b0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      pair_record_t partner;
+      hdq_pair_record_t partner;
       logic         opened;
       partner = record[view[channel].partner];
       opened  = period_done && period_event[channel] && view[channel].in_pair;
@@ -201,7 +173,7 @@ bind hdq_pair hdq_tb_cover_pair u_cover_pair (
     .pair_verdict    (pair_verdict),
     .report_first    (report_first),
     .report_saturated(report_saturated),
-    .record_bits     (record),
-    .view_bits       (view_d)
+    .record          (record),
+    .view            (view_d)
 );
 `endif
