@@ -1,6 +1,7 @@
 // Cover points of admission, bound into hdq_sched_admit.
 // Each lane's report in the decision cycle is sorted by the rule that admitted or
-// dropped it, with the earlier lanes of the same cycle counted as the unit counts them.
+// dropped it. A drop with a free entry left after the earlier lanes' admissions is a
+// drop by the share.
 module hdq_tb_cover_admit
   import hdq_pkg::*;
 (
@@ -12,7 +13,6 @@ module hdq_tb_cover_admit
     input logic                       busy,
     input logic                       accepting,
     input int                         free_now,
-    input int                         margin,
     input logic       [NUM_LANES-1:0] in_valid,
     input hdq_event_t [NUM_LANES-1:0] in_event,
     input logic       [NUM_LANES-1:0] under_reserve,
@@ -33,9 +33,7 @@ module hdq_tb_cover_admit
 
   always_comb begin
     int taken;
-    int above_reserve;
     taken          = 0;
-    above_reserve  = 0;
     into_reserve   = 1'b0;
     into_share     = 1'b0;
     random_dropped = 1'b0;
@@ -51,8 +49,8 @@ module hdq_tb_cover_admit
       into_reserve |= admit[lane] && under_reserve[lane];
       into_share |= admit[lane] && !under_reserve[lane];
       random_dropped |= in_valid[lane] && accepting && random_drop[lane];
-      buffer_full |= offered && free_now <= taken;
-      share_full |= offered && free_now > taken && !under_reserve[lane] && margin <= above_reserve;
+      buffer_full |= offered && !admit[lane] && free_now <= taken;
+      share_full |= offered && !admit[lane] && free_now > taken;
       flushing |= in_valid[lane] && (purge || busy);
       rebuilding |= in_valid[lane] && !buffer_ready && !purge && !busy;
       if (in_valid[lane] && !admit[lane]) begin
@@ -61,9 +59,6 @@ module hdq_tb_cover_admit
 
       if (admit[lane]) begin
         taken++;
-        if (!under_reserve[lane]) begin
-          above_reserve++;
-        end
       end
     end
   end
@@ -110,7 +105,6 @@ bind hdq_sched_admit hdq_tb_cover_admit u_cover_admit (
     .busy         (busy),
     .accepting    (accepting),
     .free_now     (int'(free_now)),
-    .margin       (int'(margin)),
     .in_valid     (in_valid),
     .in_event     (in_event),
     .under_reserve(under_reserve),
