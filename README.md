@@ -102,7 +102,10 @@ Each feature below is built and passes the tests named in
 ## Measured results
 
 Every figure below was measured on the RTL of this release, with the make
-target named in its row.
+target named in its row. After these runs the pairing stage's two struct types
+moved into the package, with no change of logic. Lint, elaboration, the
+pairing proof and the tests that reach the pairing were rerun on it, and
+synthesis, layout and the equivalence check were not.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
