@@ -55,6 +55,30 @@ package hdq_pkg;
   localparam int unsigned LFSR_WIDTH = 16;
   localparam int unsigned ENG_PERIOD_WIDTH = 10;
 
+  // Energy spectra: per channel 512 bins of 32-bit counts with SECDED, one bank word a bin.
+  // Bin 0 is the underflow, bins 1 to 508 the NORMAL energies, then overflow, ULTRAWIDE and
+  // SATURATED.
+  localparam int unsigned SPEC_BINS = 512;
+  localparam int unsigned SPEC_BIN_WIDTH = $clog2(SPEC_BINS);
+  localparam int unsigned SPEC_NORMAL_BINS = SPEC_BINS - 4;
+  localparam int unsigned SPEC_BIN_UNDERFLOW = 0;
+  localparam int unsigned SPEC_BIN_OVERFLOW = SPEC_BINS - 3;
+  localparam int unsigned SPEC_BIN_ULTRAWIDE = SPEC_BINS - 2;
+  localparam int unsigned SPEC_BIN_SATURATED = SPEC_BINS - 1;
+  localparam int unsigned SPEC_COUNT_WIDTH = 32;
+  localparam int unsigned SPEC_CODE_WIDTH = 39;
+  localparam int unsigned SPEC_BANK_DEPTH = NUM_SLOTS * SPEC_BINS;
+  localparam int unsigned SPEC_BANKS = 2;
+  localparam int unsigned SPEC_OFFSET_WIDTH = 16;
+  localparam int unsigned SPEC_SHIFT_WIDTH = 4;
+  // Header, two start words, length, live samples, the bins and the status word
+  localparam int unsigned SPEC_HEAD_WORDS = 4;
+  localparam int unsigned SPEC_PACKET_WORDS = 1 + SPEC_HEAD_WORDS + SPEC_BINS;
+  localparam int unsigned SPEC_SEQUENCE_WIDTH = 16;
+  localparam int unsigned SPEC_BURST_MIN = SPEC_PACKET_WORDS;
+  // Words corrected or found uncorrectable in one cycle: four accumulate ports and the readout
+  localparam int unsigned SPEC_ERROR_COUNT_WIDTH = 3;
+
   // Time code
   localparam int unsigned INDEX_WIDTH = 8;
   localparam int unsigned HALF_TIME_WIDTH = 24;
@@ -79,6 +103,8 @@ package hdq_pkg;
   localparam int unsigned BUFFER_ADDR_WIDTH = $clog2(BUFFER_ENTRIES);
   localparam int unsigned COUNT_WIDTH = BUFFER_ADDR_WIDTH + 1;
   localparam int unsigned EVENT_WIDTH = 64;
+  // Event packet words, all paid from the event budget before the first is presented
+  localparam int unsigned EVENT_PACKET_WORDS = EVENT_WIDTH / 32;
   localparam int unsigned ECC_WIDTH = 8;
   localparam int unsigned TIME_FIFO_DEPTH = 32;
   // Time packets dropped in one cycle: carry, PPS and UTC
@@ -151,7 +177,8 @@ package hdq_pkg;
     PACKET_CARRY = 3'd0,
     PACKET_PPS   = 3'd1,
     PACKET_UTC   = 3'd2,
-    PACKET_ENG   = 3'd3
+    PACKET_ENG   = 3'd3,
+    PACKET_SPEC  = 3'd4
   } packet_type_e;
 
   // Per-channel configuration, including each channel's copy of the lane-wide settings
@@ -190,6 +217,22 @@ package hdq_pkg;
     logic [CHANNEL_WIDTH-1:0] lo_gain;
   } hdq_pair_cfg_t;
 
+  // Bin map of one channel's spectrum
+  typedef struct packed {
+    logic [SPEC_OFFSET_WIDTH-1:0] offset;
+    logic [SPEC_SHIFT_WIDTH-1:0]  shift;
+  } hdq_spec_bin_cfg_t;
+
+  // Spectrum settings. The unit latches all but the budget and burst at a swap.
+  typedef struct packed {
+    logic                                enable;
+    logic [ENG_PERIOD_WIDTH-1:0]         period_ms;
+    logic [NUM_CHANNELS-1:0]             mask;
+    logic [BUDGET_WIDTH-1:0]             budget;
+    logic [BUDGET_WIDTH-1:0]             burst;
+    hdq_spec_bin_cfg_t [NUM_CHANNELS-1:0] bin_map;
+  } hdq_spec_cfg_t;
+
   // Settings outside the lanes
   typedef struct packed {
     logic [NUM_CHANNELS-1:0]       cpd_mask;
@@ -203,6 +246,7 @@ package hdq_pkg;
     logic [RAMP_WIDTH-1:0]         ramp;
     logic [LFSR_WIDTH-1:0]         lfsr_seed;
     logic [ENG_PERIOD_WIDTH-1:0]   eng_period_ms;
+    hdq_spec_cfg_t                 spec;
   } hdq_sys_cfg_t;
 
   // The one configuration struct
@@ -437,6 +481,15 @@ package hdq_pkg;
     hdq_event_t               event_data;
   } hdq_deq_rsp_t;
 
+  // Spectra unit status into control. Errors count bank words, one a port and cycle.
+  typedef struct packed {
+    logic                              integrating;
+    logic                              readout_busy;
+    logic                              overrun;
+    logic [SPEC_ERROR_COUNT_WIDTH-1:0] corrected;
+    logic [SPEC_ERROR_COUNT_WIDTH-1:0] uncorrectable;
+  } hdq_spec_status_t;
+
   // Status and error summary into control
   typedef struct packed {
     logic [NUM_LANES-1:0]          lane_locked;
@@ -449,6 +502,7 @@ package hdq_pkg;
     logic [TIME_DROP_WIDTH-1:0]    time_fifo_drops;
     logic                          eng_merged;
     logic                          pipeline_empty;
+    hdq_spec_status_t              spec;
   } hdq_status_t;
 
   // Register map
@@ -470,6 +524,8 @@ package hdq_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_LANE_STATUS = 12'h03C;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_PATTERN_ERRORS_BASE = 12'h040;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_CONFIG_CORRECTIONS = 12'h054;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_OVERRUNS = 12'h058;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_ERRORS = 12'h05C;
 
   localparam logic [APB_ADDR_WIDTH-1:0] REG_NORMAL_DEADTIME = 12'h080;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SAT_HOLDOFF = 12'h084;
@@ -488,6 +544,11 @@ package hdq_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_RAMP = 12'h0B8;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_LFSR_SEED = 12'h0BC;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_ENG_PERIOD = 12'h0C0;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_CTRL = 12'h0C4;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_PERIOD = 12'h0C8;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_MASK = 12'h0CC;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_BUDGET = 12'h0D0;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_BURST = 12'h0D4;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_PAIR_BASE = 12'h0E0;
 
   localparam logic [APB_ADDR_WIDTH-1:0] REG_CHANNEL_BASE = 12'h100;
@@ -497,6 +558,7 @@ package hdq_pkg;
   localparam int unsigned CH_TRIM_OFFSET = 'h08;
   localparam int unsigned CH_SHAPE_OFFSET = 'h0C;
   localparam int unsigned CH_PZ_OFFSET = 'h10;
+  localparam int unsigned CH_SPEC_OFFSET = 'h14;
 
   localparam logic [APB_ADDR_WIDTH-1:0] REG_COUNTER_BASE = 12'h400;
   localparam int unsigned COUNTER_STRIDE = 'h40;
@@ -515,7 +577,7 @@ package hdq_pkg;
   localparam int unsigned COUNTERS_PER_CHANNEL = 12;
 
   localparam logic [31:0] ID_VALUE = 32'h4844_5141;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // Reset values of the configuration
   localparam hdq_ch_cfg_t CH_CFG_RESET = '{
@@ -547,6 +609,8 @@ package hdq_pkg;
       veto_window: 10'd0
   };
 
+  localparam hdq_spec_bin_cfg_t SPEC_BIN_CFG_RESET = '{offset: '0, shift: 4'd7};
+
   localparam hdq_sys_cfg_t SYS_CFG_RESET = '{
       cpd_mask: '0,
       veto_discard: 1'b0,
@@ -558,7 +622,15 @@ package hdq_pkg;
       share: 12'd256,
       ramp: 4'd6,
       lfsr_seed: 16'hACE1,
-      eng_period_ms: 10'd1000
+      eng_period_ms: 10'd1000,
+      spec: '{
+          enable: 1'b0,
+          period_ms: 10'd1000,
+          mask: '1,
+          budget: 16'd4500,
+          burst: 16'd1024,
+          bin_map: {NUM_CHANNELS{SPEC_BIN_CFG_RESET}}
+      }
   };
 
   // Event payload helpers
