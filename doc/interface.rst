@@ -150,6 +150,8 @@ It does not clear RAM contents. After reset:
   internal reset ends. Until ``STATUS.BUFFER_READY`` is set, every report that
   reaches admission is dropped and counted in LOST;
 * every channel restarts its baseline and shaping (see Restart).
+* spectra are off, and the spectrum banks keep their contents until spectra
+  are enabled (see Energy spectra).
 
 An APB access may start in the first cycle after the internal reset ends and
 completes normally.
@@ -669,24 +671,34 @@ Scheduler and stream
 --------------------
 
 Packets are never interleaved. At each packet boundary the scheduler sends the
-oldest waiting time packet, else a pending engineering packet, else an event
-of the next channel with a resident event in round-robin order after the last
-channel served. Once no time or engineering packet waits, a channel with a
+oldest waiting time packet, else a pending engineering packet, else a waiting
+spectrum packet if the spectrum counter can pay it, else an event of the next
+channel with a resident event in round-robin order after the last channel
+served, if the event counter can pay it. A spectrum packet that waits for
+credits does not hold events back. Once no time or engineering packet waits, a channel with a
 resident event is granted a dequeue within 16 event grants. Up to three events
 are dequeued ahead of the stream, so at most 18 event packets of other
 channels leave before its own.
 
-Budget. Event words are paid from a credit counter. Every cycle
-``LINK_BUDGET`` (0 to 4,500) is added to an accumulator, and each time the
-accumulator reaches 4,500 it gives up 4,500 for one credit, up to
-``BUDGET_BURST`` credits. The counter is 0 after reset. An event word is
-presented only with a credit in hand, and the credit is spent at its
-handshake. ``LINK_BUDGET`` = 4,500 removes the limit. Time and engineering
-packets are outside the budget.
+Budget. Event and spectrum packets are paid from two credit counters, the
+event counter set by ``LINK_BUDGET`` and ``BUDGET_BURST`` and the spectrum
+counter by ``SPEC_BUDGET`` and ``SPEC_BURST``. Every cycle the budget (0 to
+4,500) is added to the counter's accumulator, and each time the accumulator
+reaches 4,500 it gives up 4,500 for one credit, up to the counter's cap. The
+cap is ``max(BUDGET_BURST, 2)`` for events and ``SPEC_BURST`` (517 or more)
+for spectra, so either counter can always pay a whole packet. Both counters
+are 0 after reset. A packet paid from a budget starts only when its counter
+holds credits for all its words (2 for an event, 517 for a spectrum), and all
+of them are taken from the counter in the cycle its first word is presented.
+It then runs at one word a cycle whenever ``tready`` is high, whatever the
+budget does meanwhile, so a budget lowered to 0 never stalls a packet that
+has started. A budget of 4,500 gives a credit every cycle, which lets event
+and spectrum packets follow back to back. Time and engineering packets are
+outside the budgets.
 
 Stream. ``tvalid`` once raised stays high with the same ``tdata`` and
-``tlast`` until the handshake. With the budget unlimited and ``tready`` high,
-event and time packets follow back to back at one word a cycle. An
+``tlast`` until the handshake. With the budgets unlimited and ``tready`` high,
+event, spectrum and time packets follow back to back at one word a cycle. An
 engineering packet starts only after the stream has been idle for two cycles,
 so that its snapshot counts the packet before it, and its first word follows
 a few cycles later. ``SENT(ch)`` counts at the
@@ -702,6 +714,184 @@ into it and counted (``ERROR_COUNTS.ENG_MERGED`` and ``IRQ_STATUS.ENG_MERGED``).
 counters in the packet are a snapshot taken in the cycle the packet is
 granted, so its ``SENT`` values count exactly the event packets before it on
 the stream.
+
+Energy spectra
+--------------
+
+The block keeps a 512-bin energy spectrum of every channel on chip, so the
+instrument has complete spectra while the link budget drops events. A report
+counts in its channel's spectrum exactly when it counts in ``FLUX``, so over
+one integration the total of a channel's spectrum equals the increase of its
+``FLUX``. Spectra are off after reset.
+
+Each lane has two banks, and each bank holds one 512-bin spectrum for each of
+the lane's four channels. While spectra are on, one bank of every lane
+accumulates and the other is read out and then cleared. All lanes swap
+together at a boundary, and every report falls in exactly one integration.
+
+Bins
+~~~~
+
+A report of channel ``ch`` goes to one bin by its class. With ``OFFSET`` and
+``SHIFT`` from ``CH_SPEC(ch)`` and the NORMAL energy ``E`` (payload bits
+15:0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Reports
+   * - 0
+     - NORMAL, ``E < OFFSET`` (underflow)
+   * - 1 + v, for v = 0 to 507
+     - NORMAL, ``v = (E - OFFSET) >> SHIFT``
+   * - 509
+     - NORMAL, ``(E - OFFSET) >> SHIFT`` of 508 or more (overflow)
+   * - 510
+     - ULTRAWIDE
+   * - 511
+     - SATURATED
+
+Flags do not matter: piled-up, paired, vetoed (flagged), forced and NO_CFD
+reports are binned like the others. Reports that do not reach admission (an
+absorbed pair partner, a discarded veto) are in no spectrum, as they are in no
+``FLUX``. Bin counts are 32 bits and saturate at ``2^32 - 1``.
+
+Boundaries and the swap
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Spectra use the millisecond grid of the engineering period: a millisecond
+boundary is the start of every sample period whose count since sample index 0
+after the first lock is a multiple of 112,500. For a boundary at sample period
+``n`` the swap cycle is
+
+``S = M(n) + 33``
+
+A report belongs to the integration that accumulates in its admission cycle
+``M(R) + s + 33``, so a report with its admission cycle before ``S`` is
+counted in the integration that the boundary ends and one in ``S`` or later in
+the next. On the regular grid that is the report point: ``R < n`` counts
+before the boundary and ``R >= n`` after it. A report is counted in the bank
+of its admission cycle even when the swap comes while it waits for its bank
+slot or is in flight.
+
+While an integration is open, a boundary comes at the millisecond boundary at
+which the milliseconds since the integration opened, or since its last
+deferred boundary, reach the ``SPEC_PERIOD`` latched when it opened. At a
+boundary the unit swaps when the readout bank is free (its readout sent and
+its clear done, see Readout) in cycle ``S``:
+
+* the open integration closes, and its bank becomes the readout bank;
+* if ``SPEC_CTRL.ENABLE`` of the active set is 1 in cycle ``S``, the next
+  integration opens in the other bank, else spectra stop after this readout.
+
+When the readout bank is not free in cycle ``S`` the swap is deferred: the
+integration stays open to the next boundary, ``SPEC_PERIOD`` milliseconds
+later, ``SPEC_OVERRUNS`` adds one and ``IRQ_STATUS.SPEC_OVERRUN`` is set. No
+count is lost while the sink is slow. ``ENABLE`` is read only at boundaries
+while an integration is open, so clearing it ends the integration in progress
+at its next boundary, and that last spectrum is still sent.
+
+The first integration after reset uses bank 0, and the banks alternate at
+every swap. A bin of slot ``s`` is the bank word at address ``512 * s + bin``.
+
+Enable and clear
+~~~~~~~~~~~~~~~~
+
+The bank RAMs are not reset. When no integration is open and the active
+``SPEC_CTRL.ENABLE`` is 1, the unit first clears every bank that is not being
+read out, then opens an integration at the next millisecond boundary. If
+``ENABLE`` takes effect in cycle ``E`` (the cycle after the COMMIT access
+completes), the first integration opens at the first millisecond boundary
+whose swap cycle ``S`` is ``E + 2,052`` or later, provided ``ENABLE`` is
+still 1 in cycle ``S``. If it is 0 then, no integration opens, and a later
+enable starts again with a clear. An integration always opens in the bank
+that did not hold the previous one. A bank being read out is never cleared by an enable:
+its readout and its own clear go on, and the next swap waits for them as
+usual. Re-enabling during the last readout of a stop therefore opens an
+integration in the other bank and leaves the readout intact.
+
+Spectrum settings (``SPEC_CTRL``, ``SPEC_PERIOD``, ``SPEC_MASK`` and
+``CH_SPEC``) are written to the shadow and committed with COMMIT. They act in
+the cycle after the COMMIT access completes, like the other settings outside
+the lanes, but the unit takes ``SPEC_PERIOD``, ``SPEC_MASK`` and the bin map
+only when an integration opens, as they stand in its swap cycle. No spectrum
+therefore mixes two bin maps, and a later COMMIT never changes what an
+integration sends. ``SPEC_BUDGET`` and ``SPEC_BURST`` act at the next packet
+boundary.
+
+Context of an integration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each integration keeps, from the swap cycle that opens it:
+
+* the channel mask (``SPEC_MASK``) and the bin map (``CH_SPEC`` of every
+  channel), which decide which reports are counted and where;
+* the start time, the 48-bit sample counter of sample period ``n``;
+* the sequence number, 0 for the first integration after reset and one more
+  for each integration opened since (16 bits, wrapping);
+* per channel, the flags below, all 0 when it opens.
+
+Reports of channels outside the mask are not counted. Per channel:
+
+* SETTINGS is set when the channel takes a pending set that changes any of
+  its lane settings (any field of the registers 0x080 to 0x09C or of its
+  channel registers +0x00 to +0x10). A take at sample ``n`` on slot ``s``
+  counts in the integration that a report with report point ``n`` of that
+  channel would count in (admission cycle ``M(n) + s + 33``). A forced apply
+  at sample ``a`` counts as a take at ``a - 1``. Its energies can change scale
+  within such a spectrum.
+* UNCORRECTABLE is set when an uncorrectable error is found in one of the
+  channel's bins of this integration, while it accumulates or in its readout.
+
+When the integration closes it also has its length, the number of sample
+periods from its opening boundary to its closing one (counted, so a TIME_SET
+does not change it, and saturating at ``2^32 - 1``), the number of live
+samples of each channel in those sample periods (the increase of ``LIVE(ch)``
+over them, modulo ``2^32``), and EXTENDED, set when at least one of its
+boundaries was deferred.
+
+Readout
+~~~~~~~
+
+A closed integration is sent as one spectrum packet per channel of its mask,
+in increasing channel order (see Spectrum packet). Readout starts once every
+report counted in the bank has been added to it. A mask of 0 sends nothing.
+Once the last word of the last packet has been accepted in cycle ``t``, the
+bank is cleared in 2,048 cycles and is free from cycle ``t + 2,052`` on. A
+readout with no packet frees its bank from ``S + 2,052`` on.
+
+Errors
+~~~~~~
+
+Every bank word holds a 32-bit count and 7 SECDED bits, the code of the event
+buffer narrowed to 32 data bits. A word with one flipped bit is corrected when
+it is read, by the accumulation or by the readout, and each such read adds one
+to ``SPEC_ERRORS.CORRECTED`` and sets ``IRQ_STATUS.SPEC_SINGLE``. A word with
+two flipped bits is uncorrectable. When the accumulation reads one, the bin
+restarts from zero and the report is counted in it, so it holds 1. When the
+readout reads one, the packet carries 0 for that bin. Either adds one to
+``SPEC_ERRORS.UNCORRECTABLE``, sets ``IRQ_STATUS.SPEC_DOUBLE`` and sets
+UNCORRECTABLE of the channel in the integration the bank holds. The counters
+show a detection within 16 cycles.
+
+Reset, FLUSH, TIME_SET and ACQ_EN
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset stops spectra, abandons any integration, readout or clear in progress
+and leaves the RAMs as they are. A spectrum packet on the stream is cut like
+any packet, since ``tvalid`` is low during reset. Software enables spectra
+again with a COMMIT, which clears both banks of every lane first. FLUSH does
+not touch spectra. A TIME_SET changes the start time of the integrations that
+open after it, never their length. ``CTRL.ACQ_EN`` only stops new events, so
+an integration open while it is 0 counts nothing but runs on.
+
+Spectra and the budget
+~~~~~~~~~~~~~~~~~~~~~~
+
+Spectrum packets are paid from a credit counter of their own (see Scheduler
+and stream), so spectra never take the event budget. The link carries
+``LINK_BUDGET`` plus ``SPEC_BUDGET`` plus the time and engineering packets.
 
 Packets
 -------
@@ -855,6 +1045,35 @@ Engineering packet (189 words)
    * - 188
      - ``ERROR_COUNTS``
 
+Spectrum packet (517 words)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One packet carries one channel's spectrum of one integration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header, type 4, bits 19:16 channel, bits 15:0 start time bits 47:32
+       (bits 25:20 are 0)
+   * - 1
+     - start time bits 31:0
+   * - 2
+     - length of the integration in sample periods
+   * - 3
+     - live samples of the channel over the integration
+   * - 4 to 515
+     - counts of bins 0 to 511
+   * - 516
+     - bits 31:16 sequence number, bit 2 EXTENDED, bit 1 UNCORRECTABLE, bit 0
+       SETTINGS, the other bits 0
+
+The start time is the sample counter of the opening boundary's sample period,
+``{STime, PTime}``. The status word comes last because an uncorrectable error
+can be found while the bins go out.
+
 Accounting
 ----------
 
@@ -924,7 +1143,10 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 * Settings outside the lanes (CPD_MASK, VETO.ACTION, PAIR, PAIR_WINDOW,
   ENG_PERIOD) act in the cycle after the COMMIT access completes, and the
   admission settings (MIN_RESERVE, SHARE, RAMP, LFSR_SEED) one cycle later. No channel applies a set in that cycle, so a
-  channel idle then takes the new set at its next idle sample. LINK_BUDGET and BUDGET_BURST act at the next packet boundary.
+  channel idle then takes the new set at its next idle sample. LINK_BUDGET,
+  BUDGET_BURST, SPEC_BUDGET and SPEC_BURST act at the next packet boundary.
+  The spectrum settings act like the settings outside the lanes, and the
+  spectra unit takes them at a swap (see Energy spectra).
 * A channel that has found no idle sample 131,072 sample periods (524,288
   cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
   the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
@@ -1068,7 +1290,7 @@ Global registers
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010100
    * - 0x008
      - CTRL
      - RW
@@ -1085,7 +1307,8 @@ Global registers
      - STATUS
      - RO
      - 0 LOCKED (all lanes), 1 STOPPED, 2 BUFFER_READY, 3 FLUSH_BUSY,
-       4 COMMIT_BUSY
+       4 COMMIT_BUSY, 5 SPEC_ACTIVE (an integration is open), 6 SPEC_BUSY (a
+       spectrum bank is being read out or cleared)
    * - 0x018
      - COMMIT_PENDING
      - RO
@@ -1095,11 +1318,11 @@ Global registers
      - W1C
      - 0 ALIGN_ERROR, 1 PATTERN_ERROR, 2 TIME_FIFO_DROP, 3 SINGLE_ERROR,
        4 DOUBLE_ERROR, 5 COMMIT_DONE, 6 COMMIT_FORCED, 7 ENG_MERGED,
-       8 CONFIG_UPSET (all 0)
+       8 CONFIG_UPSET, 9 SPEC_OVERRUN, 10 SPEC_SINGLE, 11 SPEC_DOUBLE (all 0)
    * - 0x020
      - IRQ_MASK
      - RW
-     - 8:0 (0)
+     - 11:0 (0)
    * - 0x024
      - TIME_LOAD_HI
      - RW
@@ -1137,6 +1360,15 @@ Global registers
      - CONFIG_CORRECTIONS
      - RO
      - 15:0 configuration words corrected by the scrubber, saturating (0)
+   * - 0x058
+     - SPEC_OVERRUNS
+     - RO
+     - 15:0 deferred spectrum swaps, saturating (0)
+   * - 0x05C
+     - SPEC_ERRORS
+     - RO
+     - 15:0 CORRECTED, 31:16 UNCORRECTABLE spectrum bank words, each
+       saturating (0)
 
 Shadowed settings
 ~~~~~~~~~~~~~~~~~
@@ -1204,6 +1436,21 @@ with its own pending set.
    * - 0x0C0
      - ENG_PERIOD
      - 9:0 milliseconds (1000, 1 to 1000)
+   * - 0x0C4
+     - SPEC_CTRL
+     - 0 ENABLE (0)
+   * - 0x0C8
+     - SPEC_PERIOD
+     - 9:0 milliseconds (1000, 1 to 1000)
+   * - 0x0CC
+     - SPEC_MASK
+     - 15:0 channels with a spectrum (0xFFFF)
+   * - 0x0D0
+     - SPEC_BUDGET
+     - 15:0 spectrum words per 10 us (4500, 0 to 4500)
+   * - 0x0D4
+     - SPEC_BURST
+     - 15:0 credits (1024, 517 to 65535)
    * - 0x0E0 + 4p
      - PAIR(p), p = 0 to 7
      - 3:0 HI_GAIN, 7:4 LO_GAIN, 8 ENABLE (all 0)
@@ -1234,6 +1481,10 @@ Channel ``ch`` has its registers at ``0x100 + 0x20 * ch``. All are shadowed.
    * - +0x10
      - CH_PZ(ch)
      - 15:0 M (0)
+   * - +0x14
+     - CH_SPEC(ch)
+     - 15:0 OFFSET (0), 19:16 SHIFT (7), the spectrum bin map (see Energy
+       spectra), which acts like the settings outside the lanes
 
 Counters
 ~~~~~~~~
@@ -1305,5 +1556,22 @@ Where requests meet
        and each one left over is dropped and counted.
    * - UTC strobes in consecutive cycles
      - Each makes its own UTC packet with the time and word of its cycle.
+   * - A report and a spectrum swap
+     - The report counts in the integration that accumulates in its admission
+       cycle, in the bank of that integration, however long it waits for its
+       bank slot.
+   * - A channel's take of the pending set and a spectrum swap
+     - The take counts as a report at its sample would, for SETTINGS.
+   * - A spectrum boundary while the readout bank is not free
+     - The swap is deferred to the next boundary and counted in
+       SPEC_OVERRUNS.
+   * - An enable of spectra during a readout
+     - Only the bank not being read out is cleared. The readout goes on.
+   * - A COMMIT of spectrum settings and an open integration
+     - The integration keeps the settings of its opening swap. The new ones
+       act at the next opening.
+   * - A spectrum packet and an event packet both ready
+     - The spectrum packet goes first if its counter can pay it, else the
+       event goes if its counter can pay it.
    * - A TIME_SET while not stopped
      - PSLVERR, nothing acts.
