@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases came from a later reading
-of the plan and the requirements. Each row below is a failing case that held
+of the plan and the requirements. The energy spectra had a review of their
+own. Each row below is a failing case that held
 for the plan, with the fix that the design carries and the test or run that
 covers it. Tests named ``unit_*`` run a unit testbench, the others run the
 whole block (``make test TEST=name``).
@@ -140,6 +141,62 @@ Second review
      - TIME_SET is accepted only while the block is stopped with an empty
        buffer, and its carry packet is marked LOAD.
      - ``unit_ctrl``, ``register_access``
+
+Review of the energy spectra
+----------------------------
+
+The spectra unit and what it touches were reviewed the same way before the
+RTL, from the requirements and the plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 12 30 23
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A channel 6 report reaches admission in the cycle before a swap and
+       counts in FLUX for the old integration, but its bank slot comes five
+       cycles later, so the increment lands in the new bank. The old spectrum
+       is one short of its FLUX increase and the new one one over.
+     - wrong count
+     - Each report is binned on arrival and tagged with the bank that
+       accumulates in its admission cycle. Readout of a bank waits until no
+       held report or increment carries its tag.
+     - ``spectra_swap_boundary``, ``spectra_flare``, ``unit_spectra``,
+       spectra proof
+   * - Channel 5 takes a new ENERGY_SHIFT 400 ms into a 1 s integration. Its
+       lines appear twice in one spectrum and the packet gives no sign.
+     - corrupt spectrum
+     - The packet's SETTINGS flag marks a channel that took changed lane
+       settings during the integration.
+     - ``spectra_commit_mid_integration``, ``unit_spectra``
+   * - A spectrum packet is at word 100 when the budget drops to 0. TVALID
+       stays low with 417 words to go and time packets pile up until the
+       FIFO drops them. An event packet started with one credit at
+       LINK_BUDGET 0 hangs the same way.
+     - hang
+     - A budgeted packet starts only with credits for all of its words and
+       then runs without a credit check. The spectrum counter's cap is at
+       least 517.
+     - ``budget_zero_mid_packet``, ``unit_sched``
+   * - A mask commit that acts at a swap makes the readout of the closing
+       integration skip channels. A double-bit error found in bank k is
+       flagged in the packet of k - 1. Re-enabling spectra during the last
+       readout clears the bank being read.
+     - data loss
+     - Each integration keeps a context latched at its opening swap, and its
+       readout and clear use only that. An enable clears only banks that are
+       not being read out.
+     - ``spectra_commit_mid_integration``, ``spectra_ecc``,
+       ``spectra_enable_disable``, ``unit_spectra``
+   * - Spectra paid from the event budget. With LINK_BUDGET 25 one 8,272-word
+       readout takes 3.3 ms with no events, and seven channels fall below 90 %
+       of an equal share.
+     - target missed
+     - Spectra have a credit counter of their own, filled at SPEC_BUDGET.
+     - ``fairness_quarter_spectra``, ``unit_sched``
 
 Cases found during design and in reviews of the RTL
 ---------------------------------------------------
