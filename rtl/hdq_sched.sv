@@ -2,7 +2,8 @@
 // Admitted events wait in per-lane staging FIFOs for an enqueue slot. Up to three events are
 // dequeued ahead, round robin over the channels with resident events, so event packets run
 // back to back. At each packet boundary a time packet goes first, then a pending engineering
-// packet, then an event paid from the word budget.
+// packet, then a spectrum packet and then an event, each of the last two only once its own
+// credit counter holds every word of the packet.
 module hdq_sched
   import hdq_pkg::*;
 #(
@@ -41,6 +42,9 @@ module hdq_sched
     output logic      eng_grant,
     input  hdq_word_t eng_word,
     output logic      eng_ready,
+    input  hdq_word_t spec_word,
+    output logic      spec_ready,
+    output logic      spec_sent,
 
     output logic idle,
     output logic flush_busy,
@@ -70,10 +74,16 @@ module hdq_sched
   localparam int unsigned HeaderTypeBit = 31;
   localparam int unsigned InstanceLsb = 29;
 
-  typedef enum logic [1:0] {
+  // Credit counters
+  localparam int unsigned Counters = 2;
+  localparam int unsigned EventCounter = 0;
+  localparam int unsigned SpecCounter = 1;
+
+  typedef enum logic [2:0] {
     SEND_NONE,
     SEND_TIME,
     SEND_ENG,
+    SEND_SPEC,
     SEND_EVENT
   } send_e;
 
@@ -114,23 +124,20 @@ module hdq_sched
   logic data_loss;
 
   // Budget
-  logic [BudgetWidth-1:0] link_budget;
-  logic [BudgetWidth-1:0] budget_burst;
-  logic [AccumWidth-1:0] accumulator;
-  logic [AccumWidth-1:0] accumulated;
-  logic credit_gain;
-  logic credit_spend;
-  logic credit_ok;
-  logic [BudgetWidth-1:0] credits;
-  logic [BudgetWidth-1:0] credits_next;
-  logic [BudgetWidth-1:0] credits_up;
-  logic [BudgetWidth-1:0] credits_down;
-  logic at_burst;
-  logic over_burst;
+  logic settings_take;
+  logic [Counters-1:0][BudgetWidth-1:0] budget_setting;
+  logic [Counters-1:0][BudgetWidth-1:0] burst_setting;
+  logic [Counters-1:0] take;
+  logic [Counters-1:0] pay;
+  logic [Counters-1:0] credit_gain;
+  logic [Counters-1:0][BudgetWidth-1:0] credits;
+  logic [Counters-1:0][BudgetWidth-1:0] credit_cap;
 
   // Serializer
   send_e packet;
+  send_e out_source;
   logic out_event;
+  logic out_spec;
   logic [ChannelWidth-1:0] event_channel;
   logic [STREAM_WIDTH-1:0] event_low;
   logic event_active;
@@ -142,6 +149,8 @@ module hdq_sched
   logic sent_valid;
   logic load_time;
   logic load_eng;
+  logic load_spec_head;
+  logic load_spec;
   logic load_event_high;
   logic load_event_low;
   logic start_eng;
@@ -312,60 +321,144 @@ module hdq_sched
       .count    (ahead_count)
   );
 
-  // Word budget, settings taken between packets. A credit earned in one cycle is usable from
-  // the next, which delays it by a cycle but keeps the rate exact.
-  assign accumulated = accumulator + AccumWidth'(link_budget);
-  assign credit_spend = handshake && out_event;
-  assign credit_ok = credits > BudgetWidth'(credit_spend) || credit_gain;
-  assign credits_up = credits + BudgetWidth'(1);
-  assign credits_down = credits - BudgetWidth'(1);
-  assign at_burst = credits >= budget_burst;
-  assign over_burst = credits > budget_burst;
+  // Credit counters, settings taken between packets. Each packet takes all of its credits in
+  // the cycle it is loaded, so a started packet never waits on the budget.
+  assign settings_take = boundary && (!tvalid || (tready && tlast));
 
-  always_comb begin
-    if (credit_gain && !credit_spend) begin
-      credits_next = at_burst ? budget_burst : credits_up;
-    end else if (!credit_gain && credit_spend) begin
-      credits_next = over_burst ? budget_burst : credits_down;
-    end else begin
-      credits_next = over_burst ? budget_burst : credits;
+  assign budget_setting[EventCounter] = cfg.sys.link_budget;
+  assign burst_setting[EventCounter] = cfg.sys.budget_burst;
+  assign budget_setting[SpecCounter] = cfg.sys.spec.budget;
+  assign burst_setting[SpecCounter] = cfg.sys.spec.burst;
+  assign take[EventCounter] = load_event_high;
+  assign take[SpecCounter] = load_spec_head;
+
+  for (genvar counter = 0; counter < Counters; counter++) begin : g_credit
+    localparam int unsigned Words =
+        counter == EventCounter ? EVENT_PACKET_WORDS : SPEC_PACKET_WORDS;
+    localparam logic [BudgetWidth-1:0] Need = BudgetWidth'(Words);
+    localparam logic [BudgetWidth-1:0] BudgetReset =
+        counter == EventCounter ? SYS_CFG_RESET.link_budget : SYS_CFG_RESET.spec.budget;
+    localparam logic [BudgetWidth-1:0] BurstReset =
+        counter == EventCounter ? SYS_CFG_RESET.budget_burst : SYS_CFG_RESET.spec.burst;
+    localparam logic [BudgetWidth-1:0] CapReset = BurstReset < Need ? Need : BurstReset;
+
+    logic [BudgetWidth-1:0] budget;
+    logic [BudgetWidth-1:0] cap;
+    logic [BudgetWidth-1:0] cap_setting;
+    logic [BudgetWidth-1:0] cap_taken;
+    logic [AccumWidth-1:0] accumulator;
+    logic [AccumWidth-1:0] accumulated;
+    logic gain;
+    logic [BudgetWidth-1:0] count;
+    logic [BudgetWidth-1:0] count_next;
+    logic [BudgetWidth-1:0] count_up;
+    logic [BudgetWidth-1:0] count_taken;
+    logic [BudgetWidth-1:0] count_taken_up;
+    logic at_cap;
+    logic over_cap;
+    logic can_pay;
+    logic can_pay_with_gain;
+
+    // The cap never drops below one packet, so the counter can always pay a whole one
+    assign cap_setting = burst_setting[counter] < Need ? Need : burst_setting[counter];
+
+    assign accumulated = accumulator + AccumWidth'(budget);
+
+    // Every candidate is worked out from registers, and the late gain and take only select.
+    // A lowered cap can leave the count above it for a cycle, so the count is read as if
+    // clamped, and a gain that arrives at the cap is lost even when a packet takes credits.
+    assign count_up = count + BudgetWidth'(1);
+    assign count_taken = count - Need;
+    assign count_taken_up = count - Need + BudgetWidth'(1);
+    assign cap_taken = cap - Need;
+    assign at_cap = count >= cap;
+    assign over_cap = count > cap;
+
+    always_comb begin
+      unique case ({
+        gain, take[counter]
+      })
+        2'b10:   count_next = at_cap ? cap : count_up;
+        2'b01:   count_next = over_cap ? cap_taken : count_taken;
+        2'b11:   count_next = at_cap ? cap_taken : count_taken_up;
+        default: count_next = over_cap ? cap : count;
+      endcase
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_budget  <= SYS_CFG_RESET.link_budget;
-      budget_burst <= SYS_CFG_RESET.budget_burst;
-      accumulator  <= '0;
-      credit_gain  <= 1'b0;
-      credits      <= '0;
-    end else begin
-      if (boundary && (!tvalid || (tready && tlast))) begin
-        link_budget  <= cfg.sys.link_budget;
-        budget_burst <= cfg.sys.budget_burst;
+    // A credit earned in one cycle can be spent from the next
+    assign can_pay = count >= Need;
+    assign can_pay_with_gain = count >= Need - BudgetWidth'(1);
+    assign pay[counter] = can_pay || (gain && can_pay_with_gain);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        budget      <= BudgetReset;
+        cap         <= CapReset;
+        accumulator <= '0;
+        gain        <= 1'b0;
+        count       <= '0;
+      end else begin
+        if (settings_take) begin
+          budget <= budget_setting[counter];
+          cap    <= cap_setting;
+        end
+        gain <= accumulated >= Window;
+        accumulator <= (accumulated >= Window) ? accumulated - Window : accumulated;
+        count <= count_next;
       end
-      credit_gain <= accumulated >= Window;
-      accumulator <= (accumulated >= Window) ? accumulated - Window : accumulated;
-      credits <= credits_next;
     end
+
+    assign credit_gain[counter] = gain;
+    assign credits[counter] = count;
+    assign credit_cap[counter] = cap;
+
+`ifndef SYNTHESIS
+    logic [BudgetWidth-1:0] held;
+    assign held = over_cap ? cap : count;
+
+    a_full_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take[counter] |-> 32'(held) + 32'(gain && !at_cap) >= Words)
+    else $error("hdq_sched: counter %0d started a packet with %0d credits", counter, held);
+    a_within_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) count_next <= cap)
+    else $error("hdq_sched: counter %0d above its cap", counter);
+    a_cap_whole_packet :
+    assert property (@(posedge clk) disable iff (!rst_n) cap >= Need)
+    else $error("hdq_sched: counter %0d cap below one packet", counter);
+    // The clamped count moves by exactly the gain less the take, up to the cap
+    a_count_moves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_next == cap || 32'(count_next) == 32'(held) + 32'(gain && !at_cap) -
+        (take[counter] ? Words : 0))
+    else $error("hdq_sched: counter %0d moved from %0d to %0d", counter, count, count_next);
+`endif
   end
 
   // Serializer
   assign handshake = tvalid && tready;
   assign can_load = !tvalid || tready;
   assign boundary = packet == SEND_NONE;
+  assign out_event = out_source == SEND_EVENT;
+  assign out_spec = out_source == SEND_SPEC;
   assign sent_valid = handshake && tlast && out_event;
+  assign spec_sent = handshake && tlast && out_spec;
 
+  // A spectrum packet that cannot pay yet lets an event go ahead of it
   assign load_time = can_load && time_word.valid && (packet == SEND_TIME || boundary);
   assign start_eng = boundary && !time_word.valid && eng_pending && stream_quiet && !tvalid;
   assign load_eng = can_load && eng_word.valid && packet == SEND_ENG;
+  assign load_spec_head = can_load && boundary && !time_word.valid && !eng_pending &&
+      spec_word.valid && pay[SpecCounter];
+  assign load_spec = load_spec_head || (can_load && spec_word.valid && packet == SEND_SPEC);
   assign load_event_high = can_load && boundary && !time_word.valid && !eng_pending &&
-      !ahead_empty && credit_ok && !purge;
-  assign load_event_low = can_load && packet == SEND_EVENT && credit_ok;
+      !load_spec_head && !ahead_empty && pay[EventCounter] && !purge;
+  assign load_event_low = can_load && packet == SEND_EVENT;
 
   assign time_ready = load_time;
   assign eng_ready = load_eng;
   assign eng_grant = start_eng;
+  assign spec_ready = load_spec;
   assign ahead_pop = load_event_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -374,7 +467,7 @@ module hdq_sched
       tvalid        <= 1'b0;
       tdata         <= '0;
       tlast         <= 1'b0;
-      out_event     <= 1'b0;
+      out_source    <= SEND_NONE;
       event_active  <= 1'b0;
       event_channel <= '0;
       event_low     <= '0;
@@ -387,11 +480,11 @@ module hdq_sched
       end
 
       if (load_time) begin
-        tvalid    <= 1'b1;
-        tdata     <= time_word.data;
-        tlast     <= time_word.last;
-        out_event <= 1'b0;
-        packet    <= time_word.last ? SEND_NONE : SEND_TIME;
+        tvalid     <= 1'b1;
+        tdata      <= time_word.data;
+        tlast      <= time_word.last;
+        out_source <= SEND_TIME;
+        packet     <= time_word.last ? SEND_NONE : SEND_TIME;
         if (boundary) begin
           tdata[InstanceLsb+:INSTANCE_ID_WIDTH] <= instance_id;
         end
@@ -402,10 +495,19 @@ module hdq_sched
         tvalid     <= 1'b1;
         tdata      <= eng_word.data;
         tlast      <= eng_word.last;
-        out_event  <= 1'b0;
+        out_source <= SEND_ENG;
         eng_header <= 1'b0;
         packet     <= eng_word.last ? SEND_NONE : SEND_ENG;
         if (eng_header) begin
+          tdata[InstanceLsb+:INSTANCE_ID_WIDTH] <= instance_id;
+        end
+      end else if (load_spec) begin
+        tvalid     <= 1'b1;
+        tdata      <= spec_word.data;
+        tlast      <= spec_word.last;
+        out_source <= SEND_SPEC;
+        packet     <= spec_word.last ? SEND_NONE : SEND_SPEC;
+        if (load_spec_head) begin
           tdata[InstanceLsb+:INSTANCE_ID_WIDTH] <= instance_id;
         end
       end else if (load_event_high) begin
@@ -414,17 +516,17 @@ module hdq_sched
         tdata[HeaderTypeBit]                  <= 1'b1;
         tdata[InstanceLsb+:INSTANCE_ID_WIDTH] <= instance_id;
         tlast                                 <= 1'b0;
-        out_event                             <= 1'b1;
+        out_source                            <= SEND_EVENT;
         packet                                <= SEND_EVENT;
         event_active                          <= 1'b1;
         event_channel                         <= ChannelWidth'(ahead_head.channel);
         event_low                             <= ahead_head[STREAM_WIDTH-1:0];
       end else if (load_event_low) begin
-        tvalid    <= 1'b1;
-        tdata     <= event_low;
-        tlast     <= 1'b1;
-        out_event <= 1'b1;
-        packet    <= SEND_NONE;
+        tvalid     <= 1'b1;
+        tdata      <= event_low;
+        tlast      <= 1'b1;
+        out_source <= SEND_EVENT;
+        packet     <= SEND_NONE;
       end else if (handshake) begin
         tvalid <= 1'b0;
       end
@@ -449,6 +551,13 @@ module hdq_sched
     cfg.sys.pair_window,
     cfg.sys.pairs,
     cfg.sys.eng_period_ms,
+    cfg.sys.spec.enable,
+    cfg.sys.spec.period_ms,
+    cfg.sys.spec.mask,
+    cfg.sys.spec.bin_map,
+    credit_gain,
+    credits,
+    credit_cap,
     stage_level,
     stage_full,
     ahead_count,
@@ -465,9 +574,29 @@ module hdq_sched
       tlast
   ))
   else $error("hdq_sched: tvalid or tdata changed before the handshake");
-  a_event_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && out_event |-> credits != '0)
-  else $error("hdq_sched: event word presented without a credit");
+  a_spec_word_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) packet == SEND_SPEC |-> spec_word.valid)
+  else $error("hdq_sched: spectrum word missing inside a spectrum packet");
+
+  // Every word of a packet comes from the source of its first word
+  send_e packet_source;
+  logic  inside_packet;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_source <= SEND_NONE;
+      inside_packet <= 1'b0;
+    end else if (handshake) begin
+      inside_packet <= !tlast;
+      if (!inside_packet) begin
+        packet_source <= out_source;
+      end
+    end
+  end
+
+  a_no_interleave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inside_packet && tvalid |-> out_source == packet_source)
+  else $error("hdq_sched: a %s word inside a %s packet", out_source.name(), packet_source.name());
   a_stage_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) (stage_push & stage_full & ~stage_pop) == '0)
   else $error("hdq_sched: staging FIFO overflow");

@@ -1,6 +1,6 @@
 // Unit testbench of the scheduler with the event buffer behind it. An admission model
-// written from the specification predicts every drop, and a stream monitor checks packet
-// order, priority, instance ID, budget and fairness.
+// written from the specification predicts every drop, a credit model predicts both budget
+// counters, and a stream monitor checks packet order, priority, instance ID, budget and fairness.
 module tb;
   import hdq_pkg::*;
 
@@ -10,12 +10,15 @@ module tb;
   localparam int unsigned CountWidth = $clog2(Entries) + 1;
   localparam logic [1:0] InstanceId = 2'd2;
   localparam int unsigned EngWords = 24;
+  localparam int unsigned SpecWords = SPEC_PACKET_WORDS;
+  localparam int unsigned EventWords = EVENT_PACKET_WORDS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   always #5 clk = !clk;
 
   hdq_cfg_t cfg;
+  hdq_cfg_t cfg_dut;
   logic flush;
   hdq_report_t [Lanes-1:0] report;
   hdq_count_inc_t [Channels-1:0] count_inc;
@@ -37,6 +40,9 @@ module tb;
   logic eng_grant;
   hdq_word_t eng_word;
   logic eng_ready;
+  hdq_word_t spec_word;
+  logic spec_ready;
+  logic spec_sent;
   logic idle;
   logic [STREAM_WIDTH-1:0] tdata;
   logic tvalid;
@@ -75,7 +81,7 @@ module tb;
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
-      .cfg         (cfg),
+      .cfg         (cfg_dut),
       .instance_id (InstanceId),
       .flush       (flush),
       .report      (report),
@@ -96,12 +102,18 @@ module tb;
       .eng_grant   (eng_grant),
       .eng_word    (eng_word),
       .eng_ready   (eng_ready),
+      .spec_word   (spec_word),
+      .spec_ready  (spec_ready),
+      .spec_sent   (spec_sent),
       .idle        (idle),
       .tdata       (tdata),
       .tvalid      (tvalid),
       .tready      (tready),
       .tlast       (tlast)
   );
+
+  // Settings reach the scheduler on the falling edge, so the models read them race-free
+  always @(negedge clk) cfg_dut <= cfg;
 
   int errors = 0;
   int cycle = 0;
@@ -114,6 +126,7 @@ module tb;
   int ready_percent = 100;
   int time_percent = 0;
   int eng_period = 0;
+  int spec_period = 0;
 
   // Model of admission, from the specification
   int model_resident[Channels];
@@ -161,6 +174,28 @@ module tb;
   int eng_left = 0;
   int eng_sequence = 0;
 
+  // Spectrum source: packets still to send and the next word of the current one
+  int spec_queued = 0;
+  int spec_index = 0;
+
+  // Credit models of the two counters, 0 events and 1 spectra
+  int credit_words[2] = '{EventWords, SpecWords};
+  int model_credits[2];
+  int model_accumulator[2];
+  int model_budget[2];
+  int model_cap[2];
+  bit model_cross[2];
+  bit open_packet = 1'b0;
+  bit spec_payable_before = 1'b0;
+
+  // Spectrum monitor
+  bit in_spec = 1'b0;
+  int spec_packet_words = 0;
+  int spec_packets = 0;
+  int spec_sent_pulses = 0;
+  int spec_words_sent = 0;
+  bit word_owed = 1'b0;
+
   function automatic logic [15:0] lfsr_next(logic [15:0] state);
     return state[0] ? ((state >> 1) ^ 16'hB400) : (state >> 1);
   endfunction
@@ -172,6 +207,28 @@ module tb;
       model_lfsr[channel] = (value == 16'h0) ? 16'h0001 : value;
     end
     model_seed = seed;
+  endfunction
+
+  // Budget and cap of each counter as a packet boundary takes them
+  function automatic void model_settings(hdq_sys_cfg_t settings);
+    model_budget[0] = int'(settings.link_budget);
+    model_cap[0] = int'(settings.budget_burst);
+    model_budget[1] = int'(settings.spec.budget);
+    model_cap[1] = int'(settings.spec.burst);
+    for (int counter = 0; counter < 2; counter++) begin
+      if (model_cap[counter] < credit_words[counter]) model_cap[counter] = credit_words[counter];
+    end
+  endfunction
+
+  // Credits the scheduler can spend in this cycle: a gain waits a cycle, a lowered cap clamps
+  function automatic int dut_credits(int counter);
+    int held;
+    int cap;
+    cap  = int'(u_dut.credit_cap[counter]);
+    held = int'(u_dut.credits[counter]);
+    if (held > cap) held = cap;
+    held += int'(u_dut.credit_gain[counter]);
+    return held > cap ? cap : held;
   endfunction
 
   function automatic void model_reset();
@@ -196,6 +253,19 @@ module tb;
     time_source.delete();
     time_last_source.delete();
     eng_left = 0;
+    spec_queued = 0;
+    spec_index = 0;
+    in_spec = 1'b0;
+    spec_packet_words = 0;
+    word_owed = 1'b0;
+    open_packet = 1'b0;
+    spec_payable_before = 1'b0;
+    for (int counter = 0; counter < 2; counter++) begin
+      model_credits[counter] = 0;
+      model_accumulator[counter] = 0;
+      model_cross[counter] = 1'b0;
+    end
+    model_settings(SYS_CFG_RESET);
   endfunction
 
   // One report through the admission rule, lanes in order
@@ -243,6 +313,7 @@ module tb;
       time_word <= '0;
       eng_word <= '0;
       eng_pending <= 1'b0;
+      spec_word <= '0;
       tready <= 1'b0;
     end else begin
       bit open;
@@ -298,7 +369,7 @@ module tb;
         end
       end
       report_before = report;
-      cfg_before = cfg.sys;
+      cfg_before = cfg_dut.sys;
 
       // Event packet still on the stream after this cycle
       flush_on_stream = 1'b0;
@@ -326,11 +397,71 @@ module tb;
         end
       end
 
+      // Credit model. A packet first presented in this cycle was paid in the cycle before,
+      // from credits earned up to the cycle before that.
+      begin
+        int paid;
+        paid = -1;
+        if (tvalid && expect_header && !header_seen) begin
+          if (tdata[31]) paid = 0;
+          else if (tdata[28:26] == PACKET_SPEC) paid = 1;
+        end
+        for (int counter = 0; counter < 2; counter++) begin
+          if (paid == counter) begin
+            if (model_credits[counter] < credit_words[counter]) begin
+              $error("cycle %0d: counter %0d paid a packet with %0d credits", cycle, counter,
+                     model_credits[counter]);
+              errors++;
+            end else begin
+              model_credits[counter] -= credit_words[counter];
+            end
+          end
+          model_credits[counter] += int'(model_cross[counter]);
+          if (model_credits[counter] > model_cap[counter]) begin
+            model_credits[counter] = model_cap[counter];
+          end
+          if (dut_credits(counter) != model_credits[counter]) begin
+            $error("cycle %0d: counter %0d holds %0d credits, model %0d", cycle, counter,
+                   dut_credits(counter), model_credits[counter]);
+            errors++;
+          end
+          model_cross[counter] = model_accumulator[counter] + model_budget[counter] >=
+              int'(CYCLES_PER_WINDOW);
+          model_accumulator[counter] += model_budget[counter];
+          if (model_cross[counter]) model_accumulator[counter] -= int'(CYCLES_PER_WINDOW);
+        end
+        if (tvalid ? (tlast && tready) : !open_packet) model_settings(cfg_dut.sys);
+        if (eng_grant) open_packet = 1'b1;
+        if (handshake) open_packet = !tlast;
+      end
+
       // Stream monitor
+      if (spec_sent) spec_sent_pulses++;
+      if (spec_sent !== (handshake && tlast && (expect_header ? (!tdata[31] &&
+          tdata[28:26] == PACKET_SPEC) : in_spec))) begin
+        $error("cycle %0d: spec_sent %b on a handshake %b with tlast %b", cycle, spec_sent,
+               handshake, tlast);
+        errors++;
+      end
+      if (word_owed && !tvalid) begin
+        $error("cycle %0d: budgeted packet stalled between words", cycle);
+        errors++;
+      end
+      word_owed = handshake && !tlast && (expect_header ? (tdata[31] ||
+          tdata[28:26] == PACKET_SPEC) : (in_event || in_spec));
       if (tvalid && expect_header && !header_seen) begin
         header_seen = 1'b1;
         if (tdata[31] && (time_before || eng_before)) begin
           $error("cycle %0d: event packet started with a time or engineering packet waiting",
+                 cycle);
+          errors++;
+        end
+        if (tdata[31] && spec_payable_before) begin
+          $error("cycle %0d: event packet started ahead of a spectrum packet it could pay", cycle);
+          errors++;
+        end
+        if (!tdata[31] && tdata[28:26] == PACKET_SPEC && (time_before || eng_before)) begin
+          $error("cycle %0d: spectrum packet started with a time or engineering packet waiting",
                  cycle);
           errors++;
         end
@@ -347,6 +478,7 @@ module tb;
       if (handshake) begin
         if (expect_header) begin
           in_event   = tdata[31];
+          in_spec    = !tdata[31] && tdata[28:26] == PACKET_SPEC;
           event_high = tdata;
           if (!tdata[31]) begin
             logic [31:0] word;
@@ -357,7 +489,9 @@ module tb;
               errors++;
             end
             if (tdata[28:26] == PACKET_ENG) eng_packets++;
+            else if (in_spec) spec_packet_words = 1;
             else time_packets++;
+            if (in_spec) spec_words_sent++;
           end else begin
             event_words++;
             if (tlast) begin
@@ -393,12 +527,23 @@ module tb;
             $error("cycle %0d: priority word %h, expected %h", cycle, tdata, word);
             errors++;
           end
+          if (in_spec) begin
+            spec_packet_words++;
+            spec_words_sent++;
+            if (tlast != (spec_packet_words == SpecWords)) begin
+              $error("cycle %0d: tlast %b on word %0d of a spectrum packet", cycle, tlast,
+                     spec_packet_words);
+              errors++;
+            end
+            if (tlast) spec_packets++;
+          end
         end
         expect_header = tlast;
         header_seen   = 1'b0;
       end
       time_before = time_word.valid;
-      eng_before  = eng_pending;
+      eng_before = eng_pending;
+      spec_payable_before = spec_word.valid && model_credits[1] >= SpecWords;
 
       // A flush leaves only the packet already on the stream
       if (list_reset) list_resets++;
@@ -479,6 +624,36 @@ module tb;
         eng_pending <= 1'b1;
       end
 
+      // Spectrum packet source, valid held from the first word taken to the last
+      if (spec_ready) begin
+        if (!spec_word.valid) begin
+          $error("cycle %0d: spectrum word taken while not valid", cycle);
+          errors++;
+        end
+        priority_words.push_back(spec_word.data);
+        spec_index++;
+        if (spec_word.last) begin
+          spec_index = 0;
+          spec_queued--;
+        end
+      end
+      if (spec_ready || !spec_word.valid) begin
+        if (spec_queued != 0 && (spec_index != 0 || $urandom_range(0, 3) != 0)) begin
+          logic [31:0] word;
+          word = $urandom;
+          if (spec_index == 0) begin
+            word[31:26] = {3'b000, PACKET_SPEC};
+            word[25:20] = '0;
+          end
+          spec_word.valid <= 1'b1;
+          spec_word.data  <= word;
+          spec_word.last  <= spec_index == SpecWords - 1;
+        end else begin
+          spec_word.valid <= 1'b0;
+        end
+      end
+      if (spec_period != 0 && cycle % spec_period == 0) spec_queued++;
+
       // Reports, each channel at least min_gap cycles apart
       for (int lane = 0; lane < Lanes; lane++) begin
         report[lane] <= '0;
@@ -538,7 +713,8 @@ module tb;
     ready_percent = 100;
     waited = 0;
     wait_cycles(4);
-    while (!idle || tvalid || eng_pending || time_word.valid || eng_left != 0) begin
+    while (!idle || tvalid || eng_pending || time_word.valid || eng_left != 0 || spec_queued != 0 ||
+           spec_word.valid) begin
       @(posedge clk);
       if (++waited > 200_000) begin
         $error("stream did not drain");
@@ -610,6 +786,10 @@ module tb;
     int window_start[Channels];
     int backlog_min;
     int lost_before;
+    int expected_words;
+    int spec_before;
+    int time_before_count;
+    int waited;
 
     cfg = '0;
     cfg.sys = SYS_CFG_RESET;
@@ -637,7 +817,9 @@ module tb;
     ready_percent = 50;
     time_percent = 20;
     eng_period = 3_000;
+    spec_period = 2_500;
     wait_cycles(20_000);
+    spec_period = 0;
 
     // Heavy random drop: small share and ramp, slow sink
     cfg.sys.share = 12'd6;
@@ -699,6 +881,7 @@ module tb;
     cfg.sys.link_budget = 16'd90;
     cfg.sys.share = 12'd2048;
     ready_percent = 100;
+    spec_period = 4_000;
     wait_cycles(30_000);
     for (int window = 0; window < 4; window++) begin
       int total;
@@ -726,6 +909,7 @@ module tb;
       end
     end
     heavy_channel = -1;
+    spec_period = 0;
     cfg.sys.link_budget = 16'd4500;
     cfg.sys.share = SYS_CFG_RESET.share;
     drain_stream();
@@ -831,11 +1015,128 @@ module tb;
     end
     drain_stream();
 
+    // Spectrum words paced by SPEC_BUDGET, after the burst was lowered with the count at its cap
+    cfg.sys.spec.budget = 16'd4500;
+    cfg.sys.spec.burst  = 16'd2000;
+    wait_cycles(2_500);
+    cfg.sys.spec.budget = 16'd2250;
+    cfg.sys.spec.burst  = 16'(SpecWords);
+    wait_cycles(10);
+    if (model_credits[1] != SpecWords) begin
+      $error("spectrum counter %0d after lowering the burst to %0d", model_credits[1], SpecWords);
+      errors++;
+    end
+    @(negedge clk);
+    spec_queued = 1_000;
+    wait_cycles(3_000);
+    start_words = spec_words_sent;
+    wait_cycles(20_000);
+    expected_words = 2250 * 20_000 / CYCLES_PER_WINDOW;
+    $display("spectrum budget 2250: %0d spectrum words in 20000 cycles, expected %0d",
+             spec_words_sent - start_words, expected_words);
+    if (spec_words_sent - start_words > expected_words + SpecWords ||
+        spec_words_sent - start_words < expected_words - SpecWords) begin
+      $error("spectrum budget 2250: %0d words, expected %0d", spec_words_sent - start_words,
+             expected_words);
+      errors++;
+    end
+
+    // A spectrum packet short of credits lets events pass, and then goes ahead of them
+    cfg.sys.spec.budget = 16'd0;
+    @(negedge clk);
+    spec_queued = spec_index != 0 || spec_word.valid ? 2 : 1;
+    report_percent = 50;
+    min_gap = 64;
+    wait_cycles(3_000);
+    if (model_credits[1] >= SpecWords || !spec_word.valid) begin
+      $error("no spectrum packet waits for credits: %0d credits, valid %b", model_credits[1],
+             spec_word.valid);
+      errors++;
+    end
+    start_words = event_words;
+    spec_before = spec_packets;
+    wait_cycles(5_000);
+    $display("spectrum waiting for credits: %0d event words in 5000 cycles",
+             event_words - start_words);
+    if (event_words - start_words < 1_000 || spec_packets != spec_before) begin
+      $error("spectrum waiting for credits: %0d event words, %0d spectrum packets",
+             event_words - start_words, spec_packets - spec_before);
+      errors++;
+    end
+    cfg.sys.spec.budget = 16'd4500;
+    wait_cycles(2_000);
+    if (spec_packets == spec_before) begin
+      $error("spectrum packet not sent once its counter could pay");
+      errors++;
+    end
+    cfg.sys.spec.burst = SYS_CFG_RESET.spec.burst;
+    drain_stream();
+
+    // LINK_BUDGET 0 with exactly one credit and events waiting: no event word may go, and a
+    // time packet behind them must
+    cfg.sys.link_budget = 16'd0;
+    report_percent = 100;
+    min_gap = 64;
+    wait_cycles(1_000);
+    report_percent = 0;
+    wait_cycles(20);
+    while (tvalid) @(posedge clk);
+    if (model_credits[0] == 0) begin
+      cfg.sys.link_budget = 16'd4500;
+      @(posedge clk);
+      cfg.sys.link_budget = 16'd0;
+      wait_cycles(4);
+    end
+    if (model_credits[0] != 1 || resident_total() == 0) begin
+      $error("hang case not reached: %0d credits, %0d events waiting", model_credits[0],
+             resident_total());
+      errors++;
+    end
+    start_words = event_words;
+    time_before_count = time_packets;
+    wait_cycles(2_000);
+    @(negedge clk);
+    time_source.push_back({3'b000, PACKET_PPS, 26'h155_5555});
+    time_last_source.push_back(1'b0);
+    time_source.push_back(32'h1234_5678);
+    time_last_source.push_back(1'b1);
+    waited = 0;
+    while (time_packets == time_before_count && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(100);
+    $display("one credit at LINK_BUDGET 0: %0d event words, time packet after %0d cycles",
+             event_words - start_words, waited);
+    if (event_words != start_words || time_packets != time_before_count + 1 ||
+        model_credits[0] != 1) begin
+      $error("one credit at LINK_BUDGET 0: %0d event words, %0d time packets, %0d credits",
+             event_words - start_words, time_packets - time_before_count, model_credits[0]);
+      errors++;
+    end
+
+    // BUDGET_BURST 1 still pays whole packets, from a cap of 2
+    cfg.sys.budget_burst = 16'd1;
+    cfg.sys.link_budget = 16'd450;
+    report_percent = 100;
+    wait_cycles(100);
+    start_words = event_words;
+    wait_cycles(5_000);
+    $display("BUDGET_BURST 1: %0d event words in 5000 cycles", event_words - start_words);
+    if (event_words - start_words < 5_000 * 450 / CYCLES_PER_WINDOW - 4) begin
+      $error("BUDGET_BURST 1: %0d event words in 5000 cycles", event_words - start_words);
+      errors++;
+    end
+    cfg.sys.budget_burst = SYS_CFG_RESET.budget_burst;
+    cfg.sys.link_budget  = 16'd4500;
+    drain_stream();
+
     // Reset in mid-traffic
     report_percent = 40;
     ready_percent = 70;
     time_percent = 20;
     eng_period = 2_000;
+    spec_period = 1_500;
     wait_cycles(6_000);
     apply_reset();
     report_percent = 40;
@@ -843,13 +1144,20 @@ module tb;
     wait_cycles(6_000);
     time_percent = 0;
     eng_period   = 0;
+    spec_period  = 0;
     drain_stream();
 
     $display("decisions %0d, random drops %0d, data drops %0d, list resets %0d", decisions, drops,
              data_drops, list_resets);
-    $display("time packets %0d, engineering packets %0d", time_packets, eng_packets);
-    if (time_packets < 20 || eng_packets < 5) begin
-      $error("too few priority packets: %0d time, %0d engineering", time_packets, eng_packets);
+    $display("time packets %0d, engineering packets %0d, spectrum packets %0d", time_packets,
+             eng_packets, spec_packets);
+    if (time_packets < 20 || eng_packets < 5 || spec_packets < 40) begin
+      $error("too few priority packets: %0d time, %0d engineering, %0d spectrum", time_packets,
+             eng_packets, spec_packets);
+      errors++;
+    end
+    if (spec_sent_pulses != spec_packets) begin
+      $error("%0d spec_sent pulses for %0d spectrum packets", spec_sent_pulses, spec_packets);
       errors++;
     end
     if (errors != 0) begin
