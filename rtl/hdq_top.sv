@@ -83,6 +83,9 @@ module hdq_top
   logic                                                      eng_grant;
   logic           [   TIME_DROP_WIDTH-1:0]                   time_fifo_drops;
   logic                                                      eng_merged;
+  hdq_word_t                                                 spec_word;
+  logic                                                      spec_ready;
+  logic                                                      spec_sent;
 
   logic           [        TIME_WIDTH-1:0]                   time_now;
   logic           [  PPS_PERIOD_WIDTH-1:0]                   pps_period;
@@ -272,6 +275,9 @@ module hdq_top
       .eng_grant   (eng_grant),
       .eng_word    (eng_word),
       .eng_ready   (eng_ready),
+      .spec_word   (spec_word),
+      .spec_ready  (spec_ready),
+      .spec_sent   (spec_sent),
       .idle        (sched_idle),
       .flush_busy  (flush_busy),
       .tdata       (tdata),
@@ -279,6 +285,11 @@ module hdq_top
       .tready      (tready),
       .tlast       (tlast)
   );
+
+  // No spectrum source yet
+  logic spec_unused;
+  assign spec_word   = '0;
+  assign spec_unused = ^{spec_ready, spec_sent};
 
   // Status into control
   always_comb begin
