@@ -29,12 +29,14 @@ module hdq_ctrl
     output hdq_command_t                    command,
     output logic         [NUM_CHANNELS-1:0] ch_restart,
     output logic         [NUM_CHANNELS-1:0] force_apply,
+    output logic         [NUM_CHANNELS-1:0] settings_take,
     output logic                            irq
 );
 
   localparam int unsigned StrbWidth = APB_DATA_WIDTH / 8;
   localparam int unsigned PatternCountWidth = 16;
   localparam int unsigned CorrectionWidth = 16;
+  localparam int unsigned SpecCountWidth = 16;
   localparam int unsigned StoppedHoldCycles = 64;
   localparam int unsigned StoppedCountWidth = $clog2(StoppedHoldCycles + 1);
   localparam int unsigned CounterRegionWidth = 2;
@@ -59,7 +61,9 @@ module hdq_ctrl
   } cmd_reg_t;
 
   typedef struct packed {
-    logic [26:0] reserved;
+    logic [24:0] reserved;
+    logic        spec_busy;
+    logic        spec_active;
     logic        commit_busy;
     logic        flush_busy;
     logic        buffer_ready;
@@ -68,6 +72,9 @@ module hdq_ctrl
   } status_reg_t;
 
   typedef struct packed {
+    logic spec_double;
+    logic spec_single;
+    logic spec_overrun;
     logic config_upset;
     logic eng_merged;
     logic commit_forced;
@@ -117,6 +124,9 @@ module hdq_ctrl
   logic       [  HALF_TIME_WIDTH-1:0]                        time_now_hi;
   logic       [        NUM_LANES-1:0][PatternCountWidth-1:0] pattern_errors;
   logic       [  CorrectionWidth-1:0]                        config_corrections;
+  logic       [   SpecCountWidth-1:0]                        spec_overruns;
+  logic       [   SpecCountWidth-1:0]                        spec_corrected;
+  logic       [   SpecCountWidth-1:0]                        spec_uncorrectable;
 
   // Access in flight
   apb_state_e                                                state;
@@ -165,6 +175,7 @@ module hdq_ctrl
       .pending      (pending),
       .ch_restart   (ch_restart),
       .force_apply  (force_apply),
+      .settings_take(settings_take),
       .commit_done  (commit_done),
       .commit_forced(commit_forced),
       .corrected    (config_corrected)
@@ -199,6 +210,8 @@ module hdq_ctrl
     status_word.buffer_ready = status.buffer_ready;
     status_word.flush_busy   = status.flush_busy;
     status_word.commit_busy  = pending != '0;
+    status_word.spec_active  = status.spec.integrating;
+    status_word.spec_busy    = status.spec.readout_busy;
   end
 
   always_comb begin
@@ -268,6 +281,14 @@ module hdq_ctrl
         REG_CONFIG_CORRECTIONS: begin
           kind        = KIND_READ_ONLY;
           local_rdata = word_t'(config_corrections);
+        end
+        REG_SPEC_OVERRUNS: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = word_t'(spec_overruns);
+        end
+        REG_SPEC_ERRORS: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = {spec_uncorrectable, spec_corrected};
         end
         REG_LANE_STATUS: begin
           kind        = KIND_READ_ONLY;
@@ -395,6 +416,9 @@ module hdq_ctrl
     irq_set.commit_forced  = commit_forced;
     irq_set.eng_merged     = status.eng_merged;
     irq_set.config_upset   = config_corrected;
+    irq_set.spec_overrun   = status.spec.overrun;
+    irq_set.spec_single    = status.spec.corrected != '0;
+    irq_set.spec_double    = status.spec.uncorrectable != '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -470,6 +494,39 @@ module hdq_ctrl
       config_corrections <= '0;
     end else if (config_corrected && config_corrections != '1) begin
       config_corrections <= config_corrections + 1'b1;
+    end
+  end
+
+  // Spectrum overruns and bank errors
+  //
+  // The spectra unit's counts are registered first, so each saturating add has a cycle
+  // of its own.
+  logic                              spec_overrun_q;
+  logic [SPEC_ERROR_COUNT_WIDTH-1:0] spec_corrected_q;
+  logic [SPEC_ERROR_COUNT_WIDTH-1:0] spec_uncorrectable_q;
+
+  function automatic logic [SpecCountWidth-1:0] saturating_add(
+      input logic [SpecCountWidth-1:0] count, input logic [SPEC_ERROR_COUNT_WIDTH-1:0] increment);
+    logic [SpecCountWidth:0] sum;
+    sum = {1'b0, count} + (SpecCountWidth + 1)'(increment);
+    return sum[SpecCountWidth] ? '1 : sum[SpecCountWidth-1:0];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_overrun_q       <= 1'b0;
+      spec_corrected_q     <= '0;
+      spec_uncorrectable_q <= '0;
+      spec_overruns        <= '0;
+      spec_corrected       <= '0;
+      spec_uncorrectable   <= '0;
+    end else begin
+      spec_overrun_q <= status.spec.overrun;
+      spec_corrected_q <= status.spec.corrected;
+      spec_uncorrectable_q <= status.spec.uncorrectable;
+      spec_overruns <= saturating_add(spec_overruns, SPEC_ERROR_COUNT_WIDTH'(spec_overrun_q));
+      spec_corrected <= saturating_add(spec_corrected, spec_corrected_q);
+      spec_uncorrectable <= saturating_add(spec_uncorrectable, spec_uncorrectable_q);
     end
   end
 

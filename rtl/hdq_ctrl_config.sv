@@ -33,6 +33,7 @@ module hdq_ctrl_config
     output logic     [NUM_CHANNELS-1:0] pending,
     output logic     [NUM_CHANNELS-1:0] ch_restart,
     output logic     [NUM_CHANNELS-1:0] force_apply,
+    output logic     [NUM_CHANNELS-1:0] settings_take,
     output logic                        commit_done,
     output logic                        commit_forced,
     output logic                        corrected
@@ -41,7 +42,7 @@ module hdq_ctrl_config
   localparam int unsigned StrbWidth = APB_DATA_WIDTH / 8;
   localparam int unsigned GlobalWords = 32;
   localparam int unsigned GlobalIndexWidth = $clog2(GlobalWords);
-  localparam int unsigned ChannelWords = 5;
+  localparam int unsigned ChannelWords = 6;
   localparam int unsigned ChannelIndexWidth = 3;
   localparam int unsigned TimerWidth = $clog2(TIMEOUT_CYCLES);
 
@@ -72,6 +73,11 @@ module hdq_ctrl_config
   localparam int unsigned GRamp = global_index(REG_RAMP);
   localparam int unsigned GLfsrSeed = global_index(REG_LFSR_SEED);
   localparam int unsigned GEngPeriod = global_index(REG_ENG_PERIOD);
+  localparam int unsigned GSpecCtrl = global_index(REG_SPEC_CTRL);
+  localparam int unsigned GSpecPeriod = global_index(REG_SPEC_PERIOD);
+  localparam int unsigned GSpecMask = global_index(REG_SPEC_MASK);
+  localparam int unsigned GSpecBudget = global_index(REG_SPEC_BUDGET);
+  localparam int unsigned GSpecBurst = global_index(REG_SPEC_BURST);
   localparam int unsigned GPair = global_index(REG_PAIR_BASE);
 
   // The lane settings are the first words, and only they go through the pending set
@@ -82,6 +88,11 @@ module hdq_ctrl_config
   localparam int unsigned CTrim = CH_TRIM_OFFSET >> 2;
   localparam int unsigned CShape = CH_SHAPE_OFFSET >> 2;
   localparam int unsigned CPz = CH_PZ_OFFSET >> 2;
+  localparam int unsigned CSpec = CH_SPEC_OFFSET >> 2;
+
+  // CH_SPEC is the last channel word and a system setting, so the pending set and the
+  // channel's take stop short of it
+  localparam int unsigned LaneChannelWords = CSpec;
 
   // Legal ranges
   localparam int unsigned MinDeadtime = 16;
@@ -92,6 +103,8 @@ module hdq_ctrl_config
   localparam int unsigned MaxMinReserve = 256;
   localparam int unsigned MaxRamp = 12;
   localparam int unsigned MaxEngPeriodMs = 1000;
+  localparam int unsigned MaxSpecPeriodMs = 1000;
+  localparam int unsigned MaxSpecBudget = CYCLES_PER_WINDOW;
 
   // Register layouts
   typedef struct packed {
@@ -157,6 +170,12 @@ module hdq_ctrl_config
     logic [RISE_WIDTH-1:0]     rise;
   } shape_reg_t;
 
+  typedef struct packed {
+    logic [11:0]                  reserved;
+    logic [SPEC_SHIFT_WIDTH-1:0]  shift;
+    logic [SPEC_OFFSET_WIDTH-1:0] offset;
+  } spec_bin_reg_t;
+
   // The register layouts carry reserved bits that no setting reads, so the decoding
   // functions below leave bits of their locals unused.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -165,7 +184,8 @@ module hdq_ctrl_config
   function automatic word_t global_mask(input int unsigned index);
     word_t mask;
     case (index)
-      GNormalDeadtime, GSatHoldoff, GMaxDuration, GCpdMask, GLinkBudget, GBudgetBurst, GLfsrSeed:
+      GNormalDeadtime, GSatHoldoff, GMaxDuration, GCpdMask, GLinkBudget, GBudgetBurst, GLfsrSeed,
+          GSpecMask, GSpecBudget, GSpecBurst:
       mask = word_t'(16'hFFFF);
       GQual: mask = qual_reg_t'{reserved: '0, fall_qual: '1, rise_qual: '1};
       GFilter:
@@ -185,7 +205,8 @@ module hdq_ctrl_config
       GMinReserve: mask = word_t'(9'h1FF);
       GShare: mask = word_t'(12'hFFF);
       GRamp: mask = word_t'(4'hF);
-      GEngPeriod: mask = word_t'(10'h3FF);
+      GEngPeriod, GSpecPeriod: mask = word_t'(10'h3FF);
+      GSpecCtrl: mask = word_t'(1'b1);
       default: begin
         if (index >= GPair && index < GPair + NUM_PAIRS) begin
           mask = pair_reg_t'{enable: 1'b1, lo_gain: '1, hi_gain: '1, default: '0};
@@ -207,6 +228,7 @@ module hdq_ctrl_config
       CTrim: mask = word_t'({TRIM_WIDTH{1'b1}});
       CShape: mask = shape_reg_t'{pz_shift: '1, flat: '1, rise: '1, default: '0};
       CPz: mask = word_t'({PZ_M_WIDTH{1'b1}});
+      CSpec: mask = spec_bin_reg_t'{shift: '1, offset: '1, default: '0};
       default: mask = '0;
     endcase
     return mask;
@@ -263,6 +285,11 @@ module hdq_ctrl_config
       GRamp: value = word_t'(SYS_CFG_RESET.ramp);
       GLfsrSeed: value = word_t'(SYS_CFG_RESET.lfsr_seed);
       GEngPeriod: value = word_t'(SYS_CFG_RESET.eng_period_ms);
+      GSpecCtrl: value = word_t'(SYS_CFG_RESET.spec.enable);
+      GSpecPeriod: value = word_t'(SYS_CFG_RESET.spec.period_ms);
+      GSpecMask: value = word_t'(SYS_CFG_RESET.spec.mask);
+      GSpecBudget: value = word_t'(SYS_CFG_RESET.spec.budget);
+      GSpecBurst: value = word_t'(SYS_CFG_RESET.spec.burst);
       default: begin
         if (index >= GPair && index < GPair + NUM_PAIRS) begin
           value = pair_reg_t'{
@@ -299,6 +326,12 @@ module hdq_ctrl_config
           default: '0
       };
       CPz: value = word_t'(CH_CFG_RESET.pz_m);
+      CSpec:
+      value = spec_bin_reg_t'{
+          shift: SPEC_BIN_CFG_RESET.shift,
+          offset: SPEC_BIN_CFG_RESET.offset,
+          default: '0
+      };
       // Every caller passes one of the five channel word indices
       /* verilator coverage_off */
       default: value = '0;
@@ -332,6 +365,9 @@ module hdq_ctrl_config
       GMinReserve: legal = value[8:0] <= 9'(MaxMinReserve);
       GRamp: legal = value[3:0] <= 4'(MaxRamp);
       GEngPeriod: legal = value[9:0] != '0 && value[9:0] <= 10'(MaxEngPeriodMs);
+      GSpecPeriod: legal = value[9:0] != '0 && value[9:0] <= 10'(MaxSpecPeriodMs);
+      GSpecBudget: legal = value[15:0] <= 16'(MaxSpecBudget);
+      GSpecBurst: legal = value[15:0] >= 16'(SPEC_BURST_MIN);
       GPairWindow: legal = value[PAIR_WINDOW_WIDTH-1:0] <= PAIR_WINDOW_WIDTH'(PAIR_WINDOW_MAX);
       default: legal = 1'b1;
     endcase
@@ -384,7 +420,7 @@ module hdq_ctrl_config
 
   // Register words to settings
   function automatic hdq_ch_cfg_t compose_channel(input word_t [LaneWords-1:0] lane,
-                                                  input word_t [ChannelWords-1:0] words);
+                                                  input word_t [LaneChannelWords-1:0] words);
     hdq_ch_cfg_t result;
     qual_reg_t   qual;
     filter_reg_t filter;
@@ -432,10 +468,13 @@ module hdq_ctrl_config
     return result;
   endfunction
 
-  function automatic hdq_sys_cfg_t compose_system(input word_t [GlobalWords-1:0] words);
-    hdq_sys_cfg_t result;
-    veto_reg_t    veto;
-    pair_reg_t    pair;
+  function automatic hdq_sys_cfg_t compose_system(
+      input word_t [GlobalWords-1:0] words,
+      input word_t [NUM_CHANNELS-1:0][ChannelWords-1:0] channel_words);
+    hdq_sys_cfg_t  result;
+    veto_reg_t     veto;
+    pair_reg_t     pair;
+    spec_bin_reg_t bin;
     veto                = veto_reg_t'(words[GVeto]);
     result.cpd_mask     = words[GCpdMask][NUM_CHANNELS-1:0];
     result.veto_discard = veto.action;
@@ -446,13 +485,23 @@ module hdq_ctrl_config
       result.pairs[pair_index].hi_gain = pair.hi_gain;
       result.pairs[pair_index].lo_gain = pair.lo_gain;
     end
-    result.link_budget   = words[GLinkBudget][15:0];
-    result.budget_burst  = words[GBudgetBurst][15:0];
-    result.min_reserve   = words[GMinReserve][8:0];
-    result.share         = words[GShare][11:0];
-    result.ramp          = words[GRamp][3:0];
-    result.lfsr_seed     = words[GLfsrSeed][15:0];
-    result.eng_period_ms = words[GEngPeriod][9:0];
+    result.link_budget    = words[GLinkBudget][15:0];
+    result.budget_burst   = words[GBudgetBurst][15:0];
+    result.min_reserve    = words[GMinReserve][8:0];
+    result.share          = words[GShare][11:0];
+    result.ramp           = words[GRamp][3:0];
+    result.lfsr_seed      = words[GLfsrSeed][15:0];
+    result.eng_period_ms  = words[GEngPeriod][9:0];
+    result.spec.enable    = words[GSpecCtrl][0];
+    result.spec.period_ms = words[GSpecPeriod][9:0];
+    result.spec.mask      = words[GSpecMask][NUM_CHANNELS-1:0];
+    result.spec.budget    = words[GSpecBudget][15:0];
+    result.spec.burst     = words[GSpecBurst][15:0];
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      bin = spec_bin_reg_t'(channel_words[channel][CSpec]);
+      result.spec.bin_map[channel].offset = bin.offset;
+      result.spec.bin_map[channel].shift = bin.shift;
+    end
     return result;
   endfunction
 
@@ -468,22 +517,22 @@ module hdq_ctrl_config
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Voted words of the three sets
-  word_t        [      GlobalWords-1:0]                   shadow_global;
-  word_t        [     NUM_CHANNELS-1:0][ChannelWords-1:0] shadow_channel;
-  word_t        [        LaneWords-1:0]                   pending_lane;
-  word_t        [     NUM_CHANNELS-1:0][ChannelWords-1:0] pending_channel;
-  hdq_ch_cfg_t  [     NUM_CHANNELS-1:0]                   active_channel;
-  hdq_sys_cfg_t                                           active_system;
-  logic         [       TimerWidth-1:0]                   timer;
+  word_t        [      GlobalWords-1:0]                       shadow_global;
+  word_t        [     NUM_CHANNELS-1:0][    ChannelWords-1:0] shadow_channel;
+  word_t        [        LaneWords-1:0]                       pending_lane;
+  word_t        [     NUM_CHANNELS-1:0][LaneChannelWords-1:0] pending_channel;
+  hdq_ch_cfg_t  [     NUM_CHANNELS-1:0]                       active_channel;
+  hdq_sys_cfg_t                                               active_system;
+  logic         [       TimerWidth-1:0]                       timer;
 
   // Register lookup
-  logic                                                   lookup_global;
-  logic                                                   lookup_channel_region;
-  logic         [ GlobalIndexWidth-1:0]                   lookup_global_index;
-  logic         [    CHANNEL_WIDTH-1:0]                   lookup_channel;
-  logic         [ChannelIndexWidth-1:0]                   lookup_channel_index;
-  logic         [      GlobalWords-1:0]                   global_ok;
-  logic         [     NUM_CHANNELS-1:0]                   shape_ok;
+  logic                                                       lookup_global;
+  logic                                                       lookup_channel_region;
+  logic         [ GlobalIndexWidth-1:0]                       lookup_global_index;
+  logic         [    CHANNEL_WIDTH-1:0]                       lookup_channel;
+  logic         [ChannelIndexWidth-1:0]                       lookup_channel_index;
+  logic         [      GlobalWords-1:0]                       global_ok;
+  logic         [     NUM_CHANNELS-1:0]                       shape_ok;
 
   assign lookup_global = lookup_addr >= REG_NORMAL_DEADTIME && lookup_addr < REG_CHANNEL_BASE;
   assign lookup_channel_region = lookup_addr >= REG_CHANNEL_BASE &&
@@ -535,7 +584,8 @@ module hdq_ctrl_config
   localparam int unsigned ScrubShadowChannel = GlobalWords;
   localparam int unsigned ScrubPendingLane = ScrubShadowChannel + NUM_CHANNELS * ChannelWords;
   localparam int unsigned ScrubPendingChannel = ScrubPendingLane + LaneWords;
-  localparam int unsigned ScrubActiveChannel = ScrubPendingChannel + NUM_CHANNELS * ChannelWords;
+  localparam int unsigned ScrubActiveChannel = ScrubPendingChannel +
+      NUM_CHANNELS * LaneChannelWords;
   localparam int unsigned ScrubActiveSystem = ScrubActiveChannel + NUM_CHANNELS;
   localparam int unsigned ScrubWords = ScrubActiveSystem + 1;
   localparam int unsigned ScrubIndexWidth = $clog2(ScrubWords);
@@ -635,8 +685,8 @@ module hdq_ctrl_config
   end
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_pending_channel
-    for (genvar index = 0; index < ChannelWords; index++) begin : g_word
-      localparam int unsigned Word = ScrubPendingChannel + channel * ChannelWords + index;
+    for (genvar index = 0; index < LaneChannelWords; index++) begin : g_word
+      localparam int unsigned Word = ScrubPendingChannel + channel * LaneChannelWords + index;
 
       hdq_ctrl_tmr #(
           .WIDTH      (APB_DATA_WIDTH),
@@ -721,11 +771,39 @@ module hdq_ctrl_config
       .clk       (clk),
       .rst_n     (rst_n),
       .load      (commit),
-      .load_value(compose_system(shadow_global)),
+      .load_value(compose_system(shadow_global, shadow_channel)),
       .scrub     (scrub_select[ScrubActiveSystem]),
       .value     (active_system),
       .corrected (scrub_corrected[ScrubActiveSystem])
   );
+
+  // Takes that change a channel's lane settings
+  //
+  // The compare is registered, so the take pulse does not wait on the votes and a wide
+  // compare. A flag is stale only in the cycle after a COMMIT, when the pending set has
+  // just been loaded, so the COMMIT cycle compares the shadow set instead.
+  hdq_ch_cfg_t [NUM_CHANNELS-1:0] compare_channel;
+  logic        [NUM_CHANNELS-1:0] take_changes;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      compare_channel[channel] = commit ?
+          compose_channel(shadow_global[LaneWords-1:0],
+                          shadow_channel[channel][LaneChannelWords-1:0]) : next_channel[channel];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_changes <= '0;
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        take_changes[channel] <= compare_channel[channel] != active_channel[channel];
+      end
+    end
+  end
+
+  assign settings_take = applied & take_changes;
 
   // Pending flags, time-out and apply pulses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -774,10 +852,12 @@ module hdq_ctrl_config
       reset_channel[index] = channel_reset(index);
     end
     a_channel_reset_words :
-    assert (compose_channel(reset_global[LaneWords-1:0], reset_channel) == CH_CFG_RESET)
+    assert (compose_channel(
+        reset_global[LaneWords-1:0], reset_channel[LaneChannelWords-1:0]
+    ) == CH_CFG_RESET)
     else $error("hdq_ctrl_config: channel reset words do not match CH_CFG_RESET");
     a_system_reset_words :
-    assert (compose_system(reset_global) == SYS_CFG_RESET)
+    assert (compose_system(reset_global, {NUM_CHANNELS{reset_channel}}) == SYS_CFG_RESET)
     else $error("hdq_ctrl_config: system reset words do not match SYS_CFG_RESET");
   end
 
@@ -794,6 +874,14 @@ module hdq_ctrl_config
     a_channel_changes_on_apply :
     assert property (p_active_changes_only_on_apply(channel))
     else $error("hdq_ctrl_config: channel %0d changed without an apply", channel);
+
+    a_take_changes_active :
+    assert property (@(posedge clk) disable iff (!rst_n) applied[channel] |=> $changed(
+        active_channel[channel]
+    ) == $past(
+        settings_take[channel]
+    ))
+    else $error("hdq_ctrl_config: settings_take disagrees with the change on channel %0d", channel);
 
     a_forced_apply_restarts :
     assert property (@(posedge clk) disable iff (!rst_n) force_apply[channel] |-> ch_restart[channel])

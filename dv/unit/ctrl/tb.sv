@@ -22,6 +22,7 @@ module tb;
   hdq_command_t                      command;
   logic           [NUM_CHANNELS-1:0] ch_restart;
   logic           [NUM_CHANNELS-1:0] force_apply;
+  logic           [NUM_CHANNELS-1:0] settings_take;
   logic                              irq;
 
   hdq_ctrl #(
@@ -41,8 +42,9 @@ module tb;
       .cfg        (cfg),
       .command    (command),
       .ch_restart (ch_restart),
-      .force_apply(force_apply),
-      .irq        (irq)
+      .force_apply  (force_apply),
+      .settings_take(settings_take),
+      .irq          (irq)
   );
 
   longint unsigned cycle = 0;
@@ -72,18 +74,18 @@ module tb;
   } kind_e;
 
   function automatic bit is_channel_reg(input int unsigned addr);
-    return addr >= 'h100 && addr < 'h300 && (addr & 'h1F) <= 'h10 && addr % 4 == 0;
+    return addr >= 'h100 && addr < 'h300 && (addr & 'h1F) <= 'h14 && addr % 4 == 0;
   endfunction
 
   function automatic kind_e kind_of(input int unsigned addr);
     if (addr % 4 != 0 || addr > 'hFFF) return K_NONE;
     if (addr >= 'h400 && addr < 'h800) return ((addr & 'h3F) <= 'h2C) ? K_REMOTE : K_NONE;
     if (is_channel_reg(addr)) return K_SHADOW;
-    if (addr >= 'h080 && addr <= 'h0C0) return K_SHADOW;
+    if (addr >= 'h080 && addr <= 'h0D4) return K_SHADOW;
     if (addr >= 'h0E0 && addr <= 'h0FC) return K_SHADOW;
     if (addr >= 'h040 && addr <= 'h04C) return K_RO;
     case (addr)
-      'h000, 'h004, 'h014, 'h018, 'h02C, 'h030, 'h034, 'h03C, 'h054: return K_RO;
+      'h000, 'h004, 'h014, 'h018, 'h02C, 'h030, 'h034, 'h03C, 'h054, 'h058, 'h05C: return K_RO;
       'h008, 'h020, 'h024, 'h028: return K_RW;
       'h00C, 'h010: return K_WO;
       'h01C: return K_W1C;
@@ -99,13 +101,14 @@ module tb;
         'h04: return 32'h7;
         'h08: return 32'h3FFF;
         'h0C: return 32'hF_FFFF;
+        'h14: return 32'hF_FFFF;
         default: return 32'hFFFF;
       endcase
     end
     if (addr >= 'h0E0 && addr <= 'h0FC) return 32'h1FF;
     case (addr)
       'h008: return 32'hF1;
-      'h01C, 'h020: return 32'h1FF;
+      'h01C, 'h020: return 32'hFFF;
       'h024, 'h028: return 32'hFF_FFFF;
       'h080, 'h084, 'h088, 'h08C: return 32'hFFFF;
       'h090: return 32'hFFFF_0073;
@@ -117,7 +120,9 @@ module tb;
       'h0B0: return 32'h1FF;
       'h0B4: return 32'hFFF;
       'h0B8: return 32'hF;
-      'h0C0: return 32'h3FF;
+      'h0C0, 'h0C8: return 32'h3FF;
+      'h0C4: return 32'h1;
+      'h0CC, 'h0D0, 'h0D4: return 32'hFFFF;
       default: return 32'h0;
     endcase
   endfunction
@@ -128,6 +133,7 @@ module tb;
         'h00: return {16'd64, 16'd40};
         'h04: return 32'h4;
         'h0C: return {12'd0, 4'd0, 8'd16, 8'd32};
+        'h14: return {12'd0, 4'd7, 16'd0};
         default: return 32'h0;
       endcase
     end
@@ -147,6 +153,10 @@ module tb;
       'h0B8:   return 6;
       'h0BC:   return 32'hACE1;
       'h0C0:   return 1000;
+      'h0C8:   return 1000;
+      'h0CC:   return 32'hFFFF;
+      'h0D0:   return 4500;
+      'h0D4:   return 1024;
       default: return 32'h0;
     endcase
   endfunction
@@ -165,7 +175,9 @@ module tb;
       'h0A8: return value[15:0] <= 4500;
       'h0B0: return value[8:0] <= 256;
       'h0B8: return value[3:0] <= 12;
-      'h0C0: return value[9:0] >= 1 && value[9:0] <= 1000;
+      'h0C0, 'h0C8: return value[9:0] >= 1 && value[9:0] <= 1000;
+      'h0D0: return value[15:0] <= 4500;
+      'h0D4: return value[15:0] >= 517;
       'h0A4: return value[7:0] <= 15;
       default: return addr < 'h0E0 || addr >= 'h100 || pair_legal(addr, value);
     endcase
@@ -192,13 +204,15 @@ module tb;
   bit m_realign, m_flush, m_time_set;
   bit m_acq;
   bit [3:0] m_test_pattern;
-  bit [8:0] m_irq_status, m_irq_mask;
+  bit [11:0] m_irq_status, m_irq_mask;
   bit m_irq;
   bit [23:0] m_load_hi, m_load_lo, m_now_hi;
   bit [15:0] m_pattern[NUM_LANES];
   int unsigned m_stop_count;
   bit [NUM_CHANNELS-1:0] m_event_active;
   bit [NUM_LANES-1:0] m_align_prev;
+  bit [15:0] m_spec_overruns, m_spec_corrected, m_spec_uncorrectable;
+  hdq_spec_status_t m_spec_seen;
 
   // An enabled pair names two channels that no other enabled pair of the shadow set names
   function automatic bit pair_legal(input int unsigned addr, input bit [31:0] value);
@@ -216,16 +230,19 @@ module tb;
     return 1'b1;
   endfunction
 
-  // Triplicated words in the scrubber's order: shadow, pending, active
-  localparam int unsigned ChannelWords = 5;
+  // Triplicated words in the scrubber's order: shadow, pending, active. CH_SPEC has a
+  // shadow word only.
+  localparam int unsigned ChannelWords = 6;
+  localparam int unsigned PendingChannelWords = 5;
   localparam int unsigned LaneWords = 8;
   localparam int unsigned WordShadowChannel = 32;
   localparam int unsigned WordPendingLane = WordShadowChannel + NUM_CHANNELS * ChannelWords;
   localparam int unsigned WordPendingChannel = WordPendingLane + LaneWords;
-  localparam int unsigned WordActiveChannel = WordPendingChannel + NUM_CHANNELS * ChannelWords;
+  localparam int unsigned WordActiveChannel = WordPendingChannel +
+      NUM_CHANNELS * PendingChannelWords;
   localparam int unsigned WordActiveSystem = WordActiveChannel + NUM_CHANNELS;
   localparam int unsigned ScrubWords = WordActiveSystem + 1;
-  localparam int unsigned ScrubPeriod = 217;
+  localparam int unsigned ScrubPeriod = 233;
 
   bit [ScrubWords-1:0] m_upset;
   int unsigned m_scrub;
@@ -263,6 +280,8 @@ module tb;
   int unsigned n_first_cycle;
   int unsigned n_upset_shadow, n_upset_pending, n_upset_active, n_corrected;
   int unsigned n_race_write, n_race_commit, n_race_take, n_saturated;
+  int unsigned n_take_changed, n_take_same, n_force_changed, n_force_same, n_take_after_commit;
+  int unsigned n_spec_overrun, n_spec_errors, n_spec_saturated;
 
   function automatic hdq_ch_cfg_t compose_channel(input int unsigned channel);
     hdq_ch_cfg_t c;
@@ -318,6 +337,15 @@ module tb;
     s.ramp = m_shadow['h0B8/4][3:0];
     s.lfsr_seed = m_shadow['h0BC/4][15:0];
     s.eng_period_ms = m_shadow['h0C0/4][9:0];
+    s.spec.enable = m_shadow['h0C4/4][0];
+    s.spec.period_ms = m_shadow['h0C8/4][9:0];
+    s.spec.mask = m_shadow['h0CC/4][15:0];
+    s.spec.budget = m_shadow['h0D0/4][15:0];
+    s.spec.burst = m_shadow['h0D4/4][15:0];
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      s.spec.bin_map[ch].offset = m_shadow[('h114+'h20*ch)/4][15:0];
+      s.spec.bin_map[ch].shift  = m_shadow[('h114+'h20*ch)/4][19:16];
+    end
     return s;
   endfunction
 
@@ -356,12 +384,24 @@ module tb;
     m_stop_count = 0;
     m_event_active = '0;
     m_align_prev = '0;
+    m_spec_overruns = '0;
+    m_spec_corrected = '0;
+    m_spec_uncorrectable = '0;
+    m_spec_seen = '0;
     m_access = '{default: 0};
     m_upset = '0;
     m_scrub = 0;
     m_corrections = '0;
     m_corrected_pulse = 0;
     remote_data.delete();
+  endfunction
+
+  function automatic bit [15:0] saturate16(input bit [15:0] count, input int unsigned increment);
+    if (count + increment > 16'hFFFF) begin
+      n_spec_saturated++;
+      return 16'hFFFF;
+    end
+    return 16'(count + increment);
   endfunction
 
   function automatic bit model_stopped();
@@ -374,11 +414,13 @@ module tb;
     if (addr >= 'h040 && addr <= 'h04C) return 32'(m_pattern[(addr-'h040)/4]);
     case (addr)
       'h000: return 32'h4844_5141;
-      'h004: return 32'h0001_0000;
+      'h004: return 32'h0001_0100;
       'h008: return {24'd0, m_test_pattern, 3'd0, m_acq};
       'h014:
       return {
-        27'd0,
+        25'd0,
+        status.spec.readout_busy,
+        status.spec.integrating,
         m_pending != 0,
         status.flush_busy,
         status.buffer_ready,
@@ -395,15 +437,17 @@ module tb;
       'h034: return pps_period;
       'h03C: return {24'd0, status.align_error, status.lane_locked};
       'h054: return 32'(m_corrections);
+      'h058: return 32'(m_spec_overruns);
+      'h05C: return {m_spec_uncorrectable, m_spec_corrected};
       default: return 32'h0;
     endcase
   endfunction
 
   // Compares the outputs of this cycle, then steps the model to the next cycle
   task automatic model_step();
-    bit [NUM_CHANNELS-1:0] idle_seen, slot_seen, apply_idle, apply_force;
+    bit [NUM_CHANNELS-1:0] idle_seen, slot_seen, apply_idle, apply_force, take_expected;
     bit commit_now, timed_out, first_timed_out;
-    bit [8:0] irq_set, irq_clear;
+    bit [11:0] irq_set, irq_clear;
     bit [ScrubWords-1:0] loaded;
     bit [31:0] clear_bits;
     bit [3:0] test_pattern_next;
@@ -522,7 +566,7 @@ module tb;
                   test_pattern_next = v[7:4];
                   m_acq = v[0];
                 end
-                'h020:   m_irq_mask = v[8:0];
+                'h020:   m_irq_mask = v[11:0];
                 'h024:   m_load_hi = v[23:0];
                 'h028:   m_load_lo = v[23:0];
                 default: ;
@@ -530,7 +574,7 @@ module tb;
             end
             K_W1C: begin
               clear_bits = merge(0, d, s);
-              irq_clear  = clear_bits[8:0];
+              irq_clear  = clear_bits[11:0];
             end
             K_WO: begin
               if (a == 'h00C && s[0] && d[0]) commit_now = 1;
@@ -603,10 +647,21 @@ module tb;
     if (apply_force != 0 && !first_timed_out) n_force_late++;
     if ((apply_force & idle_seen) != 0) n_force_over_idle++;
 
+    // A take that changes any lane setting pulses settings_take in the cycle of the take
     m_restart = '0;
+    take_expected = '0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       if (apply_idle[ch] || apply_force[ch]) begin
         next_ch = compose_channel(ch);
+        take_expected[ch] = next_ch != m_active_ch[ch];
+        if (apply_force[ch]) begin
+          if (take_expected[ch]) n_force_changed++;
+          else n_force_same++;
+        end else begin
+          if (take_expected[ch]) n_take_changed++;
+          else n_take_same++;
+        end
+        if (cycle == m_commit_cycle + 1) n_take_after_commit++;
         m_restart[ch] = apply_force[ch] || front_end_differs(next_ch, m_active_ch[ch]);
         if (apply_idle[ch]) begin
           n_apply_idle++;
@@ -619,6 +674,9 @@ module tb;
     end
     m_force = apply_force;
     if (apply_force != 0) n_apply_force++;
+    if (settings_take !== take_expected) begin
+      fail($sformatf("settings_take %h, expected %h", settings_take, take_expected));
+    end
 
     // Interrupt sources of this cycle
     irq_set = '0;
@@ -631,6 +689,9 @@ module tb;
     irq_set[6] = m_forced_pulse;
     irq_set[7] = status.eng_merged;
     irq_set[8] = m_corrected_pulse;
+    irq_set[9] = status.spec.overrun;
+    irq_set[10] = status.spec.corrected != 0;
+    irq_set[11] = status.spec.uncorrectable != 0;
     m_align_prev = status.align_error;
 
     m_done_pulse = m_pending != 0 && (apply_idle | apply_force) != 0 &&
@@ -666,6 +727,14 @@ module tb;
       if (m_corrections == 16'hFFFF) n_saturated++;
       else m_corrections++;
     end
+
+    // Spectrum counts reach their registers two cycles after the status
+    m_spec_overruns = saturate16(m_spec_overruns, m_spec_seen.overrun);
+    m_spec_corrected = saturate16(m_spec_corrected, m_spec_seen.corrected);
+    m_spec_uncorrectable = saturate16(m_spec_uncorrectable, m_spec_seen.uncorrectable);
+    m_spec_seen = status.spec;
+    if (status.spec.overrun) n_spec_overrun++;
+    if (status.spec.corrected != 0 || status.spec.uncorrectable != 0) n_spec_errors++;
 
     m_irq = irq_next;
     if ((irq_clear & m_irq_status) != 0) n_clear++;
@@ -704,11 +773,13 @@ module tb;
   function automatic int unsigned word_address(input int unsigned word);
     int unsigned index;
     if (word < WordShadowChannel) return 'h080 + 4 * word;
-    if (word >= WordPendingLane && word < WordPendingChannel) begin
-      return 'h080 + 4 * (word - WordPendingLane);
+    if (word < WordPendingLane) begin
+      index = word - WordShadowChannel;
+      return 'h100 + 'h20 * (index / ChannelWords) + 4 * (index % ChannelWords);
     end
-    index = (word < WordPendingLane) ? word - WordShadowChannel : word - WordPendingChannel;
-    return 'h100 + 'h20 * (index / ChannelWords) + 4 * (index % ChannelWords);
+    if (word < WordPendingChannel) return 'h080 + 4 * (word - WordPendingLane);
+    index = word - WordPendingChannel;
+    return 'h100 + 'h20 * (index / PendingChannelWords) + 4 * (index % PendingChannelWords);
   endfunction
 
   function automatic int unsigned word_width(input int unsigned word);
@@ -778,9 +849,9 @@ module tb;
   end
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_pending_channel
-    for (genvar index = 0; index < ChannelWords; index++) begin : g_word
+    for (genvar index = 0; index < PendingChannelWords; index++) begin : g_word
       `TB_TMR_WORD(dut.u_config.g_pending_channel[channel].g_word[index].u_word,
-                   WordPendingChannel + channel * ChannelWords + index, 32)
+                   WordPendingChannel + channel * PendingChannelWords + index, 32)
     end
   end
 
@@ -880,6 +951,8 @@ module tb;
   bit [NUM_CHANNELS-1:0] idle_allowed = '1;
   bit quiet = 0;
   bit pattern_flood = 0;
+  bit spec_flood = 0;
+  bit spec_quiet = 0;
   int unsigned pulse_percent = 2;
   bit [NUM_CHANNELS-1:0] src_event_active = '0;
   bit [1:0] phase = 0;
@@ -916,6 +989,15 @@ module tb;
     if ($urandom_range(999) < 4) status.buffer_ready <= $urandom_range(3) != 0;
     if ($urandom_range(999) < 4) status.flush_busy <= $urandom_range(3) == 0;
     status.pipeline_empty <= quiet ? 1'b1 : $urandom_range(99) < 95;
+
+    // Spectra: error counts of up to five words a cycle
+    status.spec.overrun <= !spec_quiet && (spec_flood || $urandom_range(999) < pulse_percent);
+    status.spec.corrected <= spec_quiet ? '0 : spec_flood ? 3'd5 :
+        ($urandom_range(999) < pulse_percent) ? 3'($urandom_range(5, 1)) : '0;
+    status.spec.uncorrectable <= spec_quiet ? '0 : spec_flood ? 3'($urandom_range(5, 4)) :
+        ($urandom_range(999) < pulse_percent) ? 3'($urandom_range(5, 1)) : '0;
+    if ($urandom_range(999) < 4) status.spec.integrating <= $urandom_range(1);
+    if ($urandom_range(999) < 4) status.spec.readout_busy <= $urandom_range(1);
     if ($urandom_range(9999) < 3) pps_period <= $urandom;
   end
 
@@ -982,7 +1064,9 @@ module tb;
       'h0A8: v[15:0] = $urandom_range(4500, 0);
       'h0B0: v[8:0] = $urandom_range(256, 0);
       'h0B8: v[3:0] = $urandom_range(12, 0);
-      'h0C0: v[9:0] = $urandom_range(1000, 1);
+      'h0C0, 'h0C8: v[9:0] = $urandom_range(1000, 1);
+      'h0D0: v[15:0] = $urandom_range(4500, 0);
+      'h0D4: v[15:0] = $urandom_range(65535, 517);
       'h0A4: v[7:0] = $urandom_range(15, 0);
       default: ;
     endcase
@@ -1164,8 +1248,12 @@ module tb;
           'h0B0,
           'h0B8,
           'h0C0,
+          'h0C8,
+          'h0D0,
+          'h0D4,
           'h10C,
-          'h2EC
+          'h2EC,
+          'h114
       };
       foreach (ranged[i]) begin
         for (int k = 0; k < 12; k++) begin
@@ -1202,6 +1290,26 @@ module tb;
       write_reg('h0A4, 16);
       write_reg('h0A4, 15);
       write_reg('h0A4, 0);
+      write_reg('h0C8, 0);
+      write_reg('h0C8, 1);
+      write_reg('h0C8, 1001);
+      write_reg('h0C8, 1000);
+      write_reg('h0D0, 4501);
+      write_reg('h0D0, 4500);
+      write_reg('h0D0, 0);
+      write_reg('h0D4, 516);
+      write_reg('h0D4, 517);
+      write_reg('h0D4, 32'h0000_FFFF);
+      write_reg('h0D4, 32'h0000_0400);
+      // Merged with the old low byte, 0x0100 is below the minimum
+      write_reg('h0D4, 32'h0000_0100, 4'b0010);
+      write_reg('h0D4, 32'h0000_0300, 4'b0010);
+      write_reg('h0C4, 32'hFFFF_FFFF);
+      write_reg('h0C4, 32'h0000_0000);
+      write_reg('h0CC, 32'hFFFF_0000);
+      write_reg('h114 + 'h20 * 15, 32'hFFFF_FFFF);
+      read_reg('h114 + 'h20 * 15, value);
+      if (value != 32'h000F_FFFF) fail($sformatf("CH_SPEC(15) reads %h", value));
 
       // Pairs: a channel with itself, a channel named by another enabled pair in either
       // role, a disabled pair that names it, and byte writes that enable or rename
@@ -1286,6 +1394,87 @@ module tb;
     read_reg('h01C, value);
     write_reg('h01C, value);
     read_reg('h01C, value);
+    idle_percent = 50;
+    wait (m_pending == 0);
+
+    // Spectrum settings and CH_SPEC alone: every channel takes, and none pulses
+    begin
+      automatic int unsigned changed_before = n_take_changed;
+      automatic int unsigned same_before = n_take_same;
+      write_reg('h114 + 'h20 * 4, 32'h0003_0120);
+      write_reg('h0C4, 1);
+      write_reg('h0C8, 250);
+      write_reg('h0CC, 32'h00F0);
+      write_reg('h0D0, 1200);
+      write_reg('h0D4, 600);
+      write_reg('h00C, 1);
+      idle_cycles(1);
+      if (cfg.sys.spec.bin_map[4].offset !== 16'h0120 || cfg.sys.spec.bin_map[4].shift !== 4'd3 ||
+          !cfg.sys.spec.enable || cfg.sys.spec.period_ms !== 10'd250 ||
+          cfg.sys.spec.mask !== 16'h00F0 || cfg.sys.spec.budget !== 16'd1200 ||
+          cfg.sys.spec.burst !== 16'd600) begin
+        fail($sformatf("spectrum settings %h after COMMIT", cfg.sys.spec));
+      end
+      wait (m_pending == 0);
+      if (n_take_changed != changed_before || n_take_same != same_before + NUM_CHANNELS) begin
+        fail("takes of a COMMIT without lane changes");
+      end
+
+      // One channel's threshold
+      changed_before = n_take_changed;
+      same_before = n_take_same;
+      write_reg('h100 + 'h20 * 6, 32'h0090_0030);
+      write_reg('h00C, 1);
+      wait (m_pending == 0);
+      if (n_take_changed != changed_before + 1 || n_take_same != same_before + NUM_CHANNELS - 1) begin
+        fail("takes of a COMMIT of CH_THR(6)");
+      end
+
+      // A lane setting of every channel, taken as soon as the pending set is loaded
+      changed_before = n_take_changed;
+      write_reg('h098, 32'h0200_1045);
+      valid_percent = 100;
+      idle_percent  = 100;
+      write_reg('h00C, 1);
+      wait (m_pending == 0);
+      valid_percent = 90;
+      idle_percent  = 50;
+      if (n_take_changed != changed_before + NUM_CHANNELS || n_take_after_commit == 0) begin
+        fail("takes of a COMMIT of CFD");
+      end
+    end
+
+    // Spectrum counts show at once in their registers
+    begin
+      automatic bit [31:0] overruns_before, errors_before, overruns_after, errors_after;
+      spec_quiet = 1;
+      idle_cycles(4);
+      read_reg('h058, overruns_before);
+      read_reg('h05C, errors_before);
+      @(posedge clk);
+      #0.2;
+      status.spec.overrun = 1'b1;
+      status.spec.corrected = 3'd3;
+      status.spec.uncorrectable = 3'd5;
+      read_reg('h05C, errors_after);
+      read_reg('h058, overruns_after);
+      if (errors_after != errors_before + 32'h0005_0003 ||
+          overruns_after != overruns_before + 1) begin
+        fail($sformatf(
+             "SPEC_ERRORS %h to %h, SPEC_OVERRUNS %h to %h",
+             errors_before,
+             errors_after,
+             overruns_before,
+             overruns_after
+             ));
+      end
+      read_reg('h01C, value);
+      if (value[11:9] != 3'b111) fail($sformatf("IRQ_STATUS %h after spectrum errors", value));
+      write_reg('h01C, 32'h0000_0E00);
+      read_reg('h01C, value);
+      if (value[11:9] != 3'b000) fail($sformatf("IRQ_STATUS %h after its clear", value));
+      spec_quiet = 0;
+    end
 
     // Random traffic with idle samples, status events and upsets
     upset_per_mille = 20;
@@ -1324,7 +1513,7 @@ module tb;
     idle_cycles(ScrubPeriod + 300);
     begin
       automatic int unsigned thr9 = shadow_word('h100 + 'h20 * 9);
-      automatic int unsigned trim9 = WordPendingChannel + 9 * ChannelWords + 2;
+      automatic int unsigned trim9 = WordPendingChannel + 9 * PendingChannelWords + 2;
       automatic int unsigned active9 = WordActiveChannel + 9;
       automatic bit [31:0] count_before;
       automatic hdq_ch_cfg_t setting9 = cfg.ch[9];
@@ -1333,6 +1522,8 @@ module tb;
       upset_once(active9, 1, "active channel 9");
       upset_once(active9, 2, "active channel 9, second copy");
       upset_once(WordActiveSystem, 0, "active system");
+      upset_once((REG_SPEC_BURST - 'h080) / 4, 1, "shadow SPEC_BURST");
+      upset_once(shadow_word('h114 + 'h20 * 9), 2, "shadow CH_SPEC(9)");
       if (cfg.ch[9] !== setting9) fail("channel 9 changed under upsets of its active copies");
 
       // Shadow upset committed before its scrub
@@ -1378,7 +1569,7 @@ module tb;
     // Scrub against a register write and a COMMIT on the same word
     for (int offset = -2; offset <= 2; offset++) race_write('h110 + 'h20 * 9, offset);
     for (int offset = -1; offset <= 1; offset++) begin
-      race_commit(WordPendingChannel + 9 * ChannelWords, offset);
+      race_commit(WordPendingChannel + 9 * PendingChannelWords, offset);
       race_commit(WordActiveSystem, offset);
     end
 
@@ -1421,8 +1612,17 @@ module tb;
 
     // Pattern counters saturate while the commit waits
     pattern_flood = 1;
+    spec_flood = 1;
     idle_cycles(70_000);
     pattern_flood = 0;
+    spec_flood = 0;
+    spec_quiet = 1;
+    idle_cycles(4);
+    read_reg('h058, value);
+    if (value != 32'hFFFF) fail($sformatf("SPEC_OVERRUNS %h after the flood", value));
+    read_reg('h05C, value);
+    if (value != 32'hFFFF_FFFF) fail($sformatf("SPEC_ERRORS %h after the flood", value));
+    spec_quiet = 0;
     for (int lane = 0; lane < NUM_LANES; lane++) read_reg('h040 + 4 * lane, value);
     if (value != 32'hFFFF) fail($sformatf("PATTERN_ERRORS(3) %h after the flood", value));
     write_reg('h008, 32'h50);
@@ -1480,7 +1680,10 @@ module tb;
         n_range_error == 0 || n_time_set_error == 0 || n_time_set_ok == 0 || n_remote < 20 ||
         n_resets_mid == 0 || n_irq_rise == 0 || n_clear == 0 || n_strobe_partial == 0 ||
         n_upset_shadow < 10 || n_upset_pending < 10 || n_upset_active < 10 || n_corrected < 30 ||
-        n_race_write == 0 || n_race_commit == 0 || n_race_take == 0 || n_saturated == 0) begin
+        n_race_write == 0 || n_race_commit == 0 || n_race_take == 0 || n_saturated == 0 ||
+        n_take_changed == 0 || n_take_same == 0 || n_force_changed == 0 || n_force_same == 0 ||
+        n_take_after_commit == 0 || n_spec_overrun == 0 || n_spec_errors == 0 ||
+        n_spec_saturated == 0) begin
       fail("a scenario was not reached");
     end
     $display("applies %0d (restart %0d, none %0d), forced %0d, commits %0d (again %0d)",
@@ -1495,6 +1698,10 @@ module tb;
              n_upset_shadow, n_upset_pending, n_upset_active, n_corrected, n_saturated);
     $display("scrub races: write %0d, commit %0d, take %0d", n_race_write, n_race_commit,
              n_race_take);
+    $display("settings takes: changed %0d, same %0d, forced changed %0d, forced same %0d",
+             n_take_changed, n_take_same, n_force_changed, n_force_same);
+    $display("takes in the cycle after a COMMIT %0d, spectrum overruns %0d, error cycles %0d",
+             n_take_after_commit, n_spec_overrun, n_spec_errors);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
