@@ -34,7 +34,11 @@ module hdq_rates
     input  logic      eng_grant,
     output hdq_word_t eng_word,
     input  logic      eng_ready,
-    output logic      eng_merged
+    output logic      eng_merged,
+
+    // Millisecond grid and live time for the spectra
+    output logic                                       ms_tick,
+    output logic [NUM_CHANNELS-1:0][COUNTER_WIDTH-1:0] live_count
 );
 
   localparam int unsigned ChannelFields = CNT_VETOED + 1;
@@ -220,6 +224,11 @@ module hdq_rates
   assign ms_end = time_code.sample_start && sample_in_ms == SampleCountWidth'(SAMPLES_PER_MS - 1);
   assign period_tick = ms_end && {1'b0, ms_in_period} + 1'b1 >= {1'b0, cfg.sys.eng_period_ms};
   assign merge_now = period_tick && eng_pending && !eng_grant;
+  assign ms_tick = ms_end;
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_live_count
+    assign live_count[channel] = counters[channel].live;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

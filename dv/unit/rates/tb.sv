@@ -40,6 +40,8 @@ module tb;
   hdq_word_t                                           eng_word;
   logic                                                eng_ready;
   logic                                                eng_merged;
+  logic                                                ms_tick;
+  logic           [NUM_CHANNELS-1:0][COUNTER_WIDTH-1:0] live_count;
 
   hdq_rates dut (
       .clk        (clk),
@@ -59,7 +61,9 @@ module tb;
       .eng_grant  (eng_grant),
       .eng_word   (eng_word),
       .eng_ready  (eng_ready),
-      .eng_merged (eng_merged)
+      .eng_merged (eng_merged),
+      .ms_tick    (ms_tick),
+      .live_count (live_count)
   );
 
   longint unsigned cycle = 0;
@@ -98,7 +102,7 @@ module tb;
   bit    [31:0] m_packet[$];
 
   int unsigned n_reads, n_latched_reads, n_live_other, n_resident, n_packets, n_merges;
-  int unsigned n_words, n_stalls, n_saturated, n_resets, n_ticks, n_busy_ticks;
+  int unsigned n_words, n_stalls, n_saturated, n_resets, n_ticks, n_busy_ticks, n_ms_ticks;
 
   function automatic void model_reset();
     foreach (m_count[ch, f]) m_count[ch][f] = 0;
@@ -188,6 +192,13 @@ module tb;
       end
     end
 
+    // LIVE as a read presented in this cycle sees it
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (live_count[ch] !== m_count[ch][F_LIVE]) begin
+        fail($sformatf("live_count[%0d] %h, expected %h", ch, live_count[ch], m_count[ch][F_LIVE]));
+      end
+    end
+
     // Reads see the counters before this cycle's increments
     if (cnt_req.valid) begin
       read_t r;
@@ -242,6 +253,10 @@ module tb;
       tick = m_samples % SamplesPerPeriod == 0;
       if (tick) n_ticks++;
     end
+    if (ms_tick !== (time_code.sample_start && m_samples % SAMPLES_PER_MS == 0)) begin
+      fail($sformatf("ms_tick %0d at sample %0d", ms_tick, m_samples));
+    end
+    if (ms_tick) n_ms_ticks++;
     m_merged_pulse = tick && m_pending && !eng_grant;
     if (m_merged_pulse) n_merges++;
     if (tick && m_packet.size() != 0) n_busy_ticks++;
@@ -465,7 +480,7 @@ module tb;
 
     if (n_packets < 5 || n_merges == 0 || n_busy_ticks == 0 || n_latched_reads < 100 ||
         n_live_other < 100 || n_resident < 50 || n_saturated == 0 || n_stalls == 0 ||
-        n_resets == 0 || n_tick_grants == 0) begin
+        n_resets == 0 || n_tick_grants == 0 || n_ms_ticks < 5) begin
       fail("a scenario was not reached");
     end
     $display("reads %0d (latched %0d, other channel %0d, resident %0d)", n_reads, n_latched_reads,
