@@ -196,6 +196,9 @@ module hdq_top
   );
 
   // Rates, live time and engineering packets
+  logic                                       ms_tick;
+  logic [NUM_CHANNELS-1:0][COUNTER_WIDTH-1:0] live_count;
+
   hdq_rates u_rates (
       .clk        (clk),
       .rst_n      (rst_n_sync),
@@ -214,7 +217,9 @@ module hdq_top
       .eng_grant  (eng_grant),
       .eng_word   (eng_word),
       .eng_ready  (eng_ready),
-      .eng_merged (eng_merged)
+      .eng_merged (eng_merged),
+      .ms_tick    (ms_tick),
+      .live_count (live_count)
   );
 
   // Event buffer
@@ -306,25 +311,28 @@ module hdq_top
           pprot: pprot
       };
 
+  logic [NUM_CHANNELS-1:0] settings_take;
+
   hdq_ctrl #(
       .apb_req_t(hdq_apb_req_t),
       .apb_rsp_t(hdq_apb_rsp_t)
   ) u_ctrl (
-      .clk        (clk),
-      .rst_n      (rst_n_sync),
-      .apb_req    (apb_req),
-      .apb_rsp    (apb_rsp),
-      .status     (status),
-      .lane_status(lane_status),
-      .time_now   (time_now),
-      .pps_period (pps_period),
-      .cnt_req    (cnt_req),
-      .cnt_rsp    (cnt_rsp),
-      .cfg        (cfg),
-      .command    (command),
-      .ch_restart (commit_restart),
-      .force_apply(force_apply),
-      .irq        (irq)
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .apb_req      (apb_req),
+      .apb_rsp      (apb_rsp),
+      .status       (status),
+      .lane_status  (lane_status),
+      .time_now     (time_now),
+      .pps_period   (pps_period),
+      .cnt_req      (cnt_req),
+      .cnt_rsp      (cnt_rsp),
+      .cfg          (cfg),
+      .command      (command),
+      .ch_restart   (commit_restart),
+      .force_apply  (force_apply),
+      .settings_take(settings_take),
+      .irq          (irq)
   );
 
   assign prdata  = apb_rsp.prdata;
