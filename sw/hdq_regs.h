@@ -35,9 +35,11 @@ extern "C" {
 #define HDQ_LANE_STATUS    0x03Cu
 #define HDQ_PATTERN_ERRORS(lane) (0x040u + 4u * (uint32_t)(lane))
 #define HDQ_CONFIG_CORRECTIONS   0x054u
+#define HDQ_SPEC_OVERRUNS        0x058u
+#define HDQ_SPEC_ERRORS          0x05Cu
 
 #define HDQ_ID_VALUE      0x48445141u
-#define HDQ_VERSION_VALUE 0x00010000u
+#define HDQ_VERSION_VALUE 0x00010100u
 
 /* CTRL */
 #define HDQ_CTRL_ACQ_EN_SHIFT       0u
@@ -60,6 +62,8 @@ extern "C" {
 #define HDQ_STATUS_BUFFER_READY 0x00000004u
 #define HDQ_STATUS_FLUSH_BUSY   0x00000008u
 #define HDQ_STATUS_COMMIT_BUSY  0x00000010u
+#define HDQ_STATUS_SPEC_ACTIVE  0x00000020u
+#define HDQ_STATUS_SPEC_BUSY    0x00000040u
 
 /* COMMIT_PENDING, one bit a channel */
 #define HDQ_COMMIT_PENDING_MASK 0x0000FFFFu
@@ -74,7 +78,10 @@ extern "C" {
 #define HDQ_IRQ_COMMIT_FORCED  0x00000040u
 #define HDQ_IRQ_ENG_MERGED     0x00000080u
 #define HDQ_IRQ_CONFIG_UPSET   0x00000100u
-#define HDQ_IRQ_ALL            0x000001FFu
+#define HDQ_IRQ_SPEC_OVERRUN   0x00000200u
+#define HDQ_IRQ_SPEC_SINGLE    0x00000400u
+#define HDQ_IRQ_SPEC_DOUBLE    0x00000800u
+#define HDQ_IRQ_ALL            0x00000FFFu
 #define HDQ_IRQ_STATUS_RESET   0x00000000u
 #define HDQ_IRQ_MASK_RESET     0x00000000u
 
@@ -106,6 +113,16 @@ extern "C" {
 #define HDQ_CONFIG_CORRECTIONS_SHIFT 0u
 #define HDQ_CONFIG_CORRECTIONS_MASK  0x0000FFFFu
 
+/* SPEC_OVERRUNS, deferred spectrum swaps, saturating */
+#define HDQ_SPEC_OVERRUNS_SHIFT 0u
+#define HDQ_SPEC_OVERRUNS_MASK  0x0000FFFFu
+
+/* SPEC_ERRORS, spectrum bank words with errors, each count saturating */
+#define HDQ_SPEC_ERRORS_CORRECTED_SHIFT     0u
+#define HDQ_SPEC_ERRORS_CORRECTED_MASK      0x0000FFFFu
+#define HDQ_SPEC_ERRORS_UNCORRECTABLE_SHIFT 16u
+#define HDQ_SPEC_ERRORS_UNCORRECTABLE_MASK  0xFFFF0000u
+
 /*
  * Shadowed settings. A write lands in the shadow set and acts only after a
  * write of HDQ_COMMIT_GO to HDQ_COMMIT. A write whose field falls outside the
@@ -128,6 +145,11 @@ extern "C" {
 #define HDQ_RAMP            0x0B8u
 #define HDQ_LFSR_SEED       0x0BCu
 #define HDQ_ENG_PERIOD      0x0C0u
+#define HDQ_SPEC_CTRL       0x0C4u
+#define HDQ_SPEC_PERIOD     0x0C8u
+#define HDQ_SPEC_MASK       0x0CCu
+#define HDQ_SPEC_BUDGET     0x0D0u
+#define HDQ_SPEC_BURST      0x0D4u
 #define HDQ_PAIR(pair)      (0x0E0u + 4u * (uint32_t)(pair))
 
 /* NORMAL_DEADTIME, SAT_HOLDOFF and MAX_DURATION, in samples */
@@ -237,6 +259,31 @@ extern "C" {
 #define HDQ_ENG_PERIOD_MAX   1000u
 #define HDQ_ENG_PERIOD_RESET 1000u
 
+/*
+ * Spectrum settings. The spectra unit takes SPEC_CTRL, SPEC_PERIOD, SPEC_MASK
+ * and every CH_SPEC only when an integration opens, and the scheduler takes
+ * SPEC_BUDGET and SPEC_BURST at its next packet boundary.
+ */
+#define HDQ_SPEC_CTRL_ENABLE_SHIFT 0u
+#define HDQ_SPEC_CTRL_ENABLE_MASK  0x00000001u
+#define HDQ_SPEC_CTRL_RESET        0x00000000u
+#define HDQ_SPEC_PERIOD_SHIFT      0u
+#define HDQ_SPEC_PERIOD_MASK       0x000003FFu
+#define HDQ_SPEC_PERIOD_MIN        1u
+#define HDQ_SPEC_PERIOD_MAX        1000u
+#define HDQ_SPEC_PERIOD_RESET      1000u
+#define HDQ_SPEC_MASK_SHIFT        0u
+#define HDQ_SPEC_MASK_MASK         0x0000FFFFu
+#define HDQ_SPEC_MASK_RESET        0x0000FFFFu
+#define HDQ_SPEC_BUDGET_SHIFT      0u
+#define HDQ_SPEC_BUDGET_MASK       0x0000FFFFu
+#define HDQ_SPEC_BUDGET_MAX        4500u
+#define HDQ_SPEC_BUDGET_RESET      4500u
+#define HDQ_SPEC_BURST_SHIFT       0u
+#define HDQ_SPEC_BURST_MASK        0x0000FFFFu
+#define HDQ_SPEC_BURST_MIN         517u
+#define HDQ_SPEC_BURST_RESET       1024u
+
 /* PAIR(pair) */
 #define HDQ_PAIR_HI_GAIN_SHIFT 0u
 #define HDQ_PAIR_HI_GAIN_MASK  0x0000000Fu
@@ -248,7 +295,7 @@ extern "C" {
 /* A PAIR write is refused (PSLVERR) when it leaves an enabled pair with
    HI_GAIN == LO_GAIN, or a channel named by two enabled pairs of the shadow set. */
 
-/* Channel registers, all shadowed */
+/* Channel registers, all shadowed. CH_SPEC acts like the settings outside the lanes. */
 #define HDQ_CHANNEL_BASE   0x100u
 #define HDQ_CHANNEL_STRIDE 0x020u
 #define HDQ_CH_REG(channel, offset) \
@@ -258,6 +305,7 @@ extern "C" {
 #define HDQ_CH_TRIM(channel)  HDQ_CH_REG(channel, 0x08u)
 #define HDQ_CH_SHAPE(channel) HDQ_CH_REG(channel, 0x0Cu)
 #define HDQ_CH_PZ(channel)    HDQ_CH_REG(channel, 0x10u)
+#define HDQ_CH_SPEC(channel)  HDQ_CH_REG(channel, 0x14u)
 
 /* CH_THR, two signed 16-bit thresholds in ADC counts */
 #define HDQ_CH_THR_LO_SHIFT 0u
@@ -298,6 +346,13 @@ extern "C" {
 #define HDQ_CH_PZ_M_SHIFT 0u
 #define HDQ_CH_PZ_M_MASK  0x0000FFFFu
 #define HDQ_CH_PZ_RESET   0x00000000u
+
+/* CH_SPEC, the bin map of the channel's spectrum */
+#define HDQ_CH_SPEC_OFFSET_SHIFT 0u
+#define HDQ_CH_SPEC_OFFSET_MASK  0x0000FFFFu
+#define HDQ_CH_SPEC_SHIFT_SHIFT  16u
+#define HDQ_CH_SPEC_SHIFT_MASK   0x000F0000u
+#define HDQ_CH_SPEC_RESET        0x00070000u
 
 /*
  * Counters, read-only. A read of HDQ_FLUX(channel) latches the channel's whole
@@ -358,6 +413,11 @@ static inline uint32_t hdq_ch_shape(uint32_t rise, uint32_t flat, uint32_t pz_sh
 static inline uint32_t hdq_qual(uint32_t rise_qual, uint32_t fall_qual)
 {
   return HDQ_FIELD(HDQ_QUAL_RISE_QUAL, rise_qual) | HDQ_FIELD(HDQ_QUAL_FALL_QUAL, fall_qual);
+}
+
+static inline uint32_t hdq_ch_spec(uint32_t offset, uint32_t shift)
+{
+  return HDQ_FIELD(HDQ_CH_SPEC_OFFSET, offset) | HDQ_FIELD(HDQ_CH_SPEC_SHIFT, shift);
 }
 
 static inline uint32_t hdq_pair(uint32_t hi_gain, uint32_t lo_gain, uint32_t enable)
