@@ -1202,12 +1202,14 @@ copies, and every bit in use is the majority of its three copies. A register
 write, a COMMIT and a channel's take of the pending set write all three copies
 of the words they load, and reads return the voted value. A scrubber visits
 one word a cycle and rewrites its three copies with their vote. After reset
-it starts at the shadow word of 0x080. It takes the shadow words in address
-order (0x080 to 0x0FC, the unused addresses included, then the registers of
-channel 0 to 15), then the pending words in the same order (0x080 to 0x09C,
-then the channel registers), then the active settings of channel 0 to 15 and
-last the system settings. That is 217 words, so every word is visited once
-every 217 cycles. A word whose copies differed is counted in
+it starts at the shadow word of 0x080. It takes the 32 shadow words of 0x080
+to 0x0FC in address order, the unused addresses included, then the six shadow
+words of each channel 0 to 15 (+0x00 to +0x14), then the pending words in the
+same order (0x080 to 0x09C, then +0x00 to +0x10 of each channel, since
+``CH_SPEC`` has no pending copy), then the active settings of channel 0 to 15
+and last the system settings, which hold the spectrum settings and every bin
+map as one word. That is 32 + 96 + 8 + 80 + 16 + 1 = 233 words, so every word
+is visited once every 233 cycles. A word whose copies differed is counted in
 ``CONFIG_CORRECTIONS`` and sets ``IRQ_STATUS.CONFIG_UPSET`` two cycles after
 its scrub cycle. When a register write, a COMMIT or a channel's take loads a
 word in its scrub cycle, the load wins and the scrub of that word counts
