@@ -99,7 +99,7 @@ def read_reads(path):
 def read_inputs(path):
     """Testbench inputs as (cycle, kind, fields) in log order."""
     known = {"INSTANCE", "SKEW", "GAP", "RESET_ASSERT", "RESET_RELEASE", "APBW", "APBR", "PPS",
-             "UTC", "SINK", "STREAM", "ECC", "ECC_READ", "UPSET"}
+             "UTC", "SINK", "STREAM", "ECC", "ECC_READ", "UPSET", "SPEC_ECC", "SPEC_ECC_READ"}
     inputs = []
     for number, fields in _lines(path):
         if len(fields) < 2 or fields[1] not in known:

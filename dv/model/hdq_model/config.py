@@ -60,6 +60,13 @@ class SystemConfig:
     ramp: int = 6
     lfsr_seed: int = 0xACE1
     eng_period_ms: int = 1000
+    spec_enable: bool = False
+    spec_period_ms: int = 1000
+    spec_mask: int = 0xFFFF
+    spec_budget: int = 4500
+    spec_burst: int = 1024
+    # (OFFSET, SHIFT) of CH_SPEC for every channel
+    spec_bins: tuple[tuple[int, int], ...] = ((0, 7),) * NUM_CHANNELS
 
 
 @dataclass(frozen=True)
@@ -94,9 +101,17 @@ REG_SHARE = 0x0B4
 REG_RAMP = 0x0B8
 REG_LFSR_SEED = 0x0BC
 REG_ENG_PERIOD = 0x0C0
+REG_SPEC_CTRL = 0x0C4
+REG_SPEC_PERIOD = 0x0C8
+REG_SPEC_MASK = 0x0CC
+REG_SPEC_BUDGET = 0x0D0
+REG_SPEC_BURST = 0x0D4
+REG_SPEC_OVERRUNS = 0x058
+REG_SPEC_ERRORS = 0x05C
 REG_PAIR_BASE = 0x0E0
 REG_CHANNEL_BASE = 0x100
 CHANNEL_STRIDE = 0x20
+CH_SPEC_OFFSET = 0x14
 REG_COUNTER_BASE = 0x400
 COUNTER_STRIDE = 0x40
 
@@ -187,6 +202,11 @@ def encode_settings(settings: SettingSet) -> dict[int, int]:
         REG_RAMP: system.ramp,
         REG_LFSR_SEED: system.lfsr_seed,
         REG_ENG_PERIOD: system.eng_period_ms,
+        REG_SPEC_CTRL: int(system.spec_enable),
+        REG_SPEC_PERIOD: system.spec_period_ms,
+        REG_SPEC_MASK: system.spec_mask,
+        REG_SPEC_BUDGET: system.spec_budget,
+        REG_SPEC_BURST: system.spec_burst,
     }
     for pair, (enable, hi, lo) in enumerate(system.pairs):
         words[REG_PAIR_BASE + 4 * pair] = hi | lo << 4 | int(enable) << 8
@@ -197,6 +217,8 @@ def encode_settings(settings: SettingSet) -> dict[int, int]:
         words[base + 0x08] = cfg.trim & 0x3FFF
         words[base + 0x0C] = cfg.rise | cfg.flat << 8 | cfg.pz_shift << 16
         words[base + 0x10] = cfg.pz_m
+        offset, shift = system.spec_bins[channel]
+        words[base + CH_SPEC_OFFSET] = offset | shift << 16
     return words
 
 
@@ -247,6 +269,7 @@ def decode_settings(words: dict[int, int]) -> SettingSet:
         (bool(_field(words[REG_PAIR_BASE + 4 * pair], 8, 8)), _field(words[REG_PAIR_BASE + 4 * pair], 3, 0), _field(words[REG_PAIR_BASE + 4 * pair], 7, 4))
         for pair in range(NUM_PAIRS)
     )
+    spec_words = [words[REG_CHANNEL_BASE + CHANNEL_STRIDE * channel + CH_SPEC_OFFSET] for channel in range(NUM_CHANNELS)]
     system = SystemConfig(
         cpd_mask=_field(words[REG_CPD_MASK], 15, 0),
         veto_discard=bool(_field(veto, 16, 16)),
@@ -259,6 +282,12 @@ def decode_settings(words: dict[int, int]) -> SettingSet:
         ramp=_field(words[REG_RAMP], 3, 0),
         lfsr_seed=_field(words[REG_LFSR_SEED], 15, 0),
         eng_period_ms=_field(words[REG_ENG_PERIOD], 9, 0),
+        spec_enable=bool(_field(words[REG_SPEC_CTRL], 0, 0)),
+        spec_period_ms=_field(words[REG_SPEC_PERIOD], 9, 0),
+        spec_mask=_field(words[REG_SPEC_MASK], 15, 0),
+        spec_budget=_field(words[REG_SPEC_BUDGET], 15, 0),
+        spec_burst=_field(words[REG_SPEC_BURST], 15, 0),
+        spec_bins=tuple((_field(word, 15, 0), _field(word, 19, 16)) for word in spec_words),
     )
     return SettingSet(channels=tuple(channels), system=system)
 

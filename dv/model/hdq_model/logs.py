@@ -31,6 +31,8 @@ class RunInputs:
     ecc: list = field(default_factory=list)
     ecc_reads: list = field(default_factory=list)
     upsets: list = field(default_factory=list)
+    spec_ecc: list = field(default_factory=list)
+    spec_ecc_reads: list = field(default_factory=list)
 
 
 class LogError(ValueError):
@@ -87,6 +89,11 @@ def read_inputs(path: str | Path) -> RunInputs:
                     inputs.ecc.append((cycle, rest[0], int(rest[1]), int(rest[2]), written))
                 elif kind == "ECC_READ":
                     inputs.ecc_reads.append((cycle, rest[0], int(rest[1])))
+                elif kind == "SPEC_ECC":
+                    # lane, bank, bits flipped and bank address (512 * slot + bin)
+                    inputs.spec_ecc.append((cycle, int(rest[0]), int(rest[1]), int(rest[2]), int(rest[3])))
+                elif kind == "SPEC_ECC_READ":
+                    inputs.spec_ecc_reads.append((cycle, int(rest[0]), int(rest[1]), int(rest[2])))
                 elif kind == "UPSET":
                     # one copy of a configuration word, which the vote hides and the scrubber
                     # corrects, so the model takes no action on it

@@ -1,4 +1,4 @@
-"""Stream packets: encode and decode the event, time and engineering packets word by word."""
+"""Stream packets: encode and decode the event, time, engineering and spectrum packets word by word."""
 
 from __future__ import annotations
 
@@ -28,6 +28,7 @@ TYPE_CARRY = 0
 TYPE_PPS = 1
 TYPE_UTC = 2
 TYPE_ENG = 3
+TYPE_SPEC = 4
 TIME_TYPES = (TYPE_CARRY, TYPE_PPS, TYPE_UTC)
 
 ENG_WORDS = 189
@@ -35,6 +36,11 @@ ENG_COUNTER_WORD = 3
 ENG_BASELINE_WORD = ENG_COUNTER_WORD + NUM_CHANNELS * len(COUNTER_NAMES)
 ENG_STATUS_WORD = ENG_BASELINE_WORD + NUM_CHANNELS // 2
 ENG_ERROR_WORD = ENG_STATUS_WORD + 1
+
+SPEC_BINS = 512
+SPEC_HEAD_WORDS = 4
+SPEC_WORDS = SPEC_HEAD_WORDS + SPEC_BINS + 1
+SPEC_STATUS_BITS = {"extended": 2, "uncorrectable": 1, "settings": 0}
 
 FLAG_BITS = {"piled_up": 22, "paired": 21, "gain_low": 20, "veto": 19, "no_cfd": 18, "forced": 17}
 MASK24 = (1 << 24) - 1
@@ -157,6 +163,26 @@ def encode_engineering(
     return tuple(words)
 
 
+def encode_spectrum(
+    channel: int,
+    start: int,
+    length: int,
+    live: int,
+    bins,
+    sequence: int,
+    extended: bool,
+    uncorrectable: bool,
+    settings: bool,
+    instance_id: int,
+) -> tuple[int, ...]:
+    header = _header(TYPE_SPEC, instance_id, (channel & 0xF) << 16 | (start >> 32) & 0xFFFF)
+    status = (sequence & 0xFFFF) << 16 | int(extended) << 2 | int(uncorrectable) << 1 | int(settings)
+    words = [header, start & MASK32, min(length, MASK32), live & MASK32]
+    words.extend(min(count, MASK32) for count in bins)
+    words.append(status)
+    return tuple(words)
+
+
 def _signed16(value: int) -> int:
     return value - 0x10000 if value & 0x8000 else value
 
@@ -200,7 +226,7 @@ def decode_packet(words: tuple[int, ...] | list[int], first_cycle: int = -1, las
         return Packet("event", words, instance_id, fields, first_cycle, last_cycle)
 
     packet_type = _bits(head, 28, 26)
-    expected_length = {TYPE_CARRY: 1, TYPE_PPS: 3, TYPE_UTC: 3, TYPE_ENG: ENG_WORDS}.get(packet_type)
+    expected_length = {TYPE_CARRY: 1, TYPE_PPS: 3, TYPE_UTC: 3, TYPE_ENG: ENG_WORDS, TYPE_SPEC: SPEC_WORDS}.get(packet_type)
     if expected_length is None:
         raise DecodeError(f"packet type {packet_type}")
     if len(words) != expected_length:
@@ -218,6 +244,19 @@ def decode_packet(words: tuple[int, ...] | list[int], first_cycle: int = -1, las
             return Packet("pps", words, instance_id, fields, first_cycle, last_cycle)
         fields["utc_word"] = words[2]
         return Packet("utc", words, instance_id, fields, first_cycle, last_cycle)
+
+    if packet_type == TYPE_SPEC:
+        status = words[-1]
+        fields = {
+            "channel": _bits(head, 19, 16),
+            "start": _bits(head, 15, 0) << 32 | words[1],
+            "length": words[2],
+            "live": words[3],
+            "bins": words[SPEC_HEAD_WORDS:-1],
+            "sequence": _bits(status, 31, 16),
+        }
+        fields.update({name: bool((status >> bit) & 1) for name, bit in SPEC_STATUS_BITS.items()})
+        return Packet("spectrum", words, instance_id, fields, first_cycle, last_cycle)
 
     counters = []
     for channel in range(NUM_CHANNELS):
