@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import adc, config, logs, packets, pairing
+from . import adc, config, logs, packets, pairing, spectra
 from .channel import NEVER, ChannelModel, ChannelResult, Commit, UnsupportedCase
 
 NUM_CHANNELS = 16
@@ -112,6 +112,7 @@ class Expected:
     vetoed: list = field(default_factory=list)
     apb_reads: list = field(default_factory=list)
     apb_errors: list = field(default_factory=list)
+    spectra: spectra.Spectra = field(default_factory=spectra.Spectra)
 
 
 @dataclass(frozen=True)
@@ -436,6 +437,8 @@ def _epoch_inputs(inputs: logs.RunInputs, release: int, stop: int) -> logs.RunIn
     part.stream = [entry for entry in inputs.stream if inside(entry[0])]
     part.ecc = [entry for entry in inputs.ecc if inside(entry[0])]
     part.ecc_reads = [entry for entry in inputs.ecc_reads if inside(entry[0])]
+    part.spec_ecc = [entry for entry in inputs.spec_ecc if inside(entry[0])]
+    part.spec_ecc_reads = [entry for entry in inputs.spec_ecc_reads if inside(entry[0])]
     earlier = [mode for mode in inputs.sink if mode[0] < release]
     part.sink = earlier[-1:] + [mode for mode in inputs.sink if inside(mode[0])]
     return part
@@ -720,6 +723,22 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     expected.vetoed = sorted((pairing.stage_cycle(timeline, report.event), report.channel) for report in reports if report.vetoed and not report.absorbed)
     expected.apb_reads = [access for access in inputs.apb if not access.write]
     expected.apb_errors = effects.errors
+    live_sums = [np.concatenate([[0], np.cumsum(result.live, dtype=np.int64)]) for result in results]
+    expected.spectra = spectra.predict(
+        reports,
+        results,
+        live_sums,
+        timeline,
+        scale,
+        system_changes,
+        departures,
+        inputs.spec_ecc,
+        inputs.spec_ecc_reads,
+        run_end,
+        inputs.instance_id,
+        notes,
+    )
+    expected.spectra.word_cycles = _sink_word_cycles(inputs, min(system.spec_budget for _, system in system_changes))
     return expected
 
 
@@ -1283,6 +1302,65 @@ def _check_engineering(expected: Expected, observed, mismatches, test, seed):
         mismatches.append(Mismatch(test, seed, late[0], "engineering packet missing after its period tick", len(ticks), len(eng)))
 
 
+def _check_spectra(expected: Expected, observed, mismatches, test, seed, end: int):
+    """Spectrum packets in stream order, word by word, and their totals against FLUX."""
+    predicted = expected.spectra.packets
+    seen = [packet for packet in observed if packet.kind == "spectrum"]
+    counted = sorted((report.cycle, report.channel) for report in expected.reports if not report.absorbed and not report.discarded)
+    for index, packet in enumerate(seen):
+        cycle = packet.last_cycle
+        if index >= len(predicted):
+            mismatches.append(Mismatch(test, seed, cycle, "extra spectrum packet", None, f"channel {packet.fields['channel']} sequence {packet.fields['sequence']}"))
+            continue
+        want = predicted[index]
+        integration = want.integration
+        name = f"spectrum packet {index} (channel {want.channel}, sequence {integration.sequence})"
+        for word, (expected_word, seen_word) in enumerate(zip(want.words, packet.words)):
+            if expected_word != seen_word:
+                mismatches.append(Mismatch(test, seed, cycle, f"{name} word {word}", f"{expected_word:08x}", f"{seen_word:08x}"))
+        if packet.first_cycle <= integration.close_cycle:
+            mismatches.append(Mismatch(test, seed, cycle, f"{name} left before its integration closed", integration.close_cycle, packet.first_cycle))
+        # the total is checked on its own, so that a wrong bin map still shows whether every report was counted
+        channel = packet.fields["channel"]
+        if not packet.fields["uncorrectable"] and not integration.uncorrectable >> channel & 1:
+            flux = sum(1 for admitted, counted_channel in counted if counted_channel == channel and integration.open_cycle <= admitted < integration.close_cycle)
+            total = sum(packet.fields["bins"])
+            if total != flux:
+                mismatches.append(Mismatch(test, seed, cycle, f"{name} bin total against the FLUX increase of channel {channel}", flux, total))
+    if len(seen) < len(predicted) and expected.spectra.word_cycles != float("inf"):
+        want = predicted[len(seen)]
+        waiting = sum(1 for packet in predicted[len(seen) :] if packet.integration is want.integration)
+        drain = DRAIN_MARGIN * 8 + 2 * (waiting + 1) * packets.SPEC_WORDS * expected.spectra.word_cycles
+        if want.integration.close_cycle + drain < end:
+            mismatches.append(Mismatch(test, seed, want.integration.close_cycle, f"spectrum packet {len(seen)} missing (channel {want.channel}, sequence {want.integration.sequence})", "a packet", None))
+
+
+def _check_spectrum_reads(expected: Expected, mismatches, test, seed):
+    """Reads of SPEC_OVERRUNS and SPEC_ERRORS, each within the delay its counter may take."""
+    result = expected.spectra
+    corrected = [cycle for cycle, bits in result.errors if bits == 1]
+    uncorrectable = [cycle for cycle, bits in result.errors if bits == 2]
+    for access in expected.apb_reads:
+        if access.error:
+            continue
+        seen_at = access.cycle - 1
+        if access.address == config.REG_SPEC_OVERRUNS:
+            fields = (("SPEC_OVERRUNS", 0, result.overruns, spectra.OVERRUN_DOUBT),)
+        elif access.address == config.REG_SPEC_ERRORS:
+            fields = (("SPEC_ERRORS.CORRECTED", 0, corrected, spectra.DETECTION_DELAY), ("SPEC_ERRORS.UNCORRECTABLE", 16, uncorrectable, spectra.DETECTION_DELAY))
+        else:
+            continue
+        used = 0
+        for name, shift, cycles, delay in fields:
+            low, high = spectra.counter_range(cycles, seen_at, delay)
+            value = access.data >> shift & 0xFFFF
+            used |= 0xFFFF << shift
+            if not low <= value <= high:
+                mismatches.append(Mismatch(test, seed, access.cycle, f"read of {name}", (low, high), value))
+        if access.data & ~used & MASK32:
+            mismatches.append(Mismatch(test, seed, access.cycle, f"reserved bits of {fields[0][0].split('.')[0]}", 0, f"{access.data:08x}"))
+
+
 def compare(expected: Expected, observed: list[packets.Packet], test: str = "", seed: int = 0, drained_at: int | None = None) -> list[Mismatch]:
     """Every difference between the predicted and the observed stream, reads and engineering packets.
 
@@ -1344,6 +1422,9 @@ def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str
         for report in queue[next_event[channel] :]:
             ahead = sum(1 for other in expected.reports if other.admitted and other.cycle <= report.cycle)
             drain = DRAIN_MARGIN + 2 * ahead * expected.word_cycles
+            # spectrum packets go ahead of events while their counter can pay them
+            spectra_after = sum(1 for packet in observed if packet.kind == "spectrum" and packet.first_cycle >= report.cycle)
+            drain += spectra_after * packets.SPEC_WORDS * expected.word_cycles
             if report.cycle + drain < end:
                 mismatches.append(Mismatch(test, seed, report.cycle, f"event missing on channel {channel}", report.packet, None))
             break
@@ -1356,6 +1437,8 @@ def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str
     _check_reads(expected, observed, mismatches, test, seed)
     _check_merged_reads(expected, mismatches, test, seed)
     _check_engineering(expected, observed, mismatches, test, seed)
+    _check_spectra(expected, observed, mismatches, test, seed, end)
+    _check_spectrum_reads(expected, mismatches, test, seed)
     for cycle, address, refusal, seen in expected.apb_errors:
         mismatches.append(Mismatch(test, seed, cycle, f"PSLVERR of the write to {address:03x}", refusal, "PSLVERR" if seen else "no PSLVERR"))
     return mismatches

@@ -1,0 +1,416 @@
+"""Spectra prediction on hand-made reports and boundaries, with a short millisecond to keep the arrays small."""
+
+from dataclasses import dataclass, replace
+from types import SimpleNamespace
+
+import numpy as np
+import pytest
+
+from hdq_model import config, logs, model, packets, spectra
+
+MS = 1000
+FIRST_EDGE = 28
+TIMELINE = model.Timeline(FIRST_EDGE)
+CHANNEL = 5
+LANE, SLOT = divmod(CHANNEL, 4)
+MASK = 1 << CHANNEL
+
+
+def swap(boundary: int) -> int:
+    return TIMELINE.edge_of(boundary * MS) + spectra.SWAP_DELAY
+
+
+@dataclass
+class FakeEvent:
+    event_class: int
+    energy: int
+
+
+def report(cycle, energy=1000, event_class=packets.CLASS_NORMAL, channel=CHANNEL, **flags):
+    return model.Report(channel, FakeEvent(event_class, energy), cycle, **flags)
+
+
+def system_changes(*steps, **initial):
+    """(cycle, settings) as the model keeps them, each step changing some fields from the one before."""
+    settings = replace(config.SystemConfig(), spec_mask=MASK, spec_period_ms=1, **initial)
+    changes = [(-1, settings)]
+    for cycle, fields in steps:
+        settings = replace(settings, **fields)
+        changes.append((cycle, settings))
+    return changes
+
+
+def channel_results(applied=None, samples=12 * MS):
+    results = []
+    for channel in range(16):
+        takes = [(0, config.ChannelConfig(), True, False)] + (applied if channel == CHANNEL and applied else [])
+        live = np.zeros(samples, dtype=bool)
+        live[::3] = channel == CHANNEL
+        results.append(SimpleNamespace(channel=channel, applied=takes, live=live))
+    return results
+
+
+def departures(*cycles):
+    return [packets.Packet("spectrum", (), 0, {}, cycle - packets.SPEC_WORDS + 1, cycle) for cycle in cycles]
+
+
+def predict(changes, reports=(), sent=(), flips=(), reads=(), applied=None, run_end=None):
+    results = channel_results(applied)
+    sums = [np.concatenate([[0], np.cumsum(result.live, dtype=np.int64)]) for result in results]
+    notes = []
+    result = spectra.predict(
+        list(reports),
+        results,
+        sums,
+        TIMELINE,
+        model.TimeScale(),
+        changes,
+        departures(*sent),
+        list(flips),
+        list(reads),
+        run_end or swap(10),
+        1,
+        notes,
+        samples_per_ms=MS,
+    )
+    return result, notes
+
+
+def enabled_at(cycle, **fields):
+    return system_changes((cycle, dict(spec_enable=True, **fields)))
+
+
+# bins
+
+
+@pytest.mark.parametrize(
+    "event_class, energy, offset, shift, want",
+    [
+        (packets.CLASS_NORMAL, 99, 100, 0, 0),
+        (packets.CLASS_NORMAL, 100, 100, 0, 1),
+        (packets.CLASS_NORMAL, 100 + 506, 100, 0, 507),
+        (packets.CLASS_NORMAL, 100 + 507, 100, 0, 508),
+        (packets.CLASS_NORMAL, 100 + 508, 100, 0, 509),
+        (packets.CLASS_NORMAL, 65535, 0, 0, 509),
+        (packets.CLASS_NORMAL, 1000, 0, 7, 8),
+        (packets.CLASS_NORMAL, 508 * 128 - 1, 0, 7, 508),
+        (packets.CLASS_NORMAL, 508 * 128, 0, 7, 509),
+        (packets.CLASS_NORMAL, 32767, 0, 15, 1),
+        (packets.CLASS_NORMAL, 32768, 0, 15, 2),
+        (packets.CLASS_NORMAL, 65535, 0, 15, 2),
+        (packets.CLASS_NORMAL, 65534, 65535, 0, 0),
+        (packets.CLASS_NORMAL, 0, 65535, 15, 0),
+        (packets.CLASS_ULTRAWIDE, 3, 65535, 0, 510),
+        (packets.CLASS_ULTRAWIDE, 65535, 0, 15, 510),
+        (packets.CLASS_SATURATED, 0, 0, 0, 511),
+        (packets.CLASS_SATURATED, 65535, 65535, 15, 511),
+    ],
+)
+def test_bin_map_edges(event_class, energy, offset, shift, want):
+    assert spectra.bin_of(event_class, energy, offset, shift) == want
+
+
+def test_packet_words_by_hand():
+    bins = [0] * 512
+    bins[1], bins[511] = 7, (1 << 32) + 3
+    words = packets.encode_spectrum(9, 0x1234_5678_9ABC, 1 << 33, 77, bins, 0x1_0005, True, False, True, instance_id=2)
+    assert len(words) == 517
+    assert words[0] == (2 << 29) | (4 << 26) | (9 << 16) | 0x1234
+    assert words[1:4] == (0x5678_9ABC, 0xFFFF_FFFF, 77)
+    # counts and the length saturate
+    assert words[5] == 7 and words[515] == 0xFFFF_FFFF
+    assert words[516] == (5 << 16) | 0b101
+    fields = packets.decode_packet(words).fields
+    assert (fields["channel"], fields["start"], fields["sequence"]) == (9, 0x1234_5678_9ABC, 5)
+    assert (fields["extended"], fields["uncorrectable"], fields["settings"]) == (True, False, True)
+    assert fields["bins"][1] == 7
+    with pytest.raises(packets.DecodeError):
+        packets.decode_packet(words[:-1])
+
+
+def test_register_fields_decode():
+    registers = config.RegisterFile()
+    assert registers.settings().system.spec_bins[3] == (0, 7)
+    registers.write(config.REG_CHANNEL_BASE + 3 * config.CHANNEL_STRIDE + config.CH_SPEC_OFFSET, 0x000F_0123)
+    registers.write(config.REG_SPEC_CTRL, 1)
+    registers.write(config.REG_SPEC_MASK, 0x8001)
+    registers.write(config.REG_SPEC_PERIOD, 250)
+    system = registers.settings().system
+    assert system.spec_bins[3] == (0x123, 15)
+    assert (system.spec_enable, system.spec_mask, system.spec_period_ms) == (True, 0x8001, 250)
+
+
+# enable and boundaries
+
+
+@pytest.mark.parametrize("early, boundary", [(2052, 1), (2051, 2)])
+def test_first_integration_waits_for_the_clear(early, boundary):
+    result, notes = predict(enabled_at(swap(1) - early))
+    assert notes == []
+    assert result.integrations[0].open_sample == boundary * MS
+    assert result.integrations[0].open_cycle == swap(boundary)
+    assert [clear.bank for clear in result.clears[:2]] == [0, 1]
+
+
+def test_enable_withdrawn_before_its_boundary_opens_nothing():
+    changes = system_changes((100, dict(spec_enable=True)), (200, dict(spec_enable=False)))
+    result, _ = predict(changes)
+    assert result.integrations == []
+    # enabled again, it clears again and opens at the first boundary 2,052 cycles on
+    changes = system_changes((100, dict(spec_enable=True)), (200, dict(spec_enable=False)), (swap(3) - 10, dict(spec_enable=True)))
+    result, _ = predict(changes)
+    assert result.integrations[0].open_cycle == swap(4)
+
+
+def test_enable_off_at_the_first_boundary_needs_a_new_enable():
+    changes = system_changes((100, dict(spec_enable=True)), (swap(1) - 1, dict(spec_enable=False)), (swap(1) + 1, dict(spec_enable=True)))
+    result, _ = predict(changes)
+    assert result.integrations[0].open_cycle == swap(2)
+
+
+def test_reports_fall_by_admission_cycle_around_the_swap():
+    reports = [report(swap(2) - 1, energy=128), report(swap(2), energy=256), report(swap(2) + 1, event_class=packets.CLASS_SATURATED)]
+    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 1000, swap(3) + 600), run_end=swap(3))
+    assert notes == []
+    first, second = result.packets[:2]
+    assert first.words[4 + 2] == 1 and sum(first.words[4:516]) == 1
+    assert second.words[4 + 3] == 1 and second.words[4 + 511] == 1 and sum(second.words[4:516]) == 2
+    assert [packet.integration.sequence for packet in result.packets] == [0, 1]
+    assert first.words[516] >> 16 == 0 and second.words[516] >> 16 == 1
+    # start time, length and live samples of the integration from sample MS to 2 * MS
+    assert first.words[1] == MS and first.words[2] == MS
+    live = np.zeros(12 * MS, dtype=bool)
+    live[::3] = True
+    assert first.words[3] == int(live[MS : 2 * MS].sum())
+
+
+def test_reports_outside_flux_and_mask_are_not_counted():
+    reports = [report(swap(1) + 10, absorbed=True), report(swap(1) + 20, discarded=True), report(swap(1) + 30, channel=6), report(swap(1) + 40)]
+    result, _ = predict(enabled_at(100), reports, sent=(swap(2) + 600,), run_end=swap(2))
+    assert sum(result.packets[0].words[4:516]) == 1
+    assert [packet.channel for packet in result.packets] == [CHANNEL]
+
+
+def test_deferred_swap_extends_the_integration():
+    # the first readout ends one cycle too late for the next boundary to swap
+    late = swap(3) - spectra.BANK_FREE_DELAY + 1
+    result, _ = predict(enabled_at(100), sent=(late, swap(4) + 600), run_end=swap(4))
+    first, second = result.integrations[:2]
+    assert result.overruns == [swap(3)]
+    assert (first.open_sample, first.close_sample, first.extended) == (MS, 2 * MS, False)
+    assert (second.open_sample, second.close_sample, second.extended) == (2 * MS, 4 * MS, True)
+    assert result.packets[1].words[2] == 2 * MS
+    assert result.packets[1].words[516] & 0b100
+    assert not result.packets[0].words[516] & 0b100
+
+
+def test_readout_free_exactly_at_the_swap_does_not_defer():
+    result, _ = predict(enabled_at(100), sent=(swap(3) - spectra.BANK_FREE_DELAY,), run_end=swap(3))
+    assert result.overruns == []
+    assert [integration.close_cycle for integration in result.integrations[:2]] == [swap(2), swap(3)]
+
+
+def test_unsent_readout_defers_every_later_boundary():
+    result, _ = predict(enabled_at(100), run_end=swap(6))
+    assert result.overruns == [swap(3), swap(4), swap(5), swap(6)]
+    assert len(result.packets) == 1
+
+
+def test_disable_ends_at_the_next_boundary_and_still_sends():
+    changes = system_changes((100, dict(spec_enable=True)), (swap(1) + 10, dict(spec_enable=False)))
+    result, _ = predict(changes, sent=(swap(2) + 600,))
+    assert [(item.open_cycle, item.close_cycle) for item in result.integrations] == [(swap(1), swap(2))]
+    assert len(result.packets) == 1
+
+
+def test_reenable_during_the_last_readout_keeps_it():
+    changes = system_changes((100, dict(spec_enable=True)), (swap(1) + 10, dict(spec_enable=False)), (swap(2) + 100, dict(spec_enable=True)))
+    last = swap(3) + 500
+    result, _ = predict(changes, sent=(last, swap(4) + 600), run_end=swap(4))
+    first, second = result.integrations[:2]
+    assert (first.bank, second.bank) == (0, 1)
+    assert second.open_cycle == swap(3)
+    # only the bank that is not being read out is cleared by the second enable
+    assert [(clear.bank, clear.start) for clear in result.clears if clear.start == swap(2) + 100] == [(1, swap(2) + 100)]
+    assert second.close_cycle == swap(4) and result.overruns == []
+
+
+def test_mask_of_zero_sends_nothing_and_frees_the_bank():
+    result, _ = predict(enabled_at(100, spec_mask=0))
+    assert result.packets == [] and result.overruns == []
+    assert result.integrations[0].free_cycle == swap(2) + spectra.BANK_FREE_DELAY
+
+
+@pytest.mark.parametrize("late", [0, 1])
+def test_context_is_latched_at_the_opening_swap(late):
+    changes = system_changes(
+        (100, dict(spec_enable=True, spec_period_ms=2)),
+        (swap(3) + late, dict(spec_mask=MASK | 1 << 6, spec_period_ms=1, spec_bins=((0, 0),) * 16)),
+    )
+    reports = [report(swap(2), energy=1000, channel=CHANNEL), report(swap(3) + 50, energy=1000, channel=CHANNEL)]
+    result, _ = predict(changes, reports, sent=(swap(3) + 600, swap(4) + 600, swap(4) + 1200, swap(6) + 600))
+    first, second = result.integrations[:2]
+    assert (first.open_cycle, first.close_cycle, first.mask) == (swap(1), swap(3), MASK)
+    assert result.packets[0].words[4 + 8] == 1
+    if late:
+        # the new settings wait for the next opening
+        assert (second.close_cycle, second.mask) == (swap(5), MASK)
+        assert result.packets[1].words[4 + 8] == 1
+    else:
+        assert (second.close_cycle, second.mask) == (swap(4), MASK | 1 << 6)
+        assert result.packets[1].words[4 + 509] == 1
+        assert [packet.channel for packet in result.packets[1:3]] == [CHANNEL, 6]
+
+
+def test_settings_flag_follows_the_take_sample():
+    changed = replace(config.ChannelConfig(), energy_shift=5)
+    applied = [(2 * MS - 1, changed, False, False), (2 * MS, changed, False, False), (3 * MS, replace(changed, thr_hi=90), False, False)]
+    result, _ = predict(enabled_at(100), sent=(swap(2) + 600, swap(3) + 600, swap(4) + 600), applied=applied)
+    flags = [packet.words[516] & 1 for packet in result.packets[:3]]
+    # the take at 2 * MS leaves the set unchanged, and the one at 3 * MS counts after the boundary
+    assert flags == [1, 0, 1]
+
+
+# bank errors
+
+
+def _address(bin_number):
+    return 512 * SLOT + bin_number
+
+
+def test_double_error_read_by_the_accumulation_restarts_the_bin():
+    admissions = [swap(1) + 100, swap(1) + 300, swap(1) + 500]
+    reports = [report(cycle, energy=1000) for cycle in admissions]
+    flips = [(swap(1) + 200, LANE, 0, 2, _address(8))]
+    reads = [(admissions[1] + 12, LANE, 0, _address(8))]
+    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 600,), flips=flips, reads=reads)
+    assert notes == []
+    words = result.packets[0].words
+    assert words[4 + 8] == 2
+    assert words[516] & 0b010
+    assert result.errors == [(admissions[1] + 12, 2)]
+
+
+def test_double_error_read_by_the_readout_sends_zero():
+    reports = [report(swap(1) + 100, energy=1000)]
+    flips = [(swap(1) + 200, LANE, 0, 2, _address(8))]
+    reads = [(swap(2) + 300, LANE, 0, _address(8))]
+    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 600, swap(3) + 600), flips=flips, reads=reads)
+    assert notes == []
+    first, second = result.packets[:2]
+    assert first.words[4 + 8] == 0 and first.words[516] & 0b010
+    assert not second.words[516] & 0b010
+
+
+def test_single_error_only_counts():
+    reports = [report(swap(1) + 100, energy=1000)]
+    flips = [(swap(1) + 200, LANE, 0, 1, _address(8)), (swap(1) + 50, LANE, 0, 1, _address(9))]
+    reads = [(swap(2) + 300, LANE, 0, _address(8)), (swap(2) + 301, LANE, 0, _address(9))]
+    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 600,), flips=flips, reads=reads)
+    assert notes == []
+    assert result.packets[0].words[4 + 8] == 1 and not result.packets[0].words[516] & 0b010
+    assert sorted(bits for _, bits in result.errors) == [1, 1]
+
+
+def test_flip_cleared_before_any_read_does_nothing():
+    flips = [(50, LANE, 1, 2, _address(8))]
+    reads = [(swap(2) + 300, LANE, 1, _address(8))]
+    result, notes = predict(enabled_at(100), sent=(swap(2) + 600, swap(3) + 600), flips=flips, reads=reads)
+    assert notes == [] and result.errors == []
+
+
+@pytest.mark.parametrize(
+    "flip, read, reason",
+    [
+        (swap(1) + 200, swap(1) + 900, "no report"),
+        (swap(1) - 1000, swap(1) + 300, "clear"),
+        (swap(2) - 30, swap(2) + 5, "late increment"),
+    ],
+)
+def test_ambiguous_read_is_undecided(flip, read, reason):
+    reports = [report(swap(1) + 290, energy=1000), report(swap(2) - 20, energy=1000)]
+    flips = [(flip, LANE, 0, 2, _address(8))]
+    reads = [(read, LANE, 0, _address(8))]
+    _, notes = predict(enabled_at(swap(1) - 2052), reports, sent=(swap(2) + 600,), flips=flips, reads=reads)
+    assert len(notes) == 1, reason
+
+
+# comparison
+
+
+def _expected(result, reports=()):
+    return SimpleNamespace(spectra=result, reports=list(reports), apb_reads=[])
+
+
+def _observed(result, cycles):
+    return [packets.decode_packet(packet.words, cycle - packets.SPEC_WORDS + 1, cycle) for packet, cycle in zip(result.packets, cycles)]
+
+
+def test_compare_checks_every_word_and_the_total():
+    reports = [report(swap(1) + 100, energy=1000), report(swap(1) + 900, energy=50)]
+    sent = (swap(2) + 600, swap(3) + 600)
+    result, _ = predict(enabled_at(100), reports, sent=sent)
+    expected = _expected(result, reports)
+    mismatches = []
+    model._check_spectra(expected, _observed(result, sent), mismatches, "t", 1, swap(4))
+    assert mismatches == []
+
+    # a count moved to the next bin is one word each way, and the total still holds
+    observed = _observed(result, sent)
+    words = list(observed[0].words)
+    words[4 + 8], words[4 + 9] = 0, 1
+    observed[0] = packets.decode_packet(words, observed[0].first_cycle, observed[0].last_cycle)
+    mismatches = []
+    model._check_spectra(expected, observed, mismatches, "t", 1, swap(4))
+    assert [m.kind for m in mismatches] == ["spectrum packet 0 (channel 5, sequence 0) word 12", "spectrum packet 0 (channel 5, sequence 0) word 13"]
+
+    # a lost count breaks the total as well
+    words[4 + 9] = 0
+    observed[0] = packets.decode_packet(words, observed[0].first_cycle, observed[0].last_cycle)
+    mismatches = []
+    model._check_spectra(expected, observed, mismatches, "t", 1, swap(4))
+    assert any("FLUX increase" in m.kind for m in mismatches)
+
+
+def test_compare_reports_missing_extra_and_early_packets():
+    sent = (swap(2) + 600, swap(3) + 600)
+    result, _ = predict(enabled_at(100), sent=sent, run_end=swap(3) + 700)
+    expected = _expected(result)
+    observed = _observed(result, sent)
+    mismatches = []
+    model._check_spectra(expected, observed[:1], mismatches, "t", 1, swap(3) + 40_000)
+    assert [m.kind.split(" (")[0] for m in mismatches] == ["spectrum packet 1 missing"]
+    mismatches = []
+    model._check_spectra(expected, observed[:1], mismatches, "t", 1, swap(3) + 700)
+    assert mismatches == []
+    extra = observed + [observed[1]]
+    mismatches = []
+    model._check_spectra(expected, extra, mismatches, "t", 1, swap(4))
+    assert [m.kind for m in mismatches] == ["extra spectrum packet"]
+    early = [packets.decode_packet(observed[0].words, swap(2) - 5, swap(2) + 600)] + observed[1:]
+    mismatches = []
+    model._check_spectra(expected, early, mismatches, "t", 1, swap(4))
+    assert [m.kind.split(") ")[-1] for m in mismatches] == ["left before its integration closed"]
+
+
+def test_counter_reads():
+    late = swap(3) - spectra.BANK_FREE_DELAY + 1
+    reports = [report(swap(1) + 100, energy=1000)]
+    flips = [(swap(1) + 50, LANE, 0, 1, _address(8))]
+    reads = [(swap(1) + 110, LANE, 0, _address(8))]
+    result, _ = predict(enabled_at(100), reports, sent=(late,), flips=flips, reads=reads)
+    expected = _expected(result)
+    expected.apb_reads = [
+        logs.ApbAccess(swap(3) + 100, False, config.REG_SPEC_OVERRUNS, 1, 0, False),
+        logs.ApbAccess(swap(3) - 100, False, config.REG_SPEC_OVERRUNS, 1, 0, False),
+        logs.ApbAccess(swap(1) + 140, False, config.REG_SPEC_ERRORS, 1, 0, False),
+        logs.ApbAccess(swap(1) + 140, False, config.REG_SPEC_ERRORS, 1 << 16, 0, False),
+        logs.ApbAccess(swap(1) + 115, False, config.REG_SPEC_ERRORS, 0, 0, False),
+    ]
+    mismatches = []
+    model._check_spectrum_reads(expected, mismatches, "t", 1)
+    assert [(m.cycle, m.kind) for m in mismatches] == [
+        (swap(3) - 100, "read of SPEC_OVERRUNS"),
+        (swap(1) + 140, "read of SPEC_ERRORS.CORRECTED"),
+        (swap(1) + 140, "read of SPEC_ERRORS.UNCORRECTABLE"),
+    ]
