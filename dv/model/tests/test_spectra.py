@@ -6,7 +6,7 @@ from types import SimpleNamespace
 import numpy as np
 import pytest
 
-from hdq_model import config, logs, model, packets, spectra
+from hdq_model import adc, compare, config, logs, model, packets, read_packet_log, run_model, spectra
 
 MS = 1000
 FIRST_EDGE = 28
@@ -414,3 +414,52 @@ def test_counter_reads():
         (swap(1) + 140, "read of SPEC_ERRORS.CORRECTED"),
         (swap(1) + 140, "read of SPEC_ERRORS.UNCORRECTABLE"),
     ]
+
+
+# a whole run folder on the real millisecond grid
+
+GRID = spectra.SAMPLES_PER_MS
+RUN_PULSES = ((5, GRID + 4000.25, 2000.0), (5, GRID + 6000.5, 1200.0), (9, GRID + 5000.0, 3000.0), (9, 2 * GRID - 300.0, 2500.0))
+
+
+def _write_packets(directory, lines):
+    text = "".join(f"{first} {last} {len(words)} " + " ".join(f"{word:08x}" for word in words) + "\n" for first, last, words in lines)
+    (directory / "packets.log").write_text(text)
+
+
+def test_run_counts_its_reports_in_one_integration(tmp_path):
+    stimulus = adc.StimConfig(samples=2 * GRID + 2000, pulses=RUN_PULSES, quiet_samples=4000)
+    adc.write_stimulus(adc.generate_stimulus(stimulus, 3), tmp_path)
+    lines = ["0 INSTANCE 1"] + [f"0 SKEW {lane} 0" for lane in range(4)]
+    lines += ["0 RESET_ASSERT", "10 RESET_RELEASE", "40 APBW 008 00000001 f 0 0"]
+    # ENABLE, a period of 1 ms and channels 5 and 9, committed long before the first boundary
+    lines += ["44 APBW 0c4 00000001 f 0 0", "46 APBW 0c8 00000001 f 0 0", "48 APBW 0cc 00000220 f 0 0", "50 APBW 00c 00000001 f 0 0"]
+    lines += [f"{8 * GRID + 60_000} APBR 014 00000000 0"]
+    (tmp_path / "inputs.log").write_text("\n".join(lines) + "\n")
+    _write_packets(tmp_path, [])
+    expected = run_model(tmp_path, workers=1)
+    first = expected.spectra.integrations[0]
+    assert (first.open_sample, first.close_sample) == (GRID, 2 * GRID)
+    assert first.open_cycle == expected.first_edge + 4 * GRID + spectra.SWAP_DELAY
+    # the last pulse reports just before the second boundary
+    assert [report.channel for report in expected.reports if first.open_cycle <= report.cycle < first.close_cycle] == [5, 9, 5, 9]
+    assert [(packet.channel, packet.flux) for packet in expected.spectra.packets] == [(5, 2), (9, 2)]
+
+    stream = []
+    for queued in sorted((report for queue in expected.admitted.values() for report in queue), key=lambda report: report.cycle):
+        stream.append((queued.cycle + 40, queued.cycle + 41, packets.encode_event(queued.packet, 1)))
+    for index, packet in enumerate(expected.spectra.packets):
+        start = first.close_cycle + 200 + 600 * index
+        stream.append((start, start + packets.SPEC_WORDS - 1, packet.words))
+    _write_packets(tmp_path, stream)
+    expected = run_model(tmp_path, workers=1)
+    assert compare(expected, read_packet_log(tmp_path / "packets.log")) == []
+
+    # one count short on channel 9
+    words = list(stream[-1][2])
+    where = next(index for index in range(4, 516) if words[index])
+    words[where] -= 1
+    stream[-1] = (stream[-1][0], stream[-1][1], tuple(words))
+    _write_packets(tmp_path, stream)
+    kinds = [mismatch.kind for mismatch in compare(expected, read_packet_log(tmp_path / "packets.log"))]
+    assert kinds == [f"spectrum packet 1 (channel 9, sequence 0) word {where}", "spectrum packet 1 (channel 9, sequence 0) bin total against the FLUX increase of channel 9"]
