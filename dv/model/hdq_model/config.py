@@ -155,8 +155,12 @@ class RegisterFile:
         return decode_settings(self.words)
 
     def refusal(self, address: int, data: int, strobe: int = 0xF) -> str | None:
-        """Why a write to PAIR(p) or PAIR_WINDOW returns PSLVERR, or None when it is taken."""
+        """Why a write to PAIR(p), PAIR_WINDOW or a ranged spectrum setting returns PSLVERR, or None when it is taken."""
         value = merge_bytes(self.words.get(address, 0), data, strobe)
+        if address in SPEC_RANGES:
+            name, msb, low, high = SPEC_RANGES[address]
+            field_value = _field(value, msb, 0)
+            return f"{name} {field_value} outside {low} to {high}" if not low <= field_value <= high else None
         if address == REG_PAIR_WINDOW:
             window = _field(value, 7, 0)
             return f"PAIR_WINDOW {window} above {PAIR_WINDOW_MAX}" if window > PAIR_WINDOW_MAX else None
@@ -174,11 +178,22 @@ class RegisterFile:
 
 
 PAIR_WINDOW_MAX = 15
+# field and legal range of the spectrum settings that have one
+SPEC_RANGES = {
+    REG_SPEC_PERIOD: ("SPEC_PERIOD", 9, 1, 1000),
+    REG_SPEC_BUDGET: ("SPEC_BUDGET", 15, 0, 4500),
+    REG_SPEC_BURST: ("SPEC_BURST", 15, 517, 65535),
+}
 
 
 def is_pair_setting(address: int) -> bool:
     """PAIR(p) and PAIR_WINDOW, whose write checks the model predicts."""
     return address == REG_PAIR_WINDOW or REG_PAIR_BASE <= address < REG_PAIR_BASE + 4 * NUM_PAIRS and address % 4 == 0
+
+
+def is_checked_setting(address: int) -> bool:
+    """Settings whose refusals the model predicts."""
+    return is_pair_setting(address) or address in SPEC_RANGES
 
 
 def encode_settings(settings: SettingSet) -> dict[int, int]:

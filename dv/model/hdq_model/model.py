@@ -322,7 +322,7 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> A
     pattern = []
     errors = []
     for access in inputs.apb:
-        if access.write and config.is_pair_setting(access.address):
+        if access.write and config.is_checked_setting(access.address):
             # the model decides these refusals, and a refused write changes nothing
             refusal = registers.refusal(access.address, access.data, access.strobe)
             if (refusal is not None) != access.error:

@@ -463,3 +463,24 @@ def test_run_counts_its_reports_in_one_integration(tmp_path):
     _write_packets(tmp_path, stream)
     kinds = [mismatch.kind for mismatch in compare(expected, read_packet_log(tmp_path / "packets.log"))]
     assert kinds == [f"spectrum packet 1 (channel 9, sequence 0) word {where}", "spectrum packet 1 (channel 9, sequence 0) bin total against the FLUX increase of channel 9"]
+
+
+@pytest.mark.parametrize(
+    "address, data, refused",
+    [
+        (config.REG_SPEC_PERIOD, 0, True),
+        (config.REG_SPEC_PERIOD, 1, False),
+        (config.REG_SPEC_PERIOD, 1000, False),
+        (config.REG_SPEC_PERIOD, 1001, True),
+        # only the 10-bit field is checked, and 0x400 leaves it at 0
+        (config.REG_SPEC_PERIOD, 0x400, True),
+        (config.REG_SPEC_PERIOD, 0xFFFF_F801, False),
+        (config.REG_SPEC_BUDGET, 4500, False),
+        (config.REG_SPEC_BUDGET, 4501, True),
+        (config.REG_SPEC_BURST, 516, True),
+        (config.REG_SPEC_BURST, 517, False),
+        (config.REG_SPEC_BURST, 0xFFFF, False),
+    ],
+)
+def test_spectrum_setting_ranges(address, data, refused):
+    assert (config.RegisterFile().refusal(address, data) is not None) == refused
