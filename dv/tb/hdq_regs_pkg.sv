@@ -28,9 +28,11 @@ package hdq_regs_pkg;
   endfunction
 
   localparam addr_t CONFIG_CORRECTIONS = 12'h054;
+  localparam addr_t SPEC_OVERRUNS = 12'h058;
+  localparam addr_t SPEC_ERRORS = 12'h05C;
 
   localparam logic [31:0] ID_VALUE = 32'h4844_5141;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // CTRL, CMD and STATUS bits
   localparam logic [31:0] ACQ_EN = 32'h1;
@@ -43,6 +45,8 @@ package hdq_regs_pkg;
   localparam int StatusBufferReady = 2;
   localparam int StatusFlushBusy = 3;
   localparam int StatusCommitBusy = 4;
+  localparam int StatusSpecActive = 5;
+  localparam int StatusSpecBusy = 6;
 
   // IRQ_STATUS bits
   localparam int IrqAlignError = 0;
@@ -54,7 +58,10 @@ package hdq_regs_pkg;
   localparam int IrqCommitForced = 6;
   localparam int IrqEngMerged = 7;
   localparam int IrqConfigUpset = 8;
-  localparam logic [31:0] IrqAll = 32'h1FF;
+  localparam int IrqSpecOverrun = 9;
+  localparam int IrqSpecSingle = 10;
+  localparam int IrqSpecDouble = 11;
+  localparam logic [31:0] IrqAll = 32'hFFF;
 
   // shadowed settings
   localparam addr_t NORMAL_DEADTIME = 12'h080;
@@ -74,6 +81,13 @@ package hdq_regs_pkg;
   localparam addr_t RAMP = 12'h0B8;
   localparam addr_t LFSR_SEED = 12'h0BC;
   localparam addr_t ENG_PERIOD = 12'h0C0;
+  localparam addr_t SPEC_CTRL = 12'h0C4;
+  localparam addr_t SPEC_PERIOD = 12'h0C8;
+  localparam addr_t SPEC_MASK = 12'h0CC;
+  localparam addr_t SPEC_BUDGET = 12'h0D0;
+  localparam addr_t SPEC_BURST = 12'h0D4;
+
+  localparam logic [31:0] SPEC_ENABLE = 32'h1;
 
   function automatic addr_t PAIR(input int unsigned index);
     return addr_t'(12'h0E0 + 4 * index);
@@ -102,6 +116,10 @@ package hdq_regs_pkg;
 
   function automatic addr_t CH_PZ(input int unsigned channel);
     return channel_reg(channel, 'h10);
+  endfunction
+
+  function automatic addr_t CH_SPEC(input int unsigned channel);
+    return channel_reg(channel, 'h14);
   endfunction
 
   // CH_MODE values keep ENABLE set, as flight software writes them
@@ -148,6 +166,10 @@ package hdq_regs_pkg;
     return {15'h0, discard, 6'h0, 10'(window)};
   endfunction
 
+  function automatic logic [31:0] spec_bins(input int unsigned offset, input int unsigned shift);
+    return {12'h0, 4'(shift), 16'(offset)};
+  endfunction
+
   // reset values of the shadowed registers
   function automatic logic [31:0] reset_value(input addr_t addr);
     /* verilator no_inline_task */
@@ -156,6 +178,7 @@ package hdq_regs_pkg;
         5'h00:   return thr(40, 64);
         5'h04:   return 32'h4;
         5'h0C:   return shape(32, 16, 0);
+        5'h14:   return spec_bins(0, 7);
         default: return 32'h0;
       endcase
     end
@@ -175,15 +198,19 @@ package hdq_regs_pkg;
       RAMP: return 6;
       LFSR_SEED: return 32'hACE1;
       ENG_PERIOD: return 1000;
+      SPEC_PERIOD: return 1000;
+      SPEC_MASK: return 32'hFFFF;
+      SPEC_BUDGET: return 4500;
+      SPEC_BURST: return 1024;
       default: return 32'h0;
     endcase
   endfunction
 
   function automatic bit is_shadowed(input addr_t addr);
     if (addr[1:0] != 0) return 0;
-    if (addr >= 12'h080 && addr <= 12'h0C0) return 1;
+    if (addr >= 12'h080 && addr <= 12'h0D4) return 1;
     if (addr >= 12'h0E0 && addr < 12'h100) return 1;
-    if (addr >= 12'h100 && addr < 12'h300) return addr[4:0] <= 5'h10;
+    if (addr >= 12'h100 && addr < 12'h300) return addr[4:0] <= 5'h14;
     return 0;
   endfunction
 
@@ -262,6 +289,8 @@ package hdq_regs_pkg;
       ERROR_COUNTS: return "ERROR_COUNTS";
       LANE_STATUS: return "LANE_STATUS";
       CONFIG_CORRECTIONS: return "CONFIG_CORRECTIONS";
+      SPEC_OVERRUNS: return "SPEC_OVERRUNS";
+      SPEC_ERRORS: return "SPEC_ERRORS";
       NORMAL_DEADTIME: return "NORMAL_DEADTIME";
       SAT_HOLDOFF: return "SAT_HOLDOFF";
       MAX_DURATION: return "MAX_DURATION";
@@ -279,8 +308,16 @@ package hdq_regs_pkg;
       RAMP: return "RAMP";
       LFSR_SEED: return "LFSR_SEED";
       ENG_PERIOD: return "ENG_PERIOD";
+      SPEC_CTRL: return "SPEC_CTRL";
+      SPEC_PERIOD: return "SPEC_PERIOD";
+      SPEC_MASK: return "SPEC_MASK";
+      SPEC_BUDGET: return "SPEC_BUDGET";
+      SPEC_BURST: return "SPEC_BURST";
       default: ;
     endcase
+    if (addr >= 12'h100 && addr < 12'h300 && addr[4:0] == 5'h14) begin
+      return $sformatf("CH_SPEC(%0d)", (addr - 12'h100) / 12'h20);
+    end
     if (addr >= 12'h100 && addr < 12'h300) begin
       return $sformatf("channel %0d register +%02h", (addr - 12'h100) / 12'h20, addr[4:0]);
     end
@@ -299,8 +336,21 @@ package hdq_regs_pkg;
   localparam logic [2:0] PACKET_PPS = 3'd1;
   localparam logic [2:0] PACKET_UTC = 3'd2;
   localparam logic [2:0] PACKET_ENG = 3'd3;
+  localparam logic [2:0] PACKET_SPEC = 3'd4;
 
   localparam int EngWords = 189;
+  localparam int EventWords = 2;
+  localparam int SpecWords = 517;
+  localparam int SpecBins = 512;
+  localparam int SpecFirstBin = 4;
+  localparam int SpecStatusWord = 516;
+
+  // spectrum bins outside the energy map
+  localparam int SpecBinUnderflow = 0;
+  localparam int SpecBinOverflow = 509;
+  localparam int SpecBinUltrawide = 510;
+  localparam int SpecBinSaturated = 511;
+  localparam int SpecEnergyBins = 508;
   localparam int EngCountersFirst = 3;
   localparam int EngCountersPerChannel = 11;
 
@@ -324,8 +374,12 @@ package hdq_regs_pkg;
     return !header[31] && packet_type(header) == PACKET_ENG;
   endfunction
 
+  function automatic bit is_spec_packet(input logic [31:0] header);
+    return !header[31] && packet_type(header) == PACKET_SPEC;
+  endfunction
+
   function automatic bit packet_type_known(input logic [31:0] header);
-    return header[31] || packet_type(header) <= PACKET_ENG;
+    return header[31] || packet_type(header) <= PACKET_SPEC;
   endfunction
 
   function automatic logic [1:0] packet_instance(input logic [31:0] header);
@@ -333,7 +387,7 @@ package hdq_regs_pkg;
   endfunction
 
   function automatic int packet_words(input logic [31:0] header);
-    if (header[31]) return 2;
+    if (header[31]) return EventWords;
     case (packet_type(
         header
     ))
@@ -341,6 +395,7 @@ package hdq_regs_pkg;
       PACKET_PPS: return 3;
       PACKET_UTC: return 3;
       PACKET_ENG: return EngWords;
+      PACKET_SPEC: return SpecWords;
       default: return -1;
     endcase
   endfunction
@@ -427,6 +482,48 @@ package hdq_regs_pkg;
   // engineering packet
   function automatic int eng_counter_word(input int channel, input int index);
     return EngCountersFirst + EngCountersPerChannel * channel + index;
+  endfunction
+
+  // spectrum packet
+  function automatic int spec_channel(input logic [31:0] header);
+    return int'(header[19:16]);
+  endfunction
+
+  function automatic logic [47:0] spec_start_time(input logic [31:0] header,
+                                                  input logic [31:0] low);
+    return {header[15:0], low};
+  endfunction
+
+  function automatic logic [15:0] spec_sequence(input logic [31:0] status);
+    return status[31:16];
+  endfunction
+
+  function automatic bit spec_extended(input logic [31:0] status);
+    return status[2];
+  endfunction
+
+  function automatic bit spec_uncorrectable(input logic [31:0] status);
+    return status[1];
+  endfunction
+
+  function automatic bit spec_settings(input logic [31:0] status);
+    return status[0];
+  endfunction
+
+  // Bin of a report from its class and NORMAL energy, with the channel's CH_SPEC
+  function automatic int spec_bin_of(input logic [1:0] event_class, input int unsigned energy,
+                                     input logic [31:0] bin_map);
+    int unsigned offset;
+    int unsigned shift;
+    int unsigned value;
+    offset = bin_map[15:0];
+    shift  = bin_map[19:16];
+    if (event_class == CLASS_ULTRAWIDE) return SpecBinUltrawide;
+    if (event_class == CLASS_SATURATED) return SpecBinSaturated;
+    if (energy < offset) return SpecBinUnderflow;
+    value = (energy - offset) >> shift;
+    if (value >= SpecEnergyBins) return SpecBinOverflow;
+    return 1 + int'(value);
   endfunction
 
 endpackage

@@ -17,6 +17,9 @@ longint unsigned event_packets;
 longint unsigned time_packets;
 longint unsigned eng_packets;
 longint unsigned eng_sequence;
+longint unsigned spec_packets;
+int last_spec_channel;
+int last_spec_sequence;
 
 function automatic logic [31:0] shadow_value(input addr_t addr);
   if (shadow_regs.exists(addr)) return shadow_regs[addr];
@@ -65,6 +68,9 @@ initial begin
   time_packets = 0;
   eng_packets = 0;
   eng_sequence = 0;
+  spec_packets = 0;
+  last_spec_channel = -1;
+  last_spec_sequence = -1;
 end
 
 function automatic void reset_stream_state();
@@ -74,7 +80,9 @@ function automatic void reset_stream_state();
     last_event_time[channel] = 0;
   end
   current_stime = '0;
-  eng_sequence  = 0;
+  eng_sequence = 0;
+  last_spec_channel = -1;
+  last_spec_sequence = -1;
 endfunction
 
 function automatic bit any_pair_enabled();
@@ -189,6 +197,37 @@ function automatic void check_eng_packet(input int index);
   end
 endfunction
 
+// One readout sends its channels in increasing order under one sequence
+// number, and a later readout has a later integration's number.
+function automatic void check_spec_packet(input int index);
+  logic [31:0] words[$];
+  int channel;
+  int number;
+  string where;
+  words = u_sink.received[index].words;
+  channel = spec_channel(words[0]);
+  number = int'(spec_sequence(words[SpecStatusWord]));
+  where = $sformatf("spectrum packet of channel %0d ending at cycle %0d", channel,
+                    u_sink.received[index].last_cycle);
+  if (words[0][25:20] != 0) fail($sformatf("%s: header %08h has bits 25:20 set", where, words[0]));
+  if (words[SpecStatusWord][15:3] != 0) begin
+    fail($sformatf("%s: status word %08h has unnamed bits set", where, words[SpecStatusWord]));
+  end
+  if (words[3] > words[2]) begin
+    fail($sformatf("%s: %0d live samples in an integration of %0d sample periods", where, words[3],
+                   words[2]));
+  end
+  if (last_spec_sequence >= 0 && number == last_spec_sequence) begin
+    if (channel <= last_spec_channel) begin
+      fail($sformatf("%s: follows channel %0d in the same readout", where, last_spec_channel));
+    end
+  end else if (last_spec_sequence >= 0 && 16'(number - last_spec_sequence) > 16'h7fff) begin
+    fail($sformatf("%s: sequence %0d after %0d", where, number, last_spec_sequence));
+  end
+  last_spec_channel  = channel;
+  last_spec_sequence = number;
+endfunction
+
 function automatic void check_packet(input int index);
   logic [31:0] header;
   int words;
@@ -229,6 +268,9 @@ function automatic void check_packet(input int index);
   end else if (is_eng_packet(header)) begin
     eng_packets++;
     check_eng_packet(index);
+  end else if (is_spec_packet(header)) begin
+    spec_packets++;
+    check_spec_packet(index);
   end else begin
     time_packets++;
     if (is_carry_packet(header)) begin
@@ -337,8 +379,8 @@ task automatic finish_test();
   end
   repeat (2) @(posedge clk);
   total = errors + u_sink.errors + u_adc.errors;
-  $display("tb: %0d packets (%0d event, %0d time, %0d engineering), %0d cycles", u_sink.packets,
-           event_packets, time_packets, eng_packets, cycle);
+  $display("tb: %0d packets (%0d event, %0d time, %0d engineering, %0d spectrum), %0d cycles",
+           u_sink.packets, event_packets, time_packets, eng_packets, spec_packets, cycle);
   $fclose(inputs_log);
   $fclose(packets_log);
   $fclose(reads_log);

@@ -65,10 +65,12 @@ task automatic test_register_access();
       '{PPS_PERIOD, 32'h0},
       '{ERROR_COUNTS, 32'h0},
       '{LANE_STATUS, 32'h0f},
-      '{CONFIG_CORRECTIONS, 32'h0}
+      '{CONFIG_CORRECTIONS, 32'h0},
+      '{SPEC_OVERRUNS, 32'h0},
+      '{SPEC_ERRORS, 32'h0}
   };
   for (int lane = 0; lane < 4; lane++) resets.push_back('{PATTERN_ERRORS(lane), 32'h0});
-  for (addr_t addr = 12'h080; addr <= 12'h0C0; addr += 4)
+  for (addr_t addr = 12'h080; addr <= 12'h0D4; addr += 4)
     resets.push_back('{addr, reset_value(addr)});
   for (int index = 0; index < NumPairs; index++) resets.push_back('{PAIR(index), 32'h0});
   for (int channel = 0; channel < NumChannels; channel++) begin
@@ -77,6 +79,7 @@ task automatic test_register_access();
     resets.push_back('{CH_TRIM(channel), 32'h0});
     resets.push_back('{CH_SHAPE(channel), shape(32, 16, 0)});
     resets.push_back('{CH_PZ(channel), 32'h0});
+    resets.push_back('{CH_SPEC(channel), spec_bins(0, 7)});
     for (int index = 0; index < CountersPerChannel - 1; index++) begin
       resets.push_back('{counter(channel, index), 32'h0});
     end
@@ -96,6 +99,8 @@ task automatic test_register_access();
       LANE_STATUS,
       PATTERN_ERRORS(2),
       CONFIG_CORRECTIONS,
+      SPEC_OVERRUNS,
+      SPEC_ERRORS,
       FLUX(3),
       BASELINE(15)
   };
@@ -157,7 +162,13 @@ task automatic test_register_access();
       '{CH_SHAPE(5), shape(128, 128, 0), shape(129, 16, 0)},
       '{CH_SHAPE(5), shape(128, 128, 0), shape(32, 129, 0)},
       '{PAIR_WINDOW, 32'd15, 32'd16},
-      '{PAIR_WINDOW, 32'd0, 32'd255}
+      '{PAIR_WINDOW, 32'd0, 32'd255},
+      '{SPEC_PERIOD, 32'd1, 32'd0},
+      '{SPEC_PERIOD, 32'd1000, 32'd1001},
+      '{SPEC_BUDGET, 32'd0, 32'd4501},
+      '{SPEC_BUDGET, 32'd4500, 32'd65535},
+      '{SPEC_BURST, 32'd517, 32'd516},
+      '{SPEC_BURST, 32'd65535, 32'd0}
   };
   foreach (ranges[index]) begin
     apb_write(ranges[index].addr, ranges[index].legal);
@@ -182,7 +193,13 @@ task automatic test_register_access();
       '{CH_MODE(2), 32'hffff_fffc, 32'h4},
       '{CH_TRIM(2), 32'hffff_e123, 32'h0000_2123},
       '{CH_SHAPE(2), 32'hfff0_1020, shape(32, 16, 0)},
-      '{CH_PZ(2), 32'hffff_0007, 32'h7}
+      '{CH_PZ(2), 32'hffff_0007, 32'h7},
+      '{SPEC_CTRL, 32'hffff_fffe, 32'h0},
+      '{SPEC_PERIOD, 32'hffff_fc05, 32'h5},
+      '{SPEC_MASK, 32'habcd_1234, 32'h1234},
+      '{SPEC_BUDGET, 32'hffff_0010, 32'h10},
+      '{SPEC_BURST, 32'hffff_0400, 32'h400},
+      '{CH_SPEC(2), 32'hfff5_0010, spec_bins(16, 5)}
   };
   foreach (reserved[index]) begin
     apb_write(reserved[index].addr, reserved[index].written);
@@ -219,11 +236,12 @@ task automatic test_register_access();
       12'h001,
       12'h082,
       12'h050,
-      12'h058,
+      12'h060,
       12'h07C,
-      12'h0C4,
+      12'h0D8,
       12'h0DC,
-      12'h114,
+      12'h118,
+      12'h11C,
       12'h2F8,
       12'h300,
       12'h3FC,
@@ -244,14 +262,24 @@ task automatic test_register_access();
   wait_status(StatusStopped, 1'b1, 2_000);
   apb_write(CMD, TIME_SET);
 
+  // SPEC_CTRL keeps bit 0 only, and is cleared again so that spectra stay off
+  apb_write(SPEC_CTRL, 32'hffff_ffff);
+  expect_read(SPEC_CTRL, SPEC_ENABLE);
+  apb_write(SPEC_CTRL, 32'h0);
+
   // none of the refused writes reached the committed set
   apb_write(COMMIT, 1);
   wait_commit_done(20_000);
   apb_read(NORMAL_DEADTIME, value);
   expect_count("NORMAL_DEADTIME after the range checks", value[15:0], 16);
 
-  // with no upset the scrubber corrects nothing
+  // with no upset the scrubber corrects nothing, and spectra never ran
   expect_read(CONFIG_CORRECTIONS, 32'h0);
+  expect_read(SPEC_OVERRUNS, 32'h0);
+  expect_read(SPEC_ERRORS, 32'h0);
+  apb_read(STATUS, value);
+  expect_flag("STATUS.SPEC_ACTIVE with spectra off", value[StatusSpecActive], 1'b0);
+  expect_flag("STATUS.SPEC_BUSY with spectra off", value[StatusSpecBusy], 1'b0);
   apb_read(IRQ_STATUS, value);
   expect_flag("IRQ_STATUS.CONFIG_UPSET", value[IrqConfigUpset], 1'b0);
 endtask
