@@ -531,6 +531,17 @@ def budget_burst_cap(seed):
 
 
 
+def budget_zero_mid_packet(seed):
+    # one pulse while the event counter holds its last credits, a second
+    # once it is empty, and room for a PPS packet behind each
+    first, spacing = FIRST_PULSE, 2500
+    pulses = [(3, first + spacing + 0.5, 2000), (9, first + 3 * spacing + 0.5, 2000)]
+    plan = Plan(first + 6 * spacing, pulses=pulses)
+    plan.params.update({"first": first, "spacing": spacing, "early_channel": 3,
+                        "late_channel": 9})
+    return plan
+
+
 def ecc_errors_under_traffic(seed):
     # Four bursts of traffic. Single-bit errors land in the first, a data
     # double error on the lone event of channel 5 in the quiet after it, a

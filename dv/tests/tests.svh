@@ -62,6 +62,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "admission_full_buffer.svh"
 `include "time_packets_backpressure.svh"
 `include "flags_each_class.svh"
+`include "budget_zero_mid_packet.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -141,6 +142,7 @@ bit test_claimed;
 `HDQ_TEST(time_packets_backpressure, time_packets_backpressure)
 `HDQ_TEST(flags_each_class, flags_each_class)
 `HDQ_TEST(admission_full_buffer, admission_full_buffer)
+`HDQ_TEST(budget_zero_mid_packet, budget_zero_mid_packet)
 
 `undef HDQ_TEST
 
