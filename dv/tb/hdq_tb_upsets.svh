@@ -199,3 +199,74 @@ task automatic flip_config_copy(input int word, input int copy, input int bit_in
   $fdisplay(inputs_log, "%0d UPSET %0d %0d %0d", cycle, word, copy, bit_index);
   note($sformatf("upset of copy %0d bit %0d of the %s word", copy, bit_index, upset_names[word]));
 endtask
+
+// Spectrum bank words. A flipped word counts as consumed once it is written again, and every
+// read of it before that is logged.
+localparam int SpecLanes = 4;
+localparam int SpecBanks = 2;
+
+bit spec_flipped[SpecLanes][SpecBanks][int unsigned];
+int unsigned spec_flip_reads;
+
+initial spec_flip_reads = 0;
+
+function automatic logic [38:0] spec_flip_pattern(input int bits);
+  return (bits == 1) ? 39'h8 : 39'h3;
+endfunction
+
+function automatic void spec_bank_flip(input int lane, input int bank, input int unsigned addr,
+                                       input int bits);
+`ifdef HDQ_GATE_LEVEL
+  $fatal(1, "spectrum bank upsets need the RTL hierarchy, which a gate netlist does not have");
+`else
+  case ({
+    2'(lane), 1'(bank)
+  })
+    3'd0: u_dut.u_spectra.g_lane[0].u_lane.g_bank[0].u_ram.mem[addr] ^= spec_flip_pattern(bits);
+    3'd1: u_dut.u_spectra.g_lane[0].u_lane.g_bank[1].u_ram.mem[addr] ^= spec_flip_pattern(bits);
+    3'd2: u_dut.u_spectra.g_lane[1].u_lane.g_bank[0].u_ram.mem[addr] ^= spec_flip_pattern(bits);
+    3'd3: u_dut.u_spectra.g_lane[1].u_lane.g_bank[1].u_ram.mem[addr] ^= spec_flip_pattern(bits);
+    3'd4: u_dut.u_spectra.g_lane[2].u_lane.g_bank[0].u_ram.mem[addr] ^= spec_flip_pattern(bits);
+    3'd5: u_dut.u_spectra.g_lane[2].u_lane.g_bank[1].u_ram.mem[addr] ^= spec_flip_pattern(bits);
+    3'd6: u_dut.u_spectra.g_lane[3].u_lane.g_bank[0].u_ram.mem[addr] ^= spec_flip_pattern(bits);
+    default:
+    u_dut.u_spectra.g_lane[3].u_lane.g_bank[1].u_ram.mem[addr] ^= spec_flip_pattern(bits);
+  endcase
+`endif
+endfunction
+
+// Flip bits of one bin of a channel's spectrum in one bank, half a cycle before an edge.
+task automatic flip_spectrum_bin(input int channel, input int bank, input int bin, input int bits);
+  int lane;
+  int unsigned addr;
+  lane = channel / 4;
+  addr = 512 * (channel % 4) + bin;
+  @(negedge clk);
+  spec_bank_flip(lane, bank, addr, bits);
+  spec_flipped[lane][bank][addr] = 1'b1;
+  $fdisplay(inputs_log, "%0d SPEC_ECC %0d %0d %0d %0d", cycle, lane, bank, bits, addr);
+  note($sformatf("%0d-bit flip of bin %0d of channel %0d in bank %0d", bits, bin, channel, bank));
+endtask
+
+function automatic void spec_bank_port(input int lane, input int bank, input logic ce,
+                                       input logic we, input int unsigned addr);
+  if (!rst_n || ce !== 1'b1 || !spec_flipped[lane][bank].exists(addr)) return;
+  if (we) begin
+    spec_flipped[lane][bank].delete(addr);
+  end else begin
+    $fdisplay(inputs_log, "%0d SPEC_ECC_READ %0d %0d %0d", cycle, lane, bank, addr);
+    spec_flip_reads++;
+  end
+endfunction
+
+`ifndef HDQ_GATE_LEVEL
+for (genvar lane = 0; lane < SpecLanes; lane++) begin : g_spec_lane
+  for (genvar bank = 0; bank < SpecBanks; bank++) begin : g_spec_bank
+    always @(negedge clk) begin
+      spec_bank_port(lane, bank, u_dut.u_spectra.g_lane[lane].u_lane.g_bank[bank].u_ram.ce,
+                     u_dut.u_spectra.g_lane[lane].u_lane.g_bank[bank].u_ram.we,
+                     int'(u_dut.u_spectra.g_lane[lane].u_lane.g_bank[bank].u_ram.addr));
+    end
+  end
+end
+`endif

@@ -137,6 +137,7 @@ module tb;
   `include "hdq_tb_checks.svh"
   `include "hdq_tb_ops.svh"
   `include "hdq_tb_upsets.svh"
+  `include "hdq_tb_spectra.svh"
   `include "tests.svh"
 
   // watchdog
