@@ -1061,6 +1061,153 @@ def cfd_no_crossing(seed):
     return plan
 
 
+# Energy spectra. Integrations are 1 ms long and open at millisecond
+# boundaries, which lie a few samples after multiples of SAMPLES_PER_MS in
+# stimulus samples because sample index 0 is taken at the first lock.
+SPECTRA_GUARD = 1500
+
+
+def _boundary_pulses(start, end, spacing, amplitude_of, boundaries, channels=range(NUM_CHANNELS)):
+    """Pulses on every channel with none near a boundary, so that each report
+    falls plainly in one integration."""
+    pulses = []
+    for channel in channels:
+        at = start + 37 * channel + 0.5
+        while at < end:
+            if all(abs(at - SAMPLES_PER_MS * index) > SPECTRA_GUARD for index in boundaries):
+                pulses.append((channel, at, amplitude_of(channel)))
+            at += spacing
+    return pulses
+
+
+def _line_amplitude(channel):
+    return 600.0 + 150.0 * channel
+
+
+def spectra_line(seed):
+    end = 3 * SAMPLES_PER_MS
+    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 1500, _line_amplitude, range(4))
+    return Plan(end + 6000, pulses=pulses)
+
+
+def spectra_flare(seed):
+    # two dual-gain detectors and a charged-particle detector on channel 15,
+    # every channel at 200 kcps
+    samples = 3 * SAMPLES_PER_MS + 6000
+    channels = rate_channels(200_000)
+    channels[0] = replace(HIGH_GAIN, rate_cps=200_000)
+    channels[2] = replace(HIGH_GAIN, rate_cps=200_000)
+    pairs = [adc.GainPair(0, 1, 0.125), adc.GainPair(2, 3, 0.125)]
+    plan = Plan(samples, channels=channels, pairs=pairs)
+    plan.params.update({"cpd_channel": 15, "veto_window": 16})
+    return plan
+
+
+# A 20-sample square pulse is reported PEAK_DELAY + PILEUP_GUARD (48) samples
+# after its open, which comes about a sample after the step. Sample index 0
+# falls about 7 stimulus samples after the start.
+SWAP_REPORT_DELAY = 49
+LOCK_GUESS = 7
+
+
+def spectra_swap_boundary(seed):
+    # Around boundaries 1 to 3 every channel gets one pulse, whose report
+    # point lies offset samples from the boundary. Lane L is offset by L from
+    # the other lanes, and each boundary moves the pattern by 4, so every slot
+    # sees offsets -6 to 5.
+    plan = Plan(3 * SAMPLES_PER_MS + 6000)
+    for index, boundary in enumerate((1, 2, 3)):
+        for channel in range(NUM_CHANNELS):
+            offset = channel // 4 - 6 + 4 * index
+            start = SAMPLES_PER_MS * boundary + LOCK_GUESS + offset - SWAP_REPORT_DELAY
+            _square(plan, channel, start, 20, level=2000)
+            plan.params[f"offset_{boundary}_{channel}"] = offset
+    # steady traffic between the boundaries
+    plan.config = replace(plan.config, pulses=tuple(
+        _boundary_pulses(FIRST_PULSE, 3 * SAMPLES_PER_MS - 2000, 3000, _line_amplitude, range(4))))
+    plan.params["lock_guess"] = LOCK_GUESS
+    return plan
+
+
+def spectra_commit_mid_integration(seed):
+    end = 3 * SAMPLES_PER_MS
+    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 1500, _line_amplitude, range(4))
+    plan = Plan(end + 6000, pulses=pulses)
+    plan.params.update({"first_commit": SAMPLES_PER_MS + SAMPLES_PER_MS // 2,
+                        "second_commit": 2 * SAMPLES_PER_MS + SAMPLES_PER_MS // 2})
+    return plan
+
+
+def spectra_sink_stall(seed):
+    # the sink stalls from before boundary 2 until after boundary 4, so two
+    # boundaries are deferred
+    end = 6 * SAMPLES_PER_MS
+    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 3000, _line_amplitude, range(7))
+    plan = Plan(end + 6000, pulses=pulses)
+    plan.params.update({"stall_from": 2 * SAMPLES_PER_MS - 10_000,
+                        "stall_to": 4 * SAMPLES_PER_MS + 10_000})
+    return plan
+
+
+def spectra_ecc(seed):
+    end = 3 * SAMPLES_PER_MS
+    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 1500, _line_amplitude, range(4))
+    plan = Plan(end + 6000, pulses=pulses)
+    # Flips land 1,300 samples into the 1,500-sample pulse period, after the
+    # last report of every channel, so no increment is in flight on them.
+    period = 1500
+    plan.params["flip_at"] = FIRST_PULSE + period * ((SAMPLES_PER_MS * 4 // 3 - FIRST_PULSE) // period) + 1300
+    plan.params["flip_at_late"] = FIRST_PULSE + period * ((SAMPLES_PER_MS * 7 // 3 - FIRST_PULSE) // period) + 1300
+    return plan
+
+
+def spectra_enable_disable(seed):
+    end = 4 * SAMPLES_PER_MS
+    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 1500, _line_amplitude, range(5))
+    return Plan(end + 6000, pulses=pulses)
+
+
+def spectra_reset_mid_readout(seed):
+    # Reset 1,000 samples after boundary 2, in the readout of the first
+    # integration, which takes about 2,100 samples. Lock comes back a few
+    # samples after the release, so the boundaries after it lie near
+    # reset_at + k ms.
+    reset_at = 2 * SAMPLES_PER_MS + 1000
+    end = reset_at + 3 * SAMPLES_PER_MS
+    before = _boundary_pulses(FIRST_PULSE, reset_at - 500, 1500, _line_amplitude, range(3))
+    after = [(channel, at + reset_at, amplitude) for channel, at, amplitude in
+             _boundary_pulses(100, end - reset_at - 2000, 1500, _line_amplitude, range(4))]
+    # a pulse on every channel as the reset ends
+    edge = [(channel, reset_at + 10 + 0.5, 1500.0) for channel in range(NUM_CHANNELS)]
+    plan = Plan(end + 6000, pulses=before + after + edge)
+    plan.params["reset_at"] = reset_at
+    return plan
+
+
+def _with_spectra(plan, period_ms, budget=None):
+    """Spectra at the given period, with a quiet tail long enough for the last
+    integration to close and be sent after the traffic."""
+    tail = (period_ms + 1) * SAMPLES_PER_MS
+    plan.params.setdefault("end", plan.config.samples - 100)
+    plan.config = replace(plan.config, samples=plan.config.samples + tail)
+    plan.params["spec_period"] = period_ms
+    if budget is not None:
+        plan.params["spec_budget"] = budget
+    return plan
+
+
+def fairness_quarter_spectra(seed):
+    # 150 words per 10 us sends a 16-channel readout in 0.55 ms
+    return _with_spectra(_fairness(3.5), 1, budget=150)
+
+
+def flare_200k_spectra(seed):
+    return _with_spectra(_flare(20), 5)
+
+
+def flare_200k_spectra_short(seed):
+    return _with_spectra(_flare(2.5), 1)
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

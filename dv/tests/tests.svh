@@ -63,6 +63,15 @@ localparam longint SamplesPerMs = 112_500;
 `include "time_packets_backpressure.svh"
 `include "flags_each_class.svh"
 `include "budget_zero_mid_packet.svh"
+`include "spectra_common.svh"
+`include "spectra_line.svh"
+`include "spectra_flare.svh"
+`include "spectra_swap_boundary.svh"
+`include "spectra_commit_mid_integration.svh"
+`include "spectra_sink_stall.svh"
+`include "spectra_ecc.svh"
+`include "spectra_enable_disable.svh"
+`include "spectra_reset_mid_readout.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -143,6 +152,17 @@ bit test_claimed;
 `HDQ_TEST(flags_each_class, flags_each_class)
 `HDQ_TEST(admission_full_buffer, admission_full_buffer)
 `HDQ_TEST(budget_zero_mid_packet, budget_zero_mid_packet)
+`HDQ_TEST(spectra_line, spectra_line)
+`HDQ_TEST(spectra_flare, spectra_flare)
+`HDQ_TEST(spectra_swap_boundary, spectra_swap_boundary)
+`HDQ_TEST(spectra_commit_mid_integration, spectra_commit_mid_integration)
+`HDQ_TEST(spectra_sink_stall, spectra_sink_stall)
+`HDQ_TEST(spectra_ecc, spectra_ecc)
+`HDQ_TEST(spectra_enable_disable, spectra_enable_disable)
+`HDQ_TEST(spectra_reset_mid_readout, spectra_reset_mid_readout)
+`HDQ_TEST(fairness_quarter_spectra, fairness_quarter)
+`HDQ_TEST(flare_200k_spectra, flare_200k)
+`HDQ_TEST(flare_200k_spectra_short, flare_200k)
 
 `undef HDQ_TEST
 

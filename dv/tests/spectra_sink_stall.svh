@@ -1,0 +1,54 @@
+// The sink stalls across two boundaries, which are deferred, and no count is lost
+
+task automatic test_spectra_sink_stall();
+  bin_maps_t maps;
+  channel_counts_t flux[7];
+  logic [31:0] value;
+
+  set_stall_limit(2_000_000);
+  bring_up();
+  measure_lock();
+  set_all_thresholds(40, 64);
+  set_line_bins(maps);
+  commit_and_wait();
+  apb_write(IRQ_MASK, IrqAll);
+  start_acquisition();
+  spectra_enable(1, 16'hFFFF);
+  flux_before_boundary(1, flux[1]);
+
+  // Integration 0 closes at boundary 2 and cannot be sent until the stall
+  // ends, so boundaries 3 and 4 are deferred and integration 1 runs to
+  // boundary 5.
+  wait_sample(param("stall_from"));
+  sink_never_ready();
+  flux_before_boundary(2, flux[2]);
+  flux_before_boundary(3, flux[3]);
+  flux_before_boundary(4, flux[4]);
+  wait_sample(boundary_sample(4) + 2000);
+  apb_read(SPEC_OVERRUNS, value);
+  expect_count("SPEC_OVERRUNS with the sink stalled", value[15:0], 2);
+  apb_read(IRQ_STATUS, value);
+  expect_flag("IRQ_STATUS.SPEC_OVERRUN", value[IrqSpecOverrun], 1'b1);
+  expect_flag("irq", irq, 1'b1);
+  apb_read(STATUS, value);
+  expect_flag("STATUS.SPEC_BUSY during the stalled readout", value[StatusSpecBusy], 1'b1);
+  expect_flag("STATUS.SPEC_ACTIVE during the stalled readout", value[StatusSpecActive], 1'b1);
+  wait_sample(param("stall_to"));
+  sink_always_ready();
+  apb_write(IRQ_STATUS, IrqAll);
+
+  flux_before_boundary(5, flux[5]);
+  wait_sample(boundary_sample(5) + 20_000);
+  spectra_disable();
+  flux_before_boundary(6, flux[6]);
+  wait_spectra(3 * NumChannels, 40_000);
+  wait_status(StatusSpecBusy, 1'b0, 10_000);
+
+  check_integration(0, 1, 2, 16'hFFFF, maps, flux[1], flux[2], 1'b0, 16'h0);
+  check_integration(1, 2, 5, 16'hFFFF, maps, flux[2], flux[5], 1'b1, 16'h0);
+  check_integration(2, 5, 6, 16'hFFFF, maps, flux[5], flux[6], 1'b0, 16'h0);
+  apb_read(SPEC_OVERRUNS, value);
+  expect_count("SPEC_OVERRUNS at the end", value[15:0], 2);
+  apb_read(IRQ_STATUS, value);
+  expect_flag("IRQ_STATUS.SPEC_OVERRUN after the stall", value[IrqSpecOverrun], 1'b0);
+endtask
