@@ -19,7 +19,9 @@ task automatic test_fairness_quarter();
   set_all_thresholds(40, 64);
   apb_write(LINK_BUDGET, 32'(param("link_budget")));
   apb_write(BUDGET_BURST, 64);
+  if (params.exists("spec_period")) apb_write(SPEC_BUDGET, 32'(param("spec_budget")));
   commit_and_wait();
+  if (params.exists("spec_period")) spectra_enable(int'(param("spec_period")), 16'hFFFF);
   start_acquisition();
   sink_random(90);
 
@@ -52,4 +54,12 @@ task automatic test_fairness_quarter();
   expect_count("time packets dropped", counts[23:16], 0);
   packets_of_type(PACKET_PPS, pps);
   expect_count("PPS packets on the stream", pps.size(), pps_sent);
+
+  // With spectra on, every integration went out on its own budget in time.
+  if (params.exists("spec_period")) begin
+    spectra_disable();
+    wait_spectra_stopped(4 * (param("spec_period") + 1) * SamplesPerMs);
+    expect_spectra_complete(int'((traffic_end - FirstTrafficSample) / SamplesPerMs / param(
+                            "spec_period")) - 1);
+  end
 endtask

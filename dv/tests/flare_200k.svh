@@ -5,6 +5,10 @@ task automatic test_flare_200k();
   logic [31:0] flux, lost, sent, resident;
   logic [31:0] live;
   longint traffic_end;
+  longint first_sample;
+  longint unsigned flux_at_end[NumChannels];
+  longint unsigned totals[NumChannels];
+  spectrum_t all[$];
 
   traffic_end = param("traffic_end");
   bring_up();
@@ -12,6 +16,14 @@ task automatic test_flare_200k();
   apb_write(NORMAL_DEADTIME, 450);
   apb_write(LINK_BUDGET, 4500);
   commit_and_wait();
+
+  // With spectra on, acquisition starts once the first integration is open,
+  // so the spectra must hold every report.
+  if (params.exists("spec_period")) begin
+    spectra_enable(int'(param("spec_period")), 16'hFFFF);
+    wait_status(StatusSpecActive, 1'b1, 4 * SamplesPerMs + 20_000);
+  end
+  first_sample = longint'(cycle / 4) > FirstTrafficSample ? longint'(cycle / 4) : FirstTrafficSample;
   start_acquisition();
 
   // a group read of one channel every 100 us
@@ -29,9 +41,23 @@ task automatic test_flare_200k();
   for (int channel = 0; channel < NumChannels; channel++) begin
     read_group(channel, flux, lost, sent, resident);
     expect_count($sformatf("LOST(%0d)", channel), lost, 0);
-    if (longint'(flux) < (traffic_end - FirstTrafficSample) * 200_000 / 112_500_000 / 3) begin
+    if (longint'(flux) < (traffic_end - first_sample) * 200_000 / 112_500_000 / 3) begin
       fail($sformatf("FLUX(%0d) only %0d in a 200 kcps flare", channel, flux));
     end
     apb_read(LIVE(channel), live);
+    flux_at_end[channel] = flux;
+  end
+
+  if (params.exists("spec_period")) begin
+    spectra_disable();
+    wait_spectra_stopped(4 * (param("spec_period") + 1) * SamplesPerMs);
+    expect_spectra_complete(1);
+    for (int channel = 0; channel < NumChannels; channel++) totals[channel] = 0;
+    spectra_of(-1, all);
+    foreach (all[index]) totals[all[index].channel] += spectrum_total(all[index]);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      expect_count($sformatf("spectrum totals of channel %0d against FLUX", channel),
+                   totals[channel], flux_at_end[channel]);
+    end
   end
 endtask
