@@ -84,6 +84,10 @@ module hdq_top
   logic           [   TIME_DROP_WIDTH-1:0]                   time_fifo_drops;
   logic                                                      eng_merged;
   hdq_word_t                                                 spec_word;
+  hdq_spec_status_t                                          spec_status;
+  logic                                                      ms_tick;
+  logic           [      NUM_CHANNELS-1:0][COUNTER_WIDTH-1:0] live_count;
+  logic           [      NUM_CHANNELS-1:0]                   settings_take;
   logic                                                      spec_ready;
   logic                                                      spec_sent;
 
@@ -199,9 +203,6 @@ module hdq_top
   );
 
   // Rates, live time and engineering packets
-  logic                                       ms_tick;
-  logic [NUM_CHANNELS-1:0][COUNTER_WIDTH-1:0] live_count;
-
   hdq_rates u_rates (
       .clk        (clk),
       .rst_n      (rst_n_sync),
@@ -291,10 +292,21 @@ module hdq_top
       .tlast       (tlast)
   );
 
-  // No spectrum source yet
-  logic spec_unused;
-  assign spec_word   = '0;
-  assign spec_unused = ^{spec_ready, spec_sent};
+  // Energy spectra, counted from the reports that reach admission
+  hdq_spectra u_spectra (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .spec_cfg     (cfg.sys.spec),
+      .time_code    (time_code),
+      .ms_tick      (ms_tick),
+      .report       (admit_report),
+      .live_count   (live_count),
+      .settings_take(settings_take),
+      .spec_word    (spec_word),
+      .spec_ready   (spec_ready),
+      .spec_sent    (spec_sent),
+      .spec_status  (spec_status)
+  );
 
   // Status into control
   always_comb begin
@@ -309,6 +321,7 @@ module hdq_top
     status.time_fifo_drops = time_fifo_drops;
     status.eng_merged      = eng_merged;
     status.pipeline_empty  = sched_idle;
+    status.spec            = spec_status;
   end
 
   // Control and configuration
@@ -321,8 +334,6 @@ module hdq_top
           pstrb: pstrb,
           pprot: pprot
       };
-
-  logic [NUM_CHANNELS-1:0] settings_take;
 
   hdq_ctrl #(
       .apb_req_t(hdq_apb_req_t),
