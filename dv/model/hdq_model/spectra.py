@@ -265,6 +265,7 @@ def _bank_flips(spectra: Spectra, flips, reads, notes: list) -> None:
     have passed the word before it, so that case is left undecided.
     """
     reads = sorted(reads)
+    found = {}
     for flip_cycle, lane, bank, bits, address in sorted(flips):
         read = next((cycle for cycle, read_lane, read_bank, read_address in reads if (read_lane, read_bank, read_address) == (lane, bank, address) and cycle >= flip_cycle), NEVER)
         where = f"lane {lane} bank {bank} word {address} flipped at cycle {flip_cycle}"
@@ -278,6 +279,12 @@ def _bank_flips(spectra: Spectra, flips, reads, notes: list) -> None:
         if any(clear.bank == bank and clear.start <= flip_cycle < clear.end for clear in spectra.clears):
             notes.append(f"{where} lies in a clear pass, which may have written it before or after")
             continue
+        # two flips that one read finds may hit the same bit or two bits of one word
+        key = (read, lane, bank, address)
+        if key in found:
+            notes.append(f"{where} is read at cycle {read} together with the flip of cycle {found[key]}")
+            continue
+        found[key] = flip_cycle
         _consume(spectra, read, lane, bank, bits, address, where, notes)
 
 

@@ -427,17 +427,31 @@ def _write_packets(directory, lines):
     (directory / "packets.log").write_text(text)
 
 
-def test_run_counts_its_reports_in_one_integration(tmp_path):
+def _spectrum_run(directory, extra=()):
     stimulus = adc.StimConfig(samples=2 * GRID + 2000, pulses=RUN_PULSES, quiet_samples=4000)
-    adc.write_stimulus(adc.generate_stimulus(stimulus, 3), tmp_path)
+    adc.write_stimulus(adc.generate_stimulus(stimulus, 3), directory)
     lines = ["0 INSTANCE 1"] + [f"0 SKEW {lane} 0" for lane in range(4)]
     lines += ["0 RESET_ASSERT", "10 RESET_RELEASE", "40 APBW 008 00000001 f 0 0"]
     # ENABLE, a period of 1 ms and channels 5 and 9, committed long before the first boundary
     lines += ["44 APBW 0c4 00000001 f 0 0", "46 APBW 0c8 00000001 f 0 0", "48 APBW 0cc 00000220 f 0 0", "50 APBW 00c 00000001 f 0 0"]
-    lines += [f"{8 * GRID + 60_000} APBR 014 00000000 0"]
-    (tmp_path / "inputs.log").write_text("\n".join(lines) + "\n")
-    _write_packets(tmp_path, [])
-    expected = run_model(tmp_path, workers=1)
+    lines += [f"{8 * GRID + 60_000} APBR 014 00000000 0", *extra]
+    (directory / "inputs.log").write_text("\n".join(lines) + "\n")
+    _write_packets(directory, [])
+    return run_model(directory, workers=1)
+
+
+def _stream(expected, close):
+    stream = []
+    for queued in sorted((report for queue in expected.admitted.values() for report in queue), key=lambda report: report.cycle):
+        stream.append((queued.cycle + 40, queued.cycle + 41, packets.encode_event(queued.packet, 1)))
+    for index, packet in enumerate(expected.spectra.packets):
+        start = close + 200 + 600 * index
+        stream.append((start, start + packets.SPEC_WORDS - 1, packet.words))
+    return stream
+
+
+def test_run_counts_its_reports_in_one_integration(tmp_path):
+    expected = _spectrum_run(tmp_path)
     first = expected.spectra.integrations[0]
     assert (first.open_sample, first.close_sample) == (GRID, 2 * GRID)
     assert first.open_cycle == expected.first_edge + 4 * GRID + spectra.SWAP_DELAY
@@ -445,12 +459,7 @@ def test_run_counts_its_reports_in_one_integration(tmp_path):
     assert [report.channel for report in expected.reports if first.open_cycle <= report.cycle < first.close_cycle] == [5, 9, 5, 9]
     assert [(packet.channel, packet.flux) for packet in expected.spectra.packets] == [(5, 2), (9, 2)]
 
-    stream = []
-    for queued in sorted((report for queue in expected.admitted.values() for report in queue), key=lambda report: report.cycle):
-        stream.append((queued.cycle + 40, queued.cycle + 41, packets.encode_event(queued.packet, 1)))
-    for index, packet in enumerate(expected.spectra.packets):
-        start = first.close_cycle + 200 + 600 * index
-        stream.append((start, start + packets.SPEC_WORDS - 1, packet.words))
+    stream = _stream(expected, first.close_cycle)
     _write_packets(tmp_path, stream)
     expected = run_model(tmp_path, workers=1)
     assert compare(expected, read_packet_log(tmp_path / "packets.log")) == []
@@ -484,3 +493,39 @@ def test_run_counts_its_reports_in_one_integration(tmp_path):
 )
 def test_spectrum_setting_ranges(address, data, refused):
     assert (config.RegisterFile().refusal(address, data) is not None) == refused
+
+
+def test_two_flips_found_by_one_read_are_undecided():
+    reports = [report(swap(1) + 300, energy=1000)]
+    flips = [(swap(1) + 100, LANE, 0, 1, _address(8)), (swap(1) + 200, LANE, 0, 1, _address(8))]
+    reads = [(swap(1) + 310, LANE, 0, _address(8))]
+    _, notes = predict(enabled_at(swap(1) - 2052), reports, sent=(swap(2) + 600,), flips=flips, reads=reads)
+    assert len(notes) == 1
+
+
+def test_reset_abandons_the_readout_and_stops_spectra(tmp_path):
+    plain = _spectrum_run(tmp_path)
+    close = plain.spectra.integrations[0].close_cycle
+    # the reset falls between the two packets of the readout
+    reset = close + 200 + 600
+    expected = _spectrum_run(tmp_path, [f"{reset} RESET_ASSERT", f"{reset + 10} RESET_RELEASE", f"{reset + 100} APBW 008 00000001 f 0 0"])
+    first, second = expected.epochs
+    assert len(first.spectra.packets) == 2 and second.spectra.integrations == []
+    stream = [line for line in _stream(first, close) if line[1] < reset]
+    _write_packets(tmp_path, stream)
+    expected = run_model(tmp_path, workers=1)
+    assert compare(expected, read_packet_log(tmp_path / "packets.log")) == []
+    # a spectrum packet after the reset is one too many
+    late = reset + 50_000
+    _write_packets(tmp_path, stream + [(late, late + packets.SPEC_WORDS - 1, stream[-1][2])])
+    expected = run_model(tmp_path, workers=1)
+    assert [m.kind for m in compare(expected, read_packet_log(tmp_path / "packets.log"))] == ["extra spectrum packet"]
+
+
+def test_bank_flip_lines_are_read_per_epoch(tmp_path):
+    (tmp_path / "inputs.log").write_text("0 RESET_ASSERT\n10 RESET_RELEASE\n500 SPEC_ECC 2 1 2 1029\n700 SPEC_ECC_READ 2 1 1029\n900 RESET_ASSERT\n910 RESET_RELEASE\n")
+    inputs = logs.read_inputs(tmp_path / "inputs.log")
+    assert inputs.spec_ecc == [(500, 2, 1, 2, 1029)]
+    assert inputs.spec_ecc_reads == [(700, 2, 1, 1029)]
+    assert model._epoch_inputs(inputs, 10, 900).spec_ecc == inputs.spec_ecc
+    assert model._epoch_inputs(inputs, 910, model.NEVER).spec_ecc_reads == []
