@@ -2,7 +2,7 @@
 
 from __future__ import annotations
 
-from bisect import bisect_left, bisect_right
+from bisect import bisect_left
 from dataclasses import dataclass, field
 
 from . import packets
@@ -10,7 +10,6 @@ from .channel import NEVER
 
 NUM_CHANNELS = 16
 NUM_SLOTS = 4
-CYCLES_PER_SAMPLE = 4
 SAMPLES_PER_MS = 112_500
 BINS = 512
 NORMAL_BINS = BINS - 4
@@ -33,8 +32,8 @@ DETECTION_DELAY = 16  # SPEC_ERRORS shows a detection within this many cycles
 # to this many cycles before it. Reports of one channel are at least 64
 # cycles apart, which keeps the match unique.
 ACCUMULATION_READ_WINDOW = 40
-# SPEC_OVERRUNS has no stated delay after the swap cycle; reads this close to
-# a deferred boundary may show it either way.
+# SPEC_OVERRUNS has no stated delay after the swap cycle, so a read this
+# close to a deferred boundary may show it either way.
 OVERRUN_DOUBT = 16
 
 
@@ -185,7 +184,11 @@ def _windows(timeline, scale, system_changes, departures, run_end, samples_per_m
         # open after an enable and its clear
         else:
             waiting = [rise for rise in rises if idle_since < rise <= swap]
-            if not waiting or waiting[-1] + BANK_FREE_DELAY > swap:
+            if not waiting:
+                continue
+            if waiting[-1] + BANK_FREE_DELAY > swap:
+                if waiting[0] + BANK_FREE_DELAY <= swap and settings.spec_enable:
+                    notes.append(f"SPEC_CTRL.ENABLE went to 0 and back to 1 at cycle {waiting[-1]}, after the enable of cycle {waiting[0]} and before its boundary at {swap}, and the specification does not say which enable the boundary waits for")
                 continue
             rise = waiting[-1]
             if not settings.spec_enable:
@@ -195,7 +198,6 @@ def _windows(timeline, scale, system_changes, departures, run_end, samples_per_m
             for bank in (0, 1):
                 if previous is None or previous.bank != bank or previous.free_cycle <= rise:
                     spectra.clears.append(Clear(bank, rise, rise + BANK_FREE_DELAY))
-            _check_repeated_enable(system_changes, rise, swap, notes)
 
         if opens:
             current = Integration(
@@ -213,28 +215,20 @@ def _windows(timeline, scale, system_changes, departures, run_end, samples_per_m
     return spectra
 
 
-def _check_repeated_enable(system_changes, rise: int, swap: int, notes: list) -> None:
-    """A COMMIT that leaves ENABLE at 1 during the clear may or may not start it again."""
-    for start, settings in system_changes:
-        if rise < start <= swap and settings.spec_enable and start + BANK_FREE_DELAY > swap:
-            notes.append(f"a COMMIT acting at cycle {start} keeps SPEC_CTRL.ENABLE at 1 during the clear from cycle {rise}, and the specification does not say whether it starts the clear again")
-            return
-
-
 def _count_reports(spectra: Spectra, reports) -> None:
-    counted = sorted((report.cycle, report) for report in reports if not report.absorbed and not report.discarded)
-    cycles = [cycle for cycle, _ in counted]
+    counted = sorted((report for report in reports if not report.absorbed and not report.discarded), key=lambda report: report.cycle)
+    cycles = [report.cycle for report in counted]
     for integration in spectra.integrations:
         if not integration.closed:
             continue
         low, high = bisect_left(cycles, integration.open_cycle), bisect_left(cycles, integration.close_cycle)
-        for cycle, report in counted[low:high]:
+        for report in counted[low:high]:
             channel = report.channel
             if not integration.mask >> channel & 1:
                 continue
             offset, shift = integration.bin_map[channel]
             where = bin_of(report.event.event_class, report.event.energy, offset, shift)
-            integration.reports.setdefault(channel, {}).setdefault(where, []).append(cycle)
+            integration.reports.setdefault(channel, {}).setdefault(where, []).append(report.cycle)
 
 
 def _holder(spectra: Spectra, cycle: int):

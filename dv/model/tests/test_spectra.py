@@ -529,3 +529,16 @@ def test_bank_flip_lines_are_read_per_epoch(tmp_path):
     assert inputs.spec_ecc_reads == [(700, 2, 1, 1029)]
     assert model._epoch_inputs(inputs, 10, 900).spec_ecc == inputs.spec_ecc
     assert model._epoch_inputs(inputs, 910, model.NEVER).spec_ecc_reads == []
+
+
+def test_reports_of_two_lanes_in_one_cycle_both_count():
+    reports = [report(swap(1) + 100, energy=1000), report(swap(1) + 100, energy=1000, channel=9)]
+    result, _ = predict(enabled_at(100, spec_mask=MASK | 1 << 9), reports, sent=(swap(2) + 600, swap(2) + 1200), run_end=swap(2))
+    assert [(packet.channel, packet.words[4 + 8]) for packet in result.packets] == [(CHANNEL, 1), (9, 1)]
+
+
+def test_enable_set_again_before_its_boundary_is_undecided():
+    changes = system_changes((100, dict(spec_enable=True)), (swap(1) - 500, dict(spec_enable=False)), (swap(1) - 400, dict(spec_enable=True)))
+    result, notes = predict(changes)
+    assert len(notes) == 1 and "ENABLE" in notes[0]
+    assert result.integrations[0].open_cycle == swap(2)
