@@ -3,9 +3,11 @@
 typedef logic [31:0] bin_maps_t[NumChannels];
 typedef longint unsigned channel_counts_t[NumChannels];
 
-// A different offset and shift on every channel
+// A different offset and shift on every channel. The line energies run from
+// about 6,000 on channel 0 to 26,000 on channel 15, so every line falls
+// inside the energy bins.
 function automatic logic [31:0] line_bin_map(input int channel);
-  return spec_bins(8 * channel, 2 + channel % 3);
+  return spec_bins(64 * channel, 6 + channel % 2);
 endfunction
 
 task automatic set_line_bins(output bin_maps_t maps);
