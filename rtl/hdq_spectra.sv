@@ -10,21 +10,21 @@ module hdq_spectra
     parameter int unsigned SLOTS = NUM_SLOTS,
     parameter int unsigned BINS  = SPEC_BINS
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
     // The budget and burst are the scheduler's, and the time code's phase is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hdq_spec_cfg_t                             spec_cfg,
-    input  hdq_time_t                                 time_code,
+    input  hdq_spec_cfg_t                                         spec_cfg,
+    input  hdq_time_t                                             time_code,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                      ms_tick,
-    input  hdq_report_t      [LANES-1:0]              report,
+    input  logic                                                  ms_tick,
+    input  hdq_report_t      [      LANES-1:0]                    report,
     input  logic             [LANES*SLOTS-1:0][COUNTER_WIDTH-1:0] live_count,
-    input  logic             [LANES*SLOTS-1:0]        settings_take,
-    output hdq_word_t                                 spec_word,
-    input  logic                                      spec_ready,
-    input  logic                                      spec_sent,
-    output hdq_spec_status_t                          spec_status
+    input  logic             [LANES*SLOTS-1:0]                    settings_take,
+    output hdq_word_t                                             spec_word,
+    input  logic                                                  spec_ready,
+    input  logic                                                  spec_sent,
+    output hdq_spec_status_t                                      spec_status
 );
 
   localparam int unsigned Channels = LANES * SLOTS;
@@ -106,48 +106,48 @@ module hdq_spectra
   logic [Channels-1:0][COUNTER_WIDTH-1:0] live_result;
 
   // Integration and bank state
-  spectra_state_e                                    state;
-  bank_state_e       [SPEC_BANKS-1:0]                bank_state;
-  logic              [SPEC_BANKS-1:0][TimerWidth-1:0] bank_timer;
-  logic                                              acc_bank;
-  logic                                              last_bank;
-  logic              [PeriodWidth-1:0]               acc_period;
-  logic              [PeriodWidth-1:0]               ms_count;
-  hdq_spec_bin_cfg_t [  Channels-1:0]                acc_map;
-  logic              [COUNTER_WIDTH-1:0]             length_count;
-  logic              [SPEC_SEQUENCE_WIDTH-1:0]       sequence_next;
+  spectra_state_e state;
+  bank_state_e [SPEC_BANKS-1:0] bank_state;
+  logic [SPEC_BANKS-1:0][TimerWidth-1:0] bank_timer;
+  logic acc_bank;
+  logic last_bank;
+  logic [PeriodWidth-1:0] acc_period;
+  logic [PeriodWidth-1:0] ms_count;
+  hdq_spec_bin_cfg_t [Channels-1:0] acc_map;
+  logic [COUNTER_WIDTH-1:0] length_count;
+  logic [SPEC_SEQUENCE_WIDTH-1:0] sequence_next;
 
   // Context of each bank's integration
-  logic [SPEC_BANKS-1:0][Channels-1:0]            ctx_mask;
-  logic [SPEC_BANKS-1:0][TIME_WIDTH-1:0]          ctx_start;
+  logic [SPEC_BANKS-1:0][Channels-1:0] ctx_mask;
+  logic [SPEC_BANKS-1:0][TIME_WIDTH-1:0] ctx_start;
   logic [SPEC_BANKS-1:0][SPEC_SEQUENCE_WIDTH-1:0] ctx_sequence;
-  logic [SPEC_BANKS-1:0][COUNTER_WIDTH-1:0]       ctx_length;
-  logic [SPEC_BANKS-1:0]                          ctx_extended;
-  logic [SPEC_BANKS-1:0][Channels-1:0]            ctx_settings;
-  logic [SPEC_BANKS-1:0][Channels-1:0]            ctx_uncorrectable;
+  logic [SPEC_BANKS-1:0][COUNTER_WIDTH-1:0] ctx_length;
+  logic [SPEC_BANKS-1:0] ctx_extended;
+  logic [SPEC_BANKS-1:0][Channels-1:0] ctx_settings;
+  logic [SPEC_BANKS-1:0][Channels-1:0] ctx_uncorrectable;
 
   // Lane and readout wiring
-  logic [LANES-1:0][SPEC_BANKS-1:0]                      lane_pending;
-  logic [SPEC_BANKS-1:0]                                 pending;
-  logic [LANES-1:0]                                      counted;
-  logic [LANES-1:0]                                      counted_bank;
-  logic [LANES-1:0]                                      increment_valid;
-  logic [LANES-1:0]                                      increment_bank;
-  logic [LANES-1:0][SlotWidth-1:0]                       increment_slot;
-  logic [LANES-1:0]                                      increment_single;
-  logic [LANES-1:0]                                      increment_double;
-  logic [LANES-1:0][SPEC_BANKS-1:0]                      read_enable;
-  logic [BankAddrWidth-1:0]                              read_addr;
+  logic [LANES-1:0][SPEC_BANKS-1:0] lane_pending;
+  logic [SPEC_BANKS-1:0] pending;
+  logic [LANES-1:0] counted;
+  logic [LANES-1:0] counted_bank;
+  logic [LANES-1:0] increment_valid;
+  logic [LANES-1:0] increment_bank;
+  logic [LANES-1:0][SlotWidth-1:0] increment_slot;
+  logic [LANES-1:0] increment_single;
+  logic [LANES-1:0] increment_double;
+  logic [LANES-1:0][SPEC_BANKS-1:0] read_enable;
+  logic [BankAddrWidth-1:0] read_addr;
   logic [LANES-1:0][SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] bank_rdata;
-  logic [SPEC_BANKS-1:0]                                 clear_enable;
-  logic [SPEC_BANKS-1:0][BankAddrWidth-1:0]              clear_addr;
-  logic                                                  readout_start;
-  logic                                                  readout_bank;
-  logic                                                  readout_busy;
-  logic                                                  readout_done;
-  logic                                                  readout_single;
-  logic                                                  readout_double;
-  logic [ChannelWidth-1:0]                               readout_channel;
+  logic [SPEC_BANKS-1:0] clear_enable;
+  logic [SPEC_BANKS-1:0][BankAddrWidth-1:0] clear_addr;
+  logic readout_start;
+  logic readout_bank;
+  logic readout_busy;
+  logic readout_done;
+  logic readout_single;
+  logic readout_double;
+  logic [ChannelWidth-1:0] readout_channel;
 
   always_comb begin
     pending = '0;
@@ -304,8 +304,8 @@ module hdq_spectra
   // Contexts
   logic                                readout_bank_q;
   logic [SPEC_BANKS-1:0][Channels-1:0] uncorrectable_found;
-  logic [Channels-1:0]                 take_due;
-  logic [TakeDelay-1:0][Channels-1:0]  take_delay;
+  logic [  Channels-1:0]               take_due;
+  logic [ TakeDelay-1:0][Channels-1:0] take_delay;
 
   // A take at sample n pulses at M(n) + s + 18 and counts like a report admitted 15
   // cycles later, which the lanes tag one cycle after that
@@ -454,14 +454,21 @@ module hdq_spectra
   );
 
   // Status
+  logic [            SPEC_BANKS-1:0] bank_busy;
   logic [SPEC_ERROR_COUNT_WIDTH-1:0] corrected_now;
   logic [SPEC_ERROR_COUNT_WIDTH-1:0] uncorrectable_now;
+
+  always_comb begin
+    for (int bank = 0; bank < SPEC_BANKS; bank++) begin
+      bank_busy[bank] = bank_state[bank] inside {BANK_CLEAR, BANK_DRAIN, BANK_READ, BANK_RELEASE};
+    end
+  end
 
   always_comb begin
     corrected_now     = SPEC_ERROR_COUNT_WIDTH'(readout_single);
     uncorrectable_now = SPEC_ERROR_COUNT_WIDTH'(readout_double);
     for (int lane = 0; lane < LANES; lane++) begin
-      corrected_now     += SPEC_ERROR_COUNT_WIDTH'(increment_single[lane]);
+      corrected_now += SPEC_ERROR_COUNT_WIDTH'(increment_single[lane]);
       uncorrectable_now += SPEC_ERROR_COUNT_WIDTH'(increment_double[lane]);
     end
   end
@@ -471,8 +478,7 @@ module hdq_spectra
       spec_status <= '0;
     end else begin
       spec_status.integrating <= state == SPECTRA_OPEN;
-      spec_status.readout_busy <= bank_state[0] inside {BANK_CLEAR, BANK_DRAIN, BANK_READ, BANK_RELEASE} ||
-          bank_state[1] inside {BANK_CLEAR, BANK_DRAIN, BANK_READ, BANK_RELEASE};
+      spec_status.readout_busy <= bank_busy != '0;
       spec_status.overrun <= defer_now;
       spec_status.corrected <= corrected_now;
       spec_status.uncorrectable <= uncorrectable_now;
@@ -480,53 +486,6 @@ module hdq_spectra
   end
 
   // Assertions
-`ifndef SYNTHESIS
-  // Reports tagged for a bank and increments it took, since it opened
-  int unsigned tagged_total[SPEC_BANKS];
-  int unsigned increment_total[SPEC_BANKS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tagged_total    <= '{default: 0};
-      increment_total <= '{default: 0};
-    end else begin
-      for (int bank = 0; bank < SPEC_BANKS; bank++) begin
-        int unsigned tagged_now;
-        int unsigned increments_now;
-        tagged_now     = 0;
-        increments_now = 0;
-        for (int lane = 0; lane < LANES; lane++) begin
-          tagged_now += 32'(counted[lane] && counted_bank[lane] == 1'(bank));
-          increments_now += 32'(increment_valid[lane] && increment_bank[lane] == 1'(bank));
-        end
-        if (open_now && open_bank == 1'(bank)) begin
-          tagged_total[bank]    <= tagged_now;
-          increment_total[bank] <= increments_now;
-        end else begin
-          tagged_total[bank]    <= tagged_total[bank] + tagged_now;
-          increment_total[bank] <= increment_total[bank] + increments_now;
-        end
-      end
-    end
-  end
-
-  for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_bank_check
-    a_increments_match :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        drain_done[bank] |-> tagged_total[bank] == increment_total[bank])
-    else $error("hdq_spectra: bank %0d readout starts before every tagged report is added", bank);
-
-    a_drain_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        bank_state[bank] == BANK_DRAIN && bank_timer[bank] == '0 |-> !pending[bank])
-    else $error("hdq_spectra: bank %0d still has tagged work after the drain time", bank);
-
-    a_clear_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) clear_enable[bank] |-> !pending[bank])
-    else $error("hdq_spectra: bank %0d cleared with tagged work pending", bank);
-  end
-`endif
-
   a_tag_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       counted != '0 |-> bank_state[acc_bank] == BANK_OPEN)
@@ -537,8 +496,12 @@ module hdq_spectra
     assert property (@(posedge clk) disable iff (!rst_n)
         increment_valid[lane] |->
         bank_state[increment_bank[lane]] inside {BANK_OPEN, BANK_DRAIN})
-    else $error("hdq_spectra: lane %0d adds to bank %0d, which is neither open nor draining", lane,
-                increment_bank[lane]);
+    else
+      $error(
+          "hdq_spectra: lane %0d adds to bank %0d, which is neither open nor draining",
+          lane,
+          increment_bank[lane]
+      );
   end
 
   a_one_open :
@@ -568,5 +531,59 @@ module hdq_spectra
   if (SPEC_BANKS != 2) begin : g_banks_check
     $error("hdq_spectra: two banks a lane, not %0d", SPEC_BANKS);
   end
+
+  // Reports tagged for each bank and increments it took, since it opened
+`ifndef SYNTHESIS
+  int unsigned tagged_total[SPEC_BANKS];
+  int unsigned increment_total[SPEC_BANKS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tagged_total    <= '{default: 0};
+      increment_total <= '{default: 0};
+    end else begin
+      for (int bank = 0; bank < SPEC_BANKS; bank++) begin
+        int unsigned tagged_now;
+        int unsigned increments_now;
+        tagged_now     = 0;
+        increments_now = 0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          tagged_now += 32'(counted[lane] && counted_bank[lane] == 1'(bank));
+          increments_now += 32'(increment_valid[lane] && increment_bank[lane] == 1'(bank));
+        end
+        if (open_now && open_bank == 1'(bank)) begin
+          tagged_total[bank]    <= tagged_now;
+          increment_total[bank] <= increments_now;
+        end else begin
+          tagged_total[bank]    <= tagged_total[bank] + tagged_now;
+          increment_total[bank] <= increment_total[bank] + increments_now;
+        end
+      end
+    end
+  end
+
+  logic [SPEC_BANKS-1:0] totals_match;
+
+  always_comb begin
+    for (int bank = 0; bank < SPEC_BANKS; bank++) begin
+      totals_match[bank] = tagged_total[bank] == increment_total[bank];
+    end
+  end
+
+  for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_bank_check
+    a_increments_match :
+    assert property (@(posedge clk) disable iff (!rst_n) drain_done[bank] |-> totals_match[bank])
+    else $error("hdq_spectra: bank %0d readout starts before every tagged report is added", bank);
+
+    a_drain_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_state[bank] == BANK_DRAIN && bank_timer[bank] == '0 |-> !pending[bank])
+    else $error("hdq_spectra: bank %0d still has tagged work after the drain time", bank);
+
+    a_clear_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) clear_enable[bank] |-> !pending[bank])
+    else $error("hdq_spectra: bank %0d cleared with tagged work pending", bank);
+  end
+`endif
 
 endmodule

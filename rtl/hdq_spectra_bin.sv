@@ -10,12 +10,12 @@ module hdq_spectra_bin
     input logic clk,
     input logic rst_n,
 
-    input logic                           in_valid,
-    input logic              [SlotWidth-1:0] in_slot,
-    input logic                           in_bank,
-    input event_class_e                   in_class,
+    input logic                                 in_valid,
+    input logic              [   SlotWidth-1:0] in_slot,
+    input logic                                 in_bank,
+    input event_class_e                         in_class,
     input logic              [ENERGY_WIDTH-1:0] in_energy,
-    input hdq_spec_bin_cfg_t              in_map,
+    input hdq_spec_bin_cfg_t                    in_map,
 
     output logic                 out_valid,
     output logic [SlotWidth-1:0] out_slot,
@@ -34,12 +34,12 @@ module hdq_spectra_bin
 
   assign difference = {1'b0, in_energy} - {1'b0, in_map.offset};
 
-  logic                              offset_valid;
-  logic         [     SlotWidth-1:0] offset_slot;
-  logic                              offset_bank;
-  event_class_e                      offset_class;
-  logic                              offset_under;
-  logic         [  ENERGY_WIDTH-1:0] offset_energy;
+  logic                                offset_valid;
+  logic         [       SlotWidth-1:0] offset_slot;
+  logic                                offset_bank;
+  event_class_e                        offset_class;
+  logic                                offset_under;
+  logic         [    ENERGY_WIDTH-1:0] offset_energy;
   logic         [SPEC_SHIFT_WIDTH-1:0] offset_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,7 +67,12 @@ module hdq_spectra_bin
   logic                    over;
 
   assign scaled = offset_energy >> offset_shift;
-  assign over   = 32'(scaled) >= NormalBins;
+
+  if (NormalBins > 0) begin : g_normal_bins
+    assign over = 32'(scaled) >= NormalBins;
+  end else begin : g_no_normal_bins
+    assign over = 1'b1;
+  end
 
   always_comb begin
     unique case (offset_class)

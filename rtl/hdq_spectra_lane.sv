@@ -21,17 +21,17 @@ module hdq_spectra_lane
 
     // Integration that accumulated in the previous cycle, the admission cycle of the
     // report in our tag register
-    input logic                                acc_open,
-    input logic                                acc_bank,
-    input logic              [     SLOTS-1:0] acc_mask,
-    input hdq_spec_bin_cfg_t [     SLOTS-1:0] acc_map,
+    input logic                          acc_open,
+    input logic                          acc_bank,
+    input logic              [SLOTS-1:0] acc_mask,
+    input hdq_spec_bin_cfg_t [SLOTS-1:0] acc_map,
 
     // Readout and clear ports
-    input  logic [SPEC_BANKS-1:0]                      read_enable,
-    input  logic [BankAddrWidth-1:0]                   read_addr,
-    output logic [SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] bank_rdata,
-    input  logic [SPEC_BANKS-1:0]                      clear_enable,
-    input  logic [SPEC_BANKS-1:0][  BankAddrWidth-1:0] clear_addr,
+    input  logic [   SPEC_BANKS-1:0]                      read_enable,
+    input  logic [BankAddrWidth-1:0]                      read_addr,
+    output logic [   SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] bank_rdata,
+    input  logic [   SPEC_BANKS-1:0]                      clear_enable,
+    input  logic [   SPEC_BANKS-1:0][  BankAddrWidth-1:0] clear_addr,
 
     // A tagged report or increment of each bank is anywhere in the lane (registered)
     output logic [SPEC_BANKS-1:0] pending,
@@ -115,16 +115,16 @@ module hdq_spectra_lane
   end
 
   // Holding registers, one a slot
-  logic [SLOTS-1:0]                held;
-  logic [SLOTS-1:0]                held_bank;
-  logic [SLOTS-1:0][BinWidth-1:0]  held_bin;
-  logic                            turn;
-  logic [SlotWidth-1:0]            turn_slot;
-  access_t                         acc_read;
+  logic    [    SLOTS-1:0]               held;
+  logic    [    SLOTS-1:0]               held_bank;
+  logic    [    SLOTS-1:0][BinWidth-1:0] held_bin;
+  logic                                  turn;
+  logic    [SlotWidth-1:0]               turn_slot;
+  access_t                               acc_read;
 
-  assign turn      = !frame_phase[0] && 32'(frame_phase[FrameWidth-1:1]) < SLOTS;
+  assign turn = !frame_phase[0] && 32'(frame_phase[FrameWidth-1:1]) < SLOTS;
   assign turn_slot = SlotWidth'(frame_phase[FrameWidth-1:1]);
-  assign acc_read  = '{
+  assign acc_read = '{
           valid: turn && held[turn_slot],
           bank: held_bank[turn_slot],
           addr: {turn_slot, held_bin[turn_slot]}
@@ -148,22 +148,22 @@ module hdq_spectra_lane
   end
 
   // Read-modify-write pipeline: read, raw code, decode, increment, encode, write
-  access_t                              read_stage;
-  access_t                              code_stage;
-  logic    [   SPEC_CODE_WIDTH-1:0]     code_raw;
-  access_t                              decode_stage;
-  logic    [  SPEC_COUNT_WIDTH-1:0]     decode_count;
-  logic                                 decode_single;
-  logic                                 decode_double;
-  access_t                              add_stage;
-  logic    [  SPEC_COUNT_WIDTH-1:0]     add_count;
-  access_t                              write_stage;
-  logic    [   SPEC_CODE_WIDTH-1:0]     write_code;
-  logic    [  SPEC_COUNT_WIDTH-1:0]     corrected;
-  logic                                 single_error;
-  logic                                 double_error;
-  logic    [  SPEC_COUNT_WIDTH-1:0]     count_next;
-  logic    [   SPEC_CODE_WIDTH-1:0]     encoded;
+  access_t                        read_stage;
+  access_t                        code_stage;
+  logic    [ SPEC_CODE_WIDTH-1:0] code_raw;
+  access_t                        decode_stage;
+  logic    [SPEC_COUNT_WIDTH-1:0] decode_count;
+  logic                           decode_single;
+  logic                           decode_double;
+  access_t                        add_stage;
+  logic    [SPEC_COUNT_WIDTH-1:0] add_count;
+  access_t                        write_stage;
+  logic    [ SPEC_CODE_WIDTH-1:0] write_code;
+  logic    [SPEC_COUNT_WIDTH-1:0] corrected;
+  logic                           single_error;
+  logic                           double_error;
+  logic    [SPEC_COUNT_WIDTH-1:0] count_next;
+  logic    [ SPEC_CODE_WIDTH-1:0] encoded;
 
   hdq_secded_dec #(
       .DATA_WIDTH(SPEC_COUNT_WIDTH)
@@ -213,8 +213,8 @@ module hdq_spectra_lane
         code_raw <= bank_rdata[read_stage.bank];
       end
 
-      decode_stage  <= code_stage;
-      decode_count  <= corrected;
+      decode_stage <= code_stage;
+      decode_count <= corrected;
       decode_single <= code_stage.valid && single_error;
       decode_double <= code_stage.valid && double_error;
 
@@ -222,7 +222,7 @@ module hdq_spectra_lane
       add_count <= count_next;
 
       write_stage <= add_stage;
-      write_code  <= encoded;
+      write_code <= encoded;
     end
   end
 
@@ -268,7 +268,7 @@ module hdq_spectra_lane
     logic [  BankAddrWidth-1:0] addr;
     logic [SPEC_CODE_WIDTH-1:0] wdata;
 
-    assign port_acc_read[bank]  = acc_read.valid && acc_read.bank == 1'(bank);
+    assign port_acc_read[bank] = acc_read.valid && acc_read.bank == 1'(bank);
     assign port_acc_write[bank] = write_stage.valid && write_stage.bank == 1'(bank);
 
     // The code of a zero count is all zeros, which is what a clear writes
@@ -304,8 +304,9 @@ module hdq_spectra_lane
 
     // Bank port assertions
     a_one_access :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $onehot0({port_acc_read[bank], port_acc_write[bank], read_enable[bank], clear_enable[bank]}))
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {port_acc_read[bank], port_acc_write[bank], read_enable[bank], clear_enable[bank]}
+    ))
     else $error("hdq_spectra_lane: two accesses to bank %0d in one cycle", bank);
   end
 
@@ -317,7 +318,9 @@ module hdq_spectra_lane
 
   a_write_after_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acc_read.valid |-> ##5 write_stage.valid && write_stage.addr == $past(acc_read.addr, 5))
+      acc_read.valid |-> ##5 write_stage.valid && write_stage.addr == $past(
+      acc_read.addr, 5
+  ))
   else $error("hdq_spectra_lane: increment not written five cycles after its read");
 
   a_write_odd_phase :

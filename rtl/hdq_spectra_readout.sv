@@ -17,20 +17,20 @@ module hdq_spectra_readout
     input logic rst_n,
 
     // Context of the closed integration, steady from start to done
-    input logic                                         start,
-    input logic                                         bank,
-    input logic [     Channels-1:0]                     mask,
-    input logic [   TIME_WIDTH-1:0]                     start_time,
-    input logic [COUNTER_WIDTH-1:0]                     length,
-    input logic [SPEC_SEQUENCE_WIDTH-1:0]               sequence_number,
-    input logic                                         extended,
-    input logic [     Channels-1:0]                     settings,
-    input logic [     Channels-1:0]                     uncorrectable,
-    input logic [     Channels-1:0][COUNTER_WIDTH-1:0]  live,
+    input logic                                              start,
+    input logic                                              bank,
+    input logic [           Channels-1:0]                    mask,
+    input logic [         TIME_WIDTH-1:0]                    start_time,
+    input logic [      COUNTER_WIDTH-1:0]                    length,
+    input logic [SPEC_SEQUENCE_WIDTH-1:0]                    sequence_number,
+    input logic                                              extended,
+    input logic [           Channels-1:0]                    settings,
+    input logic [           Channels-1:0]                    uncorrectable,
+    input logic [           Channels-1:0][COUNTER_WIDTH-1:0] live,
 
-    output logic [LANES-1:0][SPEC_BANKS-1:0]                      read_enable,
-    output logic [BankAddrWidth-1:0]                              read_addr,
-    input  logic [LANES-1:0][SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] bank_rdata,
+    output logic [        LANES-1:0][SPEC_BANKS-1:0]                      read_enable,
+    output logic [BankAddrWidth-1:0]                                      read_addr,
+    input  logic [        LANES-1:0][SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] bank_rdata,
 
     output hdq_word_t spec_word,
     input  logic      spec_ready,
@@ -83,18 +83,18 @@ module hdq_spectra_readout
   endfunction
 
   // Issue
-  logic                          issuing;
-  logic                          bank_q;
-  logic [      ChannelWidth-1:0] channel;
-  logic [         WordWidth-1:0] word;
-  logic [          Channels-1:0] rest;
-  logic [    FifoCountWidth-1:0] reserved;
-  logic                          issue;
-  word_kind_e                    kind;
-  logic                          packet_end;
-  logic [      ChannelWidth-1:0] next_channel;
-  logic [      ChannelWidth-1:0] first_channel;
-  logic                          pop;
+  logic                            issuing;
+  logic                            bank_q;
+  logic       [  ChannelWidth-1:0] channel;
+  logic       [     WordWidth-1:0] word;
+  logic       [      Channels-1:0] rest;
+  logic       [FifoCountWidth-1:0] reserved;
+  logic                            issue;
+  word_kind_e                      kind;
+  logic                            packet_end;
+  logic       [  ChannelWidth-1:0] next_channel;
+  logic       [  ChannelWidth-1:0] first_channel;
+  logic                            pop;
 
   assign issue = issuing && 32'(reserved) < FifoDepth;
   assign packet_end = 32'(word) == PacketWords - 1;
@@ -153,17 +153,17 @@ module hdq_spectra_readout
   assign read_addr = {channel[SlotWidth-1:0], BinWidth'(word - WordWidth'(SPEC_HEAD_WORDS))};
 
   // Pipeline: issue, raw code, decode, then into the FIFO
-  stage_t                          read_stage;
-  logic   [       LaneWidth-1:0]   read_lane;
-  stage_t                          code_stage;
-  logic   [ SPEC_CODE_WIDTH-1:0]   code_raw;
-  stage_t                          decode_stage;
-  logic   [SPEC_COUNT_WIDTH-1:0]   decode_count;
-  logic                            decode_single;
-  logic                            decode_double;
-  logic   [SPEC_COUNT_WIDTH-1:0]   corrected;
-  logic                            single_error;
-  logic                            double_error;
+  stage_t                        read_stage;
+  logic   [       LaneWidth-1:0] read_lane;
+  stage_t                        code_stage;
+  logic   [ SPEC_CODE_WIDTH-1:0] code_raw;
+  stage_t                        decode_stage;
+  logic   [SPEC_COUNT_WIDTH-1:0] decode_count;
+  logic                          decode_single;
+  logic                          decode_double;
+  logic   [SPEC_COUNT_WIDTH-1:0] corrected;
+  logic                          single_error;
+  logic                          double_error;
 
   hdq_secded_dec #(
       .DATA_WIDTH(SPEC_COUNT_WIDTH)
@@ -248,12 +248,12 @@ module hdq_spectra_readout
   end
 
   // Prefetch FIFO
-  logic [ FifoDepth-1:0][STREAM_WIDTH-1:0] fifo_data;
-  logic [ FifoDepth-1:0]                   fifo_last;
-  logic [ FifoAddrWidth-1:0]               write_pointer;
-  logic [ FifoAddrWidth-1:0]               read_pointer;
-  logic [FifoCountWidth-1:0]               fifo_count;
-  logic                                    push;
+  logic [     FifoDepth-1:0][STREAM_WIDTH-1:0] fifo_data;
+  logic [     FifoDepth-1:0]                   fifo_last;
+  logic [ FifoAddrWidth-1:0]                   write_pointer;
+  logic [ FifoAddrWidth-1:0]                   read_pointer;
+  logic [FifoCountWidth-1:0]                   fifo_count;
+  logic                                        push;
 
   assign push = decode_stage.valid;
   assign pop  = spec_ready && fifo_count != '0;

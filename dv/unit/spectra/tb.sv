@@ -29,19 +29,19 @@ module tb;
     MODEL_OPEN
   } model_state_e;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic                                               clk = 1'b0;
+  logic                                               rst_n = 1'b0;
 
-  hdq_spec_cfg_t                                     spec_cfg;
-  hdq_time_t                                         time_code;
-  logic                                              ms_tick;
-  hdq_report_t      [   Lanes-1:0]                   report;
+  hdq_spec_cfg_t                                      spec_cfg;
+  hdq_time_t                                          time_code;
+  logic                                               ms_tick;
+  hdq_report_t      [   Lanes-1:0]                    report;
   logic             [Channels-1:0][COUNTER_WIDTH-1:0] live_count;
-  logic             [Channels-1:0]                   settings_take;
-  hdq_word_t                                         spec_word;
-  logic                                              spec_ready;
-  logic                                              spec_sent;
-  hdq_spec_status_t                                  spec_status;
+  logic             [Channels-1:0]                    settings_take;
+  hdq_word_t                                          spec_word;
+  logic                                               spec_ready;
+  logic                                               spec_sent;
+  hdq_spec_status_t                                   spec_status;
 
   always #1 clk = !clk;
 
@@ -240,7 +240,7 @@ module tb;
     int packets;
     longint length;
     packets = 0;
-    length = boundary_sample - open_sample;
+    length  = boundary_sample - open_sample;
     if (length > longint'(CountMax)) length = longint'(CountMax);
     for (int channel = 0; channel < Channels; channel++) begin
       bit double_found;
@@ -266,12 +266,12 @@ module tb;
         end
       end
       expected_words.push_back({
-        open_sequence,
-        13'd0,
-        open_extended,
-        open_uncorrectable[channel] || double_found,
-        open_settings[channel]
-      });
+                               open_sequence,
+                               13'd0,
+                               open_extended,
+                               open_uncorrectable[channel] || double_found,
+                               open_settings[channel]
+                               });
     end
     closes++;
     last_swap = cycle;
@@ -439,15 +439,17 @@ module tb;
     if ($urandom_range(0, 999) != 0) return;
     channel = $urandom_range(0, Channels - 1);
     if (!quiet_channel(channel)) return;
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: bin = Bins - 2;
       1: bin = Bins - 1;
       default: bin = $urandom_range(0, Bins - 1);
     endcase
     if (open_flip[channel][bin] != 0) return;
-    flip_lane = channel / Slots;
-    flip_bank = model_bank;
-    flip_addr = (channel % Slots) * Bins + bin;
+    flip_lane  = channel / Slots;
+    flip_bank  = model_bank;
+    flip_addr  = (channel % Slots) * Bins + bin;
     flip_write = 1'b0;
     if ($urandom_range(0, 19) == 0 && open_bins[channel][bin] == 0) begin
       // A count just below the top, to see it saturate
@@ -506,14 +508,18 @@ module tb;
           hdq_event_t event_data;
           event_data = '0;
           event_data.channel = CHANNEL_WIDTH'(channel);
-          case ($urandom_range(0, 9))
+          case ($urandom_range(
+              0, 9
+          ))
             0, 1: event_data.event_class = CLASS_ULTRAWIDE;
             2: event_data.event_class = CLASS_SATURATED;
             default: event_data.event_class = CLASS_NORMAL;
           endcase
           event_data.flags = 6'($urandom);
           if (event_data.event_class == CLASS_NORMAL) begin
-            case ($urandom_range(0, 3))
+            case ($urandom_range(
+                0, 3
+            ))
               0: event_data.payload = 17'($urandom_range(0, 65535));
               1: event_data.payload = 17'($urandom_range(0, 2000));
               default: event_data.payload = 17'($urandom_range(0, 12000));
@@ -566,8 +572,8 @@ module tb;
     end
     expected = expected_words.pop_front();
     if (spec_word.data !== expected) begin
-      fail($sformatf("packet word %0d: got %08x, expected %08x", word_in_packet, spec_word.data,
-                     expected));
+      fail($sformatf(
+           "packet word %0d: got %08x, expected %08x", word_in_packet, spec_word.data, expected));
     end
     if (spec_word.last !== (word_in_packet == PacketWords - 1)) begin
       fail($sformatf("last flag %0b on word %0d", spec_word.last, word_in_packet));
@@ -625,7 +631,7 @@ module tb;
   task automatic wait_closes(int count, longint limit);
     int target;
     longint deadline;
-    target = closes + count;
+    target   = closes + count;
     deadline = cycle + limit;
     while (closes < target) begin
       if (cycle > deadline) $fatal(1, "no integration closed within %0d cycles", limit);
@@ -646,26 +652,31 @@ module tb;
 
   task automatic check_errors(string where);
     if (seen_corrected != expected_corrected || seen_uncorrectable != expected_uncorrectable) begin
-      fail($sformatf("%s: %0d corrected and %0d uncorrectable seen, %0d and %0d expected", where,
-                     seen_corrected, seen_uncorrectable, expected_corrected,
-                     expected_uncorrectable));
+      fail($sformatf(
+           "%s: %0d corrected and %0d uncorrectable seen, %0d and %0d expected",
+           where,
+           seen_corrected,
+           seen_uncorrectable,
+           expected_corrected,
+           expected_uncorrectable
+           ));
     end
     if (seen_overruns != expected_overruns) begin
-      fail($sformatf("%s: %0d overruns seen, %0d expected", where, seen_overruns,
-                     expected_overruns));
+      fail($sformatf("%s: %0d overruns seen, %0d expected", where, seen_overruns, expected_overruns
+           ));
     end
   endtask
 
   task automatic random_bin_map();
     for (int channel = 0; channel < Channels; channel++) begin
       cfg_request.bin_map[channel].offset = 16'($urandom_range(0, 3000));
-      cfg_request.bin_map[channel].shift = 4'($urandom_range(0, 9));
+      cfg_request.bin_map[channel].shift  = 4'($urandom_range(0, 9));
     end
   endtask
 
   task automatic apply_reset(int length);
     reset_request = 1'b1;
-    cfg_request = SYS_CFG_RESET.spec;
+    cfg_request   = SYS_CFG_RESET.spec;
     wait_cycles(length);
     reset_request = 1'b0;
   endtask
@@ -780,7 +791,8 @@ module tb;
     if (seen_extended == 0) fail("no packet with EXTENDED");
     if (seen_settings_flag == 0) fail("no packet with SETTINGS");
     if (seen_uncorrectable_flag == 0) fail("no packet with UNCORRECTABLE");
-    if (accumulate_corrected == 0 || accumulate_uncorrectable == 0) fail("no accumulate error of each kind");
+    if (accumulate_corrected == 0 || accumulate_uncorrectable == 0)
+      fail("no accumulate error of each kind");
     if (readout_corrected == 0 || readout_uncorrectable == 0) fail("no readout error of each kind");
     if (held_across_swap == 0) fail("no report admitted at a swap");
     if (empty_mask_closes == 0) fail("no integration with an empty mask");
@@ -789,9 +801,9 @@ module tb;
 
     $display("closes %0d, packets %0d, reports counted %0d, overruns %0d", closes, packets_checked,
              reports_counted, seen_overruns);
-    $display("errors found: accumulate %0d corrected %0d uncorrectable, readout %0d corrected %0d uncorrectable",
-             accumulate_corrected, accumulate_uncorrectable, readout_corrected,
-             readout_uncorrectable);
+    $display(
+        "errors found: accumulate %0d corrected %0d uncorrectable, readout %0d corrected %0d uncorrectable",
+        accumulate_corrected, accumulate_uncorrectable, readout_corrected, readout_uncorrectable);
     $display("flags seen: EXTENDED %0d, UNCORRECTABLE %0d, SETTINGS %0d; saturated bins %0d",
              seen_extended, seen_uncorrectable_flag, seen_settings_flag, saturated_bins);
     if (errors == 0) $display("TEST PASSED");
