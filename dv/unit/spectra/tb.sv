@@ -177,6 +177,9 @@ module tb;
   int reset_in_readout = 0;
   int reports_counted = 0;
   longint last_swap = -1000;
+  longint last_counted = -1000;
+  bit open_before = 1'b0;
+  bit open_before_last = 1'b0;
 
   function automatic int bin_of(int channel, hdq_event_t event_data);
     int energy;
@@ -275,6 +278,8 @@ module tb;
     end
     closes++;
     last_swap = cycle;
+    // Reports admitted in the last cycles before the swap are still on their way to the bank
+    if (cycle - last_counted <= 8) held_across_swap++;
     if (packets == 0) begin
       busy_until[model_bank] = cycle + ClearCycles;
       empty_mask_closes++;
@@ -291,7 +296,7 @@ module tb;
     if (model_state != MODEL_OPEN || !open_mask[channel]) return;
     bin = bin_of(channel, event_data);
     reports_counted++;
-    if (cycle - last_swap < 4 && cycle - last_swap >= 0) held_across_swap++;
+    last_counted = cycle;
     if (open_flip[channel][bin] == 2) begin
       open_bins[channel][bin] = 1;
       open_uncorrectable[channel] = 1'b1;
@@ -601,6 +606,10 @@ module tb;
       void'(first_word_at.pop_front());
     end
     valid_last = spec_word.valid;
+    if (spec_status.integrating !== open_before_last) begin
+      fail($sformatf(
+           "integrating is %0b, the model has %0b", spec_status.integrating, open_before_last));
+    end
     seen_corrected += spec_status.corrected;
     seen_uncorrectable += spec_status.uncorrectable;
     seen_overruns += int'(spec_status.overrun);
@@ -621,6 +630,8 @@ module tb;
         model_cycle();
         maybe_flip();
       end
+      open_before_last = open_before;
+      open_before = !in_reset && model_state == MODEL_OPEN;
     end
   end
 
