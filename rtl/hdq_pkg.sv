@@ -59,15 +59,8 @@ package hdq_pkg;
   // Bin 0 is the underflow, bins 1 to 508 the NORMAL energies, then overflow, ULTRAWIDE and
   // SATURATED.
   localparam int unsigned SPEC_BINS = 512;
-  localparam int unsigned SPEC_BIN_WIDTH = $clog2(SPEC_BINS);
-  localparam int unsigned SPEC_NORMAL_BINS = SPEC_BINS - 4;
-  localparam int unsigned SPEC_BIN_UNDERFLOW = 0;
-  localparam int unsigned SPEC_BIN_OVERFLOW = SPEC_BINS - 3;
-  localparam int unsigned SPEC_BIN_ULTRAWIDE = SPEC_BINS - 2;
-  localparam int unsigned SPEC_BIN_SATURATED = SPEC_BINS - 1;
   localparam int unsigned SPEC_COUNT_WIDTH = 32;
   localparam int unsigned SPEC_CODE_WIDTH = 39;
-  localparam int unsigned SPEC_BANK_DEPTH = NUM_SLOTS * SPEC_BINS;
   localparam int unsigned SPEC_BANKS = 2;
   localparam int unsigned SPEC_OFFSET_WIDTH = 16;
   localparam int unsigned SPEC_SHIFT_WIDTH = 4;

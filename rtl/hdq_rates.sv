@@ -448,7 +448,8 @@ module hdq_rates
     status.buffer_ready,
     status.flush_busy,
     status.eng_merged,
-    status.pipeline_empty
+    status.pipeline_empty,
+    status.spec
   };
 
 `ifndef SYNTHESIS

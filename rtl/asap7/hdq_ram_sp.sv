@@ -78,14 +78,22 @@ module hdq_ram_sp #(
       end
     end
 
-    // Read bank, held between reads like the macros' outputs
-    always_ff @(posedge clk) begin
-      if (ce && !we) begin
-        read_bank <= bank_index;
+    // Read bank, held between reads like the macros' outputs. A single bank needs no
+    // select, whose one-bit index could point past it.
+    if (Banks > 1) begin : g_read_bank
+      always_ff @(posedge clk) begin
+        if (ce && !we) begin
+          read_bank <= bank_index;
+        end
       end
-    end
 
-    assign read_padded = bank_rdata[read_bank];
+      assign read_padded = bank_rdata[read_bank];
+    end else begin : g_one_bank
+      logic unused_select;
+      assign unused_select = ^{bank_index, read_bank};
+      assign read_bank = '0;
+      assign read_padded = bank_rdata[0];
+    end
     assign rdata = read_padded[WIDTH-1:0];
 
     if (PaddedWidth > WIDTH) begin : g_pad
