@@ -24,6 +24,7 @@ PARENT_UNIT = {
     "frame_align": "lane_in", "shaper_delay": "shaper", "shaper_fast": "shaper", "pulse": "trigger",
     "secded_enc": "evbuf", "secded_dec": "evbuf", "sched_admit": "sched", "sched_poll": "sched",
     "sched_fifo": "sched", "ctrl_config": "ctrl", "cfd_divide": "cfd", "pair": "pairveto",
+    "spectra_lane": "spectra", "spectra_bin": "spectra", "spectra_readout": "spectra",
 }
 
 # Wrappers and shared definitions hold no unit logic
@@ -172,8 +173,13 @@ def candidates(files):
         unit = path.stem.removeprefix("hdq_")
         # Depth of nested conditionals inside a block of checks
         check_depth = 0
+        # Inside a check statement that spans several lines
+        in_check = False
         for number, line in enumerate(path.read_text().splitlines(), 1):
             code = line.split("//", 1)[0].rstrip()
+            if in_check:
+                in_check = not code.endswith(";")
+                continue
             if check_depth:
                 if re.match(r"^\s*`if(n)?def\b", code):
                     check_depth += 1
@@ -183,7 +189,10 @@ def candidates(files):
             if CHECK_BLOCK.match(code):
                 check_depth = 1
                 continue
-            if not code.strip() or SKIPPED_LINE.search(code) or CHECKS.search(code):
+            if CHECKS.search(code):
+                in_check = not code.endswith(";")
+                continue
+            if not code.strip() or SKIPPED_LINE.search(code):
                 continue
             if any(operator(code) for operator in OPERATORS.values()):
                 kind = "control" if is_control(code) else "data"
@@ -229,6 +238,7 @@ def main():
     parser.add_argument("--rtl", type=pathlib.Path, default=ROOT / "rtl")
     parser.add_argument("--work", type=pathlib.Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--files", nargs="+", help="draw only from these RTL files (by name)")
+    parser.add_argument("--match", help="draw only lines whose code matches this regular expression")
     options = parser.parse_args()
     options.work.mkdir(parents=True, exist_ok=True)
     options.rtl = options.rtl.resolve()
@@ -247,6 +257,8 @@ def main():
             return 1
         files = [path for path in files if path.name in wanted]
     pool = [item for item in candidates(files) if (item[1], item[2]) not in taken]
+    if options.match:
+        pool = [item for item in pool if re.search(options.match, item[3])]
 
     keys = {f"{item[1]}:{item[2]}": item for item in pool}
     control = [keys[key] for key in shuffled([k for k, v in keys.items() if v[4] == "control"],
