@@ -606,6 +606,16 @@ module hdq_ctrl
   ))
   else $error("hdq_ctrl: TIME_SET while not stopped");
 
+  a_spec_counts_saturate :
+  assert property (@(posedge clk) disable iff (!rst_n) spec_overruns >= $past(
+      spec_overruns
+  ) && spec_corrected >= $past(
+      spec_corrected
+  ) && spec_uncorrectable >= $past(
+      spec_uncorrectable
+  ))
+  else $error("hdq_ctrl: a spectrum count went down or wrapped");
+
   a_command_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
       command.flush || command.realign || command.time_set |=>
