@@ -58,6 +58,9 @@ module hdq_rates
   localparam int unsigned FreeFieldWidth = 16;
 
   localparam int unsigned DeltaWidth = 4;
+  localparam int unsigned LowWidth = COUNTER_WIDTH / 2;
+  localparam int unsigned LookAheadBits = 2;
+  localparam int unsigned EdgeWidth = LookAheadBits + 3;
 
   typedef logic [COUNTER_WIDTH-1:0] counter_t;
   typedef logic [STREAM_WIDTH-1:0] word_t;
@@ -75,6 +78,12 @@ module hdq_rates
     counter_t merged;
     counter_t vetoed;
   } counter_group_t;
+
+  // Bits above the lowest two of a counter's low half
+  typedef struct packed {
+    logic ones;
+    logic zeros;
+  } low_flags_t;
 
   typedef struct packed {
     logic [ErrorCountWidth-1:0] eng_merged;
@@ -131,6 +140,43 @@ module hdq_rates
     return words;
   endfunction
 
+  function automatic counter_group_t group_from_words(input counter_t [ChannelFields-1:0] words);
+    counter_group_t group;
+    group.flux      = words[CNT_FLUX];
+    group.lost      = words[CNT_LOST];
+    group.sent      = words[CNT_SENT];
+    group.resident  = words[CNT_RESIDENT];
+    group.live      = words[CNT_LIVE];
+    group.normal    = words[CNT_NORMAL];
+    group.ultrawide = words[CNT_ULTRAWIDE];
+    group.saturated = words[CNT_SATURATED];
+    group.pileup    = words[CNT_PILEUP];
+    group.merged    = words[CNT_MERGED];
+    group.vetoed    = words[CNT_VETOED];
+    return group;
+  endfunction
+
+  function automatic low_flags_t low_flags_of(input logic [LowWidth-1:LookAheadBits] upper);
+    return '{ones: &upper, zeros: ~|upper};
+  endfunction
+
+  // One counter plus a signed step of -4 to +4
+  function automatic counter_t counter_step(input counter_t count, input low_flags_t flags,
+                                            input logic [DeltaWidth-1:0] step);
+    logic [LowWidth-1:0] low;
+    logic [LowWidth-1:0] high;
+    logic signed [EdgeWidth-1:0] edge_sum;
+    logic carry;
+    logic borrow;
+
+    low = count[LowWidth-1:0] + LowWidth'(signed'(step));
+    edge_sum = $signed(EdgeWidth'(count[LookAheadBits-1:0])) + EdgeWidth'(signed'(step));
+    carry = flags.ones && int'(edge_sum) >= 2 ** LookAheadBits;
+    borrow = flags.zeros && int'(edge_sum) < 0;
+    high = count[COUNTER_WIDTH-1:LowWidth] + {{(LowWidth - 1) {borrow}}, carry || borrow};
+    return {high, low};
+  endfunction
+
   // Change of RESIDENT in one cycle, from -4 to +1
   function automatic logic [DeltaWidth-1:0] resident_delta(input logic flux, input logic [1:0] lost,
                                                            input logic sent);
@@ -176,37 +222,60 @@ module hdq_rates
   end
 
   // Counters
-  counter_group_t [NUM_CHANNELS-1:0] counters;
-  counter_group_t [NUM_CHANNELS-1:0] counters_next;
+  //
+  // Each counter is added in two 16-bit halves within one cycle, so the whole
+  // value is still a plain register. The high half takes its carry or borrow from
+  // two flags on the low half that are registered along with it, which keeps the
+  // low half's adder out of the high half's path. A step of at most 4 either way
+  // leaves the low half only when its bits above the lowest two are all ones or
+  // all zeros.
+  counter_group_t [NUM_CHANNELS-1:0]                                    counters;
+  counter_group_t [NUM_CHANNELS-1:0]                                    counters_next;
+  logic           [NUM_CHANNELS-1:0][ChannelFields-1:0][DeltaWidth-1:0] steps;
+  low_flags_t     [NUM_CHANNELS-1:0][ChannelFields-1:0]                 low_flags;
+  low_flags_t     [NUM_CHANNELS-1:0][ChannelFields-1:0]                 low_flags_next;
 
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      counters_next[channel].flux = counters[channel].flux + counter_t'(count_inc_q[channel].flux);
-      counters_next[channel].lost = counters[channel].lost + counter_t'(count_inc_q[channel].lost);
-      counters_next[channel].sent = counters[channel].sent + counter_t'(count_inc_q[channel].sent);
-      counters_next[channel].resident = counters[channel].resident + {
-          {(COUNTER_WIDTH - DeltaWidth) {resident_delta_q[channel][DeltaWidth-1]}},
-          resident_delta_q[channel]
-      };
-      counters_next[channel].live = counters[channel].live + counter_t'(live_inc_q[channel]);
-      counters_next[channel].normal = counters[channel].normal +
-          counter_t'(count_inc_q[channel].normal);
-      counters_next[channel].ultrawide = counters[channel].ultrawide +
-          counter_t'(count_inc_q[channel].ultrawide);
-      counters_next[channel].saturated = counters[channel].saturated +
-          counter_t'(count_inc_q[channel].saturated);
-      counters_next[channel].pileup = counters[channel].pileup +
-          counter_t'(count_inc_q[channel].pileup);
-      counters_next[channel].merged = counters[channel].merged + counter_t'(merged_inc_q[channel]);
-      counters_next[channel].vetoed = counters[channel].vetoed + counter_t'(vetoed_inc_q[channel]);
+      steps[channel][CNT_FLUX]      = DeltaWidth'(count_inc_q[channel].flux);
+      steps[channel][CNT_LOST]      = DeltaWidth'(count_inc_q[channel].lost);
+      steps[channel][CNT_SENT]      = DeltaWidth'(count_inc_q[channel].sent);
+      steps[channel][CNT_RESIDENT]  = resident_delta_q[channel];
+      steps[channel][CNT_LIVE]      = DeltaWidth'(live_inc_q[channel]);
+      steps[channel][CNT_NORMAL]    = DeltaWidth'(count_inc_q[channel].normal);
+      steps[channel][CNT_ULTRAWIDE] = DeltaWidth'(count_inc_q[channel].ultrawide);
+      steps[channel][CNT_SATURATED] = DeltaWidth'(count_inc_q[channel].saturated);
+      steps[channel][CNT_PILEUP]    = DeltaWidth'(count_inc_q[channel].pileup);
+      steps[channel][CNT_MERGED]    = DeltaWidth'(merged_inc_q[channel]);
+      steps[channel][CNT_VETOED]    = DeltaWidth'(vetoed_inc_q[channel]);
+    end
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      counter_t [ChannelFields-1:0] words;
+      counter_t [ChannelFields-1:0] words_next;
+      words = group_words(counters[channel]);
+      for (int field = 0; field < ChannelFields; field++) begin
+        words_next[field] =
+            counter_step(words[field], low_flags[channel][field], steps[channel][field]);
+        low_flags_next[channel][field] = low_flags_of(words_next[field][LowWidth-1:LookAheadBits]);
+      end
+      counters_next[channel] = group_from_words(words_next);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counters <= '0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        for (int field = 0; field < ChannelFields; field++) begin
+          low_flags[channel][field] <= '{ones: 1'b0, zeros: 1'b1};
+        end
+      end
     end else begin
-      counters <= counters_next;
+      counters  <= counters_next;
+      low_flags <= low_flags_next;
     end
   end
 
@@ -467,6 +536,23 @@ module hdq_rates
   a_counter_read_answered :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_req.valid |-> ##2 cnt_rsp.valid)
   else $error("hdq_rates: counter read not answered in two cycles");
+
+  // Carry flags against the counters they stand for
+  low_flags_t [NUM_CHANNELS-1:0][ChannelFields-1:0] low_flags_expected;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      counter_t [ChannelFields-1:0] words;
+      words = group_words(counters[channel]);
+      for (int field = 0; field < ChannelFields; field++) begin
+        low_flags_expected[channel][field] = low_flags_of(words[field][LowWidth-1:LookAheadBits]);
+      end
+    end
+  end
+
+  a_low_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) low_flags == low_flags_expected)
+  else $error("hdq_rates: carry flags of the low halves out of step with the counters");
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_resident_assert
     a_resident :
