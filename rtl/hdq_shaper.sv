@@ -32,9 +32,11 @@ module hdq_shaper
 
   // p is a difference of two sums of k samples, so |p| < 2^23
   localparam int unsigned AccumWidth = SAMPLE_WIDTH + RISE_WIDTH;
+  localparam int unsigned NumDigits = 4;
+  localparam int unsigned DigitWidth = PZ_M_WIDTH / NumDigits;
+  localparam int unsigned DigitProductWidth = DigitWidth + 1 + DIFF_WIDTH;
   localparam int unsigned HalfWidth = PZ_M_WIDTH / 2;
   localparam int unsigned PartialWidth = HalfWidth + 1 + DIFF_WIDTH;
-  localparam int unsigned ProductWidth = PZ_M_WIDTH + DIFF_WIDTH;
 
   localparam int unsigned Latency = 9;
   localparam int unsigned FastShiftWidth = 2;
@@ -255,47 +257,62 @@ module hdq_shaper
     accum_before_s4 <= tag[3].restart ? '0 : accum[tag[3].slot];
   end
 
-  // Stage 5: p += d, and the two halves of M*d
-  logic signed [  AccumWidth-1:0] accum_s5;
-  logic signed [PartialWidth-1:0] partial_low_s5;
-  logic signed [PartialWidth-1:0] partial_high_s5;
+  // Stage 5: p += d, and M*d by 4-bit digits of M
+  logic signed [       AccumWidth-1:0] accum_s5;
+  logic signed [DigitProductWidth-1:0] digit_product_s5[NumDigits];
 
   always_ff @(posedge clk) begin
     accum_s5 <= accum_before_s4 + AccumWidth'(d_s4);
     accum[tag[4].slot] <= accum_before_s4 + AccumWidth'(d_s4);
-    partial_low_s5 <= $signed({1'b0, pole_zero[4].pz_m[HalfWidth-1:0]}) * d_s4;
-    partial_high_s5 <= $signed({1'b0, pole_zero[4].pz_m[PZ_M_WIDTH-1:HalfWidth]}) * d_s4;
+    for (int i = 0; i < NumDigits; i++) begin
+      digit_product_s5[i] <= $signed({1'b0, pole_zero[4].pz_m[i*DigitWidth+:DigitWidth]}) * d_s4;
+    end
   end
 
-  // Stage 6: M*d and p*2^F
-  logic signed [ProductWidth-1:0] product_s6;
+  // Stage 6: the two halves of M*d and p*2^F
+  logic signed [PartialWidth-1:0] partial_low_s6;
+  logic signed [PartialWidth-1:0] partial_high_s6;
   logic signed [  TRAP_WIDTH-1:0] scaled_s6;
 
   always_ff @(posedge clk) begin
-    product_s6 <= (ProductWidth'(partial_high_s5) <<< HalfWidth) + ProductWidth'(partial_low_s5);
-    scaled_s6  <= TRAP_WIDTH'(accum_s5) <<< pole_zero[5].pz_shift;
+    partial_low_s6 <= (PartialWidth'(digit_product_s5[1]) <<< DigitWidth) +
+        PartialWidth'(digit_product_s5[0]);
+    partial_high_s6 <= (PartialWidth'(digit_product_s5[3]) <<< DigitWidth) +
+        PartialWidth'(digit_product_s5[2]);
+    scaled_s6 <= TRAP_WIDTH'(accum_s5) <<< pole_zero[5].pz_shift;
   end
 
   // Stages 7 to 9: s += p*2^F + M*d, modulo 2^40
   //
   // Both 40-bit adds are split into 20-bit halves with the carry registered
-  // between them, because a 40-bit adder alone fills the whole clock period. The
-  // low half of s is kept per channel in stage 8 and the high half in stage 9.
+  // between them, because a 40-bit adder alone fills the whole clock period. M*d
+  // is never summed on its own. Its two halves enter the low half of the step as
+  // two rows, so that carry can reach 2, and their high halves are added
+  // alongside. The low half of s is kept per channel in stage 8 and the high half
+  // in stage 9.
   localparam int unsigned TrapHalf = TRAP_WIDTH / 2;
+  localparam int unsigned StepCarryWidth = 2;
 
   logic [TrapHalf-1:0] trap_low[NUM_SLOTS];
   logic [TrapHalf-1:0] trap_high[NUM_SLOTS];
 
-  logic [TrapHalf:0] step_low_s7;
-  logic [TrapHalf-1:0] scaled_high_s7;
-  logic [TrapHalf-1:0] product_high_s7;
-  logic [TrapHalf-1:0] trap_low_before_s7;
+  logic [TRAP_WIDTH-1:0] low_row_s6;
+  logic [TRAP_WIDTH-1:0] high_row_s6;
+
+  assign low_row_s6  = TRAP_WIDTH'(partial_low_s6);
+  assign high_row_s6 = TRAP_WIDTH'(partial_high_s6) <<< HalfWidth;
+
+  logic [TrapHalf+StepCarryWidth-1:0] step_low_s7;
+  logic [               TrapHalf-1:0] scaled_high_s7;
+  logic [               TrapHalf-1:0] product_high_s7;
+  logic [               TrapHalf-1:0] trap_low_before_s7;
 
   always_ff @(posedge clk) begin
-    step_low_s7 <= (TrapHalf + 1)'(scaled_s6[TrapHalf-1:0]) +
-        (TrapHalf + 1)'(product_s6[TrapHalf-1:0]);
+    step_low_s7 <= (TrapHalf + StepCarryWidth)'(scaled_s6[TrapHalf-1:0]) +
+        (TrapHalf + StepCarryWidth)'(low_row_s6[TrapHalf-1:0]) +
+        (TrapHalf + StepCarryWidth)'(high_row_s6[TrapHalf-1:0]);
     scaled_high_s7 <= scaled_s6[TRAP_WIDTH-1:TrapHalf];
-    product_high_s7 <= TrapHalf'(product_s6 >>> TrapHalf);
+    product_high_s7 <= low_row_s6[TRAP_WIDTH-1:TrapHalf] + high_row_s6[TRAP_WIDTH-1:TrapHalf];
     trap_low_before_s7 <= tag[6].restart ? '0 : trap_low[tag[6].slot];
   end
 
@@ -306,7 +323,8 @@ module hdq_shaper
   always_ff @(posedge clk) begin
     trap_low_s8 <= (TrapHalf + 1)'(trap_low_before_s7) + (TrapHalf + 1)'(step_low_s7[TrapHalf-1:0]);
     trap_low[tag[7].slot] <= trap_low_before_s7 + step_low_s7[TrapHalf-1:0];
-    step_high_s8 <= scaled_high_s7 + product_high_s7 + TrapHalf'(step_low_s7[TrapHalf]);
+    step_high_s8 <= scaled_high_s7 + product_high_s7 +
+        TrapHalf'(step_low_s7[TrapHalf+:StepCarryWidth]);
     trap_high_before_s8 <= tag[7].restart ? '0 : trap_high[tag[7].slot];
   end
 
