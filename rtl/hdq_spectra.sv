@@ -34,8 +34,10 @@ module hdq_spectra
   localparam int unsigned BankAddrWidth = $clog2(BankDepth);
 
   // Cycles from ms_tick, in the last sample period n-1 before a boundary at n, to the
-  // live-time snapshot at M(n) + 20 and to the swap cycle S = M(n) + 33
-  localparam int unsigned SnapshotDelay = 21;
+  // live-time snapshot and to the swap cycle S = M(n) + 33. A LIVE counter shows a status
+  // two cycles after it, and slot s's status of sample n comes at M(n) + s + 18, so the
+  // counters of cycle M(n) + 19 hold exactly the samples before n on every slot.
+  localparam int unsigned SnapshotDelay = 20;
   localparam int unsigned SwapDelay = 34;
   localparam int unsigned TickWidth = $clog2(SwapDelay + 1);
 

@@ -13,7 +13,7 @@ module tb;
   // A short millisecond keeps the run small: the unit only sees ms_tick
   localparam int unsigned MsSamples = 1000;
   localparam longint ClearCycles = 2052;
-  localparam longint SnapshotDelay = 21;
+  localparam longint SnapshotDelay = 20;
   localparam longint SwapDelay = 34;
   localparam longint TakeDelay = 15;
   localparam longint FirstWordDelay = 21;
