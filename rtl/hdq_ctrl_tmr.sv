@@ -4,7 +4,9 @@
 // reports nothing. Bits outside MASK are never stored.
 module hdq_ctrl_tmr #(
     parameter int unsigned             WIDTH       = 32,
-    parameter logic        [WIDTH-1:0] MASK        = '1,
+    // Spelled out in full, because Verilator confuses an override of 1 with the
+    // unsized '1 and then stores every bit of that word
+    parameter logic        [WIDTH-1:0] MASK        = {WIDTH{1'b1}},
     parameter logic        [WIDTH-1:0] RESET_VALUE = '0
 ) (
     input logic clk,
