@@ -27,11 +27,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 #
-# Four 256x128 macros (16.7 x 84 um) and eight 2048x39 macros (20.3 x 167 um)
-# take about 33,000 um2. With about 50,000 um2 of standard cells at 60 %
-# utilization the block needs some 120,000 um2, so the core is 370 um square.
-export DIE_AREA ?= 0 0 374 374
-export CORE_AREA ?= 2 2 372 372
+# Four 256x128 macros (16.7 x 84 um) and sixteen 2048x39 macros (20.3 x 167 um)
+# take about 59,000 um2. With about 70,000 um2 of standard cells at 60 %
+# utilization the block needs some 180,000 um2, so the core is 436 um square.
+export DIE_AREA ?= 0 0 440 440
+export CORE_AREA ?= 2 2 438 438
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 2 2
 
