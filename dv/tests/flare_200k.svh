@@ -33,7 +33,12 @@ task automatic test_flare_200k();
   end
   wait_sample(param("end") - 100);
   stop_acquisition();
+
+  // Events still open at the stop run to their close and are reported, and a
+  // saturated one holds its report for the whole hold-off. FLUX is final only
+  // once STATUS.STOPPED is set.
   wait_stream_idle(256, 100_000);
+  wait_status(StatusStopped, 1'b1, 4 * 8_000 + 100_000);
 
   // Nothing may be lost with the link unlimited, and at least a third of the
   // offered pulses must be events (dead time takes about 45 %). LIVE goes to
