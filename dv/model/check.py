@@ -32,6 +32,9 @@ FAIR_SHARE = 0.90
 LOSS_MIN_AMPLITUDE = 150
 OPEN_BEFORE = 16
 OPEN_AFTER = 40
+# share of the first opens that the sample offset must place just after a pulse
+OFFSET_MIN_MATCH = 0.9
+CTRL_ADDRESS = 0x008
 
 
 class Failures:
@@ -258,12 +261,29 @@ def check_no_loss(run, expected, failures):
     print(f"loss: {checked} pulses started in live time")
 
 
+def acquisition_start(run):
+    """Stimulus sample at which the first ACQ_EN since reset acts, or None."""
+    writes = [cycle for cycle, address, data in run.register_writes()
+              if address == CTRL_ADDRESS and data & 1 and cycle >= run.last_release]
+    if not writes:
+        return None
+    return (writes[0] + 1) // CYCLES_PER_SAMPLE + 1
+
+
 def _index_offset(run, events):
-    """Sample index minus stimulus sample, from the best match of opens to pulses."""
+    """Sample index minus stimulus sample, from the best match of opens to pulses.
+
+    The first events follow the first pulses after ACQ_EN is set, which can be
+    well after the traffic starts, so only pulses from there on are tried.
+    """
     if run.truth is None or not len(run.truth):
+        return None
+    acquisition = acquisition_start(run)
+    if acquisition is None:
         return None
     first = events[0].fields["event"]
     starts = np.sort(run.truth["time"][run.truth["channel"] == first.channel])
+    starts = starts[starts >= acquisition - OPEN_AFTER]
     if not len(starts):
         return None
     candidates = {first.time - int(math.floor(start)) - lag for start in starts[:64]
@@ -278,6 +298,10 @@ def _index_offset(run, events):
         score = int(np.sum((placed - below >= 0) & (placed - below < 16)))
         if score > best_score:
             best, best_score = offset, score
+    print(f"loss: sample index is stimulus sample {best:+d}, which places {best_score} of "
+          f"{len(opens)} opens of channel {first.channel} just after a pulse")
+    if best_score < OFFSET_MIN_MATCH * len(opens):
+        return None
     return best
 
 
@@ -586,7 +610,6 @@ def check_forced_pileup(run, expected, failures):
 # cycles after the stop see a LIVE that no longer moves
 LIVE_STOP_SETTLE = 64
 BASELINE_BLOCK = 16
-CTRL_ADDRESS = 0x008
 
 
 def check_live_after_stop(run, expected, failures):
