@@ -654,6 +654,61 @@ def check_forced_restart(run, expected, failures):
         failures.error("the forced applies do not fall both on and off a block start three samples later")
 
 
+NUM_SLOTS = 4
+
+
+def check_live_boundary(run, expected, failures):
+    """On every slot, some channel is dead at a boundary's last sample and live
+    at its first, and another the reverse, by the model's live flags.
+
+    The live words themselves are compared bit for bit with the stream. Here
+    the run must reach the cases that split LIVE one sample early or late.
+    """
+    if expected is None:
+        failures.error("no model prediction, so the live flags at the boundaries are unknown")
+        return
+    epoch = last_epoch(expected)
+    spectra = getattr(epoch, "spectra", None) or expected.spectra
+    closed = [integration for integration in spectra.integrations if integration.closed]
+    if len(closed) < 3:
+        failures.error(f"{len(closed)} integrations closed, the run needs three")
+        return
+    boundaries = sorted({integration.open_sample for integration in closed}
+                        | {integration.close_sample for integration in closed})
+    reached = {}
+    for channel in range(NUM_CHANNELS):
+        live = epoch.channels[channel].live
+        for boundary in boundaries:
+            if 0 < boundary < len(live):
+                case = (bool(live[boundary - 1]), bool(live[boundary]))
+                reached.setdefault((channel % NUM_SLOTS, case), []).append((channel, boundary))
+    for slot in range(NUM_SLOTS):
+        for case, name in (((False, True), "dead before and live from"),
+                           ((True, False), "live before and dead from")):
+            found = reached.get((slot, case), [])
+            if not found:
+                failures.error(f"no channel of slot {slot} is {name} a boundary")
+            else:
+                print(f"live boundary: slot {slot} {name} a boundary on {len(found)} "
+                      f"(channel, boundary): {found}")
+
+    # a live word taken one sample early or late must differ somewhere on every slot
+    for shift, name in ((-1, "early"), (1, "late")):
+        for slot in range(NUM_SLOTS):
+            exposed = 0
+            for channel in range(slot, NUM_CHANNELS, NUM_SLOTS):
+                live = epoch.channels[channel].live
+                for integration in closed:
+                    low, high = integration.open_sample, integration.close_sample
+                    if high + 1 < len(live) and low >= 1 and \
+                            live[low:high].sum() != live[low + shift:high + shift].sum():
+                        exposed += 1
+            if exposed == 0:
+                failures.error(f"no live word of slot {slot} changes when LIVE is split one sample {name}")
+            else:
+                print(f"live boundary: a split one sample {name} changes {exposed} live words of slot {slot}")
+
+
 TARGETS = {
     "flare_200k": ("loss", "live"),
     "flare_200k_short": ("loss", "live"),
@@ -664,6 +719,7 @@ TARGETS = {
     "fairness_quarter_spectra": ("fairness",),
     "flare_200k_spectra": ("loss", "live"),
     "flare_200k_spectra_short": ("loss", "live"),
+    "spectra_live_boundary": ("live_boundary",),
     "time_set_block_start": ("baseline",),
     "cfd_subsample": ("cfd_figures",),
     "cfd_subsample_tuned": ("cfd_figures",),
@@ -712,6 +768,8 @@ def main(argv=None):
         check_forced_restart(run, expected, failures)
     if "live_after_stop" in targets:
         check_live_after_stop(run, expected, failures)
+    if "live_boundary" in targets:
+        check_live_boundary(run, expected, failures)
 
     events = len(run.events())
     if failures.count:

@@ -1129,6 +1129,46 @@ def spectra_swap_boundary(seed):
     return plan
 
 
+# A 2000-count step lifts the fast filter over the threshold on its first
+# sample, which is the open, and the NORMAL event is dead for NORMAL_DEADTIME
+# samples from there.
+LIVE_DEADTIME = 450
+
+# Per lane and boundary 1 to 4: whether the pulse's dead time ends at the
+# boundary (else its open lies on it), and the samples it is moved by. Lanes
+# 0 and 1 alternate dead at B - 1 and live at B with the reverse, so every
+# integration of theirs changes if LIVE is split one sample early or late.
+# Lanes 2 and 3 miss each boundary by one sample.
+LIVE_BOUNDARY_PLAN = (
+    ((True, 0), (False, 0), (True, 0), (False, 0)),
+    ((False, 0), (True, 0), (False, 0), (True, 0)),
+    ((True, -1), (False, 1), (True, 1), (False, -1)),
+    ((False, -1), (True, 1), (False, 1), (True, -1)),
+)
+
+
+def spectra_live_boundary(seed):
+    plan = Plan(4 * SAMPLES_PER_MS + 6000)
+    for index, boundary in enumerate((1, 2, 3, 4)):
+        for channel in range(NUM_CHANNELS):
+            ends_dead, shift = LIVE_BOUNDARY_PLAN[channel // 4][index]
+            relative = shift - LIVE_DEADTIME if ends_dead else shift
+            start = SAMPLES_PER_MS * boundary + LOCK_GUESS + relative
+            _square(plan, channel, start, 20, level=2000)
+            plan.params[f"open_{boundary}_{channel}"] = relative
+    # one more pulse inside two integrations of three
+    for number in range(3):
+        for channel in range(NUM_CHANNELS):
+            middle = (channel + number) % 3 != 0
+            if middle:
+                start = SAMPLES_PER_MS * (number + 1) + SAMPLES_PER_MS // 2 + 37 * channel
+                _square(plan, channel, start, 20, level=2000)
+            plan.params[f"middle_{number}_{channel}"] = int(middle)
+    plan.params["lock_guess"] = LOCK_GUESS
+    plan.params["deadtime"] = LIVE_DEADTIME
+    return plan
+
+
 def spectra_commit_mid_integration(seed):
     end = 3 * SAMPLES_PER_MS
     pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 1500, _line_amplitude, range(4))

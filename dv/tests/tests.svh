@@ -72,6 +72,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "spectra_ecc.svh"
 `include "spectra_enable_disable.svh"
 `include "spectra_reset_mid_readout.svh"
+`include "spectra_live_boundary.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -160,6 +161,7 @@ bit test_claimed;
 `HDQ_TEST(spectra_ecc, spectra_ecc)
 `HDQ_TEST(spectra_enable_disable, spectra_enable_disable)
 `HDQ_TEST(spectra_reset_mid_readout, spectra_reset_mid_readout)
+`HDQ_TEST(spectra_live_boundary, spectra_live_boundary)
 `HDQ_TEST(fairness_quarter_spectra, fairness_quarter)
 `HDQ_TEST(flare_200k_spectra, flare_200k)
 `HDQ_TEST(flare_200k_spectra_short, flare_200k)
