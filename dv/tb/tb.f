@@ -14,4 +14,5 @@ dv/tb/hdq_tb_cover_pair.sv
 dv/tb/hdq_tb_cover_veto.sv
 dv/tb/hdq_tb_cover_admit.sv
 dv/tb/hdq_tb_cover_trigger.sv
+dv/tb/hdq_tb_cover_spectra.sv
 dv/tb/tb.sv
