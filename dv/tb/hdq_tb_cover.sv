@@ -27,6 +27,7 @@ module hdq_tb_cover
     KindPps,
     KindUtc,
     KindEng,
+    KindSpec,
     KindUnknown
   } packet_kind_e;
 
@@ -73,7 +74,7 @@ module hdq_tb_cover
     AccessMissingError
   } access_e;
 
-  localparam int NumIrqSources = 9;
+  localparam int NumIrqSources = 12;
   localparam int CarryLoadBit = 25;
 
   // Register map regions
@@ -90,22 +91,25 @@ module hdq_tb_cover
     if (addr >= 12'h100) begin
       case (addr[4:0])
         5'h0C: return RegionRanged;
-        5'h00, 5'h04, 5'h08, 5'h10: return RegionPlain;
+        5'h00, 5'h04, 5'h08, 5'h10, 5'h14: return RegionPlain;
         default: return RegionUnmapped;
       endcase
     end
     if (addr >= 12'h0E0) return RegionPair;
     case (addr)
       ID, VERSION, STATUS, COMMIT_PENDING, TIME_NOW_HI, TIME_NOW_LO, PPS_PERIOD, ERROR_COUNTS,
-          LANE_STATUS, CONFIG_CORRECTIONS, 12'h040, 12'h044, 12'h048, 12'h04C:
+          LANE_STATUS, CONFIG_CORRECTIONS, SPEC_OVERRUNS, SPEC_ERRORS, 12'h040, 12'h044, 12'h048,
+          12'h04C:
       return RegionReadOnly;
       COMMIT: return RegionWriteOnly;
       CMD: return RegionCommand;
       IRQ_STATUS: return RegionClear;
-      CTRL, IRQ_MASK, TIME_LOAD_HI, TIME_LOAD_LO, VETO, CPD_MASK, SHARE, LFSR_SEED:
+      CTRL, IRQ_MASK, TIME_LOAD_HI, TIME_LOAD_LO, VETO, CPD_MASK, SHARE, LFSR_SEED, SPEC_CTRL,
+          SPEC_MASK:
       return RegionPlain;
       NORMAL_DEADTIME, SAT_HOLDOFF, MAX_DURATION, QUAL, FILTER, ENERGY, CFD, PAIR_WINDOW,
-          LINK_BUDGET, BUDGET_BURST, MIN_RESERVE, RAMP, ENG_PERIOD:
+          LINK_BUDGET, BUDGET_BURST, MIN_RESERVE, RAMP, ENG_PERIOD, SPEC_PERIOD, SPEC_BUDGET,
+          SPEC_BURST:
       return RegionRanged;
       default: return RegionUnmapped;
     endcase
@@ -163,6 +167,7 @@ module hdq_tb_cover
       PACKET_PPS: return KindPps;
       PACKET_UTC: return KindUtc;
       PACKET_ENG: return KindEng;
+      PACKET_SPEC: return KindSpec;
       default: return KindUnknown;
     endcase
   endfunction
@@ -189,6 +194,9 @@ module hdq_tb_cover
       bins eng_first = {{KindEng, WordFirst}};
       bins eng_body = {{KindEng, WordBody}};
       bins eng_last = {{KindEng, WordLast}};
+      bins spec_first = {{KindSpec, WordFirst}};
+      bins spec_body = {{KindSpec, WordBody}};
+      bins spec_last = {{KindSpec, WordLast}};
       // An event packet has two words and a carry packet one, so neither has a body word
       ignore_bins event_body = {{KindEvent, WordBody}};
       ignore_bins carry_later = {{KindCarry, WordBody}, {KindCarry, WordLast}};
@@ -200,6 +208,20 @@ module hdq_tb_cover
       bins carry = {KindCarry}; bins pps = {KindPps}; bins utc = {KindUtc}; bins eng = {KindEng};
     }
     cp_carry: coverpoint load iff (kind == KindCarry) {bins wrap = {1'b0}; bins time_set = {1'b1};}
+  endgroup
+
+  // Spectrum packets
+
+  localparam int SpecChannelLsb = 16;
+  localparam int StatusSettings = 0;
+  localparam int StatusUncorrectable = 1;
+  localparam int StatusExtended = 2;
+
+  covergroup cg_spec_packet with function sample (logic [3:0] channel, logic [2:0] flags);
+    cp_channel: coverpoint channel {bins channel[] = {[0 : 15]};}
+    cp_settings: coverpoint flags[StatusSettings] {bins clear = {0}; bins set = {1};}
+    cp_uncorrectable: coverpoint flags[StatusUncorrectable] {bins clear = {0}; bins set = {1};}
+    cp_extended: coverpoint flags[StatusExtended] {bins clear = {0}; bins set = {1};}
   endgroup
 
   // Event packets
@@ -306,6 +328,9 @@ module hdq_tb_cover
       bins commit_forced = {IrqCommitForced};
       bins eng_merged = {IrqEngMerged};
       bins config_upset = {IrqConfigUpset};
+      bins spec_overrun = {IrqSpecOverrun};
+      bins spec_single = {IrqSpecSingle};
+      bins spec_double = {IrqSpecDouble};
     }
   endgroup
 
@@ -315,6 +340,7 @@ module hdq_tb_cover
 
   cg_stream_stall stream_stall = new();
   cg_time_packet time_packet = new();
+  cg_spec_packet spec_packet = new();
   cg_event event_packet = new();
   cg_apb apb_access = new();
   cg_irq_source irq_source = new();
@@ -331,6 +357,8 @@ module hdq_tb_cover
         in_packet <= !tlast;
         if (!in_packet) packet_header <= tdata;
         if (tlast && beat_kind == KindEvent) event_packet.sample(event_fields(beat_header, tdata));
+        else if (tlast && beat_kind == KindSpec)
+          spec_packet.sample(beat_header[SpecChannelLsb+:4], tdata[2:0]);
         else if (tlast)
           time_packet.sample(beat_kind, beat_kind == KindCarry && beat_header[CarryLoadBit]);
       end
@@ -351,5 +379,28 @@ module hdq_tb_cover
   always @(posedge clk) begin
     if (rst_n) irq_pin.sample(irq);
   end
+
+  // Budget. The credit counters are not seen at the ports, so these two points
+  // read the scheduler inside the top of the testbench.
+`ifndef HDQ_GATE_LEVEL
+  localparam int EventCounter = 0;
+  localparam int EventWords = 2;
+
+  logic event_on_exact_credit;
+  logic spec_waits_event_goes;
+
+  assign event_on_exact_credit = tb.u_dut.u_sched.load_event_high &&
+      32'(tb.u_dut.u_sched.g_credit[EventCounter].held) +
+      32'(tb.u_dut.u_sched.g_credit[EventCounter].gain &&
+          !tb.u_dut.u_sched.g_credit[EventCounter].at_cap) == EventWords;
+  assign spec_waits_event_goes = tb.u_dut.u_sched.load_event_high &&
+      tb.u_dut.u_sched.spec_word.valid;
+
+  c_budget_event_exact_credits :
+  cover property (@(posedge clk) disable iff (!rst_n) event_on_exact_credit);
+
+  c_budget_spec_waits_event_goes :
+  cover property (@(posedge clk) disable iff (!rst_n) spec_waits_event_goes);
+`endif
 
 endmodule
