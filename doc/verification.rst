@@ -1231,12 +1231,17 @@ specification lays them out.
        PAIRED are ignored, because the packet rules exclude them.
    * - ``cg_stream_stall``
      - each cycle with TVALID high and TREADY low
-     - first, middle and last word of each packet type stalled (an event
-       packet has no middle word, and a carry packet only its first)
+     - first, middle and last word of each packet type stalled, spectrum
+       packets included (an event packet has no middle word, and a carry
+       packet only its first)
    * - ``cg_time_packet``
-     - the last word of each other packet
+     - the last word of each time and engineering packet
      - carry, PPS, UTC and engineering packets, a wrap carry and a LOAD
        carry
+   * - ``cg_spec_packet``
+     - the last word of each spectrum packet
+     - channel 0 to 15 in the header, and SETTINGS, UNCORRECTABLE and
+       EXTENDED of the status word, each clear and set
    * - ``cg_apb``
      - each completed access
      - reads, counter reads, reads of write-only registers, full and partial
@@ -1247,10 +1252,29 @@ specification lays them out.
        TIME_SET while running
    * - ``cg_irq_source``
      - each read of IRQ_STATUS
-     - each of the nine bits read as set
+     - each of the twelve bits read as set, SPEC_OVERRUN, SPEC_SINGLE and
+       SPEC_DOUBLE included
    * - ``cg_irq_pin``
      - each cycle out of reset
      - ``irq`` rising and falling
+
+The credit counters of the scheduler are not seen at the ports, so the two
+budget points of the same file are cover properties that read the scheduler
+through the testbench hierarchy (``tb.u_dut.u_sched``). They are left out of
+a gate-level run.
+
+.. list-table:: Budget cover properties
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover property
+     - Reached when
+   * - ``c_budget_event_exact_credits``
+     - an event packet starts with exactly its 2 credits, counting a credit
+       gained in the same cycle
+   * - ``c_budget_spec_waits_event_goes``
+     - an event packet starts while the head of a spectrum packet waits,
+       because the spectrum counter holds fewer than 517 credits
 
 .. list-table:: Cover points by unit
    :header-rows: 1
@@ -1327,6 +1351,28 @@ specification lays them out.
        with the buffer full, the share full, in a flush and in the rebuild,
        a drop of each class
      - cover properties in ``dv/tb/hdq_tb_cover_admit.sv``
+   * - spectra
+     - a deferred swap, a swap that closes one integration and opens the
+       next, a final swap with ENABLE 0, a close with an empty mask, an
+       enable during a readout that clears only the other bank, a report of
+       the closing bank still in the lane after the swap (one point a lane),
+       a readout started after a drain that had tagged work, SETTINGS,
+       UNCORRECTABLE and EXTENDED in a status word, UNCORRECTABLE from a bin
+       of the same readout, corrected and uncorrectable errors found by the
+       accumulation and by the readout, a report added to a bin at
+       ``2^32 - 1``, the prefetch FIFO full with ``spec_ready`` low
+     - cover properties in ``dv/tb/hdq_tb_cover_spectra.sv`` (the bin at
+       ``2^32 - 1`` and the empty mask are named in
+       ``dv/tests/coverage_unreached.list``)
+   * - spectra
+     - each bin class: underflow, normal, overflow, ULTRAWIDE and SATURATED
+     - ``cg_spec_bin`` in ``dv/tb/hdq_tb_cover_spectra.sv``
+   * - spectra
+     - deferred swaps, EXTENDED, SETTINGS and UNCORRECTABLE in a packet,
+       errors of each kind in the accumulation and the readout, a report
+       admitted at a swap, an empty mask, an enable and a reset during a
+       readout
+     - ``unit_spectra`` (fails the test on a point not reached)
    * - rates
      - merged ticks, ticks while streaming, latched reads, reads of other
        channels, saturating error count, stalls, reset, grant in a tick cycle
