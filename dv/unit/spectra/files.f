@@ -6,4 +6,5 @@ rtl/hdq_spectra_bin.sv
 rtl/hdq_spectra_lane.sv
 rtl/hdq_spectra_readout.sv
 rtl/hdq_spectra.sv
+dv/tb/hdq_tb_cover_spectra.sv
 dv/unit/spectra/tb.sv
