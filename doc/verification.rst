@@ -1361,9 +1361,9 @@ a gate-level run.
        of the same readout, corrected and uncorrectable errors found by the
        accumulation and by the readout, a report added to a bin at
        ``2^32 - 1``, the prefetch FIFO full with ``spec_ready`` low
-     - cover properties in ``dv/tb/hdq_tb_cover_spectra.sv`` (the bin at
-       ``2^32 - 1`` and the empty mask are named in
-       ``dv/tests/coverage_unreached.list``)
+     - cover properties in ``dv/tb/hdq_tb_cover_spectra.sv``, counted in the
+       top-level tests and ``unit_spectra`` (the bin at ``2^32 - 1`` is named
+       in ``dv/tests/coverage_unreached.list``)
    * - spectra
      - each bin class: underflow, normal, overflow, ULTRAWIDE and SATURATED
      - ``cg_spec_bin`` in ``dv/tb/hdq_tb_cover_spectra.sv``
