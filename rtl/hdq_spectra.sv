@@ -487,6 +487,7 @@ module hdq_spectra
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   a_tag_open :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -529,6 +530,8 @@ module hdq_spectra
   a_tick_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) ms_tick |-> since_tick == '0)
   else $error("hdq_spectra: ms_tick %0d cycles after the previous one", since_tick);
+
+`endif
 
   if (SPEC_BANKS != 2) begin : g_banks_check
     $error("hdq_spectra: two banks a lane, not %0d", SPEC_BANKS);

@@ -94,10 +94,13 @@ module hdq_spectra_bin
   assign out_slot  = offset_slot;
   assign out_bank  = offset_bank;
 
+`ifndef SYNTHESIS
   // Assertions
   a_class_known :
   assert property (@(posedge clk) disable iff (!rst_n) offset_valid |-> offset_class != CLASS_RESERVED)
   else $error("hdq_spectra_bin: report of the reserved class");
+
+`endif
 
   if (BINS < 4 || (1 << BinWidth) != BINS) begin : g_bins_check
     $error("hdq_spectra_bin: BINS must be a power of two of at least 4, not %0d", BINS);

@@ -302,14 +302,17 @@ module hdq_spectra_lane
         .rdata(bank_rdata[bank])
     );
 
+`ifndef SYNTHESIS
     // Bank port assertions
     a_one_access :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
         {port_acc_read[bank], port_acc_write[bank], read_enable[bank], clear_enable[bank]}
     ))
     else $error("hdq_spectra_lane: two accesses to bank %0d in one cycle", bank);
+`endif
   end
 
+`ifndef SYNTHESIS
   // Assertions
   a_holding_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -331,6 +334,8 @@ module hdq_spectra_lane
   assert property (@(posedge clk) disable iff (!rst_n)
       report_q.valid |-> 32'(report_q.event_data.channel[SlotWidth-1:0]) < SLOTS)
   else $error("hdq_spectra_lane: report of slot %0d", report_q.event_data.channel);
+
+`endif
 
   if (SLOTS < 2 || SLOTS > FrameCycles / 2 || (1 << SlotWidth) != SLOTS) begin : g_slots_check
     $error("hdq_spectra_lane: SLOTS must be 2 or 4, not %0d", SLOTS);

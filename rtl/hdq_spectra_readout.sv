@@ -308,6 +308,7 @@ module hdq_spectra_readout
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !active && mask != '0)
@@ -333,5 +334,7 @@ module hdq_spectra_readout
   a_reserved_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(reserved) <= FifoDepth)
   else $error("hdq_spectra_readout: %0d words reserved", reserved);
+
+`endif
 
 endmodule
