@@ -1,0 +1,749 @@
+// Proof harness of the spectra unit: every admitted report is counted once, in the bank of
+// the integration that accumulates in its admission cycle, and read out as such
+
+// The proofs check each property on the state of the same cycle. Simulation runs them as
+// concurrent assertions.
+`ifdef FORMAL
+`define HDQ_CHECK(name, expression) \
+  always_comb if (rst_n) name : assert (expression);
+`else
+`define HDQ_CHECK(name, expression) \
+  name : assert property (@(posedge clk) disable iff (!rst_n) expression);
+`endif
+
+module hdq_spectra_formal
+  import hdq_pkg::*;
+#(
+    parameter int unsigned SLOTS = 2,
+    parameter int unsigned BINS = 8,
+    // Shadow count width. A watched bin at its largest count takes no more reports, so
+    // the bank counts stay within it.
+    parameter int unsigned COUNT_BITS = 2,
+    // Least sample periods between two reports of one channel, and between two
+    // millisecond ticks (112,500 on the chip)
+    parameter int unsigned REPORT_GAP = 16,
+    parameter int unsigned TICK_GAP = 9,
+    // Largest SPEC_PERIOD drawn
+    parameter int unsigned PERIOD_MAX = 2,
+    // Zero watches the one bin named by watch_slot and watch_bin, one checks every bin
+    parameter bit WATCH_ALL = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Time code
+    input logic                  tick_in,
+    input logic                  time_set_in,
+    input logic [TIME_WIDTH-1:0] time_load_in,
+
+    // Reports, one a cycle in the slot's own phase, and lane setting takes
+    input logic                                       report_in,
+    input event_class_e                               class_in,
+    input logic         [ENERGY_WIDTH-1:0]            energy_in,
+    input logic         [                 5:0]        flags_in,
+    input logic         [       SLOTS-1:0]            take_in,
+    input logic         [       SLOTS-1:0][COUNTER_WIDTH-1:0] live_in,
+
+    // Spectrum settings, free in every cycle
+    input logic                                          enable_in,
+    input logic              [ENG_PERIOD_WIDTH-1:0]      period_in,
+    input logic              [           SLOTS-1:0]      mask_in,
+    input hdq_spec_bin_cfg_t [           SLOTS-1:0]      map_in,
+
+    // Scheduler: takes a word, and the port accepts a packet's last word
+    input logic ready_in,
+    input logic sent_in,
+
+    // Bin under watch, held for the trace
+    input logic [$clog2(SLOTS)-1:0] watch_slot,
+    input logic [ $clog2(BINS)-1:0] watch_bin
+);
+
+  localparam int unsigned LANES = 1;
+  localparam int unsigned SlotWidth = $clog2(SLOTS);
+  localparam int unsigned BinWidth = $clog2(BINS);
+  localparam int unsigned BankDepth = SLOTS * BINS;
+  localparam int unsigned BankAddrWidth = $clog2(BankDepth);
+  localparam int unsigned PacketWords = 1 + SPEC_HEAD_WORDS + BINS;
+  localparam int unsigned WordWidth = $clog2(PacketWords);
+  localparam int unsigned NormalBins = BINS - 4;
+  localparam int unsigned Watchers = WATCH_ALL ? BankDepth : 1;
+
+  // time_code names the sample leaving the lane input stage, three cycles after the port
+  // cycle of its slot 0, so sample period n starts here in port cycle M(n) + 3. The tick
+  // of period n - 1 is then in M(n) - 1, and the swap cycle S = M(n) + 33 is 34 cycles
+  // later. A report of slot s with report point R is admitted in M(R) + s + 33 and is at
+  // the unit's input one cycle before, phase s + 1 of its period. A take pulses in
+  // M(n) + s + 18, phase s + 3, and counts like a report admitted 15 cycles later.
+  localparam int unsigned TickToSwap = 34;
+  localparam int unsigned TakeToAdmit = 15;
+  localparam int unsigned ReportPhase = 1;
+  localparam int unsigned TakePhase = 3;
+  // A clear of 2,048 words frees its bank 2,052 cycles after it starts
+  localparam int unsigned ClearCycles = BankDepth + 4;
+  localparam int unsigned ClearWidth = $clog2(ClearCycles + 1);
+  localparam int unsigned GapWidth = $clog2(4 * REPORT_GAP + 1);
+  localparam int unsigned TickWaitWidth = $clog2(4 * TICK_GAP + 1);
+  localparam logic [COUNT_BITS-1:0] CountMax = '1;
+
+  typedef logic [COUNT_BITS-1:0] shadow_t;
+
+  typedef enum logic [1:0] {
+    MODEL_OFF,
+    MODEL_ARMING,
+    MODEL_OPEN
+  } model_state_e;
+
+`ifdef FORMAL
+  // Reset in the first cycle only
+  logic started;
+  initial started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  always_comb begin
+    assume (started == rst_n);
+  end
+`endif
+
+  // Watched bin held
+  logic [SlotWidth-1:0] watch_slot_last;
+  logic [ BinWidth-1:0] watch_bin_last;
+
+  always_ff @(posedge clk) begin
+    watch_slot_last <= watch_slot;
+    watch_bin_last  <= watch_bin;
+  end
+
+  m_watch_held :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      watch_slot == watch_slot_last && watch_bin == watch_bin_last);
+
+  logic [Watchers-1:0][BankAddrWidth-1:0] watch_addr;
+
+  always_comb begin
+    for (int watcher = 0; watcher < Watchers; watcher++) begin
+      watch_addr[watcher] = WATCH_ALL ? BankAddrWidth'(watcher) : {watch_slot, watch_bin};
+    end
+  end
+
+  // Sample periods and the time code
+  logic [           1:0] phase;
+  logic                  sample_start;
+  logic [TIME_WIDTH-1:0] sample_count;
+  logic                  load_pending;
+  logic [TIME_WIDTH-1:0] load_value;
+  hdq_time_t             time_code;
+
+  assign sample_start = phase == 2'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase        <= '0;
+      sample_count <= '0;
+      load_pending <= 1'b0;
+      load_value   <= '0;
+    end else begin
+      phase <= phase + 1'b1;
+      if (time_set_in) begin
+        load_pending <= 1'b1;
+        load_value   <= time_load_in;
+      end
+      if (phase == 2'd3) begin
+        if (load_pending && !time_set_in) begin
+          sample_count <= load_value;
+          load_pending <= 1'b0;
+        end else begin
+          sample_count <= sample_count + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    time_code = '0;
+    time_code.locked = 1'b1;
+    time_code.phase = phase;
+    time_code.sample_start = sample_start;
+    time_code.sample_count = sample_count;
+  end
+
+  // Millisecond ticks and their boundaries
+  logic [TickWaitWidth-1:0] tick_wait;
+  logic                     ms_tick;
+  logic                     swap_pending;
+  logic [              5:0] swap_count;
+  logic                     boundary_now;
+  logic                     boundary_time_due;
+  logic [   TIME_WIDTH-1:0] boundary_time;
+
+  assign ms_tick = tick_in && sample_start && 32'(tick_wait) >= 4 * TICK_GAP;
+  assign boundary_now = swap_pending && swap_count == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_wait         <= TickWaitWidth'(4 * TICK_GAP);
+      swap_pending      <= 1'b0;
+      swap_count        <= '0;
+      boundary_time_due <= 1'b0;
+      boundary_time     <= '0;
+    end else begin
+      if (ms_tick) begin
+        tick_wait <= TickWaitWidth'(1);
+      end else if (32'(tick_wait) < 4 * TICK_GAP) begin
+        tick_wait <= tick_wait + 1'b1;
+      end
+      if (ms_tick) begin
+        swap_pending <= 1'b1;
+        swap_count   <= 6'(TickToSwap - 1);
+      end else if (swap_pending) begin
+        if (swap_count == '0) begin
+          swap_pending <= 1'b0;
+        end else begin
+          swap_count <= swap_count - 1'b1;
+        end
+      end
+
+      // The boundary's period is the one after the tick's
+      if (ms_tick) begin
+        boundary_time_due <= 1'b1;
+      end else if (boundary_time_due && sample_start) begin
+        boundary_time_due <= 1'b0;
+        boundary_time     <= sample_count;
+      end
+    end
+  end
+
+  // Settings
+  hdq_spec_cfg_t spec_cfg;
+
+  always_comb begin
+    spec_cfg = SYS_CFG_RESET.spec;
+    spec_cfg.enable = enable_in;
+    spec_cfg.period_ms = period_in;
+    spec_cfg.mask = '0;
+    spec_cfg.mask[SLOTS-1:0] = mask_in;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      spec_cfg.bin_map[slot] = map_in[slot];
+    end
+  end
+
+  m_period_range :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      period_in != '0 && 32'(period_in) <= PERIOD_MAX);
+
+  // Integration model, in the terms of the specification
+  model_state_e                                    model_state;
+  logic                                            model_bank;
+  logic                                            model_last_bank;
+  logic              [ENG_PERIOD_WIDTH-1:0]        model_period;
+  logic              [ENG_PERIOD_WIDTH-1:0]        model_ms;
+  logic              [SPEC_BANKS-1:0]              bank_clean;
+  logic              [SPEC_BANKS-1:0]              bank_reading;
+  logic              [SPEC_BANKS-1:0][ClearWidth-1:0] bank_wait;
+  logic              [SPEC_BANKS-1:0]              bank_free;
+  logic              [COUNTER_WIDTH-1:0]           model_length;
+  logic              [SPEC_SEQUENCE_WIDTH-1:0]     model_sequence;
+
+  // Context of each bank's integration
+  logic              [SPEC_BANKS-1:0][SLOTS-1:0]                ctx_mask;
+  hdq_spec_bin_cfg_t [SPEC_BANKS-1:0][SLOTS-1:0]                ctx_map;
+  logic              [SPEC_BANKS-1:0][TIME_WIDTH-1:0]           ctx_start;
+  logic              [SPEC_BANKS-1:0][COUNTER_WIDTH-1:0]        ctx_length;
+  logic              [SPEC_BANKS-1:0][SPEC_SEQUENCE_WIDTH-1:0]  ctx_sequence;
+  logic              [SPEC_BANKS-1:0]                           ctx_extended;
+  logic              [SPEC_BANKS-1:0][SLOTS-1:0]                ctx_settings;
+
+  logic period_due;
+  logic next_bank;
+  logic open_now;
+  logic close_now;
+  logic defer_now;
+  logic arm_now;
+  logic sent_final;
+  logic read_active;
+  logic read_bank;
+
+  assign period_due = {1'b0, model_ms} + 1'b1 >= {1'b0, model_period};
+  assign next_bank = model_state == MODEL_OPEN ? !model_bank : !model_last_bank;
+
+  always_comb begin
+    for (int bank = 0; bank < SPEC_BANKS; bank++) begin
+      bank_free[bank] = bank_clean[bank] && !bank_reading[bank] && bank_wait[bank] == '0;
+    end
+    close_now = 1'b0;
+    open_now  = 1'b0;
+    defer_now = 1'b0;
+    if (boundary_now) begin
+      if (model_state == MODEL_OPEN && period_due) begin
+        close_now = bank_free[next_bank];
+        open_now  = bank_free[next_bank] && spec_cfg.enable;
+        defer_now = !bank_free[next_bank];
+      end else if (model_state == MODEL_ARMING) begin
+        open_now = bank_free[next_bank] && spec_cfg.enable;
+      end
+    end
+  end
+
+  assign arm_now = model_state == MODEL_OFF && spec_cfg.enable;
+
+  // The integration that accumulates in this cycle, the swap cycle included
+  logic                                  acc_open;
+  logic                                  acc_bank;
+  logic              [SLOTS-1:0]         acc_mask;
+  hdq_spec_bin_cfg_t [SLOTS-1:0]         acc_map;
+
+  always_comb begin
+    if (open_now) begin
+      acc_open = 1'b1;
+      acc_bank = next_bank;
+      acc_mask = spec_cfg.mask[SLOTS-1:0];
+      acc_map  = spec_cfg.bin_map[SLOTS-1:0];
+    end else begin
+      acc_open = model_state == MODEL_OPEN && !close_now;
+      acc_bank = model_bank;
+      acc_mask = ctx_mask[model_bank];
+      acc_map  = ctx_map[model_bank];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_state     <= MODEL_OFF;
+      model_bank      <= 1'b0;
+      model_last_bank <= 1'b1;
+      model_period    <= '0;
+      model_ms        <= '0;
+      bank_clean      <= '0;
+      bank_reading    <= '0;
+      bank_wait       <= '0;
+      model_length    <= '0;
+      model_sequence  <= '0;
+      ctx_mask        <= '0;
+      ctx_map         <= '0;
+      ctx_start       <= '0;
+      ctx_length      <= '0;
+      ctx_sequence    <= '0;
+      ctx_extended    <= '0;
+    end else begin
+      unique case (model_state)
+        MODEL_OFF: if (arm_now) model_state <= MODEL_ARMING;
+        MODEL_ARMING: begin
+          if (boundary_now && bank_free[next_bank]) begin
+            model_state <= spec_cfg.enable ? MODEL_OPEN : MODEL_OFF;
+          end
+        end
+        default: begin
+          if (close_now && !open_now) begin
+            model_state     <= MODEL_OFF;
+            model_last_bank <= model_bank;
+          end
+        end
+      endcase
+
+      if (boundary_now && model_state == MODEL_OPEN) begin
+        model_ms <= (period_due || defer_now) ? '0 : model_ms + 1'b1;
+      end
+      if (defer_now) begin
+        ctx_extended[model_bank] <= 1'b1;
+      end
+
+      if (open_now) begin
+        model_length <= '0;
+      end else if (sample_start && model_length != '1) begin
+        model_length <= model_length + 1'b1;
+      end
+
+      for (int bank = 0; bank < SPEC_BANKS; bank++) begin
+        if (bank_wait[bank] != '0) begin
+          bank_wait[bank] <= bank_wait[bank] - 1'b1;
+        end
+        if (arm_now && !bank_reading[bank]) begin
+          bank_clean[bank] <= 1'b1;
+          bank_wait[bank]  <= ClearWidth'(ClearCycles - 1);
+        end
+      end
+
+      if (close_now) begin
+        ctx_length[model_bank] <= model_length;
+        if (ctx_mask[model_bank] == '0) begin
+          bank_clean[model_bank] <= 1'b1;
+          bank_wait[model_bank]  <= ClearWidth'(ClearCycles - 1);
+        end else begin
+          bank_reading[model_bank] <= 1'b1;
+        end
+      end
+      if (sent_final) begin
+        bank_clean[read_bank]   <= 1'b1;
+        bank_reading[read_bank] <= 1'b0;
+        bank_wait[read_bank]    <= ClearWidth'(ClearCycles - 1);
+      end
+
+      if (open_now) begin
+        model_bank              <= next_bank;
+        model_period            <= spec_cfg.period_ms;
+        model_ms                <= '0;
+        model_sequence          <= model_sequence + 1'b1;
+        bank_clean[next_bank]   <= 1'b0;
+        ctx_mask[next_bank]     <= spec_cfg.mask[SLOTS-1:0];
+        ctx_map[next_bank]      <= spec_cfg.bin_map[SLOTS-1:0];
+        ctx_start[next_bank]    <= boundary_time;
+        ctx_sequence[next_bank] <= model_sequence;
+        ctx_extended[next_bank] <= 1'b0;
+      end
+    end
+  end
+
+  // Lane setting takes, in the integration of their admission cycle
+  logic [TakeToAdmit-1:0][SLOTS-1:0] take_line;
+  logic [      SLOTS-1:0]            settings_take;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      settings_take[slot] = take_in[slot] && phase == 2'(slot + TakePhase);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_line    <= '0;
+      ctx_settings <= '0;
+    end else begin
+      take_line <= {take_line[TakeToAdmit-2:0], settings_take};
+      if (acc_open) begin
+        ctx_settings[acc_bank] <= (open_now ? '0 : ctx_settings[acc_bank]) |
+            take_line[TakeToAdmit-1];
+      end
+    end
+  end
+
+  // Reports: one a cycle, each in its slot's phase, REPORT_GAP sample periods apart on a
+  // channel, and none to a slot whose watched bin is full in the open bank
+  logic        [SLOTS-1:0]               slot_phase;
+  logic        [SLOTS-1:0][GapWidth-1:0] report_wait;
+  logic        [SLOTS-1:0]               slot_full;
+  logic                                  report_valid;
+  logic        [SlotWidth-1:0]           report_slot;
+  hdq_report_t                           report;
+  shadow_t     [Watchers-1:0][SPEC_BANKS-1:0] shadow;
+
+  always_comb begin
+    slot_full = '0;
+    for (int watcher = 0; watcher < Watchers; watcher++) begin
+      if (shadow[watcher][model_bank] == CountMax) begin
+        slot_full[watch_addr[watcher][BankAddrWidth-1-:SlotWidth]] = 1'b1;
+      end
+    end
+    report_slot = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_phase[slot] = phase == 2'(slot + ReportPhase);
+      if (slot_phase[slot]) report_slot = SlotWidth'(slot);
+    end
+    report_valid = report_in && |slot_phase && 32'(report_wait[report_slot]) >= 4 * REPORT_GAP &&
+        !slot_full[report_slot];
+    report = '0;
+    report.valid = report_valid;
+    report.event_data.channel = CHANNEL_WIDTH'(report_slot);
+    report.event_data.event_class = class_in == CLASS_RESERVED ? CLASS_NORMAL : class_in;
+    report.event_data.flags = flags_in;
+    report.event_data.payload = PAYLOAD_WIDTH'(energy_in);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_wait <= {SLOTS{GapWidth'(4 * REPORT_GAP)}};
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (report_valid && report_slot == SlotWidth'(slot)) begin
+          report_wait[slot] <= GapWidth'(1);
+        end else if (32'(report_wait[slot]) < 4 * REPORT_GAP) begin
+          report_wait[slot] <= report_wait[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Scheduler: a word is taken only when offered, and after a packet's last word no word
+  // is taken until the port accepts it
+  hdq_word_t        spec_word;
+  logic             spec_ready;
+  logic             spec_sent;
+  hdq_spec_status_t spec_status;
+  logic             in_transit;
+  logic             transit_final;
+
+  assign spec_ready = ready_in && spec_word.valid && !(in_transit && !sent_in);
+  assign spec_sent  = sent_in && in_transit;
+
+  // Unit under proof
+  hdq_spectra #(
+      .LANES(LANES),
+      .SLOTS(SLOTS),
+      .BINS (BINS)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .spec_cfg     (spec_cfg),
+      .time_code    (time_code),
+      .ms_tick      (ms_tick),
+      .report       (report),
+      .live_count   (live_in),
+      .settings_take(settings_take),
+      .spec_word    (spec_word),
+      .spec_ready   (spec_ready),
+      .spec_sent    (spec_sent),
+      .spec_status  (spec_status)
+  );
+
+  // Bin of a report, as the specification maps it
+  function automatic logic [BinWidth-1:0] bin_of(input event_class_e event_class,
+                                                 input logic [ENERGY_WIDTH-1:0] energy,
+                                                 input hdq_spec_bin_cfg_t map);
+    logic [ENERGY_WIDTH-1:0] scaled;
+    scaled = (energy - map.offset) >> map.shift;
+    if (event_class == CLASS_ULTRAWIDE) return BinWidth'(BINS - 2);
+    if (event_class == CLASS_SATURATED) return BinWidth'(BINS - 1);
+    if (energy < map.offset) return '0;
+    if (32'(scaled) >= NormalBins) return BinWidth'(BINS - 3);
+    return BinWidth'(scaled) + 1'b1;
+  endfunction
+
+  // Shadow counts: reports counted since each bank's integration opened, by admission cycle
+  hdq_report_t          admitted;
+  logic                 admitted_counted;
+  logic [BinWidth-1:0]  admitted_bin;
+  logic [SlotWidth-1:0] admitted_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted <= '0;
+    end else begin
+      admitted <= report;
+    end
+  end
+
+  assign admitted_slot = admitted.event_data.channel[SlotWidth-1:0];
+  assign admitted_counted = admitted.valid && acc_open && acc_mask[admitted_slot];
+  assign admitted_bin = bin_of(admitted.event_data.event_class,
+                               admitted.event_data.payload[ENERGY_WIDTH-1:0],
+                               acc_map[admitted_slot]);
+
+  // Bank words as the accumulation writes them: a write of a nonzero code is an increment,
+  // a write of zero a clear
+  logic [SPEC_BANKS-1:0]                      ram_ce;
+  logic [SPEC_BANKS-1:0]                      ram_we;
+  logic [SPEC_BANKS-1:0][  BankAddrWidth-1:0] ram_addr;
+  logic [SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] ram_wdata;
+  logic [SPEC_BANKS-1:0]                      readout_read;
+  logic [ BankAddrWidth-1:0]                  readout_addr;
+
+  assign ram_ce[0]    = u_dut.g_lane[0].u_lane.g_bank[0].u_ram.ce;
+  assign ram_we[0]    = u_dut.g_lane[0].u_lane.g_bank[0].u_ram.we;
+  assign ram_addr[0]  = u_dut.g_lane[0].u_lane.g_bank[0].u_ram.addr;
+  assign ram_wdata[0] = u_dut.g_lane[0].u_lane.g_bank[0].u_ram.wdata;
+  assign ram_ce[1]    = u_dut.g_lane[0].u_lane.g_bank[1].u_ram.ce;
+  assign ram_we[1]    = u_dut.g_lane[0].u_lane.g_bank[1].u_ram.we;
+  assign ram_addr[1]  = u_dut.g_lane[0].u_lane.g_bank[1].u_ram.addr;
+  assign ram_wdata[1] = u_dut.g_lane[0].u_lane.g_bank[1].u_ram.wdata;
+  assign readout_read = u_dut.g_lane[0].u_lane.read_enable;
+  assign readout_addr = u_dut.g_lane[0].u_lane.read_addr;
+
+  shadow_t [Watchers-1:0][SPEC_BANKS-1:0] landed;
+  logic    [Watchers-1:0][SPEC_BANKS-1:0] increment_write;
+  logic    [Watchers-1:0][SPEC_BANKS-1:0] clear_write;
+  logic    [Watchers-1:0][SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] landed_code;
+
+  for (genvar watcher = 0; watcher < Watchers; watcher++) begin : g_watcher
+    for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_bank
+      logic at_watch;
+
+      assign at_watch = ram_ce[bank] && ram_we[bank] && ram_addr[bank] == watch_addr[watcher];
+      assign increment_write[watcher][bank] = at_watch && ram_wdata[bank] != '0;
+      assign clear_write[watcher][bank] = at_watch && ram_wdata[bank] == '0;
+
+      hdq_secded_enc #(
+          .DATA_WIDTH(SPEC_COUNT_WIDTH)
+      ) u_enc (
+          .data(SPEC_COUNT_WIDTH'(landed[watcher][bank]) + 1'b1),
+          .code(landed_code[watcher][bank])
+      );
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          shadow[watcher][bank] <= '0;
+          landed[watcher][bank] <= '0;
+        end else begin
+          if (open_now && next_bank == 1'(bank)) begin
+            shadow[watcher][bank] <= '0;
+            landed[watcher][bank] <= '0;
+          end
+          if (admitted_counted && acc_bank == 1'(bank) &&
+              {admitted_slot, admitted_bin} == watch_addr[watcher]) begin
+            shadow[watcher][bank] <= (open_now ? '0 : shadow[watcher][bank]) + 1'b1;
+          end
+          if (increment_write[watcher][bank]) begin
+            landed[watcher][bank] <= landed[watcher][bank] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Readout: packets of the closed bank, one per channel of its mask in channel order
+  logic [    SLOTS-1:0] read_rest;
+  logic [SlotWidth-1:0] read_slot;
+  logic [WordWidth-1:0] read_word;
+  logic                 read_last_packet;
+  logic [   STREAM_WIDTH-1:0] expected_word;
+  logic                       expected_known;
+  logic                       word_ok;
+  logic [    BinWidth-1:0]    read_bin;
+  shadow_t                    expected_count;
+  logic                       expected_watched;
+
+  always_comb begin
+    read_slot = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (read_rest[slot]) read_slot = SlotWidth'(slot);
+    end
+    read_last_packet = (read_rest & ~(SLOTS'(1) << read_slot)) == '0;
+    read_bin = BinWidth'(read_word - WordWidth'(SPEC_HEAD_WORDS));
+    expected_watched = 1'b0;
+    expected_count = '0;
+    for (int watcher = 0; watcher < Watchers; watcher++) begin
+      if (watch_addr[watcher] == {read_slot, read_bin}) begin
+        expected_watched = 1'b1;
+        expected_count   = shadow[watcher][read_bank];
+      end
+    end
+
+    expected_known = 1'b1;
+    expected_word  = '0;
+    if (read_word == '0) begin
+      expected_word[28:26] = PACKET_SPEC;
+      expected_word[19:16] = 4'(read_slot);
+      expected_word[15:0]  = ctx_start[read_bank][TIME_WIDTH-1-:16];
+    end else if (read_word == WordWidth'(1)) begin
+      expected_word = ctx_start[read_bank][STREAM_WIDTH-1:0];
+    end else if (read_word == WordWidth'(2)) begin
+      expected_word = ctx_length[read_bank];
+    end else if (read_word == WordWidth'(3)) begin
+      // Live samples follow the rates unit's counter timing, which this harness leaves out
+      expected_known = 1'b0;
+    end else if (32'(read_word) == PacketWords - 1) begin
+      expected_word[31:16] = ctx_sequence[read_bank];
+      expected_word[2]     = ctx_extended[read_bank];
+      expected_word[0]     = ctx_settings[read_bank][read_slot];
+    end else begin
+      expected_known = expected_watched;
+      expected_word  = STREAM_WIDTH'(expected_count);
+    end
+    word_ok = (!expected_known || spec_word.data == expected_word) &&
+        spec_word.last == (32'(read_word) == PacketWords - 1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_active   <= 1'b0;
+      read_bank     <= 1'b0;
+      read_rest     <= '0;
+      read_word     <= '0;
+      in_transit    <= 1'b0;
+      transit_final <= 1'b0;
+    end else begin
+      if (close_now && ctx_mask[model_bank] != '0) begin
+        read_active <= 1'b1;
+        read_bank   <= model_bank;
+        read_rest   <= ctx_mask[model_bank];
+        read_word   <= '0;
+      end else if (spec_ready && read_active) begin
+        if (32'(read_word) == PacketWords - 1) begin
+          read_word <= '0;
+          read_rest <= read_rest & ~(SLOTS'(1) << read_slot);
+          read_active <= !read_last_packet;
+        end else begin
+          read_word <= read_word + 1'b1;
+        end
+      end
+
+      if (spec_sent) begin
+        in_transit <= 1'b0;
+      end
+      if (spec_ready && spec_word.last) begin
+        in_transit    <= 1'b1;
+        transit_final <= read_last_packet;
+      end
+    end
+  end
+
+  assign sent_final = spec_sent && transit_final;
+
+  // Holding registers of the lane
+  logic                 binned_valid;
+  logic [SlotWidth-1:0] binned_slot;
+  logic [    SLOTS-1:0] held;
+  logic                 held_read;
+  logic [SlotWidth-1:0] turn_slot;
+
+  assign binned_valid = u_dut.g_lane[0].u_lane.binned_valid;
+  assign binned_slot  = u_dut.g_lane[0].u_lane.binned_slot;
+  assign held         = u_dut.g_lane[0].u_lane.held;
+  assign held_read    = u_dut.g_lane[0].u_lane.acc_read.valid;
+  assign turn_slot    = u_dut.g_lane[0].u_lane.turn_slot;
+
+  // Properties
+
+  // Packets: words only while a readout is due, each word as the integration left it
+  `HDQ_CHECK(a_word_due, !spec_ready || read_active)
+  `HDQ_CHECK(a_word_value, !(spec_ready && read_active) || word_ok)
+  // Once a packet has started its words come without a gap
+  `HDQ_CHECK(a_packet_unbroken, !read_active || read_word == '0 || spec_word.valid)
+  // The unit integrates exactly when the model does, one cycle later in its status
+  logic model_open_last;
+  logic model_defer_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_open_last  <= 1'b0;
+      model_defer_last <= 1'b0;
+    end else begin
+      model_open_last  <= model_state == MODEL_OPEN;
+      model_defer_last <= defer_now;
+    end
+  end
+
+  `HDQ_CHECK(a_integrating, spec_status.integrating == model_open_last)
+  `HDQ_CHECK(a_overrun, spec_status.overrun == model_defer_last)
+
+  for (genvar watcher = 0; watcher < Watchers; watcher++) begin : g_watch_check
+    for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_bank_check
+      // An increment lands only for a report counted in this bank's integration and not yet
+      // landed, and writes the count of increments so far
+      `HDQ_CHECK(a_increment_owned,
+                 !increment_write[watcher][bank] || landed[watcher][bank] != shadow[watcher][bank])
+      `HDQ_CHECK(a_increment_value,
+                 !increment_write[watcher][bank] || ram_wdata[bank] == landed_code[watcher][bank])
+      // The readout reads a bin only after every increment tagged for it has landed
+      `HDQ_CHECK(a_read_landed,
+                 !(readout_read[bank] && readout_addr == watch_addr[watcher])
+                 || landed[watcher][bank] == shadow[watcher][bank])
+      // A bank that holds an integration or its readout is never cleared
+      `HDQ_CHECK(a_clear_free,
+                 !clear_write[watcher][bank]
+                 || !(acc_open && acc_bank == 1'(bank)) && !bank_reading[bank])
+    end
+  end
+
+  // A binned report never lands on a held one that has not been read
+  `HDQ_CHECK(a_holding, !binned_valid || !held[binned_slot] || held_read && turn_slot == binned_slot)
+
+  // Reach
+  c_deferred_packet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      spec_ready && read_active && ctx_extended[read_bank] && read_word == '0);
+  c_swap_report :
+  cover property (@(posedge clk) disable iff (!rst_n) admitted_counted && open_now);
+  c_two_counts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      spec_ready && read_active && expected_watched && expected_count == shadow_t'(2)
+      && 32'(read_word) >= SPEC_HEAD_WORDS && 32'(read_word) < PacketWords - 1);
+
+endmodule

@@ -1,0 +1,10 @@
+rtl/hdq_pkg.sv
+rtl/hdq_ram_sp.sv
+rtl/hdq_secded_enc.sv
+rtl/hdq_secded_dec.sv
+rtl/hdq_spectra_bin.sv
+rtl/hdq_spectra_lane.sv
+rtl/hdq_spectra_readout.sv
+rtl/hdq_spectra.sv
+formal/hdq_spectra_formal.sv
+formal/sim/hdq_spectra_formal_tb.sv
