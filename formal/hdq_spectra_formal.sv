@@ -26,7 +26,13 @@ module hdq_spectra_formal
     // Largest SPEC_PERIOD drawn
     parameter int unsigned PERIOD_MAX = 2,
     // Zero watches the one bin named by watch_slot and watch_bin, one checks every bin
-    parameter bit WATCH_ALL = 1'b0
+    parameter bit WATCH_ALL = 1'b0,
+    // One takes the swaps and their banks from the unit instead of the model, so that the
+    // counts are checked against the unit's own integrations, and zero leaves out the
+    // packet and status checks. The induction runs with both, as the packet words would
+    // need invariants over the whole readout pipeline.
+    parameter bit FOLLOW_UNIT = 1'b0,
+    parameter bit CHECK_PACKETS = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -272,7 +278,11 @@ module hdq_spectra_formal
     close_now = 1'b0;
     open_now  = 1'b0;
     defer_now = 1'b0;
-    if (boundary_now) begin
+    if (FOLLOW_UNIT) begin
+      close_now = u_dut.close_now;
+      open_now  = u_dut.open_now;
+      defer_now = u_dut.defer_now;
+    end else if (boundary_now) begin
       if (model_state == MODEL_OPEN && period_due) begin
         close_now = bank_free[next_bank];
         open_now  = bank_free[next_bank] && spec_cfg.enable;
@@ -284,6 +294,13 @@ module hdq_spectra_formal
   end
 
   assign arm_now = model_state == MODEL_OFF && spec_cfg.enable;
+
+  // An armed unit opens, or stops when spectra were disabled meanwhile, at the first
+  // boundary that finds its bank free
+  logic arming_done;
+
+  assign arming_done = FOLLOW_UNIT ? u_dut.state == 2'd1 && u_dut.boundary_now && u_dut.next_ready
+      : boundary_now && bank_free[next_bank];
 
   // The integration that accumulates in this cycle, the swap cycle included
   logic                                  acc_open;
@@ -327,7 +344,7 @@ module hdq_spectra_formal
       unique case (model_state)
         MODEL_OFF: if (arm_now) model_state <= MODEL_ARMING;
         MODEL_ARMING: begin
-          if (boundary_now && bank_free[next_bank]) begin
+          if (arming_done) begin
             model_state <= spec_cfg.enable ? MODEL_OPEN : MODEL_OFF;
           end
         end
@@ -550,6 +567,7 @@ module hdq_spectra_formal
   logic    [Watchers-1:0][SPEC_BANKS-1:0] increment_write;
   logic    [Watchers-1:0][SPEC_BANKS-1:0] clear_write;
   logic    [Watchers-1:0][SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] landed_code;
+  logic    [Watchers-1:0][SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] stored_code;
 
   for (genvar watcher = 0; watcher < Watchers; watcher++) begin : g_watcher
     for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_bank
@@ -564,6 +582,13 @@ module hdq_spectra_formal
       ) u_enc (
           .data(SPEC_COUNT_WIDTH'(landed[watcher][bank]) + 1'b1),
           .code(landed_code[watcher][bank])
+      );
+
+      hdq_secded_enc #(
+          .DATA_WIDTH(SPEC_COUNT_WIDTH)
+      ) u_enc_stored (
+          .data(SPEC_COUNT_WIDTH'(landed[watcher][bank])),
+          .code(stored_code[watcher][bank])
       );
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -689,13 +714,198 @@ module hdq_spectra_formal
   assign held_read    = u_dut.g_lane[0].u_lane.acc_read.valid;
   assign turn_slot    = u_dut.g_lane[0].u_lane.turn_slot;
 
+  // Unit state, read for the induction. The bank states are the unit's own encoding.
+  localparam logic [2:0] UnitDirty = 3'd0;
+  localparam logic [2:0] UnitClear = 3'd1;
+  localparam logic [2:0] UnitReady = 3'd2;
+  localparam logic [2:0] UnitOpen = 3'd3;
+  localparam logic [2:0] UnitDrain = 3'd4;
+  localparam logic [2:0] UnitRead = 3'd5;
+  localparam logic [2:0] UnitRelease = 3'd6;
+  localparam int unsigned FrameCycles = 8;
+
+  logic [SPEC_BANKS-1:0][           2:0] unit_bank;
+  logic [SPEC_BANKS-1:0][ClearWidth-1:0] unit_timer;
+  logic [SPEC_BANKS-1:0]                 bank_holding;
+  logic [SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] stored;
+  logic [SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] ram_rdata;
+
+  for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_unit_bank
+    assign unit_bank[bank] = 3'(u_dut.bank_state[bank]);
+    assign unit_timer[bank] = ClearWidth'(u_dut.bank_timer[bank]);
+    assign ram_rdata[bank] = u_dut.g_lane[0].u_lane.g_bank[bank].u_ram.rdata;
+    assign bank_holding[bank] = FOLLOW_UNIT ? unit_bank[bank] inside {UnitOpen, UnitDrain, UnitRead}
+        : acc_open && acc_bank == 1'(bank) || bank_reading[bank];
+  end
+
+  // Reports in the lane: each stage, its slot, and the bank word it is bound for
+  hdq_report_t          lane_admit;
+  hdq_report_t          lane_tag;
+  logic                 lane_counted;
+  logic                 lane_counted_bank;
+  logic [SlotWidth-1:0] lane_tag_slot;
+  logic [ BinWidth-1:0] lane_tag_bin;
+  logic                 lane_binned_bank;
+  logic [ BinWidth-1:0] lane_binned_bin;
+  logic [    SLOTS-1:0] held_bank;
+  logic [    SLOTS-1:0][BinWidth-1:0] held_bin;
+  logic [          2:0] frame_phase;
+  logic [          4:0][BankAddrWidth+1:0] stage;
+
+  assign lane_admit        = u_dut.g_lane[0].u_lane.report_admit;
+  assign lane_tag          = u_dut.g_lane[0].u_lane.report_q;
+  assign lane_counted      = u_dut.g_lane[0].u_lane.counted;
+  assign lane_counted_bank = u_dut.g_lane[0].u_lane.counted_bank;
+  assign lane_binned_bank  = u_dut.g_lane[0].u_lane.binned_bank;
+  assign lane_binned_bin   = u_dut.g_lane[0].u_lane.binned_bin;
+  assign held_bank         = u_dut.g_lane[0].u_lane.held_bank;
+  assign held_bin          = u_dut.g_lane[0].u_lane.held_bin;
+  assign frame_phase       = 3'(u_dut.g_lane[0].u_lane.frame_phase);
+  assign lane_tag_slot     = lane_tag.event_data.channel[SlotWidth-1:0];
+  assign lane_tag_bin      = bin_of(lane_tag.event_data.event_class,
+                                    lane_tag.event_data.payload[ENERGY_WIDTH-1:0],
+                                    u_dut.acc_map[lane_tag_slot]);
+  assign stage[0]          = u_dut.g_lane[0].u_lane.read_stage;
+  assign stage[1]          = u_dut.g_lane[0].u_lane.code_stage;
+  assign stage[2]          = u_dut.g_lane[0].u_lane.decode_stage;
+  assign stage[3]          = u_dut.g_lane[0].u_lane.add_stage;
+  assign stage[4]          = u_dut.g_lane[0].u_lane.write_stage;
+
+  // Stage entry: {valid, bank, address}
+  function automatic logic stage_at(input logic [BankAddrWidth+1:0] entry, input int bank,
+                                    input logic [BankAddrWidth-1:0] addr);
+    return entry[BankAddrWidth+1] && entry[BankAddrWidth] == 1'(bank) &&
+        entry[BankAddrWidth-1:0] == addr;
+  endfunction
+
+  // Increments on their way to each watched word
+  shadow_t [Watchers-1:0][SPEC_BANKS-1:0] on_way;
+
+  always_comb begin
+    for (int watcher = 0; watcher < Watchers; watcher++) begin
+      for (int bank = 0; bank < SPEC_BANKS; bank++) begin
+        logic [SlotWidth-1:0] slot;
+        slot = watch_addr[watcher][BankAddrWidth-1-:SlotWidth];
+        on_way[watcher][bank] = shadow_t'(lane_counted && lane_counted_bank == 1'(bank) &&
+            {lane_tag_slot, lane_tag_bin} == watch_addr[watcher]);
+        on_way[watcher][bank] += shadow_t'(binned_valid && lane_binned_bank == 1'(bank) &&
+            {binned_slot, lane_binned_bin} == watch_addr[watcher]);
+        on_way[watcher][bank] += shadow_t'(held[slot] && held_bank[slot] == 1'(bank) &&
+            {slot, held_bin[slot]} == watch_addr[watcher]);
+        for (int index = 0; index < 5; index++) begin
+          on_way[watcher][bank] += shadow_t'(stage_at(stage[index], bank, watch_addr[watcher]));
+        end
+      end
+    end
+  end
+
+  // Time base and ticks
+  `HDQ_CHECK(a_tick_pending, swap_pending == (u_dut.since_tick != '0))
+  `HDQ_CHECK(a_tick_count,
+             !swap_pending || 32'(u_dut.since_tick) + 32'(swap_count) == TickToSwap
+             && 32'(tick_wait) == 32'(u_dut.since_tick))
+  `HDQ_CHECK(a_tick_idle, swap_pending || 32'(tick_wait) > TickToSwap)
+  `HDQ_CHECK(a_time_due, u_dut.time_wanted == boundary_time_due)
+
+  // Integration state as the model has it
+  `HDQ_CHECK(a_state, 2'(u_dut.state) == 2'(model_state))
+  `HDQ_CHECK(a_banks, u_dut.acc_bank == model_bank && u_dut.last_bank == model_last_bank)
+  `HDQ_CHECK(a_period, model_state != MODEL_OPEN
+             || u_dut.acc_period == model_period && u_dut.ms_count == model_ms)
+  `HDQ_CHECK(a_settings_taken, model_state != MODEL_OPEN
+             || u_dut.acc_map[SLOTS-1:0] == ctx_map[model_bank])
+  `HDQ_CHECK(a_masks, u_dut.ctx_mask[0][SLOTS-1:0] == ctx_mask[0]
+             && u_dut.ctx_mask[1][SLOTS-1:0] == ctx_mask[1])
+  `HDQ_CHECK(a_one_reading, !(unit_bank[0] inside {UnitDrain, UnitRead}
+                              && unit_bank[1] inside {UnitDrain, UnitRead}))
+  `HDQ_CHECK(a_readout_bank, u_dut.u_readout.bank_q == u_dut.readout_bank_q
+             && (!u_dut.u_readout.issuing || u_dut.u_readout.active)
+             && u_dut.u_readout.active == (unit_bank[0] == UnitRead || unit_bank[1] == UnitRead)
+             && (!u_dut.u_readout.active || unit_bank[u_dut.readout_bank_q] == UnitRead))
+
+  // Reports in the lane: at most one a slot, each stage a fixed time after admission and the
+  // read and write stages in their frame phases
+  `HDQ_CHECK(a_lane_admit, lane_admit == admitted)
+
+  // Every report in the lane is bound for an open or draining bank that counts its slot
+  function automatic logic bank_takes(input logic bank, input logic [SlotWidth-1:0] slot);
+    return unit_bank[bank] inside {UnitOpen, UnitDrain} && u_dut.ctx_mask[bank][slot];
+  endfunction
+
+  `HDQ_CHECK(a_tag_bank, !lane_counted || bank_takes(lane_counted_bank, lane_tag_slot))
+  `HDQ_CHECK(a_bin_bank, !binned_valid || bank_takes(lane_binned_bank, binned_slot))
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
+    localparam logic [2:0] Turn = 3'(2 * slot);
+
+    `HDQ_CHECK(a_held_bank, !held[slot] || bank_takes(held_bank[slot], SlotWidth'(slot)))
+
+    `HDQ_CHECK(a_wait_tag, !(lane_tag.valid && lane_tag_slot == SlotWidth'(slot))
+               || report_wait[slot] == GapWidth'(2))
+    `HDQ_CHECK(a_wait_bin, !(binned_valid && binned_slot == SlotWidth'(slot))
+               || report_wait[slot] == GapWidth'(3))
+    `HDQ_CHECK(a_wait_held, !held[slot]
+               || 32'(report_wait[slot]) >= 4 && 32'(report_wait[slot]) + 32'(3'(Turn - frame_phase)) <= 11)
+    for (genvar index = 0; index < 5; index++) begin : g_stage
+      `HDQ_CHECK(a_stage_bank, !(stage[index][BankAddrWidth+1]
+                 && stage[index][BankAddrWidth-1-:SlotWidth] == SlotWidth'(slot))
+                 || bank_takes(stage[index][BankAddrWidth], SlotWidth'(slot)))
+      `HDQ_CHECK(a_wait_stage, !(stage[index][BankAddrWidth+1]
+                 && stage[index][BankAddrWidth-1-:SlotWidth] == SlotWidth'(slot))
+                 || frame_phase == 3'(Turn + index + 1)
+                 && 32'(report_wait[slot]) >= 5 + index && 32'(report_wait[slot]) <= 12 + index)
+    end
+  end
+
+  for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_unit_bank_check
+    `HDQ_CHECK(a_bank_open, (unit_bank[bank] == UnitOpen)
+               == (model_state == MODEL_OPEN && model_bank == 1'(bank)))
+    `HDQ_CHECK(a_bank_timer, unit_bank[bank] inside {UnitClear, UnitRelease}
+               ? unit_timer[bank] != '0 && 32'(unit_timer[bank]) < ClearCycles
+               : unit_bank[bank] == UnitDrain || unit_timer[bank] == '0)
+    `HDQ_CHECK(a_bank_known, unit_bank[bank] <= UnitRelease)
+  end
+
+  // Bank words against the shadow counts: a word holds its landed increments, and the rest
+  // are on their way to it through the lane
+  for (genvar watcher = 0; watcher < Watchers; watcher++) begin : g_word_check
+    for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_bank
+      logic [SPEC_CODE_WIDTH-1:0] word;
+
+      assign word = u_dut.g_lane[0].u_lane.g_bank[bank].u_ram.mem[watch_addr[watcher]];
+
+      `HDQ_CHECK(a_on_way, 32'(landed[watcher][bank]) + 32'(on_way[watcher][bank])
+                 == 32'(shadow[watcher][bank])
+                 && (on_way[watcher][bank] == '0 || unit_bank[bank] inside {UnitOpen, UnitDrain}
+                   && ctx_mask[bank][watch_addr[watcher][BankAddrWidth-1-:SlotWidth]]))
+      `HDQ_CHECK(a_word_held, !(unit_bank[bank] inside {UnitOpen, UnitDrain, UnitRead})
+                 || word == stored_code[watcher][bank])
+      `HDQ_CHECK(a_word_clear, !(unit_bank[bank] == UnitReady
+                 || unit_bank[bank] inside {UnitClear, UnitRelease}
+                 && 32'(unit_timer[bank]) + 32'(watch_addr[watcher]) < BankDepth + 1)
+                 || word == '0)
+      `HDQ_CHECK(a_read_word, !stage_at(stage[0], bank, watch_addr[watcher])
+                 || ram_rdata[bank] == word)
+      `HDQ_CHECK(a_code_word, !stage_at(stage[1], bank, watch_addr[watcher])
+                 || u_dut.g_lane[0].u_lane.code_raw == word)
+      `HDQ_CHECK(a_decode_word, !stage_at(stage[2], bank, watch_addr[watcher])
+                 || u_dut.g_lane[0].u_lane.decode_count == SPEC_COUNT_WIDTH'(landed[watcher][bank])
+                 && !u_dut.g_lane[0].u_lane.decode_double)
+      `HDQ_CHECK(a_add_word, !stage_at(stage[3], bank, watch_addr[watcher])
+                 || u_dut.g_lane[0].u_lane.add_count == SPEC_COUNT_WIDTH'(landed[watcher][bank]) + 1'b1)
+      `HDQ_CHECK(a_write_word, !stage_at(stage[4], bank, watch_addr[watcher])
+                 || u_dut.g_lane[0].u_lane.write_code == landed_code[watcher][bank])
+    end
+  end
+
   // Properties
 
-  // Packets: words only while a readout is due, each word as the integration left it
-  `HDQ_CHECK(a_word_due, !spec_ready || read_active)
-  `HDQ_CHECK(a_word_value, !(spec_ready && read_active) || word_ok)
-  // Once a packet has started its words come without a gap
-  `HDQ_CHECK(a_packet_unbroken, !read_active || read_word == '0 || spec_word.valid)
+  // Packets: words only while a readout is due, each word as the integration left it, and
+  // once a packet has started its words come without a gap
+  `HDQ_CHECK(a_word_due, !CHECK_PACKETS || !spec_ready || read_active)
+  `HDQ_CHECK(a_word_value, !CHECK_PACKETS || !(spec_ready && read_active) || word_ok)
+  `HDQ_CHECK(a_packet_unbroken,
+             !CHECK_PACKETS || !read_active || read_word == '0 || spec_word.valid)
   // The unit integrates exactly when the model does, one cycle later in its status
   logic model_open_last;
   logic model_defer_last;
@@ -710,8 +920,8 @@ module hdq_spectra_formal
     end
   end
 
-  `HDQ_CHECK(a_integrating, spec_status.integrating == model_open_last)
-  `HDQ_CHECK(a_overrun, spec_status.overrun == model_defer_last)
+  `HDQ_CHECK(a_integrating, !CHECK_PACKETS || spec_status.integrating == model_open_last)
+  `HDQ_CHECK(a_overrun, !CHECK_PACKETS || spec_status.overrun == model_defer_last)
 
   for (genvar watcher = 0; watcher < Watchers; watcher++) begin : g_watch_check
     for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_bank_check
@@ -726,24 +936,21 @@ module hdq_spectra_formal
                  !(readout_read[bank] && readout_addr == watch_addr[watcher])
                  || landed[watcher][bank] == shadow[watcher][bank])
       // A bank that holds an integration or its readout is never cleared
-      `HDQ_CHECK(a_clear_free,
-                 !clear_write[watcher][bank]
-                 || !(acc_open && acc_bank == 1'(bank)) && !bank_reading[bank])
+      `HDQ_CHECK(a_clear_free, !clear_write[watcher][bank] || !bank_holding[bank])
     end
   end
 
   // A binned report never lands on a held one that has not been read
   `HDQ_CHECK(a_holding, !binned_valid || !held[binned_slot] || held_read && turn_slot == binned_slot)
 
-  // Reach
-  c_deferred_packet :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      spec_ready && read_active && ctx_extended[read_bank] && read_word == '0);
+  // Reach: a report admitted in a swap cycle, an increment on the watched word, and one
+  // that lands after its integration has closed
   c_swap_report :
   cover property (@(posedge clk) disable iff (!rst_n) admitted_counted && open_now);
-  c_two_counts :
+  c_landed :
+  cover property (@(posedge clk) disable iff (!rst_n) |increment_write);
+  c_landed_closed :
   cover property (@(posedge clk) disable iff (!rst_n)
-      spec_ready && read_active && expected_watched && expected_count == shadow_t'(2)
-      && 32'(read_word) >= SPEC_HEAD_WORDS && 32'(read_word) < PacketWords - 1);
+      |(increment_write & {Watchers{unit_bank[1] == UnitDrain, unit_bank[0] == UnitDrain}}));
 
 endmodule
