@@ -373,7 +373,8 @@ module hdq_spectra_formal
         if (bank_wait[bank] != '0) begin
           bank_wait[bank] <= bank_wait[bank] - 1'b1;
         end
-        if (arm_now && !bank_reading[bank]) begin
+        // A bank whose readout clear is running keeps it
+        if (arm_now && !bank_reading[bank] && bank_wait[bank] == '0) begin
           bank_clean[bank] <= 1'b1;
           bank_wait[bank]  <= ClearWidth'(ClearCycles - 1);
         end
@@ -613,6 +614,13 @@ module hdq_spectra_formal
   end
 
   // Readout: packets of the closed bank, one per channel of its mask in channel order
+
+  // With one bin watched the other bank words are free, so an upset in one of them may set
+  // UNCORRECTABLE in the status word, and that bit is checked only with every bin watched
+  function automatic logic [STREAM_WIDTH-1:0] checked_bits(input int unsigned word);
+    return !WATCH_ALL && word == PacketWords - 1 ? ~STREAM_WIDTH'(2) : '1;
+  endfunction
+
   logic [    SLOTS-1:0] read_rest;
   logic [SlotWidth-1:0] read_slot;
   logic [WordWidth-1:0] read_word;
@@ -661,7 +669,8 @@ module hdq_spectra_formal
       expected_known = expected_watched;
       expected_word  = STREAM_WIDTH'(expected_count);
     end
-    word_ok = (!expected_known || spec_word.data == expected_word) &&
+    word_ok = (!expected_known || ((spec_word.data ^ expected_word) & checked_bits(read_word)) == '0)
+        &&
         spec_word.last == (32'(read_word) == PacketWords - 1);
   end
 
@@ -722,13 +731,19 @@ module hdq_spectra_formal
   localparam logic [2:0] UnitDrain = 3'd4;
   localparam logic [2:0] UnitRead = 3'd5;
   localparam logic [2:0] UnitRelease = 3'd6;
-  localparam int unsigned FrameCycles = 8;
+  localparam int unsigned FifoDepth = 8;
 
   logic [SPEC_BANKS-1:0][           2:0] unit_bank;
   logic [SPEC_BANKS-1:0][ClearWidth-1:0] unit_timer;
   logic [SPEC_BANKS-1:0]                 bank_holding;
   logic [SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] stored;
   logic [SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] ram_rdata;
+  logic [Watchers-1:0][SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] bank_word;
+
+  for (genvar watcher = 0; watcher < Watchers; watcher++) begin : g_bank_word
+    assign bank_word[watcher][0] = u_dut.g_lane[0].u_lane.g_bank[0].u_ram.mem[watch_addr[watcher]];
+    assign bank_word[watcher][1] = u_dut.g_lane[0].u_lane.g_bank[1].u_ram.mem[watch_addr[watcher]];
+  end
 
   for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_unit_bank
     assign unit_bank[bank] = 3'(u_dut.bank_state[bank]);
@@ -816,8 +831,10 @@ module hdq_spectra_formal
              || u_dut.acc_map[SLOTS-1:0] == ctx_map[model_bank])
   `HDQ_CHECK(a_masks, u_dut.ctx_mask[0][SLOTS-1:0] == ctx_mask[0]
              && u_dut.ctx_mask[1][SLOTS-1:0] == ctx_mask[1])
-  `HDQ_CHECK(a_one_reading, !(unit_bank[0] inside {UnitDrain, UnitRead}
-                              && unit_bank[1] inside {UnitDrain, UnitRead}))
+  `HDQ_CHECK(a_clear_together, !(unit_bank[0] == UnitClear && unit_bank[1] == UnitClear)
+             || unit_timer[0] == unit_timer[1])
+  `HDQ_CHECK(a_one_reading, !(unit_bank[0] inside {UnitDrain, UnitRead, UnitRelease}
+                              && unit_bank[1] inside {UnitDrain, UnitRead, UnitRelease}))
   `HDQ_CHECK(a_readout_bank, u_dut.u_readout.bank_q == u_dut.readout_bank_q
              && (!u_dut.u_readout.issuing || u_dut.u_readout.active)
              && u_dut.u_readout.active == (unit_bank[0] == UnitRead || unit_bank[1] == UnitRead)
@@ -864,6 +881,263 @@ module hdq_spectra_formal
                ? unit_timer[bank] != '0 && 32'(unit_timer[bank]) < ClearCycles
                : unit_bank[bank] == UnitDrain || unit_timer[bank] == '0)
     `HDQ_CHECK(a_bank_known, unit_bank[bank] <= UnitRelease)
+    // An enable clears the next bank, and the last one too when no readout holds it
+    `HDQ_CHECK(a_bank_armed, unit_bank[bank] != UnitClear || model_state == MODEL_ARMING
+               && (1'(bank) != model_last_bank || unit_bank[!bank] == UnitClear))
+    // A bank that is read out or cleared after its readout held the last integration
+    `HDQ_CHECK(a_bank_last, !(unit_bank[bank] inside {UnitDrain, UnitRead, UnitRelease})
+               || 1'(bank) == (model_state == MODEL_OPEN ? !model_bank : model_last_bank))
+  end
+
+  // Bank and readout state against the model, needed when the model makes its own swaps
+  function automatic int unsigned ones(input logic [SLOTS-1:0] bits);
+    int unsigned count;
+    count = 0;
+    for (int slot = 0; slot < SLOTS; slot++) count += 32'(bits[slot]);
+    return count;
+  endfunction
+
+  int unsigned taken_words;
+  int unsigned taken_packets;
+  int unsigned issued_words;
+  int unsigned issued_packets;
+  int unsigned readout_mask_packets;
+  int unsigned readout_stages;
+  logic [SLOTS-1:0] unit_rest;
+
+  always_comb begin
+    unit_rest = u_dut.u_readout.rest[SLOTS-1:0];
+    readout_mask_packets = ones(ctx_mask[read_bank]);
+    taken_packets = read_active ? ones(ctx_mask[read_bank] & ~read_rest) : readout_mask_packets;
+    taken_words = taken_packets * PacketWords + (read_active ? 32'(read_word) : 0);
+    issued_packets = u_dut.u_readout.issuing
+        ? ones(ctx_mask[read_bank] & ~(unit_rest | SLOTS'(1) << u_dut.u_readout.channel))
+        : readout_mask_packets;
+    issued_words = issued_packets * PacketWords
+        + (u_dut.u_readout.issuing ? 32'(u_dut.u_readout.word) : 0);
+    readout_stages = 32'(u_dut.u_readout.read_stage.valid) + 32'(u_dut.u_readout.code_stage.valid)
+        + 32'(u_dut.u_readout.decode_stage.valid);
+  end
+
+  // Packet ends in the readout FIFO and pipeline, by their place after the words taken
+
+  logic [FifoDepth-1:0] fifo_end_ok;
+  logic [          2:0] stage_end_ok;
+
+  always_comb begin
+    int unsigned place;
+    for (int entry = 0; entry < FifoDepth; entry++) begin
+      fifo_end_ok[entry] = 32'(entry) >= 32'(u_dut.u_readout.fifo_count)
+          || u_dut.u_readout.fifo_last[3'(u_dut.u_readout.read_pointer + 3'(entry))]
+            == ((taken_words + 32'(entry)) % PacketWords == PacketWords - 1);
+    end
+    place = taken_words + 32'(u_dut.u_readout.fifo_count);
+    stage_end_ok[0] = !u_dut.u_readout.decode_stage.valid
+        || u_dut.u_readout.decode_stage.last == (place % PacketWords == PacketWords - 1);
+    place += 32'(u_dut.u_readout.decode_stage.valid);
+    stage_end_ok[1] = !u_dut.u_readout.code_stage.valid
+        || u_dut.u_readout.code_stage.last == (place % PacketWords == PacketWords - 1);
+    place += 32'(u_dut.u_readout.code_stage.valid);
+    stage_end_ok[2] = !u_dut.u_readout.read_stage.valid
+        || u_dut.u_readout.read_stage.last == (place % PacketWords == PacketWords - 1);
+  end
+
+  if (!FOLLOW_UNIT) begin : g_model_bank_check
+    `HDQ_CHECK(a_read_ends, !(bank_reading[read_bank] && unit_bank[read_bank] == UnitRead)
+               || fifo_end_ok == '1 && stage_end_ok == '1)
+
+    for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_bank
+      `HDQ_CHECK(a_bank_reading, (unit_bank[bank] inside {UnitDrain, UnitRead}) == bank_reading[bank])
+      `HDQ_CHECK(a_bank_wait, (unit_bank[bank] inside {UnitClear, UnitRelease}) == (bank_wait[bank] != '0)
+                 && (bank_wait[bank] == '0 || unit_timer[bank] == bank_wait[bank]))
+      `HDQ_CHECK(a_bank_ready, (unit_bank[bank] == UnitReady) == bank_free[bank])
+      `HDQ_CHECK(a_bank_clean, (unit_bank[bank] inside {UnitClear, UnitRelease, UnitReady})
+                 == bank_clean[bank])
+    end
+
+    // Words issued and not yet taken are in the readout pipeline or its FIFO, and packets
+    // whose last word has been issued are counted until the port accepts them
+    `HDQ_CHECK(a_read_model, (read_active || in_transit) == bank_reading[read_bank]
+               && (!bank_reading[read_bank] || unit_bank[read_bank] == UnitDrain
+                 || u_dut.readout_bank_q == read_bank)
+               && (!bank_reading[!read_bank]))
+    `HDQ_CHECK(a_read_drain, !(bank_reading[read_bank] && unit_bank[read_bank] == UnitDrain)
+               || read_active && read_word == '0 && read_rest == ctx_mask[read_bank] && !in_transit)
+    `HDQ_CHECK(a_read_position, !(bank_reading[read_bank] && unit_bank[read_bank] == UnitRead)
+               || issued_words == taken_words + 32'(u_dut.u_readout.reserved)
+               && 32'(u_dut.u_readout.reserved) == 32'(u_dut.u_readout.fifo_count) + readout_stages
+               && (!u_dut.u_readout.issuing
+                 || ctx_mask[read_bank][u_dut.u_readout.channel]
+                 && (unit_rest & ~ctx_mask[read_bank]) == '0
+                 && !unit_rest[u_dut.u_readout.channel])
+               && 32'(u_dut.u_readout.outstanding)
+                 == issued_words / PacketWords - taken_packets + 32'(in_transit)
+               && (!in_transit || transit_final == !read_active && taken_packets != 0
+                 && (!read_active || read_word == '0))
+               && (!u_dut.u_readout.issuing || read_active
+                 && 32'(u_dut.u_readout.word) < PacketWords
+                 && ((unit_rest | SLOTS'(1) << u_dut.u_readout.channel) & ~read_rest) == '0
+                 && unit_rest == (ctx_mask[read_bank]
+                   & ~((SLOTS'(2) << u_dut.u_readout.channel) - 1'b1))))
+    `HDQ_CHECK(a_read_rest, !read_active || read_rest != '0
+               && read_rest == (ctx_mask[read_bank] & ~((SLOTS'(1) << read_slot) - 1'b1))
+               && 32'(read_word) < PacketWords)
+    `HDQ_CHECK(a_read_idle, bank_reading != '0
+               || !u_dut.u_readout.active && u_dut.u_readout.reserved == '0
+               && u_dut.u_readout.outstanding == '0 && !in_transit && !read_active)
+  end
+
+  `HDQ_CHECK(a_fifo_pointers, 3'(u_dut.u_readout.write_pointer - u_dut.u_readout.read_pointer)
+             == 3'(u_dut.u_readout.fifo_count) && 32'(u_dut.u_readout.fifo_count) <= FifoDepth)
+  `HDQ_CHECK(a_readout_idle, u_dut.u_readout.active || u_dut.u_readout.reserved == '0
+             && u_dut.u_readout.fifo_count == '0 && readout_stages == 0
+             && u_dut.u_readout.outstanding == '0)
+
+  // Packet words waiting in the readout FIFO and pipeline, needed when the packets are checked
+  // Packet and word of the place some words after the next word to be taken
+  typedef struct packed {
+    logic [SlotWidth:0]   packet;
+    logic [WordWidth-1:0] word;
+  } place_t;
+
+  function automatic place_t place_after(input place_t place, input logic [3:0] words);
+    logic [WordWidth:0] word;
+    word = {1'b0, place.word} + (WordWidth + 1)'(words);
+    if (32'(word) >= PacketWords) begin
+      return '{packet: place.packet + 1'b1, word: WordWidth'(32'(word) - PacketWords)};
+    end
+    return '{packet: place.packet, word: WordWidth'(word)};
+  endfunction
+
+  function automatic logic [STREAM_WIDTH:0] expected_at(input place_t place);
+    logic [SlotWidth:0] packet;
+    int unsigned word;
+    logic [SlotWidth:0] seen;
+    logic [SlotWidth-1:0] slot;
+    logic [ BinWidth-1:0] bin;
+    logic [STREAM_WIDTH:0] result;
+    packet = place.packet;
+    word = 32'(place.word);
+    seen = 0;
+    slot = '0;
+    for (int index = 0; index < SLOTS; index++) begin
+      if (ctx_mask[read_bank][index]) begin
+        if (seen == packet) slot = SlotWidth'(index);
+        seen++;
+      end
+    end
+    bin = BinWidth'(word - SPEC_HEAD_WORDS);
+    result = {1'b1, STREAM_WIDTH'(0)};
+    if (word == 0) begin
+      result[28:26] = PACKET_SPEC;
+      result[19:16] = 4'(slot);
+      result[15:0]  = ctx_start[read_bank][TIME_WIDTH-1-:16];
+    end else if (word == 1) begin
+      result[STREAM_WIDTH-1:0] = ctx_start[read_bank][STREAM_WIDTH-1:0];
+    end else if (word == 2) begin
+      result[STREAM_WIDTH-1:0] = ctx_length[read_bank];
+    end else if (word == 3) begin
+      result[STREAM_WIDTH] = 1'b0;
+    end else if (word == PacketWords - 1) begin
+      result[31:16] = ctx_sequence[read_bank];
+      result[2]     = ctx_extended[read_bank];
+      result[0]     = ctx_settings[read_bank][slot];
+    end else begin
+      result[STREAM_WIDTH] = 1'b0;
+      for (int watcher = 0; watcher < Watchers; watcher++) begin
+        if (watch_addr[watcher] == {slot, bin}) begin
+          result = {1'b1, STREAM_WIDTH'(shadow[watcher][read_bank])};
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Place, slot and bank word of each readout stage, oldest first
+  logic [FifoDepth-1:0] fifo_word_ok;
+  logic [          2:0] stage_kind_ok;
+  logic [          2:0] stage_bin_ok;
+  logic [          2:0][STREAM_WIDTH:0] stage_expected;
+
+  place_t taken_place;
+
+  assign taken_place = '{packet: (SlotWidth + 1)'(taken_packets), word: read_active ? read_word : '0};
+
+  always_comb begin
+    place_t place;
+    logic [2:0][5:0] kinds;
+    logic [2:0] valid;
+    logic [2:0][SlotWidth-1:0] channel;
+    for (int entry = 0; entry < FifoDepth; entry++) begin
+      logic [STREAM_WIDTH:0] expected;
+      expected = expected_at(place_after(taken_place, 4'(entry)));
+      fifo_word_ok[entry] = 32'(entry) >= 32'(u_dut.u_readout.fifo_count) || !expected[STREAM_WIDTH]
+          || ((u_dut.u_readout.fifo_data[3'(u_dut.u_readout.read_pointer + 3'(entry))]
+            ^ expected[STREAM_WIDTH-1:0]) & checked_bits(32'(place_after(taken_place, 4'(entry)).word)))
+            == '0;
+    end
+    valid = {u_dut.u_readout.read_stage.valid, u_dut.u_readout.code_stage.valid,
+             u_dut.u_readout.decode_stage.valid};
+    kinds = {6'(u_dut.u_readout.read_stage.kind), 6'(u_dut.u_readout.code_stage.kind),
+             6'(u_dut.u_readout.decode_stage.kind)};
+    channel = {SlotWidth'(u_dut.u_readout.read_stage.channel),
+               SlotWidth'(u_dut.u_readout.code_stage.channel),
+               SlotWidth'(u_dut.u_readout.decode_stage.channel)};
+    place = place_after(taken_place, 4'(u_dut.u_readout.fifo_count));
+    for (int index = 0; index < 3; index++) begin
+      int unsigned word;
+      logic [SlotWidth:0] packet;
+      logic [SlotWidth:0] seen;
+      logic [SlotWidth-1:0] slot;
+      word = 32'(place.word);
+      packet = place.packet;
+      seen = 0;
+      slot = '0;
+      for (int other = 0; other < SLOTS; other++) begin
+        if (ctx_mask[read_bank][other]) begin
+          if (seen == packet) slot = SlotWidth'(other);
+          seen++;
+        end
+      end
+      stage_expected[index] = expected_at(place);
+      stage_kind_ok[index] = !valid[index] || channel[index] == slot
+          && 32'(kinds[index]) == (word < SPEC_HEAD_WORDS ? word : word == PacketWords - 1 ? 5 : 4);
+      stage_bin_ok[index] = 1'b1;
+      for (int watcher = 0; watcher < Watchers; watcher++) begin
+        if (valid[index] && word >= SPEC_HEAD_WORDS && word < PacketWords - 1
+            && watch_addr[watcher] == {slot, BinWidth'(word - SPEC_HEAD_WORDS)}) begin
+          if (index == 0) begin
+            stage_bin_ok[index] = u_dut.u_readout.decode_count
+                == SPEC_COUNT_WIDTH'(shadow[watcher][read_bank]) && !u_dut.u_readout.decode_double;
+          end else if (index == 1) begin
+            stage_bin_ok[index] = u_dut.u_readout.code_raw == bank_word[watcher][read_bank];
+          end else begin
+            stage_bin_ok[index] = ram_rdata[read_bank] == bank_word[watcher][read_bank];
+          end
+        end
+      end
+      place = place_after(place, 4'(valid[index]));
+    end
+  end
+
+  logic [SLOTS-1:0] settings_due;
+
+  assign settings_due = u_dut.take_due[SLOTS-1:0];
+
+  if (!FOLLOW_UNIT && CHECK_PACKETS) begin : g_packet_check
+    `HDQ_CHECK(a_read_words, !(bank_reading[read_bank] && unit_bank[read_bank] == UnitRead)
+               || fifo_word_ok == '1 && stage_kind_ok == '1 && stage_bin_ok == '1)
+    // No bank word is ever upset here
+    `HDQ_CHECK(a_no_double, !WATCH_ALL || !u_dut.u_readout.packet_double)
+    `HDQ_CHECK(a_contexts, u_dut.ctx_start == ctx_start && u_dut.ctx_length == ctx_length
+               && u_dut.ctx_sequence == ctx_sequence && u_dut.ctx_extended == ctx_extended
+               && u_dut.boundary_time == boundary_time && u_dut.length_count == model_length
+               && u_dut.sequence_next == model_sequence
+               && u_dut.take_delay[TakeToAdmit-1:0] == take_line)
+    for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_settings
+      `HDQ_CHECK(a_settings_context, ctx_settings[bank] == (u_dut.ctx_settings[bank][SLOTS-1:0]
+                 | (model_state == MODEL_OPEN && model_bank == 1'(bank) ? settings_due : '0)))
+    end
   end
 
   // Bank words against the shadow counts: a word holds its landed increments, and the rest
@@ -872,7 +1146,7 @@ module hdq_spectra_formal
     for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_bank
       logic [SPEC_CODE_WIDTH-1:0] word;
 
-      assign word = u_dut.g_lane[0].u_lane.g_bank[bank].u_ram.mem[watch_addr[watcher]];
+      assign word = bank_word[watcher][bank];
 
       `HDQ_CHECK(a_on_way, 32'(landed[watcher][bank]) + 32'(on_way[watcher][bank])
                  == 32'(shadow[watcher][bank])
