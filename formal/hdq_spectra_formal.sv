@@ -27,11 +27,8 @@ module hdq_spectra_formal
     parameter int unsigned PERIOD_MAX = 2,
     // Zero watches the one bin named by watch_slot and watch_bin, one checks every bin
     parameter bit WATCH_ALL = 1'b0,
-    // One takes the swaps and their banks from the unit instead of the model, so that the
-    // counts are checked against the unit's own integrations, and zero leaves out the
-    // packet and status checks. The induction runs with both, as the packet words would
-    // need invariants over the whole readout pipeline.
-    parameter bit FOLLOW_UNIT = 1'b0,
+    // Zero leaves out the packet words and their invariants, which are the hardest part
+    // of the induction
     parameter bit CHECK_PACKETS = 1'b1
 ) (
     input logic clk,
@@ -43,18 +40,18 @@ module hdq_spectra_formal
     input logic [TIME_WIDTH-1:0] time_load_in,
 
     // Reports, one a cycle in the slot's own phase, and lane setting takes
-    input logic                                       report_in,
-    input event_class_e                               class_in,
-    input logic         [ENERGY_WIDTH-1:0]            energy_in,
-    input logic         [                 5:0]        flags_in,
-    input logic         [       SLOTS-1:0]            take_in,
+    input logic                                               report_in,
+    input event_class_e                                       class_in,
+    input logic         [ENERGY_WIDTH-1:0]                    energy_in,
+    input logic         [             5:0]                    flags_in,
+    input logic         [       SLOTS-1:0]                    take_in,
     input logic         [       SLOTS-1:0][COUNTER_WIDTH-1:0] live_in,
 
     // Spectrum settings, free in every cycle
-    input logic                                          enable_in,
-    input logic              [ENG_PERIOD_WIDTH-1:0]      period_in,
-    input logic              [           SLOTS-1:0]      mask_in,
-    input hdq_spec_bin_cfg_t [           SLOTS-1:0]      map_in,
+    input logic                                     enable_in,
+    input logic              [ENG_PERIOD_WIDTH-1:0] period_in,
+    input logic              [           SLOTS-1:0] mask_in,
+    input hdq_spec_bin_cfg_t [           SLOTS-1:0] map_in,
 
     // Scheduler: takes a word, and the port accepts a packet's last word
     input logic ready_in,
@@ -132,12 +129,12 @@ module hdq_spectra_formal
   end
 
   // Sample periods and the time code
-  logic [           1:0] phase;
-  logic                  sample_start;
-  logic [TIME_WIDTH-1:0] sample_count;
-  logic                  load_pending;
-  logic [TIME_WIDTH-1:0] load_value;
-  hdq_time_t             time_code;
+  logic      [           1:0] phase;
+  logic                       sample_start;
+  logic      [TIME_WIDTH-1:0] sample_count;
+  logic                       load_pending;
+  logic      [TIME_WIDTH-1:0] load_value;
+  hdq_time_t                  time_code;
 
   assign sample_start = phase == 2'd0;
 
@@ -237,39 +234,39 @@ module hdq_spectra_formal
       period_in != '0 && 32'(period_in) <= PERIOD_MAX);
 
   // Integration model, in the terms of the specification
-  model_state_e                                    model_state;
-  logic                                            model_bank;
-  logic                                            model_last_bank;
-  logic              [ENG_PERIOD_WIDTH-1:0]        model_period;
-  logic              [ENG_PERIOD_WIDTH-1:0]        model_ms;
-  logic              [SPEC_BANKS-1:0]              bank_clean;
-  logic              [SPEC_BANKS-1:0]              bank_reading;
-  logic              [SPEC_BANKS-1:0][ClearWidth-1:0] bank_wait;
-  logic              [SPEC_BANKS-1:0]              bank_free;
-  logic              [COUNTER_WIDTH-1:0]           model_length;
-  logic              [SPEC_SEQUENCE_WIDTH-1:0]     model_sequence;
+  model_state_e                                                         model_state;
+  logic                                                                 model_bank;
+  logic                                                                 model_last_bank;
+  logic              [   ENG_PERIOD_WIDTH-1:0]                          model_period;
+  logic              [   ENG_PERIOD_WIDTH-1:0]                          model_ms;
+  logic              [         SPEC_BANKS-1:0]                          bank_clean;
+  logic              [         SPEC_BANKS-1:0]                          bank_reading;
+  logic              [         SPEC_BANKS-1:0][         ClearWidth-1:0] bank_wait;
+  logic              [         SPEC_BANKS-1:0]                          bank_free;
+  logic              [      COUNTER_WIDTH-1:0]                          model_length;
+  logic              [SPEC_SEQUENCE_WIDTH-1:0]                          model_sequence;
 
   // Context of each bank's integration
-  logic              [SPEC_BANKS-1:0][SLOTS-1:0]                ctx_mask;
-  hdq_spec_bin_cfg_t [SPEC_BANKS-1:0][SLOTS-1:0]                ctx_map;
-  logic              [SPEC_BANKS-1:0][TIME_WIDTH-1:0]           ctx_start;
-  logic              [SPEC_BANKS-1:0][COUNTER_WIDTH-1:0]        ctx_length;
-  logic              [SPEC_BANKS-1:0][SPEC_SEQUENCE_WIDTH-1:0]  ctx_sequence;
-  logic              [SPEC_BANKS-1:0]                           ctx_extended;
-  logic              [SPEC_BANKS-1:0][SLOTS-1:0]                ctx_settings;
+  logic              [         SPEC_BANKS-1:0][              SLOTS-1:0] ctx_mask;
+  hdq_spec_bin_cfg_t [         SPEC_BANKS-1:0][              SLOTS-1:0] ctx_map;
+  logic              [         SPEC_BANKS-1:0][         TIME_WIDTH-1:0] ctx_start;
+  logic              [         SPEC_BANKS-1:0][      COUNTER_WIDTH-1:0] ctx_length;
+  logic              [         SPEC_BANKS-1:0][SPEC_SEQUENCE_WIDTH-1:0] ctx_sequence;
+  logic              [         SPEC_BANKS-1:0]                          ctx_extended;
+  logic              [         SPEC_BANKS-1:0][              SLOTS-1:0] ctx_settings;
 
-  logic period_due;
-  logic next_bank;
-  logic open_now;
-  logic close_now;
-  logic defer_now;
-  logic arm_now;
-  logic sent_final;
-  logic read_active;
-  logic read_bank;
+  logic                                                                 period_due;
+  logic                                                                 next_bank;
+  logic                                                                 open_now;
+  logic                                                                 close_now;
+  logic                                                                 defer_now;
+  logic                                                                 arm_now;
+  logic                                                                 sent_final;
+  logic                                                                 read_active;
+  logic                                                                 read_bank;
 
   assign period_due = {1'b0, model_ms} + 1'b1 >= {1'b0, model_period};
-  assign next_bank = model_state == MODEL_OPEN ? !model_bank : !model_last_bank;
+  assign next_bank  = model_state == MODEL_OPEN ? !model_bank : !model_last_bank;
 
   always_comb begin
     for (int bank = 0; bank < SPEC_BANKS; bank++) begin
@@ -278,11 +275,7 @@ module hdq_spectra_formal
     close_now = 1'b0;
     open_now  = 1'b0;
     defer_now = 1'b0;
-    if (FOLLOW_UNIT) begin
-      close_now = u_dut.close_now;
-      open_now  = u_dut.open_now;
-      defer_now = u_dut.defer_now;
-    end else if (boundary_now) begin
+    if (boundary_now) begin
       if (model_state == MODEL_OPEN && period_due) begin
         close_now = bank_free[next_bank];
         open_now  = bank_free[next_bank] && spec_cfg.enable;
@@ -299,14 +292,13 @@ module hdq_spectra_formal
   // boundary that finds its bank free
   logic arming_done;
 
-  assign arming_done = FOLLOW_UNIT ? u_dut.state == 2'd1 && u_dut.boundary_now && u_dut.next_ready
-      : boundary_now && bank_free[next_bank];
+  assign arming_done = boundary_now && bank_free[next_bank];
 
   // The integration that accumulates in this cycle, the swap cycle included
-  logic                                  acc_open;
-  logic                                  acc_bank;
-  logic              [SLOTS-1:0]         acc_mask;
-  hdq_spec_bin_cfg_t [SLOTS-1:0]         acc_map;
+  logic                          acc_open;
+  logic                          acc_bank;
+  logic              [SLOTS-1:0] acc_mask;
+  hdq_spec_bin_cfg_t [SLOTS-1:0] acc_map;
 
   always_comb begin
     if (open_now) begin
@@ -435,13 +427,13 @@ module hdq_spectra_formal
 
   // Reports: one a cycle, each in its slot's phase, REPORT_GAP sample periods apart on a
   // channel, and none to a slot whose watched bin is full in the open bank
-  logic        [SLOTS-1:0]               slot_phase;
-  logic        [SLOTS-1:0][GapWidth-1:0] report_wait;
-  logic        [SLOTS-1:0]               slot_full;
-  logic                                  report_valid;
-  logic        [SlotWidth-1:0]           report_slot;
-  hdq_report_t                           report;
-  shadow_t     [Watchers-1:0][SPEC_BANKS-1:0] shadow;
+  logic        [    SLOTS-1:0]                 slot_phase;
+  logic        [    SLOTS-1:0][  GapWidth-1:0] report_wait;
+  logic        [    SLOTS-1:0]                 slot_full;
+  logic                                        report_valid;
+  logic        [SlotWidth-1:0]                 report_slot;
+  hdq_report_t                                 report;
+  shadow_t     [ Watchers-1:0][SPEC_BANKS-1:0] shadow;
 
   always_comb begin
     slot_full = '0;
@@ -525,10 +517,10 @@ module hdq_spectra_formal
   endfunction
 
   // Shadow counts: reports counted since each bank's integration opened, by admission cycle
-  hdq_report_t          admitted;
-  logic                 admitted_counted;
-  logic [BinWidth-1:0]  admitted_bin;
-  logic [SlotWidth-1:0] admitted_slot;
+  hdq_report_t                 admitted;
+  logic                        admitted_counted;
+  logic        [ BinWidth-1:0] admitted_bin;
+  logic        [SlotWidth-1:0] admitted_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -540,18 +532,20 @@ module hdq_spectra_formal
 
   assign admitted_slot = admitted.event_data.channel[SlotWidth-1:0];
   assign admitted_counted = admitted.valid && acc_open && acc_mask[admitted_slot];
-  assign admitted_bin = bin_of(admitted.event_data.event_class,
-                               admitted.event_data.payload[ENERGY_WIDTH-1:0],
-                               acc_map[admitted_slot]);
+  assign admitted_bin = bin_of(
+      admitted.event_data.event_class,
+      admitted.event_data.payload[ENERGY_WIDTH-1:0],
+      acc_map[admitted_slot]
+  );
 
   // Bank words as the accumulation writes them: a write of a nonzero code is an increment,
   // a write of zero a clear
-  logic [SPEC_BANKS-1:0]                      ram_ce;
-  logic [SPEC_BANKS-1:0]                      ram_we;
-  logic [SPEC_BANKS-1:0][  BankAddrWidth-1:0] ram_addr;
-  logic [SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] ram_wdata;
-  logic [SPEC_BANKS-1:0]                      readout_read;
-  logic [ BankAddrWidth-1:0]                  readout_addr;
+  logic [   SPEC_BANKS-1:0]                      ram_ce;
+  logic [   SPEC_BANKS-1:0]                      ram_we;
+  logic [   SPEC_BANKS-1:0][  BankAddrWidth-1:0] ram_addr;
+  logic [   SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] ram_wdata;
+  logic [   SPEC_BANKS-1:0]                      readout_read;
+  logic [BankAddrWidth-1:0]                      readout_addr;
 
   assign ram_ce[0]    = u_dut.g_lane[0].u_lane.g_bank[0].u_ram.ce;
   assign ram_we[0]    = u_dut.g_lane[0].u_lane.g_bank[0].u_ram.we;
@@ -621,14 +615,14 @@ module hdq_spectra_formal
     return !WATCH_ALL && word == PacketWords - 1 ? ~STREAM_WIDTH'(2) : '1;
   endfunction
 
-  logic [    SLOTS-1:0] read_rest;
-  logic [SlotWidth-1:0] read_slot;
-  logic [WordWidth-1:0] read_word;
-  logic                 read_last_packet;
-  logic [   STREAM_WIDTH-1:0] expected_word;
+  logic    [       SLOTS-1:0] read_rest;
+  logic    [   SlotWidth-1:0] read_slot;
+  logic    [   WordWidth-1:0] read_word;
+  logic                       read_last_packet;
+  logic    [STREAM_WIDTH-1:0] expected_word;
   logic                       expected_known;
   logic                       word_ok;
-  logic [    BinWidth-1:0]    read_bin;
+  logic    [    BinWidth-1:0] read_bin;
   shadow_t                    expected_count;
   logic                       expected_watched;
 
@@ -669,9 +663,8 @@ module hdq_spectra_formal
       expected_known = expected_watched;
       expected_word  = STREAM_WIDTH'(expected_count);
     end
-    word_ok = (!expected_known || ((spec_word.data ^ expected_word) & checked_bits(read_word)) == '0)
-        &&
-        spec_word.last == (32'(read_word) == PacketWords - 1);
+    word_ok = (!expected_known || ((spec_word.data ^ expected_word) & checked_bits(read_word)) ==
+               '0) && spec_word.last == (32'(read_word) == PacketWords - 1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -690,8 +683,8 @@ module hdq_spectra_formal
         read_word   <= '0;
       end else if (spec_ready && read_active) begin
         if (32'(read_word) == PacketWords - 1) begin
-          read_word <= '0;
-          read_rest <= read_rest & ~(SLOTS'(1) << read_slot);
+          read_word   <= '0;
+          read_rest   <= read_rest & ~(SLOTS'(1) << read_slot);
           read_active <= !read_last_packet;
         end else begin
           read_word <= read_word + 1'b1;
@@ -733,12 +726,11 @@ module hdq_spectra_formal
   localparam logic [2:0] UnitRelease = 3'd6;
   localparam int unsigned FifoDepth = 8;
 
-  logic [SPEC_BANKS-1:0][           2:0] unit_bank;
-  logic [SPEC_BANKS-1:0][ClearWidth-1:0] unit_timer;
-  logic [SPEC_BANKS-1:0]                 bank_holding;
-  logic [SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] stored;
-  logic [SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] ram_rdata;
-  logic [Watchers-1:0][SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] bank_word;
+  logic [SPEC_BANKS-1:0][                2:0]                      unit_bank;
+  logic [SPEC_BANKS-1:0][     ClearWidth-1:0]                      unit_timer;
+  logic [SPEC_BANKS-1:0]                                           bank_holding;
+  logic [SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0]                      ram_rdata;
+  logic [  Watchers-1:0][     SPEC_BANKS-1:0][SPEC_CODE_WIDTH-1:0] bank_word;
 
   for (genvar watcher = 0; watcher < Watchers; watcher++) begin : g_bank_word
     assign bank_word[watcher][0] = u_dut.g_lane[0].u_lane.g_bank[0].u_ram.mem[watch_addr[watcher]];
@@ -749,42 +741,43 @@ module hdq_spectra_formal
     assign unit_bank[bank] = 3'(u_dut.bank_state[bank]);
     assign unit_timer[bank] = ClearWidth'(u_dut.bank_timer[bank]);
     assign ram_rdata[bank] = u_dut.g_lane[0].u_lane.g_bank[bank].u_ram.rdata;
-    assign bank_holding[bank] = FOLLOW_UNIT ? unit_bank[bank] inside {UnitOpen, UnitDrain, UnitRead}
-        : acc_open && acc_bank == 1'(bank) || bank_reading[bank];
+    assign bank_holding[bank] = acc_open && acc_bank == 1'(bank) || bank_reading[bank];
   end
 
   // Reports in the lane: each stage, its slot, and the bank word it is bound for
-  hdq_report_t          lane_admit;
-  hdq_report_t          lane_tag;
-  logic                 lane_counted;
-  logic                 lane_counted_bank;
-  logic [SlotWidth-1:0] lane_tag_slot;
-  logic [ BinWidth-1:0] lane_tag_bin;
-  logic                 lane_binned_bank;
-  logic [ BinWidth-1:0] lane_binned_bin;
-  logic [    SLOTS-1:0] held_bank;
-  logic [    SLOTS-1:0][BinWidth-1:0] held_bin;
-  logic [          2:0] frame_phase;
-  logic [          4:0][BankAddrWidth+1:0] stage;
+  hdq_report_t                                    lane_admit;
+  hdq_report_t                                    lane_tag;
+  logic                                           lane_counted;
+  logic                                           lane_counted_bank;
+  logic        [SlotWidth-1:0]                    lane_tag_slot;
+  logic        [ BinWidth-1:0]                    lane_tag_bin;
+  logic                                           lane_binned_bank;
+  logic        [ BinWidth-1:0]                    lane_binned_bin;
+  logic        [    SLOTS-1:0]                    held_bank;
+  logic        [    SLOTS-1:0][     BinWidth-1:0] held_bin;
+  logic        [          2:0]                    frame_phase;
+  logic        [          4:0][BankAddrWidth+1:0] stage;
 
-  assign lane_admit        = u_dut.g_lane[0].u_lane.report_admit;
-  assign lane_tag          = u_dut.g_lane[0].u_lane.report_q;
-  assign lane_counted      = u_dut.g_lane[0].u_lane.counted;
+  assign lane_admit = u_dut.g_lane[0].u_lane.report_admit;
+  assign lane_tag = u_dut.g_lane[0].u_lane.report_q;
+  assign lane_counted = u_dut.g_lane[0].u_lane.counted;
   assign lane_counted_bank = u_dut.g_lane[0].u_lane.counted_bank;
-  assign lane_binned_bank  = u_dut.g_lane[0].u_lane.binned_bank;
-  assign lane_binned_bin   = u_dut.g_lane[0].u_lane.binned_bin;
-  assign held_bank         = u_dut.g_lane[0].u_lane.held_bank;
-  assign held_bin          = u_dut.g_lane[0].u_lane.held_bin;
-  assign frame_phase       = 3'(u_dut.g_lane[0].u_lane.frame_phase);
-  assign lane_tag_slot     = lane_tag.event_data.channel[SlotWidth-1:0];
-  assign lane_tag_bin      = bin_of(lane_tag.event_data.event_class,
-                                    lane_tag.event_data.payload[ENERGY_WIDTH-1:0],
-                                    u_dut.acc_map[lane_tag_slot]);
-  assign stage[0]          = u_dut.g_lane[0].u_lane.read_stage;
-  assign stage[1]          = u_dut.g_lane[0].u_lane.code_stage;
-  assign stage[2]          = u_dut.g_lane[0].u_lane.decode_stage;
-  assign stage[3]          = u_dut.g_lane[0].u_lane.add_stage;
-  assign stage[4]          = u_dut.g_lane[0].u_lane.write_stage;
+  assign lane_binned_bank = u_dut.g_lane[0].u_lane.binned_bank;
+  assign lane_binned_bin = u_dut.g_lane[0].u_lane.binned_bin;
+  assign held_bank = u_dut.g_lane[0].u_lane.held_bank;
+  assign held_bin = u_dut.g_lane[0].u_lane.held_bin;
+  assign frame_phase = 3'(u_dut.g_lane[0].u_lane.frame_phase);
+  assign lane_tag_slot = lane_tag.event_data.channel[SlotWidth-1:0];
+  assign lane_tag_bin = bin_of(
+      lane_tag.event_data.event_class,
+      lane_tag.event_data.payload[ENERGY_WIDTH-1:0],
+      u_dut.acc_map[lane_tag_slot]
+  );
+  assign stage[0] = u_dut.g_lane[0].u_lane.read_stage;
+  assign stage[1] = u_dut.g_lane[0].u_lane.code_stage;
+  assign stage[2] = u_dut.g_lane[0].u_lane.decode_stage;
+  assign stage[3] = u_dut.g_lane[0].u_lane.add_stage;
+  assign stage[4] = u_dut.g_lane[0].u_lane.write_stage;
 
   // Stage entry: {valid, bank, address}
   function automatic logic stage_at(input logic [BankAddrWidth+1:0] entry, input int bank,
@@ -816,29 +809,32 @@ module hdq_spectra_formal
 
   // Time base and ticks
   `HDQ_CHECK(a_tick_pending, swap_pending == (u_dut.since_tick != '0))
-  `HDQ_CHECK(a_tick_count,
-             !swap_pending || 32'(u_dut.since_tick) + 32'(swap_count) == TickToSwap
-             && 32'(tick_wait) == 32'(u_dut.since_tick))
+  `HDQ_CHECK(
+      a_tick_count,
+      !swap_pending || 32'(u_dut.since_tick) + 32'(swap_count) == TickToSwap && 32'(tick_wait) == 32'(u_dut.since_tick))
   `HDQ_CHECK(a_tick_idle, swap_pending || 32'(tick_wait) > TickToSwap)
   `HDQ_CHECK(a_time_due, u_dut.time_wanted == boundary_time_due)
 
   // Integration state as the model has it
   `HDQ_CHECK(a_state, 2'(u_dut.state) == 2'(model_state))
   `HDQ_CHECK(a_banks, u_dut.acc_bank == model_bank && u_dut.last_bank == model_last_bank)
-  `HDQ_CHECK(a_period, model_state != MODEL_OPEN
-             || u_dut.acc_period == model_period && u_dut.ms_count == model_ms)
-  `HDQ_CHECK(a_settings_taken, model_state != MODEL_OPEN
-             || u_dut.acc_map[SLOTS-1:0] == ctx_map[model_bank])
-  `HDQ_CHECK(a_masks, u_dut.ctx_mask[0][SLOTS-1:0] == ctx_mask[0]
-             && u_dut.ctx_mask[1][SLOTS-1:0] == ctx_mask[1])
-  `HDQ_CHECK(a_clear_together, !(unit_bank[0] == UnitClear && unit_bank[1] == UnitClear)
-             || unit_timer[0] == unit_timer[1])
-  `HDQ_CHECK(a_one_reading, !(unit_bank[0] inside {UnitDrain, UnitRead, UnitRelease}
-                              && unit_bank[1] inside {UnitDrain, UnitRead, UnitRelease}))
-  `HDQ_CHECK(a_readout_bank, u_dut.u_readout.bank_q == u_dut.readout_bank_q
-             && (!u_dut.u_readout.issuing || u_dut.u_readout.active)
-             && u_dut.u_readout.active == (unit_bank[0] == UnitRead || unit_bank[1] == UnitRead)
-             && (!u_dut.u_readout.active || unit_bank[u_dut.readout_bank_q] == UnitRead))
+  `HDQ_CHECK(
+      a_period,
+      model_state != MODEL_OPEN || u_dut.acc_period == model_period && u_dut.ms_count == model_ms)
+  `HDQ_CHECK(a_settings_taken,
+             model_state != MODEL_OPEN || u_dut.acc_map[SLOTS-1:0] == ctx_map[model_bank])
+  `HDQ_CHECK(
+      a_masks,
+      u_dut.ctx_mask[0][SLOTS-1:0] == ctx_mask[0] && u_dut.ctx_mask[1][SLOTS-1:0] == ctx_mask[1])
+  `HDQ_CHECK(
+      a_clear_together,
+      !(unit_bank[0] == UnitClear && unit_bank[1] == UnitClear) || unit_timer[0] == unit_timer[1])
+  `HDQ_CHECK(
+      a_one_reading,
+      !(unit_bank[0] inside {UnitDrain, UnitRead, UnitRelease} && unit_bank[1] inside {UnitDrain, UnitRead, UnitRelease}))
+  `HDQ_CHECK(
+      a_readout_bank,
+      u_dut.u_readout.bank_q == u_dut.readout_bank_q && (!u_dut.u_readout.issuing || u_dut.u_readout.active) && u_dut.u_readout.active == (unit_bank[0] == UnitRead || unit_bank[1] == UnitRead) && (!u_dut.u_readout.active || unit_bank[u_dut.readout_bank_q] == UnitRead))
 
   // Reports in the lane: at most one a slot, each stage a fixed time after admission and the
   // read and write stages in their frame phases
@@ -857,17 +853,23 @@ module hdq_spectra_formal
 
     `HDQ_CHECK(a_held_bank, !held[slot] || bank_takes(held_bank[slot], SlotWidth'(slot)))
 
-    `HDQ_CHECK(a_wait_tag, !(lane_tag.valid && lane_tag_slot == SlotWidth'(slot))
-               || report_wait[slot] == GapWidth'(2))
-    `HDQ_CHECK(a_wait_bin, !(binned_valid && binned_slot == SlotWidth'(slot))
-               || report_wait[slot] == GapWidth'(3))
-    `HDQ_CHECK(a_wait_held, !held[slot]
+    `HDQ_CHECK(
+        a_wait_tag,
+        !(lane_tag.valid && lane_tag_slot == SlotWidth'(slot)) || report_wait[slot] == GapWidth'(2))
+    `HDQ_CHECK(
+        a_wait_bin,
+        !(binned_valid && binned_slot == SlotWidth'(slot)) || report_wait[slot] == GapWidth'(3))
+    `HDQ_CHECK(a_wait_held,
+               !held[slot]
                || 32'(report_wait[slot]) >= 4 && 32'(report_wait[slot]) + 32'(3'(Turn - frame_phase)) <= 11)
     for (genvar index = 0; index < 5; index++) begin : g_stage
-      `HDQ_CHECK(a_stage_bank, !(stage[index][BankAddrWidth+1]
+      `HDQ_CHECK(a_stage_bank,
+                 !(stage[index][BankAddrWidth+1]
                  && stage[index][BankAddrWidth-1-:SlotWidth] == SlotWidth'(slot))
-                 || bank_takes(stage[index][BankAddrWidth], SlotWidth'(slot)))
-      `HDQ_CHECK(a_wait_stage, !(stage[index][BankAddrWidth+1]
+                 || bank_takes(
+                 stage[index][BankAddrWidth], SlotWidth'(slot)))
+      `HDQ_CHECK(a_wait_stage,
+                 !(stage[index][BankAddrWidth+1]
                  && stage[index][BankAddrWidth-1-:SlotWidth] == SlotWidth'(slot))
                  || frame_phase == 3'(Turn + index + 1)
                  && 32'(report_wait[slot]) >= 5 + index && 32'(report_wait[slot]) <= 12 + index)
@@ -875,21 +877,25 @@ module hdq_spectra_formal
   end
 
   for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_unit_bank_check
-    `HDQ_CHECK(a_bank_open, (unit_bank[bank] == UnitOpen)
-               == (model_state == MODEL_OPEN && model_bank == 1'(bank)))
-    `HDQ_CHECK(a_bank_timer, unit_bank[bank] inside {UnitClear, UnitRelease}
+    `HDQ_CHECK(
+        a_bank_open,
+        (unit_bank[bank] == UnitOpen) == (model_state == MODEL_OPEN && model_bank == 1'(bank)))
+    `HDQ_CHECK(a_bank_timer,
+               unit_bank[bank] inside {UnitClear, UnitRelease}
                ? unit_timer[bank] != '0 && 32'(unit_timer[bank]) < ClearCycles
                : unit_bank[bank] == UnitDrain || unit_timer[bank] == '0)
     `HDQ_CHECK(a_bank_known, unit_bank[bank] <= UnitRelease)
     // An enable clears the next bank, and the last one too when no readout holds it
-    `HDQ_CHECK(a_bank_armed, unit_bank[bank] != UnitClear || model_state == MODEL_ARMING
+    `HDQ_CHECK(a_bank_armed,
+               unit_bank[bank] != UnitClear || model_state == MODEL_ARMING
                && (1'(bank) != model_last_bank || unit_bank[!bank] == UnitClear))
     // A bank that is read out or cleared after its readout held the last integration
-    `HDQ_CHECK(a_bank_last, !(unit_bank[bank] inside {UnitDrain, UnitRead, UnitRelease})
+    `HDQ_CHECK(a_bank_last,
+               !(unit_bank[bank] inside {UnitDrain, UnitRead, UnitRelease})
                || 1'(bank) == (model_state == MODEL_OPEN ? !model_bank : model_last_bank))
   end
 
-  // Bank and readout state against the model, needed when the model makes its own swaps
+  // Bank and readout state against the model
   function automatic int unsigned ones(input logic [SLOTS-1:0] bits);
     int unsigned count;
     count = 0;
@@ -910,90 +916,15 @@ module hdq_spectra_formal
     readout_mask_packets = ones(ctx_mask[read_bank]);
     taken_packets = read_active ? ones(ctx_mask[read_bank] & ~read_rest) : readout_mask_packets;
     taken_words = taken_packets * PacketWords + (read_active ? 32'(read_word) : 0);
-    issued_packets = u_dut.u_readout.issuing
-        ? ones(ctx_mask[read_bank] & ~(unit_rest | SLOTS'(1) << u_dut.u_readout.channel))
-        : readout_mask_packets;
+    issued_packets = u_dut.u_readout.issuing ?
+        ones(ctx_mask[read_bank] & ~(unit_rest | SLOTS'(1) << u_dut.u_readout.channel)) :
+        readout_mask_packets;
     issued_words = issued_packets * PacketWords
         + (u_dut.u_readout.issuing ? 32'(u_dut.u_readout.word) : 0);
     readout_stages = 32'(u_dut.u_readout.read_stage.valid) + 32'(u_dut.u_readout.code_stage.valid)
         + 32'(u_dut.u_readout.decode_stage.valid);
   end
 
-  // Packet ends in the readout FIFO and pipeline, by their place after the words taken
-
-  logic [FifoDepth-1:0] fifo_end_ok;
-  logic [          2:0] stage_end_ok;
-
-  always_comb begin
-    int unsigned place;
-    for (int entry = 0; entry < FifoDepth; entry++) begin
-      fifo_end_ok[entry] = 32'(entry) >= 32'(u_dut.u_readout.fifo_count)
-          || u_dut.u_readout.fifo_last[3'(u_dut.u_readout.read_pointer + 3'(entry))]
-            == ((taken_words + 32'(entry)) % PacketWords == PacketWords - 1);
-    end
-    place = taken_words + 32'(u_dut.u_readout.fifo_count);
-    stage_end_ok[0] = !u_dut.u_readout.decode_stage.valid
-        || u_dut.u_readout.decode_stage.last == (place % PacketWords == PacketWords - 1);
-    place += 32'(u_dut.u_readout.decode_stage.valid);
-    stage_end_ok[1] = !u_dut.u_readout.code_stage.valid
-        || u_dut.u_readout.code_stage.last == (place % PacketWords == PacketWords - 1);
-    place += 32'(u_dut.u_readout.code_stage.valid);
-    stage_end_ok[2] = !u_dut.u_readout.read_stage.valid
-        || u_dut.u_readout.read_stage.last == (place % PacketWords == PacketWords - 1);
-  end
-
-  if (!FOLLOW_UNIT) begin : g_model_bank_check
-    `HDQ_CHECK(a_read_ends, !(bank_reading[read_bank] && unit_bank[read_bank] == UnitRead)
-               || fifo_end_ok == '1 && stage_end_ok == '1)
-
-    for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_bank
-      `HDQ_CHECK(a_bank_reading, (unit_bank[bank] inside {UnitDrain, UnitRead}) == bank_reading[bank])
-      `HDQ_CHECK(a_bank_wait, (unit_bank[bank] inside {UnitClear, UnitRelease}) == (bank_wait[bank] != '0)
-                 && (bank_wait[bank] == '0 || unit_timer[bank] == bank_wait[bank]))
-      `HDQ_CHECK(a_bank_ready, (unit_bank[bank] == UnitReady) == bank_free[bank])
-      `HDQ_CHECK(a_bank_clean, (unit_bank[bank] inside {UnitClear, UnitRelease, UnitReady})
-                 == bank_clean[bank])
-    end
-
-    // Words issued and not yet taken are in the readout pipeline or its FIFO, and packets
-    // whose last word has been issued are counted until the port accepts them
-    `HDQ_CHECK(a_read_model, (read_active || in_transit) == bank_reading[read_bank]
-               && (!bank_reading[read_bank] || unit_bank[read_bank] == UnitDrain
-                 || u_dut.readout_bank_q == read_bank)
-               && (!bank_reading[!read_bank]))
-    `HDQ_CHECK(a_read_drain, !(bank_reading[read_bank] && unit_bank[read_bank] == UnitDrain)
-               || read_active && read_word == '0 && read_rest == ctx_mask[read_bank] && !in_transit)
-    `HDQ_CHECK(a_read_position, !(bank_reading[read_bank] && unit_bank[read_bank] == UnitRead)
-               || issued_words == taken_words + 32'(u_dut.u_readout.reserved)
-               && 32'(u_dut.u_readout.reserved) == 32'(u_dut.u_readout.fifo_count) + readout_stages
-               && (!u_dut.u_readout.issuing
-                 || ctx_mask[read_bank][u_dut.u_readout.channel]
-                 && (unit_rest & ~ctx_mask[read_bank]) == '0
-                 && !unit_rest[u_dut.u_readout.channel])
-               && 32'(u_dut.u_readout.outstanding)
-                 == issued_words / PacketWords - taken_packets + 32'(in_transit)
-               && (!in_transit || transit_final == !read_active && taken_packets != 0
-                 && (!read_active || read_word == '0))
-               && (!u_dut.u_readout.issuing || read_active
-                 && 32'(u_dut.u_readout.word) < PacketWords
-                 && ((unit_rest | SLOTS'(1) << u_dut.u_readout.channel) & ~read_rest) == '0
-                 && unit_rest == (ctx_mask[read_bank]
-                   & ~((SLOTS'(2) << u_dut.u_readout.channel) - 1'b1))))
-    `HDQ_CHECK(a_read_rest, !read_active || read_rest != '0
-               && read_rest == (ctx_mask[read_bank] & ~((SLOTS'(1) << read_slot) - 1'b1))
-               && 32'(read_word) < PacketWords)
-    `HDQ_CHECK(a_read_idle, bank_reading != '0
-               || !u_dut.u_readout.active && u_dut.u_readout.reserved == '0
-               && u_dut.u_readout.outstanding == '0 && !in_transit && !read_active)
-  end
-
-  `HDQ_CHECK(a_fifo_pointers, 3'(u_dut.u_readout.write_pointer - u_dut.u_readout.read_pointer)
-             == 3'(u_dut.u_readout.fifo_count) && 32'(u_dut.u_readout.fifo_count) <= FifoDepth)
-  `HDQ_CHECK(a_readout_idle, u_dut.u_readout.active || u_dut.u_readout.reserved == '0
-             && u_dut.u_readout.fifo_count == '0 && readout_stages == 0
-             && u_dut.u_readout.outstanding == '0)
-
-  // Packet words waiting in the readout FIFO and pipeline, needed when the packets are checked
   // Packet and word of the place some words after the next word to be taken
   typedef struct packed {
     logic [SlotWidth:0]   packet;
@@ -1009,17 +940,86 @@ module hdq_spectra_formal
     return '{packet: place.packet, word: WordWidth'(word)};
   endfunction
 
+  place_t taken_place;
+
+  assign taken_place = '{
+          packet: (SlotWidth + 1)'(taken_packets),
+          word: read_active ? read_word : '0
+      };
+
+  // Packet ends in the readout FIFO and pipeline, by their place after the words taken
+  logic [FifoDepth-1:0] fifo_end_ok;
+  logic [          2:0] stage_end_ok;
+
+  always_comb begin
+    place_t place;
+    for (int entry = 0; entry < FifoDepth; entry++) begin
+      fifo_end_ok[entry] = 32'(entry) >= 32'(u_dut.u_readout.fifo_count)
+          || u_dut.u_readout.fifo_last[3'(u_dut.u_readout.read_pointer + 3'(entry))]
+            == (32'(place_after(taken_place, 4'(entry)).word) == PacketWords - 1);
+    end
+    place = place_after(taken_place, 4'(u_dut.u_readout.fifo_count));
+    stage_end_ok[0] = !u_dut.u_readout.decode_stage.valid
+        || u_dut.u_readout.decode_stage.last == (32'(place.word) == PacketWords - 1);
+    place = place_after(place, 4'(u_dut.u_readout.decode_stage.valid));
+    stage_end_ok[1] = !u_dut.u_readout.code_stage.valid
+        || u_dut.u_readout.code_stage.last == (32'(place.word) == PacketWords - 1);
+    place = place_after(place, 4'(u_dut.u_readout.code_stage.valid));
+    stage_end_ok[2] = !u_dut.u_readout.read_stage.valid
+        || u_dut.u_readout.read_stage.last == (32'(place.word) == PacketWords - 1);
+  end
+
+  `HDQ_CHECK(
+      a_read_ends,
+      !(bank_reading[read_bank] && unit_bank[read_bank] == UnitRead) || fifo_end_ok == '1 && stage_end_ok == '1)
+
+  for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_model_bank
+    `HDQ_CHECK(a_bank_reading, (unit_bank[bank] inside {UnitDrain, UnitRead}) == bank_reading[bank])
+    `HDQ_CHECK(a_bank_wait,
+               (unit_bank[bank] inside {UnitClear, UnitRelease}) == (bank_wait[bank] != '0)
+               && (bank_wait[bank] == '0 || unit_timer[bank] == bank_wait[bank]))
+    `HDQ_CHECK(a_bank_ready, (unit_bank[bank] == UnitReady) == bank_free[bank])
+    `HDQ_CHECK(a_bank_clean,
+               (unit_bank[bank] inside {UnitClear, UnitRelease, UnitReady}) == bank_clean[bank])
+  end
+
+  // Words issued and not yet taken are in the readout pipeline or its FIFO, and packets
+  // whose last word has been issued are counted until the port accepts them
+  `HDQ_CHECK(
+      a_read_model,
+      (read_active || in_transit) == bank_reading[read_bank] && (!bank_reading[read_bank] || unit_bank[read_bank] == UnitDrain || u_dut.readout_bank_q == read_bank) && (!bank_reading[!read_bank]))
+  `HDQ_CHECK(
+      a_read_drain,
+      !(bank_reading[read_bank] && unit_bank[read_bank] == UnitDrain) || read_active && read_word == '0 && read_rest == ctx_mask[read_bank] && !in_transit)
+  `HDQ_CHECK(
+      a_read_position,
+      !(bank_reading[read_bank] && unit_bank[read_bank] == UnitRead) || issued_words == taken_words + 32'(u_dut.u_readout.reserved) && 32'(u_dut.u_readout.reserved) == 32'(u_dut.u_readout.fifo_count) + readout_stages && (!u_dut.u_readout.issuing || ctx_mask[read_bank][u_dut.u_readout.channel] && (unit_rest & ~ctx_mask[read_bank]) == '0 && !unit_rest[u_dut.u_readout.channel]) && 32'(u_dut.u_readout.outstanding) == issued_words / PacketWords - taken_packets + 32'(in_transit) && (!in_transit || transit_final == !read_active && taken_packets != 0 && (!read_active || read_word == '0)) && (!u_dut.u_readout.issuing || read_active && 32'(u_dut.u_readout.word) < PacketWords && ((unit_rest | SLOTS'(1) << u_dut.u_readout.channel) & ~read_rest) == '0 && unit_rest == (ctx_mask[read_bank] & ~((SLOTS'(2) << u_dut.u_readout.channel) - 1'b1))))
+  `HDQ_CHECK(
+      a_read_rest,
+      !read_active || read_rest != '0 && read_rest == (ctx_mask[read_bank] & ~((SLOTS'(1) << read_slot) - 1'b1)) && 32'(read_word) < PacketWords)
+  `HDQ_CHECK(
+      a_read_idle,
+      bank_reading != '0 || !u_dut.u_readout.active && u_dut.u_readout.reserved == '0 && u_dut.u_readout.outstanding == '0 && !in_transit && !read_active)
+
+  `HDQ_CHECK(
+      a_fifo_pointers,
+      3'(u_dut.u_readout.write_pointer - u_dut.u_readout.read_pointer) == 3'(u_dut.u_readout.fifo_count) && 32'(u_dut.u_readout.fifo_count) <= FifoDepth)
+  `HDQ_CHECK(
+      a_readout_idle,
+      u_dut.u_readout.active || u_dut.u_readout.reserved == '0 && u_dut.u_readout.fifo_count == '0 && readout_stages == 0 && u_dut.u_readout.outstanding == '0)
+
+  // Packet words waiting in the readout FIFO and pipeline, needed when the packets are checked
   function automatic logic [STREAM_WIDTH:0] expected_at(input place_t place);
     logic [SlotWidth:0] packet;
     int unsigned word;
     logic [SlotWidth:0] seen;
     logic [SlotWidth-1:0] slot;
-    logic [ BinWidth-1:0] bin;
+    logic [BinWidth-1:0] bin;
     logic [STREAM_WIDTH:0] result;
     packet = place.packet;
-    word = 32'(place.word);
-    seen = 0;
-    slot = '0;
+    word   = 32'(place.word);
+    seen   = 0;
+    slot   = '0;
     for (int index = 0; index < SLOTS; index++) begin
       if (ctx_mask[read_bank][index]) begin
         if (seen == packet) slot = SlotWidth'(index);
@@ -1054,14 +1054,10 @@ module hdq_spectra_formal
   endfunction
 
   // Place, slot and bank word of each readout stage, oldest first
-  logic [FifoDepth-1:0] fifo_word_ok;
-  logic [          2:0] stage_kind_ok;
-  logic [          2:0] stage_bin_ok;
+  logic [FifoDepth-1:0]                 fifo_word_ok;
+  logic [          2:0]                 stage_kind_ok;
+  logic [          2:0]                 stage_bin_ok;
   logic [          2:0][STREAM_WIDTH:0] stage_expected;
-
-  place_t taken_place;
-
-  assign taken_place = '{packet: (SlotWidth + 1)'(taken_packets), word: read_active ? read_word : '0};
 
   always_comb begin
     place_t place;
@@ -1073,26 +1069,34 @@ module hdq_spectra_formal
       expected = expected_at(place_after(taken_place, 4'(entry)));
       fifo_word_ok[entry] = 32'(entry) >= 32'(u_dut.u_readout.fifo_count) || !expected[STREAM_WIDTH]
           || ((u_dut.u_readout.fifo_data[3'(u_dut.u_readout.read_pointer + 3'(entry))]
-            ^ expected[STREAM_WIDTH-1:0]) & checked_bits(32'(place_after(taken_place, 4'(entry)).word)))
-            == '0;
+            ^ expected[STREAM_WIDTH-1:0]) & checked_bits(
+          32'(place_after(taken_place, 4'(entry)).word))) == '0;
     end
-    valid = {u_dut.u_readout.read_stage.valid, u_dut.u_readout.code_stage.valid,
-             u_dut.u_readout.decode_stage.valid};
-    kinds = {6'(u_dut.u_readout.read_stage.kind), 6'(u_dut.u_readout.code_stage.kind),
-             6'(u_dut.u_readout.decode_stage.kind)};
-    channel = {SlotWidth'(u_dut.u_readout.read_stage.channel),
-               SlotWidth'(u_dut.u_readout.code_stage.channel),
-               SlotWidth'(u_dut.u_readout.decode_stage.channel)};
+    valid = {
+      u_dut.u_readout.read_stage.valid,
+      u_dut.u_readout.code_stage.valid,
+      u_dut.u_readout.decode_stage.valid
+    };
+    kinds = {
+      6'(u_dut.u_readout.read_stage.kind),
+      6'(u_dut.u_readout.code_stage.kind),
+      6'(u_dut.u_readout.decode_stage.kind)
+    };
+    channel = {
+      SlotWidth'(u_dut.u_readout.read_stage.channel),
+      SlotWidth'(u_dut.u_readout.code_stage.channel),
+      SlotWidth'(u_dut.u_readout.decode_stage.channel)
+    };
     place = place_after(taken_place, 4'(u_dut.u_readout.fifo_count));
     for (int index = 0; index < 3; index++) begin
       int unsigned word;
       logic [SlotWidth:0] packet;
       logic [SlotWidth:0] seen;
       logic [SlotWidth-1:0] slot;
-      word = 32'(place.word);
+      word   = 32'(place.word);
       packet = place.packet;
-      seen = 0;
-      slot = '0;
+      seen   = 0;
+      slot   = '0;
       for (int other = 0; other < SLOTS; other++) begin
         if (ctx_mask[read_bank][other]) begin
           if (seen == packet) slot = SlotWidth'(other);
@@ -1124,18 +1128,21 @@ module hdq_spectra_formal
 
   assign settings_due = u_dut.take_due[SLOTS-1:0];
 
-  if (!FOLLOW_UNIT && CHECK_PACKETS) begin : g_packet_check
-    `HDQ_CHECK(a_read_words, !(bank_reading[read_bank] && unit_bank[read_bank] == UnitRead)
+  if (CHECK_PACKETS) begin : g_packet_check
+    `HDQ_CHECK(a_read_words,
+               !(bank_reading[read_bank] && unit_bank[read_bank] == UnitRead)
                || fifo_word_ok == '1 && stage_kind_ok == '1 && stage_bin_ok == '1)
     // No bank word is ever upset here
     `HDQ_CHECK(a_no_double, !WATCH_ALL || !u_dut.u_readout.packet_double)
-    `HDQ_CHECK(a_contexts, u_dut.ctx_start == ctx_start && u_dut.ctx_length == ctx_length
+    `HDQ_CHECK(a_contexts,
+               u_dut.ctx_start == ctx_start && u_dut.ctx_length == ctx_length
                && u_dut.ctx_sequence == ctx_sequence && u_dut.ctx_extended == ctx_extended
                && u_dut.boundary_time == boundary_time && u_dut.length_count == model_length
                && u_dut.sequence_next == model_sequence
                && u_dut.take_delay[TakeToAdmit-1:0] == take_line)
     for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_settings
-      `HDQ_CHECK(a_settings_context, ctx_settings[bank] == (u_dut.ctx_settings[bank][SLOTS-1:0]
+      `HDQ_CHECK(a_settings_context,
+                 ctx_settings[bank] == (u_dut.ctx_settings[bank][SLOTS-1:0]
                  | (model_state == MODEL_OPEN && model_bank == 1'(bank) ? settings_due : '0)))
     end
   end
@@ -1148,27 +1155,31 @@ module hdq_spectra_formal
 
       assign word = bank_word[watcher][bank];
 
-      `HDQ_CHECK(a_on_way, 32'(landed[watcher][bank]) + 32'(on_way[watcher][bank])
+      `HDQ_CHECK(a_on_way,
+                 32'(landed[watcher][bank]) + 32'(on_way[watcher][bank])
                  == 32'(shadow[watcher][bank])
                  && (on_way[watcher][bank] == '0 || unit_bank[bank] inside {UnitOpen, UnitDrain}
                    && ctx_mask[bank][watch_addr[watcher][BankAddrWidth-1-:SlotWidth]]))
-      `HDQ_CHECK(a_word_held, !(unit_bank[bank] inside {UnitOpen, UnitDrain, UnitRead})
+      `HDQ_CHECK(a_word_held,
+                 !(unit_bank[bank] inside {UnitOpen, UnitDrain, UnitRead})
                  || word == stored_code[watcher][bank])
-      `HDQ_CHECK(a_word_clear, !(unit_bank[bank] == UnitReady
+      `HDQ_CHECK(a_word_clear,
+                 !(unit_bank[bank] == UnitReady
                  || unit_bank[bank] inside {UnitClear, UnitRelease}
                  && 32'(unit_timer[bank]) + 32'(watch_addr[watcher]) < BankDepth + 1)
                  || word == '0)
-      `HDQ_CHECK(a_read_word, !stage_at(stage[0], bank, watch_addr[watcher])
-                 || ram_rdata[bank] == word)
-      `HDQ_CHECK(a_code_word, !stage_at(stage[1], bank, watch_addr[watcher])
-                 || u_dut.g_lane[0].u_lane.code_raw == word)
-      `HDQ_CHECK(a_decode_word, !stage_at(stage[2], bank, watch_addr[watcher])
-                 || u_dut.g_lane[0].u_lane.decode_count == SPEC_COUNT_WIDTH'(landed[watcher][bank])
-                 && !u_dut.g_lane[0].u_lane.decode_double)
-      `HDQ_CHECK(a_add_word, !stage_at(stage[3], bank, watch_addr[watcher])
-                 || u_dut.g_lane[0].u_lane.add_count == SPEC_COUNT_WIDTH'(landed[watcher][bank]) + 1'b1)
-      `HDQ_CHECK(a_write_word, !stage_at(stage[4], bank, watch_addr[watcher])
-                 || u_dut.g_lane[0].u_lane.write_code == landed_code[watcher][bank])
+      `HDQ_CHECK(a_read_word, !stage_at(stage[0], bank, watch_addr[watcher]
+                 ) || ram_rdata[bank] == word)
+      `HDQ_CHECK(a_code_word, !stage_at(stage[1], bank, watch_addr[watcher]
+                 ) || u_dut.g_lane[0].u_lane.code_raw == word)
+      `HDQ_CHECK(a_decode_word, !stage_at(stage[2], bank, watch_addr[watcher]
+                 ) || u_dut.g_lane[0].u_lane.decode_count == SPEC_COUNT_WIDTH
+                     '(landed[watcher][bank]) && !u_dut.g_lane[0].u_lane.decode_double)
+      `HDQ_CHECK(
+          a_add_word, !stage_at(stage[3], bank, watch_addr[watcher]
+          ) || u_dut.g_lane[0].u_lane.add_count == SPEC_COUNT_WIDTH'(landed[watcher][bank]) + 1'b1)
+      `HDQ_CHECK(a_write_word, !stage_at(stage[4], bank, watch_addr[watcher]
+                 ) || u_dut.g_lane[0].u_lane.write_code == landed_code[watcher][bank])
     end
   end
 
@@ -1194,8 +1205,8 @@ module hdq_spectra_formal
     end
   end
 
-  `HDQ_CHECK(a_integrating, !CHECK_PACKETS || spec_status.integrating == model_open_last)
-  `HDQ_CHECK(a_overrun, !CHECK_PACKETS || spec_status.overrun == model_defer_last)
+  `HDQ_CHECK(a_integrating, spec_status.integrating == model_open_last)
+  `HDQ_CHECK(a_overrun, spec_status.overrun == model_defer_last)
 
   for (genvar watcher = 0; watcher < Watchers; watcher++) begin : g_watch_check
     for (genvar bank = 0; bank < SPEC_BANKS; bank++) begin : g_bank_check
@@ -1215,7 +1226,8 @@ module hdq_spectra_formal
   end
 
   // A binned report never lands on a held one that has not been read
-  `HDQ_CHECK(a_holding, !binned_valid || !held[binned_slot] || held_read && turn_slot == binned_slot)
+  `HDQ_CHECK(a_holding,
+             !binned_valid || !held[binned_slot] || held_read && turn_slot == binned_slot)
 
   // Reach: a report admitted in a swap cycle, an increment on the watched word, and one
   // that lands after its integration has closed

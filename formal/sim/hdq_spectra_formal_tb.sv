@@ -8,26 +8,26 @@ module hdq_spectra_formal_tb;
   localparam int unsigned Bins = 16;
   localparam int unsigned PeriodMax = 3;
 
-  logic                                          clk;
+  logic                                                        clk;
   // The harness assertions take the reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
-  logic                                          rst_n;
+  logic                                                        rst_n;
   /* verilator lint_on SYNCASYNCNET */
-  logic                                          tick_in;
-  logic                                          time_set_in;
-  logic              [TIME_WIDTH-1:0]            time_load_in;
-  logic                                          report_in;
-  event_class_e                                  class_in;
-  logic              [ENERGY_WIDTH-1:0]          energy_in;
-  logic              [5:0]                       flags_in;
-  logic              [Slots-1:0]                 take_in;
-  logic              [Slots-1:0][COUNTER_WIDTH-1:0] live_in;
-  logic                                          enable_in;
-  logic              [ENG_PERIOD_WIDTH-1:0]      period_in;
-  logic              [Slots-1:0]                 mask_in;
-  hdq_spec_bin_cfg_t [Slots-1:0]                 map_in;
-  logic                                          ready_in;
-  logic                                          sent_in;
+  logic                                                        tick_in;
+  logic                                                        time_set_in;
+  logic              [      TIME_WIDTH-1:0]                    time_load_in;
+  logic                                                        report_in;
+  event_class_e                                                class_in;
+  logic              [    ENERGY_WIDTH-1:0]                    energy_in;
+  logic              [                 5:0]                    flags_in;
+  logic              [           Slots-1:0]                    take_in;
+  logic              [           Slots-1:0][COUNTER_WIDTH-1:0] live_in;
+  logic                                                        enable_in;
+  logic              [ENG_PERIOD_WIDTH-1:0]                    period_in;
+  logic              [           Slots-1:0]                    mask_in;
+  hdq_spec_bin_cfg_t [           Slots-1:0]                    map_in;
+  logic                                                        ready_in;
+  logic                                                        sent_in;
 
   initial clk = 1'b0;
   always #1.111 clk = ~clk;
@@ -77,9 +77,10 @@ module hdq_spectra_formal_tb;
       counted <= counted + 32'(u_harness.admitted_counted);
       at_swap <= at_swap + 32'(u_harness.admitted_counted && u_harness.open_now);
       if (u_harness.spec_ready && u_harness.read_active) begin
-        if (u_harness.expected_watched && u_harness.expected_count != 0) bins_checked <= bins_checked + 1;
+        if (u_harness.expected_watched && u_harness.expected_count != 0)
+          bins_checked <= bins_checked + 1;
         if (u_harness.spec_word.last) begin
-          packets <= packets + 1;
+          packets  <= packets + 1;
           extended <= extended + 32'(u_harness.spec_word.data[2]);
           settings <= settings + 32'(u_harness.spec_word.data[0]);
         end
@@ -95,10 +96,10 @@ module hdq_spectra_formal_tb;
 
   task automatic commit_settings();
     period_in = ENG_PERIOD_WIDTH'($urandom_range(PeriodMax, 1));
-    mask_in = $urandom_range(3) == 0 ? Slots'($urandom) : '1;
+    mask_in   = $urandom_range(3) == 0 ? Slots'($urandom) : '1;
     for (int slot = 0; slot < Slots; slot++) begin
       map_in[slot].offset = 16'($urandom_range(400));
-      map_in[slot].shift = 4'($urandom_range(9, 5));
+      map_in[slot].shift  = 4'($urandom_range(9, 5));
     end
   endtask
 
@@ -125,29 +126,32 @@ module hdq_spectra_formal_tb;
 
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
-      tick_in = $urandom_range(7) == 0;
+      tick_in   = $urandom_range(7) == 0;
       report_in = $urandom_range(3) != 0;
-      unique case ($urandom_range(9))
+      unique case ($urandom_range(
+          9
+      ))
         0: class_in = CLASS_ULTRAWIDE;
         1: class_in = CLASS_SATURATED;
         2: class_in = CLASS_RESERVED;
         default: class_in = CLASS_NORMAL;
       endcase
       energy_in = $urandom_range(3) == 0 ? 16'($urandom) : 16'($urandom_range(1200));
-      flags_in = 6'($urandom);
+      flags_in  = 6'($urandom);
       for (int slot = 0; slot < Slots; slot++) begin
         take_in[slot] = $urandom_range(999) == 0;
         live_in[slot] = live_in[slot] + 32'($urandom_range(1));
       end
-      time_set_in = $urandom_range(49999) == 0;
+      time_set_in  = $urandom_range(49999) == 0;
       time_load_in = {16'($urandom), 32'($urandom)};
       if ($urandom_range(2999) == 0) commit_settings();
       if (enable_in ? $urandom_range(19999) == 0 : $urandom_range(299) == 0) begin
         enable_in = !enable_in;
       end
-      if ($urandom_range(4999) == 0) ready_percent = $urandom_range(3) == 0 ? 2 : $urandom_range(100, 30);
+      if ($urandom_range(4999) == 0)
+        ready_percent = $urandom_range(3) == 0 ? 2 : $urandom_range(100, 30);
       ready_in = $urandom_range(99) < ready_percent;
-      sent_in = $urandom_range(1) == 0;
+      sent_in  = $urandom_range(1) == 0;
       if ($urandom_range(199_999) == 0) begin
         // Reset in mid-traffic abandons every integration and readout
         rst_n = 1'b0;
