@@ -1362,8 +1362,8 @@ a gate-level run.
        accumulation and by the readout, a report added to a bin at
        ``2^32 - 1``, the prefetch FIFO full with ``spec_ready`` low
      - cover properties in ``dv/tb/hdq_tb_cover_spectra.sv``, counted in the
-       top-level tests and ``unit_spectra`` (the bin at ``2^32 - 1`` is named
-       in ``dv/tests/coverage_unreached.list``)
+       top-level tests and ``unit_spectra`` (the empty mask and the bin at
+       ``2^32 - 1`` only there)
    * - spectra
      - each bin class: underflow, normal, overflow, ULTRAWIDE and SATURATED
      - ``cg_spec_bin`` in ``dv/tb/hdq_tb_cover_spectra.sv``

@@ -456,8 +456,8 @@ module tb;
     flip_bank  = model_bank;
     flip_addr  = (channel % Slots) * Bins + bin;
     flip_write = 1'b0;
-    if ($urandom_range(0, 19) == 0 && open_bins[channel][bin] == 0) begin
-      // A count just below the top, to see it saturate
+    if ($urandom_range(0, 9) == 0 && bin >= Bins - 2) begin
+      // A count just below the top of a busy class bin, to see it saturate
       flip_write = 1'b1;
       write_code = encode(32'hffff_fffe);
       open_bins[channel][bin] = CountMax - 1;
@@ -809,6 +809,7 @@ module tb;
     if (empty_mask_closes == 0) fail("no integration with an empty mask");
     if (reenable_in_readout == 0) fail("no enable during a readout");
     if (reset_in_readout == 0) fail("no reset during a readout");
+    if (saturated_bins == 0) fail("no report added to a bin at its top count");
 
     $display("closes %0d, packets %0d, reports counted %0d, overruns %0d", closes, packets_checked,
              reports_counted, seen_overruns);
