@@ -762,7 +762,7 @@ Boundaries and the swap
 
 Spectra use the millisecond grid of the engineering period: a millisecond
 boundary is the start of every sample period whose count since sample index 0
-after the first lock is a multiple of 112,500. For a boundary at sample period
+after the first lock is a positive multiple of 112,500. For a boundary at sample period
 ``n`` the swap cycle is
 
 ``S = M(n) + 33``
