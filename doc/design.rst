@@ -873,17 +873,109 @@ order:
    ``tvalid`` has been low for two cycles, and ``hdq_rates`` needs two more
    cycles to load its counter words, so a few idle cycles come before each
    engineering packet.
-3. An event header, if an event is ahead and a credit is in hand. The second
-   word follows in the next load, again only with a credit.
+3. A spectrum packet, if the spectra unit's prefetch FIFO shows a word and
+   the spectrum counter holds 517 credits. Its words then follow one a load,
+   and the FIFO keeps one ready in every cycle of the packet.
+4. An event header, if an event is ahead and the event counter holds two
+   credits. The second word follows in the next load with no further check.
 
 Headers get bit 31 (events) and ``instance_id`` in bits 30:29 on the way out.
-An event counts as sent at the handshake of its last word.
+An event counts as sent at the handshake of its last word, and ``spec_sent``
+tells the spectra unit the same of a spectrum packet.
 
-The word budget is a 17-bit accumulator that adds ``LINK_BUDGET`` every cycle
-and gives one credit each time it reaches 4,500, with the credits (16 bits)
-capped at ``BUDGET_BURST``. A credit earned in one cycle is usable from the
-next. ``LINK_BUDGET`` and ``BUDGET_BURST`` are copied from the configuration
-only at a packet boundary.
+The two credit counters are one generate loop over ``EventCounter`` and
+``SpecCounter``. Each has a 17-bit accumulator that adds its budget every
+cycle and gives one credit each time it reaches 4,500, with the credits (16
+bits) capped at ``max(BUDGET_BURST, 2)`` or ``max(SPEC_BURST, 517)``. A
+credit earned in one cycle is usable from the next. A packet takes all its
+credits in the cycle its header is loaded, so a packet that has started never
+waits for the budget. That was not so before: an event header that went out
+on the last credit while ``LINK_BUDGET`` was 0 held its second word, and the
+packets behind it, for good. The next-count candidates and the "can pay"
+flags come from registers, and the gain and take of the cycle only select
+among them, to keep the compare off the ``tready`` path. Budgets and caps are
+copied from the configuration only at a packet boundary.
+
+Energy spectra (``hdq_spectra``)
+--------------------------------
+
+The spectra unit takes the same four report streams as admission, one cycle
+before the admission decision, so a report is counted exactly when it counts
+in FLUX. ``hdq_spectra`` holds the integration and bank state machines and
+each bank's context, ``hdq_spectra_lane`` (one a lane) the two banks and the
+accumulate pipeline, ``hdq_spectra_bin`` the bin map and
+``hdq_spectra_readout`` the packets. The unit is parameterized by lanes, slots
+and bins so that the proof can build one lane of two slots and a few bins.
+
+Boundaries
+~~~~~~~~~~
+
+``hdq_rates`` gives its millisecond tick, which comes at the sample start of
+the last sample period ``n - 1`` before a boundary at ``n``. We count 34
+cycles from it to the swap cycle ``S = M(n) + 33`` and 21 cycles to the
+live-time snapshot, the cycle in which the LIVE counters hold exactly the
+samples before ``n`` on every slot. The start time is the sample count of the
+first period that starts after the tick. At the swap cycle the integration
+state machine (``SPECTRA_OFF``, ``SPECTRA_ARMING``, ``SPECTRA_OPEN``) decides
+whether the period is due, and then closes, opens or defers. A deferral is
+taken when the other bank is not ``BANK_READY``.
+
+Each bank has its own state machine: ``BANK_DIRTY`` after reset,
+``BANK_CLEAR`` for the clear of an enable, ``BANK_READY``, ``BANK_OPEN``
+while it accumulates, ``BANK_DRAIN`` from the swap until its last tagged
+increment has landed, ``BANK_READ`` during the readout and ``BANK_RELEASE``
+for the clear after it. The clear writes the code of 0 to all 2,048 words in
+2,048 cycles and makes the bank ready four cycles after the last handshake
+plus 2,048, which is the specification's ``t + 2,052``.
+
+The context of a bank (mask, start time, sequence number, length, EXTENDED,
+and the SETTINGS and UNCORRECTABLE flags per channel) is written at the swap
+that opens it and at events during its integration, and read only by its
+readout. A take of the pending set pulses ``settings_take`` at
+``M(n) + s + 18``. We delay it by 16 cycles so that it meets the swap in the
+same cycle as a report with report point ``n`` would, and OR it into the
+open bank's SETTINGS.
+
+Accumulation
+~~~~~~~~~~~~
+
+A report is registered into its admission cycle and once more into the tag
+stage, where it takes the accumulating bank and is counted if its channel is
+in the mask. ``hdq_spectra_bin`` maps it in two stages (offset and class,
+then shift and range) and it waits in its slot's holding register. Each lane
+runs a free 8-cycle frame: slot ``s`` reads its bank at phase ``2s`` and
+writes five cycles later, at an odd phase, so reads and writes of the four
+slots never meet on the port and a write always lands before the slot's next
+read. The read-modify-write is read, raw code, SECDED decode, saturating
+increment, encode and write, one step a cycle. A double-bit error makes the
+new count 1.
+
+One holding register a slot is enough, because two reports of one channel
+reach admission at least 16 sample periods apart and a held report leaves
+within eight cycles. An assertion checks it.
+
+Each lane reports a registered ``pending`` bit per bank, set while any stage
+or holding register carries that bank's tag. A closed bank stays in
+``BANK_DRAIN`` for 15 cycles and then until ``pending`` is clear, and only
+then is read out. In simulation we count the reports tagged for each bank and
+the increments it took since it opened, and assert that they are equal when
+its readout starts.
+
+Readout
+~~~~~~~
+
+``hdq_spectra_readout`` issues one word a cycle, for the channels of the
+mask in order, while an 8-entry prefetch FIFO has room for every word in
+flight. Bin words are read from the bank and go through the same decode as
+the accumulation. Header, time, length and live words, and the status word
+last, travel through the same three-stage pipeline so every word enters the
+FIFO in packet order. Once the scheduler takes a packet's first word, the
+FIFO never runs dry, whatever ``tready`` does. An uncorrectable bin goes out
+as 0 and marks the packet's status. ``spec_sent`` from the scheduler counts
+the packets sent, and after the last the bank moves to ``BANK_RELEASE``.
+
+The scheduler treats the FIFO's head as a packet waiting whenever it is
+valid at a packet boundary, and pays it from its own credit counter.
 
 Control (``hdq_ctrl``, ``hdq_ctrl_config``)
 -------------------------------------------
