@@ -138,7 +138,18 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        and link words, reset in mid-traffic
      - each counter increment and stream word, priority, instance
        ID, budget rate, per-window shares
-     - admission model written from the specification, stream monitor
+     - admission model written from the specification, stream monitor. The
+       spectrum class and both credit counters against a credit model, the
+       priority order, and a one-credit event at ``LINK_BUDGET`` 0 with a time
+       packet behind it
+   * - ``unit_spectra``
+     - ``hdq_spectra`` with reports of random class and energy on every slot,
+       a millisecond tick every 1,000 samples, live counts, settings takes, a
+       stalling ``spec_ready``, enable, disable, re-enable during a readout,
+       reset in mid-readout, one- and two-bit flips in the bank RAM models
+     - every spectrum packet word, error and overrun totals, integrating
+       status, first word of a readout at ``S + 21``
+     - spectra model in the testbench, written from the specification
    * - ``unit_ctrl``
      - ``hdq_ctrl`` and ``hdq_ctrl_config`` from an APB master, a counter
        emulator answering after 1 to 3 cycles and lane status with idle
@@ -199,6 +210,64 @@ an error at gate level.
      - Procedure
      - Checks
      - Covers
+   * - ``spectra_line``
+     - a line at an amplitude of its own on every channel, spectra on with a
+       1 ms period and a bin map that puts each line inside the energy bins
+     - every spectrum against the model and against the histogram of the
+       stream's events, totals equal to the FLUX increase, start and length,
+       no flag, peak within one bin of the median energy
+     - spectra, bin map
+   * - ``spectra_flare``
+     - 200 kcps on all channels, two gain pairs and a discarding veto, 1 ms
+       period
+     - events and spectra against the model, totals equal to FLUX, whole
+       readouts, nothing EXTENDED
+     - review: report held across a swap
+   * - ``spectra_swap_boundary``
+     - square pulses on all channels with report points from 6 samples
+       before to 5 after each of three boundaries, on every slot
+     - one threshold at the boundary sample explains every channel's totals,
+       with offsets on both sides of it
+     - review: report held across a swap
+   * - ``spectra_commit_mid_integration``
+     - ENERGY_SHIFT and thresholds on channels 5 and 9, a rewrite of channel
+       6 with its own value, bin map and mask changes, all in mid-integration
+     - SETTINGS on channels 5 and 9 only, new bin map and mask from the next
+       opening
+     - review: lane settings in mid-integration, context kept with the bank
+   * - ``spectra_sink_stall``
+     - sink stalled across several boundaries
+     - two deferred swaps in SPEC_OVERRUNS and the interrupt, EXTENDED and a
+       3 ms length, totals equal to FLUX
+     - deferred swap
+   * - ``spectra_ecc``
+     - one- and two-bit flips in the accumulating bank and in the bank being
+       read out, under traffic
+     - UNCORRECTABLE on the flipped channels of their own integration only,
+       SPEC_ERRORS and the interrupts
+     - review: error flagged with the wrong integration
+   * - ``spectra_enable_disable``
+     - enable, disable, re-enable during the last readout
+     - the last spectrum sent whole, the next integration opened in the other
+       bank with the next sequence number, SPEC_ACTIVE
+     - review: enable clears the bank being read
+   * - ``spectra_reset_mid_readout``
+     - reset in the middle of a readout, a write in the first cycle after it
+       and pulses as it ends, then a new enable
+     - spectrum registers and counters at their reset values, a clean
+       integration on the new lock's grid
+     - reset in mid-operation
+   * - ``budget_zero_mid_packet``
+     - the event counter left with one packet's credits, then LINK_BUDGET 0
+     - the paid event completes, PPS packets behind it go out, no stop inside
+       a packet
+     - review: budgeted packet that runs out of credit
+   * - ``fairness_quarter_spectra``, ``flare_200k_spectra`` and its short
+       variant
+     - the fairness and flare procedures with spectra on at a short period
+     - their targets, every integration sent whole, no overrun, totals equal
+       to FLUX
+     - fairness and throughput with spectra
    * - ``normal_each_channel``
      - thresholds and BASELINE_SUB on all channels, commit, one pulse a
        channel
