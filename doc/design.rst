@@ -912,7 +912,7 @@ Boundaries
 
 ``hdq_rates`` gives its millisecond tick, which comes at the sample start of
 the last sample period ``n - 1`` before a boundary at ``n``. We count 34
-cycles from it to the swap cycle ``S = M(n) + 33`` and 21 cycles to the
+cycles from it to the swap cycle ``S = M(n) + 33`` and 20 cycles to the
 live-time snapshot, the cycle in which the LIVE counters hold exactly the
 samples before ``n`` on every slot. The start time is the sample count of the
 first period that starts after the tick. At the swap cycle the integration
