@@ -5,13 +5,14 @@ event aggregator for SiPM-read scintillation detectors, written in
 SystemVerilog for ASAP7. One instance takes four ADC lanes of four interleaved
 channels on one 450 MHz clock, finds and measures pulses, tags them with a
 48-bit local time code and sends a rate-capped event stream on a 32-bit
-AXI4-Stream behind time and engineering packets. Flight software drives it
+AXI4-Stream behind time, engineering and spectrum packets. Flight software drives it
 over APB4. The specification is `doc/interface.rst`, the design is described
 in `doc/design.rst`, and the test plan in `doc/verification.rst`.
 
-This is version 1.0 of the block, which its VERSION register reads as
-0x00010000. Every feature below is built, and the known issues at the end hold
-no missing feature, data corruption or hang.
+This is version 1.1 of the block, which its VERSION register reads as
+0x00010100. It adds on-chip energy spectra to release 1.0. Every feature below
+is built, and the known issues at the end hold no missing feature, data
+corruption or hang.
 
 ```
  adc lane 0..3 -> input -> baseline -> shaper -> trigger -> pulse/class --+   (x4 lanes)
@@ -21,11 +22,13 @@ no missing feature, data corruption or hang.
                                                     |        dual-gain pairing, veto (16 channels)
  rates, live time -> engineering packet ----------->+                       |
                                                     |             admission (reserve,
-                                                    v             share, LFSR drop)
+ energy spectra (2 banks a lane, 512 bins a         |             share, LFSR drop) --+
+   channel) <-- reports at admission -------------- | --------------------------------+
+   `-> spectrum packets --------------------------->+                       v
                        AXI4-Stream <- serializer <- scheduler <- event buffer (4,096 x 64
                                                     time > eng >           + SECDED,
-                                                    round robin,           per-channel lists)
-                                                    word budget
+                                                    spectra > round robin, per-channel lists)
+                                                    two word budgets
  APB4 -> control (shadow, commit per channel, commands, status, irq) -> one configuration struct
 ```
 
@@ -88,9 +91,18 @@ Each feature below is built and passes the tests named in
 - Admission with a guaranteed reserve per channel, a share and an LFSR-driven
   random drop, into a 4,096-entry SECDED buffer with one linked list per
   channel, flush and free-list rebuild.
-- A scheduler that sends time packets, then engineering packets, then events
-  in round robin, under a word budget, on a 32-bit AXI4-Stream, one word a
-  cycle back to back.
+- A scheduler that sends time packets, then engineering packets, then
+  spectrum packets, then events in round robin, on a 32-bit AXI4-Stream, one
+  word a cycle back to back. Event and spectrum packets are paid from two word
+  budgets, each packet whole before its first word, so a budget lowered to 0
+  never stalls a packet that has started.
+- Energy spectra: a 512-bin histogram of every channel's reports (underflow,
+  508 energy bins with a per-channel offset and shift, overflow, ULTRAWIDE and
+  SATURATED), counted exactly as FLUX counts, in two SECDED-protected banks a
+  lane that swap on the millisecond grid every SPEC_PERIOD. Each integration
+  keeps its own mask, bin map, start time, length, live time and flags, a swap
+  is deferred and counted while the sink is slow, and each closed integration
+  is sent as one 517-word packet a channel.
 - Per-channel FLUX, LOST, SENT, RESIDENT, LIVE and class counters with a
   consistent group read, and engineering packets on a programmable period.
 - An APB4 register file with shadow, commit per channel at its first idle
