@@ -21,10 +21,12 @@ corruption or hang.
  pps, utc -> time base -> time packet FIFO ---------+                       v
                                                     |        dual-gain pairing, veto (16 channels)
  rates, live time -> engineering packet ----------->+                       |
-                                                    |             admission (reserve,
- energy spectra (2 banks a lane, 512 bins a         |             share, LFSR drop) --+
-   channel) <-- reports at admission -------------- | --------------------------------+
-   `-> spectrum packets --------------------------->+                       v
+                                                    |                       +------------------+
+ energy spectra (two banks a lane, 512 bins a       |                       v                  |
+ channel, SECDED) -> spectrum packets ------------->+             admission (reserve,          |
+        ^                                           |             share, LFSR drop)            |
+        +-------------------------------------------|------------- reports at admission -------+
+                                                    v                       |
                        AXI4-Stream <- serializer <- scheduler <- event buffer (4,096 x 64
                                                     time > eng >           + SECDED,
                                                     spectra > round robin, per-channel lists)
