@@ -1005,7 +1005,7 @@ Shadow, pending and active
      - Contents
      - Written by
    * - shadow
-     - 32 global words from 0x080, 5 words for each of the 16 channels
+     - 32 global words from 0x080, 6 words for each of the 16 channels
      - APB writes, masked to the writable bits
    * - pending
      - the 8 lane-setting words (NORMAL_DEADTIME to VETO) and the channel
@@ -1016,8 +1016,9 @@ Shadow, pending and active
      - apply (channels), COMMIT (system)
 
 COMMIT also writes the system settings (veto action, CPD mask, pairs,
-budget, reserve, share, ramp, seed, engineering period) straight into the
-active set, so they act in the next cycle. It marks all 16 channels pending
+budget, reserve, share, ramp, seed, engineering period, and the spectrum
+settings with every channel's ``CH_SPEC``) straight into the active set, so
+they act in the next cycle. It marks all 16 channels pending
 and clears the time-out timer.
 
 A pending channel applies the set when its trigger status shows an idle
@@ -1041,10 +1042,13 @@ status as an idle take. ``commit_done`` is raised when the last pending channel 
 ``commit_forced`` on each forced apply.
 
 Every word of the shadow, pending and active sets is an ``hdq_ctrl_tmr``
-word of three copies with a bitwise majority on its output, 217 words in all.
+word of three copies with a bitwise majority on its output, 233 words in all.
 An active channel word holds the whole ``hdq_ch_cfg_t`` (234 bits), so a new
 field such as ``CFD_ARM`` widens words and leaves their count and the scrub
-order unchanged.
+order unchanged. The spectrum settings are system settings: their global
+registers sit in the shadow words from 0x080 that were already scrubbed,
+``CH_SPEC`` adds a sixth shadow word to each channel with no pending copy, and
+the active system word carries all of them.
 Loads write all three copies, and a scrub index visits one word a cycle,
 rewrites its copies with the vote and reports a correction when they
 differed. Because the copies are equal from reset, synthesis would merge them
@@ -1113,11 +1117,16 @@ and stops elaboration on a size it cannot tile.
    * - buffer free FIFO
      - 4,096 x 18
      - 2 banks of ``fakeram7_2048x39``
+   * - spectrum banks, two a lane
+     - 2,048 x 39
+     - 1 x ``fakeram7_2048x39`` each, 8 in all
 
 The tiled wrapper registers the bank of the last read, so ``rdata`` holds
-between reads. The other storage is in flops: the time packet FIFO (32 x 88),
+between reads. A RAM of one bank needs no select and reads that bank
+directly. The other storage is in flops: the time packet FIFO (32 x 88),
 the staging FIFOs (4 x 16 x 64), the ahead FIFO (3 x 64), the baseline
-windows, the counter bank and the engineering bank (188 x 32).
+windows, the counter bank, the engineering bank (188 x 32) and the spectra
+unit's prefetch FIFO (8 x 32).
 
 Reset and restart
 -----------------
