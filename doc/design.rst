@@ -319,13 +319,15 @@ The shaper computes, per channel, ``d = y(n) - y(n-k) - y(n-l) + y(n-k-l)``,
    * - 4
      - ``d`` (18 bits), and the channel's ``p`` is read
    * - 5
-     - ``p + d`` written back (24 bits), and ``M*d`` as two 8 x 18 partial
+     - ``p + d`` written back (24 bits), and ``M*d`` as four 4 x 18 digit
        products
    * - 6
-     - ``M*d`` summed, ``p << F``
+     - the digit products summed into a low and a high half of ``M*d``,
+       ``p << F``
    * - 7
-     - low 20 bits of ``p*2^F + M*d``, and the channel's low half of ``s`` is
-       read
+     - low 20 bits of ``p*2^F + M*d``, with the two halves of ``M*d`` as two
+       rows so that no full product is ever summed, and the channel's low half
+       of ``s`` is read
    * - 8
      - low half of ``s`` written back, high half of the step, high half of
        ``s`` read
@@ -1073,7 +1075,13 @@ Rates and the engineering packet (``hdq_rates``)
 
 Each channel has 11 counters of 32 bits (FLUX, LOST, SENT, RESIDENT, LIVE,
 NORMAL, ULTRAWIDE, SATURATED, PILEUP, MERGED, VETOED). Increments are
-registered on entry, so each counter adder has a whole cycle. RESIDENT is a
+registered on entry, so each counter adder has a whole cycle. Each counter is
+added as two 16-bit halves in the same cycle. The high half takes its carry
+or borrow from two flags on the low half (all ones, all zeros) that are
+registered with it, so no update has a 32-bit carry chain and the values are
+those of a plain 32-bit counter in every cycle. The LIVE counters go to the
+spectra unit as they stand, and a status seen in cycle ``c`` shows in them
+from ``c + 2``. RESIDENT is a
 counter of its own that moves by ``flux - lost - sent`` (-4 to +1, summed
 before the entry register), so no read needs a subtraction. An assertion
 checks ``RESIDENT = FLUX - LOST - SENT`` on all channels in all cycles.
