@@ -257,6 +257,14 @@ an error at gate level.
      - spectrum registers and counters at their reset values, a clean
        integration on the new lock's grid
      - reset in mid-operation
+   * - ``spectra_live_boundary``
+     - square pulses on all channels whose dead time ends or starts exactly
+       at a millisecond boundary on lanes 0 and 1, and misses it by one
+       sample on lanes 2 and 3, over three 1 ms integrations
+     - every live word against the model and the dead samples the stimulus
+       gives, and the run must be one that a LIVE split one sample early or
+       late would change on every slot
+     - live time split at the boundary
    * - ``budget_zero_mid_packet``
      - the event counter left with one packet's credits, then LINK_BUDGET 0
      - the paid event completes, PPS packets behind it go out, no stop inside
