@@ -875,7 +875,9 @@ Formal proofs
 The proofs run in SymbiYosys on Yosys with ``read_slang``, on small sizes of
 the units where simulation is weakest: the buffer's ownership of each entry,
 the round robin's service bound, the time base's carry and packet order, the
-classifier's hold-off and the pairing stage's one kept report a match. Each
+classifier's hold-off, the pairing stage's one kept report a match and the
+spectra unit's count of every report once, in the bank of its admission
+cycle. Each
 ``.sby`` file in ``formal/`` proves a harness that drives its unit from free
 inputs under a few environment assumptions, with reset in the first cycle only.
 ``make formal`` runs every task of every file and passes only when each one
@@ -992,6 +994,32 @@ statement, for a cover task).
      - smtbmc (yices), cover to depth 24
      - 45 s
      - ``proof_pair``
+   * - ``spectra`` ``prove4``, ``prove8``, ``slots4``
+     - Every spectrum packet word equals the harness's own model of the
+       specification's integrations (boundaries, deferrals, enable and clear,
+       contexts, packet order): each bin against a shadow count of the
+       reports admitted in that integration, and the header, start time,
+       length, sequence number, EXTENDED, SETTINGS and the last word. Each
+       increment belongs to a counted report that has not landed and writes
+       the right code, the readout reads a bin only after every increment
+       tagged for its bank has landed, a bank that holds an integration or
+       its readout is never cleared, no holding register is overwritten, and
+       the integrating and overrun status match the model. About 40
+       invariants tie the unit's state to the model.
+     - one lane, 2 slots and 4 or 8 bins (``slots4``: 4 slots and 4 bins),
+       one watched bin of free choice, bank RAMs of any contents, free
+       settings in any cycle, SPEC_PERIOD 1 or 2, backpressure, reports at
+       least 16 sample periods apart a channel
+     - smtbmc (bitwuzla), k-induction at depth 4, unbounded
+     - 60 s, 60 s, 76 s
+     - ``proof_spectra``
+   * - ``spectra`` ``cover4``
+     - a report at a swap, the first landed increment, an increment landing
+       after its integration closed
+     - as ``prove4``
+     - smtbmc (yices), cover to depth 75
+     - 72 s
+     - ``proof_spectra``
 
 The times are from one ``make formal`` with ``NPROC=8`` on a shared machine
 (see below).
@@ -1007,6 +1035,16 @@ can have outstanding (4 bits at 8 entries), which keeps the problem small. We
 also tried property directed reachability (abc pdr) on the buffer, which had
 not converged at 4 entries after two minutes, and 16 entries by induction,
 which had not finished after 25 minutes.
+
+The spectra proof leaves out the live-samples word, which depends on the
+rates unit's counter timing and is checked by ``spectra_live_boundary``, bit
+flips in the banks (``unit_spectra`` and ``spectra_ecc``), counts near
+saturation (the harness keeps a bin at 3 or below), lanes swapping together
+(one lane) and resets after the first cycle (the simulation twin resets in
+mid-traffic). UNCORRECTABLE is checked only in the twin, which watches every
+bin. Runs from reset (smtbmc, abc bmc3) reached depth 62 to 69 in 10 minutes,
+short of the first readout, and abc pdr had not converged after 7 minutes, so
+the committed tasks prove the properties by induction with the invariants.
 
 The service bound is proved on ``hdq_sched_poll`` alone, so it counts dequeue
 grants. The stream can show up to three more event packets of other channels
@@ -1049,6 +1087,10 @@ also run in every unit and top-level test that contains them.
    * - ``proof_pair``
      - ``hdq_pair_formal``
      - 1,000,000 cycles, the proof's sizes, pair settings redrawn in mid-run
+   * - ``proof_spectra``
+     - ``hdq_spectra_formal``
+     - 1,000,000 cycles at the proof's sizes with every bin watched, resets in
+       mid-traffic, stops and re-enables during a readout, deferred swaps
 
 Each testbench fails when its run missed one of the cases it counts (for
 example a flush, a full buffer or a tie).
