@@ -319,13 +319,15 @@ The shaper computes, per channel, ``d = y(n) - y(n-k) - y(n-l) + y(n-k-l)``,
    * - 4
      - ``d`` (18 bits), and the channel's ``p`` is read
    * - 5
-     - ``p + d`` written back (24 bits), and ``M*d`` as two 8 x 18 partial
+     - ``p + d`` written back (24 bits), and ``M*d`` as four 4 x 18 digit
        products
    * - 6
-     - ``M*d`` summed, ``p << F``
+     - the digit products summed into a low and a high half of ``M*d``,
+       ``p << F``
    * - 7
-     - low 20 bits of ``p*2^F + M*d``, and the channel's low half of ``s`` is
-       read
+     - low 20 bits of ``p*2^F + M*d``, with the two halves of ``M*d`` as two
+       rows so that no full product is ever summed, and the channel's low half
+       of ``s`` is read
    * - 8
      - low half of ``s`` written back, high half of the step, high half of
        ``s`` read
@@ -873,17 +875,109 @@ order:
    ``tvalid`` has been low for two cycles, and ``hdq_rates`` needs two more
    cycles to load its counter words, so a few idle cycles come before each
    engineering packet.
-3. An event header, if an event is ahead and a credit is in hand. The second
-   word follows in the next load, again only with a credit.
+3. A spectrum packet, if the spectra unit's prefetch FIFO shows a word and
+   the spectrum counter holds 517 credits. Its words then follow one a load,
+   and the FIFO keeps one ready in every cycle of the packet.
+4. An event header, if an event is ahead and the event counter holds two
+   credits. The second word follows in the next load with no further check.
 
 Headers get bit 31 (events) and ``instance_id`` in bits 30:29 on the way out.
-An event counts as sent at the handshake of its last word.
+An event counts as sent at the handshake of its last word, and ``spec_sent``
+tells the spectra unit the same of a spectrum packet.
 
-The word budget is a 17-bit accumulator that adds ``LINK_BUDGET`` every cycle
-and gives one credit each time it reaches 4,500, with the credits (16 bits)
-capped at ``BUDGET_BURST``. A credit earned in one cycle is usable from the
-next. ``LINK_BUDGET`` and ``BUDGET_BURST`` are copied from the configuration
-only at a packet boundary.
+The two credit counters are one generate loop over ``EventCounter`` and
+``SpecCounter``. Each has a 17-bit accumulator that adds its budget every
+cycle and gives one credit each time it reaches 4,500, with the credits (16
+bits) capped at ``max(BUDGET_BURST, 2)`` or ``max(SPEC_BURST, 517)``. A
+credit earned in one cycle is usable from the next. A packet takes all its
+credits in the cycle its header is loaded, so a packet that has started never
+waits for the budget. That was not so before: an event header that went out
+on the last credit while ``LINK_BUDGET`` was 0 held its second word, and the
+packets behind it, for good. The next-count candidates and the "can pay"
+flags come from registers, and the gain and take of the cycle only select
+among them, to keep the compare off the ``tready`` path. Budgets and caps are
+copied from the configuration only at a packet boundary.
+
+Energy spectra (``hdq_spectra``)
+--------------------------------
+
+The spectra unit takes the same four report streams as admission, one cycle
+before the admission decision, so a report is counted exactly when it counts
+in FLUX. ``hdq_spectra`` holds the integration and bank state machines and
+each bank's context, ``hdq_spectra_lane`` (one a lane) the two banks and the
+accumulate pipeline, ``hdq_spectra_bin`` the bin map and
+``hdq_spectra_readout`` the packets. The unit is parameterized by lanes, slots
+and bins so that the proof can build one lane of two slots and a few bins.
+
+Boundaries
+~~~~~~~~~~
+
+``hdq_rates`` gives its millisecond tick, which comes at the sample start of
+the last sample period ``n - 1`` before a boundary at ``n``. We count 34
+cycles from it to the swap cycle ``S = M(n) + 33`` and 20 cycles to the
+live-time snapshot, the cycle in which the LIVE counters hold exactly the
+samples before ``n`` on every slot. The start time is the sample count of the
+first period that starts after the tick. At the swap cycle the integration
+state machine (``SPECTRA_OFF``, ``SPECTRA_ARMING``, ``SPECTRA_OPEN``) decides
+whether the period is due, and then closes, opens or defers. A deferral is
+taken when the other bank is not ``BANK_READY``.
+
+Each bank has its own state machine: ``BANK_DIRTY`` after reset,
+``BANK_CLEAR`` for the clear of an enable, ``BANK_READY``, ``BANK_OPEN``
+while it accumulates, ``BANK_DRAIN`` from the swap until its last tagged
+increment has landed, ``BANK_READ`` during the readout and ``BANK_RELEASE``
+for the clear after it. The clear writes the code of 0 to all 2,048 words in
+2,048 cycles and makes the bank ready four cycles after the last handshake
+plus 2,048, which is the specification's ``t + 2,052``.
+
+The context of a bank (mask, start time, sequence number, length, EXTENDED,
+and the SETTINGS and UNCORRECTABLE flags per channel) is written at the swap
+that opens it and at events during its integration, and read only by its
+readout. A take of the pending set pulses ``settings_take`` at
+``M(n) + s + 18``. We delay it by 16 cycles so that it meets the swap in the
+same cycle as a report with report point ``n`` would, and OR it into the
+open bank's SETTINGS.
+
+Accumulation
+~~~~~~~~~~~~
+
+A report is registered into its admission cycle and once more into the tag
+stage, where it takes the accumulating bank and is counted if its channel is
+in the mask. ``hdq_spectra_bin`` maps it in two stages (offset and class,
+then shift and range) and it waits in its slot's holding register. Each lane
+runs a free 8-cycle frame: slot ``s`` reads its bank at phase ``2s`` and
+writes five cycles later, at an odd phase, so reads and writes of the four
+slots never meet on the port and a write always lands before the slot's next
+read. The read-modify-write is read, raw code, SECDED decode, saturating
+increment, encode and write, one step a cycle. A double-bit error makes the
+new count 1.
+
+One holding register a slot is enough, because two reports of one channel
+reach admission at least 16 sample periods apart and a held report leaves
+within eight cycles. An assertion checks it.
+
+Each lane reports a registered ``pending`` bit per bank, set while any stage
+or holding register carries that bank's tag. A closed bank stays in
+``BANK_DRAIN`` for 15 cycles and then until ``pending`` is clear, and only
+then is read out. In simulation we count the reports tagged for each bank and
+the increments it took since it opened, and assert that they are equal when
+its readout starts.
+
+Readout
+~~~~~~~
+
+``hdq_spectra_readout`` issues one word a cycle, for the channels of the
+mask in order, while an 8-entry prefetch FIFO has room for every word in
+flight. Bin words are read from the bank and go through the same decode as
+the accumulation. Header, time, length and live words, and the status word
+last, travel through the same three-stage pipeline so every word enters the
+FIFO in packet order. Once the scheduler takes a packet's first word, the
+FIFO never runs dry, whatever ``tready`` does. An uncorrectable bin goes out
+as 0 and marks the packet's status. ``spec_sent`` from the scheduler counts
+the packets sent, and after the last the bank moves to ``BANK_RELEASE``.
+
+The scheduler treats the FIFO's head as a packet waiting whenever it is
+valid at a packet boundary, and pays it from its own credit counter.
 
 Control (``hdq_ctrl``, ``hdq_ctrl_config``)
 -------------------------------------------
@@ -913,7 +1007,7 @@ Shadow, pending and active
      - Contents
      - Written by
    * - shadow
-     - 32 global words from 0x080, 5 words for each of the 16 channels
+     - 32 global words from 0x080, 6 words for each of the 16 channels
      - APB writes, masked to the writable bits
    * - pending
      - the 8 lane-setting words (NORMAL_DEADTIME to VETO) and the channel
@@ -924,8 +1018,9 @@ Shadow, pending and active
      - apply (channels), COMMIT (system)
 
 COMMIT also writes the system settings (veto action, CPD mask, pairs,
-budget, reserve, share, ramp, seed, engineering period) straight into the
-active set, so they act in the next cycle. It marks all 16 channels pending
+budget, reserve, share, ramp, seed, engineering period, and the spectrum
+settings with every channel's ``CH_SPEC``) straight into the active set, so
+they act in the next cycle. It marks all 16 channels pending
 and clears the time-out timer.
 
 A pending channel applies the set when its trigger status shows an idle
@@ -949,10 +1044,13 @@ status as an idle take. ``commit_done`` is raised when the last pending channel 
 ``commit_forced`` on each forced apply.
 
 Every word of the shadow, pending and active sets is an ``hdq_ctrl_tmr``
-word of three copies with a bitwise majority on its output, 217 words in all.
+word of three copies with a bitwise majority on its output, 233 words in all.
 An active channel word holds the whole ``hdq_ch_cfg_t`` (234 bits), so a new
 field such as ``CFD_ARM`` widens words and leaves their count and the scrub
-order unchanged.
+order unchanged. The spectrum settings are system settings: their global
+registers sit in the shadow words from 0x080 that were already scrubbed,
+``CH_SPEC`` adds a sixth shadow word to each channel with no pending copy, and
+the active system word carries all of them.
 Loads write all three copies, and a scrub index visits one word a cycle,
 rewrites its copies with the vote and reports a correction when they
 differed. Because the copies are equal from reset, synthesis would merge them
@@ -977,7 +1075,13 @@ Rates and the engineering packet (``hdq_rates``)
 
 Each channel has 11 counters of 32 bits (FLUX, LOST, SENT, RESIDENT, LIVE,
 NORMAL, ULTRAWIDE, SATURATED, PILEUP, MERGED, VETOED). Increments are
-registered on entry, so each counter adder has a whole cycle. RESIDENT is a
+registered on entry, so each counter adder has a whole cycle. Each counter is
+added as two 16-bit halves in the same cycle. The high half takes its carry
+or borrow from two flags on the low half (all ones, all zeros) that are
+registered with it, so no update has a 32-bit carry chain and the values are
+those of a plain 32-bit counter in every cycle. The LIVE counters go to the
+spectra unit as they stand, and a status seen in cycle ``c`` shows in them
+from ``c + 2``. RESIDENT is a
 counter of its own that moves by ``flux - lost - sent`` (-4 to +1, summed
 before the entry register), so no read needs a subtraction. An assertion
 checks ``RESIDENT = FLUX - LOST - SENT`` on all channels in all cycles.
@@ -1021,11 +1125,16 @@ and stops elaboration on a size it cannot tile.
    * - buffer free FIFO
      - 4,096 x 18
      - 2 banks of ``fakeram7_2048x39``
+   * - spectrum banks, two a lane
+     - 2,048 x 39
+     - 1 x ``fakeram7_2048x39`` each, 8 in all
 
 The tiled wrapper registers the bank of the last read, so ``rdata`` holds
-between reads. The other storage is in flops: the time packet FIFO (32 x 88),
+between reads. A RAM of one bank needs no select and reads that bank
+directly. The other storage is in flops: the time packet FIFO (32 x 88),
 the staging FIFOs (4 x 16 x 64), the ahead FIFO (3 x 64), the baseline
-windows, the counter bank and the engineering bank (188 x 32).
+windows, the counter bank, the engineering bank (188 x 32) and the spectra
+unit's prefetch FIFO (8 x 32).
 
 Reset and restart
 -----------------

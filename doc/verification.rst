@@ -138,7 +138,18 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        and link words, reset in mid-traffic
      - each counter increment and stream word, priority, instance
        ID, budget rate, per-window shares
-     - admission model written from the specification, stream monitor
+     - admission model written from the specification, stream monitor. The
+       spectrum class and both credit counters against a credit model, the
+       priority order, and a one-credit event at ``LINK_BUDGET`` 0 with a time
+       packet behind it
+   * - ``unit_spectra``
+     - ``hdq_spectra`` with reports of random class and energy on every slot,
+       a millisecond tick every 1,000 samples, live counts, settings takes, a
+       stalling ``spec_ready``, enable, disable, re-enable during a readout,
+       reset in mid-readout, one- and two-bit flips in the bank RAM models
+     - every spectrum packet word, error and overrun totals, integrating
+       status, first word of a readout at ``S + 21``
+     - spectra model in the testbench, written from the specification
    * - ``unit_ctrl``
      - ``hdq_ctrl`` and ``hdq_ctrl_config`` from an APB master, a counter
        emulator answering after 1 to 3 cycles and lane status with idle
@@ -199,6 +210,72 @@ an error at gate level.
      - Procedure
      - Checks
      - Covers
+   * - ``spectra_line``
+     - a line at an amplitude of its own on every channel, spectra on with a
+       1 ms period and a bin map that puts each line inside the energy bins
+     - every spectrum against the model and against the histogram of the
+       stream's events, totals equal to the FLUX increase, start and length,
+       no flag, peak within one bin of the median energy
+     - spectra, bin map
+   * - ``spectra_flare``
+     - 200 kcps on all channels, two gain pairs and a discarding veto, 1 ms
+       period
+     - events and spectra against the model, totals equal to FLUX, whole
+       readouts, nothing EXTENDED
+     - review: report held across a swap
+   * - ``spectra_swap_boundary``
+     - square pulses on all channels with report points from 6 samples
+       before to 5 after each of three boundaries, on every slot
+     - one threshold at the boundary sample explains every channel's totals,
+       with offsets on both sides of it
+     - review: report held across a swap
+   * - ``spectra_commit_mid_integration``
+     - ENERGY_SHIFT and thresholds on channels 5 and 9, a rewrite of channel
+       6 with its own value, bin map and mask changes, all in mid-integration
+     - SETTINGS on channels 5 and 9 only, new bin map and mask from the next
+       opening
+     - review: lane settings in mid-integration, context kept with the bank
+   * - ``spectra_sink_stall``
+     - sink stalled across several boundaries
+     - two deferred swaps in SPEC_OVERRUNS and the interrupt, EXTENDED and a
+       3 ms length, totals equal to FLUX
+     - deferred swap
+   * - ``spectra_ecc``
+     - one- and two-bit flips in the accumulating bank and in the bank being
+       read out, under traffic
+     - UNCORRECTABLE on the flipped channels of their own integration only,
+       SPEC_ERRORS and the interrupts
+     - review: error flagged with the wrong integration
+   * - ``spectra_enable_disable``
+     - enable, disable, re-enable during the last readout
+     - the last spectrum sent whole, the next integration opened in the other
+       bank with the next sequence number, SPEC_ACTIVE
+     - review: enable clears the bank being read
+   * - ``spectra_reset_mid_readout``
+     - reset in the middle of a readout, a write in the first cycle after it
+       and pulses as it ends, then a new enable
+     - spectrum registers and counters at their reset values, a clean
+       integration on the new lock's grid
+     - reset in mid-operation
+   * - ``spectra_live_boundary``
+     - square pulses on all channels whose dead time ends or starts exactly
+       at a millisecond boundary on lanes 0 and 1, and misses it by one
+       sample on lanes 2 and 3, over three 1 ms integrations
+     - every live word against the model and the dead samples the stimulus
+       gives, and the run must be one that a LIVE split one sample early or
+       late would change on every slot
+     - live time split at the boundary
+   * - ``budget_zero_mid_packet``
+     - the event counter left with one packet's credits, then LINK_BUDGET 0
+     - the paid event completes, PPS packets behind it go out, no stop inside
+       a packet
+     - review: budgeted packet that runs out of credit
+   * - ``fairness_quarter_spectra``, ``flare_200k_spectra`` and its short
+       variant
+     - the fairness and flare procedures with spectra on at a short period
+     - their targets, every integration sent whole, no overrun, totals equal
+       to FLUX
+     - fairness and throughput with spectra
    * - ``normal_each_channel``
      - thresholds and BASELINE_SUB on all channels, commit, one pulse a
        channel
@@ -798,7 +875,9 @@ Formal proofs
 The proofs run in SymbiYosys on Yosys with ``read_slang``, on small sizes of
 the units where simulation is weakest: the buffer's ownership of each entry,
 the round robin's service bound, the time base's carry and packet order, the
-classifier's hold-off and the pairing stage's one kept report a match. Each
+classifier's hold-off, the pairing stage's one kept report a match and the
+spectra unit's count of every report once, in the bank of its admission
+cycle. Each
 ``.sby`` file in ``formal/`` proves a harness that drives its unit from free
 inputs under a few environment assumptions, with reset in the first cycle only.
 ``make formal`` runs every task of every file and passes only when each one
@@ -915,6 +994,32 @@ statement, for a cover task).
      - smtbmc (yices), cover to depth 24
      - 45 s
      - ``proof_pair``
+   * - ``spectra`` ``prove4``, ``prove8``, ``slots4``
+     - Every spectrum packet word equals the harness's own model of the
+       specification's integrations (boundaries, deferrals, enable and clear,
+       contexts, packet order): each bin against a shadow count of the
+       reports admitted in that integration, and the header, start time,
+       length, sequence number, EXTENDED, SETTINGS and the last word. Each
+       increment belongs to a counted report that has not landed and writes
+       the right code, the readout reads a bin only after every increment
+       tagged for its bank has landed, a bank that holds an integration or
+       its readout is never cleared, no holding register is overwritten, and
+       the integrating and overrun status match the model. About 40
+       invariants tie the unit's state to the model.
+     - one lane, 2 slots and 4 or 8 bins (``slots4``: 4 slots and 4 bins),
+       one watched bin of free choice, bank RAMs of any contents, free
+       settings in any cycle, SPEC_PERIOD 1 or 2, backpressure, reports at
+       least 16 sample periods apart a channel
+     - smtbmc (bitwuzla), k-induction at depth 4, unbounded
+     - 60 s, 60 s, 76 s
+     - ``proof_spectra``
+   * - ``spectra`` ``cover4``
+     - a report at a swap, the first landed increment, an increment landing
+       after its integration closed
+     - as ``prove4``
+     - smtbmc (yices), cover to depth 75
+     - 72 s
+     - ``proof_spectra``
 
 The times are from one ``make formal`` with ``NPROC=8`` on a shared machine
 (see below).
@@ -930,6 +1035,16 @@ can have outstanding (4 bits at 8 entries), which keeps the problem small. We
 also tried property directed reachability (abc pdr) on the buffer, which had
 not converged at 4 entries after two minutes, and 16 entries by induction,
 which had not finished after 25 minutes.
+
+The spectra proof leaves out the live-samples word, which depends on the
+rates unit's counter timing and is checked by ``spectra_live_boundary``, bit
+flips in the banks (``unit_spectra`` and ``spectra_ecc``), counts near
+saturation (the harness keeps a bin at 3 or below), lanes swapping together
+(one lane) and resets after the first cycle (the simulation twin resets in
+mid-traffic). UNCORRECTABLE is checked only in the twin, which watches every
+bin. Runs from reset (smtbmc, abc bmc3) reached depth 62 to 69 in 10 minutes,
+short of the first readout, and abc pdr had not converged after 7 minutes, so
+the committed tasks prove the properties by induction with the invariants.
 
 The service bound is proved on ``hdq_sched_poll`` alone, so it counts dequeue
 grants. The stream can show up to three more event packets of other channels
@@ -972,6 +1087,10 @@ also run in every unit and top-level test that contains them.
    * - ``proof_pair``
      - ``hdq_pair_formal``
      - 1,000,000 cycles, the proof's sizes, pair settings redrawn in mid-run
+   * - ``proof_spectra``
+     - ``hdq_spectra_formal``
+     - 1,000,000 cycles at the proof's sizes with every bin watched, resets in
+       mid-traffic, stops and re-enables during a readout, deferred swaps
 
 Each testbench fails when its run missed one of the cases it counts (for
 example a flush, a full buffer or a tie).
