@@ -1165,8 +1165,14 @@ apply to it:
 A unit is tested by its own unit test, a sub-module by its parent's (for
 example ``hdq_cfd_divide`` by ``unit_cfd`` and ``hdq_pair`` by
 ``unit_pairveto``), and a unit without one by a named top-level test.
-``--files`` limits a draw to the named RTL files. The table was filled in the
-draws below, each committed before any of its rows was run. It holds 38 rows.
+``--files`` limits a draw to the named RTL files and ``--match`` to the lines
+that match a pattern. Lines inside a check statement that spans several
+lines are skipped like single-line checks. The table was filled in the draws
+below, each committed before any of its rows was run. A row leaves the table
+only when its line is gone from the RTL: m005, m022 and m026 earlier, m023
+and m033 when the scheduler's credit counters were rewritten to pay each
+packet whole, and m029 when the shaper's pole-zero product was split into
+halves. It holds 41 rows.
 
 .. list-table::
    :header-rows: 1
@@ -1184,6 +1190,14 @@ draws below, each committed before any of its rows was run. It holds 38 rows.
      - eight lines of the constant-fraction timing and the pairing
        (``--count 8 --files hdq_cfd.sv hdq_cfd_divide.sv hdq_pair.sv``),
        four of them control lines
+   * - m042 to m045
+     - four lines of the spectra unit (``--count 4 --files hdq_spectra.sv
+       hdq_spectra_lane.sv hdq_spectra_bin.sv hdq_spectra_readout.sv``), two
+       of them control lines
+   * - m046, m047
+     - two lines of the scheduler's credit counters (``--count 2 --files
+       hdq_sched.sv --match 'credit|budget|burst|pay\b|take|gain|cap\b|Need'``),
+       one of them a control line
 
 Running
 ~~~~~~~
@@ -1200,22 +1214,20 @@ A survivor is shown equivalent or gets a new test. A survivor with a proof
 file ``dv/mutants/<id>_equivalence.eqy`` is rerun through eqy against its
 copy, and it counts as equivalent only when the proof passes. Each proof
 tries SAT-based temporal induction (depth 3) on every partition first and
-hands any partition that it leaves open to the model checker (depth 3). The
-proof of m029 keeps the shaper's delay line and fast filter as black boxes,
-because their sources are the same on both sides. Their inputs are still
-compared. At most two survivors may be waived in ``dv/mutants/waivers.list``,
+hands any partition that it leaves open to the model checker (depth 3). At
+most two survivors may be waived in ``dv/mutants/waivers.list``,
 each with its reason, and any other survivor fails ``make mutants``.
 
 To see that the proofs can fail, we ran them once on faults that change the
-output: ``+`` to ``-`` in the shaper's low trapezoid sum and ``==`` to ``!=``
-in the select of the fast filter's trigger input (m029's proof), and a
-dropped restart on the fast filter's even pair sums (m027's proof). All three
-ended in FAIL.
+output, among them a dropped restart on the fast filter's even pair sums
+(m027's proof). Each ended in FAIL.
 
 Results
 ~~~~~~~
 
-The last full run of ``make mutants`` on this revision ended as below.
+The last full run of ``make mutants`` ended as below. It ran on 43 rows,
+before m023 and m033 left the table as "line gone", and the other 41 rows
+are the table as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -1225,13 +1237,12 @@ The last full run of ``make mutants`` on this revision ended as below.
      - Rows
      - Which and why
    * - killed
-     - 35
-     - every row except the three below, including all eight of m034 to m041
+     - 39
+     - every row except the two below, including m034 to m047
    * - equivalent
-     - 2
+     - 1
      - m027, whose extra loop pass writes a pair sum past the end of the
-       array, and m029, whose wider cast is cut back to TrapHalf + 1 bits by
-       the assignment. Both proofs pass.
+       array. Its proof passes.
    * - waived
      - 1
      - m025, whose extra loop pass writes snapshot words that the same block
@@ -1239,9 +1250,9 @@ The last full run of ``make mutants`` on this revision ended as below.
        equivalent by reading. A proof of it settled every partition but the
        bank's 188-word shift register, which no engine finished in 7 minutes.
 
-On 8 cores, ``make mutants`` took 76 s, of which the proofs of m027 and m029
-took 7 s and 15 s. The machine was shared but lightly loaded (load 2.4 at the
-start). With two jobs (``NPROC=2``) and a load of 5 to 10 it took 169 s.
+With three jobs (``NPROC=3``), beside a coverage run and a synthesis run on
+the same 8 cores, ``make mutants`` took about 2 minutes, of which the proof
+of m027 took 16 s.
 
 Coverage
 --------
