@@ -787,7 +787,8 @@ its clear done, see Readout) in cycle ``S``:
 
 When the readout bank is not free in cycle ``S`` the swap is deferred: the
 integration stays open to the next boundary, ``SPEC_PERIOD`` milliseconds
-later, ``SPEC_OVERRUNS`` adds one and ``IRQ_STATUS.SPEC_OVERRUN`` is set. No
+later, ``SPEC_OVERRUNS`` adds one within 16 cycles of ``S`` and
+``IRQ_STATUS.SPEC_OVERRUN`` is set. No
 count is lost while the sink is slow. ``ENABLE`` is read only at boundaries
 while an integration is open, so clearing it ends the integration in progress
 at its next boundary, and that last spectrum is still sent.
@@ -808,7 +809,8 @@ still 1 in cycle ``S``. If it is 0 then, no integration opens, and a later
 enable starts again with a clear. An integration always opens in the bank
 that did not hold the previous one. A bank being read out is never cleared by an enable:
 its readout and its own clear go on, and the next swap waits for them as
-usual. Re-enabling during the last readout of a stop therefore opens an
+usual. An enable during the clear that follows a readout lets that clear
+finish as it is. Re-enabling during the last readout of a stop therefore opens an
 integration in the other bank and leaves the readout intact.
 
 Spectrum settings (``SPEC_CTRL``, ``SPEC_PERIOD``, ``SPEC_MASK`` and
