@@ -165,6 +165,12 @@ whole testbench is the longest single step, sets that time.
   once time and engineering packets have drained, is measured by `unit_sched`
   and `fairness_quarter`, not proved. Two time-base tasks are bounded at depth
   44. The classifier proof's cover task uses a partner reach of 2 samples.
+  The spectra proof builds one lane of 2 or 4 slots with 4 or 8 bins and
+  keeps counts at 3 or below. It checks neither the live-samples word nor
+  UNCORRECTABLE, injects no bit flips and resets only at the start. Those
+  are checked in simulation only (`unit_spectra`, `proof_spectra`,
+  `spectra_ecc`, `spectra_live_boundary`). The credit counters of the
+  scheduler are checked by assertions and `unit_sched`, not proved.
 - The pairing stage ORs the enabled pairs into its per-channel view. A
   channel named in two enabled pairs, which the PAIR write check refuses and
   only an uncorrected double upset of the configuration could produce, would
@@ -174,9 +180,18 @@ whole testbench is the longest single step, sets that time.
   trim. The specification states this timing.
 - The scrub index, the correction counter and the interrupt bits of the
   triplicated configuration are single copies.
-- Hold slack at the fast corner is +13 ps after layout, a thin margin. It
+- Hold slack at the fast corner is +16 ps after layout, a thin margin. It
   closes only with the hold buffers that repair puts on the paths from the
   inputs, whose minimum delay is 100 ps.
+- The reference model marks as undecided, and so fails, a run whose bank bit
+  flip it cannot tie to one read (a flip in a clear pass, a read within 40
+  cycles of a report that lands after the swap, two flips found by one read),
+  and a run in which ENABLE goes to 0 and back to 1 between an enable and the
+  boundary that would open its first integration. The tests keep away from
+  these cases, so they are specified but not checked at the top level.
+- `fairness_quarter_spectra` measures the fairness target over two 1 ms
+  windows only, against four in `fairness_quarter`, to keep it short enough
+  for every CI run.
 
 ## Layout of the repository
 
