@@ -1265,11 +1265,12 @@ line and branch coverage for each file of ``rtl/`` and fails when either total
 is below 90 %. The ``ifndef SYNTHESIS`` checker code counts like any other
 line, since it runs in all simulations.
 
-The run leaves out the two 20 ms rate tests named in
-``dv/tests/coverage_skip.list``, ``flare_200k`` and ``pileup_132k``. Each takes
-over 20 minutes in the coverage build, and their short versions in the CI list
-(``flare_200k_short``, ``pileup_132k_short``) run the same traffic. Both still
-run in ``make test``.
+The run leaves out the three 20 ms rate tests named in
+``dv/tests/coverage_skip.list``, ``flare_200k``, ``flare_200k_spectra`` and
+``pileup_132k``. Each takes over 20 minutes in the coverage build, and their
+short versions in the CI list (``flare_200k_short``,
+``flare_200k_spectra_short``, ``pileup_132k_short``) run the same traffic.
+All three still run in ``make test``.
 
 Exclusions. Code between a ``verilator coverage_off`` and ``coverage_on``
 pragma leaves no point, and so does the rest of a block after
