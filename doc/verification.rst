@@ -1021,8 +1021,9 @@ statement, for a cover task).
      - 72 s
      - ``proof_spectra``
 
-The times are from one ``make formal`` with ``NPROC=8`` on a shared machine
-(see below).
+The times of the ``spectra`` rows are from a run of that file alone with two
+jobs, and the others from an earlier ``make formal`` with ``NPROC=8`` on a
+shared machine. The last full run is given below.
 
 The invariants of the buffer harness are checked on the state of the same
 cycle in the proofs and as concurrent assertions in simulation (the
@@ -1101,16 +1102,13 @@ example a flush, a full buffer or a tie).
    * - Jobs
      - Wall time
      - Longest task
-   * - ``NPROC=8``
-     - 2 min 29 s
-     - ``evbuf`` ``prove8``, 146 s
    * - ``NPROC=2``
-     - 4 min 23 s
-     - ``pair`` ``prove``, 138 s
+     - about 10.5 min
+     - ``pair`` ``prove``, 229 s
 
-Both runs shared the 8 cores with other jobs (a load average of 20 to 30), so
-the times are high. The 17 tasks took about 8 minutes of processor time in
-all.
+The run shared the 8 cores with a coverage run and a synthesis run (a load
+average of 10 to 25), so the times are high. The 21 tasks took about 18
+minutes of processor time in all, and every one passed.
 
 The classifier harness found a report sent before its flat-top sample when a
 forced apply met an event awaiting its report. Such a report now carries
