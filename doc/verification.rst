@@ -1314,7 +1314,7 @@ fields, where both simulators honour ``ignore_bins``, and only use the bins of
 the data. The simulator compiles and samples the same covergroups.
 
 The last ``make coverage``, run by ``.ci/run`` on a clean clone of this
-revision, ran the 85 tests of its list: 79 passed, and the six timing runs of
+revision, ran the 99 tests of its list: 93 passed, and the six timing runs of
 ``dv/tests/known_issues.list`` failed only their timing target, after complete
 simulations whose coverage data is counted.
 
@@ -1324,11 +1324,14 @@ simulations whose coverage data is counted.
    * - Figure
      - Result
    * - Lines of ``rtl/``
-     - 99.9 % (2,969 of 2,973)
+     - 99.9 % (3,515 of 3,519)
    * - Branches of ``rtl/``
-     - 99.8 % (981 of 983)
+     - 99.7 % (1,180 of 1,184)
+   * - Lines and branches of the spectra unit
+     - 414 of 414 lines, 163 of 164 branches (an enable that is 0 again at
+       the first boundary after its clear)
    * - Cover properties and bins reached
-     - 188 of 188 (50 cover properties, 138 bins), none listed as
+     - 243 of 243 (72 cover properties, 171 bins), none listed as
        unreachable
 
 Cover points

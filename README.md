@@ -116,31 +116,34 @@ Each feature below is built and passes the tests named in
 ## Measured results
 
 Every figure below was measured on the RTL of this release, with the make
-target named in its row. After these runs the pairing stage's two struct types
-moved into the package, with no change of logic. Lint, elaboration, the
-pairing proof and the tests that reach the pairing were rerun on it, and
-synthesis, layout and the equivalence check were not.
+target named in its row. The synthesis and layout runs took the RTL before the
+spectra unit's assertions moved inside its simulation-only block, which
+changes no logic, and a second `make synth` on the final RTL gave the same
+netlist figures.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Area, cells plus macros | at most 0.2 mm² | 0.0961 mm² (63,784 µm² logic, 32,335 µm² macros, 397,536 cells) | `make synth` |
-| Clock, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +2 ps by the layout estimate, +4 ps with ideal clocks | `make synth` |
-| Layout of the whole block, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations; setup +107.8 ps (WC) and +800.1 ps (BC), hold +36.3 ps (WC) and +13.2 ps (BC); 449,532 cells after repair on a 374 µm square die, 73.1 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 12 macros compared at their pins | `make pnr` |
+| Area, cells plus macros | at most 0.2 mm² | 0.1286 mm² (69,398 µm² logic, 59,165 µm² macros, 433,329 cells) | `make synth` |
+| Clock, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +72 ps by the layout estimate, +41 ps with ideal clocks | `make synth` |
+| Layout of the whole block, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations; setup +287.3 ps (WC) and +864.9 ps (BC), hold +38.5 ps (WC) and +16.1 ps (BC); 487,606 cells after repair on a 440 µm square die, 70.0 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 20 macros compared at their pins | `make pnr` |
 | Synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | passes bit-exact with the model, tvalid, tlast, pready, pslverr and irq known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
 | Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,937 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
+| Throughput with spectra on (1 ms integrations) | as above, and every spectrum equal to its FLUX increase | 32,367 events and 64 spectrum packets bit-exact with the model, every one of 31,118 pulses started in live time sent, every LIVE read within 0.1 %, spectrum totals equal to FLUX on every channel | `make test TEST=flare_200k_spectra SEED=101` |
 | Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
 | Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel | `make test TEST=fairness_quarter SEED=28` |
-| Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release work; the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on this release | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
+| Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 2 windows, no time packet dropped, no deferred swap, every integration sent whole | `make test TEST=fairness_quarter_spectra SEED=99` |
+| Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release 1.0 work; the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on this release | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
-| Tests of the CI list (69 top-level, 13 unit, 5 proof harness) | all pass | 81 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
-| Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing) | all pass, unbounded where the block has it | 17 passed. Unbounded: event buffer at 4 and 8 entries, pairing stage (report delay in full, VETO_WINDOW 0 to 3, PAIR_WINDOW 0 to 15), scheduler, time base, classifier hold-off. Bounded at depth 44: two time-base tasks on UTC strobes | `make formal` |
-| Planted faults, 38 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 35 killed, 2 proved equivalent (m027, m029), 1 waived (m025). The eight rows m034 to m041 lie on lines of the constant-fraction timing and the pairing, four of them control | `make mutants` |
-| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.9 % of lines (2,969 of 2,973) and 99.8 % of branches (981 of 983) in Verilator over the CI list less the two 20 ms runs, 6 exclusions each with its reason. 188 of 188 cover points reached (50 cover properties, 138 covergroup bins), none listed as unreachable | `make coverage` |
+| Tests of the CI list (82 top-level, 14 unit, 6 proof harness) | all pass | 96 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
+| Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra) | all pass, unbounded where the block has it | 21 passed. Unbounded: event buffer at 4 and 8 entries, pairing stage, scheduler, time base, classifier hold-off, spectra unit (one lane, 2 slots with 4 and 8 bins, 4 slots with 4 bins, by induction). Bounded at depth 44: two time-base tasks on UTC strobes | `make formal` |
+| Planted faults, 41 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 39 killed, 1 proved equivalent (m027), 1 waived (m025). The six rows m042 to m047 lie on lines of the spectra unit and the scheduler's credit counters, three of them control | `make mutants` |
+| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.9 % of lines (3,515 of 3,519) and 99.7 % of branches (1,180 of 1,184) in Verilator over the CI list less the three 20 ms runs, 6 exclusions each with its reason. 243 of 243 cover points reached (72 cover properties, 171 covergroup bins), none listed as unreachable | `make coverage` |
 
 `.ci/run` on a clean clone of this release with HOME unset passed every step
-(readme, lint, test, elab, coverage, formal, mutants) in 31 minutes on 8 cores,
-just over the half-hour aim. The coverage run, whose Verilator build of the
-whole testbench is the longest single step, sets that time.
+(readme, lint, test, elab, coverage, formal, mutants) in 64 minutes on 8
+cores, over the half-hour aim. The coverage run, whose Verilator build of the
+whole testbench and the spectra tests in it set that time, started first and
+shared the cores with the other steps.
 
 ## Known issues
 
