@@ -101,6 +101,15 @@ Ports
      - out
      - 1
      - Level interrupt, ``IRQ_STATUS & IRQ_MASK`` not zero
+   * - ``burst_feed``
+     - out
+     - 53
+     - reports that count in ``FLUX`` and the ``live`` bit, for the burst
+       trigger block (see Burst feed and trigger)
+   * - ``burst_trigger``
+     - in
+     - 19
+     - trigger from the burst trigger block (see Burst feed and trigger)
 
 Port timing
 ~~~~~~~~~~~
@@ -131,6 +140,12 @@ external setup (maximum) and hold (minimum) requirements.
    * - ``tdata``, ``tvalid``, ``tlast`` (output)
      - 0.00
      - 0.80
+   * - ``burst_trigger`` (input)
+     - 0.10
+     - 1.00
+   * - ``burst_feed`` (output)
+     - 0.00
+     - 1.00
 
 ``rst_n`` and ``pps_async`` are asynchronous. Each enters through a
 synchronizer, so the paths from them to the first flop are false paths.
@@ -895,6 +910,101 @@ Spectrum packets are paid from a credit counter of their own (see Scheduler
 and stream), so spectra never take the event budget. The link carries
 ``LINK_BUDGET`` plus ``SPEC_BUDGET`` plus the time and engineering packets.
 
+Burst feed and trigger
+----------------------
+
+Each instance feeds the burst trigger block of its ASIC (see Burst trigger
+block) with every report that counts in ``FLUX``, and takes the block's
+trigger back as a burst packet on its own stream.
+
+Feed
+~~~~
+
+``burst_feed`` carries one entry a lane and a ``live`` bit, all registered at
+the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Content
+   * - ``lane[L].valid``
+     - 1
+     - a report of lane ``L`` that counts in ``FLUX``
+   * - ``lane[L].slot``
+     - 2
+     - its slot ``s``, so its channel is ``4L + s``
+   * - ``lane[L].veto``
+     - 1
+     - its VETO flag (a flagged veto, see Pairing and veto)
+   * - ``lane[L].bin``
+     - 9
+     - its spectrum bin (see Bins of Energy spectra)
+   * - ``live``
+     - 1
+     - the instance counts as it did before (see below)
+
+The entry of a report with admission cycle ``A = M(R) + s + 33`` is valid at
+the port in cycle ``A + 2``, and an entry is valid exactly when a report
+counts in ``FLUX``, so the feed of a lane shows at most one report a cycle.
+The bin is computed from the report with ``CH_SPEC(ch)`` of the active
+configuration in cycle ``A + 1``, which a COMMIT changes in the cycle after
+the access, whether spectra are on or off. An integration's latched context
+plays no part in the feed.
+
+``live`` at the port in cycle ``c`` is 1 when all of these hold in cycle
+``c - 2``: the internal reset has ended, ``CTRL.ACQ_EN`` is 1, all four lanes
+are locked, no ``CTRL.TEST_PATTERN`` bit is set, and the cycle is not a
+change cycle. A change cycle is one in which either:
+
+* a channel takes a pending set whose channel settings differ from its
+  active ones in any field (the take that SETTINGS of Energy spectra counts);
+* the system settings become active after a COMMIT (the cycle after the
+  access) and differ from the old ones in ``CH_SPEC`` of any channel, any
+  ``PAIR(p)``, ``PAIR_WINDOW``, ``CPD_MASK`` or ``VETO``.
+
+So ``live`` is low for one cycle after each such change, and the burst block
+restarts the instance's history at its next bin boundary. While the internal
+reset is asserted the whole feed is 0.
+
+Trigger
+~~~~~~~
+
+``burst_trigger`` is sampled at the port. A cycle ``P`` with ``valid`` high
+is one trigger. It increments ``BURST_COUNT`` and sets
+``IRQ_STATUS.BURST``, and when ``CTRL.BURST_EN`` is 1 it queues a burst
+packet in the time packet FIFO with the time code of ``P`` (its sample
+index, and fraction ``4 * phase`` as for a UTC strobe). The burst packet of
+cycle ``P`` enters the FIFO with the other time packets whose times fall in
+``P``, after them, so the order is carry, PPS, UTC, burst. A burst packet that
+finds no free place is dropped and counted in ``ERROR_COUNTS.TIME_DROPS`` and
+sets ``IRQ_STATUS.TIME_FIFO_DROP`` like any time packet. While the internal
+reset is asserted the port is ignored. Before the first lock the packet
+carries time 0, like a UTC packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Content
+   * - ``valid``
+     - 1
+     - one cycle per trigger
+   * - ``number``
+     - 8
+     - sequence number of the trigger
+   * - ``level``
+     - 4
+     - level of the firing test, 0 to 9
+   * - ``range_index``
+     - 2
+     - range of the firing test
+   * - ``instances``
+     - 4
+     - the instances that passed the firing test
+
 Packets
 -------
 
@@ -998,6 +1108,11 @@ Time packets
      - bits 23:0 STime at the strobe
      - ``{4'd0, PTime, fraction}`` at the strobe
      - ``utc_word``
+   * - Burst
+     - 5
+     - bits 23:0 STime of the trigger's arrival
+     - ``{4'd0, PTime, fraction}`` of the arrival
+     - bits 7:0 NUMBER, 11:8 LEVEL, 13:12 RANGE, 19:16 INSTANCES
 
 A carry packet is queued whenever PTime wraps to 0, with LOAD = 0, and after a
 TIME_SET, with LOAD = 1. The PPS edge time is the sample index and phase of the
@@ -1009,11 +1124,14 @@ so a strobe held high for n cycles gives n packets in cycle order. When a wrap
 and a PPS edge fall in the same sample period, both carry the same counter
 value and the carry packet is queued first.
 
+A burst packet is queued for each trigger that arrives while ``CTRL.BURST_EN``
+is 1 (see Burst feed and trigger).
+
 Time packets wait in a FIFO of 32 packets. The packets whose times fall in
-one cycle enter it together, carry first, then PPS, then UTC (a carry takes
-the first cycle of its new sample). When fewer places are free than such
+one cycle enter it together, carry first, then PPS, then UTC, then burst (a
+carry takes the first cycle of its new sample). When fewer places are free than such
 packets, they are taken in that order until the FIFO is full, and each one
-left over is dropped and counted, so three drops in one cycle add three to
+left over is dropped and counted, so four drops in one cycle add four to
 ``ERROR_COUNTS.TIME_DROPS``. Any drop sets ``IRQ_STATUS.TIME_FIFO_DROP``. A
 packet that leaves the FIFO in a cycle frees its place for the next cycle's
 arrivals, and a time packet is never dropped while the FIFO has a free
@@ -1263,7 +1381,7 @@ Reserved bits, the bits of a register that its field list below does not
 name, read as 0 and ignore writes. A write that sets them changes nothing in
 them and is not refused for them, and the range checks look at the named
 fields only. For example, writing ``0xFFFF_FFFF`` to ``IRQ_MASK`` sets bits
-8:0 and reads back ``0x0000_01FF``, and ``CH_TRIM`` reads its 14-bit field
+12:0 and reads back ``0x0000_1FFF``, and ``CH_TRIM`` reads its 14-bit field
 with bits 31:14 zero, not sign-extended. The rule covers every register of the
 map. ``BASELINE`` has no reserved bits, because its field is sign-extended to
 32 bits.
@@ -1294,11 +1412,11 @@ Global registers
    * - 0x004
      - VERSION
      - RO
-     - 0x00010100
+     - 0x00010200
    * - 0x008
      - CTRL
      - RW
-     - 0 ACQ_EN (0), 7:4 TEST_PATTERN, one bit a lane (0)
+     - 0 ACQ_EN (0), 7:4 TEST_PATTERN, one bit a lane (0), 8 BURST_EN (0)
    * - 0x00C
      - COMMIT
      - WO
@@ -1322,11 +1440,12 @@ Global registers
      - W1C
      - 0 ALIGN_ERROR, 1 PATTERN_ERROR, 2 TIME_FIFO_DROP, 3 SINGLE_ERROR,
        4 DOUBLE_ERROR, 5 COMMIT_DONE, 6 COMMIT_FORCED, 7 ENG_MERGED,
-       8 CONFIG_UPSET, 9 SPEC_OVERRUN, 10 SPEC_SINGLE, 11 SPEC_DOUBLE (all 0)
+       8 CONFIG_UPSET, 9 SPEC_OVERRUN, 10 SPEC_SINGLE, 11 SPEC_DOUBLE,
+       12 BURST (all 0)
    * - 0x020
      - IRQ_MASK
      - RW
-     - 11:0 (0)
+     - 12:0 (0)
    * - 0x024
      - TIME_LOAD_HI
      - RW
@@ -1373,6 +1492,10 @@ Global registers
      - RO
      - 15:0 CORRECTED, 31:16 UNCORRECTABLE spectrum bank words, each
        saturating (0)
+   * - 0x060
+     - BURST_COUNT
+     - RO
+     - 15:0 burst triggers received, saturating (0)
 
 Shadowed settings
 ~~~~~~~~~~~~~~~~~
@@ -1555,9 +1678,9 @@ Where requests meet
      - The carry packet is queued first and both use the same count.
    * - A period tick with an engineering packet still waiting
      - The tick is merged and counted.
-   * - Carry, PPS and UTC packets of one cycle with fewer free places
-     - They are taken in the order carry, PPS, UTC until the FIFO is full,
-       and each one left over is dropped and counted.
+   * - Carry, PPS, UTC and burst packets of one cycle with fewer free places
+     - They are taken in the order carry, PPS, UTC, burst until the FIFO is
+       full, and each one left over is dropped and counted.
    * - UTC strobes in consecutive cycles
      - Each makes its own UTC packet with the time and word of its cycle.
    * - A report and a spectrum swap
@@ -1579,3 +1702,401 @@ Where requests meet
        event goes if its counter can pay it.
    * - A TIME_SET while not stopped
      - PSLVERR, nothing acts.
+   * - A burst trigger while ``CTRL.BURST_EN`` is 0
+     - It is counted in ``BURST_COUNT`` and queues no packet.
+
+
+Burst trigger block
+===================
+
+A gamma-ray burst shows as a rise of the count rate on several detectors at
+once, on timescales from tens of milliseconds to seconds. The burst trigger
+block ``hdq_burst`` is one per ASIC. It counts the reports of the four
+instances in energy bands over base bins, forms windows of 1 to 512 bins,
+compares each window with a background learned from the same counts, and
+fires when enough instances see a significant excess in the same window. The
+trigger goes back to all four instances, and each sends a burst packet on its
+own link. The block runs on the instances' clock with its own reset and APB4
+completer.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 450 MHz clock, the instances' clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset, released through two flops as the
+       instance's
+   * - ``burst_feed[i]``
+     - in
+     - 4 x 53
+     - feed of instance ``i`` (see Burst feed and trigger)
+   * - ``burst_trigger``
+     - out
+     - 19
+     - trigger to all four instances (see Burst feed and trigger)
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``,
+       ``pstrb[3:0]``, ``pprot[2:0]``
+     - in
+     -
+     - APB4 completer
+   * - ``prdata[31:0]``, ``pready``, ``pslverr``
+     - out
+     -
+     - APB4 completer
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS & IRQ_MASK`` not zero
+
+.. list-table:: Port timing
+   :header-rows: 1
+
+   * - Ports
+     - Min (ns)
+     - Max (ns)
+   * - ``burst_feed`` (input)
+     - 0.10
+     - 1.00
+   * - APB inputs (input)
+     - 0.10
+     - 0.90
+   * - ``burst_trigger`` (output)
+     - 0.00
+     - 1.00
+   * - ``prdata``, ``pready``, ``pslverr``, ``irq`` (output)
+     - 0.00
+     - 0.90
+
+The instance's ``burst_feed`` output and ``burst_trigger`` input have the
+same budgets (0.00 to 1.00 ns out, 0.10 to 1.00 ns in).
+
+Reset
+-----
+
+While the block's internal reset is asserted ``burst_trigger`` is 0,
+``pready`` is low and the feeds are ignored. The instances run on. Reset
+clears all state and loads every register's reset value, so the block is
+disabled after it. An APB access may start in the first cycle after the
+internal reset ends. A reset of one instance alone shows to the block as an
+all-zero feed from that instance, so its ``live`` bit is low and its
+history restarts.
+
+Bins
+----
+
+``CTRL.ENABLE`` starts and stops the block. If the write that sets it
+completes in cycle ``w``, bin 0 starts in cycle ``E = w + 1``. Bin ``n + 1``
+starts in the boundary cycle ``B(n + 1) = B(n) + N(n)``, with ``B(0) = E``
+and ``N(n)`` the ``BIN_CYCLES`` in force in bin ``n``. A feed entry counts in
+the bin of the cycle in which the port samples it, so a report sampled in a
+boundary cycle counts in the new bin. The bin number is ``n`` modulo 2^32 and
+gives every phase below. Clearing ``ENABLE`` stops the block from the cycle
+after the write: a pass in progress ends with no trigger, and every history,
+count, half sum, average, latch, hold-off and freeze is dropped. Setting it
+again starts at bin 0 with new histories for all instances.
+
+Counting. Each instance ``i`` and band ``b`` (0 to 3) has a 16-bit count.
+A valid entry of lane ``L`` with slot ``s``, VETO flag ``v`` and bin ``x``
+counts in band
+
+``b = (x >= EDGE1) + (x >= EDGE2) + (x >= EDGE3)``
+
+of its instance, unless bit ``4L + s`` of ``CH_MASK(i)`` is 0 or
+``EXCLUDE_VETO`` is 1 and ``v`` is 1. A count adds up to four entries a cycle
+and saturates at 65,535. Each of the 16 counts of a bin that saturated adds
+one to ``SATURATED_BINS`` and sets ``IRQ_STATUS.SATURATED``.
+
+Engine pass
+-----------
+
+In each boundary cycle ``B(n + 1)`` the 16 counts of bin ``n`` go to the
+engine, and its pass over bin ``n`` does the steps below in order for every
+instance ``i`` and band ``b``. Every pass ends within 1,000 cycles of its
+boundary cycle, and its results (trigger, record, counters, state registers
+and interrupts) appear in cycle ``B(n + 1) + 1,024``, the result cycle of
+bin ``n``. The pass uses the settings active in ``B(n + 1)`` (see Settings).
+
+1. Restart. Instance ``i`` needs a restart when its ``live`` bit was 0 in any
+   cycle of bin ``n``, when a COMMIT that changes a history setting became
+   active in ``B(n + 1)``, or when a restart is pending. If the pass is
+   frozen (step 2), the restart is made pending and the instance stays out of
+   tests. Otherwise the instance restarts: its history length ``h``, warm-up
+   count ``w``, latch count ``k`` and averages are set to 0, its pending
+   restart is cleared, and bin ``n`` is not part of its new history, which
+   starts with bin ``n + 1``. At enable every instance starts a new history
+   with bin 0.
+2. History and average. The pass is frozen when ``n`` lies within a freeze
+   (see Trigger). Every instance that did not restart adds one to ``h``,
+   which stops at 512. In a pass that is not frozen, with ``c`` the count and
+   ``A`` the 32-bit average of ``(i, b)``:
+
+   * while ``w < 2^TAU``, ``A = A + c`` and ``w`` adds one; when ``w`` then
+     equals ``2^TAU``, ``A = A << (16 - TAU)``, which is the mean of the
+     first ``2^TAU`` bins in 16.16 fixed point, and the starting mean is in
+     place;
+   * once ``w = 2^TAU``, ``A = A + (((c << 16) - A) >>> TAU)``, with the
+     difference a signed 33-bit value and the shift arithmetic (rounding
+     toward minus infinity).
+
+   A frozen pass leaves ``A`` and ``w`` as they are.
+3. Latch. When ``(n + 1) mod 2^LATCH = 0`` every average is latched: the
+   previous latch ``Lp`` takes the current latch ``Lc`` and ``Lc`` takes
+   ``A``, frozen or not. An instance whose starting mean is in place adds one
+   to ``k``, which stops at 2. A latch in the pass that puts the mean in
+   place counts.
+4. Windows. Level ``t`` (0 to 9) steps in this pass when ``t <= 1`` or
+   ``(n + 1) mod 2^(t - 1) = 0``. Its window is ``W0 = c`` at level 0 and
+   ``Wt = W(t-1) + Ht`` at a level ``t >= 1`` that steps, where ``Ht`` is the
+   stored half sum, which then takes ``W(t-1)``. So ``Wt`` is the sum of the
+   counts of bins ``n - 2^t + 1`` to ``n``. Every level steps, enabled for
+   tests or not, for every instance, in or out of tests.
+5. Tests (see Test).
+
+The half sums, averages and latches are 0 after reset and at enable. A
+restart clears the averages and leaves the half sums, whose windows are only
+used once ``h`` covers them.
+
+Test
+----
+
+Instance ``i`` is in tests for level ``t`` at bin ``n`` when ``INST_EN`` bit
+``i`` is 1, it did not restart in this pass and has no restart pending,
+``k = 2``, and ``h >= 2^t``. The pass tries the levels that step in it and
+whose ``LEVEL_EN`` bit is 1, in increasing ``t``, and for each the ranges
+``r`` (0 to 3) whose ``RANGE_EN`` bit is 1 and whose band mask ``RANGE(r)``
+is not 0, in increasing ``r``. For every instance in tests:
+
+* ``S = sum of Wt over the bands of RANGE(r)``, up to 27 bits;
+* ``B = ((sum of Lp over the bands of RANGE(r)) << t) >> 16``, up to 27 bits,
+  the latch before the latest one scaled to the window and rounded down;
+* ``E = S - B``, a signed 28-bit value;
+* the instance passes when ``E >= MIN_EXCESS`` and
+  ``16 * E * E >= K2(t) * B``, in exact integer arithmetic, ``K2(t)`` being
+  unsigned with four fraction bits.
+
+A level and range fires when at least ``MIN_DETECTORS`` instances pass it and
+bin ``n`` is not in a hold-off. The first one that fires, in the order above,
+makes the trigger, and the pass tries nothing after it. ``LATCH >= t`` for
+every enabled level (see Settings) keeps the latch in use older than the
+window tested.
+
+Trigger
+-------
+
+A trigger at bin ``n`` with level ``t``, range ``r`` and the mask of passing
+instances:
+
+* drives ``burst_trigger`` for one cycle, the result cycle of bin ``n``, with
+  those fields and ``number``, which is 0 for the first trigger after reset
+  and then adds one, modulo 256;
+* loads the record: ``REC_BIN = n``, ``REC_INFO``, and ``REC_S(i)`` and
+  ``REC_B(i)`` of the test for each instance in it (0 for the others);
+* adds one to ``TRIGGERS`` and sets ``IRQ_STATUS.TRIGGER``;
+* starts a hold-off of bins ``n + 1`` to ``n + HOLDOFF``, in which no test
+  fires, with the ``HOLDOFF`` in force at the trigger;
+* freezes the averages over the same bins when no trigger came in bins
+  ``n - 2^TAU`` to ``n - 1``. A trigger within ``2^TAU`` bins of the previous
+  one (a retrigger) starts its hold-off and leaves the averages running, so
+  a lasting change of rate is learned.
+
+A restart that falls in a frozen pass waits for the first pass that is not
+frozen, and the instance stays out of tests meanwhile.
+
+Settings
+--------
+
+Settings are written into a shadow set. A write of 1 to ``COMMIT`` that
+completes in cycle ``w`` copies the shadow set into a pending set, which
+becomes active in the first boundary cycle at or after ``w + 2``, or in cycle
+``w + 1`` while the block is disabled. A second COMMIT before that replaces
+the pending set. A COMMIT whose shadow set has an enabled level ``t`` (a
+``LEVEL_EN`` bit) above ``LATCH`` is refused with PSLVERR and changes
+nothing.
+
+History settings are ``BIN_CYCLES``, ``BANDS``, ``CH_MASK``,
+``EXCLUDE_VETO``, ``TAU`` and ``LATCH``. A set that changes any of them
+restarts every instance in the pass that starts in its boundary cycle, so the
+new histories hold only bins counted under it. The others (``TESTS``,
+``RANGES``, ``MIN_EXCESS``, ``HOLDOFF`` and ``K2``) act from the pass that
+starts in the boundary cycle, with no restart.
+
+The shadow, pending and active sets are each held in three copies, and every
+bit in use is the majority of its three copies. A register write and a COMMIT
+write all three copies. A scrubber reads one word of one set each cycle,
+writes its voted value back to all three copies, and adds one to
+``CONFIG_CORRECTIONS`` and sets ``IRQ_STATUS.CONFIG_UPSET`` for a word whose
+copies disagreed. A write or a commit that loads a word in its scrub cycle
+wins, and the scrub counts nothing.
+
+Registers
+---------
+
+Register reads and writes take one wait state, so ``pready`` rises in the
+second cycle of the access phase, and a read takes its value in the first
+cycle of the access phase. ``pprot`` is ignored and ``pstrb`` selects the
+bytes written. PSLVERR is returned, and nothing changes, for an address with
+no register or not a multiple of 4, a write to a read-only register, a write
+whose resulting field value is outside its range, and a refused COMMIT.
+Reserved bits read as 0 and ignore writes. Reads of write-only registers
+return 0. Counters saturate. The C view is ``sw/hdq_burst_regs.h``.
+
+.. list-table:: Status and control
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - 0x48444254
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010200
+   * - 0x008
+     - CTRL
+     - RW
+     - 0 ENABLE (0)
+   * - 0x00C
+     - COMMIT
+     - WO
+     - 0 COMMIT: writing 1 commits
+   * - 0x010
+     - STATUS
+     - RO
+     - 0 ENABLED, 1 COMMIT_PENDING, 2 FROZEN, 3 HOLDOFF (after the last
+       pass)
+   * - 0x014
+     - IRQ_STATUS
+     - W1C
+     - 0 TRIGGER, 1 SATURATED, 2 CONFIG_UPSET (all 0)
+   * - 0x018
+     - IRQ_MASK
+     - RW
+     - 2:0 (0)
+   * - 0x01C
+     - BIN_NUMBER
+     - RO
+     - number of the last bin whose pass has given its results (0)
+   * - 0x020
+     - INST_STATE
+     - RO
+     - after the last pass, per instance: 3:0 READY (``k = 2`` and no
+       restart pending), 7:4 WARMING (restarted, not yet ready), 11:8
+       RESTART_PENDING; 15:12 LIVE, the ``live`` bits sampled now
+   * - 0x024
+     - TRIGGERS
+     - RO
+     - 31:0 triggers (0)
+   * - 0x028
+     - SATURATED_BINS
+     - RO
+     - 31:0 saturated bin counts (0)
+   * - 0x02C
+     - CONFIG_CORRECTIONS
+     - RO
+     - 15:0 words corrected by the scrubber (0)
+   * - 0x030
+     - REC_BIN
+     - RO
+     - bin number of the last trigger (0)
+   * - 0x034
+     - REC_INFO
+     - RO
+     - 7:0 NUMBER, 11:8 LEVEL, 13:12 RANGE, 19:16 INSTANCES (0)
+   * - 0x040 + 8i
+     - REC_S(i)
+     - RO
+     - 26:0 ``S`` of instance ``i`` in the last trigger (0)
+   * - 0x044 + 8i
+     - REC_B(i)
+     - RO
+     - 26:0 ``B`` of instance ``i`` in the last trigger (0)
+
+.. list-table:: Shadowed settings (reads return the shadow set)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields (reset value)
+     - Range
+   * - 0x080
+     - BIN_CYCLES
+     - 23:0 cycles a bin (7,200,000, 16 ms)
+     - 4,096 to 8,388,608
+   * - 0x084
+     - BANDS
+     - 8:0 EDGE1 (8), 18:10 EDGE2 (32), 28:20 EDGE3 (128)
+     -
+   * - 0x088 + 4j
+     - CH_MASK(2j), CH_MASK(2j+1), j = 0, 1
+     - 15:0 channels of instance ``2j``, 31:16 of instance ``2j + 1`` (all 1)
+     -
+   * - 0x090
+     - COUNTING
+     - 0 EXCLUDE_VETO (1)
+     -
+   * - 0x094
+     - AVERAGE
+     - 3:0 TAU (8), 11:8 LATCH (9)
+     - each 0 to 12
+   * - 0x098
+     - TESTS
+     - 9:0 LEVEL_EN (0x3FF), 19:16 RANGE_EN (0xF), 27:24 INST_EN (0xF),
+       30:28 MIN_DETECTORS (2)
+     - MIN_DETECTORS 1 to 4
+   * - 0x09C
+     - RANGES
+     - 4r+3:4r band mask of range ``r`` (0xFE62: bands 1, 1 to 2, 1 to 3,
+       all)
+     -
+   * - 0x0A0
+     - MIN_EXCESS
+     - 15:0 (16)
+     -
+   * - 0x0A4
+     - HOLDOFF
+     - 15:0 bins (256)
+     -
+   * - 0x0C0 + 4t
+     - K2(t), t = 0 to 9
+     - 11:0 (400, that is 25.0)
+     -
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A feed entry in a boundary cycle
+     - It counts in the new bin.
+   * - A COMMIT and a boundary
+     - The set becomes active in the first boundary cycle at or after
+       ``w + 2``.
+   * - A restart while the averages are frozen
+     - It waits for the first pass that is not frozen.
+   * - Two levels or ranges firing in one pass
+     - The lowest level, then the lowest range, makes the trigger.
+   * - A trigger and a live gap of an instance in one bin
+     - The instance restarts in that pass and is not in its tests.
+   * - A write to ENABLE and a pass in progress
+     - Clearing it ends the pass with no trigger.
+   * - A trigger pulse and an instance in reset
+     - The instance ignores it.

@@ -115,6 +115,19 @@ package hdq_pkg;
   // partner (PAIR_WINDOW at most 15) has qualified first
   localparam int unsigned PAIR_REACH = 16;
 
+  // Burst trigger feed and trigger, shared with the burst trigger block
+  localparam int unsigned NUM_INSTANCES = 4;
+  localparam int unsigned INSTANCE_WIDTH = $clog2(NUM_INSTANCES);
+  localparam int unsigned SPEC_BIN_WIDTH = $clog2(SPEC_BINS);
+  localparam int unsigned BURST_LEVELS = 10;
+  localparam int unsigned BURST_LEVEL_WIDTH = 4;
+  localparam int unsigned BURST_RANGES = 4;
+  localparam int unsigned BURST_RANGE_WIDTH = $clog2(BURST_RANGES);
+  localparam int unsigned BURST_NUMBER_WIDTH = 8;
+  localparam int unsigned BURST_COUNT_WIDTH = 16;
+  // Cycles from an admission cycle to the report's feed entry at the port
+  localparam int unsigned BURST_FEED_LATENCY = 2;
+
   // Control
   localparam int unsigned APB_ADDR_WIDTH = 12;
   localparam int unsigned APB_DATA_WIDTH = 32;
@@ -171,7 +184,8 @@ package hdq_pkg;
     PACKET_PPS   = 3'd1,
     PACKET_UTC   = 3'd2,
     PACKET_ENG   = 3'd3,
-    PACKET_SPEC  = 3'd4
+    PACKET_SPEC  = 3'd4,
+    PACKET_BURST = 3'd5
   } packet_type_e;
 
   // Per-channel configuration, including each channel's copy of the lane-wide settings
@@ -408,6 +422,28 @@ package hdq_pkg;
     logic                  sample_start;
     logic [TIME_WIDTH-1:0] sample_count;
   } hdq_time_t;
+
+  // One lane's entry of the burst feed: a report that counts in FLUX
+  typedef struct packed {
+    logic                      valid;
+    logic [SLOT_WIDTH-1:0]     slot;
+    logic                      veto;
+    logic [SPEC_BIN_WIDTH-1:0] bin;
+  } hdq_burst_report_t;
+
+  typedef struct packed {
+    logic                                live;
+    hdq_burst_report_t [NUM_LANES-1:0] lane;
+  } hdq_burst_feed_t;
+
+  // Trigger from the burst trigger block, one cycle a trigger
+  typedef struct packed {
+    logic                          valid;
+    logic [BURST_NUMBER_WIDTH-1:0] number;
+    logic [BURST_LEVEL_WIDTH-1:0]  level;
+    logic [BURST_RANGE_WIDTH-1:0]  range_index;
+    logic [NUM_INSTANCES-1:0]      instances;
+  } hdq_burst_trigger_t;
 
   // Packet word streams into the serializer
   typedef struct packed {
