@@ -19,6 +19,9 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 PYTHON = sys.executable or "python3"
 PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)
 
+# Testbenches other than the top level's, each a folder of dv/ with its own tests/
+BENCHES = ("burst", "quad")
+
 # Exit codes of the simulator wrapper
 SIM_FAILED = 1
 SIM_NO_BUILD = 2
@@ -109,8 +112,40 @@ class Test:
             self.setup_unit(name[len("unit_"):])
         elif name.startswith("proof_"):
             self.setup_proof(name[len("proof_"):])
+        elif self.bench_of(name):
+            self.setup_bench(self.bench_of(name))
         else:
             self.setup_top()
+
+    @staticmethod
+    def bench_of(name):
+        """The testbench folder of dv/ other than the top level's whose tests/ holds the test."""
+        for bench in BENCHES:
+            if (ROOT / "dv" / bench / "tests" / f"{name}.svh").is_file():
+                return bench
+        return None
+
+    def setup_bench(self, bench):
+        """A test of another testbench: its gen.py, the simulation of its files.f (top tb) and
+        its check.py, with the arguments of a top-level test."""
+        bench_dir = ROOT / "dv" / bench
+        self.files = bench_dir / "files.f"
+        self.build_key = bench
+        gen = bench_dir / "gen.py"
+        check = bench_dir / "check.py"
+        for required in (self.files, gen, check):
+            if not required.is_file():
+                self.missing = f"{required.relative_to(ROOT)} not found"
+                return
+        self.steps = [
+            ("gen", [PYTHON, str(gen), "--test", self.name, "--seed", str(self.seed), "--out", str(self.dir)]),
+            ("sim", None),
+            ("check", [PYTHON, str(check), "--test", self.name, "--seed", str(self.seed), "--dir", str(self.dir)]),
+        ]
+        self.plusargs = [f"+test={self.name}", f"+seed={self.seed}", f"+dir={self.dir}"]
+        random_init = bench_dir / "random_init"
+        if random_init.is_file() and self.options.random_init:
+            self.random_init = [words[0] for _, words in read_rows(random_init)]
 
     def setup_unit(self, unit):
         unit_dir = ROOT / "dv" / "unit" / unit
