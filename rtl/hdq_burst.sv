@@ -28,16 +28,16 @@ module hdq_burst
     output logic irq
 );
 
-  logic                                     rst_n_sync;
-  hdq_apb_req_t                             apb_req;
-  hdq_apb_rsp_t                             apb_rsp;
-  hdq_burst_cfg_t                           cfg;
-  logic                                     enable;
-  logic                                     commit_restart;
-  logic                                     boundary_next;
-  logic              [NUM_INSTANCES-1:0]    live_now;
-  hdq_burst_bin_t                           bin_counts;
-  hdq_burst_result_t                        result;
+  logic                                  rst_n_sync;
+  hdq_apb_req_t                          apb_req;
+  hdq_apb_rsp_t                          apb_rsp;
+  hdq_burst_cfg_t                        cfg;
+  logic                                  enable;
+  logic                                  commit_restart;
+  logic                                  boundary_next;
+  logic              [NUM_INSTANCES-1:0] live_now;
+  hdq_burst_bin_t                        bin_counts;
+  hdq_burst_result_t                     result;
 
   hdq_rst_sync u_rst_sync (
       .clk        (clk),
@@ -58,8 +58,91 @@ module hdq_burst
       .bin_counts    (bin_counts)
   );
 
-  // ENGINE: hdq_burst_background, hdq_burst_windows and hdq_burst_test take bin_counts,
-  // cfg and enable and give result
+  // Engine: background and sequencer, windows, tests
+  logic                                                             frozen;
+  logic                                                             tests_done;
+  logic                                                             pass_start;
+  logic                                                             pass_busy;
+  logic                                                             window_step;
+  logic [BURST_LEVEL_WIDTH-1:0]                                     window_level;
+  logic                                                             test_slot;
+  logic                                                             test_group;
+  logic                                                             test_valid;
+  logic [BURST_LEVEL_WIDTH-1:0]                                     test_level;
+  logic [BURST_RANGE_WIDTH-1:0]                                     test_range;
+  logic [   INSTANCE_WIDTH-1:0]                                     test_instance;
+  logic                                                             result_load;
+  logic [    NUM_INSTANCES-1:0][BURST_BANDS-1:0][ WINDOW_WIDTH-1:0] window;
+  logic [    NUM_INSTANCES-1:0][BURST_BANDS-1:0][AVERAGE_WIDTH-1:0] latch_previous;
+  logic [ BIN_NUMBER_WIDTH-1:0]                                     bin_number;
+  logic [    NUM_INSTANCES-1:0][BURST_BANDS-1:0]                    saturated;
+  logic [    NUM_INSTANCES-1:0]                                     ready;
+  logic [    NUM_INSTANCES-1:0]                                     warming;
+  logic [    NUM_INSTANCES-1:0]                                     restart_pending;
+
+  hdq_burst_background u_background (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .cfg            (cfg),
+      .enable         (enable),
+      .bin_counts     (bin_counts),
+      .window         (window),
+      .frozen         (frozen),
+      .tests_done     (tests_done),
+      .pass_start     (pass_start),
+      .pass_busy      (pass_busy),
+      .window_step    (window_step),
+      .window_level   (window_level),
+      .test_slot      (test_slot),
+      .test_group     (test_group),
+      .test_valid     (test_valid),
+      .test_level     (test_level),
+      .test_range     (test_range),
+      .test_instance  (test_instance),
+      .result_load    (result_load),
+      .latch_previous (latch_previous),
+      .bin_number     (bin_number),
+      .saturated      (saturated),
+      .ready          (ready),
+      .warming        (warming),
+      .restart_pending(restart_pending)
+  );
+
+  hdq_burst_windows u_windows (
+      .clk       (clk),
+      .rst_n     (rst_n_sync),
+      .enable    (enable),
+      .load      (pass_start),
+      .counts    (bin_counts.counts),
+      .step      (window_step),
+      .step_level(window_level),
+      .window    (window)
+  );
+
+  hdq_burst_test u_test (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .cfg            (cfg),
+      .enable         (enable),
+      .pass_start     (pass_start),
+      .test_slot      (test_slot),
+      .test_group     (test_group),
+      .test_valid     (test_valid),
+      .test_level     (test_level),
+      .test_range     (test_range),
+      .test_instance  (test_instance),
+      .result_load    (result_load),
+      .frozen         (frozen),
+      .tests_done     (tests_done),
+      .window         (window),
+      .latch_previous (latch_previous),
+      .bin_number     (bin_number),
+      .saturated      (saturated),
+      .ready          (ready),
+      .warming        (warming),
+      .restart_pending(restart_pending),
+      .result         (result)
+  );
 
   // Trigger to the instances, in the result cycle
   always_ff @(posedge clk or negedge rst_n_sync) begin
@@ -102,5 +185,29 @@ module hdq_burst
   assign prdata  = apb_rsp.prdata;
   assign pready  = apb_rsp.pready;
   assign pslverr = apb_rsp.pslverr;
+
+`ifndef SYNTHESIS
+  // Assertions
+  localparam int unsigned ResultDelay = RESULT_LATENCY - 1 - COUNT_LATENCY;
+
+  a_trigger_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) burst_trigger.valid |=> !burst_trigger.valid)
+  else $error("hdq_burst: trigger pulse longer than one cycle");
+
+  a_pass_before_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) boundary_next |-> !pass_busy)
+  else $error("hdq_burst: engine pass still running at a bin boundary");
+
+  a_result_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n_sync || !enable)
+      bin_counts.valid |-> ##ResultDelay result.valid)
+  else $error("hdq_burst: no result %0d cycles after the counts of a bin", ResultDelay);
+
+  a_result_of_counts :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) result.valid |-> $past(
+      bin_counts.valid, ResultDelay
+  ))
+  else $error("hdq_burst: result with no counts %0d cycles before it", ResultDelay);
+`endif
 
 endmodule
