@@ -1902,7 +1902,8 @@ instances:
   those fields and ``number``, which is 0 for the first trigger after reset
   and then adds one, modulo 256;
 * loads the record: ``REC_BIN = n``, ``REC_INFO``, and ``REC_S(i)`` and
-  ``REC_B(i)`` of the test for each instance in it (0 for the others);
+  ``REC_B(i)`` of the test for each instance in tests for it, whether it
+  passed or not (0 for the others);
 * adds one to ``TRIGGERS`` and sets ``IRQ_STATUS.TRIGGER``;
 * starts a hold-off of bins ``n + 1`` to ``n + HOLDOFF``, in which no test
   fires, with the ``HOLDOFF`` in force at the trigger;
@@ -1911,8 +1912,20 @@ instances:
   one (a retrigger) starts its hold-off and leaves the averages running, so
   a lasting change of rate is learned.
 
+The retrigger rule uses the ``TAU`` in force at the trigger, and a trigger
+before the last enable never makes a retrigger. A pass counts as in progress
+until its result cycle, so a disable that takes effect in or before that
+cycle drops the trigger, and ``number`` does not advance for it. ``ENABLE``
+leaves ``number`` as it is.
+
 A restart that falls in a frozen pass waits for the first pass that is not
 frozen, and the instance stays out of tests meanwhile.
+
+After the pass of bin ``n``, ``STATUS.HOLDOFF`` and ``STATUS.FROZEN`` are 1
+when bin ``n + 1`` lies in a hold-off or in a freeze. In ``INST_STATE`` an
+instance is READY when ``k = 2`` and no restart is pending, WARMING when
+``k < 2`` and no restart is pending, and RESTART_PENDING otherwise, so
+exactly one of the three is set.
 
 Settings
 --------
