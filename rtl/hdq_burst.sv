@@ -203,11 +203,24 @@ module hdq_burst
       bin_counts.valid |-> ##ResultDelay result.valid)
   else $error("hdq_burst: no result %0d cycles after the counts of a bin", ResultDelay);
 
+  // Cycles since the last counts, stopping at all ones
+  localparam int unsigned AgeWidth = $clog2(ResultDelay + 1) + 1;
+
+  logic [AgeWidth-1:0] counts_age;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      counts_age <= '1;
+    end else if (bin_counts.valid) begin
+      counts_age <= AgeWidth'(1);
+    end else if (counts_age != '1) begin
+      counts_age <= counts_age + 1'b1;
+    end
+  end
+
   a_result_of_counts :
-  assert property (@(posedge clk) disable iff (!rst_n_sync) result.valid |-> $past(
-      bin_counts.valid, ResultDelay
-  ))
-  else $error("hdq_burst: result with no counts %0d cycles before it", ResultDelay);
+  assert property (@(posedge clk) disable iff (!rst_n_sync) result.valid |-> 32'(counts_age) == ResultDelay)
+  else $error("hdq_burst: result %0d cycles after the last counts", $sampled(counts_age));
 `endif
 
 endmodule

@@ -189,20 +189,23 @@ module hdq_burst_test
     end
   end
 
-  // E = S - B, signed
+  // E = S - B, signed, and K2 of the level taken ahead of the multiplier
   logic [ExcessWidth-1:0] excess;
   logic [  SUM_WIDTH-1:0] excess_signal;
   logic [  SUM_WIDTH-1:0] excess_background;
+  logic [   K2_WIDTH-1:0] excess_factor;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       excess            <= '0;
       excess_signal     <= '0;
       excess_background <= '0;
+      excess_factor     <= '0;
     end else begin
       excess            <= {1'b0, scale_signal} - {1'b0, scale_background};
       excess_signal     <= scale_signal;
       excess_background <= scale_background;
+      excess_factor     <= cfg.k2[scale_tag.level];
     end
   end
 
@@ -213,14 +216,12 @@ module hdq_burst_test
   logic [ LowDigit-1:0] magnitude_low;
   logic [HighDigit-1:0] background_high;
   logic [ LowDigit-1:0] background_low;
-  logic [ K2_WIDTH-1:0] factor;
 
   assign magnitude = excess[ExcessWidth-1] ? '0 : excess[SUM_WIDTH-1:0];
   assign magnitude_high = magnitude[SUM_WIDTH-1:LowDigit];
   assign magnitude_low = magnitude[LowDigit-1:0];
   assign background_high = excess_background[SUM_WIDTH-1:LowDigit];
   assign background_low = excess_background[LowDigit-1:0];
-  assign factor = cfg.k2[excess_tag.level];
 
   logic                        part_excess_ok;
   logic [     2*HighDigit-1:0] part_square_high;
@@ -246,8 +247,8 @@ module hdq_burst_test
       part_square_high  <= (2 * HighDigit)'(magnitude_high) * (2 * HighDigit)'(magnitude_high);
       part_square_cross <= CrossWidth'(magnitude_high) * CrossWidth'(magnitude_low);
       part_square_low   <= (2 * LowDigit)'(magnitude_low) * (2 * LowDigit)'(magnitude_low);
-      part_product_high <= ProductHighWidth'(factor) * ProductHighWidth'(background_high);
-      part_product_low  <= ProductLowWidth'(factor) * ProductLowWidth'(background_low);
+      part_product_high <= ProductHighWidth'(excess_factor) * ProductHighWidth'(background_high);
+      part_product_low  <= ProductLowWidth'(excess_factor) * ProductLowWidth'(background_low);
       part_signal       <= excess_signal;
       part_background   <= excess_background;
     end
