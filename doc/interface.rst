@@ -1814,8 +1814,10 @@ counts in band
 ``b = (x >= EDGE1) + (x >= EDGE2) + (x >= EDGE3)``
 
 of its instance, unless bit ``4L + s`` of ``CH_MASK(i)`` is 0 or
-``EXCLUDE_VETO`` is 1 and ``v`` is 1. A count adds up to four entries a cycle
-and saturates at 65,535. Each of the 16 counts of a bin that saturated adds
+``EXCLUDE_VETO`` is 1 and ``v`` is 1. The edges need not be in order, and the
+formula applies as written. A count adds up to four entries a cycle and
+saturates at 65,535. A count that ends its bin at 65,535 is saturated, whether
+or not entries were lost. Each of the 16 counts of a bin that saturated adds
 one to ``SATURATED_BINS`` and sets ``IRQ_STATUS.SATURATED``.
 
 Engine pass
@@ -1921,9 +1923,15 @@ Settings are written into a shadow set. A write of 1 to ``COMMIT`` that
 completes in cycle ``w`` copies the shadow set into a pending set, which
 becomes active in the first boundary cycle at or after ``w + 2``, or in cycle
 ``w + 1`` while the block is disabled. A second COMMIT before that replaces
-the pending set. A COMMIT whose shadow set has an enabled level ``t`` (a
-``LEVEL_EN`` bit) above ``LATCH`` is refused with PSLVERR and changes
-nothing.
+the pending set. This holds for a COMMIT that completes in the cycle before a
+boundary cycle too: the earlier set does not become active at that boundary,
+and the new one waits for the next. A set still pending when a write clears
+``ENABLE`` becomes active in the cycle after that write.
+``STATUS.COMMIT_PENDING`` is 1 from the cycle after a COMMIT that leaves a
+set pending up to the cycle in which that set becomes active. A COMMIT whose
+shadow set has an enabled level ``t`` (a ``LEVEL_EN`` bit) above ``LATCH`` is
+refused with PSLVERR and changes nothing. A write to ``COMMIT`` with bit 0 or
+``pstrb[0]`` clear commits nothing and is never refused.
 
 History settings are ``BIN_CYCLES``, ``BANDS``, ``CH_MASK``,
 ``EXCLUDE_VETO``, ``TAU`` and ``LATCH``. A set that changes any of them
@@ -1938,7 +1946,10 @@ write all three copies. A scrubber reads one word of one set each cycle,
 writes its voted value back to all three copies, and adds one to
 ``CONFIG_CORRECTIONS`` and sets ``IRQ_STATUS.CONFIG_UPSET`` for a word whose
 copies disagreed. A write or a commit that loads a word in its scrub cycle
-wins, and the scrub counts nothing.
+wins, and the scrub counts nothing. The scrubber visits the shadow, pending
+and active sets in turn, each over the 32 word places from ``0x080`` to
+``0x0FC`` (places with no register included), so every word is scrubbed once
+every 96 cycles and an upset is counted within 98 cycles.
 
 Registers
 ---------
@@ -1951,6 +1962,16 @@ no register or not a multiple of 4, a write to a read-only register, a write
 whose resulting field value is outside its range, and a refused COMMIT.
 Reserved bits read as 0 and ignore writes. Reads of write-only registers
 return 0. Counters saturate. The C view is ``sw/hdq_burst_regs.h``.
+
+An event sets its ``IRQ_STATUS`` bit in the cycle in which the event shows
+(the result cycle for TRIGGER and SATURATED), and ``irq`` follows
+``IRQ_STATUS & IRQ_MASK`` in the same cycle. An event in the cycle of a
+clearing write leaves its bit set. Writing ``CTRL.ENABLE`` with the value it
+already holds changes nothing. While ``ENABLE`` is 0, ``STATUS.FROZEN``,
+``STATUS.HOLDOFF`` and the READY, WARMING and RESTART_PENDING fields of
+``INST_STATE`` read 0, and ``BIN_NUMBER``, the record and the counters keep
+their values. ``INST_STATE.LIVE`` gives the ``live`` bits that the port
+sampled in the setup cycle of the read.
 
 .. list-table:: Status and control
    :header-rows: 1
@@ -2090,6 +2111,15 @@ Where requests meet
    * - A COMMIT and a boundary
      - The set becomes active in the first boundary cycle at or after
        ``w + 2``.
+   * - A COMMIT in the cycle before a boundary cycle, with a set pending
+     - The new set replaces the pending one, and neither becomes active at
+       that boundary.
+   * - A write that clears ENABLE, with a set pending
+     - The set becomes active in the cycle after the write.
+   * - A write that clears ENABLE in the cycle before a result cycle
+     - The result still appears, trigger pulse included.
+   * - An interrupt event and a write that clears its bit
+     - The bit stays set.
    * - A restart while the averages are frozen
      - It waits for the first pass that is not frozen.
    * - Two levels or ranges firing in one pass
