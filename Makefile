@@ -39,6 +39,11 @@ SIM_LIST := rtl/hdq.f
 SYN_LIST := rtl/hdq_syn.f
 SDC := $(CURDIR)/syn/constraints.sdc
 LINT_WAIVERS := rtl/lint.vlt
+# The burst trigger block, linted from lists of its own
+BURST_TOP := hdq_burst
+BURST_SIM_LIST := rtl/hdq_burst.f
+BURST_SYN_LIST := rtl/hdq_burst_syn.f
+BURST_LINT_WAIVERS := rtl/hdq_burst_lint.vlt
 # slang's extra warnings, less two: useless-cast flags the explicit width casts
 # that Verilator's WIDTH rule asks for, and case-redundant-default flags the
 # default that every unique case keeps for unknown selects
@@ -98,7 +103,7 @@ RUNTEST = $(PYTHON) dv/scripts/runtest.py --build $(BUILD) --timeout $(TEST_TIME
 .PHONY: help lint check-lists elab test coverage formal synth pnr mutants versions clean
 
 help:
-	@echo "make lint                     Verilator and slang on the simulation and synthesis builds"
+	@echo "make lint                     Verilator and slang on the simulation and synthesis builds of $(TOP) and $(BURST_TOP)"
 	@echo "make elab                     synthesis elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "make test                     the CI test list (dv/tests/ci.list), in parallel"
 	@echo "make test TEST=name SEED=n    one test; SIM=verilator, COVERAGE=1, RANDOM_INIT=0, GATE=1"
@@ -112,7 +117,7 @@ help:
 
 # File lists against rtl/
 check-lists:
-	@bash dv/scripts/check_lists.sh $(SIM_LIST) $(SYN_LIST)
+	@bash dv/scripts/check_lists.sh $(SIM_LIST) $(SYN_LIST) $(BURST_SIM_LIST) $(BURST_SYN_LIST)
 
 lint: check-lists
 	@mkdir -p $(BUILD)/lint
@@ -126,6 +131,10 @@ lint: check-lists
 	run verilator-syn verilator --lint-only -Wall $(LINT_WAIVERS) $(GATE_MODELS) -f $(SYN_LIST) --top-module $(TOP); \
 	run slang-sim slang $(SLANG_FLAGS) -f $(SIM_LIST) --top $(TOP); \
 	run slang-syn slang $(SLANG_FLAGS) $(GATE_MODELS) -f $(SYN_LIST) --top $(TOP); \
+	run verilator-burst-sim verilator --lint-only -Wall $(LINT_WAIVERS) $(BURST_LINT_WAIVERS) -f $(BURST_SIM_LIST) --top-module $(BURST_TOP); \
+	run verilator-burst-syn verilator --lint-only -Wall $(LINT_WAIVERS) $(BURST_LINT_WAIVERS) -f $(BURST_SYN_LIST) --top-module $(BURST_TOP); \
+	run slang-burst-sim slang $(SLANG_FLAGS) -f $(BURST_SIM_LIST) --top $(BURST_TOP); \
+	run slang-burst-syn slang $(SLANG_FLAGS) -f $(BURST_SYN_LIST) --top $(BURST_TOP); \
 	exit $$failed
 
 elab: check-lists

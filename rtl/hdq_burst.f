@@ -1,0 +1,12 @@
+// Simulation sources of hdq_burst, package first
+rtl/hdq_pkg.sv
+rtl/hdq_burst_pkg.sv
+rtl/hdq_rst_sync.sv
+rtl/hdq_ctrl_tmr.sv
+rtl/hdq_burst_count.sv
+rtl/hdq_burst_ctrl_config.sv
+rtl/hdq_burst_ctrl.sv
+rtl/hdq_burst_background.sv
+rtl/hdq_burst_windows.sv
+rtl/hdq_burst_test.sv
+rtl/hdq_burst.sv
