@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases came from a later reading
-of the plan and the requirements. The energy spectra had a review of their
-own. Each row below is a failing case that held
+of the plan and the requirements. The energy spectra and the burst trigger each had a
+review of their own. Each row below is a failing case that held
 for the plan, with the fix that the design carries and the test or run that
 covers it. Tests named ``unit_*`` run a unit testbench, the others run the
 whole block (``make test TEST=name``).
@@ -197,6 +197,65 @@ RTL, from the requirements and the plan alone.
      - target missed
      - Spectra have a credit counter of their own, filled at SPEC_BUDGET.
      - ``fairness_quarter_spectra``, ``unit_sched``
+
+Review of the burst trigger
+---------------------------
+
+The burst trigger block and what it touches in the instance were reviewed
+the same way before the RTL. The cases assume K2 = 25 and a background of 100
+counts per band and bin on every instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 12 30 23
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CH_THR is lowered on every channel of all four instances and band 0
+       rises from 100 to 150 counts a bin, so the first level-4 window after
+       it has S = 2,400 against B = 1,600 and all four pass. A bin map
+       commit, test-pattern mode with ``live`` set, and a bin map that
+       reached the feed only at a spectra swap do the same.
+     - false trigger
+     - The feed bins with the active bin map, changed in the cycle after
+       COMMIT. ``live`` is low in test-pattern mode and for one cycle after a
+       channel takes different settings or a commit changes the bin map,
+       pairs, CPD mask or veto, so the block restarts that instance.
+     - ``quad_commit_thresholds``, ``burst_commit``
+   * - With TAU 10 and LATCH 8 the first latch still holds 0.78 of the first
+       bin's count. An instance whose first bin was 0.5 sigma low has a
+       level-9 B about 2,000 counts low, and two instances pass in about a
+       third of all restarts.
+     - false trigger
+     - The average starts from the mean of the first 2^TAU bins, and an
+       instance is tested only once that mean is in place and two latches
+       have been taken after it.
+     - ``burst_warmup``
+   * - With HOLDOFF 256 a 60 s burst fires at bin n, the averages stay frozen
+       to n + 256, and the block fires again at n + 257, every 4.1 s for as
+       long as the new rate lasts.
+     - repeated false triggers
+     - A trigger freezes the averages only when no trigger came in the 2^TAU
+       bins before it. A retrigger starts a hold-off and leaves the averages
+       running.
+     - ``burst_retrigger``
+   * - With LATCH 4 and TAU 4, a burst of 0.5 sigma a bin for 512 bins is
+       11 sigma at level 9, but the latch in use has absorbed it and nothing
+       fires.
+     - missed trigger
+     - LATCH must be at least the highest level enabled for tests. A COMMIT
+       that breaks the rule is refused with PSLVERR and changes nothing.
+     - ``burst_latch_rule``, ``burst_long``
+   * - Instance 3 is reset alone ten bins after a trigger. Starting its
+       average from a burst bin doubles its B for minutes, while keeping the
+       frozen value ends its warm-up on latches with no bin of the new
+       history.
+     - missed trigger
+     - A restart that falls in a frozen pass waits for the first pass that
+       is not frozen, and the instance stays out of tests meanwhile.
+     - ``burst_restart_in_holdoff``, ``quad_instance_reset``
 
 Cases found during design and in reviews of the RTL
 ---------------------------------------------------
