@@ -6,6 +6,9 @@
 #   - unit_<unit> runs dv/unit/<unit>/: files.f (paths from the repository root,
 #     top module tb), then optional gen.py --seed S --out DIR before the
 #     simulation and optional check.py --seed S --dir DIR after it.
+#   - A name with a file dv/burst/tests/<name>.svh or dv/quad/tests/<name>.svh
+#     runs that testbench folder's gen.py, files.f (top tb) and check.py, with
+#     the arguments of a top-level test.
 #   - Any other name is a top-level test: dv/model/gen.py --test T --seed S
 #     --out DIR, the simulation of dv/tb/tb.f (top tb), then dv/model/check.py
 #     --test T --seed S --dir DIR.
@@ -20,10 +23,11 @@
 #     file dv/unit/<unit>/random_init naming the modules, one a line.
 #   - SIM=verilator runs the same tests in Verilator, and COVERAGE=1 adds line
 #     and branch coverage to its builds.
-#   - GATE=1 runs a top-level test on the netlist of the last make synth, with
-#     the cell and macro models in place of rtl/hdq.f, from unknown values. It
-#     fails if tvalid, tlast, pready, pslverr or irq is unknown on any edge
-#     after reset is released.
+#   - GATE=1 runs a test on the netlist of the last make synth of TOP, with the
+#     cell and macro models in place of TOP's simulation list (a top-level test
+#     for hdq_top, a test of dv/burst for hdq_burst), from unknown values. It
+#     fails if a control output of TOP is unknown on any edge after reset is
+#     released.
 
 SHELL := bash
 .SHELLFLAGS := -euo pipefail -c
@@ -34,18 +38,31 @@ BUILD := $(CURDIR)/build
 NPROC := $(shell nproc)
 PYTHON ?= python3
 
-TOP := hdq_top
+# The instance, or with TOP=hdq_burst the burst trigger block, each with its own file
+# lists, constraints, layout settings and gate-level check
+TOP ?= hdq_top
+ifeq ($(TOP),hdq_burst)
+SIM_LIST := rtl/hdq_burst.f
+SYN_LIST := rtl/hdq_burst_syn.f
+SDC := $(CURDIR)/syn/burst/constraints.sdc
+PNR_CONFIG ?= $(CURDIR)/syn/burst/config.mk
+GATE_CHECKS := dv/gate/hdq_burst_gate_known.sv
+else ifeq ($(TOP),hdq_top)
 SIM_LIST := rtl/hdq.f
 SYN_LIST := rtl/hdq_syn.f
 SDC := $(CURDIR)/syn/constraints.sdc
+PNR_CONFIG ?= $(CURDIR)/syn/config.mk
+# Bound into the netlist of a gate-level run: known control outputs after reset
+GATE_CHECKS := dv/gate/hdq_gate_known.sv
+else
+$(error TOP is hdq_top or hdq_burst, not $(TOP))
+endif
 LINT_WAIVERS := rtl/lint.vlt
 # slang's extra warnings, less two: useless-cast flags the explicit width casts
 # that Verilator's WIDTH rule asks for, and case-redundant-default flags the
 # default that every unique case keeps for unknown selects
 SLANG_FLAGS := --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror
 GATE_MODELS := dv/gate/hdq_fakeram_model.sv dv/gate/fakeram_256x128.sv dv/gate/fakeram7_2048x39.sv
-# Bound into the netlist of a gate-level run: known control outputs after reset
-GATE_CHECKS := dv/gate/hdq_gate_known.sv
 
 TEST ?=
 SEED ?= 1
@@ -78,12 +95,14 @@ PORT_BUFFER := BUFx2_ASAP7_75t_R
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-# Layout, of the netlist that make synth wrote last
-PNR_CONFIG ?= $(CURDIR)/syn/config.mk
-PNR_NETLIST = $(BUILD)/synth/$(TOP).v
-PNR_LOGS = $(BUILD)/pnr/logs/asap7/$(TOP)/base
-PNR_RESULTS = $(BUILD)/pnr/results/asap7/$(TOP)/base
-PNR_REPORTS = $(BUILD)/pnr/reports/asap7/$(TOP)/base
+# Synthesis and layout of each top in a folder of its own. The layout takes the
+# netlist that make synth wrote last.
+SYNTH_DIR := $(BUILD)/synth/$(TOP)
+PNR_DIR := $(BUILD)/pnr/$(TOP)
+PNR_NETLIST = $(SYNTH_DIR)/$(TOP).v
+PNR_LOGS = $(PNR_DIR)/logs/asap7/$(TOP)/base
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(TOP)/base
 # Every corner of the layout settings must meet setup and hold
 PNR_CORNERS := $(shell sed -n 's/^export CORNERS *= *//p' $(PNR_CONFIG))
 
@@ -93,7 +112,8 @@ RUNTEST = $(PYTHON) dv/scripts/runtest.py --build $(BUILD) --timeout $(TEST_TIME
 	$(if $(TEST_LIST),--list $(TEST_LIST)) \
 	$(if $(filter verilator,$(SIM)),--sim verilator,--sim-run $(SIM_RUN)) \
 	$(if $(filter 0,$(RANDOM_INIT)),--no-random-init) $(if $(filter 1,$(COVERAGE)),--coverage) \
-	$(if $(filter 1,$(GATE)),--netlist $(BUILD)/synth/$(TOP).v --cell-models "$(CELL_MODELS) $(GATE_MODELS) $(GATE_CHECKS)")
+	$(if $(filter 1,$(GATE)),--netlist $(PNR_NETLIST) --netlist-for $(SIM_LIST) \
+	  --cell-models "$(CELL_MODELS) $(GATE_MODELS) $(GATE_CHECKS)")
 
 .PHONY: help lint check-lists elab test coverage formal synth pnr mutants versions clean
 
@@ -160,22 +180,22 @@ formal:
 	@$(PYTHON) dv/scripts/formal.py --build $(BUILD)/formal --jobs $(NPROC)
 
 synth:
-	@rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
-	@$(SYN_RUN) > $(BUILD)/synth/synth.log 2>&1 || { cat $(BUILD)/synth/synth.log; exit 1; }
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@$(SYN_RUN) > $(SYNTH_DIR)/synth.log 2>&1 || { cat $(SYNTH_DIR)/synth.log; exit 1; }
 	@$(SYN_REPORT)
 
 # The flow runs from the netlist of the last make synth, then the routed
 # netlist is checked and proved equal to the RTL
 pnr:
 	@test -f $(PNR_NETLIST) || { echo "no netlist at $(PNR_NETLIST): run make synth first"; exit 1; }
-	@rm -rf $(BUILD)/pnr && mkdir -p $(BUILD)/pnr
-	@echo "layout of $(TOP), log in $(BUILD)/pnr/flow.log"
-	@$(PNR_RUN) DESIGN_NAME=$(TOP) finish > $(BUILD)/pnr/flow.log 2>&1 || { tail -n 40 $(BUILD)/pnr/flow.log; exit 1; }
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	@echo "layout of $(TOP), log in $(PNR_DIR)/flow.log"
+	@$(PNR_RUN) DESIGN_NAME=$(TOP) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }
 	@failed=0; \
 	$(PYTHON) syn/pnr_check.py --logs $(PNR_LOGS) --results $(PNR_RESULTS) --reports $(PNR_REPORTS) \
 	  --corners $(PNR_CORNERS) || failed=1; \
-	$(EQ_RUN) --top $(TOP) --list $(SYN_LIST) --netlist $(PNR_RESULTS)/6_final.v --stages $(BUILD)/synth/stages \
-	  --out $(BUILD)/pnr/equivalence --libs "$(SLOW_LIBS) $(MACRO_LIBS)" --params "$(PARAMS)" || failed=1; \
+	$(EQ_RUN) --top $(TOP) --list $(SYN_LIST) --netlist $(PNR_RESULTS)/6_final.v --stages $(SYNTH_DIR)/stages \
+	  --out $(PNR_DIR)/equivalence --libs "$(SLOW_LIBS) $(MACRO_LIBS)" --params "$(PARAMS)" || failed=1; \
 	exit $$failed
 
 mutants:

@@ -144,7 +144,7 @@ class Test:
         ]
         self.plusargs = [f"+test={self.name}", f"+seed={self.seed}", f"+dir={self.dir}"]
         random_init = bench_dir / "random_init"
-        if random_init.is_file() and self.options.random_init:
+        if random_init.is_file() and self.options.random_init and not self.options.netlist:
             self.random_init = [words[0] for _, words in read_rows(random_init)]
 
     def setup_unit(self, unit):
@@ -256,7 +256,7 @@ class Test:
         if self.options.netlist:
             # The netlist with its cell and macro models stands in for the RTL list
             models = [str(pathlib.Path(model).resolve()) for model in self.options.cell_models.split()]
-            replace = {(ROOT / "rtl" / "hdq.f").resolve(): models + [str(self.options.netlist)]}
+            replace = {self.options.netlist_for.resolve(): models + [str(self.options.netlist)]}
         try:
             write_file_list(self.files, files, replace)
             if self.options.netlist:
@@ -395,7 +395,9 @@ def main():
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds per test")
     parser.add_argument("--no-random-init", dest="random_init", action="store_false")
     parser.add_argument("--coverage", action="store_true")
-    parser.add_argument("--netlist", type=pathlib.Path, help="gate netlist in place of rtl/hdq.f")
+    parser.add_argument("--netlist", type=pathlib.Path, help="gate netlist in place of the --netlist-for list")
+    parser.add_argument("--netlist-for", type=pathlib.Path, default=ROOT / "rtl" / "hdq.f",
+                        help="the RTL file list that the netlist stands in for")
     parser.add_argument("--cell-models", default="", help="simulation models of the netlist's cells")
     options = parser.parse_args()
     if options.netlist:

@@ -1,0 +1,35 @@
+# Timing constraints of hdq_burst
+#
+# Times are in picoseconds, the unit of the ASAP7 standard-cell libraries.
+# Port delays are those of the burst trigger block's port timing table in the
+# interface specification.
+
+set clock_period 2222
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port budgets: ports, minimum and maximum delay in ps
+set feed_ports [get_ports {burst_feed[*]}]
+set apb_ports [get_ports {psel penable pwrite paddr[*] pwdata[*] pstrb[*] pprot[*]}]
+set trigger_outputs [get_ports {burst_trigger[*]}]
+set apb_outputs [get_ports {prdata[*] pready pslverr irq}]
+
+foreach {ports min_delay max_delay} [list \
+    $feed_ports 100 1000 \
+    $apb_ports 100 900] {
+  set_input_delay -clock clk -min $min_delay $ports
+  set_input_delay -clock clk -max $max_delay $ports
+}
+
+foreach {ports min_delay max_delay} [list \
+    $trigger_outputs 0 1000 \
+    $apb_outputs 0 900] {
+  set_output_delay -clock clk -min $min_delay $ports
+  set_output_delay -clock clk -max $max_delay $ports
+}
+
+# rst_n is released through the reset synchronizer, so it has no timed path
+# from its port. The synchronized reset is timed to the registers it clears.
+set_input_delay -clock clk -min 0 [get_ports rst_n]
+set_input_delay -clock clk -max 0 [get_ports rst_n]
+set_false_path -from [get_ports rst_n]
