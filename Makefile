@@ -47,6 +47,8 @@ SYN_LIST := rtl/hdq_burst_syn.f
 SDC := $(CURDIR)/syn/burst/constraints.sdc
 PNR_CONFIG ?= $(CURDIR)/syn/burst/config.mk
 GATE_CHECKS := dv/gate/hdq_burst_gate_known.sv
+# The block imports the instance's package and leaves its own constants unused
+TOP_LINT_WAIVERS := rtl/hdq_burst_lint.vlt
 else ifeq ($(TOP),hdq_top)
 SIM_LIST := rtl/hdq.f
 SYN_LIST := rtl/hdq_syn.f
@@ -58,11 +60,9 @@ else
 $(error TOP is hdq_top or hdq_burst, not $(TOP))
 endif
 LINT_WAIVERS := rtl/lint.vlt
-# The burst trigger block, linted from lists of its own
-BURST_TOP := hdq_burst
-BURST_SIM_LIST := rtl/hdq_burst.f
-BURST_SYN_LIST := rtl/hdq_burst_syn.f
-BURST_LINT_WAIVERS := rtl/hdq_burst_lint.vlt
+# Every top and its simulation and synthesis lists, for check-lists and lint whatever TOP is
+LINT_TOPS := hdq_top hdq_burst
+ALL_LISTS := rtl/hdq.f rtl/hdq_syn.f rtl/hdq_burst.f rtl/hdq_burst_syn.f
 # slang's extra warnings, less two: useless-cast flags the explicit width casts
 # that Verilator's WIDTH rule asks for, and case-redundant-default flags the
 # default that every unique case keeps for unknown selects
@@ -120,10 +120,10 @@ RUNTEST = $(PYTHON) dv/scripts/runtest.py --build $(BUILD) --timeout $(TEST_TIME
 	$(if $(filter 1,$(GATE)),--netlist $(PNR_NETLIST) --netlist-for $(SIM_LIST) \
 	  --cell-models "$(CELL_MODELS) $(GATE_MODELS) $(GATE_CHECKS)")
 
-.PHONY: help lint check-lists elab test coverage formal synth pnr mutants versions clean
+.PHONY: help lint lint-top check-lists elab test coverage formal synth pnr mutants versions clean
 
 help:
-	@echo "make lint                     Verilator and slang on the simulation and synthesis builds of $(TOP) and $(BURST_TOP)"
+	@echo "make lint                     Verilator and slang on the simulation and synthesis builds of $(LINT_TOPS)"
 	@echo "make elab                     synthesis elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "make test                     the CI test list (dv/tests/ci.list), in parallel"
 	@echo "make test TEST=name SEED=n    one test; SIM=verilator, COVERAGE=1, RANDOM_INIT=0, GATE=1"
@@ -137,24 +137,25 @@ help:
 
 # File lists against rtl/
 check-lists:
-	@bash dv/scripts/check_lists.sh $(SIM_LIST) $(SYN_LIST) $(BURST_SIM_LIST) $(BURST_SYN_LIST)
+	@bash dv/scripts/check_lists.sh $(ALL_LISTS)
 
 lint: check-lists
+	@status=0; \
+	for top in $(LINT_TOPS); do $(MAKE) --no-print-directory lint-top TOP=$$top || status=1; done; \
+	exit $$status
+
+lint-top:
 	@mkdir -p $(BUILD)/lint
 	@failed=0; \
 	run() { \
-	  local name=$$1; shift; \
+	  local name=$(TOP)-$$1; shift; \
 	  if "$$@" > $(BUILD)/lint/$$name.log 2>&1; then echo "PASS lint $$name"; \
 	  else echo "FAIL lint $$name (build/lint/$$name.log)"; cat $(BUILD)/lint/$$name.log; failed=1; fi; \
 	}; \
-	run verilator-sim verilator --lint-only -Wall $(LINT_WAIVERS) -f $(SIM_LIST) --top-module $(TOP); \
-	run verilator-syn verilator --lint-only -Wall $(LINT_WAIVERS) $(GATE_MODELS) -f $(SYN_LIST) --top-module $(TOP); \
+	run verilator-sim verilator --lint-only -Wall $(LINT_WAIVERS) $(TOP_LINT_WAIVERS) -f $(SIM_LIST) --top-module $(TOP); \
+	run verilator-syn verilator --lint-only -Wall $(LINT_WAIVERS) $(TOP_LINT_WAIVERS) $(GATE_MODELS) -f $(SYN_LIST) --top-module $(TOP); \
 	run slang-sim slang $(SLANG_FLAGS) -f $(SIM_LIST) --top $(TOP); \
 	run slang-syn slang $(SLANG_FLAGS) $(GATE_MODELS) -f $(SYN_LIST) --top $(TOP); \
-	run verilator-burst-sim verilator --lint-only -Wall $(LINT_WAIVERS) $(BURST_LINT_WAIVERS) -f $(BURST_SIM_LIST) --top-module $(BURST_TOP); \
-	run verilator-burst-syn verilator --lint-only -Wall $(LINT_WAIVERS) $(BURST_LINT_WAIVERS) -f $(BURST_SYN_LIST) --top-module $(BURST_TOP); \
-	run slang-burst-sim slang $(SLANG_FLAGS) -f $(BURST_SIM_LIST) --top $(BURST_TOP); \
-	run slang-burst-syn slang $(SLANG_FLAGS) -f $(BURST_SYN_LIST) --top $(BURST_TOP); \
 	exit $$failed
 
 elab: check-lists
