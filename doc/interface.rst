@@ -1916,9 +1916,10 @@ instances:
 
 The retrigger rule uses the ``TAU`` in force at the trigger, and a trigger
 before the last enable never makes a retrigger. A pass counts as in progress
-until its result cycle, so a disable that takes effect in or before that
-cycle drops the trigger, and ``number`` does not advance for it. ``ENABLE``
-leaves ``number`` as it is.
+until the cycle before its result cycle, so a disable that takes effect
+before the result cycle drops the trigger, and ``number`` does not advance for
+it. A disable that takes effect in the result cycle leaves that result in
+place, trigger pulse included. ``ENABLE`` leaves ``number`` as it is.
 
 A restart that falls in a frozen pass waits for the first pass that is not
 frozen, and the instance stays out of tests meanwhile.
