@@ -430,11 +430,20 @@ module hdq_burst_background
   assign slot_instance = index[INSTANCE_WIDTH-1:0];
   assign window_bins = HISTORY_WIDTH'(1) << level;
 
-  assign window_step = state == PASS_WINDOW && level != '0 && level_steps[level];
+  // Level flags padded to the range of the level counter, so that no read passes their end
+  localparam int unsigned LevelSlots = 1 << BURST_LEVEL_WIDTH;
+
+  logic [LevelSlots-1:0] steps_table;
+  logic [LevelSlots-1:0] enabled_table;
+
+  assign steps_table = LevelSlots'(level_steps);
+  assign enabled_table = LevelSlots'(cfg.level_en);
+
+  assign window_step = state == PASS_WINDOW && level != '0 && steps_table[level];
   assign window_level = level;
 
   assign test_slot = state == PASS_TEST;
-  assign test_group = test_slot && level_steps[level] && cfg.level_en[level] &&
+  assign test_group = test_slot && steps_table[level] && enabled_table[level] &&
       cfg.range_en[slot_range] && cfg.ranges[slot_range] != '0;
   assign test_valid = test_group && cfg.inst_en[slot_instance] && !excluded[slot_instance] &&
       latch_count[slot_instance] == LatchesNeeded && history[slot_instance] >= window_bins;

@@ -189,6 +189,18 @@ module hdq_burst_test
     end
   end
 
+  // K2 by level, padded to the range of the level field so that no read passes its end
+  localparam int unsigned LevelSlots = 1 << BURST_LEVEL_WIDTH;
+
+  logic [LevelSlots-1:0][K2_WIDTH-1:0] k2_table;
+
+  always_comb begin
+    k2_table = '0;
+    for (int level = 0; level < BURST_LEVELS; level++) begin
+      k2_table[level] = cfg.k2[level];
+    end
+  end
+
   // E = S - B, signed, and K2 of the level taken ahead of the multiplier
   logic [ExcessWidth-1:0] excess;
   logic [  SUM_WIDTH-1:0] excess_signal;
@@ -205,7 +217,7 @@ module hdq_burst_test
       excess            <= {1'b0, scale_signal} - {1'b0, scale_background};
       excess_signal     <= scale_signal;
       excess_background <= scale_background;
-      excess_factor     <= cfg.k2[scale_tag.level];
+      excess_factor     <= k2_table[scale_tag.level];
     end
   end
 
