@@ -1,9 +1,10 @@
 // Windows of levels 0 to 9 for every instance and band, one stored half sum a level.
 // The counts of a bin load the level-0 windows when the pass starts. A step of level t adds
 // the level's half sum to the window in place and stores the old window, level t - 1, as the
-// new half sum. The sequencer steps the levels in increasing order, so the window register
-// holds level t from its step until the step of level t + 1, and level 0 holds the plain
-// counts of the bin until level 1 steps.
+// new half sum, the low 13 bits in one cycle and the high bits with the carry in the next.
+// The sequencer steps the levels in increasing order, so the window register holds level t
+// from its step until the step of level t + 1, and level 0 holds the plain counts of the bin
+// until level 1 steps.
 module hdq_burst_windows
   import hdq_pkg::*;
   import hdq_burst_pkg::*;
@@ -16,10 +17,14 @@ module hdq_burst_windows
     input logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0][BIN_COUNT_WIDTH-1:0] counts,
 
     input logic                         step,
+    input logic                         step_high,
     input logic [BURST_LEVEL_WIDTH-1:0] step_level,
 
     output logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0][WINDOW_WIDTH-1:0] window
 );
+
+  localparam int unsigned LowWidth = 13;
+  localparam int unsigned HighWidth = WINDOW_WIDTH - LowWidth;
 
   typedef logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0][WINDOW_WIDTH-1:0] window_set_t;
 
@@ -45,7 +50,12 @@ module hdq_burst_windows
       end else if (step && selected) begin
         for (int instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin
           for (int band = 0; band < BURST_BANDS; band++) begin
-            half[instance_index][band] <= window[instance_index][band][HalfWidth-1:0];
+            if (step_high) begin
+              half[instance_index][band][HalfWidth-1:LowWidth] <=
+                  window[instance_index][band][HalfWidth-1:LowWidth];
+            end else begin
+              half[instance_index][band][LowWidth-1:0] <= window[instance_index][band][LowWidth-1:0];
+            end
           end
         end
       end
@@ -66,7 +76,7 @@ module hdq_burst_windows
       for (genvar band = 0; band < BURST_BANDS; band++) begin : g_band
         a_half_fits :
         assert property (@(posedge clk) disable iff (!rst_n || !enable)
-            step && selected |-> (window[instance_index][band] >> HalfWidth) == '0)
+            step && step_high && selected |-> (window[instance_index][band] >> HalfWidth) == '0)
         else
           $error(
               "hdq_burst_windows: level %0d window of stream %0d.%0d too wide to store",
@@ -86,23 +96,37 @@ module hdq_burst_windows
     end
   end
 
-  // Window register
+  // Window register, and the carry of each low half
+  logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0] carry;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window <= '0;
+      carry  <= '0;
     end else if (!enable) begin
       window <= '0;
+      carry  <= '0;
     end else if (load) begin
       for (int instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin
         for (int band = 0; band < BURST_BANDS; band++) begin
           window[instance_index][band] <= WINDOW_WIDTH'(counts[instance_index][band]);
         end
       end
+    end else if (step && step_high) begin
+      for (int instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin
+        for (int band = 0; band < BURST_BANDS; band++) begin
+          window[instance_index][band][WINDOW_WIDTH-1:LowWidth] <=
+              window[instance_index][band][WINDOW_WIDTH-1:LowWidth] +
+              half_step[instance_index][band][WINDOW_WIDTH-1:LowWidth] +
+              HighWidth'(carry[instance_index][band]);
+        end
+      end
     end else if (step) begin
       for (int instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin
         for (int band = 0; band < BURST_BANDS; band++) begin
-          window[instance_index][band] <= window[instance_index][band] +
-              half_step[instance_index][band];
+          {carry[instance_index][band], window[instance_index][band][LowWidth-1:0]} <=
+              (LowWidth + 1)'(window[instance_index][band][LowWidth-1:0]) +
+              (LowWidth + 1)'(half_step[instance_index][band][LowWidth-1:0]);
         end
       end
     end
@@ -119,16 +143,27 @@ module hdq_burst_windows
   assert property (@(posedge clk) disable iff (!rst_n) !(load && step))
   else $error("hdq_burst_windows: load and step in one cycle");
 
+  a_step_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      step && !step_high |=> step && step_high && $stable(
+      step_level
+  ))
+  else $error("hdq_burst_windows: low half of a step without its high half");
+
   // A level-t window is the sum of 2^t counts and never carries out of its width
   for (genvar instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin : g_width
     for (genvar band = 0; band < BURST_BANDS; band++) begin : g_band
       a_window_no_wrap :
       assert property (@(posedge clk) disable iff (!rst_n || !enable)
-          step |-> {1'b0, window[instance_index][band]} +
+          step && !step_high |-> {1'b0, window[instance_index][band]} +
           (WINDOW_WIDTH + 1)'(half_step[instance_index][band]) < (1 << WINDOW_WIDTH))
       else $error("hdq_burst_windows: window of stream %0d.%0d wrapped", instance_index, band);
     end
   end
 `endif
+
+  if (LowWidth >= BIN_COUNT_WIDTH) begin : g_split_check
+    $error("hdq_burst_windows: the low half must be narrower than every half sum");
+  end
 
 endmodule
