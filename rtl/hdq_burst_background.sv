@@ -1,8 +1,8 @@
 // Background of the burst trigger and the sequencer of the engine pass.
 // When the counts of bin n arrive we decide each instance's restart, history, warm-up and
 // latch count at once, then run the 16 averages one a cycle through a short pipeline, latch
-// them on the global phase, and walk the levels: one cycle for the window step of a level and
-// one cycle for each of its 16 test slots (range, then instance). Every pass takes the same
+// them on the global phase, and walk the levels: two cycles for the window step of a level
+// and one cycle for each of its 16 test slots (range, then instance). Every pass takes the same
 // cycles, and the result is loaded for the fixed result cycle after the tests have drained.
 module hdq_burst_background
   import hdq_pkg::*;
@@ -30,6 +30,7 @@ module hdq_burst_background
     output logic                         pass_start,
     output logic                         pass_busy,
     output logic                         window_step,
+    output logic                         window_step_high,
     output logic [BURST_LEVEL_WIDTH-1:0] window_level,
     output logic                         test_slot,
     output logic                         test_group,
@@ -56,12 +57,13 @@ module hdq_burst_background
   localparam logic [LatchCountWidth-1:0] LatchesNeeded = 2'd2;
   localparam logic [BURST_LEVEL_WIDTH-1:0] LevelLast = BURST_LEVEL_WIDTH'(BURST_LEVELS - 1);
   localparam logic [HISTORY_WIDTH-1:0] HistoryLimit = HISTORY_WIDTH'(HISTORY_MAX);
-  // Cycles from an average's issue to its write
-  localparam int unsigned AverageStages = 2;
+  // Registers from an average's issue to its write
+  localparam int unsigned AverageStages = 5;
+  localparam int unsigned WindowCycles = 2;
   localparam int unsigned TestSlots = BURST_RANGES * NUM_INSTANCES;
   // Cycles from the start of a pass to its last test issue, the same in every pass
   localparam int unsigned IssueCycles = 1 + BURST_STREAMS + AverageStages +
-      BURST_LEVELS * (1 + TestSlots);
+      BURST_LEVELS * (WindowCycles + TestSlots);
   // The timer is 0 in the cycle after the counts arrive, COUNT_LATENCY + 1 cycles after the
   // boundary, and the result register loads one cycle before the result cycle
   localparam int unsigned ResultLoad = RESULT_LATENCY - COUNT_LATENCY - 3;
@@ -141,11 +143,15 @@ module hdq_burst_background
           index <= index + 1'b1;
           if (index == IndexWidth'(AverageStages - 1)) begin
             state <= PASS_WINDOW;
+            index <= '0;
           end
         end
         PASS_WINDOW: begin
-          state <= PASS_TEST;
-          index <= '0;
+          index <= index + 1'b1;
+          if (index == IndexWidth'(WindowCycles - 1)) begin
+            state <= PASS_TEST;
+            index <= '0;
+          end
         end
         PASS_TEST: begin
           index <= index + 1'b1;
@@ -295,28 +301,90 @@ module hdq_burst_background
     end
   end
 
-  // Average issue: the running average and the bin's count of one stream
-  logic                                issue;
-  logic          [ INSTANCE_WIDTH-1:0] issue_instance;
-  logic          [     BAND_WIDTH-1:0] issue_band;
-  average_mode_e                       issue_mode;
-  logic          [  AVERAGE_WIDTH-1:0] issue_average;
-  logic          [BIN_COUNT_WIDTH-1:0] issue_count;
-  logic          [    AVERAGE_WIDTH:0] issue_value;
+  // Average issue: read the running average and the bin's count of one stream
+  logic                      issue;
+  logic [INSTANCE_WIDTH-1:0] issue_instance;
+  logic [    BAND_WIDTH-1:0] issue_band;
 
   assign issue = state == PASS_AVERAGE;
   assign issue_instance = index[StreamWidth-1:BAND_WIDTH];
   assign issue_band = index[BAND_WIDTH-1:0];
-  assign issue_mode = average_mode[issue_instance];
-  assign issue_average = average[issue_instance][issue_band];
-  assign issue_count = window[issue_instance][issue_band][BIN_COUNT_WIDTH-1:0];
 
-  // Warm-up adds the count, tracking takes the signed 33-bit difference (c << 16) - A
-  always_comb begin
-    if (issue_mode == AVERAGE_TRACK) begin
-      issue_value = {1'b0, issue_count, AVERAGE_FRACTION'(0)} - {1'b0, issue_average};
+  logic                                read_valid;
+  logic          [ INSTANCE_WIDTH-1:0] read_instance;
+  logic          [     BAND_WIDTH-1:0] read_band;
+  average_mode_e                       read_mode;
+  logic          [  AVERAGE_WIDTH-1:0] read_average;
+  logic          [BIN_COUNT_WIDTH-1:0] read_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid    <= 1'b0;
+      read_instance <= '0;
+      read_band     <= '0;
+      read_mode     <= AVERAGE_HOLD;
+      read_average  <= '0;
+      read_count    <= '0;
     end else begin
-      issue_value = {1'b0, issue_average} + (AVERAGE_WIDTH + 1)'(issue_count);
+      read_valid    <= issue && enable;
+      read_instance <= issue_instance;
+      read_band     <= issue_band;
+      read_mode     <= average_mode[issue_instance];
+      read_average  <= average[issue_instance][issue_band];
+      read_count    <= window[issue_instance][issue_band][BIN_COUNT_WIDTH-1:0];
+    end
+  end
+
+  // Warm-up adds the count, tracking takes the signed 33-bit difference (c << 16) - A as
+  // (c << 16) + ~A + 1. Both adds of the pipeline run in 16-bit halves with the carry
+  // registered between them.
+  localparam int unsigned HalfWidth = AVERAGE_WIDTH / 2;
+
+  logic [AVERAGE_WIDTH:0] operand_left;
+  logic [AVERAGE_WIDTH:0] operand_right;
+  logic                   operand_carry;
+
+  always_comb begin
+    if (read_mode == AVERAGE_TRACK) begin
+      operand_left  = {1'b0, read_count, AVERAGE_FRACTION'(0)};
+      operand_right = {1'b1, ~read_average};
+      operand_carry = 1'b1;
+    end else begin
+      operand_left  = {1'b0, read_average};
+      operand_right = (AVERAGE_WIDTH + 1)'(read_count);
+      operand_carry = 1'b0;
+    end
+  end
+
+  logic                                      low_valid;
+  logic          [       INSTANCE_WIDTH-1:0] low_instance;
+  logic          [           BAND_WIDTH-1:0] low_band;
+  average_mode_e                             low_mode;
+  logic          [        AVERAGE_WIDTH-1:0] low_average;
+  logic          [              HalfWidth:0] low_sum;
+  logic          [AVERAGE_WIDTH-HalfWidth:0] low_left;
+  logic          [AVERAGE_WIDTH-HalfWidth:0] low_right;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_valid    <= 1'b0;
+      low_instance <= '0;
+      low_band     <= '0;
+      low_mode     <= AVERAGE_HOLD;
+      low_average  <= '0;
+      low_sum      <= '0;
+      low_left     <= '0;
+      low_right    <= '0;
+    end else begin
+      low_valid <= read_valid && enable;
+      low_instance <= read_instance;
+      low_band <= read_band;
+      low_mode <= read_mode;
+      low_average <= read_average;
+      low_sum      <= (HalfWidth + 1)'(operand_left[HalfWidth-1:0]) +
+          (HalfWidth + 1)'(operand_right[HalfWidth-1:0]) + (HalfWidth + 1)'(operand_carry);
+      low_left <= operand_left[AVERAGE_WIDTH:HalfWidth];
+      low_right <= operand_right[AVERAGE_WIDTH:HalfWidth];
     end
   end
 
@@ -336,12 +404,15 @@ module hdq_burst_background
       add_average  <= '0;
       add_value    <= '0;
     end else begin
-      add_valid    <= issue && enable;
-      add_instance <= issue_instance;
-      add_band     <= issue_band;
-      add_mode     <= issue_mode;
-      add_average  <= issue_average;
-      add_value    <= issue_value;
+      add_valid <= low_valid && enable;
+      add_instance <= low_instance;
+      add_band <= low_band;
+      add_mode <= low_mode;
+      add_average <= low_average;
+      add_value <= {
+        low_left + low_right + (AVERAGE_WIDTH - HalfWidth + 1)'(low_sum[HalfWidth]),
+        low_sum[HalfWidth-1:0]
+      };
     end
   end
 
@@ -357,12 +428,40 @@ module hdq_burst_background
     endcase
   end
 
+  logic                               step_valid;
+  logic          [INSTANCE_WIDTH-1:0] step_instance;
+  logic          [    BAND_WIDTH-1:0] step_band;
+  average_mode_e                      step_mode;
+  logic          [ AVERAGE_WIDTH-1:0] step_average;
+  logic          [ AVERAGE_WIDTH-1:0] step_value;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid    <= 1'b0;
+      step_instance <= '0;
+      step_band     <= '0;
+      step_mode     <= AVERAGE_HOLD;
+      step_average  <= '0;
+      step_value    <= '0;
+    end else begin
+      step_valid    <= add_valid && enable;
+      step_instance <= add_instance;
+      step_band     <= add_band;
+      step_mode     <= add_mode;
+      step_average  <= add_average;
+      step_value    <= shift_value;
+    end
+  end
+
+  // Tracking sum A + step, low half. The sum stays within 32 bits, as it lies between A and
+  // c << 16.
   logic                               write_valid;
   logic          [INSTANCE_WIDTH-1:0] write_instance;
   logic          [    BAND_WIDTH-1:0] write_band;
   average_mode_e                      write_mode;
-  logic          [ AVERAGE_WIDTH-1:0] write_average;
-  logic          [ AVERAGE_WIDTH-1:0] write_value;
+  logic          [       HalfWidth:0] write_low;
+  logic          [     HalfWidth-1:0] write_left;
+  logic          [     HalfWidth-1:0] write_right;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,36 +469,47 @@ module hdq_burst_background
       write_instance <= '0;
       write_band     <= '0;
       write_mode     <= AVERAGE_HOLD;
-      write_average  <= '0;
-      write_value    <= '0;
+      write_low      <= '0;
+      write_left     <= '0;
+      write_right    <= '0;
     end else begin
-      write_valid    <= add_valid && enable;
-      write_instance <= add_instance;
-      write_band     <= add_band;
-      write_mode     <= add_mode;
-      write_average  <= add_average;
-      write_value    <= shift_value;
+      write_valid    <= step_valid && enable;
+      write_instance <= step_instance;
+      write_band     <= step_band;
+      write_mode     <= step_mode;
+      if (step_mode == AVERAGE_TRACK) begin
+        write_low   <= (HalfWidth + 1)'(step_average[HalfWidth-1:0]) +
+            (HalfWidth + 1)'(step_value[HalfWidth-1:0]);
+        write_left <= step_average[AVERAGE_WIDTH-1:HalfWidth];
+        write_right <= step_value[AVERAGE_WIDTH-1:HalfWidth];
+      end else begin
+        write_low   <= (HalfWidth + 1)'(step_value[HalfWidth-1:0]);
+        write_left  <= '0;
+        write_right <= step_value[AVERAGE_WIDTH-1:HalfWidth];
+      end
     end
   end
 
-  // Write: the tracking sum stays within 32 bits, as it lies between A and c << 16
+  // Write, high half with the carry
   logic                     average_write;
   logic [AVERAGE_WIDTH-1:0] average_next;
 
   assign average_write = write_valid && write_mode != AVERAGE_HOLD;
 
   always_comb begin
-    unique case (write_mode)
-      AVERAGE_CLEAR: average_next = '0;
-      AVERAGE_TRACK: average_next = write_average + write_value;
-      default: average_next = write_value;
-    endcase
+    if (write_mode == AVERAGE_CLEAR) begin
+      average_next = '0;
+    end else begin
+      average_next = {
+        write_left + write_right + HalfWidth'(write_low[HalfWidth]), write_low[HalfWidth-1:0]
+      };
+    end
   end
 
   // Averages and latches
   logic latch;
 
-  assign latch = state == PASS_WINDOW && level == '0 && latch_due;
+  assign latch = state == PASS_WINDOW && index == '0 && level == '0 && latch_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -440,6 +550,7 @@ module hdq_burst_background
   assign enabled_table = LevelSlots'(cfg.level_en);
 
   assign window_step = state == PASS_WINDOW && level != '0 && steps_table[level];
+  assign window_step_high = index[0];
   assign window_level = level;
 
   assign test_slot = state == PASS_TEST;
