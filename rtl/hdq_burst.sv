@@ -64,6 +64,7 @@ module hdq_burst
   logic                                                             pass_start;
   logic                                                             pass_busy;
   logic                                                             window_step;
+  logic                                                             window_step_high;
   logic [BURST_LEVEL_WIDTH-1:0]                                     window_level;
   logic                                                             test_slot;
   logic                                                             test_group;
@@ -81,31 +82,32 @@ module hdq_burst
   logic [    NUM_INSTANCES-1:0]                                     restart_pending;
 
   hdq_burst_background u_background (
-      .clk            (clk),
-      .rst_n          (rst_n_sync),
-      .cfg            (cfg),
-      .enable         (enable),
-      .bin_counts     (bin_counts),
-      .window         (window),
-      .frozen         (frozen),
-      .tests_done     (tests_done),
-      .pass_start     (pass_start),
-      .pass_busy      (pass_busy),
-      .window_step    (window_step),
-      .window_level   (window_level),
-      .test_slot      (test_slot),
-      .test_group     (test_group),
-      .test_valid     (test_valid),
-      .test_level     (test_level),
-      .test_range     (test_range),
-      .test_instance  (test_instance),
-      .result_load    (result_load),
-      .latch_previous (latch_previous),
-      .bin_number     (bin_number),
-      .saturated      (saturated),
-      .ready          (ready),
-      .warming        (warming),
-      .restart_pending(restart_pending)
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .cfg             (cfg),
+      .enable          (enable),
+      .bin_counts      (bin_counts),
+      .window          (window),
+      .frozen          (frozen),
+      .tests_done      (tests_done),
+      .pass_start      (pass_start),
+      .pass_busy       (pass_busy),
+      .window_step     (window_step),
+      .window_step_high(window_step_high),
+      .window_level    (window_level),
+      .test_slot       (test_slot),
+      .test_group      (test_group),
+      .test_valid      (test_valid),
+      .test_level      (test_level),
+      .test_range      (test_range),
+      .test_instance   (test_instance),
+      .result_load     (result_load),
+      .latch_previous  (latch_previous),
+      .bin_number      (bin_number),
+      .saturated       (saturated),
+      .ready           (ready),
+      .warming         (warming),
+      .restart_pending (restart_pending)
   );
 
   hdq_burst_windows u_windows (
@@ -115,6 +117,7 @@ module hdq_burst
       .load      (pass_start),
       .counts    (bin_counts.counts),
       .step      (window_step),
+      .step_high (window_step_high),
       .step_level(window_level),
       .window    (window)
   );

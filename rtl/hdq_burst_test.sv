@@ -1,9 +1,10 @@
 // Significance tests, coincidence, hold-off and freeze, and the result of each pass.
 // The sequencer issues one test slot a cycle. A slot forms S and B of one instance for one
 // level and range, and E = S - B goes through one pipelined squarer while K2(t) x B goes
-// through one pipelined multiplier, both cut into 14-bit digits so that no stage holds more
-// than one add of 32 bits. The four slots of a level and range arrive back to back, so the
-// coincidence closes on the last one, and the first group that fires writes the record.
+// through one pipelined multiplier. Both are cut into 9-bit digits (6-bit for K2), and every
+// add wider than about 20 bits runs in halves with the carry registered, as a ripple add of
+// 32 bits already fills the cycle. The four slots of a level and range arrive back to back,
+// so the coincidence closes on the last one, and the first group that fires writes the record.
 module hdq_burst_test
   import hdq_pkg::*;
   import hdq_burst_pkg::*;
@@ -41,32 +42,43 @@ module hdq_burst_test
     output hdq_burst_result_t result
 );
 
-  localparam int unsigned PairWidth = WINDOW_WIDTH + 1;
-  localparam int unsigned LatchPairWidth = AVERAGE_WIDTH + 1;
+  // Halves of the range sums and of E = S - B
+  localparam int unsigned SignalLow = 13;
+  localparam int unsigned SignalHigh = WINDOW_WIDTH - SignalLow;
+  localparam int unsigned LatchLow = AVERAGE_WIDTH / 2;
+  localparam int unsigned LatchHigh = AVERAGE_WIDTH - LatchLow;
   localparam int unsigned LatchSumWidth = AVERAGE_WIDTH + BAND_WIDTH;
-  localparam int unsigned ExcessWidth = SUM_WIDTH + 1;
-  // Digits of the squarer and the multiplier
-  localparam int unsigned LowDigit = 14;
-  localparam int unsigned HighDigit = SUM_WIDTH - LowDigit;
+  localparam int unsigned DifferenceWidth = SUM_WIDTH + 1;
+  localparam int unsigned ExcessLow = 14;
+  localparam int unsigned ExcessHigh = SUM_WIDTH - ExcessLow;
+  // Digits of the squarer, E = a 2^18 + b 2^9 + c, and of the multiplier, with B in the same
+  // digits and K2 = k1 2^6 + k0
+  localparam int unsigned DigitWidth = 9;
+  localparam int unsigned DigitProductWidth = 2 * DigitWidth;
+  localparam int unsigned FactorDigit = K2_WIDTH / 2;
+  localparam int unsigned FactorPartWidth = FactorDigit + DigitWidth;
+  localparam int unsigned FactorProductWidth = K2_WIDTH + DigitWidth;
+  localparam int unsigned MergeProductWidth = K2_WIDTH + 2 * DigitWidth;
   localparam int unsigned SquareWidth = 2 * SUM_WIDTH;
-  localparam int unsigned CrossWidth = SUM_WIDTH;
-  localparam int unsigned CrossShift = LowDigit + 1;
   localparam int unsigned ProductWidth = K2_WIDTH + SUM_WIDTH;
-  localparam int unsigned ProductHighWidth = K2_WIDTH + HighDigit;
-  localparam int unsigned ProductLowWidth = K2_WIDTH + LowDigit;
+  // E^2 = (c^2 + 2bc 2^9) + (b^2 + 2ac) 2^18 + (a^2 2^8 + ab) 2^28
+  localparam int unsigned FoldLowWidth = 3 * DigitWidth + 2;
+  localparam int unsigned FoldMidWidth = DigitProductWidth + 2;
+  localparam int unsigned HighShift = 3 * DigitWidth + 1;
+  localparam int unsigned FoldHighWidth = SquareWidth - HighShift;
+  localparam int unsigned MergeLowWidth = DigitProductWidth + FoldMidWidth + 1;
   // Bits of E^2 that meet the product once shifted by the four fraction bits of K2. Any
   // higher bit set makes 16 E^2 larger than every product.
   localparam int unsigned SquareLow = ProductWidth - K2_FRACTION;
-  localparam int unsigned SquareLowAdd = SquareLow - CrossShift;
-  localparam int unsigned SquareTop = SquareWidth - SquareLow;
-  localparam int unsigned CrossTop = CrossWidth - SquareLowAdd;
   // The comparison 16 E^2 >= K2 B is a subtraction in two halves
-  localparam int unsigned CompareLow = 20;
+  localparam int unsigned CompareLow = 18;
   localparam int unsigned CompareHigh = ProductWidth - CompareLow;
+  localparam int unsigned SquareSplit = CompareLow - K2_FRACTION;
   localparam int unsigned SinceWidth = TAU_MAX + 1;
   localparam logic [INSTANCE_WIDTH-1:0] InstanceLast = INSTANCE_WIDTH'(NUM_INSTANCES - 1);
   localparam logic [BURST_RANGE_WIDTH-1:0] RangeLast = BURST_RANGE_WIDTH'(BURST_RANGES - 1);
   localparam logic [BURST_LEVEL_WIDTH-1:0] LevelLast = BURST_LEVEL_WIDTH'(BURST_LEVELS - 1);
+  localparam int unsigned LevelSlots = 1 << BURST_LEVEL_WIDTH;
 
   // A slot of the sequencer as it moves down the pipeline. A slot of a group that is not tried,
   // or of an instance not in tests, keeps its place with test low.
@@ -91,47 +103,30 @@ module hdq_burst_test
       };
 
   // Tag pipeline, cleared by a disable
-  slot_tag_t pair_tag;
-  slot_tag_t sum_tag;
-  slot_tag_t scale_tag;
-  slot_tag_t excess_tag;
-  slot_tag_t part_tag;
-  slot_tag_t low_tag;
-  slot_tag_t high_tag;
-  slot_tag_t verdict_tag;
+  localparam int unsigned TotalStage = 3;
+  localparam int unsigned ScaleStage = 4;
+  localparam int unsigned ExcessStage = 6;
+  localparam int unsigned SquareStage = 10;
+  localparam int unsigned VerdictStage = 11;
+  localparam int unsigned Stages = VerdictStage;
+
+  slot_tag_t [Stages:1] tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_tag    <= '0;
-      sum_tag     <= '0;
-      scale_tag   <= '0;
-      excess_tag  <= '0;
-      part_tag    <= '0;
-      low_tag     <= '0;
-      high_tag    <= '0;
-      verdict_tag <= '0;
+      tag <= '0;
     end else if (!enable) begin
-      pair_tag    <= '0;
-      sum_tag     <= '0;
-      scale_tag   <= '0;
-      excess_tag  <= '0;
-      part_tag    <= '0;
-      low_tag     <= '0;
-      high_tag    <= '0;
-      verdict_tag <= '0;
+      tag <= '0;
     end else begin
-      pair_tag    <= issue_tag;
-      sum_tag     <= pair_tag;
-      scale_tag   <= sum_tag;
-      excess_tag  <= scale_tag;
-      part_tag    <= excess_tag;
-      low_tag     <= part_tag;
-      high_tag    <= low_tag;
-      verdict_tag <= high_tag;
+      tag <= {tag[Stages-1:1], issue_tag};
     end
   end
 
-  // Range sums in pairs: windows and previous latches of the range's bands
+  slot_tag_t verdict_tag;
+
+  assign verdict_tag = tag[VerdictStage];
+
+  // Range sums, low halves of the pairs: windows and previous latches of the range's bands
   logic [BURST_BANDS-1:0]                    band_mask;
   logic [BURST_BANDS-1:0][ WINDOW_WIDTH-1:0] band_window;
   logic [BURST_BANDS-1:0][AVERAGE_WIDTH-1:0] band_latch;
@@ -145,33 +140,79 @@ module hdq_burst_test
     end
   end
 
-  logic [1:0][     PairWidth-1:0] pair_signal;
-  logic [1:0][LatchPairWidth-1:0] pair_latch;
+  logic [1:0][SignalLow:0] pair_signal_low;
+  logic [3:0][SignalHigh-1:0] pair_signal_high;
+  logic [1:0][LatchLow:0] pair_latch_low;
+  logic [3:0][LatchHigh-1:0] pair_latch_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_signal <= '0;
-      pair_latch  <= '0;
+      pair_signal_low  <= '0;
+      pair_signal_high <= '0;
+      pair_latch_low   <= '0;
+      pair_latch_high  <= '0;
     end else begin
       for (int pair = 0; pair < 2; pair++) begin
-        pair_signal[pair] <= PairWidth'(band_window[2*pair]) + PairWidth'(band_window[2*pair+1]);
-        pair_latch[pair]  <= LatchPairWidth'(band_latch[2*pair]) +
-            LatchPairWidth'(band_latch[2*pair+1]);
+        pair_signal_low[pair] <= (SignalLow + 1)'(band_window[2*pair][SignalLow-1:0]) +
+            (SignalLow + 1)'(band_window[2*pair+1][SignalLow-1:0]);
+        pair_latch_low[pair] <= (LatchLow + 1)'(band_latch[2*pair][LatchLow-1:0]) +
+            (LatchLow + 1)'(band_latch[2*pair+1][LatchLow-1:0]);
+      end
+      for (int band = 0; band < BURST_BANDS; band++) begin
+        pair_signal_high[band] <= band_window[band][WINDOW_WIDTH-1:SignalLow];
+        pair_latch_high[band]  <= band_latch[band][AVERAGE_WIDTH-1:LatchLow];
       end
     end
   end
 
-  // S, and the sum of Lp over the range
-  logic [    SUM_WIDTH-1:0] sum_signal;
-  logic [LatchSumWidth-1:0] sum_latch;
+  // High halves of the pairs, low half of the total
+  logic [        1:0][SignalHigh:0] sum_signal_high;
+  logic [SignalLow:0]               sum_signal_low;
+  logic [        1:0][ LatchHigh:0] sum_latch_high;
+  logic [ LatchLow:0]               sum_latch_low;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_signal <= '0;
-      sum_latch  <= '0;
+      sum_signal_high <= '0;
+      sum_signal_low  <= '0;
+      sum_latch_high  <= '0;
+      sum_latch_low   <= '0;
     end else begin
-      sum_signal <= SUM_WIDTH'(pair_signal[0]) + SUM_WIDTH'(pair_signal[1]);
-      sum_latch  <= LatchSumWidth'(pair_latch[0]) + LatchSumWidth'(pair_latch[1]);
+      for (int pair = 0; pair < 2; pair++) begin
+        sum_signal_high[pair] <= (SignalHigh + 1)'(pair_signal_high[2*pair]) +
+            (SignalHigh + 1)'(pair_signal_high[2*pair+1]) +
+            (SignalHigh + 1)'(pair_signal_low[pair][SignalLow]);
+        sum_latch_high[pair] <= (LatchHigh + 1)'(pair_latch_high[2*pair]) +
+            (LatchHigh + 1)'(pair_latch_high[2*pair+1]) +
+            (LatchHigh + 1)'(pair_latch_low[pair][LatchLow]);
+      end
+      sum_signal_low <= (SignalLow + 1)'(pair_signal_low[0][SignalLow-1:0]) +
+          (SignalLow + 1)'(pair_signal_low[1][SignalLow-1:0]);
+      sum_latch_low <= (LatchLow + 1)'(pair_latch_low[0][LatchLow-1:0]) +
+          (LatchLow + 1)'(pair_latch_low[1][LatchLow-1:0]);
+    end
+  end
+
+  // S, and the sum of Lp over the range
+  logic [    SUM_WIDTH-1:0] total_signal;
+  logic [LatchSumWidth-1:0] total_latch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_signal <= '0;
+      total_latch  <= '0;
+    end else begin
+      total_signal <= {
+        (SUM_WIDTH - SignalLow)'(sum_signal_high[0]) + (SUM_WIDTH - SignalLow)'(sum_signal_high[1]) +
+            (SUM_WIDTH - SignalLow)'(sum_signal_low[SignalLow]),
+        sum_signal_low[SignalLow-1:0]
+      };
+      total_latch <= {
+        (LatchSumWidth - LatchLow)'(sum_latch_high[0]) +
+            (LatchSumWidth - LatchLow)'(sum_latch_high[1]) +
+            (LatchSumWidth - LatchLow)'(sum_latch_low[LatchLow]),
+        sum_latch_low[LatchLow-1:0]
+      };
     end
   end
 
@@ -184,14 +225,12 @@ module hdq_burst_test
       scale_signal     <= '0;
       scale_background <= '0;
     end else begin
-      scale_signal     <= sum_signal;
-      scale_background <= SUM_WIDTH'(sum_latch >> (AVERAGE_FRACTION - 32'(sum_tag.level)));
+      scale_signal <= total_signal;
+      scale_background <= SUM_WIDTH'(total_latch >> (AVERAGE_FRACTION - 32'(tag[TotalStage].level)));
     end
   end
 
   // K2 by level, padded to the range of the level field so that no read passes its end
-  localparam int unsigned LevelSlots = 1 << BURST_LEVEL_WIDTH;
-
   logic [LevelSlots-1:0][K2_WIDTH-1:0] k2_table;
 
   always_comb begin
@@ -201,8 +240,28 @@ module hdq_burst_test
     end
   end
 
-  // E = S - B, signed, and K2 of the level taken ahead of the multiplier
-  logic [ExcessWidth-1:0] excess;
+  // E = S - B, low half with its borrow, and K2 of the level taken ahead of the multiplier
+  logic [  ExcessLow:0] split_low;
+  logic [SUM_WIDTH-1:0] split_signal;
+  logic [SUM_WIDTH-1:0] split_background;
+  logic [ K2_WIDTH-1:0] split_factor;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_low        <= '0;
+      split_signal     <= '0;
+      split_background <= '0;
+      split_factor     <= '0;
+    end else begin
+      split_low <= {1'b0, scale_signal[ExcessLow-1:0]} - {1'b0, scale_background[ExcessLow-1:0]};
+      split_signal <= scale_signal;
+      split_background <= scale_background;
+      split_factor <= k2_table[tag[ScaleStage].level];
+    end
+  end
+
+  // E = S - B, signed
+  logic [DifferenceWidth-1:0] excess;
   logic [  SUM_WIDTH-1:0] excess_signal;
   logic [  SUM_WIDTH-1:0] excess_background;
   logic [   K2_WIDTH-1:0] excess_factor;
@@ -214,139 +273,189 @@ module hdq_burst_test
       excess_background <= '0;
       excess_factor     <= '0;
     end else begin
-      excess            <= {1'b0, scale_signal} - {1'b0, scale_background};
-      excess_signal     <= scale_signal;
-      excess_background <= scale_background;
-      excess_factor     <= k2_table[scale_tag.level];
-    end
-  end
-
-  // Partial products of E^2 and K2 x B, and E >= MIN_EXCESS. A negative E fails the excess
-  // test, so the squarer takes 0 for it.
-  logic [SUM_WIDTH-1:0] magnitude;
-  logic [HighDigit-1:0] magnitude_high;
-  logic [ LowDigit-1:0] magnitude_low;
-  logic [HighDigit-1:0] background_high;
-  logic [ LowDigit-1:0] background_low;
-
-  assign magnitude = excess[ExcessWidth-1] ? '0 : excess[SUM_WIDTH-1:0];
-  assign magnitude_high = magnitude[SUM_WIDTH-1:LowDigit];
-  assign magnitude_low = magnitude[LowDigit-1:0];
-  assign background_high = excess_background[SUM_WIDTH-1:LowDigit];
-  assign background_low = excess_background[LowDigit-1:0];
-
-  logic                        part_excess_ok;
-  logic [     2*HighDigit-1:0] part_square_high;
-  logic [      CrossWidth-1:0] part_square_cross;
-  logic [      2*LowDigit-1:0] part_square_low;
-  logic [ProductHighWidth-1:0] part_product_high;
-  logic [ ProductLowWidth-1:0] part_product_low;
-  logic [       SUM_WIDTH-1:0] part_signal;
-  logic [       SUM_WIDTH-1:0] part_background;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      part_excess_ok    <= 1'b0;
-      part_square_high  <= '0;
-      part_square_cross <= '0;
-      part_square_low   <= '0;
-      part_product_high <= '0;
-      part_product_low  <= '0;
-      part_signal       <= '0;
-      part_background   <= '0;
-    end else begin
-      part_excess_ok    <= !excess[ExcessWidth-1] && magnitude >= SUM_WIDTH'(cfg.min_excess);
-      part_square_high  <= (2 * HighDigit)'(magnitude_high) * (2 * HighDigit)'(magnitude_high);
-      part_square_cross <= CrossWidth'(magnitude_high) * CrossWidth'(magnitude_low);
-      part_square_low   <= (2 * LowDigit)'(magnitude_low) * (2 * LowDigit)'(magnitude_low);
-      part_product_high <= ProductHighWidth'(excess_factor) * ProductHighWidth'(background_high);
-      part_product_low  <= ProductLowWidth'(excess_factor) * ProductLowWidth'(background_low);
-      part_signal       <= excess_signal;
-      part_background   <= excess_background;
-    end
-  end
-
-  // Low half of E^2 and the whole product. E^2 is {high^2, low^2} plus the cross term
-  // twice, that is shifted by one more bit than the low digit.
-  logic [SquareWidth-1:0] square_digits;
-
-  assign square_digits = {part_square_high, part_square_low};
-
-  logic                    low_excess_ok;
-  logic [  SquareLowAdd:0] low_square_sum;
-  logic [  CrossShift-1:0] low_square_bottom;
-  logic [   SquareTop-1:0] low_square_top;
-  logic [    CrossTop-1:0] low_cross_top;
-  logic [ProductWidth-1:0] low_product;
-  logic [   SUM_WIDTH-1:0] low_signal;
-  logic [   SUM_WIDTH-1:0] low_background;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      low_excess_ok     <= 1'b0;
-      low_square_sum    <= '0;
-      low_square_bottom <= '0;
-      low_square_top    <= '0;
-      low_cross_top     <= '0;
-      low_product       <= '0;
-      low_signal        <= '0;
-      low_background    <= '0;
-    end else begin
-      low_excess_ok <= part_excess_ok;
-      low_square_sum <= (SquareLowAdd + 1)'(square_digits[SquareLow-1:CrossShift]) +
-          (SquareLowAdd + 1)'(part_square_cross[SquareLowAdd-1:0]);
-      low_square_bottom <= square_digits[CrossShift-1:0];
-      low_square_top <= square_digits[SquareWidth-1:SquareLow];
-      low_cross_top <= part_square_cross[CrossWidth-1:SquareLowAdd];
-      low_product <= {
-        part_product_high + ProductHighWidth'(part_product_low[ProductLowWidth-1:LowDigit]),
-        part_product_low[LowDigit-1:0]
+      excess <= {
+        {1'b0, split_signal[SUM_WIDTH-1:ExcessLow]} -
+            {1'b0, split_background[SUM_WIDTH-1:ExcessLow]} -
+            (ExcessHigh + 1)'(split_low[ExcessLow]),
+        split_low[ExcessLow-1:0]
       };
-      low_signal <= part_signal;
-      low_background <= part_background;
+      excess_signal <= split_signal;
+      excess_background <= split_background;
+      excess_factor <= split_factor;
     end
   end
 
-  // High half of E^2, and the low half of 16 E^2 - K2 B
-  logic [ProductWidth-1:0] scaled_square;
+  // Digit products of E^2 and K2 x B, and E >= MIN_EXCESS. The squarer takes the low bits of
+  // E without its sign, which is wrong only for a negative E, and that fails the excess test
+  // anyway. A mux to zero here would sit on the squarer's slowest path.
+  logic [DigitWidth-1:0] digit_high;
+  logic [DigitWidth-1:0] digit_mid;
+  logic [DigitWidth-1:0] digit_low;
+  logic [2:0][DigitWidth-1:0] background_digit;
+  logic [1:0][FactorDigit-1:0] factor_digit;
 
-  assign scaled_square = {low_square_sum[SquareLowAdd-1:0], low_square_bottom, K2_FRACTION'(0)};
+  assign {digit_high, digit_mid, digit_low} = excess[SUM_WIDTH-1:0];
 
-  logic                   high_excess_ok;
-  logic [  SquareTop-1:0] high_square_top;
-  logic                   high_borrow;
-  logic [CompareHigh-1:0] high_square;
-  logic [CompareHigh-1:0] high_product;
-  logic [  SUM_WIDTH-1:0] high_signal;
-  logic [  SUM_WIDTH-1:0] high_background;
+  always_comb begin
+    for (int digit = 0; digit < 3; digit++) begin
+      background_digit[digit] = excess_background[digit*DigitWidth+:DigitWidth];
+    end
+    for (int digit = 0; digit < 2; digit++) begin
+      factor_digit[digit] = excess_factor[digit*FactorDigit+:FactorDigit];
+    end
+  end
+
+  logic                                                   part_excess_ok;
+  logic [DigitProductWidth-1:0]                           part_high_high;
+  logic [DigitProductWidth-1:0]                           part_mid_mid;
+  logic [DigitProductWidth-1:0]                           part_low_low;
+  logic [DigitProductWidth-1:0]                           part_high_mid;
+  logic [DigitProductWidth-1:0]                           part_high_low;
+  logic [DigitProductWidth-1:0]                           part_mid_low;
+  logic [                  2:0][1:0][FactorPartWidth-1:0] part_product;
+  logic [        SUM_WIDTH-1:0]                           part_signal;
+  logic [        SUM_WIDTH-1:0]                           part_background;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      high_excess_ok  <= 1'b0;
-      high_square_top <= '0;
-      high_borrow     <= 1'b0;
-      high_square     <= '0;
-      high_product    <= '0;
-      high_signal     <= '0;
-      high_background <= '0;
+      part_excess_ok  <= 1'b0;
+      part_high_high  <= '0;
+      part_mid_mid    <= '0;
+      part_low_low    <= '0;
+      part_high_mid   <= '0;
+      part_high_low   <= '0;
+      part_mid_low    <= '0;
+      part_product    <= '0;
+      part_signal     <= '0;
+      part_background <= '0;
     end else begin
-      high_excess_ok <= low_excess_ok;
-      high_square_top <= low_square_top + SquareTop'(low_cross_top) +
-          SquareTop'(low_square_sum[SquareLowAdd]);
-      high_borrow <= scaled_square[CompareLow-1:0] < low_product[CompareLow-1:0];
-      high_square <= scaled_square[ProductWidth-1:CompareLow];
-      high_product <= low_product[ProductWidth-1:CompareLow];
-      high_signal <= low_signal;
-      high_background <= low_background;
+      part_excess_ok <= !excess[DifferenceWidth-1] &&
+          (excess[SUM_WIDTH-1:EXCESS_WIDTH] != '0 || excess[EXCESS_WIDTH-1:0] >= cfg.min_excess);
+      part_high_high <= DigitProductWidth'(digit_high) * DigitProductWidth'(digit_high);
+      part_mid_mid <= DigitProductWidth'(digit_mid) * DigitProductWidth'(digit_mid);
+      part_low_low <= DigitProductWidth'(digit_low) * DigitProductWidth'(digit_low);
+      part_high_mid <= DigitProductWidth'(digit_high) * DigitProductWidth'(digit_mid);
+      part_high_low <= DigitProductWidth'(digit_high) * DigitProductWidth'(digit_low);
+      part_mid_low <= DigitProductWidth'(digit_mid) * DigitProductWidth'(digit_low);
+      for (int digit = 0; digit < 3; digit++) begin
+        for (int factor = 0; factor < 2; factor++) begin
+          part_product[digit][factor] <= FactorPartWidth'(factor_digit[factor]) *
+              FactorPartWidth'(background_digit[digit]);
+        end
+      end
+      part_signal <= excess_signal;
+      part_background <= excess_background;
+    end
+  end
+
+  // Fold the digit products into three terms of E^2, and K2 times each digit of B
+  logic                                             fold_excess_ok;
+  logic [ FoldLowWidth-1:0]                         fold_square_low;
+  logic [ FoldMidWidth-1:0]                         fold_square_mid;
+  logic [FoldHighWidth-1:0]                         fold_square_high;
+  logic [              2:0][FactorProductWidth-1:0] fold_product;
+  logic [    SUM_WIDTH-1:0]                         fold_signal;
+  logic [    SUM_WIDTH-1:0]                         fold_background;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_excess_ok   <= 1'b0;
+      fold_square_low  <= '0;
+      fold_square_mid  <= '0;
+      fold_square_high <= '0;
+      fold_product     <= '0;
+      fold_signal      <= '0;
+      fold_background  <= '0;
+    end else begin
+      fold_excess_ok <= part_excess_ok;
+      fold_square_low <= FoldLowWidth'(part_low_low) +
+          (FoldLowWidth'(part_mid_low) << (DigitWidth + 1));
+      fold_square_mid <= FoldMidWidth'(part_mid_mid) + (FoldMidWidth'(part_high_low) << 1);
+      fold_square_high <= (FoldHighWidth'(part_high_high) << (DigitWidth - 1)) +
+          FoldHighWidth'(part_high_mid);
+      for (int digit = 0; digit < 3; digit++) begin
+        fold_product[digit] <= FactorProductWidth'(part_product[digit][0]) +
+            (FactorProductWidth'(part_product[digit][1]) << FactorDigit);
+      end
+      fold_signal <= part_signal;
+      fold_background <= part_background;
+    end
+  end
+
+  // Merge the low and middle terms of E^2, and the low two digits of the product
+  logic                          merge_excess_ok;
+  logic [     MergeLowWidth-1:0] merge_square_low;
+  logic [     FoldHighWidth-1:0] merge_square_high;
+  logic [ MergeProductWidth-1:0] merge_product_low;
+  logic [FactorProductWidth-1:0] merge_product_high;
+  logic [         SUM_WIDTH-1:0] merge_signal;
+  logic [         SUM_WIDTH-1:0] merge_background;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_excess_ok    <= 1'b0;
+      merge_square_low   <= '0;
+      merge_square_high  <= '0;
+      merge_product_low  <= '0;
+      merge_product_high <= '0;
+      merge_signal       <= '0;
+      merge_background   <= '0;
+    end else begin
+      merge_excess_ok <= fold_excess_ok;
+      merge_square_low <= MergeLowWidth'(fold_square_low) +
+          (MergeLowWidth'(fold_square_mid) << DigitProductWidth);
+      merge_square_high <= fold_square_high;
+      merge_product_low <= MergeProductWidth'(fold_product[0]) +
+          (MergeProductWidth'(fold_product[1]) << DigitWidth);
+      merge_product_high <= fold_product[2];
+      merge_signal <= fold_signal;
+      merge_background <= fold_background;
+    end
+  end
+
+  // Upper bits of E^2, the whole product, and the borrow of the low half of 16 E^2 - K2 B.
+  // The lowest bits of E^2 only feed the borrow.
+  logic                             square_excess_ok;
+  logic [        FoldHighWidth-1:0] square_upper;
+  logic [HighShift-SquareSplit-1:0] square_lower;
+  logic                             square_borrow;
+  logic [          CompareHigh-1:0] square_product;
+  logic [            SUM_WIDTH-1:0] square_signal;
+  logic [            SUM_WIDTH-1:0] square_background;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_excess_ok  <= 1'b0;
+      square_upper      <= '0;
+      square_lower      <= '0;
+      square_borrow     <= 1'b0;
+      square_product    <= '0;
+      square_signal     <= '0;
+      square_background <= '0;
+    end else begin
+      square_excess_ok <= merge_excess_ok;
+      square_upper <= FoldHighWidth'(merge_square_low[MergeLowWidth-1:HighShift]) +
+          merge_square_high;
+      square_lower <= merge_square_low[HighShift-1:SquareSplit];
+      square_borrow <= {merge_square_low[SquareSplit-1:0], K2_FRACTION'(0)} <
+          merge_product_low[CompareLow-1:0];
+      square_product <= CompareHigh'(merge_product_low[MergeProductWidth-1:CompareLow]) +
+          (CompareHigh'(merge_product_high) << (2 * DigitWidth - CompareLow));
+      square_signal <= merge_signal;
+      square_background <= merge_background;
     end
   end
 
   // Verdict: E >= MIN_EXCESS and 16 E^2 >= K2 B
-  logic [CompareHigh:0] high_difference;
-  logic                 significant;
+  logic [CompareHigh-1:0] square_middle;
+  logic [  CompareHigh:0] high_difference;
+  logic                   significant;
 
-  assign high_difference = {1'b0, high_square} - {1'b0, high_product} - (CompareHigh + 1)'(high_borrow);
-  assign significant = high_square_top != '0 || !high_difference[CompareHigh];
+  assign square_middle = {square_upper[SquareLow-HighShift-1:0], square_lower};
+  assign high_difference = {1'b0, square_middle} - {1'b0, square_product} -
+      (CompareHigh + 1)'(square_borrow);
+  assign significant = square_upper[FoldHighWidth-1:SquareLow-HighShift] != '0 ||
+      !high_difference[CompareHigh];
 
   logic                 verdict_pass;
   logic [SUM_WIDTH-1:0] verdict_signal;
@@ -358,9 +467,9 @@ module hdq_burst_test
       verdict_signal     <= '0;
       verdict_background <= '0;
     end else begin
-      verdict_pass       <= high_tag.test && high_excess_ok && significant;
-      verdict_signal     <= high_signal;
-      verdict_background <= high_background;
+      verdict_pass       <= tag[SquareStage].test && square_excess_ok && significant;
+      verdict_signal     <= square_signal;
+      verdict_background <= square_background;
     end
   end
 
@@ -514,36 +623,32 @@ module hdq_burst_test
 
 `ifndef SYNTHESIS
   // Assertions
-  localparam int unsigned SquareDepth = 3;
-  localparam int unsigned ProductDepth = 2;
-  localparam int unsigned VerdictDepth = 8;
+  localparam int unsigned ArithmeticDepth = SquareStage - ExcessStage;
 
-  a_square_carries_issued :
+  // The squarer and the multiplier take E and B in the same stage and give E^2 and K2 B in
+  // the same stage, so one pair of checks covers both
+  a_arithmetic_carries_issued :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      excess_tag.test |-> ##SquareDepth high_tag.test)
-  else $error("hdq_burst_test: a test entered the squarer and did not leave it");
+      tag[ExcessStage].test |-> ##ArithmeticDepth tag[SquareStage].test)
+  else $error("hdq_burst_test: a test entered the squarer and multiplier and did not leave them");
 
-  a_square_carries_only_issued :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) high_tag.test |-> $past(
-      excess_tag.test, SquareDepth
+  a_arithmetic_carries_only_issued :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) tag[SquareStage].test |-> $past(
+      tag[ExcessStage].test, ArithmeticDepth
   ))
-  else $error("hdq_burst_test: a test left the squarer that did not enter it");
+  else $error("hdq_burst_test: a test left the squarer and multiplier that did not enter them");
 
-  a_product_carries_issued :
+  a_issue_to_excess :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      excess_tag.test |-> ##ProductDepth low_tag.test)
-  else $error("hdq_burst_test: a test entered the multiplier and did not leave it");
-
-  a_product_carries_only_issued :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) low_tag.test |-> $past(
-      excess_tag.test, ProductDepth
+      test_slot |-> ##ExcessStage tag[ExcessStage] == $past(
+      issue_tag, ExcessStage
   ))
-  else $error("hdq_burst_test: a test left the multiplier that did not enter it");
+  else $error("hdq_burst_test: a test slot lost on its way to the squarer");
 
-  a_verdict_of_issue :
+  a_excess_to_verdict :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      test_slot |-> ##VerdictDepth verdict_tag == $past(
-      issue_tag, VerdictDepth
+      tag[ExcessStage].slot |-> ##(VerdictStage - ExcessStage) verdict_tag == $past(
+      tag[ExcessStage], VerdictStage - ExcessStage
   ))
   else $error("hdq_burst_test: a test slot lost on its way to the verdict");
 
@@ -608,9 +713,10 @@ module hdq_burst_test
     );
 `endif
 
-  if (HighDigit > LowDigit || CompareLow > 32 || CompareHigh > 32 || SquareLowAdd > 32 ||
-      SquareTop > 32 || ProductHighWidth > 32) begin : g_digit_check
-    $error("hdq_burst_test: digits or halves wider than one 32-bit add");
+  if (SUM_WIDTH != 3 * DigitWidth || K2_WIDTH != 2 * FactorDigit || CompareHigh > 24 ||
+      SquareLow <= HighShift || SquareSplit >= HighShift || EXCESS_WIDTH >= SUM_WIDTH ||
+      2 * DigitWidth < CompareLow) begin : g_digit_check
+    $error("hdq_burst_test: digits or halves do not fit S, B, K2 and the comparison");
   end
 
 endmodule
