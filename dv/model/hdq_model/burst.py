@@ -328,17 +328,8 @@ class Engine:
             if restarted[index]:
                 continue
             inst.history = min(inst.history + 1, HISTORY_MAX)
-            if frozen:
-                continue
-            if inst.warmup < start_size:
-                for band in range(NUM_BANDS):
-                    inst.average[band] += counts[index][band]
-                inst.warmup += 1
-                if inst.warmup == start_size:
-                    inst.average = [(a << (AVERAGE_FRACTION - cfg.tau)) & AVERAGE_MASK for a in inst.average]
-            else:
-                inst.average = [average_step(a, counts[index][band], cfg.tau)
-                                for band, a in enumerate(inst.average)]
+            if not frozen:
+                self.learn(inst, counts[index], cfg.tau)
 
         # latch
         if (number + 1) % (1 << cfg.latch) == 0:
@@ -384,6 +375,18 @@ class Engine:
             warming=warming, restart_pending=pending, frozen_after=self.in_freeze(number + 1),
             holdoff_after=self.in_holdoff(number + 1), tests=tests,
             windows=tuple(tuple(tuple(w) for w in inst) for inst in windows))
+
+    @staticmethod
+    def learn(inst: Instance, counts, tau: int):
+        """One bin into the average: the sum of the first 2^TAU bins, then the running average."""
+        if inst.warmup < 1 << tau:
+            for band in range(NUM_BANDS):
+                inst.average[band] += counts[band]
+            inst.warmup += 1
+            if inst.warmup == 1 << tau:
+                inst.average = [(a << (AVERAGE_FRACTION - tau)) & AVERAGE_MASK for a in inst.average]
+        else:
+            inst.average = [average_step(a, counts[band], tau) for band, a in enumerate(inst.average)]
 
     def _tests(self, number, cfg, windows, restarted, tests, holdoff):
         for level in range(NUM_LEVELS):
@@ -531,9 +534,10 @@ class Block:
     """The block's registers and timing around the engine, driven by a feed, APB transfers and resets."""
 
     def __init__(self, feed: Feed, accesses: list, resets: list = (), end: int | None = None,
-                 keep_tests: bool = False):
+                 keep_tests: bool = False, engine=None):
         self.feed = feed
         self.end = end
+        self.engine_class = engine or Engine
         self.accesses = sorted(accesses, key=lambda a: a.done)
         self.resets = sorted(resets)
         self.keep_tests = keep_tests
@@ -638,7 +642,7 @@ class Block:
         """ENABLE set: bin 0 starts in this cycle with new histories."""
         self.enabled = True
         self.epoch += 1
-        self.engine = Engine()
+        self.engine = self.engine_class()
         self.bin_start = cycle
         self.bin_index = 0
         self.bin_cfg = self.active
@@ -803,14 +807,31 @@ class Block:
 
 
 def run_block(feed: Feed, accesses: list, resets: list = (), end: int | None = None,
-              keep_tests: bool = False) -> Outputs:
+              keep_tests: bool = False, engine=None) -> Outputs:
     """Everything the block shows up to cycle end (by default the last access)."""
-    return Block(feed.sort(), accesses, resets, end, keep_tests).run()
+    return Block(feed.sort(), accesses, resets, end, keep_tests, engine).run()
 
 
 # Files of the block's testbench
 
 FEED_WORDS = 10
+
+
+def _sorted_unique(values):
+    """Sorted distinct values, by sorting (the hash-based np.unique is slow on large arrays)."""
+    ordered = np.sort(values, kind="stable")
+    keep = np.ones(len(ordered), dtype=bool)
+    keep[1:] = ordered[1:] != ordered[:-1]
+    return ordered[keep]
+
+
+def first_of_each(keys):
+    """Index of the first occurrence of each distinct key."""
+    order = np.argsort(keys, kind="stable")
+    ordered = keys[order]
+    keep = np.ones(len(ordered), dtype=bool)
+    keep[1:] = ordered[1:] != ordered[:-1]
+    return np.sort(order[keep])
 
 
 def encode_entries(valid, slot, veto, spectrum_bin):
@@ -829,7 +850,7 @@ def write_feed(path: str | Path, feed: Feed, end: int) -> int:
     cycles = [feed.cycle]
     for cycles_i, _ in feed.live:
         cycles.append(cycles_i)
-    all_cycles = np.unique(np.concatenate(cycles)) if any(len(c) for c in cycles) else np.zeros(0, dtype=np.int64)
+    all_cycles = _sorted_unique(np.concatenate(cycles).astype(np.int64))
     all_cycles = all_cycles[all_cycles < end]
     records = np.zeros((len(all_cycles), FEED_WORDS), dtype=np.uint32)
     records[:, 0] = all_cycles
@@ -846,7 +867,7 @@ def write_feed(path: str | Path, feed: Feed, end: int) -> int:
     word = 2 + lane_index // 2
     shift = 16 * (lane_index % 2)
     key = row * FEED_WORDS + word
-    if len(np.unique(row * 16 + lane_index)) != len(row):
+    if len(_sorted_unique(row * 16 + lane_index)) != len(row):
         raise ValueError("two entries on one lane in one cycle")
     flat = records.reshape(-1)
     np.bitwise_or.at(flat, key, (entry << shift).astype(np.uint32))
@@ -882,7 +903,7 @@ def read_feed(path: str | Path) -> Feed:
 
 def make_feed(entries: list, live_changes: list = ()) -> Feed:
     """A feed from (cycle, instance, lane, slot, veto, bin) rows and (cycle, instance, value) changes of live."""
-    rows = np.array(entries, dtype=np.int64).reshape(-1, 6)
+    rows = np.asarray(entries, dtype=np.int64).reshape(-1, 6)
     live = []
     for instance in range(NUM_INSTANCES):
         changes = sorted((c, v) for c, i, v in live_changes if i == instance)

@@ -1,0 +1,379 @@
+#!/usr/bin/env python3
+"""Check one run of the burst trigger block's testbench against the reference model.
+
+Reads the stimulus (feed.bin, params.txt) and the testbench logs (inputs.log
+with every APB transfer and reset, outputs.log with every trigger pulse and
+change of irq), runs the model on what was driven and compares every
+trigger, every read and the PSLVERR of every transfer, and irq in every
+cycle. It then checks that the model saw what the test is about. Every
+mismatch is printed as (test, seed, cycle, expected, seen), and any mismatch
+or missing input makes the exit status non-zero.
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+# The block model is loaded on its own, without the instance model and SciPy
+# that the package imports, which take seconds.
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model", "hdq_model"))
+
+import burst as bm  # noqa: E402
+
+MISMATCHES_SHOWN = 50
+
+
+class Failures:
+    def __init__(self, test, seed):
+        self.test = test
+        self.seed = seed
+        self.count = 0
+
+    def mismatch(self, cycle, expected, seen):
+        self.count += 1
+        if self.count <= MISMATCHES_SHOWN:
+            print(f"MISMATCH ({self.test}, {self.seed}, {cycle}, {expected}, {seen})")
+
+    def error(self, message):
+        self.count += 1
+        print(f"ERROR ({self.test}, {self.seed}): {message}")
+
+
+class LogError(ValueError):
+    pass
+
+
+def lines(path):
+    if not os.path.exists(path):
+        raise LogError(f"{path} is missing")
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if text and not text.startswith("#"):
+                yield number, text.split()
+
+
+def read_params(path):
+    params = {}
+    for number, fields in lines(path):
+        if len(fields) != 2:
+            raise LogError(f"{path}:{number}: expected 'name value'")
+        params[fields[0]] = int(fields[1])
+    return params
+
+
+class Run:
+    """What the testbench drove and saw."""
+
+    def __init__(self, directory):
+        self.accesses = []
+        self.resets = []
+        self.end = None
+        self.feed_records = None
+        self.triggers = []
+        self.irq = []
+        asserted = None
+        path = os.path.join(directory, "inputs.log")
+        for number, fields in lines(path):
+            try:
+                cycle, kind = int(fields[0]), fields[1]
+                if kind == "APBW":
+                    self.accesses.append(bm.Access(cycle, int(fields[6]), True, int(fields[2], 16),
+                                                   int(fields[3], 16), int(fields[4], 16), fields[5] == "1"))
+                elif kind == "APBR":
+                    self.accesses.append(bm.Access(cycle, int(fields[5]), False, int(fields[2], 16),
+                                                   int(fields[3], 16), 0, fields[4] == "1"))
+                elif kind == "RESET_ASSERT":
+                    asserted = cycle
+                elif kind == "RESET_RELEASE":
+                    if asserted is not None:
+                        self.resets.append((asserted, cycle))
+                    asserted = None
+                elif kind == "FEED_END":
+                    self.feed_records = int(fields[2])
+                elif kind == "END":
+                    self.end = cycle
+                else:
+                    raise LogError(f"{path}:{number}: unknown line {kind}")
+            except (IndexError, ValueError) as error:
+                raise LogError(f"{path}:{number}: {error}") from error
+        if self.end is None:
+            raise LogError(f"{path} has no END line: the simulation did not finish")
+        path = os.path.join(directory, "outputs.log")
+        for number, fields in lines(path):
+            try:
+                cycle, kind = int(fields[0]), fields[1]
+                if kind == "TRIG":
+                    self.triggers.append((cycle, *(int(x) for x in fields[2:6])))
+                elif kind == "IRQ":
+                    self.irq.append((cycle, int(fields[2])))
+                else:
+                    raise LogError(f"{path}:{number}: unknown line {kind}")
+            except (IndexError, ValueError) as error:
+                raise LogError(f"{path}:{number}: {error}") from error
+
+
+REGISTER_NAMES = {"ID", "VERSION", "CTRL", "COMMIT", "STATUS", "IRQ_STATUS", "IRQ_MASK", "BIN_NUMBER", "INST_STATE",
+                  "TRIGGERS", "SATURATED_BINS", "CONFIG_CORRECTIONS", "REC_BIN", "REC_INFO", "BIN_CYCLES", "BANDS",
+                  "COUNTING", "AVERAGE", "TESTS", "RANGES", "MIN_EXCESS", "HOLDOFF"}
+
+
+def register_name(address):
+    for name in REGISTER_NAMES:
+        if getattr(bm, name) == address:
+            return name
+    for index in range(bm.NUM_INSTANCES):
+        if address == bm.rec_s(index):
+            return f"REC_S({index})"
+        if address == bm.rec_b(index):
+            return f"REC_B({index})"
+    for level in range(bm.NUM_LEVELS):
+        if address == bm.k2_address(level):
+            return f"K2({level})"
+    for pair in range(2):
+        if address == bm.ch_mask_address(pair):
+            return f"CH_MASK({2 * pair},{2 * pair + 1})"
+    return f"address {address:03x}"
+
+
+def compare(run, out, failures):
+    """Every trigger, irq change, read and PSLVERR against the model."""
+    expected = [(t.cycle, t.number, t.level, t.range_index, t.instances) for t in out.triggers if t.cycle <= run.end]
+    fields = "cycle number level range instances"
+    for index in range(max(len(expected), len(run.triggers))):
+        want = expected[index] if index < len(expected) else None
+        seen = run.triggers[index] if index < len(run.triggers) else None
+        if want != seen:
+            cycle = (want or seen)[0]
+            failures.mismatch(cycle, f"trigger {index} ({fields}) {want}", f"{seen}")
+            if want and seen and want[0] != seen[0]:
+                break
+
+    irq_expected = [change for change in out.irq[1:] if change[0] <= run.end]
+    for index in range(max(len(irq_expected), len(run.irq))):
+        want = irq_expected[index] if index < len(irq_expected) else None
+        seen = run.irq[index] if index < len(run.irq) else None
+        if want != seen:
+            failures.mismatch((want or seen)[0], f"irq change (cycle, value) {want}", f"{seen}")
+            break
+
+    by_access = {id(e.access): e for e in out.accesses}
+    for access in run.accesses:
+        expectation = by_access.get(id(access))
+        kind = "write" if access.write else "read"
+        name = register_name(access.address)
+        if expectation is None:
+            failures.error(f"the model did not reach the {kind} of {name} done at {access.done}")
+            continue
+        if expectation.error != access.error:
+            failures.mismatch(access.done, f"{kind} of {name}: PSLVERR {int(expectation.error)}",
+                              f"PSLVERR {int(access.error)}")
+        elif not access.write and not access.error and expectation.data != access.data:
+            failures.mismatch(access.done, f"read of {name}: {expectation.data:08x}", f"{access.data:08x}")
+
+
+# what each test is about, on the model's side
+
+
+def passes_of(out):
+    return [result for _, result in out.passes]
+
+
+def point_quiet(out, params, run, failures):
+    passes = passes_of(out)
+    if out.triggers:
+        failures.error(f"the model predicts {len(out.triggers)} triggers on background alone")
+    if len(passes) < 3000:
+        failures.error(f"only {len(passes)} bins")
+    ready = sum(1 for p in passes if all(p.ready))
+    if ready < 2000:
+        failures.error(f"all four instances ready in only {len(passes)} bins")
+
+
+def point_short(out, params, run, failures):
+    fired = [(t.bin_number, t.instances, t.level) for t in out.triggers]
+    if fired != [(params["spike_bin"], params["spike_instances"], 0)]:
+        failures.error(f"the model's triggers {fired}, expected one at the spike")
+
+
+def point_long(out, params, run, failures):
+    if not out.triggers:
+        failures.error("the model predicts no trigger on the rise")
+        return
+    first = out.triggers[0]
+    if first.level < params["min_level"] or first.bin_number < params["rise_from"]:
+        failures.error(f"the model's first trigger is at bin {first.bin_number}, level {first.level}")
+
+
+def point_latch_rule(out, params, run, failures):
+    refused = [e for e in out.accesses if e.access.write and e.access.address == bm.COMMIT and e.error]
+    if len(refused) != 2:
+        failures.error(f"the model refuses {len(refused)} commits, expected 2")
+    after = [t for t in out.triggers if t.bin_number >= params["first_burst"]]
+    if len(after) < 2:
+        failures.error("the model predicts no triggers on the bursts after the refused commit")
+
+
+def point_coincidence(out, params, run, failures):
+    fired = {t.bin_number: t.instances for t in out.triggers}
+    for phase in range(params["phases"]):
+        number = params[f"phase{phase}_bin"]
+        fires = params[f"phase{phase}_fires"]
+        if bool(fires) != (number in fired):
+            failures.error(f"phase {phase}: the model {'misses' if fires else 'fires'} at bin {number}")
+    if len(out.triggers) != sum(params[f"phase{phase}_fires"] for phase in range(params["phases"])):
+        failures.error(f"the model predicts triggers {sorted(fired.items())}")
+
+
+class SingleBinStart(bm.Engine):
+    """The rule the specification replaced: the average starts from the first bin of a history."""
+
+    @staticmethod
+    def learn(inst, counts, tau):
+        if inst.warmup == 0:
+            inst.average = [count << bm.AVERAGE_FRACTION for count in counts]
+            inst.warmup = 1 << tau
+        else:
+            inst.average = [bm.average_step(a, counts[band], tau) for band, a in enumerate(inst.average)]
+
+
+def point_warmup(out, params, run, failures, feed=None):
+    passes = passes_of(out)
+    if out.triggers:
+        failures.error(f"the model predicts {len(out.triggers)} triggers")
+    if passes and any(any(row) for row in passes[0].counts):
+        failures.error("the first bin is not empty")
+    # the same run with the average started from one bin fires, so the test can tell the rules apart
+    other = bm.run_block(feed, run.accesses, run.resets, run.end, engine=SingleBinStart)
+    if not other.triggers:
+        failures.error("starting the average from the first bin fires no trigger either, so the test shows nothing")
+
+
+def point_retrigger(out, params, run, failures):
+    burst = [t for t in out.triggers if params["burst_bin"] <= t.bin_number < params["burst_bin"] + params["burst_bins"]]
+    if len(burst) < 3:
+        failures.error(f"the model predicts {len(burst)} triggers in the burst, expected one and two or more retriggers")
+        return
+    if burst[0].retrigger or not all(t.retrigger for t in burst[1:]):
+        failures.error("only the first trigger of the burst should freeze")
+    frozen = [p.number for p in passes_of(out) if p.frozen]
+    if frozen != list(range(burst[0].bin_number + 1, burst[0].bin_number + 1 + params["holdoff"])):
+        failures.error(f"frozen passes {frozen}")
+
+
+def point_restart_in_holdoff(out, params, run, failures):
+    passes = {p.number: p for p in passes_of(out)}
+    if not out.triggers or out.triggers[0].bin_number != params["burst_bin"]:
+        failures.error("the model's first trigger is not at the burst")
+        return
+    if not passes[65].deferred[3] or not passes[72].deferred[0]:
+        failures.error("the model defers no restart in the freeze")
+    first_free = params["burst_bin"] + params["holdoff"] + 1
+    if passes[first_free].restarted != (True, False, False, True):
+        failures.error(f"restarts of pass {first_free}: {passes[first_free].restarted}")
+
+
+def point_bin_boundary(out, params, run, failures):
+    fired = {t.bin_number for t in out.triggers}
+    for index in range(params["observed"]):
+        number = params[f"observed_{index}"]
+        if number not in fired:
+            failures.error(f"the model does not fire at observed bin {number}")
+
+
+def point_saturated_bin(out, params, run, failures):
+    saturated = [sum(sum(row) for row in p.saturated) for p in passes_of(out)]
+    if saturated[2] != params["first_saturated"] or sum(saturated) != params["second_saturated"]:
+        failures.error(f"saturated counts per bin {saturated}")
+
+
+def point_commit(out, params, run, failures):
+    restarted = [p.number for p in passes_of(out) if p.history_restart]
+    expected = sum(params[f"step{index}_restarts"] for index in range(params["steps"])) + 1
+    if len(restarted) != expected:
+        failures.error(f"the model restarts every history in passes {restarted}, expected {expected} of them")
+    if not out.triggers:
+        failures.error("the model predicts no trigger")
+
+
+def point_reset_alone(out, params, run, failures):
+    if not out.dropped:
+        failures.error("no pass was in progress at the reset")
+    after = [t for t in out.triggers if t.cycle > params["reset_at"]]
+    if not after or after[0].number != 0:
+        failures.error("the model predicts no trigger numbered 0 after the reset")
+
+
+def point_random(out, params, run, failures):
+    if len(out.triggers) < 3:
+        failures.error(f"the model predicts only {len(out.triggers)} triggers")
+    if len(out.commits) < 4:
+        failures.error(f"only {len(out.commits)} sets made active")
+
+
+POINTS = {
+    "burst_quiet": point_quiet,
+    "burst_short": point_short,
+    "burst_long": point_long,
+    "burst_latch_rule": point_latch_rule,
+    "burst_coincidence": point_coincidence,
+    "burst_warmup": point_warmup,
+    "burst_retrigger": point_retrigger,
+    "burst_restart_in_holdoff": point_restart_in_holdoff,
+    "burst_bin_boundary": point_bin_boundary,
+    "burst_saturated_bin": point_saturated_bin,
+    "burst_commit": point_commit,
+    "burst_reset_alone": point_reset_alone,
+    "burst_random": point_random,
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--dir", required=True)
+    args = parser.parse_args(argv)
+    failures = Failures(args.test, args.seed)
+    if args.test not in POINTS:
+        failures.error(f"no check for test {args.test}")
+        return 1
+    try:
+        params = read_params(os.path.join(args.dir, "params.txt"))
+        run = Run(args.dir)
+        feed_path = os.path.join(args.dir, "feed.bin")
+        if not os.path.exists(feed_path):
+            raise LogError(f"{feed_path} is missing")
+        feed = bm.read_feed(feed_path)
+    except LogError as error:
+        failures.error(str(error))
+        return 1
+
+    records = np.fromfile(feed_path, dtype=">u4").reshape(-1, bm.FEED_WORDS)[:, 0]
+    driven_low = int(np.count_nonzero(records <= run.end))
+    driven_high = int(np.count_nonzero(records <= run.end + 1))
+    if run.feed_records is None or not driven_low <= run.feed_records <= driven_high:
+        failures.error(f"the testbench drove {run.feed_records} feed records, the file has {driven_low} up to the end")
+
+    out = bm.run_block(feed, run.accesses, run.resets, run.end)
+    compare(run, out, failures)
+    point = POINTS[args.test]
+    if point is point_warmup:
+        point(out, params, run, failures, feed)
+    else:
+        point(out, params, run, failures)
+
+    reads = sum(1 for access in run.accesses if not access.write)
+    print(f"check: {len(run.triggers)} triggers, {len(run.irq)} irq changes, {reads} reads and "
+          f"{len(run.accesses) - reads} writes compared over {run.end} cycles and {len(out.passes)} bins")
+    if failures.count:
+        print(f"check: FAILED, {failures.count} mismatches")
+        return 1
+    print("check: all match")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

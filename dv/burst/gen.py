@@ -1,0 +1,643 @@
+#!/usr/bin/env python3
+"""Write the feed and the parameters of one test of the burst trigger block's testbench.
+
+The output folder gets feed.bin (the port value of every cycle with a valid
+entry or a change of live, see hdq_model.burst.write_feed), params.txt (the
+integers the test procedure reads by name) and, for scripted tests, apb.txt
+(the transfers the testbench makes, one a line: done cycle, R or W, address,
+data, strobes).
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+# The block model is loaded on its own, without the instance model and SciPy
+# that the package imports, which take seconds.
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model", "hdq_model"))
+
+import burst as bm  # noqa: E402
+
+SPECTRUM_BINS = 512
+# power-on reset released for this edge, and the edge at which live rises
+RELEASE_AT = 20
+LIVE_FROM = 10
+# the configure procedure writes at most 21 registers, 4 cycles each
+ENABLE_AT = 400
+SHORT_BIN = 4096
+
+
+def settings_params(settings: bm.Settings, prefix: str = "") -> dict:
+    """Parameters that the testbench's write_settings writes, one per register."""
+    images = settings.images()
+    params = {
+        "bin_cycles": images[bm.BIN_CYCLES],
+        "bands": images[bm.BANDS],
+        "ch_mask_0": images[bm.CH_MASK_BASE],
+        "ch_mask_1": images[bm.CH_MASK_BASE + 4],
+        "counting": images[bm.COUNTING],
+        "average": images[bm.AVERAGE],
+        "tests": images[bm.TESTS],
+        "ranges": images[bm.RANGES],
+        "min_excess": images[bm.MIN_EXCESS],
+        "holdoff": images[bm.HOLDOFF],
+    }
+    for level in range(bm.NUM_LEVELS):
+        params[f"k2_{level}"] = images[bm.k2_address(level)]
+    return {prefix + key: value for key, value in params.items()}
+
+
+def changed_params(old: bm.Settings, new: bm.Settings, prefix: str) -> dict:
+    """Parameters of the registers that differ between two sets."""
+    before = settings_params(old)
+    return {prefix + key: value for key, value in settings_params(new).items() if before[key] != value}
+
+
+class Plan:
+    """Feed entries, live changes and parameters of one test."""
+
+    def __init__(self, seed, end):
+        self.rng = np.random.default_rng(seed)
+        self.end = int(end)
+        self.params = {"release_at": RELEASE_AT, "end": self.end, "cycle_budget": self.end + 200_000}
+        self.rows = []
+        self.live = [(LIVE_FROM, instance, 1) for instance in range(bm.NUM_INSTANCES)]
+        self.script = []
+
+    def set(self, **values):
+        self.params.update({key: int(value) for key, value in values.items()})
+
+    def settings(self, settings: bm.Settings, prefix=""):
+        self.params.update(settings_params(settings, prefix))
+
+    def background(self, starts, lengths, rates, edges=(8, 32, 128), veto=0.0):
+        """Poisson counts per bin, instance and band; rates[n][i][b] is the mean count of bin n.
+
+        Entries take random cycles and lanes of their bin, with at most one a
+        lane and cycle, a random slot and a spectrum bin uniform in the band.
+        A share veto of them carries the VETO flag, on top of the rate.
+        """
+        rng = self.rng
+        starts = np.asarray(starts, dtype=np.int64)
+        lengths = np.asarray(lengths, dtype=np.int64)
+        rates = np.asarray(rates, dtype=float)
+        if veto:
+            rates = rates * (1.0 + veto)
+        counts = rng.poisson(rates)
+        bins, instances, bands = np.nonzero(counts)
+        repeat = counts[bins, instances, bands]
+        bin_of = np.repeat(bins, repeat)
+        instance = np.repeat(instances, repeat)
+        band = np.repeat(bands, repeat)
+        position = (rng.random(len(bin_of)) * lengths[bin_of] * bm.NUM_LANES).astype(np.int64)
+        key = (bin_of * bm.NUM_INSTANCES + instance) * (int(lengths.max()) * bm.NUM_LANES) + position
+        first = bm.first_of_each(key)
+        bin_of, instance, band, position = bin_of[first], instance[first], band[first], position[first]
+        low = np.array([0, *edges])
+        high = np.array([*edges, SPECTRUM_BINS])
+        span = np.maximum(high - low, 0)
+        keep = span[band] > 0
+        bin_of, instance, band, position = bin_of[keep], instance[keep], band[keep], position[keep]
+        spectrum_bin = low[band] + (rng.random(len(band)) * span[band]).astype(np.int64)
+        cycle = starts[bin_of] + position // bm.NUM_LANES
+        lane = position % bm.NUM_LANES
+        slot = rng.integers(0, bm.NUM_SLOTS, len(band))
+        flagged = (rng.random(len(band)) < (veto / (1.0 + veto) if veto else 0)).astype(np.int64)
+        self.rows.append(np.stack([cycle, instance, lane, slot, flagged, spectrum_bin], axis=1))
+
+    def place(self, rows):
+        """Entries on given cycles and lanes, which take the place of any background entry there."""
+        self.rows.append(("placed", np.array(rows, dtype=np.int64).reshape(-1, 6)))
+
+    def gap(self, instance, first, end):
+        """live low on cycles first to end - 1"""
+        self.live += [(first, instance, 0), (end, instance, 1)]
+
+    def feed(self) -> bm.Feed:
+        placed = [rows for item in self.rows if isinstance(item, tuple) for rows in [item[1]]]
+        drawn = [item for item in self.rows if not isinstance(item, tuple)]
+        drawn = np.concatenate(drawn) if drawn else np.zeros((0, 6), dtype=np.int64)
+        placed = np.concatenate(placed) if placed else np.zeros((0, 6), dtype=np.int64)
+        if len(placed) and len(drawn):
+            def key(rows):
+                return (rows[:, 0] * bm.NUM_INSTANCES + rows[:, 1]) * bm.NUM_LANES + rows[:, 2]
+            drawn = drawn[~np.isin(key(drawn), key(placed))]
+        return bm.make_feed(np.concatenate([drawn, placed]), self.live)
+
+    def write(self, out):
+        os.makedirs(out, exist_ok=True)
+        records = bm.write_feed(os.path.join(out, "feed.bin"), self.feed(), self.end)
+        self.params["feed_records"] = records
+        with open(os.path.join(out, "params.txt"), "w", encoding="ascii") as handle:
+            for key, value in sorted(self.params.items()):
+                handle.write(f"{key} {int(value)}\n")
+        if self.script:
+            with open(os.path.join(out, "apb.txt"), "w", encoding="ascii") as handle:
+                for done, kind, address, data, strobe in sorted(self.script):
+                    handle.write(f"{done} {kind} {address:03x} {data:08x} {strobe:x}\n")
+
+
+def flat_rates(bins, per_band=(12, 20, 15, 6), spread=0.2, rng=None):
+    """Rates of every bin: per band, scaled by a factor of each instance."""
+    scale = np.ones(bm.NUM_INSTANCES) if rng is None else 1.0 + spread * (rng.random(bm.NUM_INSTANCES) - 0.5) * 2
+    base = np.outer(scale, np.asarray(per_band, dtype=float))
+    return np.broadcast_to(base, (bins, bm.NUM_INSTANCES, bm.NUM_BANDS)).copy()
+
+
+def grid(first, bins, length=SHORT_BIN):
+    starts = first + length * np.arange(bins)
+    return starts, np.full(bins, length)
+
+
+def boundaries_of(accesses, end):
+    """Boundary cycles of every bin under a planned APB schedule, from the model's timing."""
+    out = bm.run_block(bm.Feed.empty(), accesses, end=end)
+    return [result.boundary for _, result in out.passes] + [result.boundary for result in out.dropped]
+
+
+def planned_setup(settings: bm.Settings, enable_at=ENABLE_AT):
+    """The transfers of the configure procedure as the model sees them (done cycles are nominal)."""
+    accesses = []
+    done = 100
+    for address, value in sorted(settings.images().items()):
+        accesses.append(bm.Access(done, done - 2, True, address, value))
+        done += 4
+    accesses.append(bm.Access(done, done - 2, True, bm.COMMIT, 1))
+    accesses.append(bm.Access(enable_at, enable_at - 2, True, bm.CTRL, 1))
+    return accesses
+
+
+# stimulus of each test
+
+
+def burst_quiet(seed):
+    bins = 3100
+    settings = bm.Settings(bin_cycles=SHORT_BIN)
+    start = ENABLE_AT + 1
+    plan = Plan(seed, start + bins * SHORT_BIN + 1500)
+    plan.settings(settings)
+    plan.set(enable_at=ENABLE_AT, bins=bins, read_every=250 * SHORT_BIN)
+    starts, lengths = grid(start, bins)
+    plan.background(starts, lengths, flat_rates(bins, rng=plan.rng), veto=0.05)
+    return plan
+
+
+SPIKE_BIN = 80
+SPIKE_INSTANCES = 0b0110
+
+
+def burst_short(seed):
+    bins = 130
+    settings = bm.Settings(bin_cycles=SHORT_BIN, tau=4, latch=4, level_en=0x1F, holdoff=32)
+    start = ENABLE_AT + 1
+    plan = Plan(seed, start + bins * SHORT_BIN + 1500)
+    plan.settings(settings)
+    plan.set(enable_at=ENABLE_AT, spike_bin=SPIKE_BIN, spike_instances=SPIKE_INSTANCES,
+             spike_result=start + (SPIKE_BIN + 1) * SHORT_BIN + bm.RESULT_LATENCY)
+    rates = flat_rates(bins, per_band=(20, 20, 20, 10), rng=plan.rng)
+    for instance in range(bm.NUM_INSTANCES):
+        if SPIKE_INSTANCES >> instance & 1:
+            rates[SPIKE_BIN:SPIKE_BIN + 2, instance, 1:3] += 60
+    plan.background(*grid(start, bins), rates)
+    return plan
+
+
+def burst_long(seed):
+    bins = 560
+    rise_from = 300
+    rise_bins = 40
+    settings = bm.Settings(bin_cycles=SHORT_BIN, tau=7, latch=7, level_en=0xFF, holdoff=300)
+    start = ENABLE_AT + 1
+    plan = Plan(seed, start + bins * SHORT_BIN + 1500)
+    plan.settings(settings)
+    plan.set(enable_at=ENABLE_AT, rise_from=rise_from, min_level=5)
+    rates = flat_rates(bins, per_band=(20, 20, 20, 20), rng=plan.rng)
+    # bands 1 to 3 of every instance rise by 7 % over 40 bins and stay there, about 0.3 sigma a bin
+    rise = np.clip((np.arange(bins) - rise_from) / rise_bins, 0, 1) * 0.07
+    rates[:, :, 1:] *= (1.0 + rise)[:, None, None]
+    plan.background(*grid(start, bins), rates)
+    return plan
+
+
+def burst_latch_rule(seed):
+    bins = 150
+    settings = bm.Settings(bin_cycles=SHORT_BIN, tau=3, latch=5, level_en=0x3F, holdoff=16)
+    start = ENABLE_AT + 1
+    plan = Plan(seed, start + bins * SHORT_BIN + 1500)
+    plan.settings(settings)
+    # refused: LATCH 4 under level 5, with settings that would stop every trigger
+    refused = bm.Settings(bin_cycles=SHORT_BIN, tau=3, latch=4, level_en=0x3F, holdoff=16, min_excess=0xFFFF,
+                          k2=(0xFFF,) * 10)
+    plan.params.update(changed_params(settings, refused, "refused_"))
+    # a valid set, then a refused one before the same boundary: the valid one stays pending
+    pending = bm.Settings(bin_cycles=SHORT_BIN, tau=3, latch=5, level_en=0x3F, holdoff=40)
+    plan.params.update(changed_params(refused, pending, "pending_"))
+    plan.params.update(changed_params(pending, bm.Settings(bin_cycles=SHORT_BIN, tau=3, latch=5, level_en=0x3FF,
+                                                           holdoff=40), "late_"))
+    boundary = lambda n: start + n * SHORT_BIN  # noqa: E731
+    plan.set(enable_at=ENABLE_AT, refused_commit_at=boundary(20) + 600, first_burst=70,
+             pending_commit_at=boundary(90) + 200, late_commit_at=boundary(90) + 400, second_burst=110,
+             pending_boundary=boundary(91))
+    rates = flat_rates(bins, per_band=(20, 20, 20, 10), rng=plan.rng)
+    for first in (70, 110):
+        rates[first:first + 2, 0:3, 1] += 70
+    plan.background(*grid(start, bins), rates)
+    return plan
+
+
+# (bin, instances, MIN_DETECTORS in force, fires)
+COINCIDENCE_PHASES = ((40, 0b0100, 2, False), (70, 0b0100, 1, True), (100, 0b1001, 2, True),
+                      (130, 0b1011, 4, False), (160, 0b1111, 4, True))
+
+
+def burst_coincidence(seed):
+    bins = 190
+    start = ENABLE_AT + 1
+    plan = Plan(seed, start + bins * SHORT_BIN + 1500)
+    settings = bm.Settings(bin_cycles=SHORT_BIN, tau=3, latch=3, level_en=0xF, holdoff=16, min_detectors=2)
+    plan.settings(settings)
+    plan.set(enable_at=ENABLE_AT)
+    rates = flat_rates(bins, per_band=(20, 20, 20, 10), rng=plan.rng)
+    for phase, (first, instances, detectors, fires) in enumerate(COINCIDENCE_PHASES):
+        for instance in range(bm.NUM_INSTANCES):
+            if instances >> instance & 1:
+                rates[first, instance, 1] += 80
+        plan.params.update(settings_params(
+            bm.Settings(bin_cycles=SHORT_BIN, tau=3, latch=3, level_en=0xF, holdoff=16, min_detectors=detectors),
+            f"phase{phase}_"))
+        plan.set(**{f"phase{phase}_commit_at": start + (first - 15) * SHORT_BIN + 100,
+                    f"phase{phase}_bin": first, f"phase{phase}_instances": instances,
+                    f"phase{phase}_fires": int(fires),
+                    f"phase{phase}_result": start + (first + 1) * SHORT_BIN + bm.RESULT_LATENCY})
+    plan.set(phases=len(COINCIDENCE_PHASES))
+    plan.background(*grid(start, bins), rates)
+    return plan
+
+
+def burst_warmup(seed):
+    bins = 600
+    gap_bin = 300
+    start = ENABLE_AT + 1
+    plan = Plan(seed, start + bins * SHORT_BIN + 1500)
+    plan.settings(bm.Settings(bin_cycles=SHORT_BIN, tau=6, latch=6, level_en=0x7F))
+    plan.set(enable_at=ENABLE_AT, gap_bin=gap_bin)
+    rates = flat_rates(bins, per_band=(20, 20, 20, 20), rng=plan.rng)
+    # no report in the first bin after enable, nor for instances 0 and 1 in the
+    # first bin of their new histories after a live gap
+    rates[0] = 0
+    rates[gap_bin + 1, 0:2] = 0
+    plan.background(*grid(start, bins), rates)
+    for instance in (0, 1):
+        plan.gap(instance, start + gap_bin * SHORT_BIN + 1000, start + gap_bin * SHORT_BIN + 1100)
+    return plan
+
+
+def burst_retrigger(seed):
+    bins = 180
+    holdoff = 6
+    first = 100
+    start = ENABLE_AT + 1
+    plan = Plan(seed, start + bins * SHORT_BIN + 1500)
+    plan.settings(bm.Settings(bin_cycles=SHORT_BIN, tau=4, latch=4, level_en=0x1F, holdoff=holdoff))
+    plan.set(enable_at=ENABLE_AT, burst_bin=first, burst_bins=3 * (holdoff + 1))
+    rates = flat_rates(bins, per_band=(20, 20, 20, 10), rng=plan.rng)
+    rates[first:first + 3 * (holdoff + 1), 0:3, 1:3] += 60
+    plan.background(*grid(start, bins), rates)
+    return plan
+
+
+def burst_restart_in_holdoff(seed):
+    bins = 140
+    first = 60
+    holdoff = 20
+    start = ENABLE_AT + 1
+    plan = Plan(seed, start + bins * SHORT_BIN + 1500)
+    plan.settings(bm.Settings(bin_cycles=SHORT_BIN, tau=3, latch=3, level_en=0xF, holdoff=holdoff))
+    rates = flat_rates(bins, per_band=(20, 20, 20, 10), rng=plan.rng)
+    rates[first:first + 2, 0:3, 1] += 80
+    plan.background(*grid(start, bins), rates)
+    boundary = lambda n: start + n * SHORT_BIN  # noqa: E731
+    # instance 3 drops live in bin 65 and instance 0 in bin 72, both inside the freeze of bins 61 to 80
+    plan.gap(3, boundary(65) + 1000, boundary(65) + 3000)
+    plan.gap(0, boundary(72) + 10, boundary(72) + 20)
+    plan.set(enable_at=ENABLE_AT, burst_bin=first, gap_read_at=boundary(65) + 2000,
+             pending_read_at=boundary(66) + bm.RESULT_LATENCY + 100,
+             freeze_read_at=boundary(first + holdoff + 1) + bm.RESULT_LATENCY + 100,
+             warming_read_at=boundary(first + holdoff + 2) + bm.RESULT_LATENCY + 100)
+    return plan
+
+
+# Reports around a boundary: offset from the boundary cycle -> {instance: [(lane, slot, veto, bin)]}.
+# Bins 7, 31, 127 and 511 sit at the top of bands 0 to 3, and 8, 32 and 128 at their bottoms. In
+# every bin some instance has no more counts than in the bin before, so every observed bin fires.
+BOUNDARY_PATTERNS = (
+    {-2: {0: [(0, 0, 0, 8), (1, 1, 0, 128), (2, 2, 0, 7), (3, 3, 0, 511)]},
+     -1: {0: [(0, 1, 0, 31), (1, 2, 0, 32)], 2: [(0, 0, 0, 8), (1, 0, 0, 128), (2, 3, 0, 300), (3, 0, 0, 9)]},
+     0: {1: [(0, 0, 0, 8), (1, 1, 0, 8), (2, 2, 0, 130), (3, 3, 0, 127)], 2: [(0, 1, 0, 200), (3, 3, 0, 20)],
+         3: [(0, 0, 1, 8), (1, 0, 0, 8)]},
+     1: {1: [(2, 0, 0, 40)], 3: [(0, 0, 0, 128), (1, 1, 0, 128), (2, 2, 0, 128), (3, 3, 0, 128)]},
+     2: {0: [(3, 3, 0, 9)], 2: [(2, 2, 0, 33), (1, 1, 0, 31)]}},
+    {-1: {i: [(lane, lane, 0, 8 + 40 * lane) for lane in range(4)] for i in (0, 1, 2)},
+     0: {i: [(lane, 3 - lane, 0, 7 + 40 * lane) for lane in range(4)] for i in (0, 2, 3)}},
+)
+# channel 13 of instance 2 is masked
+BOUNDARY_MASK = (0xFFFF, 0xFFFF, 0xFFFF & ~(1 << 13), 0xFFFF)
+
+
+def with_fields(settings: bm.Settings, **fields) -> bm.Settings:
+    return bm.Settings(**{**settings.__dict__, **fields})
+
+
+def add_commit(accesses, previous, settings, done):
+    """Planned transfers of a change of settings committed in cycle done."""
+    for address, value in sorted(settings.images().items()):
+        if previous.images()[address] != value:
+            accesses.append(bm.Access(done - 100, done - 102, True, address, value))
+    accesses.append(bm.Access(done, done - 2, True, bm.COMMIT, 1))
+
+
+def burst_bin_boundary(seed):
+    start = ENABLE_AT + 1
+    base = bm.Settings(bin_cycles=SHORT_BIN, tau=0, latch=0, level_en=0x1, range_en=0x1, ranges=(0b1010, 0, 0, 0),
+                       min_detectors=1, min_excess=0, holdoff=0, k2=(0,) * 10, ch_mask=BOUNDARY_MASK)
+    other_bands = with_fields(base, ranges=(0b0101, 0, 0, 0))
+    longer = with_fields(other_bands, bin_cycles=5000)
+    boundary = lambda n: start + n * SHORT_BIN  # noqa: E731
+    # the band mask changes at B(5) - 2, so it acts at B(5); it goes back at B(7) - 1, so it acts at B(8);
+    # 5,000-cycle bins come at B(10) - 2, which restarts every history at B(10)
+    commits = ((boundary(5) - 2, other_bands, "a_"), (boundary(7) - 1, base, "b_"), (boundary(10) - 2, longer, "c_"))
+    accesses = planned_setup(base)
+    previous = base
+    plan = Plan(seed, 0)
+    plan.settings(base)
+    for done, settings, prefix in commits:
+        add_commit(accesses, previous, settings, done)
+        plan.params.update(changed_params(previous, settings, prefix))
+        plan.params[prefix + "commit_at"] = done
+        previous = settings
+    bounds = [start] + sorted(boundaries_of(accesses, boundary(10) + 6 * 5000))
+
+    def band_mask(number):
+        """band mask of range 0 in the pass of bin number"""
+        return other_bands.ranges[0] if 4 <= number <= 6 or number >= 9 else base.ranges[0]
+
+    plan.end = bounds[14] + bm.RESULT_LATENCY + 2000
+    plan.set(end=plan.end, cycle_budget=plan.end + 200_000, enable_at=ENABLE_AT)
+    # reports around boundaries 3, 5, 7, 8 and 12
+    observed = {3: 0, 5: 1, 7: 0, 8: 1, 12: 1}
+    rows = []
+    for number, pattern_index in observed.items():
+        for offset, per_instance in BOUNDARY_PATTERNS[pattern_index].items():
+            for instance, entries in per_instance.items():
+                for lane, slot, veto, spectrum_bin in entries:
+                    rows.append((bounds[number] + offset, instance, lane, slot, veto, spectrum_bin))
+    # instance 3 gets ten more reports a band in the middle of each bin than in the bin before, so it
+    # passes every test (K2 0 and MIN_EXCESS 0 pass when S is at least B, the count of the bin before)
+    for number in range(len(bounds) - 1):
+        for index in range(10 * number):
+            for lane, band_bin in enumerate((3, 20, 60, 300)):
+                rows.append((bounds[number] + 1500 + index, 3, lane, 0, 0, band_bin))
+    plan.place(rows)
+    # S of each instance in the bins either side of each boundary, counted here report by report
+    observed_bins = sorted({n for number in observed for n in (number - 1, number)})
+    for number in observed_bins:
+        first, last = bounds[number], bounds[number + 1]
+        for instance in range(bm.NUM_INSTANCES):
+            total = 0
+            for cycle, inst, lane, slot, veto, spectrum_bin in rows:
+                counted = inst == instance and first <= cycle < last and not veto
+                if not counted or not BOUNDARY_MASK[instance] >> (4 * lane + slot) & 1:
+                    continue
+                band = 0 if spectrum_bin < 8 else 1 if spectrum_bin < 32 else 2 if spectrum_bin < 128 else 3
+                total += band_mask(number) >> band & 1
+            plan.params[f"s_{number}_{instance}"] = total
+    plan.set(observed=len(observed_bins))
+    for index, number in enumerate(observed_bins):
+        plan.params[f"observed_{index}"] = number
+        plan.params[f"result_{number}"] = bounds[number + 1] + bm.RESULT_LATENCY
+    return plan
+
+
+def burst_saturated_bin(seed):
+    bin_cycles = 70_000
+    start = ENABLE_AT + 1
+    bins = 6
+    plan = Plan(seed, start + bins * bin_cycles + bm.RESULT_LATENCY + 2000)
+    plan.settings(bm.Settings(bin_cycles=bin_cycles, tau=0, latch=0, level_en=0x1, range_en=0x1,
+                              ranges=(0xF, 0, 0, 0), min_detectors=1, min_excess=0, holdoff=0, k2=(0,) * 10))
+    boundary = lambda n: start + n * bin_cycles  # noqa: E731
+    rows = []
+    # bin 2: instance 0 floods every band (lane L in band L) for 66,000 cycles
+    for cycle in range(boundary(2) + 10, boundary(2) + 66_010):
+        for lane in range(4):
+            rows.append((cycle, 0, lane, lane, 0, (0, 8, 32, 128)[lane]))
+    # instance 1 band 0: exactly 65,535; instance 2 band 3: 65,536
+    for instance, total, spectrum_bin in ((1, 65_535, 3), (2, 65_536, 200)):
+        for index in range(total):
+            cycle, lane = divmod(index, 4)
+            rows.append((boundary(2) + 5 + cycle, instance, lane, 0, 0, spectrum_bin))
+    # bin 4: instance 3 band 1, 65,540
+    for index in range(65_540):
+        cycle, lane = divmod(index, 4)
+        rows.append((boundary(4) + cycle, 3, lane, 1, 0, 20))
+    plan.place(rows)
+    plan.set(enable_at=ENABLE_AT, before_read_at=boundary(3) + bm.RESULT_LATENCY - 20,
+             first_read_at=boundary(3) + bm.RESULT_LATENCY + 100, first_saturated=5,
+             second_read_at=boundary(5) + bm.RESULT_LATENCY + 100, second_saturated=6)
+    return plan
+
+
+def burst_commit(seed):
+    start = ENABLE_AT + 1
+    base = bm.Settings(bin_cycles=SHORT_BIN, tau=3, latch=3, level_en=0xF, holdoff=8)
+    thresholds = with_fields(base, k2=(300,) * 10, min_excess=20, holdoff=12)
+    tau = with_fields(thresholds, tau=2)
+    length = with_fields(tau, bin_cycles=4500)
+    # (settings, bin in which the commit lands, restarts); None rewrites BIN_CYCLES and AVERAGE as they are
+    steps = ((thresholds, 40, False), (None, 55, False), (tau, 70, True), (length, 100, True))
+    plan = Plan(seed, 0)
+    plan.settings(base)
+    accesses = planned_setup(base)
+    previous = base
+    bounds = [start + n * SHORT_BIN for n in range(200)]
+    for index, (settings, number, restarts) in enumerate(steps):
+        done = bounds[number] + 300
+        prefix = f"step{index}_"
+        if settings is None:
+            plan.params[prefix + "bin_cycles"] = previous.bin_cycles
+            plan.params[prefix + "average"] = previous.images()[bm.AVERAGE]
+            accesses.append(bm.Access(done - 100, done - 102, True, bm.BIN_CYCLES, previous.bin_cycles))
+            accesses.append(bm.Access(done, done - 2, True, bm.COMMIT, 1))
+        else:
+            plan.params.update(changed_params(previous, settings, prefix))
+            add_commit(accesses, previous, settings, done)
+            previous = settings
+        bounds = [start] + sorted(boundaries_of(accesses, start + 200 * 4500))
+        active = next(b for b in bounds if b >= done + 2)
+        plan.set(**{prefix + "commit_at": done, prefix + "restarts": int(restarts),
+                    prefix + "read_at": active + bm.RESULT_LATENCY + 200})
+    plan.set(steps=len(steps))
+    # two commits before one boundary: HOLDOFF 3, then EXCLUDE_VETO 0 as well, which restarts
+    double = with_fields(previous, holdoff=3, exclude_veto=0)
+    plan.set(double_first_at=bounds[130] - 600, double_second_at=bounds[130] - 60,
+             double_read_at=bounds[130] + bm.RESULT_LATENCY + 200, double_holdoff=3, double_counting=0)
+    add_commit(accesses, previous, with_fields(previous, holdoff=3), bounds[130] - 600)
+    add_commit(accesses, with_fields(previous, holdoff=3), double, bounds[130] - 60)
+    # a commit still pending when ENABLE is cleared acts at once: 6,000-cycle bins after the new enable
+    plan.set(disable_commit_at=bounds[170] + 200, disable_at=bounds[170] + 400, reenable_at=bounds[170] + 1000,
+             disable_bin_cycles=6000)
+    reenable_start = bounds[170] + 1001
+    plan.end = reenable_start + 50 * 6000 + 2000
+    plan.set(end=plan.end, cycle_budget=plan.end + 200_000, enable_at=ENABLE_AT)
+    # background everywhere, bursts after the threshold change, after the double commit and after the new enable
+    rates = flat_rates(170, per_band=(20, 20, 20, 10), rng=plan.rng)
+    rates[48:50, 0:3, 1] += 70
+    rates[150:152, 1:4, 2] += 70
+    plan.background(np.array(bounds[:170]), np.diff(np.array(bounds[:171])), rates, veto=0.1)
+    rates = flat_rates(50, per_band=(20, 20, 20, 10), rng=plan.rng)
+    rates[40:42, 0:3, 1] += 70
+    plan.background(*grid(reenable_start, 50, 6000), rates, veto=0.1)
+    return plan
+
+
+def burst_reset_alone(seed):
+    start = ENABLE_AT + 1
+    settings = bm.Settings(bin_cycles=SHORT_BIN, tau=2, latch=2, level_en=0x7, holdoff=8)
+    boundary = lambda n: start + n * SHORT_BIN  # noqa: E731
+    reset_at = boundary(35) + 500
+    release = reset_at + 24
+    # the first cycle after the internal reset is release + 2: an APB setup phase and a feed entry there
+    first_cycle = release + 2
+    reenable = first_cycle + 400
+    restart = reenable + 1
+    end = restart + 50 * SHORT_BIN + 2000
+    plan = Plan(seed, end)
+    plan.settings(settings)
+    plan.set(enable_at=ENABLE_AT, reset_at=reset_at, reset_release=release, first_cycle=first_cycle,
+             reenable_at=reenable, burst_bin=30, first_result=boundary(31) + bm.RESULT_LATENCY)
+    rates = flat_rates(36, per_band=(20, 20, 20, 10), rng=plan.rng)
+    rates[30:32, 0:3, 1] += 80
+    plan.background(*grid(start, 36), rates)
+    rates = flat_rates(50, per_band=(20, 20, 20, 10), rng=plan.rng)
+    rates[30:32, 1:4, 2] += 80
+    plan.background(*grid(restart, 50), rates)
+    plan.place([(first_cycle, 0, 0, 0, 0, 20), (first_cycle, 1, 3, 2, 0, 300), (restart - 1, 2, 1, 1, 0, 40),
+                (restart, 3, 2, 3, 0, 40)])
+    return plan
+
+
+def burst_random(seed):
+    rng = np.random.default_rng(1000 + seed)
+    plan = Plan(seed, 0)
+    bin_cycles = int(rng.integers(4096, 6000))
+    top = int(rng.integers(1, 5))
+    level_en = int(rng.integers(0, 1 << top)) | 1 << top
+
+    def thresholds():
+        return dict(min_excess=int(rng.integers(0, 24)), holdoff=int(rng.integers(0, 24)),
+                    k2=tuple(int(x) for x in rng.integers(16, 600, 10)), min_detectors=int(rng.integers(1, 3)),
+                    ranges=tuple(int(x) for x in rng.integers(0, 16, 4)), range_en=int(rng.integers(1, 16)),
+                    inst_en=int(rng.integers(1, 16)))
+
+    settings = bm.Settings(bin_cycles=bin_cycles, tau=int(rng.integers(0, 5)), latch=int(rng.integers(top, top + 2)),
+                           level_en=level_en, edges=tuple(sorted(int(x) for x in rng.integers(1, 512, 3))),
+                           exclude_veto=int(rng.integers(0, 2)),
+                           ch_mask=tuple(0xFFFF & ~(1 << int(rng.integers(0, 16))) for _ in range(4)), **thresholds())
+    plan.settings(settings)
+    start = ENABLE_AT + 1
+    bins = 900
+    accesses_end = start + bins * bin_cycles
+    # scripted transfers after the enable: reads, commits, interrupt writes, a disable and enable
+    script = []
+    cycle = start + 2000
+    registers = [bm.STATUS, bm.BIN_NUMBER, bm.INST_STATE, bm.IRQ_STATUS, bm.TRIGGERS, bm.REC_BIN, bm.REC_INFO,
+                 bm.rec_s(0), bm.rec_b(1), bm.rec_s(2), bm.rec_b(3), bm.SATURATED_BINS, bm.TESTS, bm.CTRL,
+                 bm.CONFIG_CORRECTIONS, 0x038, 0x0E8, 0x041]
+    toggled = False
+    while cycle < accesses_end:
+        choice = rng.random()
+        if choice < 0.6:
+            script.append((cycle, "R", int(rng.choice(registers)), 0, 0))
+        elif choice < 0.8:
+            # new thresholds, and now and then a history setting, committed
+            change = thresholds()
+            roll = rng.random()
+            if roll < 0.08:
+                change["tau"] = int(rng.integers(0, 5))
+            elif roll < 0.16:
+                change["bin_cycles"] = int(rng.integers(4096, 6000))
+            new = bm.Settings(**{**settings.__dict__, **change})
+            for address, value in sorted(new.images().items()):
+                if value != settings.images()[address] or rng.random() < 0.05:
+                    script.append((cycle, "W", address, value, 0xF))
+                    cycle += 8
+            script.append((cycle, "W", bm.COMMIT, 1, 0xF))
+            settings = new
+        elif choice < 0.85:
+            # a commit refused for a level above LATCH, and a write out of range
+            script.append((cycle, "W", bm.TESTS, settings.images()[bm.TESTS] | 1 << 9, 0xF))
+            cycle += 8
+            script.append((cycle, "W", bm.COMMIT, 1, 0xF))
+            cycle += 8
+            script.append((cycle, "W", bm.TESTS, settings.images()[bm.TESTS], 0xF))
+            cycle += 8
+            script.append((cycle, "W", bm.BIN_CYCLES, int(rng.choice([100, 1 << 24, (1 << 23) + 1])), 0xF))
+        elif choice < 0.97:
+            script.append((cycle, "W", bm.IRQ_STATUS, int(rng.integers(0, 8)), 0xF))
+            cycle += 8
+            script.append((cycle, "W", bm.IRQ_MASK, int(rng.integers(0, 8)), int(rng.integers(0, 16))))
+        elif not toggled and cycle > start + bins * bin_cycles // 2:
+            toggled = True
+            script.append((cycle, "W", bm.CTRL, 0, 0xF))
+            cycle += int(rng.integers(8, 3000))
+            script.append((cycle, "W", bm.CTRL, 1, 0xF))
+        cycle += int(rng.integers(8, 3 * bin_cycles))
+    plan.script = script
+    end = accesses_end + 8000
+    plan.end = end
+    plan.params.update({"end": end, "cycle_budget": end + 200_000, "enable_at": ENABLE_AT, "scripted": 1})
+    # background at random rates per instance and band, with bursts of random shape
+    per_bin = 4096
+    count = (end - start) // per_bin + 1
+    rates = flat_rates(count, per_band=tuple(rng.integers(5, 40, 4)), spread=0.3, rng=rng)
+    for _ in range(30):
+        first = int(rng.integers(50, count - 40))
+        length = int(rng.integers(1, 30))
+        amplitude = float(rng.uniform(0.3, 3.0))
+        instances = rng.random(4) < 0.6
+        bands = rng.random(4) < 0.6
+        shape = np.sin(np.linspace(0, np.pi, length + 2)[1:-1]) * amplitude
+        rates[first:first + length] *= 1.0 + shape[:, None, None] * np.outer(instances, bands)[None]
+    plan.background(*grid(start, count, per_bin), rates, edges=settings.edges, veto=0.1)
+    for _ in range(4):
+        instance = int(rng.integers(0, 4))
+        first = int(rng.integers(start, end - 10_000))
+        plan.gap(instance, first, first + int(rng.integers(1, 5000)))
+    return plan
+
+
+TESTS = {
+    name: func
+    for name, func in list(globals().items())
+    if callable(func) and name.startswith("burst_") and getattr(func, "__module__", None) == __name__
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+    if args.test not in TESTS:
+        print(f"gen.py: no stimulus for test {args.test}", file=sys.stderr)
+        return 2
+    plan = TESTS[args.test](args.seed)
+    plan.write(args.out)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
