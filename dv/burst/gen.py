@@ -433,8 +433,8 @@ def burst_saturated_bin(seed):
     for cycle in range(boundary(2) + 10, boundary(2) + 66_010):
         for lane in range(4):
             rows.append((cycle, 0, lane, lane, 0, (0, 8, 32, 128)[lane]))
-    # instance 1 band 0: exactly 65,535; instance 2 band 3: 65,536
-    for instance, total, spectrum_bin in ((1, 65_535, 3), (2, 65_536, 200)):
+    # instance 1 band 0: 65,534, not saturated; instance 2 band 3: 65,535, saturated with no entry lost
+    for instance, total, spectrum_bin in ((1, 65_534, 3), (2, 65_535, 200)):
         for index in range(total):
             cycle, lane = divmod(index, 4)
             rows.append((boundary(2) + 5 + cycle, instance, lane, 0, 0, spectrum_bin))

@@ -1,4 +1,4 @@
-// Counts at 65,535 with and without saturation: SATURATED_BINS, its interrupt and the record
+// Counts flooded past 65,535, ending at 65,535 and at 65,534: SATURATED_BINS, its interrupt and the record
 
 task automatic test_burst_saturated_bin();
   logic [31:0] value;
@@ -20,7 +20,7 @@ task automatic test_burst_saturated_bin();
   expect_value("IRQ_STATUS.SATURATED", value & IrqSaturated, IrqSaturated);
   read_record();
   apb_read(REC_S(1), value);
-  expect_value("S of the 65,535 count", value, 65_535);
+  expect_value("S of the 65,534 count", value, 65_534);
   apb_read(REC_S(0), value);
   expect_value("S of four saturated counts", value, 4 * 65_535);
   apb_write(IRQ_STATUS, IrqSaturated);

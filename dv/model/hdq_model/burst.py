@@ -472,7 +472,7 @@ class Feed:
         raw = np.bincount((instance * NUM_BANDS + band)[keep], minlength=NUM_STREAMS).reshape(NUM_INSTANCES,
                                                                                               NUM_BANDS)
         counts = np.minimum(raw, COUNT_MAX)
-        return counts.tolist(), (raw > COUNT_MAX).tolist()
+        return counts.tolist(), (counts == COUNT_MAX).tolist()
 
 
 # Block
@@ -526,8 +526,10 @@ class Outputs:
     resets: list = field(default_factory=list)
 
 
-# event priorities within one cycle
-_RESET, _BOUNDARY, _WRITE, _RESULT, _READ = range(5)
+# Order of events within one cycle. A write that completed in the cycle before
+# a boundary cycle acts first, so a COMMIT there replaces the pending set
+# before the boundary could make it active.
+_RESET, _WRITE, _BOUNDARY, _RESULT, _READ = range(5)
 
 
 class Block:
@@ -553,11 +555,7 @@ class Block:
         self.irq_status = 0
         self.irq_mask = 0
         self.bin_number = 0
-        self.status_frozen = False
-        self.status_holdoff = False
-        self.inst_ready = (False,) * NUM_INSTANCES
-        self.inst_warming = (False,) * NUM_INSTANCES
-        self.inst_pending = (False,) * NUM_INSTANCES
+        self._clear_state()
         self.triggers = 0
         self.saturated_bins = 0
         self.rec_bin = 0
@@ -649,10 +647,18 @@ class Block:
         self.out.enables.append((cycle, 1))
         self._push(cycle + self.active.bin_cycles, _BOUNDARY, (self.epoch, 0))
 
+    def _clear_state(self):
+        self.status_frozen = False
+        self.status_holdoff = False
+        self.inst_ready = (False,) * NUM_INSTANCES
+        self.inst_warming = (False,) * NUM_INSTANCES
+        self.inst_pending = (False,) * NUM_INSTANCES
+
     def _stop(self, cycle):
         """ENABLE cleared, acting in this cycle: a pass whose results are not out by now gives none."""
         self.enabled = False
         self.epoch += 1
+        self._clear_state()
         self.out.enables.append((cycle, 0))
         self._drop_results(cycle + 1)
         if self.pending is not None:

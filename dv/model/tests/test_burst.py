@@ -315,6 +315,31 @@ def test_commit_becomes_active_at_boundary_after_two_cycles():
         assert len(restarts) == 1
 
 
+def test_commit_in_cycle_before_boundary_replaces_pending_set():
+    start = 101
+    boundary = start + 4096
+    accesses = setup_accesses() + [write(boundary - 300, b.HOLDOFF, 7), write(boundary - 200, b.COMMIT, 1),
+                                   write(boundary - 5, b.HOLDOFF, 9), write(boundary - 1, b.COMMIT, 1),
+                                   read(boundary + 20, b.STATUS), read(boundary + 4096 + 20, b.STATUS)]
+    out = b.run_block(b.Feed.empty(), accesses)
+    active = [(cycle, settings.holdoff) for cycle, settings in out.commits if cycle > 100]
+    # the set with HOLDOFF 7 never becomes active
+    assert active == [(boundary + 4096, 9)]
+    assert [e.data for e in out.accesses if not e.access.write] == [0b11, 0b01]
+
+
+def test_state_fields_read_zero_while_disabled_and_until_first_result():
+    start = 101
+    accesses = setup_accesses(tau=0, latch=0) + [
+        read(start + 5 * 4096, b.INST_STATE), write(start + 5 * 4096 + 100, b.CTRL, 0),
+        read(start + 5 * 4096 + 200, b.INST_STATE), read(start + 5 * 4096 + 210, b.BIN_NUMBER),
+        write(start + 5 * 4096 + 300, b.CTRL, 1), read(start + 5 * 4096 + 300 + 4096 + 1000, b.INST_STATE),
+        read(start + 5 * 4096 + 300 + 4096 + 1030, b.INST_STATE)]
+    out = b.run_block(b.make_feed([], [(0, i, 1) for i in range(4)]), accesses)
+    reads = [e.data for e in out.accesses if not e.access.write]
+    assert reads == [0xF00F, 0xF000, 3, 0xF000, 0xF0F0]
+
+
 def test_commit_without_history_change_does_not_restart():
     accesses = setup_accesses() + [write(3000, b.MIN_EXCESS, 3), write(3004, b.COMMIT, 1),
                                    write(9000, b.AVERAGE, 1), write(9004, b.COMMIT, 1)]
@@ -340,8 +365,8 @@ def test_saturation_at_65535_and_masks():
     start = enable_done + 1
     bin_cycles = 20_000
     rows = []
-    # instance 0 band 0: exactly 65,535 entries; instance 1 band 0: 65,536
-    for instance, total in ((0, 65_535), (1, 65_536)):
+    # instance 0 band 0: 65,534 entries; instance 1 band 0: 65,535, which is saturated with no entry lost
+    for instance, total in ((0, 65_534), (1, 65_535)):
         for index in range(total):
             cycle, lane = divmod(index, 4)
             rows.append((start + cycle, instance, lane, 0, 0, 0))
@@ -353,7 +378,7 @@ def test_saturation_at_65535_and_masks():
     accesses += [read(start + bin_cycles + 1100, b.SATURATED_BINS), read(start + bin_cycles + 1110, b.IRQ_STATUS)]
     out = b.run_block(feed, accesses)
     first = out.passes[0][1]
-    assert first.counts[0][0] == 65_535 and not first.saturated[0][0]
+    assert first.counts[0][0] == 65_534 and not first.saturated[0][0]
     assert first.counts[1][0] == 65_535 and first.saturated[1][0]
     assert first.counts[2][0] == 1 and first.counts[3][0] == 0
     assert [e.data for e in out.accesses if not e.access.write] == [1, b.IRQ_SATURATED]
