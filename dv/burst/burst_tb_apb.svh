@@ -65,7 +65,7 @@ task automatic apb_transfer(input bit write, input addr_t addr, input logic [31:
     fail($sformatf("apb: unknown PRDATA or PSLVERR at address %03h", addr));
   end
   if (write) begin
-    if (!slverr && addr == IRQ_MASK) irq_mask_written = wdata & 32'h7;
+    if (!slverr && addr == IRQ_MASK && strb[0]) irq_mask_written = wdata & 32'h7;
     $fdisplay(inputs_log, "%0d APBW %03h %08h %1h %0d %0d", apb.done_cycle, addr, wdata, strb, slverr,
               apb.setup_cycle);
   end else begin

@@ -183,13 +183,17 @@ def passes_of(out):
 
 def point_quiet(out, params, run, failures):
     passes = passes_of(out)
-    if out.triggers:
-        failures.error(f"the model predicts {len(out.triggers)} triggers on background alone")
-    if len(passes) < 3000:
+    quiet = [t for t in out.triggers if t.bin_number < params["probe_bin"]]
+    if quiet:
+        failures.error(f"the model predicts {len(quiet)} triggers on background alone")
+    if len([p for p in passes if p.number < params["quiet_bins"]]) < 3000:
         failures.error(f"only {len(passes)} bins")
     ready = sum(1 for p in passes if all(p.ready))
     if ready < 2000:
-        failures.error(f"all four instances ready in only {len(passes)} bins")
+        failures.error(f"all four instances ready in only {ready} bins")
+    probe = [(t.bin_number, t.level) for t in out.triggers if t.bin_number >= params["probe_bin"]]
+    if probe != [(params["probe_bin"], 9)]:
+        failures.error(f"the probe's triggers are {probe}, expected one at level 9")
 
 
 def point_short(out, params, run, failures):
@@ -276,11 +280,13 @@ def point_restart_in_holdoff(out, params, run, failures):
 
 
 def point_bin_boundary(out, params, run, failures):
-    fired = {t.bin_number for t in out.triggers}
+    fired = {t.bin_number: t.instances for t in out.triggers}
     for index in range(params["observed"]):
         number = params[f"observed_{index}"]
         if number not in fired:
             failures.error(f"the model does not fire at observed bin {number}")
+    if fired.get(params["edge_bin"]) != params["edge_instances"]:
+        failures.error(f"the model's instances on the test edges: {fired.get(params['edge_bin'])}")
 
 
 def point_saturated_bin(out, params, run, failures):

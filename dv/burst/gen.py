@@ -157,6 +157,18 @@ def boundaries_of(accesses, end):
     return [result.boundary for _, result in out.passes] + [result.boundary for result in out.dropped]
 
 
+def with_fields(settings: bm.Settings, **fields) -> bm.Settings:
+    return bm.Settings(**{**settings.__dict__, **fields})
+
+
+def add_commit(accesses, previous, settings, done):
+    """Planned transfers of a change of settings committed in cycle done."""
+    for address, value in sorted(settings.images().items()):
+        if previous.images()[address] != value:
+            accesses.append(bm.Access(done - 100, done - 102, True, address, value))
+    accesses.append(bm.Access(done, done - 2, True, bm.COMMIT, 1))
+
+
 def planned_setup(settings: bm.Settings, enable_at=ENABLE_AT):
     """The transfers of the configure procedure as the model sees them (done cycles are nominal)."""
     accesses = []
@@ -178,9 +190,18 @@ def burst_quiet(seed):
     start = ENABLE_AT + 1
     plan = Plan(seed, start + bins * SHORT_BIN + 1500)
     plan.settings(settings)
-    plan.set(enable_at=ENABLE_AT, bins=bins, read_every=250 * SHORT_BIN)
-    starts, lengths = grid(start, bins)
-    plan.background(starts, lengths, flat_rates(bins, rng=plan.rng), veto=0.05)
+    # Then a probe: every test passes at S >= B, and only level 9 with all four bands is tried, so
+    # the record of bin 3,071 shows B of the level-9 window, which carries the rounding of the
+    # running average at TAU 8. Instance 0 gets an excess over the window to make sure it fires.
+    probe = with_fields(settings, k2=(0,) * 10, min_excess=0, min_detectors=1, holdoff=0, level_en=0x200,
+                        ranges=(0xF, 0xF, 0xF, 0xF))
+    plan.params.update(changed_params(settings, probe, "probe_"))
+    plan.set(enable_at=ENABLE_AT, bins=bins, read_every=250 * SHORT_BIN, quiet_bins=3010,
+             probe_commit_at=start + 3010 * SHORT_BIN + 300, probe_bin=3071,
+             probe_result=start + 3072 * SHORT_BIN + bm.RESULT_LATENCY)
+    rates = flat_rates(bins, rng=plan.rng)
+    rates[3040:3072, 0, 1] += 20
+    plan.background(*grid(start, bins), rates, veto=0.05)
     return plan
 
 
@@ -346,18 +367,6 @@ BOUNDARY_PATTERNS = (
 BOUNDARY_MASK = (0xFFFF, 0xFFFF, 0xFFFF & ~(1 << 13), 0xFFFF)
 
 
-def with_fields(settings: bm.Settings, **fields) -> bm.Settings:
-    return bm.Settings(**{**settings.__dict__, **fields})
-
-
-def add_commit(accesses, previous, settings, done):
-    """Planned transfers of a change of settings committed in cycle done."""
-    for address, value in sorted(settings.images().items()):
-        if previous.images()[address] != value:
-            accesses.append(bm.Access(done - 100, done - 102, True, address, value))
-    accesses.append(bm.Access(done, done - 2, True, bm.COMMIT, 1))
-
-
 def burst_bin_boundary(seed):
     start = ENABLE_AT + 1
     base = bm.Settings(bin_cycles=SHORT_BIN, tau=0, latch=0, level_en=0x1, range_en=0x1, ranges=(0b1010, 0, 0, 0),
@@ -377,13 +386,19 @@ def burst_bin_boundary(seed):
         plan.params.update(changed_params(previous, settings, prefix))
         plan.params[prefix + "commit_at"] = done
         previous = settings
-    bounds = [start] + sorted(boundaries_of(accesses, boundary(10) + 6 * 5000))
+    # then exact edges of the test: K2(0) 9.0 and MIN_EXCESS 10 from B(14)
+    edges = with_fields(longer, k2=(144,) + (0,) * 9, min_excess=10)
+    edge_commit = boundary(10) + 3 * 5000 + 200
+    add_commit(accesses, longer, edges, edge_commit)
+    plan.params.update(changed_params(longer, edges, "d_"))
+    plan.params["d_commit_at"] = edge_commit
+    bounds = [start] + sorted(boundaries_of(accesses, boundary(10) + 8 * 5000))
 
     def band_mask(number):
         """band mask of range 0 in the pass of bin number"""
         return other_bands.ranges[0] if 4 <= number <= 6 or number >= 9 else base.ranges[0]
 
-    plan.end = bounds[14] + bm.RESULT_LATENCY + 2000
+    plan.end = bounds[16] + bm.RESULT_LATENCY + 2000
     plan.set(end=plan.end, cycle_budget=plan.end + 200_000, enable_at=ENABLE_AT)
     # reports around boundaries 3, 5, 7, 8 and 12
     observed = {3: 0, 5: 1, 7: 0, 8: 1, 12: 1}
@@ -395,10 +410,19 @@ def burst_bin_boundary(seed):
                     rows.append((bounds[number] + offset, instance, lane, slot, veto, spectrum_bin))
     # instance 3 gets ten more reports a band in the middle of each bin than in the bin before, so it
     # passes every test (K2 0 and MIN_EXCESS 0 pass when S is at least B, the count of the bin before)
-    for number in range(len(bounds) - 1):
+    for number in range(13):
         for index in range(10 * number):
             for lane, band_bin in enumerate((3, 20, 60, 300)):
                 rows.append((bounds[number] + 1500 + index, 3, lane, 0, 0, band_bin))
+    # Bin 14 sets B of bin 15 (TAU 0 and LATCH 0 make B the count of the bin before), in band 0 of the
+    # range. Instance 0 sits on the K2 edge (E 12 on B 16: 16 E^2 = K2 B) and instance 1 on MIN_EXCESS
+    # (E 10 on B 4), so both pass; instances 2 and 3 are one count short of each and fail.
+    edge_counts = ((16, 28), (4, 14), (16, 27), (1, 10))
+    for instance, (before, after) in enumerate(edge_counts):
+        for number, total in ((14, before), (15, after)):
+            for index in range(total):
+                rows.append((bounds[number] + 100 + index, instance, index % 4, 0, 0, 3))
+    plan.set(edge_bin=15, edge_result=bounds[16] + bm.RESULT_LATENCY, edge_instances=0b0011)
     plan.place(rows)
     # S of each instance in the bins either side of each boundary, counted here report by report
     observed_bins = sorted({n for number in observed for n in (number - 1, number)})

@@ -1,7 +1,6 @@
 // Testbench of the burst trigger block, driving the four instances' feeds from a file
 module tb;
   timeunit 1ns; timeprecision 1ps;
-  import hdq_pkg::*;
   import hdq_tb_pkg::*;
   import burst_tb_pkg::*;
 
@@ -12,8 +11,8 @@ module tb;
   // design ports
   logic                                          clk;
   logic                                          rst_n;
-  hdq_burst_feed_t    [NUM_INSTANCES-1:0]        burst_feed;
-  hdq_burst_trigger_t                            burst_trigger;
+  feed_t              [      Instances-1:0]      burst_feed;
+  trigger_t                                      burst_trigger;
   logic                                          irq;
 
   // run control
@@ -76,7 +75,7 @@ module tb;
   bit                                            feed_more;
   longint unsigned                               feed_next;
   longint unsigned                               feed_records;
-  logic               [       NUM_INSTANCES-1:0] feed_live;
+  logic               [       Instances-1:0] feed_live;
 
   function automatic void feed_fetch();
     int got;
@@ -102,7 +101,7 @@ module tb;
   bit feed_idle = 1'b1;
 
   always @(posedge clk) begin
-    hdq_burst_feed_t [NUM_INSTANCES-1:0] next;
+    feed_t [Instances-1:0] next;
     int index;
     logic [15:0] entry;
     if (feed_more && feed_next < cycle + 1) begin
@@ -110,11 +109,11 @@ module tb;
       feed_fetch();
     end
     if (feed_more && feed_next == cycle + 1) begin
-      feed_live = feed_record[1][NUM_INSTANCES-1:0];
-      for (int instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin
+      feed_live = feed_record[1][Instances-1:0];
+      for (int instance_index = 0; instance_index < Instances; instance_index++) begin
         next[instance_index].live = feed_live[instance_index];
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          index = instance_index * NUM_LANES + lane;
+        for (int lane = 0; lane < Lanes; lane++) begin
+          index = instance_index * Lanes + lane;
           entry = 16'(feed_record[2+index/2] >> (16 * (index % 2)));
           next[instance_index].lane[lane] = entry[12:0];
         end
@@ -124,7 +123,7 @@ module tb;
       burst_feed <= next;
       feed_idle = 1'b0;
     end else if (!feed_idle) begin
-      for (int instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin
+      for (int instance_index = 0; instance_index < Instances; instance_index++) begin
         next[instance_index] = '0;
         next[instance_index].live = feed_live[instance_index];
       end
@@ -136,7 +135,7 @@ module tb;
   // Trigger and interrupt monitor
   typedef struct {
     longint unsigned cycle;
-    hdq_burst_trigger_t value;
+    trigger_t value;
   } pulse_t;
 
   pulse_t                                        pulses           [$];
@@ -152,6 +151,7 @@ module tb;
     if (cycle >= reset_from && cycle <= reset_until) begin
       if (burst_trigger.valid !== 1'b0) fail("burst_trigger valid during the block's reset");
       if (apb_if.pready !== 1'b0) fail("PREADY high during the block's reset");
+      if (out_of_reset && irq !== 1'b0) fail("irq not low during the block's reset");
     end
     if (out_of_reset && cycle > reset_until) begin
       if ($isunknown(burst_trigger.valid)) fail("burst_trigger valid unknown");
@@ -173,6 +173,9 @@ module tb;
         $fdisplay(outputs_log, "%0d TRIG %0d %0d %0d %0d", cycle, burst_trigger.number,
                   burst_trigger.level, burst_trigger.range_index, burst_trigger.instances);
       end
+    end
+    // the block's reset clears IRQ_STATUS at once, so irq is logged through it
+    if (out_of_reset) begin
       if (irq !== irq_last) begin
         $fdisplay(outputs_log, "%0d IRQ %0d", cycle, irq);
         irq_last = irq;

@@ -1,5 +1,6 @@
 // Reports on all 16 lanes in the cycles around bin boundaries, with band masks and bin lengths committed
 // at and just before a boundary. Every bin fires, and its record shows the counts of each instance.
+// Then counts placed exactly on the K2 and MIN_EXCESS edges of the test.
 
 task automatic test_burst_bin_boundary();
   logic [31:0] value;
@@ -33,5 +34,14 @@ task automatic test_burst_bin_boundary();
     end
     read_status_registers();
   end
+
+  // K2 and MIN_EXCESS met exactly pass, one count short fails
+  run_until(param("edge_result") + 20);
+  if (pulses.size() == 0 || pulses[$].cycle != param("edge_result")) begin
+    fail($sformatf("no trigger on the test edges in cycle %0d", param("edge_result")));
+  end else begin
+    expect_value("instances passing on the edges", pulses[$].value.instances, param("edge_instances"));
+  end
+  read_record();
   run_until(param("end") - 1000);
 endtask
