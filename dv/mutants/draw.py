@@ -25,15 +25,28 @@ PARENT_UNIT = {
     "secded_enc": "evbuf", "secded_dec": "evbuf", "sched_admit": "sched", "sched_poll": "sched",
     "sched_fifo": "sched", "ctrl_config": "ctrl", "cfd_divide": "cfd", "pair": "pairveto",
     "spectra_lane": "spectra", "spectra_bin": "spectra", "spectra_readout": "spectra",
+    "burst_ctrl_config": "burst_ctrl",
+}
+
+# The burst trigger's units share the block's testbench, so each is tested by the block test
+# aimed at it
+BLOCK_TESTS = {
+    "burst": "burst_short", "burst_count": "burst_bin_boundary", "burst_windows": "burst_long",
+    "burst_background": "burst_restart_in_holdoff", "burst_test": "burst_retrigger",
+    "burst_ctrl": "burst_commit",
 }
 
 # Wrappers and shared definitions hold no unit logic
-EXCLUDED = {"hdq_pkg.sv", "hdq_ram_sp.sv", "hdq_sync.sv", "hdq_rst_sync.sv"}
+EXCLUDED = {"hdq_pkg.sv", "hdq_burst_pkg.sv", "hdq_ram_sp.sv", "hdq_sync.sv", "hdq_rst_sync.sv"}
 SKIPPED_LINE = re.compile(
     r"^\s*(input|output|inout|logic|wire|reg|localparam|parameter|typedef|import|module|endmodule|"
     r"function|endfunction|task|endtask|genvar|`|\.\w+\s*\(|\)|\);)|\bif\s*\(\s*!\s*rst_n\w*\s*\)")
 CHECKS = re.compile(r"assert|assume|cover|property|sequence|\$(error|fatal|display|warning|info)")
 CHECK_BLOCK = re.compile(r"^\s*`(ifndef\s+SYNTHESIS|ifdef\s+FORMAL)\b")
+# An elaboration check: a generate block that holds only an error message
+ELABORATION_CHECK = re.compile(r"^\s*(if|for)\s*\(")
+ELABORATION_END = re.compile(r"\bbegin\s*:\s*\w+\s*$")
+DECLARATION = re.compile(r"^\s*(localparam|parameter)\b")
 CONTROL_WORDS = {
     "state", "count", "counter", "cnt", "valid", "ready", "grant", "req", "request", "busy", "pending",
     "enable", "en", "full", "empty", "ptr", "head", "tail", "credit", "sel", "select", "done", "start",
@@ -166,11 +179,35 @@ OPERATORS = {
 }
 
 
+def elaboration_checks(codes):
+    """Line numbers of generate headers whose block opens with an error message, and of the
+    later lines of declarations that span several lines."""
+    skipped = set()
+    for index, code in enumerate(codes):
+        if DECLARATION.match(code):
+            end = index
+            while not codes[end].rstrip().endswith(";") and end + 1 < len(codes):
+                end += 1
+                skipped.add(end + 1)
+        if not ELABORATION_END.search(code):
+            continue
+        body = next((later.strip() for later in codes[index + 1:] if later.strip()), "")
+        if not re.match(r"\$(error|fatal)\b", body):
+            continue
+        start = index
+        while start > 0 and not ELABORATION_CHECK.match(codes[start]):
+            start -= 1
+        skipped.update(range(start + 1, index + 2))
+    return skipped
+
+
 def candidates(files):
     """(unit, file, line number, code, kind) for lines that some operator changes."""
     found = []
     for path in files:
         unit = path.stem.removeprefix("hdq_")
+        codes = [line.split("//", 1)[0].rstrip() for line in path.read_text().splitlines()]
+        skipped = elaboration_checks(codes)
         # Depth of nested conditionals inside a block of checks
         check_depth = 0
         # Inside a check statement that spans several lines
@@ -192,7 +229,7 @@ def candidates(files):
             if CHECKS.search(code):
                 in_check = not code.endswith(";")
                 continue
-            if not code.strip() or SKIPPED_LINE.search(code):
+            if not code.strip() or SKIPPED_LINE.search(code) or number in skipped:
                 continue
             if any(operator(code) for operator in OPERATORS.values()):
                 kind = "control" if is_control(code) else "data"
@@ -280,6 +317,7 @@ def main():
         name = shuffled(names, options.seed, f"{file}:{number}", options.work)[0]
         owner = PARENT_UNIT.get(unit, unit)
         test = f"unit_{owner}" if (ROOT / "dv" / "unit" / owner / "files.f").is_file() else options.default_test
+        test = BLOCK_TESTS.get(owner, test)
         if not test:
             print(f"{unit} has no unit test: give --default-test", file=sys.stderr)
             return 1
