@@ -1162,7 +1162,16 @@ apply to it:
 
 A unit is tested by its own unit test, a sub-module by its parent's (for
 example ``hdq_cfd_divide`` by ``unit_cfd`` and ``hdq_pair`` by
-``unit_pairveto``), and a unit without one by a named top-level test.
+``unit_pairveto``), and a unit without one by a named top-level test. The
+units of the burst trigger share the block's testbench, so each is tested by
+the block test aimed at it: ``hdq_burst`` by ``burst_short``,
+``hdq_burst_count`` by ``burst_bin_boundary``, ``hdq_burst_windows`` by
+``burst_long``, ``hdq_burst_background`` by ``burst_restart_in_holdoff``,
+``hdq_burst_test`` by ``burst_retrigger``, and ``hdq_burst_ctrl`` with
+``hdq_burst_ctrl_config`` by ``burst_commit``. The block's package is left
+out like the instance's. Elaboration checks (a generate block that holds only
+an error message) count as checker code, and the later lines of a
+declaration that spans several lines as declarations.
 ``--files`` limits a draw to the named RTL files and ``--match`` to the lines
 that match a pattern. Lines inside a check statement that spans several
 lines are skipped like single-line checks. The table was filled in the draws
@@ -1170,7 +1179,7 @@ below, each committed before any of its rows was run. A row leaves the table
 only when its line is gone from the RTL: m005, m022 and m026 earlier, m023
 and m033 when the scheduler's credit counters were rewritten to pay each
 packet whole, and m029 when the shaper's pole-zero product was split into
-halves. It holds 41 rows.
+halves. It holds 49 rows.
 
 .. list-table::
    :header-rows: 1
@@ -1196,6 +1205,11 @@ halves. It holds 41 rows.
      - two lines of the scheduler's credit counters (``--count 2 --files
        hdq_sched.sv --match 'credit|budget|burst|pay\b|take|gain|cap\b|Need'``),
        one of them a control line
+   * - m048 to m055
+     - eight lines of the burst trigger block (``--count 8 --files
+       hdq_burst.sv hdq_burst_count.sv hdq_burst_windows.sv
+       hdq_burst_background.sv hdq_burst_test.sv hdq_burst_ctrl.sv
+       hdq_burst_ctrl_config.sv``), four of them control lines
 
 Running
 ~~~~~~~
