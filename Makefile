@@ -80,6 +80,8 @@ COVERAGE_TIMEOUT ?= 2400
 RANDOM_INIT ?= 1
 COVERAGE ?= 0
 GATE ?= 0
+# Mutant ids of make mutants, every row of the table unless given
+MUTANTS ?=
 # Top parameters of a reduced build for synth and pnr, as NAME=VALUE words
 PARAMS ?=
 
@@ -131,7 +133,7 @@ help:
 	@echo "make formal                   every proof in formal/"
 	@echo "make synth                    synthesis of $(TOP) at the slow corner, area and slack"
 	@echo "make pnr                      layout to GDS from the synthesized netlist, then equivalence"
-	@echo "make mutants                  the mutants of dv/mutants/mutants.csv against their tests"
+	@echo "make mutants                  the mutants of dv/mutants/mutants.csv against their tests; MUTANTS=\"m048 m049\" runs those rows"
 	@echo "make versions                 versions of the simulator, synthesis, router and equivalence check"
 	@echo "make clean                    remove build/"
 
@@ -209,7 +211,7 @@ pnr:
 	exit $$failed
 
 mutants:
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(NPROC)
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(NPROC) $(if $(MUTANTS),--only $(MUTANTS))
 
 versions:
 	@$(TOOL_VERSIONS)
