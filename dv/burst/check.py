@@ -297,11 +297,17 @@ def point_saturated_bin(out, params, run, failures):
 
 def point_commit(out, params, run, failures):
     restarted = [p.number for p in passes_of(out) if p.history_restart]
-    expected = sum(params[f"step{index}_restarts"] for index in range(params["steps"])) + 1
+    expected = sum(params[f"step{index}_restarts"] for index in range(params["steps"])) + 2
     if len(restarted) != expected:
         failures.error(f"the model restarts every history in passes {restarted}, expected {expected} of them")
-    if not out.triggers:
-        failures.error("the model predicts no trigger")
+    if any(settings.min_excess == params["replace_min_excess"] for _, settings in out.commits):
+        failures.error("the replaced set became active")
+    fired = {t.cycle for t in out.triggers}
+    for key in ("clear_result", "given_result", "fourth_result"):
+        if params[key] not in fired:
+            failures.error(f"the model predicts no trigger in cycle {params[key]} ({key})")
+    if not any(r.fire for r in out.dropped) or params["dropped_result"] in fired:
+        failures.error("the model drops no firing pass at the disable")
 
 
 def point_reset_alone(out, params, run, failures):

@@ -196,6 +196,8 @@ def burst_quiet(seed):
     probe = with_fields(settings, k2=(0,) * 10, min_excess=0, min_detectors=1, holdoff=0, level_en=0x200,
                         ranges=(0xF, 0xF, 0xF, 0xF))
     plan.params.update(changed_params(settings, probe, "probe_"))
+    plan.end = start + 3072 * SHORT_BIN + bm.RESULT_LATENCY + 1500
+    plan.set(end=plan.end, cycle_budget=plan.end + 200_000)
     plan.set(enable_at=ENABLE_AT, bins=bins, read_every=250 * SHORT_BIN, quiet_bins=3010,
              probe_commit_at=start + 3010 * SHORT_BIN + 300, probe_bin=3071,
              probe_result=start + 3072 * SHORT_BIN + bm.RESULT_LATENCY)
@@ -509,20 +511,42 @@ def burst_commit(seed):
              double_read_at=bounds[130] + bm.RESULT_LATENCY + 200, double_holdoff=3, double_counting=0)
     add_commit(accesses, previous, with_fields(previous, holdoff=3), bounds[130] - 600)
     add_commit(accesses, with_fields(previous, holdoff=3), double, bounds[130] - 60)
+    # a COMMIT in the cycle before a boundary replaces the pending set: MIN_EXCESS 25 is never active,
+    # and LATCH 4 acts one boundary later and restarts there
+    plan.set(replace_first_at=bounds[160] - 300, replace_second_at=bounds[160] - 1, replace_min_excess=25,
+             replace_min_excess_back=double.min_excess,
+             replace_average=with_fields(double, latch=4).images()[bm.AVERAGE], replace_boundary=bounds[160],
+             replace_next=bounds[161])
     # a commit still pending when ENABLE is cleared acts at once: 6,000-cycle bins after the new enable
     plan.set(disable_commit_at=bounds[170] + 200, disable_at=bounds[170] + 400, reenable_at=bounds[170] + 1000,
              disable_bin_cycles=6000)
-    reenable_start = bounds[170] + 1001
-    plan.end = reenable_start + 50 * 6000 + 2000
+    length = 6000
+    second = bounds[170] + 1001
+    # then triggers at known result cycles: an interrupt clear in the cycle before the first, a disable in
+    # the cycle before the second (the trigger stays), a disable two cycles before the third (it is dropped
+    # and its number not used), and a fourth after that
+    def result_of(enable, number):
+        return enable + (number + 1) * length + bm.RESULT_LATENCY
+
+    plan.set(clear_result=result_of(second, 40), given_result=result_of(second, 55))
+    third = plan.params["given_result"] + 500
+    plan.set(third_enable_at=third - 1, dropped_result=result_of(third, 40))
+    fourth = plan.params["dropped_result"] + 500
+    plan.set(fourth_enable_at=fourth - 1, fourth_result=result_of(fourth, 40))
+    plan.end = fourth + 55 * length
     plan.set(end=plan.end, cycle_budget=plan.end + 200_000, enable_at=ENABLE_AT)
-    # background everywhere, bursts after the threshold change, after the double commit and after the new enable
+    # background everywhere, and bursts after the threshold change, after the double commit and in each enable
     rates = flat_rates(170, per_band=(20, 20, 20, 10), rng=plan.rng)
     rates[48:50, 0:3, 1] += 70
     rates[150:152, 1:4, 2] += 70
     plan.background(np.array(bounds[:170]), np.diff(np.array(bounds[:171])), rates, veto=0.1)
-    rates = flat_rates(50, per_band=(20, 20, 20, 10), rng=plan.rng)
-    rates[40:42, 0:3, 1] += 70
-    plan.background(*grid(reenable_start, 50, 6000), rates, veto=0.1)
+    # LATCH 4 makes the instances ready 32 bins after an enable
+    for enable, until, bursts in ((second, third, (40, 55)), (third, fourth, (40,)), (fourth, plan.end, (40,))):
+        bins = (until - enable) // length
+        rates = flat_rates(bins, per_band=(20, 20, 20, 10), rng=plan.rng)
+        for number in bursts:
+            rates[number, 0:3, 1] += 80
+        plan.background(*grid(enable, bins, length), rates, veto=0.1)
     return plan
 
 
@@ -556,7 +580,7 @@ def burst_random(seed):
     rng = np.random.default_rng(1000 + seed)
     plan = Plan(seed, 0)
     bin_cycles = int(rng.integers(4096, 6000))
-    top = int(rng.integers(1, 5))
+    top = int(rng.integers(1, 7))
     level_en = int(rng.integers(0, 1 << top)) | 1 << top
 
     def thresholds():
@@ -571,7 +595,7 @@ def burst_random(seed):
                            ch_mask=tuple(0xFFFF & ~(1 << int(rng.integers(0, 16))) for _ in range(4)), **thresholds())
     plan.settings(settings)
     start = ENABLE_AT + 1
-    bins = 900
+    bins = 700
     accesses_end = start + bins * bin_cycles
     # scripted transfers after the enable: reads, commits, interrupt writes, a disable and enable
     script = []

@@ -691,11 +691,13 @@ class Block:
         self.results = [(c, r) for c, r in self.results if r is not result]
         self.out.passes.append((cycle, result))
         self.bin_number = result.number & BIN_NUMBER_MASK
-        self.status_frozen = result.frozen_after
-        self.status_holdoff = result.holdoff_after
-        self.inst_ready = result.ready
-        self.inst_warming = result.warming
-        self.inst_pending = result.restart_pending
+        # a result given in the cycle a disable acts leaves these at 0, as they read while disabled
+        if self.enabled:
+            self.status_frozen = result.frozen_after
+            self.status_holdoff = result.holdoff_after
+            self.inst_ready = result.ready
+            self.inst_warming = result.warming
+            self.inst_pending = result.restart_pending
         saturated = sum(sum(1 for s in row if s) for row in result.saturated)
         if saturated:
             self.saturated_bins = min(self.saturated_bins + saturated, COUNTER_MAX)

@@ -464,6 +464,16 @@ def test_disable_gives_results_out_by_the_cycle_after_the_write():
         assert len(out.dropped) == (0 if given else 1)
 
 
+def test_result_in_the_disable_cycle_leaves_state_fields_at_zero():
+    start = 101
+    result_cycle = start + 4096 + 1024
+    accesses = setup_accesses() + [write(result_cycle - 1, b.CTRL, 0), read(result_cycle + 100, b.INST_STATE),
+                                   read(result_cycle + 110, b.BIN_NUMBER)]
+    out = b.run_block(b.make_feed([], [(0, i, 1) for i in range(4)]), accesses)
+    assert len(out.passes) == 1
+    assert [e.data for e in out.accesses if not e.access.write] == [0xF000, 0]
+
+
 def test_enable_again_starts_at_bin_zero_and_keeps_sequence_number():
     cfg_fields = dict(tau=0, latch=0, level_en=0x1)
     accesses = setup_accesses(**cfg_fields) + [write(30_000, b.CTRL, 0), write(30_010, b.CTRL, 1)]
