@@ -869,6 +869,191 @@ These checks run on all packets and group reads of the top-level tests:
 * A watchdog fails a test with no handshake for its stall limit or past its
   cycle budget.
 
+Burst trigger block
+-------------------
+
+The burst trigger block has a model and a testbench of its own. Both were
+written from the part "Burst trigger block" of the specification and from the
+ports and register map of ``hdq_burst``, without reading the bodies of its
+modules.
+
+Model
+~~~~~
+
+``dv/model/hdq_model/burst.py`` predicts what the block shows for a given
+feed, APB history and reset history: every trigger pulse with its cycle and
+fields, the level of ``irq`` in every cycle, and the value and PSLVERR of
+every transfer. It works bin by bin. The counts of a bin are taken with NumPy
+from the feed entries between two boundary cycles, under the settings active
+in the bin, and one engine pass per boundary follows the steps of the
+specification in order: restart, history and average, latch, windows and
+tests. Around the engine the model keeps the registers cycle by cycle: the
+shadow, pending and active sets, ``ENABLE``, the result cycle
+``B(n + 1) + 1,024`` of each pass, the counters, the record and the
+interrupt. Within one cycle a write that completed in the cycle before acts
+first, then a boundary, then the results of a pass, and a read sees all of
+them when that cycle is the first of its access phase. So a COMMIT in the
+cycle before a boundary replaces the pending set before the boundary could
+take it, and an interrupt event in the cycle of its clearing write leaves
+the bit set.
+
+The model's own tests (``python3 -m pytest tests/test_burst.py`` in
+``dv/model``) are small worked cases. The windows of all ten levels equal a
+brute-force sum of their bins over 1,500 random bins. The starting mean of
+1, 2, 3 and 4 is 2.5 in 16.16, and a bin of 0 then a bin of 1 take it to 1.875
+and 1.65625. The running average's arithmetic shift matches floor division on
+2,000 random cases, so an average of 5 units of 2^-16 with a count of 0 and
+TAU 1 goes to 2, not 3. The test passes exactly on its
+K2 edge (E = 12 on B = 16 with K2 = 9.0) and its MIN_EXCESS edge and fails
+one count short of each. Other cases cover the background's rounding, band
+edges out of order, coincidence and the firing order, hold-off, freeze and
+retrigger, a restart deferred by a freeze, an entry in a boundary cycle,
+COMMITs two and one cycles before a boundary with and without a set pending,
+saturation at 65,535, the register and PSLVERR rules, disables one and two
+cycles before a result cycle, a reset with a pass in progress, and the feed
+file's round trip.
+
+Testbench
+~~~~~~~~~
+
+``dv/burst/tb.sv`` instantiates ``hdq_burst`` alone and drives the four
+feeds from ``feed.bin``, which ``dv/burst/gen.py`` writes with NumPy: Poisson
+counts per instance, band and bin, burst light curves as rates over bins,
+live gaps, and reports placed on given cycles and lanes. A record of the
+file holds the port value of one cycle with a valid entry or a change of
+``live``, and the lanes are idle between records. Tests are tasks in
+``dv/burst/tests/<name>.svh`` that program the block as flight software
+would, at cycles that ``params.txt`` gives, so that a COMMIT or a disable can
+land on an exact cycle. ``burst_random`` runs the transfers of ``apb.txt``.
+The testbench logs every transfer with its setup and completion edges and
+every reset in ``inputs.log``, and every trigger pulse and change of ``irq``
+in ``outputs.log``. ``dv/burst/check.py`` then runs the model on the feed
+and on those logs, compares everything it predicts, and checks that the
+model saw the case the test is about (for example that ``burst_long`` first
+fires at level 5 or above, and that ``burst_warmup`` would fire if the
+average started from the first bin). A run is started like any other test,
+``make test TEST=burst_short SEED=1``, and ``dv/burst/random_init`` starts
+the block from a random state.
+
+The testbench checks these without the model: one wait state on every
+transfer, no unknown PSLVERR or read data, ``burst_trigger`` low, ``pready``
+low and ``irq`` low while the block's reset is asserted, no unknown
+``burst_trigger.valid`` or ``irq`` after it, a pulse never longer than one
+cycle, trigger numbers counting up from 0 after each reset, ``TRIGGERS``
+equal to the pulses seen up to the read, ``REC_INFO`` equal to the fields of
+the last pulse, ``irq`` equal to ``IRQ_STATUS & IRQ_MASK`` in the sampled
+cycle, and each test's own point in the table below.
+
+To see that the comparison can fail, we changed one rule of the model at a
+time and checked logged runs against it: the result one cycle late, the
+average rounded toward zero, either compare of the test made strict, and B
+rounded up. Each change fails ``burst_quiet`` or ``burst_bin_boundary``, and
+several fail other tests too. The average's rounding shows only in a long
+window at a large TAU, which is why ``burst_quiet`` ends with a level-9
+probe.
+
+.. list-table:: Burst trigger tests (simulation CPU time of one run, user seconds, on the final RTL)
+   :header-rows: 1
+   :widths: 22 44 26 8
+
+   * - Test
+     - Stimulus and procedure
+     - Own checks
+     - CPU (s)
+   * - ``burst_quiet``
+     - reset settings with 4,096-cycle bins, Poisson background on every
+       instance and band with 5 % vetoed entries, 3,010 bins; then a probe
+       that passes every level-9 test on all bands
+     - no pulse in 3,010 bins, all instances READY, a level-9 pulse at bin
+       3,071
+     - 37
+   * - ``burst_short``
+     - a 2-bin spike on instances 1 and 2 at bin 80
+     - one pulse, at level 0, in the result cycle of bin 80, instances
+       ``0110``, STATUS frozen and in hold-off
+     - 7
+   * - ``burst_long``
+     - bands 1 to 3 of every instance rise by 7 % over 40 bins and stay,
+       TAU 7, LATCH 7
+     - the first pulse after the rise, at level 5 or above
+     - 13
+   * - ``burst_latch_rule``
+     - a COMMIT with LATCH 4 under level 5 (and K2 and MIN_EXCESS that would
+       stop every trigger), a burst, then a valid COMMIT and a refused one
+       before the same boundary, then LATCH equal to the top level
+     - PSLVERR on both refused COMMITs and none on the accepted ones, no
+       COMMIT_PENDING after the first, the valid set still pending after the
+       second, a pulse on each burst
+     - 9
+   * - ``burst_coincidence``
+     - bursts on one instance with MIN_DETECTORS 2 and 1, on two with 2, on
+       three with 4 and on four with 4
+     - a pulse with the right instances exactly where enough instances pass
+     - 10
+   * - ``burst_warmup``
+     - an empty first bin after enable, and after a live gap of two
+       instances, TAU 6
+     - no pulse, all instances READY at the end
+     - 13
+   * - ``burst_retrigger``
+     - a burst on three instances three hold-offs long, HOLDOFF 6, TAU 4
+     - FROZEN after the first pulse and not after a retrigger, HOLDOFF after
+       both
+     - 8
+   * - ``burst_restart_in_holdoff``
+     - live gaps of instances 3 and 0 inside the freeze after a trigger
+     - LIVE low in the gap, RESTART_PENDING through the freeze, WARMING
+       after the first pass out of it
+     - 7
+   * - ``burst_bin_boundary``
+     - reports on all 16 lanes two cycles either side of five boundaries,
+       with band masks committed two cycles and one cycle before a boundary
+       and 5,000-cycle bins committed before another; every bin fires with
+       K2 0; then counts on the K2 and MIN_EXCESS edges
+     - REC_S of each instance equal to the count that ``gen.py`` makes of
+       the placed reports, the instances that pass on the edges
+     - 4
+   * - ``burst_saturated_bin``
+     - 70,000-cycle bins: four flooded bands, counts ending at 65,535 and at
+       65,534, and one more flooded band later
+     - SATURATED_BINS 5 then 6, ``irq`` on the SATURATED mask, the record
+       of a 65,534 and of four saturated counts
+     - 6
+   * - ``burst_commit``
+     - commits of thresholds, of the same history values, of TAU and of
+       BIN_CYCLES, two commits before one boundary, a COMMIT in the cycle
+       before a boundary, a set pending at a disable, an interrupt clear and
+       disables next to result cycles
+     - READY or WARMING after each, COMMIT_PENDING, STATUS after the
+       disable, the pulse kept or dropped, the number after a dropped one
+     - 14
+   * - ``burst_reset_alone``
+     - a reset of the block with a pass in progress, then a write with its
+       setup phase and a feed entry in the first cycle after it, and a new
+       enable
+     - quiet outputs in reset, the first access on time without PSLVERR,
+       reset values, the first pulse after it numbered 0
+     - 6
+   * - ``burst_random``
+     - random settings, rates, bursts, live gaps, commits (some refused),
+       interrupt writes, reads, a disable, and accesses to read-only, absent
+       and unaligned addresses, byte writes range checked on the merged
+       value, reserved bits and random ``pprot``, 550 bins
+     - the checks above
+     - 13 to 15
+
+The CPU times were measured with ``/usr/bin/time`` on the simulation step of
+each test, run from its folder with a warm build cache, on the machine of
+this work. ``burst_quiet`` needs 3,000 bins of at least 4,096 cycles, about
+12.6 million cycles, and takes 37 s, over the 20 s that each test aims at.
+The other tests take 4 to 15 s, and ``gen.py`` and ``check.py`` about 1 to 2 s
+each.
+
+What these tests leave out: no bit is flipped in the settings, so the
+scrubber and CONFIG_CORRECTIONS are only seen at 0. The counters are never
+driven to their top values, the bin number never wraps, and BIN_CYCLES stays
+at 70,000 or below. No reset falls inside an APB transfer.
+
 Formal proofs
 -------------
 

@@ -52,8 +52,9 @@ function automatic void check_read(input addr_t addr, input logic [31:0] data,
 endfunction
 
 task automatic apb_transfer(input bit write, input addr_t addr, input logic [31:0] wdata,
-                            input logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
-  apb.transfer(write, addr, wdata, strb, 3'b000, rdata, slverr);
+                            input logic [3:0] strb, output logic [31:0] rdata, output logic slverr,
+                            input logic [2:0] prot = 3'b000);
+  apb.transfer(write, addr, wdata, strb, prot, rdata, slverr);
   apb_setup_cycle = apb.setup_cycle;
   apb_last_cycle  = apb.done_cycle;
   // one wait state: PREADY rises in the second cycle of the access phase
@@ -91,13 +92,14 @@ endtask
 
 // for accesses that may be refused
 task automatic apb_write_status(input addr_t addr, input logic [31:0] data, input logic [3:0] strb,
-                                output logic slverr);
+                                output logic slverr, input logic [2:0] prot = 3'b000);
   logic [31:0] unused;
-  apb_transfer(1'b1, addr, data, strb, unused, slverr);
+  apb_transfer(1'b1, addr, data, strb, unused, slverr, prot);
 endtask
 
-task automatic apb_read_status(input addr_t addr, output logic [31:0] data, output logic slverr);
-  apb_transfer(1'b0, addr, 32'h0, 4'h0, data, slverr);
+task automatic apb_read_status(input addr_t addr, output logic [31:0] data, output logic slverr,
+                               input logic [2:0] prot = 3'b000);
+  apb_transfer(1'b0, addr, 32'h0, 4'h0, data, slverr, prot);
 endtask
 
 // Wait for edge c, so that a transfer started now completes at edge c + 4.

@@ -5,7 +5,7 @@ The output folder gets feed.bin (the port value of every cycle with a valid
 entry or a change of live, see hdq_model.burst.write_feed), params.txt (the
 integers the test procedure reads by name) and, for scripted tests, apb.txt
 (the transfers the testbench makes, one a line: done cycle, R or W, address,
-data, strobes).
+data, and pprot and pstrb as one hex number, pprot in bits 6:4).
 """
 
 import argparse
@@ -595,7 +595,7 @@ def burst_random(seed):
                            ch_mask=tuple(0xFFFF & ~(1 << int(rng.integers(0, 16))) for _ in range(4)), **thresholds())
     plan.settings(settings)
     start = ENABLE_AT + 1
-    bins = 700
+    bins = 550
     accesses_end = start + bins * bin_cycles
     # scripted transfers after the enable: reads, commits, interrupt writes, a disable and enable
     script = []
@@ -632,6 +632,28 @@ def burst_random(seed):
             script.append((cycle, "W", bm.TESTS, settings.images()[bm.TESTS], 0xF))
             cycle += 8
             script.append((cycle, "W", bm.BIN_CYCLES, int(rng.choice([100, 1 << 24, (1 << 23) + 1])), 0xF))
+        elif choice < 0.90:
+            # access rules: read-only and absent addresses, unaligned ones, byte writes that merge into a
+            # shadowed register and are range checked on the result, reserved bits, and pprot
+            images = settings.images()
+            cases = [
+                ("W", int(rng.choice([bm.ID, bm.STATUS, bm.TRIGGERS, bm.REC_INFO, bm.rec_b(2)])), 0x1234, 0xF),
+                ("W", int(rng.choice([0x038, 0x060, 0x0A8, 0x0E8, 0x100, 0xFFC])), 0xFFFF_FFFF, 0xF),
+                ("W", int(rng.choice([0x081, 0x00A, 0x09F])), 0, 0xF),
+                ("R", int(rng.choice([bm.COMMIT, bm.ID, bm.VERSION, bm.BANDS, bm.AVERAGE, bm.RANGES])), 0, 0),
+                ("W", bm.BIN_CYCLES, 0x0080_0000 | images[bm.BIN_CYCLES], 0b0100),
+                ("W", bm.BIN_CYCLES, 0xFF00_0000, 0b1000),
+                ("W", bm.BIN_CYCLES, images[bm.BIN_CYCLES] & 0xFF00, 0b0010),
+                ("W", bm.AVERAGE, 0x0D00, 0b0010),
+                ("W", bm.AVERAGE, images[bm.AVERAGE] | 0xFFFF_0000, 0b1101),
+                ("W", bm.TESTS, 0x5000_0000 | images[bm.TESTS], 0b1000),
+                ("W", bm.TESTS, images[bm.TESTS], 0b1000),
+                ("W", bm.CTRL, 0xFFFF_FFFF, 0b1110),
+                ("W", bm.COMMIT, 0xFFFF_FFFE, 0xF),
+            ]
+            kind, address, data, strobe = cases[int(rng.integers(0, len(cases)))]
+            prot = int(rng.integers(0, 8))
+            script.append((cycle, kind, address, data, strobe | prot << 4))
         elif choice < 0.97:
             script.append((cycle, "W", bm.IRQ_STATUS, int(rng.integers(0, 8)), 0xF))
             cycle += 8

@@ -6,7 +6,7 @@ task automatic test_burst_random();
   string kind;
   logic [11:0] addr;
   logic [31:0] data;
-  logic [3:0] strb;
+  logic [7:0] strb;
   logic [31:0] value;
   logic slverr;
   int count;
@@ -26,8 +26,8 @@ task automatic test_burst_random();
       break;
     end
     wait_edge(done - 4);
-    if (kind == "W") apb_write_status(addr, data, strb, slverr);
-    else apb_read_status(addr, value, slverr);
+    if (kind == "W") apb_write_status(addr, data, strb[3:0], slverr, strb[6:4]);
+    else apb_read_status(addr, value, slverr, strb[6:4]);
     if (apb_last_cycle != done) fail($sformatf("scripted transfer done at %0d, meant for %0d", apb_last_cycle,
                                                done));
   end
