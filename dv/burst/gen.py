@@ -5,7 +5,7 @@ The output folder gets feed.bin (the port value of every cycle with a valid
 entry or a change of live, see hdq_model.burst.write_feed), params.txt (the
 integers the test procedure reads by name) and, for scripted tests, apb.txt
 (the transfers the testbench makes, one a line: done cycle, R or W, address,
-data, strobes).
+data, and pprot and pstrb as one hex number, pprot in bits 6:4).
 """
 
 import argparse
@@ -196,6 +196,8 @@ def burst_quiet(seed):
     probe = with_fields(settings, k2=(0,) * 10, min_excess=0, min_detectors=1, holdoff=0, level_en=0x200,
                         ranges=(0xF, 0xF, 0xF, 0xF))
     plan.params.update(changed_params(settings, probe, "probe_"))
+    plan.end = start + 3072 * SHORT_BIN + bm.RESULT_LATENCY + 1500
+    plan.set(end=plan.end, cycle_budget=plan.end + 200_000)
     plan.set(enable_at=ENABLE_AT, bins=bins, read_every=250 * SHORT_BIN, quiet_bins=3010,
              probe_commit_at=start + 3010 * SHORT_BIN + 300, probe_bin=3071,
              probe_result=start + 3072 * SHORT_BIN + bm.RESULT_LATENCY)
@@ -509,20 +511,42 @@ def burst_commit(seed):
              double_read_at=bounds[130] + bm.RESULT_LATENCY + 200, double_holdoff=3, double_counting=0)
     add_commit(accesses, previous, with_fields(previous, holdoff=3), bounds[130] - 600)
     add_commit(accesses, with_fields(previous, holdoff=3), double, bounds[130] - 60)
+    # a COMMIT in the cycle before a boundary replaces the pending set: MIN_EXCESS 25 is never active,
+    # and LATCH 4 acts one boundary later and restarts there
+    plan.set(replace_first_at=bounds[160] - 300, replace_second_at=bounds[160] - 1, replace_min_excess=25,
+             replace_min_excess_back=double.min_excess,
+             replace_average=with_fields(double, latch=4).images()[bm.AVERAGE], replace_boundary=bounds[160],
+             replace_next=bounds[161])
     # a commit still pending when ENABLE is cleared acts at once: 6,000-cycle bins after the new enable
     plan.set(disable_commit_at=bounds[170] + 200, disable_at=bounds[170] + 400, reenable_at=bounds[170] + 1000,
              disable_bin_cycles=6000)
-    reenable_start = bounds[170] + 1001
-    plan.end = reenable_start + 50 * 6000 + 2000
+    length = 6000
+    second = bounds[170] + 1001
+    # then triggers at known result cycles: an interrupt clear in the cycle before the first, a disable in
+    # the cycle before the second (the trigger stays), a disable two cycles before the third (it is dropped
+    # and its number not used), and a fourth after that
+    def result_of(enable, number):
+        return enable + (number + 1) * length + bm.RESULT_LATENCY
+
+    plan.set(clear_result=result_of(second, 40), given_result=result_of(second, 55))
+    third = plan.params["given_result"] + 500
+    plan.set(third_enable_at=third - 1, dropped_result=result_of(third, 40))
+    fourth = plan.params["dropped_result"] + 500
+    plan.set(fourth_enable_at=fourth - 1, fourth_result=result_of(fourth, 40))
+    plan.end = fourth + 55 * length
     plan.set(end=plan.end, cycle_budget=plan.end + 200_000, enable_at=ENABLE_AT)
-    # background everywhere, bursts after the threshold change, after the double commit and after the new enable
+    # background everywhere, and bursts after the threshold change, after the double commit and in each enable
     rates = flat_rates(170, per_band=(20, 20, 20, 10), rng=plan.rng)
     rates[48:50, 0:3, 1] += 70
     rates[150:152, 1:4, 2] += 70
     plan.background(np.array(bounds[:170]), np.diff(np.array(bounds[:171])), rates, veto=0.1)
-    rates = flat_rates(50, per_band=(20, 20, 20, 10), rng=plan.rng)
-    rates[40:42, 0:3, 1] += 70
-    plan.background(*grid(reenable_start, 50, 6000), rates, veto=0.1)
+    # LATCH 4 makes the instances ready 32 bins after an enable
+    for enable, until, bursts in ((second, third, (40, 55)), (third, fourth, (40,)), (fourth, plan.end, (40,))):
+        bins = (until - enable) // length
+        rates = flat_rates(bins, per_band=(20, 20, 20, 10), rng=plan.rng)
+        for number in bursts:
+            rates[number, 0:3, 1] += 80
+        plan.background(*grid(enable, bins, length), rates, veto=0.1)
     return plan
 
 
@@ -556,7 +580,7 @@ def burst_random(seed):
     rng = np.random.default_rng(1000 + seed)
     plan = Plan(seed, 0)
     bin_cycles = int(rng.integers(4096, 6000))
-    top = int(rng.integers(1, 5))
+    top = int(rng.integers(1, 7))
     level_en = int(rng.integers(0, 1 << top)) | 1 << top
 
     def thresholds():
@@ -571,7 +595,7 @@ def burst_random(seed):
                            ch_mask=tuple(0xFFFF & ~(1 << int(rng.integers(0, 16))) for _ in range(4)), **thresholds())
     plan.settings(settings)
     start = ENABLE_AT + 1
-    bins = 900
+    bins = 550
     accesses_end = start + bins * bin_cycles
     # scripted transfers after the enable: reads, commits, interrupt writes, a disable and enable
     script = []
@@ -608,6 +632,28 @@ def burst_random(seed):
             script.append((cycle, "W", bm.TESTS, settings.images()[bm.TESTS], 0xF))
             cycle += 8
             script.append((cycle, "W", bm.BIN_CYCLES, int(rng.choice([100, 1 << 24, (1 << 23) + 1])), 0xF))
+        elif choice < 0.90:
+            # access rules: read-only and absent addresses, unaligned ones, byte writes that merge into a
+            # shadowed register and are range checked on the result, reserved bits, and pprot
+            images = settings.images()
+            cases = [
+                ("W", int(rng.choice([bm.ID, bm.STATUS, bm.TRIGGERS, bm.REC_INFO, bm.rec_b(2)])), 0x1234, 0xF),
+                ("W", int(rng.choice([0x038, 0x060, 0x0A8, 0x0E8, 0x100, 0xFFC])), 0xFFFF_FFFF, 0xF),
+                ("W", int(rng.choice([0x081, 0x00A, 0x09F])), 0, 0xF),
+                ("R", int(rng.choice([bm.COMMIT, bm.ID, bm.VERSION, bm.BANDS, bm.AVERAGE, bm.RANGES])), 0, 0),
+                ("W", bm.BIN_CYCLES, 0x0080_0000 | images[bm.BIN_CYCLES], 0b0100),
+                ("W", bm.BIN_CYCLES, 0xFF00_0000, 0b1000),
+                ("W", bm.BIN_CYCLES, images[bm.BIN_CYCLES] & 0xFF00, 0b0010),
+                ("W", bm.AVERAGE, 0x0D00, 0b0010),
+                ("W", bm.AVERAGE, images[bm.AVERAGE] | 0xFFFF_0000, 0b1101),
+                ("W", bm.TESTS, 0x5000_0000 | images[bm.TESTS], 0b1000),
+                ("W", bm.TESTS, images[bm.TESTS], 0b1000),
+                ("W", bm.CTRL, 0xFFFF_FFFF, 0b1110),
+                ("W", bm.COMMIT, 0xFFFF_FFFE, 0xF),
+            ]
+            kind, address, data, strobe = cases[int(rng.integers(0, len(cases)))]
+            prot = int(rng.integers(0, 8))
+            script.append((cycle, kind, address, data, strobe | prot << 4))
         elif choice < 0.97:
             script.append((cycle, "W", bm.IRQ_STATUS, int(rng.integers(0, 8)), 0xF))
             cycle += 8
