@@ -4,4 +4,5 @@
 dv/tb/hdq_tb_apb_if.sv
 dv/tb/hdq_tb_pkg.sv
 dv/burst/burst_tb_pkg.sv
+dv/burst/hdq_burst_cover.sv
 dv/burst/tb.sv

@@ -5,7 +5,7 @@ A point counts as reached when any instance of its module reached it in any
 test. Lines are those inside the spans of the line and branch points, and
 branches are the arms of every if, else if, case and ?: point.
 
-Every cover property of rtl/ and dv/tb/ and every covergroup bin must be
+Every cover property of rtl/, dv/tb/ and dv/burst/ and every covergroup bin must be
 reached, unless dv/tests/coverage_unreached.list names it with a reason. A
 listed point that was reached after all, a listed name that matches no point
 and a hit illegal bin fail the run too.
@@ -29,7 +29,7 @@ FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 PRAGMA = re.compile(r"(?://|/\*)\s*verilator\s+coverage_(off|on|block_off)\b")
 CONFIG_RULE = re.compile(r"\s*coverage_off\b")
-COVER_DIRS = ("rtl", "dv/tb")
+COVER_DIRS = ("rtl", "dv/tb", "dv/burst")
 UNREACHED = ROOT / "dv" / "tests" / "coverage_unreached.list"
 
 
@@ -142,7 +142,7 @@ def check_data(path):
 
 def read_points(merged):
     """Hit counts of the rtl/ lines and branches summed over instances, of the cover properties
-    of rtl/ and dv/tb/ by name, and of the covergroup bins by covergroup, coverpoint and bin."""
+    of rtl/, dv/tb/ and dv/burst/ by name, and of the covergroup bins by covergroup, coverpoint and bin."""
     lines = collections.defaultdict(lambda: collections.defaultdict(int))
     arms = collections.defaultdict(lambda: collections.defaultdict(int))
     covers = collections.defaultdict(int)
