@@ -325,6 +325,16 @@ def point_random(out, params, run, failures):
         failures.error(f"only {len(out.commits)} sets made active")
 
 
+def point_level_sweep(out, params, run, failures):
+    fired = {(t.cycle, t.level, t.range_index) for t in out.triggers}
+    for phase in range(params["phases"]):
+        want = (params[f"phase{phase}_result"], params[f"phase{phase}_level"], params[f"phase{phase}_range"])
+        if want not in fired:
+            failures.error(f"phase {phase}: the model predicts no trigger (cycle, level, range) {want}")
+    if not out.dropped:
+        failures.error("the disable drops no pass")
+
+
 POINTS = {
     "burst_quiet": point_quiet,
     "burst_short": point_short,
@@ -339,6 +349,7 @@ POINTS = {
     "burst_commit": point_commit,
     "burst_reset_alone": point_reset_alone,
     "burst_random": point_random,
+    "burst_level_sweep": point_level_sweep,
 }
 
 

@@ -688,6 +688,46 @@ def burst_random(seed):
     return plan
 
 
+# (bin in which the commit lands, levels, ranges, MIN_DETECTORS, instances enabled, bin that fires)
+SWEEP_PHASES = ((1100, 0x100, 0x1, 2, 0xF, 1151), (1160, 0x080, 0x1, 3, 0x7, 1215), (1220, 0x040, 0x1, 4, 0xF, 1247),
+                (1250, 0x020, 0x1, 1, 0xF, 1263), (1265, 0x010, 0x1, 1, 0xF, 1271), (1273, 0x008, 0x1, 1, 0xF, 1275),
+                (1277, 0x004, 0x1, 1, 0xF, 1277), (1279, 0x002, 0x1, 1, 0xF, 1279), (1281, 0x001, 0x1, 1, 0xF, 1281),
+                (1283, 0x001, 0x2, 1, 0xF, 1283), (1285, 0x001, 0x4, 1, 0xF, 1285), (1287, 0x001, 0x8, 1, 0xF, 1287))
+SWEEP_STEP_BIN = 900
+SWEEP_DISABLE_BIN = 1290
+
+
+def burst_level_sweep(seed):
+    start = ENABLE_AT + 1
+    bins = SWEEP_DISABLE_BIN + 1
+    boundary = lambda n: start + n * SHORT_BIN  # noqa: E731
+    plan = Plan(seed, boundary(SWEEP_DISABLE_BIN) + 3000)
+    # Only level 9 at first, which fires at bin 1,023, the first bin with two latches after the warm-up. Every
+    # test passes when S is at least B, and the rates double at bin 900, while the latch in use until bin
+    # 1,535 is the one of bin 511. So each phase fires at the first step of its one level.
+    first = bm.Settings(bin_cycles=SHORT_BIN, tau=6, latch=9, level_en=0x200, range_en=0x1, min_detectors=1,
+                        min_excess=0, holdoff=0, k2=(0,) * 10)
+    plan.settings(first)
+    plan.set(enable_at=ENABLE_AT, phases=len(SWEEP_PHASES) + 1, phase0_level=9, phase0_range=0,
+             phase0_result=boundary(1024) + bm.RESULT_LATENCY)
+    previous = first
+    for index, (number, levels, ranges, detectors, instances, fires) in enumerate(SWEEP_PHASES, 1):
+        settings = with_fields(previous, level_en=levels, range_en=ranges, min_detectors=detectors,
+                               inst_en=instances)
+        prefix = f"phase{index}_"
+        plan.params.update(changed_params(previous, settings, prefix))
+        plan.set(**{prefix + "commit_at": boundary(number) + 300, prefix + "level": levels.bit_length() - 1,
+                    prefix + "range": ranges.bit_length() - 1, prefix + "detectors": detectors,
+                    prefix + "result": boundary(fires + 1) + bm.RESULT_LATENCY})
+        previous = settings
+    # then a disable in the middle of a pass
+    plan.set(disable_at=boundary(SWEEP_DISABLE_BIN) + 100)
+    rates = flat_rates(bins, per_band=(20, 20, 20, 20))
+    rates[SWEEP_STEP_BIN:] *= 2
+    plan.background(*grid(start, bins), rates)
+    return plan
+
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

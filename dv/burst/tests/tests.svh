@@ -13,6 +13,7 @@
 `include "burst_commit.svh"
 `include "burst_reset_alone.svh"
 `include "burst_random.svh"
+`include "burst_level_sweep.svh"
 
 // Each test runs in its own process, so that every procedure stays a
 // separate function in a compiled model of the testbench.
@@ -42,6 +43,7 @@ bit test_claimed;
 `BURST_TEST(burst_commit)
 `BURST_TEST(burst_reset_alone)
 `BURST_TEST(burst_random)
+`BURST_TEST(burst_level_sweep)
 
 `undef BURST_TEST
 
