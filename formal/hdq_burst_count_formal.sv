@@ -207,10 +207,13 @@ module hdq_burst_count_formal
   end
 
   // Properties
+  hdq_burst_bin_t due_record;
+
+  assign due_record = expected[COUNT_LATENCY-1];
+
   `HDQ_COUNT_CHECK(a_boundary_next, boundary_next == (enable && phase_now + 1'b1 == length_now))
-  `HDQ_COUNT_CHECK(a_bin_valid, !enable || bin_counts.valid == expected[COUNT_LATENCY-1].valid)
-  `HDQ_COUNT_CHECK(a_bin_record,
-                   !enable || !bin_counts.valid || bin_counts == expected[COUNT_LATENCY-1])
+  `HDQ_COUNT_CHECK(a_bin_valid, !enable || bin_counts.valid == due_record.valid)
+  `HDQ_COUNT_CHECK(a_bin_record, !enable || !bin_counts.valid || bin_counts == due_record)
 
   // State the induction needs: the bin timer against the model's bins, and the counters,
   // live flags and bin number against the model two cycles back, as the unit's counters
@@ -234,16 +237,26 @@ module hdq_burst_count_formal
 
   assign due = active && phase + 1'b1 == length;
 
-  `HDQ_COUNT_CHECK(
-      a_model_bin,
-      !active || (32'(length) >= BIN_CYCLES_LEAST && 32'(length) <= BIN_CYCLES_MAX && phase < length && cfg_last.bin_cycles == length))
-  `HDQ_COUNT_CHECK(
-      a_model_idle,
-      active || (phase == '0 && number == '0 && shadow == '0 && shadow_live_lost == '0 && expected == '0))
+  logic model_bin_ok;
+  logic model_idle_ok;
+  logic position_ok;
+
+  always_comb begin
+    model_bin_ok = !active || 32'(length) >= BIN_CYCLES_LEAST && 32'(length) <= BIN_CYCLES_MAX
+        && phase < length && cfg_last.bin_cycles == length;
+    model_idle_ok = active || phase == '0 && number == '0 && shadow == '0
+        && shadow_live_lost == '0 && expected == '0;
+    if (active && !due) begin
+      position_ok = u_dut.position == phase + BIN_CYCLES_WIDTH'(3);
+    end else begin
+      position_ok = u_dut.position == BIN_CYCLES_WIDTH'(2);
+    end
+  end
+
+  `HDQ_COUNT_CHECK(a_model_bin, model_bin_ok)
+  `HDQ_COUNT_CHECK(a_model_idle, model_idle_ok)
   `HDQ_COUNT_CHECK(a_enable_history, active == enable_last[0])
-  `HDQ_COUNT_CHECK(
-      a_timer_position,
-      u_dut.position == (active && !due ? phase + BIN_CYCLES_WIDTH'(3) : BIN_CYCLES_WIDTH'(2)))
+  `HDQ_COUNT_CHECK(a_timer_position, position_ok)
   `HDQ_COUNT_CHECK(a_timer_soon, u_dut.boundary_soon == (active && phase + 2'd2 == length))
   `HDQ_COUNT_CHECK(a_counts, u_dut.counts == shadow_last[1])
   `HDQ_COUNT_CHECK(a_live_lost, u_dut.live_lost == live_lost_last[1])

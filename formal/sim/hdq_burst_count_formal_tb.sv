@@ -116,6 +116,8 @@ module hdq_burst_count_formal_tb;
   int unsigned top_bin;
   int unsigned held;
   int unsigned band_zero_run;
+  int unsigned length;
+  int unsigned commit_at;
 
   task automatic random_settings(output hdq_burst_cfg_t settings);
     settings = BURST_CFG_RESET;
@@ -188,14 +190,8 @@ module hdq_burst_count_formal_tb;
     set_enable(1'b1);
 
     for (int phase = 0; phase < Phases; phase++) begin
-      automatic int unsigned length = $urandom_range(500, 6000);
-      automatic
-      int unsigned
-      commit_at = $urandom_range(
-          0, 2
-      ) == 0 ? $urandom_range(
-          0, length
-      ) : length;
+      length      = $urandom_range(500, 6000);
+      commit_at   = $urandom_range(0, 2) == 0 ? $urandom_range(0, length) : length;
       density     = $urandom_range(0, 4) == 0 ? 100 : $urandom_range(0, 60);
       veto_weight = $urandom_range(0, 30);
       live_weight = $urandom_range(0, 2) == 0 ? 2 : 0;
