@@ -1020,9 +1020,58 @@ statement, for a cover task).
      - smtbmc (yices), cover to depth 75
      - 72 s
      - ``proof_spectra``
+   * - ``burst_count`` ``prove``
+     - Every feed report is counted exactly once, in the bin of the cycle in
+       which the port samples it: each bin record (counts, saturation flags,
+       live gaps, restart flag, bin number) equals a shadow count per instance
+       and band built from the specification's band, mask and veto rules, and
+       comes ``COUNT_LATENCY`` cycles after its boundary. ``boundary_next``
+       marks every boundary of the specification's bins, bin 0 starting in
+       the first enabled cycle.
+     - full size (16 lanes, 16 counters of 16 bits, 24-bit bin timer),
+       BIN_CYCLES anywhere in its register range, free feeds, settings,
+       ENABLE and restart pulse
+     - smtbmc (bitwuzla), k-induction at depth 4, unbounded
+     - 48 s
+     - ``proof_burst_count``
+   * - ``burst_count`` ``cover``
+     - a report in a boundary cycle, the record of a second bin, a record
+       with a restart and a live gap
+     - as ``prove``, BIN_CYCLES from 3
+     - smtbmc (yices), cover to depth 16
+     - 11 s
+     - ``proof_burst_count``
+   * - ``burst_engine`` ``pass``
+     - Every pass has ended (no average, window step or test slot issued or
+       in flight) within PASS_BOUND cycles of its boundary, the counts of the
+       next bin find the sequencer idle, and the result comes
+       ``RESULT_LATENCY - 1`` cycles after the boundary with the bin's number.
+     - full size (4 instances, 4 bands, 10 levels, 4 ranges), bins of at
+       least BIN_CYCLES_MIN cycles, free counts, flags, settings and ENABLE,
+       free test verdicts
+     - smtbmc (bitwuzla), k-induction at depth 2, unbounded
+     - 23 s
+     - ``proof_burst_engine``
+   * - ``burst_engine`` ``windows``
+     - In every test slot of a level ``t`` of 0 to 3 that steps, the window of
+       a watched instance and band is the sum of its last ``2^t`` bins (bins
+       before the enable count 0), and the half sums of levels 1 to 3 hold the
+       windows of their last steps.
+     - as ``pass``, one watched stream of free choice
+     - smtbmc (bitwuzla), k-induction at depth 2, unbounded
+     - 125 s
+     - ``proof_burst_engine``
+   * - ``burst_engine`` ``holdoff``
+     - No trigger comes in the HOLDOFF bins after the last one, with the
+       HOLDOFF in force at that trigger, whatever the tests find.
+     - as ``pass``
+     - smtbmc (bitwuzla), k-induction at depth 2, unbounded
+     - 27 s
+     - ``proof_burst_engine``
 
 The times of the ``spectra`` rows are from a run of that file alone with two
-jobs, and the others from an earlier ``make formal`` with ``NPROC=8`` on a
+jobs, those of the ``burst_count`` and ``burst_engine`` rows from runs of
+those files alone with two and three jobs, and the others from an earlier ``make formal`` with ``NPROC=8`` on a
 shared machine. The last full run is given below.
 
 The invariants of the buffer harness are checked on the state of the same
@@ -1055,6 +1104,25 @@ their open, as the report point (``q + 16`` or later) keeps them. The
 classifier's cover task shortens the trigger's partner reach to 2 samples (a
 parameter that only the harness sets), because a saturated report at the
 full reach of 16 needs about 90 steps.
+
+The burst block is proved in two parts: the count unit alone, and the engine
+(``hdq_burst_background`` with the pass sequencer, ``hdq_burst_windows`` and
+``hdq_burst_test``) alone, each fed as the specification says the other unit
+and the control unit feed it. The count harness lets the settings change only
+in a boundary cycle or while disabled, ENABLE only once in three cycles, and
+the restart pulse come only in a boundary cycle. The engine harness brings the
+counts of a bin ``COUNT_LATENCY`` cycles after its boundary and cuts every test
+verdict free, so the squarer, the multiplier, S, B and the significance test
+are not proved, nor are the averages, latches, warm-up, restarts and freeze.
+The block's model tests check those. The windows are checked at levels 0 to 3
+on one instance and band that the solver picks, so the proof holds for every
+stream, and levels 4 to 9 are left to the model tests. Every pass has the
+same length, so the pass bound is proved at full size. The control unit is in
+none of these proofs. A run from reset does not reach a second bin at the
+register's least BIN_CYCLES of 4,096, so every burst property is proved by
+induction, with invariants that tie the units' state to the harness's model.
+The count cover task lets BIN_CYCLES go down to 3, below the register's range,
+so that its covers fit in 16 steps.
 
 Each property also runs as a concurrent assertion in simulation. The harness
 properties, and the assertions of ``hdq_sched_poll`` and ``hdq_evbuf`` that
@@ -1092,6 +1160,21 @@ also run in every unit and top-level test that contains them.
      - ``hdq_spectra_formal``
      - 1,000,000 cycles at the proof's sizes with every bin watched, resets in
        mid-traffic, stops and re-enables during a readout, deferred swaps
+   * - ``proof_burst_count``
+     - ``hdq_burst_count_formal``
+     - about 500,000 cycles: bins of 4,096 to 5,596 cycles, feeds from empty
+       to every lane in every cycle, vetoes, band edges out of order, live
+       gaps, commits at boundaries with and without a restart, disables of 2
+       to 300 cycles, and bins of 17,000 cycles in which instance 0 saturates
+       band 0
+   * - ``proof_burst_engine``
+     - ``hdq_burst_engine_formal``
+     - 170 bins of 4,096 to 4,200 cycles (about 700,000 cycles): counts near
+       100 with bursts of 2 to 24 bins on random instances, saturated counts,
+       live gaps and restarts, settings that trigger often (TAU 0 to 2, LATCH
+       2 to 4, HOLDOFF 0 to 6, K2 from 1.0) committed at boundaries, disables
+       in mid-pass. The tests run for real, and the run must see triggers, a
+       trigger right after a hold-off and a firing test held off.
 
 Each testbench fails when its run missed one of the cases it counts (for
 example a flush, a full buffer or a tie).
