@@ -1050,7 +1050,7 @@ statement, for a cover task).
        least BIN_CYCLES_MIN cycles, free counts, flags, settings and ENABLE,
        free test verdicts
      - smtbmc (bitwuzla), k-induction at depth 2, unbounded
-     - 23 s
+     - 17 s
      - ``proof_burst_engine``
    * - ``burst_engine`` ``windows``
      - In every test slot of a level ``t`` of 0 to 3 that steps, the window of
@@ -1059,14 +1059,14 @@ statement, for a cover task).
        windows of their last steps.
      - as ``pass``, one watched stream of free choice
      - smtbmc (bitwuzla), k-induction at depth 2, unbounded
-     - 125 s
+     - 187 s
      - ``proof_burst_engine``
    * - ``burst_engine`` ``holdoff``
      - No trigger comes in the HOLDOFF bins after the last one, with the
        HOLDOFF in force at that trigger, whatever the tests find.
      - as ``pass``
      - smtbmc (bitwuzla), k-induction at depth 2, unbounded
-     - 27 s
+     - 23 s
      - ``proof_burst_engine``
 
 The times of the ``spectra`` rows are from a run of that file alone with two
@@ -1112,12 +1112,17 @@ and the control unit feed it. The count harness lets the settings change only
 in a boundary cycle or while disabled, ENABLE only once in three cycles, and
 the restart pulse come only in a boundary cycle. The engine harness brings the
 counts of a bin ``COUNT_LATENCY`` cycles after its boundary and cuts every test
-verdict free, so the squarer, the multiplier, S, B and the significance test
-are not proved, nor are the averages, latches, warm-up, restarts and freeze.
+verdict, the averages, the latches and the record free, so the squarer, the
+multiplier, S, B and the significance test are not proved, nor are the
+averages, latches, warm-up, restarts and freeze.
 The block's model tests check those. The windows are checked at levels 0 to 3
 on one instance and band that the solver picks, so the proof holds for every
 stream, and levels 4 to 9 are left to the model tests. Every pass has the
-same length, so the pass bound is proved at full size. The control unit is in
+same length, so the pass bound is proved at full size. The harness's
+invariants follow the sequencer's schedule cycle by cycle (the settle cycles,
+the two cycles of a window step, the depths of the average and test
+pipelines), so a change of that schedule needs the harness's constants
+changed with it. The control unit is in
 none of these proofs. A run from reset does not reach a second bin at the
 register's least BIN_CYCLES of 4,096, so every burst property is proved by
 induction, with invariants that tie the units' state to the harness's model.

@@ -2,7 +2,8 @@
 # as in the block, at full size. The counts of each bin, its live and restart flags, the
 # settings and ENABLE are free. Bins last at least BIN_CYCLES_MIN cycles, settings change only
 # at a boundary or while disabled, and ENABLE at most once in three cycles. The verdict of
-# every test is free (a cut point), so the hold-off holds whatever the tests find.
+# every test is free (a cut point), so the hold-off holds whatever the tests find, and so are
+# the averages, the latches and the record of S and B, which no property reads.
 # pass: every pass has ended (no average, window step or test slot issued or in flight)
 # within PASS_BOUND cycles of its boundary, the next counts find the sequencer idle, and the
 # result comes RESULT_LATENCY - 1 cycles after the boundary, by k-induction at depth 2
@@ -33,7 +34,7 @@ pass: read_slang -D FORMAL -D SYNTHESIS -G CHECK_WINDOWS=0 -G CHECK_HOLDOFF=0 hd
 windows: read_slang -D FORMAL -D SYNTHESIS -G CHECK_HOLDOFF=0 hdq_pkg.sv hdq_burst_pkg.sv hdq_burst_background.sv hdq_burst_windows.sv hdq_burst_test.sv hdq_burst_engine_formal.sv --top hdq_burst_engine_formal
 holdoff: read_slang -D FORMAL -D SYNTHESIS -G CHECK_WINDOWS=0 hdq_pkg.sv hdq_burst_pkg.sv hdq_burst_background.sv hdq_burst_windows.sv hdq_burst_test.sv hdq_burst_engine_formal.sv --top hdq_burst_engine_formal
 prep -top hdq_burst_engine_formal
-cutpoint w:u_test.verdict_pass
+cutpoint w:u_test.verdict_pass w:u_test.record_signal w:u_test.record_background w:u_background.average w:u_background.latch_current
 opt_clean
 
 [files]

@@ -39,11 +39,13 @@ module hdq_burst_engine_formal
   // Pass timing, in cycles from the cycle after the counts arrive
   localparam int unsigned AgeWidth = 11;
   localparam int unsigned AverageCycles = BURST_STREAMS;
-  localparam int unsigned SettleCycles = 2;
-  localparam int unsigned LevelCycles = 1 + BURST_RANGES * NUM_INSTANCES;
+  localparam int unsigned SettleCycles = 5;
+  localparam int unsigned WindowCycles = 2;
+  localparam int unsigned LevelCycles = WindowCycles + BURST_RANGES * NUM_INSTANCES;
+  localparam int unsigned AverageDepth = 5;
   localparam int unsigned FirstWindow = AverageCycles + SettleCycles;
   localparam int unsigned DrainStart = FirstWindow + BURST_LEVELS * LevelCycles;
-  localparam int unsigned VerdictDepth = 8;
+  localparam int unsigned VerdictDepth = 11;
   localparam int unsigned WaitStart = DrainStart + VerdictDepth;
   localparam int unsigned ResultAge = RESULT_LATENCY - COUNT_LATENCY - 2;
   localparam int unsigned SinceWidth = $clog2(BIN_CYCLES_MIN + 1);
@@ -183,31 +185,32 @@ module hdq_burst_engine_formal
   hdq_burst_result_t                                                             result;
 
   hdq_burst_background u_background (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .enable         (enable),
-      .bin_counts     (bin_counts),
-      .window         (window),
-      .frozen         (frozen),
-      .tests_done     (tests_done),
-      .pass_start     (pass_start),
-      .pass_busy      (pass_busy),
-      .window_step    (window_step),
-      .window_level   (window_level),
-      .test_slot      (test_slot),
-      .test_group     (test_group),
-      .test_valid     (test_valid),
-      .test_level     (test_level),
-      .test_range     (test_range),
-      .test_instance  (test_instance),
-      .result_load    (result_load),
-      .latch_previous (latch_previous),
-      .bin_number     (bin_number),
-      .saturated      (saturated),
-      .ready          (ready),
-      .warming        (warming),
-      .restart_pending(restart_pending)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .enable          (enable),
+      .bin_counts      (bin_counts),
+      .window          (window),
+      .frozen          (frozen),
+      .tests_done      (tests_done),
+      .pass_start      (pass_start),
+      .pass_busy       (pass_busy),
+      .window_step     (window_step),
+      .window_step_high(window_step_high),
+      .window_level    (window_level),
+      .test_slot       (test_slot),
+      .test_group      (test_group),
+      .test_valid      (test_valid),
+      .test_level      (test_level),
+      .test_range      (test_range),
+      .test_instance   (test_instance),
+      .result_load     (result_load),
+      .latch_previous  (latch_previous),
+      .bin_number      (bin_number),
+      .saturated       (saturated),
+      .ready           (ready),
+      .warming         (warming),
+      .restart_pending (restart_pending)
   );
 
   hdq_burst_windows u_windows (
@@ -217,6 +220,7 @@ module hdq_burst_engine_formal
       .load      (pass_start),
       .counts    (bin_counts.counts),
       .step      (window_step),
+      .step_high (window_step_high),
       .step_level(window_level),
       .window    (window)
   );
@@ -302,15 +306,15 @@ module hdq_burst_engine_formal
       for (int unsigned level = 0; level < BURST_LEVELS; level++) begin
         int unsigned window_age;
         window_age = FirstWindow + level * LevelCycles;
-        if (pass_age == window_age) begin
-          // The settle count runs on into the first window cycle
+        if (pass_age >= window_age && pass_age < window_age + WindowCycles) begin
           place.state = StateWindow;
           place.level = 4'(level);
-          place.index = level == 0 ? 4'(SettleCycles) : '0;
-        end else if (pass_age > window_age && pass_age < window_age + LevelCycles) begin
+          place.index = 4'(pass_age - window_age);
+        end else if (pass_age >= window_age + WindowCycles && pass_age < window_age + LevelCycles)
+        begin
           place.state = StateTest;
           place.level = 4'(level);
-          place.index = 4'(pass_age - window_age - 1);
+          place.index = 4'(pass_age - window_age - WindowCycles);
         end
       end
     end else begin
@@ -349,57 +353,29 @@ module hdq_burst_engine_formal
   assign expect_index = expect_place.index;
   assign expect_level = expect_place.level;
 
-  // Tags of the test unit's pipeline, tags[k] issued k + 1 cycles ago
+  // Tags of the test unit's pipeline, tags[k] issued k + 1 cycles ago, and the stages of the
+  // average pipeline, averages[k] issued k + 1 cycles ago
   slot_t [VerdictDepth-1:0] tags;
+  logic  [AverageDepth-1:0] averages;
 
-  assign tags[0] = slot_t'({
-    u_test.pair_tag.slot,
-    u_test.pair_tag.level,
-    u_test.pair_tag.range_index,
-    u_test.pair_tag.instance_index
-  });
-  assign tags[1] = slot_t'({
-    u_test.sum_tag.slot,
-    u_test.sum_tag.level,
-    u_test.sum_tag.range_index,
-    u_test.sum_tag.instance_index
-  });
-  assign tags[2] = slot_t'({
-    u_test.scale_tag.slot,
-    u_test.scale_tag.level,
-    u_test.scale_tag.range_index,
-    u_test.scale_tag.instance_index
-  });
-  assign tags[3] = slot_t'({
-    u_test.excess_tag.slot,
-    u_test.excess_tag.level,
-    u_test.excess_tag.range_index,
-    u_test.excess_tag.instance_index
-  });
-  assign tags[4] = slot_t'({
-    u_test.part_tag.slot,
-    u_test.part_tag.level,
-    u_test.part_tag.range_index,
-    u_test.part_tag.instance_index
-  });
-  assign tags[5] = slot_t'({
-    u_test.low_tag.slot,
-    u_test.low_tag.level,
-    u_test.low_tag.range_index,
-    u_test.low_tag.instance_index
-  });
-  assign tags[6] = slot_t'({
-    u_test.high_tag.slot,
-    u_test.high_tag.level,
-    u_test.high_tag.range_index,
-    u_test.high_tag.instance_index
-  });
-  assign tags[7] = slot_t'({
-    u_test.verdict_tag.slot,
-    u_test.verdict_tag.level,
-    u_test.verdict_tag.range_index,
-    u_test.verdict_tag.instance_index
-  });
+  always_comb begin
+    for (int stage = 0; stage < VerdictDepth; stage++) begin
+      tags[stage] = slot_t'({
+        u_test.tag[stage+1].slot,
+        u_test.tag[stage+1].level,
+        u_test.tag[stage+1].range_index,
+        u_test.tag[stage+1].instance_index
+      });
+    end
+  end
+
+  assign averages = {
+    u_background.write_valid,
+    u_background.step_valid,
+    u_background.add_valid,
+    u_background.low_valid,
+    u_background.read_valid
+  };
 
   // Pass bound and result cycle
   logic counts_find_idle;
@@ -410,8 +386,7 @@ module hdq_burst_engine_formal
   always_comb begin
     counts_find_idle = !accepted || (pass_start && !in_pass);
     pass_bound_met = !pass_busy || in_pass && COUNT_LATENCY + 1 + 32'(age) < PASS_BOUND;
-    pass_quiet = pass_busy || !window_step && !test_slot && !u_background.issue
-        && !u_background.add_valid && !u_background.write_valid;
+    pass_quiet = pass_busy || !window_step && !test_slot && !u_background.issue && averages == '0;
     for (int stage = 0; stage < VerdictDepth; stage++) begin
       pass_quiet &= pass_busy || !tags[stage].slot;
     end
@@ -448,9 +423,11 @@ module hdq_burst_engine_formal
       sequencer_ok &= u_background.level == expect_level;
     end
 
-    averages_ok = u_background.add_valid == (place_at(in_pass && age != '0, 32'(age) - 1).state ==
-                                             StateAverage) && u_background.write_valid ==
-        (place_at(in_pass && 32'(age) > 1, 32'(age) - 2).state == StateAverage);
+    averages_ok = 1'b1;
+    for (int stage = 0; stage < AverageDepth; stage++) begin
+      averages_ok &= averages[stage] ==
+          (place_at(in_pass && 32'(age) > stage, 32'(age) - stage - 1).state == StateAverage);
+    end
 
     slots_ok = 1'b1;
     for (int stage = 0; stage < VerdictDepth; stage++) begin
@@ -562,12 +539,17 @@ module hdq_burst_engine_formal
   logic                          window_tested;
   logic                          window_ok;
   logic        [WatchLevels-1:0] half_ok;
+  logic                          mid_step;
 
   always_comb begin
     logic [2:0] state;
     logic [3:0] level_now;
     state = 3'(u_background.state);
     level_now = u_background.level;
+
+    // Between the low and the high half of a step, window and half sum are each half updated
+    mid_step = in_pass && state == StateWindow && u_background.index == 4'd1 &&
+        steps(32'(level_now), pass_bin);
     for (int level = 1; level < WatchLevels; level++) begin
       level_stepped[level] = !(in_pass && (state == StateAverage || state == StateSettle
           || state == StateWindow && 32'(level_now) <= level
@@ -576,7 +558,7 @@ module hdq_burst_engine_formal
     level_stepped[0] = 1'b1;
 
     // The level the window register holds in this cycle of the pass
-    window_known = in_pass && (state == StateAverage || state == StateSettle
+    window_known = in_pass && !mid_step && (state == StateAverage || state == StateSettle
         || (state == StateWindow || state == StateTest) && 32'(level_now) < WatchLevels);
     window_level_now = 0;
     for (int level = 1; level < WatchLevels; level++) begin
@@ -595,12 +577,15 @@ module hdq_burst_engine_formal
 
     // Half sums and the window register against the history
     half_ok[0] = !window_known || 32'(window[watch_instance][watch_band]) == 32'(watch_window);
-    half_ok[1] = 32'(u_windows.g_level[1].half[watch_instance][watch_band]) ==
-        32'(history_sum(history, last_step(1, level_stepped[1], pass_bin), 1));
-    half_ok[2] = 32'(u_windows.g_level[2].half[watch_instance][watch_band]) ==
-        32'(history_sum(history, last_step(2, level_stepped[2], pass_bin), 2));
-    half_ok[3] = 32'(u_windows.g_level[3].half[watch_instance][watch_band]) ==
-        32'(history_sum(history, last_step(3, level_stepped[3], pass_bin), 4));
+    half_ok[1] = mid_step && 32'(level_now) == 1
+        || 32'(u_windows.g_level[1].half[watch_instance][watch_band])
+        == 32'(history_sum(history, last_step(1, level_stepped[1], pass_bin), 1));
+    half_ok[2] = mid_step && 32'(level_now) == 2
+        || 32'(u_windows.g_level[2].half[watch_instance][watch_band])
+        == 32'(history_sum(history, last_step(2, level_stepped[2], pass_bin), 2));
+    half_ok[3] = mid_step && 32'(level_now) == 3
+        || 32'(u_windows.g_level[3].half[watch_instance][watch_band])
+        == 32'(history_sum(history, last_step(3, level_stepped[3], pass_bin), 4));
   end
 
   if (CHECK_WINDOWS) begin : g_windows
