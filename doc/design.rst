@@ -101,12 +101,21 @@ Block diagram
    * - ``hdq_ctrl``, ``hdq_ctrl_config``
      - 1
      - APB4 register file, commands, status, interrupt, shadow and commit
+   * - ``hdq_spectra``, ``hdq_spectra_readout``
+     - 1
+     - energy spectra: integrations, bank contexts, spectrum packets
+   * - ``hdq_spectra_lane``, ``hdq_spectra_bin``
+     - 4
+     - two spectrum banks a lane, bin map and accumulation
+   * - ``hdq_spectra_decode``
+     - 5
+     - bank read pipeline of the accumulation and of the readout
    * - ``hdq_ram_sp``, ``hdq_sync``, ``hdq_rst_sync``
      -
      - RAM, synchronizer and reset synchronizer wrappers
    * - ``hdq_secded_enc``, ``hdq_secded_dec``
-     - 6
-     - extended Hamming code of the buffer words
+     - 15
+     - extended Hamming code of the buffer and bank words
 
 Slots, phases and the time code
 -------------------------------
@@ -906,7 +915,9 @@ before the admission decision, so a report is counted exactly when it counts
 in FLUX. ``hdq_spectra`` holds the integration and bank state machines and
 each bank's context, ``hdq_spectra_lane`` (one a lane) the two banks and the
 accumulate pipeline, ``hdq_spectra_bin`` the bin map and
-``hdq_spectra_readout`` the packets. The unit is parameterized by lanes, slots
+``hdq_spectra_readout`` the packets. Both the accumulation and the readout
+read the banks through ``hdq_spectra_decode``, three registered steps (read,
+raw code, SECDED decode) that carry a tag of the caller's type alongside. The unit is parameterized by lanes, slots
 and bins so that the proof can build one lane of two slots and a few bins.
 
 Boundaries
@@ -949,8 +960,10 @@ runs a free 8-cycle frame: slot ``s`` reads its bank at phase ``2s`` and
 writes five cycles later, at an odd phase, so reads and writes of the four
 slots never meet on the port and a write always lands before the slot's next
 read. The read-modify-write is read, raw code, SECDED decode, saturating
-increment, encode and write, one step a cycle. A double-bit error makes the
-new count 1.
+increment, encode and write, one step a cycle, with the first three in the
+lane's ``hdq_spectra_decode``. A double-bit error makes the new count 1. The
+frame starts at reset, so the read of a report admitted in cycle ``a`` comes
+3 to 10 cycles later, as the specification's bank access table gives it.
 
 One holding register a slot is enough, because two reports of one channel
 reach admission at least 16 sample periods apart and a held report leaves
@@ -968,10 +981,11 @@ Readout
 
 ``hdq_spectra_readout`` issues one word a cycle, for the channels of the
 mask in order, while an 8-entry prefetch FIFO has room for every word in
-flight. Bin words are read from the bank and go through the same decode as
-the accumulation. Header, time, length and live words, and the status word
-last, travel through the same three-stage pipeline so every word enters the
-FIFO in packet order. Once the scheduler takes a packet's first word, the
+flight. Bin words are read from the bank and go through an
+``hdq_spectra_decode`` of their own, whose tag (word kind, channel, last
+word) also picks the lane's read data. Header, time, length and live words,
+and the status word last, travel through the same three stages as accesses
+that read no bank word, so every word enters the FIFO in packet order. Once the scheduler takes a packet's first word, the
 FIFO never runs dry, whatever ``tready`` does. An uncorrectable bin goes out
 as 0 and marks the packet's status. ``spec_sent`` from the scheduler counts
 the packets sent, and after the last the bank moves to ``BANK_RELEASE``.

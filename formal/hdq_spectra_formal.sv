@@ -773,8 +773,8 @@ module hdq_spectra_formal
       lane_tag.event_data.payload[ENERGY_WIDTH-1:0],
       u_dut.acc_map[lane_tag_slot]
   );
-  assign stage[0] = u_dut.g_lane[0].u_lane.read_stage;
-  assign stage[1] = u_dut.g_lane[0].u_lane.code_stage;
+  assign stage[0] = {u_dut.g_lane[0].u_lane.read_valid, u_dut.g_lane[0].u_lane.read_target};
+  assign stage[1] = {u_dut.g_lane[0].u_lane.code_valid, u_dut.g_lane[0].u_lane.code_target};
   assign stage[2] = u_dut.g_lane[0].u_lane.decode_stage;
   assign stage[3] = u_dut.g_lane[0].u_lane.add_stage;
   assign stage[4] = u_dut.g_lane[0].u_lane.write_stage;
@@ -921,8 +921,8 @@ module hdq_spectra_formal
         readout_mask_packets;
     issued_words = issued_packets * PacketWords
         + (u_dut.u_readout.issuing ? 32'(u_dut.u_readout.word) : 0);
-    readout_stages = 32'(u_dut.u_readout.read_stage.valid) + 32'(u_dut.u_readout.code_stage.valid)
-        + 32'(u_dut.u_readout.decode_stage.valid);
+    readout_stages = 32'(u_dut.u_readout.read_valid) + 32'(u_dut.u_readout.code_valid)
+        + 32'(u_dut.u_readout.decode_valid);
   end
 
   // Packet and word of the place some words after the next word to be taken
@@ -962,11 +962,11 @@ module hdq_spectra_formal
     stage_end_ok[0] = !u_dut.u_readout.decode_stage.valid
         || u_dut.u_readout.decode_stage.last == (32'(place.word) == PacketWords - 1);
     place = place_after(place, 4'(u_dut.u_readout.decode_stage.valid));
-    stage_end_ok[1] = !u_dut.u_readout.code_stage.valid
-        || u_dut.u_readout.code_stage.last == (32'(place.word) == PacketWords - 1);
-    place = place_after(place, 4'(u_dut.u_readout.code_stage.valid));
-    stage_end_ok[2] = !u_dut.u_readout.read_stage.valid
-        || u_dut.u_readout.read_stage.last == (32'(place.word) == PacketWords - 1);
+    stage_end_ok[1] = !u_dut.u_readout.code_valid
+        || u_dut.u_readout.code_item.last == (32'(place.word) == PacketWords - 1);
+    place = place_after(place, 4'(u_dut.u_readout.code_valid));
+    stage_end_ok[2] = !u_dut.u_readout.read_valid
+        || u_dut.u_readout.read_item.last == (32'(place.word) == PacketWords - 1);
   end
 
   `HDQ_CHECK(
@@ -1073,18 +1073,18 @@ module hdq_spectra_formal
           32'(place_after(taken_place, 4'(entry)).word))) == '0;
     end
     valid = {
-      u_dut.u_readout.read_stage.valid,
-      u_dut.u_readout.code_stage.valid,
-      u_dut.u_readout.decode_stage.valid
+      u_dut.u_readout.read_valid,
+      u_dut.u_readout.code_valid,
+      u_dut.u_readout.decode_valid
     };
     kinds = {
-      6'(u_dut.u_readout.read_stage.kind),
-      6'(u_dut.u_readout.code_stage.kind),
+      6'(u_dut.u_readout.read_item.kind),
+      6'(u_dut.u_readout.code_item.kind),
       6'(u_dut.u_readout.decode_stage.kind)
     };
     channel = {
-      SlotWidth'(u_dut.u_readout.read_stage.channel),
-      SlotWidth'(u_dut.u_readout.code_stage.channel),
+      SlotWidth'(u_dut.u_readout.read_item.channel),
+      SlotWidth'(u_dut.u_readout.code_item.channel),
       SlotWidth'(u_dut.u_readout.decode_stage.channel)
     };
     place = place_after(taken_place, 4'(u_dut.u_readout.fifo_count));
@@ -1114,7 +1114,7 @@ module hdq_spectra_formal
             stage_bin_ok[index] = u_dut.u_readout.decode_count
                 == SPEC_COUNT_WIDTH'(shadow[watcher][read_bank]) && !u_dut.u_readout.decode_double;
           end else if (index == 1) begin
-            stage_bin_ok[index] = u_dut.u_readout.code_raw == bank_word[watcher][read_bank];
+            stage_bin_ok[index] = u_dut.u_readout.u_decode.code_raw == bank_word[watcher][read_bank];
           end else begin
             stage_bin_ok[index] = ram_rdata[read_bank] == bank_word[watcher][read_bank];
           end
@@ -1171,7 +1171,7 @@ module hdq_spectra_formal
       `HDQ_CHECK(a_read_word, !stage_at(stage[0], bank, watch_addr[watcher]
                  ) || ram_rdata[bank] == word)
       `HDQ_CHECK(a_code_word, !stage_at(stage[1], bank, watch_addr[watcher]
-                 ) || u_dut.g_lane[0].u_lane.code_raw == word)
+                 ) || u_dut.g_lane[0].u_lane.u_decode.code_raw == word)
       `HDQ_CHECK(a_decode_word, !stage_at(stage[2], bank, watch_addr[watcher]
                  ) || u_dut.g_lane[0].u_lane.decode_count == SPEC_COUNT_WIDTH
                      '(landed[watcher][bank]) && !u_dut.g_lane[0].u_lane.decode_double)

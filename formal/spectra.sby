@@ -34,10 +34,10 @@ slots4: smtbmc bitwuzla
 cover4: smtbmc yices
 
 [script]
-prove8: read_slang -D FORMAL -D SYNTHESIS -G BINS=8 hdq_pkg.sv hdq_ram_sp.sv hdq_secded_enc.sv hdq_secded_dec.sv hdq_spectra_bin.sv hdq_spectra_lane.sv hdq_spectra_readout.sv hdq_spectra.sv hdq_spectra_formal.sv --top hdq_spectra_formal
-prove4: read_slang -D FORMAL -D SYNTHESIS -G BINS=4 hdq_pkg.sv hdq_ram_sp.sv hdq_secded_enc.sv hdq_secded_dec.sv hdq_spectra_bin.sv hdq_spectra_lane.sv hdq_spectra_readout.sv hdq_spectra.sv hdq_spectra_formal.sv --top hdq_spectra_formal
-slots4: read_slang -D FORMAL -D SYNTHESIS -G BINS=4 -G SLOTS=4 hdq_pkg.sv hdq_ram_sp.sv hdq_secded_enc.sv hdq_secded_dec.sv hdq_spectra_bin.sv hdq_spectra_lane.sv hdq_spectra_readout.sv hdq_spectra.sv hdq_spectra_formal.sv --top hdq_spectra_formal
-cover4: read_slang -D FORMAL -D SYNTHESIS -G BINS=4 hdq_pkg.sv hdq_ram_sp.sv hdq_secded_enc.sv hdq_secded_dec.sv hdq_spectra_bin.sv hdq_spectra_lane.sv hdq_spectra_readout.sv hdq_spectra.sv hdq_spectra_formal.sv --top hdq_spectra_formal
+prove8: read_slang -D FORMAL -D SYNTHESIS -G BINS=8 hdq_pkg.sv hdq_ram_sp.sv hdq_secded_enc.sv hdq_secded_dec.sv hdq_spectra_bin.sv hdq_spectra_decode.sv hdq_spectra_lane.sv hdq_spectra_readout.sv hdq_spectra.sv hdq_spectra_formal.sv --top hdq_spectra_formal
+prove4: read_slang -D FORMAL -D SYNTHESIS -G BINS=4 hdq_pkg.sv hdq_ram_sp.sv hdq_secded_enc.sv hdq_secded_dec.sv hdq_spectra_bin.sv hdq_spectra_decode.sv hdq_spectra_lane.sv hdq_spectra_readout.sv hdq_spectra.sv hdq_spectra_formal.sv --top hdq_spectra_formal
+slots4: read_slang -D FORMAL -D SYNTHESIS -G BINS=4 -G SLOTS=4 hdq_pkg.sv hdq_ram_sp.sv hdq_secded_enc.sv hdq_secded_dec.sv hdq_spectra_bin.sv hdq_spectra_decode.sv hdq_spectra_lane.sv hdq_spectra_readout.sv hdq_spectra.sv hdq_spectra_formal.sv --top hdq_spectra_formal
+cover4: read_slang -D FORMAL -D SYNTHESIS -G BINS=4 hdq_pkg.sv hdq_ram_sp.sv hdq_secded_enc.sv hdq_secded_dec.sv hdq_spectra_bin.sv hdq_spectra_decode.sv hdq_spectra_lane.sv hdq_spectra_readout.sv hdq_spectra.sv hdq_spectra_formal.sv --top hdq_spectra_formal
 prep -top hdq_spectra_formal
 
 [files]
@@ -46,6 +46,7 @@ prep -top hdq_spectra_formal
 ../rtl/hdq_secded_enc.sv
 ../rtl/hdq_secded_dec.sv
 ../rtl/hdq_spectra_bin.sv
+../rtl/hdq_spectra_decode.sv
 ../rtl/hdq_spectra_lane.sv
 ../rtl/hdq_spectra_readout.sv
 ../rtl/hdq_spectra.sv

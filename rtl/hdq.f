@@ -29,6 +29,7 @@ rtl/hdq_ctrl_tmr.sv
 rtl/hdq_secded_dec.sv
 rtl/hdq_secded_enc.sv
 rtl/hdq_spectra_bin.sv
+rtl/hdq_spectra_decode.sv
 rtl/hdq_spectra_lane.sv
 rtl/hdq_spectra_readout.sv
 rtl/hdq_spectra.sv

@@ -148,10 +148,22 @@ module hdq_spectra_lane
   end
 
   // Read-modify-write pipeline: read, raw code, decode, increment, encode, write
-  access_t                        read_stage;
-  access_t                        code_stage;
-  logic    [ SPEC_CODE_WIDTH-1:0] code_raw;
+  typedef struct packed {
+    logic                     bank;
+    logic [BankAddrWidth-1:0] addr;
+  } target_t;
+
+  target_t                        acc_target;
+  logic                           read_valid;
+  logic                           code_valid;
+  // Addresses of the read and code stages are for the proof only
+  /* verilator lint_off UNUSEDSIGNAL */
+  target_t                        read_target;
+  target_t                        code_target;
+  /* verilator lint_on UNUSEDSIGNAL */
   access_t                        decode_stage;
+  logic                           decode_valid;
+  target_t                        decode_target;
   logic    [SPEC_COUNT_WIDTH-1:0] decode_count;
   logic                           decode_single;
   logic                           decode_double;
@@ -159,20 +171,32 @@ module hdq_spectra_lane
   logic    [SPEC_COUNT_WIDTH-1:0] add_count;
   access_t                        write_stage;
   logic    [ SPEC_CODE_WIDTH-1:0] write_code;
-  logic    [SPEC_COUNT_WIDTH-1:0] corrected;
-  logic                           single_error;
-  logic                           double_error;
   logic    [SPEC_COUNT_WIDTH-1:0] count_next;
   logic    [ SPEC_CODE_WIDTH-1:0] encoded;
 
-  hdq_secded_dec #(
-      .DATA_WIDTH(SPEC_COUNT_WIDTH)
-  ) u_dec (
-      .code        (code_raw),
-      .data        (corrected),
-      .single_error(single_error),
-      .double_error(double_error)
+  assign acc_target = '{bank: acc_read.bank, addr: acc_read.addr};
+
+  hdq_spectra_decode #(
+      .tag_t(target_t)
+  ) u_decode (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (acc_read.valid),
+      .in_word   (1'b1),
+      .in_tag    (acc_target),
+      .read_valid(read_valid),
+      .read_tag  (read_target),
+      .rdata     (bank_rdata[read_target.bank]),
+      .code_valid(code_valid),
+      .code_tag  (code_target),
+      .out_valid (decode_valid),
+      .out_tag   (decode_target),
+      .out_count (decode_count),
+      .out_single(decode_single),
+      .out_double(decode_double)
   );
+
+  assign decode_stage = '{valid: decode_valid, bank: decode_target.bank, addr: decode_target.addr};
 
   // An uncorrectable bin restarts from zero with this report in it
   always_comb begin
@@ -194,30 +218,11 @@ module hdq_spectra_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_stage    <= '0;
-      code_stage    <= '0;
-      code_raw      <= '0;
-      decode_stage  <= '0;
-      decode_count  <= '0;
-      decode_single <= 1'b0;
-      decode_double <= 1'b0;
-      add_stage     <= '0;
-      add_count     <= '0;
-      write_stage   <= '0;
-      write_code    <= '0;
+      add_stage   <= '0;
+      add_count   <= '0;
+      write_stage <= '0;
+      write_code  <= '0;
     end else begin
-      read_stage <= acc_read;
-
-      code_stage <= read_stage;
-      if (read_stage.valid) begin
-        code_raw <= bank_rdata[read_stage.bank];
-      end
-
-      decode_stage <= code_stage;
-      decode_count <= corrected;
-      decode_single <= code_stage.valid && single_error;
-      decode_double <= code_stage.valid && double_error;
-
       add_stage <= decode_stage;
       add_count <= count_next;
 
@@ -239,8 +244,8 @@ module hdq_spectra_lane
     for (int bank = 0; bank < SPEC_BANKS; bank++) begin
       pending_now[bank] = (counted && acc_bank == 1'(bank)) ||
           (binned_valid && binned_bank == 1'(bank)) ||
-          (read_stage.valid && read_stage.bank == 1'(bank)) ||
-          (code_stage.valid && code_stage.bank == 1'(bank)) ||
+          (read_valid && read_target.bank == 1'(bank)) ||
+          (code_valid && code_target.bank == 1'(bank)) ||
           (decode_stage.valid && decode_stage.bank == 1'(bank)) ||
           (add_stage.valid && add_stage.bank == 1'(bank)) ||
           (write_stage.valid && write_stage.bank == 1'(bank));

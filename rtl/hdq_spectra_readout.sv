@@ -153,52 +153,62 @@ module hdq_spectra_readout
   assign read_addr = {channel[SlotWidth-1:0], BinWidth'(word - WordWidth'(SPEC_HEAD_WORDS))};
 
   // Pipeline: issue, raw code, decode, then into the FIFO
-  stage_t                        read_stage;
+  typedef struct packed {
+    word_kind_e              kind;
+    logic [ChannelWidth-1:0] channel;
+    logic                    last;
+  } item_t;
+
+  item_t                         issue_item;
   logic   [       LaneWidth-1:0] read_lane;
-  stage_t                        code_stage;
-  logic   [ SPEC_CODE_WIDTH-1:0] code_raw;
+  // The read stage's channel picks the lane, and the rest of both stages is for the proof
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          read_valid;
+  item_t                         read_item;
+  logic                          code_valid;
+  item_t                         code_item;
+  /* verilator lint_on UNUSEDSIGNAL */
   stage_t                        decode_stage;
+  logic                          decode_valid;
+  item_t                         decode_item;
   logic   [SPEC_COUNT_WIDTH-1:0] decode_count;
   logic                          decode_single;
   logic                          decode_double;
-  logic   [SPEC_COUNT_WIDTH-1:0] corrected;
-  logic                          single_error;
-  logic                          double_error;
 
-  hdq_secded_dec #(
-      .DATA_WIDTH(SPEC_COUNT_WIDTH)
-  ) u_dec (
-      .code        (code_raw),
-      .data        (corrected),
-      .single_error(single_error),
-      .double_error(double_error)
+  assign issue_item = '{kind: kind, channel: channel, last: packet_end};
+
+  if (LANES > 1) begin : g_read_lane
+    assign read_lane = LaneWidth'(read_item.channel >> SlotWidth);
+  end else begin : g_read_one_lane
+    assign read_lane = '0;
+  end
+
+  hdq_spectra_decode #(
+      .tag_t(item_t)
+  ) u_decode (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (issue),
+      .in_word   (kind == WORD_BIN),
+      .in_tag    (issue_item),
+      .read_valid(read_valid),
+      .read_tag  (read_item),
+      .rdata     (bank_rdata[read_lane][bank_q]),
+      .code_valid(code_valid),
+      .code_tag  (code_item),
+      .out_valid (decode_valid),
+      .out_tag   (decode_item),
+      .out_count (decode_count),
+      .out_single(decode_single),
+      .out_double(decode_double)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_stage    <= '0;
-      read_lane     <= '0;
-      code_stage    <= '0;
-      code_raw      <= '0;
-      decode_stage  <= '0;
-      decode_count  <= '0;
-      decode_single <= 1'b0;
-      decode_double <= 1'b0;
-    end else begin
-      read_stage <= '{valid: issue, kind: kind, channel: channel, last: packet_end};
-      read_lane  <= issue_lane;
-
-      code_stage <= read_stage;
-      if (read_stage.valid && read_stage.kind == WORD_BIN) begin
-        code_raw <= bank_rdata[read_lane][bank_q];
-      end
-
-      decode_stage  <= code_stage;
-      decode_count  <= corrected;
-      decode_single <= code_stage.valid && code_stage.kind == WORD_BIN && single_error;
-      decode_double <= code_stage.valid && code_stage.kind == WORD_BIN && double_error;
-    end
-  end
+  assign decode_stage = '{
+          valid: decode_valid,
+          kind: decode_item.kind,
+          channel: decode_item.channel,
+          last: decode_item.last
+      };
 
   assign error_single  = decode_single;
   assign error_double  = decode_double;
