@@ -807,7 +807,19 @@ completes), the first integration opens at the first millisecond boundary
 whose swap cycle ``S`` is ``E + 2,052`` or later, provided ``ENABLE`` is
 still 1 in cycle ``S``. If it is 0 then, no integration opens, and a later
 enable starts again with a clear. An integration always opens in the bank
-that did not hold the previous one. A bank being read out is never cleared by an enable:
+that did not hold the previous one.
+
+From ``E`` to that boundary the unit waits, and it reads ``ENABLE`` only in
+the swap cycles of the boundaries it meets. A boundary before ``E + 2,052``
+leaves the wait as it is, whatever ``ENABLE`` is then. Changes of ``ENABLE``
+between two boundaries are not seen, so turning it off and on again during
+the wait starts no new clear and does not move the opening, even when the
+last change comes less than 2,052 cycles before the boundary. For example,
+``ENABLE`` takes effect at 1 in cycle 10,000 (``E``), at 0 in cycle 440,000
+and at 1 again in cycle 449,500. The boundary with ``S`` = 450,040 finds it at
+1 and opens the integration there, because the clear that started in cycle
+10,000 is done. Had it been 0 in cycle 450,040, the wait would have ended, and the
+enable after it would clear the banks again. A bank being read out is never cleared by an enable:
 its readout and its own clear go on, and the next swap waits for them as
 usual. An enable during the clear that follows a readout lets that clear
 finish as it is. Re-enabling during the last readout of a stop therefore opens an
@@ -874,8 +886,86 @@ two flipped bits is uncorrectable. When the accumulation reads one, the bin
 restarts from zero and the report is counted in it, so it holds 1. When the
 readout reads one, the packet carries 0 for that bin. Either adds one to
 ``SPEC_ERRORS.UNCORRECTABLE``, sets ``IRQ_STATUS.SPEC_DOUBLE`` and sets
-UNCORRECTABLE of the channel in the integration the bank holds. The counters
-show a detection within 16 cycles.
+UNCORRECTABLE of the channel in the integration the bank holds. For an
+increment, that is the integration its report counts in, also when the report
+was admitted before a swap and its read comes after it. The counters show a
+detection within 16 cycles.
+
+The code. Bits 31:0 of a word hold the count, bits 37:32 the check bits and
+bit 38 the parity of bits 37:0. Count bit ``j`` sits at position ``p(j)``, the
+``(j + 1)``-th integer from 3 up that is not a power of two (3, 5, 6, 7, 9 and
+so on up to 38), and check bit ``i`` (word bit ``32 + i``) at position
+``2^i``. Check bit ``i`` is the XOR of the count bits whose position has bit
+``i`` set, so the word of a zero count is all zeros. A read takes the
+syndrome, the stored check bits XOR those of the stored count, and the parity
+of all 39 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parity
+     - Syndrome
+     - Finding
+     - Count read
+   * - even
+     - 0
+     - none
+     - as stored
+   * - odd
+     - 0 to 38
+     - corrected
+     - as stored, with count bit ``j`` inverted when the syndrome is ``p(j)``
+   * - odd
+     - 39 to 63
+     - uncorrectable
+     -
+   * - even
+     - not 0
+     - uncorrectable
+     -
+
+Three flipped bits give odd parity, so such a word can be taken as corrected
+with a wrong count, and no uncorrectable error is seen.
+
+Upsets and bank access. An upset changes a stored word between two edges. We
+say it is in cycle ``f`` when it comes after the edge of cycle ``f - 1`` and
+before the edge of cycle ``f``, so an access in cycle ``f`` sees it. The first
+read of the word after an upset finds it, and a write before any read erases
+it. A read finds every upset since the word was last written, with all their
+flipped bits inverted together: two upsets of the same bit cancel and leave
+nothing to find, and two upsets of different bits make the word
+uncorrectable. The accesses are made in these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Cycle
+   * - Increment read of a report of slot ``s`` admitted in cycle ``a``
+     - the first cycle ``r`` from ``a + 3`` on in which ``r - r0 - 2s`` is a
+       multiple of 8
+   * - Increment write of that report
+     - ``r + 5``
+   * - Clear of word ``w`` (``512 * s + bin``) of a bank that an enable
+       clears
+     - ``E + 3 + w``
+   * - Clear of word ``w`` after a readout
+     - ``t + 3 + w``, with ``t`` the cycle its last word was accepted, or the
+       swap cycle ``S`` of a readout with no packet
+   * - Readout read of a bin
+     - once, after the last increment write of the bank and before the bin's
+       word is presented on the stream
+
+Here ``r0`` is the first edge after the internal reset ends, the second edge
+after the first one that samples ``rst_n`` high. An increment write puts back
+the count its read found plus one (or 1 after an uncorrectable read), so an
+upset between an increment's read and its write is lost. The specification
+does not fix the cycle of a readout read within its span, so an upset of a bin
+that comes while its packet is being read out may be found by the readout or
+not, and if not, the clear after the readout erases it. For example, with
+``r0`` = 22, a report of slot 2 admitted in cycle 1,000,004 is read in cycle
+1,000,010 and written in 1,000,015. A double upset of its word in cycle
+1,000,010 restarts the bin, and one in cycle 1,000,011 is lost.
 
 Reset, FLUSH, TIME_SET and ACQ_EN
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

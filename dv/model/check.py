@@ -709,6 +709,43 @@ def check_live_boundary(run, expected, failures):
                 print(f"live boundary: a split one sample {name} changes {exposed} live words of slot {slot}")
 
 
+# Corner cases of the specification that each spectra corner test must reach, as the
+# reference model names them
+SPECTRA_CASES = {
+    "enable_toggle": (
+        "ENABLE off and on again in a wait",
+        "a wait opened within 2,052 cycles of its last enable",
+        "ENABLE off at a boundary inside the clear of its wait",
+        "a wait ended by ENABLE off at a boundary",
+        "ENABLE off and on again inside an integration",
+        "an enable during the last readout",
+    ),
+    "ecc_corners": (
+        "a flip in a clear pass before its word",
+        "a flip in a clear pass after its word",
+        "a flip found by an increment after the swap",
+        "a flip between an increment's read and write",
+        "a flip found by the readout after a late increment",
+        "two flips found by one increment read",
+        "two flips found by one readout read",
+        "two flips that cancel",
+        "three flipped bits",
+    ),
+}
+
+
+def check_spectra_cases(expected, failures, target):
+    """The run reaches every corner case of its kind, by the model's account."""
+    if expected is None:
+        failures.error("no model prediction, so the spectra cases the run reached are unknown")
+        return
+    reached = last_epoch(expected).spectra.cases
+    for case in SPECTRA_CASES[target]:
+        if case not in reached:
+            failures.error(f"the run does not reach the case: {case}")
+    print(f"spectra cases reached: {'; '.join(sorted(reached))}")
+
+
 TARGETS = {
     "flare_200k": ("loss", "live"),
     "flare_200k_short": ("loss", "live"),
@@ -720,6 +757,8 @@ TARGETS = {
     "flare_200k_spectra": ("loss", "live"),
     "flare_200k_spectra_short": ("loss", "live"),
     "spectra_live_boundary": ("live_boundary",),
+    "spectra_enable_toggle": ("enable_toggle",),
+    "spectra_ecc_corners": ("ecc_corners",),
     "time_set_block_start": ("baseline",),
     "cfd_subsample": ("cfd_figures",),
     "cfd_subsample_tuned": ("cfd_figures",),
@@ -758,6 +797,9 @@ def main(argv=None):
         check_pileup(run, failures)
     if "fairness" in targets:
         check_fairness(run, failures)
+    for target in SPECTRA_CASES:
+        if target in targets:
+            check_spectra_cases(expected, failures, target)
     if "baseline" in targets:
         check_baseline_reads(run, expected, failures)
     if "cfd_figures" in targets or "cfd_report" in targets:

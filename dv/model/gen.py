@@ -1207,6 +1207,30 @@ def spectra_enable_disable(seed):
     return Plan(end + 6000, pulses=pulses)
 
 
+def spectra_enable_toggle(seed):
+    end = 6 * SAMPLES_PER_MS + 4000
+    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 3000, _line_amplitude, range(8))
+    return Plan(end + 6000, pulses=pulses)
+
+
+def spectra_ecc_corners(seed):
+    # Every channel reports one sample before boundary 2, so that reports of integration 0
+    # still wait for their bank read after the swap.
+    end = 4 * SAMPLES_PER_MS
+    plan = Plan(end + 6000)
+    for channel in range(NUM_CHANNELS):
+        _square(plan, channel, 2 * SAMPLES_PER_MS + LOCK_GUESS - 1 - SWAP_REPORT_DELAY, 20, level=2000)
+    plan.config = replace(plan.config, pulses=tuple(
+        _boundary_pulses(FIRST_PULSE, end - 2000, 1500, _line_amplitude, range(5))))
+    # Spectra are enabled 6,000 samples before boundary 1, once every line has its bins, and
+    # the two-flip cases land after the last report of a pulse period of integration 0.
+    period = 1500
+    plan.params["enable_at"] = SAMPLES_PER_MS - 6000
+    plan.params["flip_at"] = FIRST_PULSE + period * ((SAMPLES_PER_MS * 4 // 3 - FIRST_PULSE) // period) + 1300
+    plan.params["lock_guess"] = LOCK_GUESS
+    return plan
+
+
 def spectra_reset_mid_readout(seed):
     # Reset 1,000 samples after boundary 2, in the readout of the first
     # integration, which takes about 2,100 samples. Lock comes back a few

@@ -204,48 +204,64 @@ endtask
 // read of it before that is logged.
 localparam int SpecLanes = 4;
 localparam int SpecBanks = 2;
+localparam int SpecCodeBits = 39;
 
 bit spec_flipped[SpecLanes][SpecBanks][int unsigned];
 int unsigned spec_flip_reads;
 
 initial spec_flip_reads = 0;
 
-function automatic logic [38:0] spec_flip_pattern(input int bits);
+function automatic logic [SpecCodeBits-1:0] spec_flip_pattern(input int bits);
   return (bits == 1) ? 39'h8 : 39'h3;
 endfunction
 
 function automatic void spec_bank_flip(input int lane, input int bank, input int unsigned addr,
-                                       input int bits);
+                                       input logic [SpecCodeBits-1:0] pattern);
 `ifdef HDQ_GATE_LEVEL
   $fatal(1, "spectrum bank upsets need the RTL hierarchy, which a gate netlist does not have");
 `else
   case ({
     2'(lane), 1'(bank)
   })
-    3'd0: u_dut.u_spectra.g_lane[0].u_lane.g_bank[0].u_ram.mem[addr] ^= spec_flip_pattern(bits);
-    3'd1: u_dut.u_spectra.g_lane[0].u_lane.g_bank[1].u_ram.mem[addr] ^= spec_flip_pattern(bits);
-    3'd2: u_dut.u_spectra.g_lane[1].u_lane.g_bank[0].u_ram.mem[addr] ^= spec_flip_pattern(bits);
-    3'd3: u_dut.u_spectra.g_lane[1].u_lane.g_bank[1].u_ram.mem[addr] ^= spec_flip_pattern(bits);
-    3'd4: u_dut.u_spectra.g_lane[2].u_lane.g_bank[0].u_ram.mem[addr] ^= spec_flip_pattern(bits);
-    3'd5: u_dut.u_spectra.g_lane[2].u_lane.g_bank[1].u_ram.mem[addr] ^= spec_flip_pattern(bits);
-    3'd6: u_dut.u_spectra.g_lane[3].u_lane.g_bank[0].u_ram.mem[addr] ^= spec_flip_pattern(bits);
-    default:
-    u_dut.u_spectra.g_lane[3].u_lane.g_bank[1].u_ram.mem[addr] ^= spec_flip_pattern(bits);
+    3'd0: u_dut.u_spectra.g_lane[0].u_lane.g_bank[0].u_ram.mem[addr] ^= pattern;
+    3'd1: u_dut.u_spectra.g_lane[0].u_lane.g_bank[1].u_ram.mem[addr] ^= pattern;
+    3'd2: u_dut.u_spectra.g_lane[1].u_lane.g_bank[0].u_ram.mem[addr] ^= pattern;
+    3'd3: u_dut.u_spectra.g_lane[1].u_lane.g_bank[1].u_ram.mem[addr] ^= pattern;
+    3'd4: u_dut.u_spectra.g_lane[2].u_lane.g_bank[0].u_ram.mem[addr] ^= pattern;
+    3'd5: u_dut.u_spectra.g_lane[2].u_lane.g_bank[1].u_ram.mem[addr] ^= pattern;
+    3'd6: u_dut.u_spectra.g_lane[3].u_lane.g_bank[0].u_ram.mem[addr] ^= pattern;
+    default: u_dut.u_spectra.g_lane[3].u_lane.g_bank[1].u_ram.mem[addr] ^= pattern;
   endcase
 `endif
 endfunction
 
-// Flip bits of one bin of a channel's spectrum in one bank, half a cycle before an edge.
-task automatic flip_spectrum_bin(input int channel, input int bank, input int bin, input int bits);
+// Flip the given bits of one bin of a channel's spectrum in one bank, now. The flip lands
+// before the next edge, which names its cycle. Call it between an edge and the negative edge
+// after it, so that the read monitor below sees the flip of a word read at the next edge.
+function automatic void flip_spectrum_now(input int channel, input int bank, input int bin,
+                                          input logic [SpecCodeBits-1:0] pattern);
   int lane;
   int unsigned addr;
   lane = channel / 4;
   addr = 512 * (channel % 4) + bin;
-  @(negedge clk);
-  spec_bank_flip(lane, bank, addr, bits);
+  spec_bank_flip(lane, bank, addr, pattern);
   spec_flipped[lane][bank][addr] = 1'b1;
-  $fdisplay(inputs_log, "%0d SPEC_ECC %0d %0d %0d %0d", cycle, lane, bank, bits, addr);
-  note($sformatf("%0d-bit flip of bin %0d of channel %0d in bank %0d", bits, bin, channel, bank));
+  $fdisplay(inputs_log, "%0d SPEC_ECC %0d %0d %0d %0d %0h", cycle, lane, bank, $countones(pattern),
+            addr, pattern);
+  note($sformatf("%0d-bit flip (%0h) of bin %0d of channel %0d in bank %0d", $countones(pattern),
+                 pattern, bin, channel, bank));
+endfunction
+
+// Flip bits of one bin of a channel's spectrum in one bank, a quarter cycle after an edge.
+task automatic flip_spectrum_bits(input int channel, input int bank, input int bin,
+                                  input logic [SpecCodeBits-1:0] pattern);
+  @(posedge clk);
+  #(ClockPeriod / 4);
+  flip_spectrum_now(channel, bank, bin, pattern);
+endtask
+
+task automatic flip_spectrum_bin(input int channel, input int bank, input int bin, input int bits);
+  flip_spectrum_bits(channel, bank, bin, spec_flip_pattern(bits));
 endtask
 
 function automatic void spec_bank_port(input int lane, input int bank, input logic ce,
@@ -270,3 +286,30 @@ for (genvar lane = 0; lane < SpecLanes; lane++) begin : g_spec_lane
   end
 end
 `endif
+
+// Accumulation holding registers of one lane: a report waiting for its slot's bank read
+typedef struct {
+  logic [3:0] held;
+  logic [3:0] bank;
+  logic [3:0][8:0] bin;
+} spec_held_t;
+
+function automatic spec_held_t spec_lane_held(input int lane);
+  spec_held_t view;
+`ifdef HDQ_GATE_LEVEL
+  $fatal(1, "the spectrum holding registers need the RTL hierarchy");
+`else
+  case (lane)
+    0: view = '{u_dut.u_spectra.g_lane[0].u_lane.held, u_dut.u_spectra.g_lane[0].u_lane.held_bank,
+                u_dut.u_spectra.g_lane[0].u_lane.held_bin};
+    1: view = '{u_dut.u_spectra.g_lane[1].u_lane.held, u_dut.u_spectra.g_lane[1].u_lane.held_bank,
+                u_dut.u_spectra.g_lane[1].u_lane.held_bin};
+    2: view = '{u_dut.u_spectra.g_lane[2].u_lane.held, u_dut.u_spectra.g_lane[2].u_lane.held_bank,
+                u_dut.u_spectra.g_lane[2].u_lane.held_bin};
+    default:
+    view = '{u_dut.u_spectra.g_lane[3].u_lane.held, u_dut.u_spectra.g_lane[3].u_lane.held_bank,
+             u_dut.u_spectra.g_lane[3].u_lane.held_bin};
+  endcase
+`endif
+  return view;
+endfunction

@@ -71,6 +71,8 @@ localparam longint SamplesPerMs = 112_500;
 `include "spectra_sink_stall.svh"
 `include "spectra_ecc.svh"
 `include "spectra_enable_disable.svh"
+`include "spectra_enable_toggle.svh"
+`include "spectra_ecc_corners.svh"
 `include "spectra_reset_mid_readout.svh"
 `include "spectra_live_boundary.svh"
 
@@ -160,6 +162,8 @@ bit test_claimed;
 `HDQ_TEST(spectra_sink_stall, spectra_sink_stall)
 `HDQ_TEST(spectra_ecc, spectra_ecc)
 `HDQ_TEST(spectra_enable_disable, spectra_enable_disable)
+`HDQ_TEST(spectra_enable_toggle, spectra_enable_toggle)
+`HDQ_TEST(spectra_ecc_corners, spectra_ecc_corners)
 `HDQ_TEST(spectra_reset_mid_readout, spectra_reset_mid_readout)
 `HDQ_TEST(spectra_live_boundary, spectra_live_boundary)
 `HDQ_TEST(fairness_quarter_spectra, fairness_quarter)

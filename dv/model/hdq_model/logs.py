@@ -90,8 +90,12 @@ def read_inputs(path: str | Path) -> RunInputs:
                 elif kind == "ECC_READ":
                     inputs.ecc_reads.append((cycle, rest[0], int(rest[1])))
                 elif kind == "SPEC_ECC":
-                    # lane, bank, bits flipped and bank address (512 * slot + bin)
-                    inputs.spec_ecc.append((cycle, int(rest[0]), int(rest[1]), int(rest[2]), int(rest[3])))
+                    # lane, bank, number of bits flipped, bank address (512 * slot + bin)
+                    # and the flipped bits of the 39-bit word
+                    pattern = int(rest[4], 16)
+                    if bin(pattern).count("1") != int(rest[2]) or pattern >> 39:
+                        raise ValueError(f"flipped bits {rest[4]} of a {rest[2]}-bit flip")
+                    inputs.spec_ecc.append((cycle, int(rest[0]), int(rest[1]), pattern, int(rest[3])))
                 elif kind == "SPEC_ECC_READ":
                     inputs.spec_ecc_reads.append((cycle, int(rest[0]), int(rest[1]), int(rest[2])))
                 elif kind == "UPSET":

@@ -737,6 +737,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         run_end,
         inputs.instance_id,
         notes,
+        release=release,
     )
     expected.spectra.word_cycles = _sink_word_cycles(inputs, min(system.spec_budget for _, system in system_changes))
     return expected
@@ -1306,6 +1307,8 @@ def _check_spectra(expected: Expected, observed, mismatches, test, seed, end: in
     """Spectrum packets in stream order, word by word, and their totals against FLUX."""
     predicted = expected.spectra.packets
     seen = [packet for packet in observed if packet.kind == "spectrum"]
+    for cycle, what in expected.spectra.misplaced:
+        mismatches.append(Mismatch(test, seed, cycle, "spectrum bank access", "the specification's timing", what))
     counted = sorted((report.cycle, report.channel) for report in expected.reports if not report.absorbed and not report.discarded)
     for index, packet in enumerate(seen):
         cycle = packet.last_cycle
@@ -1322,7 +1325,7 @@ def _check_spectra(expected: Expected, observed, mismatches, test, seed, end: in
             mismatches.append(Mismatch(test, seed, cycle, f"{name} left before its integration closed", integration.close_cycle, packet.first_cycle))
         # the total is checked on its own, so that a wrong bin map still shows whether every report was counted
         channel = packet.fields["channel"]
-        if not packet.fields["uncorrectable"] and not integration.uncorrectable >> channel & 1:
+        if not packet.fields["uncorrectable"] and not (integration.uncorrectable | integration.altered) >> channel & 1:
             flux = sum(1 for admitted, counted_channel in counted if counted_channel == channel and integration.open_cycle <= admitted < integration.close_cycle)
             total = sum(packet.fields["bins"])
             if total != flux:

@@ -27,11 +27,21 @@ ADMISSION_DELAY = 33  # a take at sample n counts like a report admitted at M(n)
 BANK_FREE_DELAY = 2052  # a bank is free this long after its readout's last word, or after an enable
 DETECTION_DELAY = 16  # SPEC_ERRORS shows a detection within this many cycles
 
-# The specification gives no latency from a report's admission to its bank
-# read, so a read is matched to the one counted report of its bin admitted up
-# to this many cycles before it. Reports of one channel are at least 64
-# cycles apart, which keeps the match unique.
-ACCUMULATION_READ_WINDOW = 40
+# Bank word timing of the specification. Cycle 0 of the 8-cycle accumulation
+# frame is the second edge after the reset release edge, and slot s reads at
+# frame cycle 2s, from the third cycle after admission on. The increment is
+# written five cycles after its read, and a clear that starts in cycle c
+# writes word a in cycle c + 3 + a.
+FRAME_ORIGIN_DELAY = 2
+FRAME_CYCLES = 8
+ACCUMULATION_READ_DELAY = 3
+ACCUMULATION_WRITE_DELAY = 5
+CLEAR_WRITE_DELAY = 3
+
+# Bank word code: 32 count bits, 6 check bits, and the parity of all 38 on top
+COUNT_BITS = 32
+CHECK_BITS = 6
+CODE_LAST_POSITION = COUNT_BITS + CHECK_BITS
 # SPEC_OVERRUNS has no stated delay after the swap cycle, so a read this
 # close to a deferred boundary may show it either way.
 OVERRUN_DOUBT = 16
@@ -62,15 +72,15 @@ class Integration:
     extended: bool = False
     settings: int = 0
     uncorrectable: int = 0
+    # channels with a bin that a bit flip left other than its report count
+    altered: int = 0
     # cycle the last word of its readout was accepted, and the cycle its bank is free from
     last_cycle: int = NEVER
     free_cycle: int = NEVER
     # per channel: the admission cycles of the counted reports, by bin
     reports: dict = field(default_factory=dict)
-    # per (channel, bin): index of the last report that restarted the bin after a double error
-    restarts: dict = field(default_factory=dict)
-    # (channel, bin) that the readout found uncorrectable and sends as 0
-    zeroed: set = field(default_factory=set)
+    # per (channel, bin): the count its packet carries, for the bins with a bit flip
+    counts: dict = field(default_factory=dict)
 
     @property
     def bank(self) -> int:
@@ -107,10 +117,15 @@ class Spectra:
     packets: list = field(default_factory=list)
     # swap cycles of the deferred boundaries
     overruns: list = field(default_factory=list)
-    # (read cycle, bits) of every flipped bank word that a read found
+    # (read cycle, 1 corrected or 2 uncorrectable) of every read that found flipped bits
     errors: list = field(default_factory=list)
+    # (cycle, what) of bank reads of flipped words that the testbench saw and the
+    # specification does not place, or that it places and the testbench did not see
+    misplaced: list = field(default_factory=list)
     clears: list = field(default_factory=list)
     word_cycles: float = 1.0
+    # corner cases of the enable and the bank flips that the run reached, by name
+    cases: set = field(default_factory=set)
 
 
 def _settings_at(changes, cycle: int):
@@ -121,15 +136,15 @@ def _settings_at(changes, cycle: int):
     return current
 
 
-def _enable_rises(changes) -> list[int]:
-    """Cycles at which the active SPEC_CTRL.ENABLE goes from 0 to 1."""
-    rises = []
+def _enable_edges(changes, value: bool) -> list[int]:
+    """Cycles at which the active SPEC_CTRL.ENABLE takes the value from the other one."""
+    edges = []
     previous = changes[0][1].spec_enable
     for start, settings in changes[1:]:
-        if settings.spec_enable and not previous:
-            rises.append(start)
+        if settings.spec_enable == value and previous != value:
+            edges.append(start)
         previous = settings.spec_enable
-    return rises
+    return edges
 
 
 def _windows(timeline, scale, system_changes, departures, run_end, samples_per_ms, notes) -> Spectra:
@@ -140,12 +155,13 @@ def _windows(timeline, scale, system_changes, departures, run_end, samples_per_m
     to the end of the run.
     """
     spectra = Spectra()
-    rises = _enable_rises(system_changes)
+    rises = _enable_edges(system_changes, True)
     sent = sorted(packet.last_cycle for packet in departures if packet.kind == "spectrum")
     taken = 0
     current = None
     previous = None
     idle_since = -1
+    armed = None
     sequence = 0
     due = 0
     boundary = 0
@@ -181,23 +197,29 @@ def _windows(timeline, scale, system_changes, departures, run_end, samples_per_m
             if not opens:
                 idle_since = swap
 
-        # open after an enable and its clear
+        # open after an enable and its clear. The wait is timed from the enable that
+        # started it, and ENABLE counts only in the swap cycles it meets.
         else:
             waiting = [rise for rise in rises if idle_since < rise <= swap]
             if not waiting:
                 continue
-            if waiting[-1] + BANK_FREE_DELAY > swap:
-                if waiting[0] + BANK_FREE_DELAY <= swap and settings.spec_enable:
-                    notes.append(f"SPEC_CTRL.ENABLE went to 0 and back to 1 at cycle {waiting[-1]}, after the enable of cycle {waiting[0]} and before its boundary at {swap}, and the specification does not say which enable the boundary waits for")
+            rise = waiting[0]
+            if rise != armed:
+                armed = rise
+                _enable_clears(spectra, previous, rise)
+            if rise + BANK_FREE_DELAY > swap:
+                if not settings.spec_enable:
+                    spectra.cases.add("ENABLE off at a boundary inside the clear of its wait")
                 continue
-            rise = waiting[-1]
             if not settings.spec_enable:
+                spectra.cases.add("a wait ended by ENABLE off at a boundary")
                 idle_since = swap
                 continue
             opens = True
-            for bank in (0, 1):
-                if previous is None or previous.bank != bank or previous.free_cycle <= rise:
-                    spectra.clears.append(Clear(bank, rise, rise + BANK_FREE_DELAY))
+            if len(waiting) > 1:
+                spectra.cases.add("ENABLE off and on again in a wait")
+                if waiting[-1] + BANK_FREE_DELAY > swap:
+                    spectra.cases.add("a wait opened within 2,052 cycles of its last enable")
 
         if opens:
             current = Integration(
@@ -212,15 +234,32 @@ def _windows(timeline, scale, system_changes, departures, run_end, samples_per_m
             sequence += 1
             spectra.integrations.append(current)
             due = boundary - 1 + current.period
+    # a wait that the run ends in has cleared all the same
+    if current is None:
+        waiting = [rise for rise in rises if idle_since < rise <= run_end]
+        if waiting and waiting[0] != armed:
+            _enable_clears(spectra, previous, waiting[0])
+    falls = _enable_edges(system_changes, False)
+    for closed, opened in zip(spectra.integrations, spectra.integrations[1:]):
+        if opened.open_cycle == closed.close_cycle and any(closed.open_cycle < fall < closed.close_cycle for fall in falls):
+            spectra.cases.add("ENABLE off and on again inside an integration")
     return spectra
 
 
+def _enable_clears(spectra: Spectra, previous, rise: int) -> None:
+    """An enable clears every bank that no readout holds."""
+    for bank in (0, 1):
+        if previous is None or previous.bank != bank or previous.free_cycle <= rise:
+            spectra.clears.append(Clear(bank, rise, rise + BANK_FREE_DELAY))
+        else:
+            spectra.cases.add("an enable during the last readout")
+
+
 def _count_reports(spectra: Spectra, reports) -> None:
+    """Admission cycles of the counted reports by channel and bin, the open integration's too."""
     counted = sorted((report for report in reports if not report.absorbed and not report.discarded), key=lambda report: report.cycle)
     cycles = [report.cycle for report in counted]
     for integration in spectra.integrations:
-        if not integration.closed:
-            continue
         low, high = bisect_left(cycles, integration.open_cycle), bisect_left(cycles, integration.close_cycle)
         for report in counted[low:high]:
             channel = report.channel
@@ -251,68 +290,160 @@ def _flag_settings(spectra: Spectra, channels, timeline) -> None:
                 integration.settings |= 1 << result.channel
 
 
-def _bank_flips(spectra: Spectra, flips, reads, notes: list) -> None:
-    """Find the read that consumes every flipped bank word, and what it does to the counts.
+def _position(index: int) -> int:
+    """Position of count bit `index` in the code: the integers from 3 up that are not powers of two."""
+    position = 2
+    for _ in range(index + 1):
+        position += 1
+        while position & (position - 1) == 0:
+            position += 1
+    return position
 
-    A flip is consumed by the first read of its word at or after it, unless a
-    clear writes the word first. A clear that was running at the flip may
-    have passed the word before it, so that case is left undecided.
+
+POSITIONS = tuple(_position(index) for index in range(COUNT_BITS))
+
+
+def _check_of(count: int) -> int:
+    check = 0
+    for index, position in enumerate(POSITIONS):
+        if count >> index & 1:
+            check ^= position
+    return check
+
+
+def encode(count: int) -> int:
+    """The 39-bit bank word of a count: parity, check bits, count."""
+    check = _check_of(count)
+    parity = bin(check).count("1") + bin(count).count("1") & 1
+    return parity << CODE_LAST_POSITION | check << COUNT_BITS | count
+
+
+def decode(word: int) -> tuple[int, int]:
+    """Count and finding (0 none, 1 corrected, 2 uncorrectable) of a bank word as a read takes it."""
+    count = word & COUNT_MAX
+    syndrome = (word >> COUNT_BITS & (1 << CHECK_BITS) - 1) ^ _check_of(count)
+    odd = bin(word).count("1") & 1
+    if not odd:
+        return count, 0 if syndrome == 0 else 2
+    if syndrome > CODE_LAST_POSITION:
+        return count, 2
+    if syndrome in POSITIONS:
+        count ^= 1 << POSITIONS.index(syndrome)
+    return count, 1
+
+
+def accumulation_read(admitted: int, slot: int, origin: int) -> int:
+    """Cycle in which the increment of a report admitted in `admitted` reads its bank word."""
+    first = admitted + ACCUMULATION_READ_DELAY
+    return first + (origin + 2 * slot - first) % FRAME_CYCLES
+
+
+def _bank_flips(spectra: Spectra, flips, reads, origin: int, notes: list) -> None:
+    """Play every bank word that took a bit flip through its accesses, in cycle order.
+
+    The increments and the clears come from the specification's timing. The
+    readout's reads come from the testbench, which logs every read of a word
+    flipped since its last write, and a readout that read the word before any
+    flip sends the stored count.
     """
-    reads = sorted(reads)
-    found = {}
-    for flip_cycle, lane, bank, bits, address in sorted(flips):
-        read = next((cycle for cycle, read_lane, read_bank, read_address in reads if (read_lane, read_bank, read_address) == (lane, bank, address) and cycle >= flip_cycle), NEVER)
-        where = f"lane {lane} bank {bank} word {address} flipped at cycle {flip_cycle}"
-        if bits not in (1, 2):
-            notes.append(f"{where} has {bits} flipped bits, which the model does not cover")
-            continue
-        if read == NEVER:
-            continue
-        if any(clear.bank == bank and flip_cycle < clear.start and clear.end <= read for clear in spectra.clears):
-            continue
-        if any(clear.bank == bank and clear.start <= flip_cycle < clear.end for clear in spectra.clears):
-            notes.append(f"{where} lies in a clear pass, which may have written it before or after")
-            continue
-        # two flips that one read finds may hit the same bit or two bits of one word
-        key = (read, lane, bank, address)
-        if key in found:
-            notes.append(f"{where} is read at cycle {read} together with the flip of cycle {found[key]}")
-            continue
-        found[key] = flip_cycle
-        _consume(spectra, read, lane, bank, bits, address, where, notes)
+    flipped = {}
+    for cycle, lane, bank, pattern, address in flips:
+        flipped.setdefault((lane, bank, address), []).append((cycle, pattern))
+    seen = {}
+    for cycle, lane, bank, address in reads:
+        seen.setdefault((lane, bank, address), set()).add(cycle)
+    for key in sorted(set(flipped) | set(seen)):
+        _play_word(spectra, key, flipped.get(key, []), seen.get(key, set()), origin, notes)
 
 
-def _consume(spectra: Spectra, read: int, lane: int, bank: int, bits: int, address: int, where: str, notes: list) -> None:
-    slot, where_bin = divmod(address, BINS)
+def _play_word(spectra: Spectra, key, flips, seen: set, origin: int, notes: list) -> None:
+    lane, bank, address = key
+    slot, where = divmod(address, BINS)
     channel = NUM_SLOTS * lane + slot
-    holder = next((item for item in spectra.integrations if item.bank == bank and item.open_cycle <= read < item.free_cycle), None)
-    if holder is None or slot >= NUM_SLOTS:
-        notes.append(f"{where} is read at cycle {read}, when its bank holds no integration")
+    name = f"lane {lane} bank {bank} word {address}"
+    if slot >= NUM_SLOTS or not 0 <= lane < NUM_CHANNELS // NUM_SLOTS:
+        notes.append(f"{name} lies outside the banks")
         return
-    cycles = holder.reports.get(channel, {}).get(where_bin, [])
-    matched = [index for index, cycle in enumerate(cycles) if read - ACCUMULATION_READ_WINDOW <= cycle <= read]
-    if len(matched) > 1:
-        notes.append(f"{where} is read at cycle {read}, which {len(matched)} reports could have made")
-        return
-    if matched and read >= holder.close_cycle:
-        notes.append(f"{where} is read at cycle {read}, after the swap, by a late increment or by the readout")
-        return
-    spectra.errors.append((read, bits))
-    if matched:
-        if bits == 2:
-            key = (channel, where_bin)
-            holder.restarts[key] = max(holder.restarts.get(key, -1), matched[0])
-            holder.uncorrectable |= 1 << channel
-        return
-    if read < holder.close_cycle:
-        notes.append(f"{where} is read at cycle {read} by the accumulation, and no report of that bin was admitted just before")
-        return
-    if not holder.mask >> channel & 1 or read > holder.last_cycle:
-        notes.append(f"{where} is read at cycle {read}, which is not a read of the readout of integration {holder.sequence}")
-        return
-    if bits == 2:
-        holder.zeroed.add((channel, where_bin))
-        holder.uncorrectable |= 1 << channel
+
+    # Events as (cycle, order, kind, integration). A flip lands before the edge of
+    # its cycle, so it goes ahead of an access in the same cycle.
+    events = [(cycle, 0, "flip", pattern) for cycle, pattern in flips]
+    increments = set()
+    for integration in spectra.integrations:
+        if integration.bank != bank:
+            continue
+        for admitted in integration.reports.get(channel, {}).get(where, []):
+            read = accumulation_read(admitted, slot, origin)
+            increments.add(read)
+            events.append((read, 1, "increment", integration))
+            events.append((read + ACCUMULATION_WRITE_DELAY, 1, "write", integration))
+        if integration.closed and integration.mask >> channel & 1:
+            events.append((integration.last_cycle, 2, "sent", integration))
+    for clear in spectra.clears:
+        if clear.bank == bank:
+            events.append((clear.start + CLEAR_WRITE_DELAY + address, 1, "clear", None))
+    for cycle in sorted(seen - increments):
+        holder = next((item for item in spectra.integrations if item.bank == bank and item.closed and item.mask >> channel & 1 and item.close_cycle < cycle <= item.last_cycle), None)
+        if holder is None:
+            spectra.misplaced.append((cycle, f"read of flipped {name}, which is neither an increment nor a readout read"))
+            continue
+        events.append((cycle, 1, "readout", holder))
+    events.sort(key=lambda event: (event[0], event[1]))
+
+    count = None
+    pattern = 0
+    flips_since_write = 0
+    result = 0
+    read_out = set()
+    for cycle, _, kind, item in events:
+        if kind == "flip":
+            pattern ^= item
+            flips_since_write += 1
+            for clear in spectra.clears:
+                if clear.bank == bank and clear.start <= cycle < clear.end:
+                    written = clear.start + CLEAR_WRITE_DELAY + address
+                    spectra.cases.add("a flip in a clear pass before its word" if cycle <= written else "a flip in a clear pass after its word")
+        elif kind in ("clear", "write"):
+            if flips_since_write and kind == "write":
+                spectra.cases.add("a flip between an increment's read and write")
+            count = 0 if kind == "clear" else result
+            pattern = 0
+            flips_since_write = 0
+        elif count is None:
+            notes.append(f"{name} is read at cycle {cycle} before any clear has written it")
+            return
+        elif kind == "sent":
+            if id(item) not in read_out:
+                _set_count(item, channel, where, count)
+        else:
+            if flips_since_write and kind == "increment" and cycle not in seen:
+                spectra.misplaced.append((cycle, f"increment read of flipped {name}, which the testbench did not see"))
+            if flips_since_write and kind == "increment" and cycle >= item.close_cycle:
+                spectra.cases.add("a flip found by an increment after the swap")
+            if flips_since_write and kind == "readout" and any(item.close_cycle - 16 <= admitted < item.close_cycle for admitted in item.reports.get(channel, {}).get(where, [])):
+                spectra.cases.add("a flip found by the readout after a late increment")
+            if flips_since_write > 1:
+                spectra.cases.add(f"two flips found by one {'increment' if kind == 'increment' else 'readout'} read")
+                if pattern == 0:
+                    spectra.cases.add("two flips that cancel")
+                elif bin(pattern).count("1") > 2:
+                    spectra.cases.add("three flipped bits")
+            value, found = decode(encode(count) ^ pattern)
+            if found:
+                spectra.errors.append((cycle, found))
+            if found == 2:
+                item.uncorrectable |= 1 << channel
+            if kind == "increment":
+                result = 1 if found == 2 else min(value + 1, COUNT_MAX)
+            else:
+                read_out.add(id(item))
+                _set_count(item, channel, where, 0 if found == 2 else value)
+
+
+def _set_count(integration: Integration, channel: int, where: int, count: int) -> None:
+    integration.counts[(channel, where)] = count
+    if count != len(integration.reports.get(channel, {}).get(where, [])):
+        integration.altered |= 1 << channel
 
 
 def _live_over(live_sums, channel: int, low: int, high: int) -> int:
@@ -331,11 +462,10 @@ def _packets(spectra: Spectra, live_sums, instance_id: int) -> None:
             flux = 0
             for where, cycles in integration.reports.get(channel, {}).items():
                 flux += len(cycles)
-                # a restart by the report at index j leaves that report and those after it
-                counts[where] = len(cycles) - integration.restarts.get((channel, where), 0)
-            for zero_channel, where in integration.zeroed:
-                if zero_channel == channel:
-                    counts[where] = 0
+                counts[where] = len(cycles)
+            for (count_channel, where), count in integration.counts.items():
+                if count_channel == channel:
+                    counts[where] = count
             words = packets.encode_spectrum(
                 channel=channel,
                 start=integration.start,
@@ -351,16 +481,17 @@ def _packets(spectra: Spectra, live_sums, instance_id: int) -> None:
             spectra.packets.append(SpectrumPacket(integration, channel, words, flux))
 
 
-def predict(reports, channels, live_sums, timeline, scale, system_changes, departures, flips, flip_reads, run_end: int, instance_id: int, notes: list, samples_per_ms: int = SAMPLES_PER_MS) -> Spectra:
+def predict(reports, channels, live_sums, timeline, scale, system_changes, departures, flips, flip_reads, run_end: int, instance_id: int, notes: list, samples_per_ms: int = SAMPLES_PER_MS, release: int = 0) -> Spectra:
     """Every spectrum packet of one reset epoch, in stream order, with the overruns and bank errors.
 
     `live_sums` holds, per channel, the live samples before each sample index
-    (a cumulative sum with a leading 0).
+    (a cumulative sum with a leading 0). `flips` are (cycle, lane, bank,
+    flipped bits, address) and `release` is the edge of the reset release.
     """
     spectra = _windows(timeline, scale, system_changes, departures, run_end, samples_per_ms, notes)
     _count_reports(spectra, reports)
     _flag_settings(spectra, channels, timeline)
-    _bank_flips(spectra, flips, flip_reads, notes)
+    _bank_flips(spectra, flips, flip_reads, release + FRAME_ORIGIN_DELAY, notes)
     _packets(spectra, live_sums, instance_id)
     return spectra
 

@@ -273,30 +273,56 @@ def test_settings_flag_follows_the_take_sample():
 
 # bank errors
 
+ONE_BIT, TWO_BITS, OTHER_BIT = 0x8, 0x3, 0x10
+
 
 def _address(bin_number):
     return 512 * SLOT + bin_number
 
 
+def _increment_read(admitted):
+    return spectra.accumulation_read(admitted, SLOT, spectra.FRAME_ORIGIN_DELAY)
+
+
+def test_code_corrects_one_bit_and_flags_two():
+    for count in (0, 1, 0xDEAD_BEEF, spectra.COUNT_MAX):
+        word = spectra.encode(count)
+        assert spectra.decode(word) == (count, 0)
+        for bit in range(39):
+            assert spectra.decode(word ^ 1 << bit) == (count, 1)
+            for other in range(bit + 1, 39):
+                assert spectra.decode(word ^ 1 << bit ^ 1 << other)[1] == 2
+    assert spectra.encode(0) == 0
+    # data bits 0 to 3 sit at positions 3, 5, 6 and 7
+    assert spectra.POSITIONS[:4] == (3, 5, 6, 7)
+
+
+def test_increment_reads_on_its_slot_of_the_frame():
+    for admitted in range(100, 108):
+        read = _increment_read(admitted)
+        assert admitted + 3 <= read <= admitted + 10
+        assert (read - spectra.FRAME_ORIGIN_DELAY - 2 * SLOT) % 8 == 0
+
+
 def test_double_error_read_by_the_accumulation_restarts_the_bin():
     admissions = [swap(1) + 100, swap(1) + 300, swap(1) + 500]
     reports = [report(cycle, energy=1000) for cycle in admissions]
-    flips = [(swap(1) + 200, LANE, 0, 2, _address(8))]
-    reads = [(admissions[1] + 12, LANE, 0, _address(8))]
+    flips = [(swap(1) + 200, LANE, 0, TWO_BITS, _address(8))]
+    reads = [(_increment_read(admissions[1]), LANE, 0, _address(8))]
     result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 600,), flips=flips, reads=reads)
-    assert notes == []
+    assert notes == [] and result.misplaced == []
     words = result.packets[0].words
     assert words[4 + 8] == 2
     assert words[516] & 0b010
-    assert result.errors == [(admissions[1] + 12, 2)]
+    assert result.errors == [(_increment_read(admissions[1]), 2)]
 
 
 def test_double_error_read_by_the_readout_sends_zero():
     reports = [report(swap(1) + 100, energy=1000)]
-    flips = [(swap(1) + 200, LANE, 0, 2, _address(8))]
+    flips = [(swap(1) + 200, LANE, 0, TWO_BITS, _address(8))]
     reads = [(swap(2) + 300, LANE, 0, _address(8))]
     result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 600, swap(3) + 600), flips=flips, reads=reads)
-    assert notes == []
+    assert notes == [] and result.misplaced == []
     first, second = result.packets[:2]
     assert first.words[4 + 8] == 0 and first.words[516] & 0b010
     assert not second.words[516] & 0b010
@@ -304,35 +330,104 @@ def test_double_error_read_by_the_readout_sends_zero():
 
 def test_single_error_only_counts():
     reports = [report(swap(1) + 100, energy=1000)]
-    flips = [(swap(1) + 200, LANE, 0, 1, _address(8)), (swap(1) + 50, LANE, 0, 1, _address(9))]
+    flips = [(swap(1) + 200, LANE, 0, ONE_BIT, _address(8)), (swap(1) + 50, LANE, 0, ONE_BIT, _address(9))]
     reads = [(swap(2) + 300, LANE, 0, _address(8)), (swap(2) + 301, LANE, 0, _address(9))]
     result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 600,), flips=flips, reads=reads)
-    assert notes == []
+    assert notes == [] and result.misplaced == []
     assert result.packets[0].words[4 + 8] == 1 and not result.packets[0].words[516] & 0b010
     assert sorted(bits for _, bits in result.errors) == [1, 1]
 
 
 def test_flip_cleared_before_any_read_does_nothing():
-    flips = [(50, LANE, 1, 2, _address(8))]
-    reads = [(swap(2) + 300, LANE, 1, _address(8))]
-    result, notes = predict(enabled_at(100), sent=(swap(2) + 600, swap(3) + 600), flips=flips, reads=reads)
-    assert notes == [] and result.errors == []
+    flips = [(50, LANE, 1, TWO_BITS, _address(8))]
+    result, notes = predict(enabled_at(100), sent=(swap(2) + 600, swap(3) + 600), flips=flips)
+    assert notes == [] and result.errors == [] and result.misplaced == []
+
+
+@pytest.mark.parametrize("after, found", [(0, False), (1, True)])
+def test_flip_in_a_clear_pass_is_erased_only_before_its_word(after, found):
+    # the enable in cycle 100 clears bin 8 of the slot in cycle 100 + 3 + address
+    written = 100 + spectra.CLEAR_WRITE_DELAY + _address(8)
+    flips = [(written + after, LANE, 0, TWO_BITS, _address(8))]
+    reads = [(swap(2) + 300, LANE, 0, _address(8))] if found else []
+    result, notes = predict(enabled_at(100), sent=(swap(2) + 600,), flips=flips, reads=reads)
+    assert notes == [] and result.misplaced == []
+    assert bool(result.packets[0].words[516] & 0b010) == found
+    assert result.errors == ([(swap(2) + 300, 2)] if found else [])
+
+
+def test_flip_in_the_clear_after_a_readout():
+    sent = swap(2) + 600
+    written = sent + spectra.CLEAR_WRITE_DELAY + _address(8)
+    # bin 8 is erased by the clear, bin 7 was cleared before its flip and is found by the
+    # first increment of the next integration in bank 0
+    flips = [(written, LANE, 0, TWO_BITS, _address(8)), (written, LANE, 0, ONE_BIT, _address(7))]
+    admitted = swap(3) + 100
+    reports = [report(admitted, energy=800)]
+    reads = [(_increment_read(admitted), LANE, 0, _address(7))]
+    result, notes = predict(enabled_at(100), reports, sent=(sent, swap(3) + 600, swap(4) + 600), flips=flips, reads=reads, run_end=swap(4))
+    assert notes == [] and result.misplaced == []
+    assert result.errors == [(_increment_read(admitted), 1)]
+    assert result.packets[2].words[4 + 7] == 1 and result.packets[2].integration.sequence == 2
+
+
+@pytest.mark.parametrize("flip_at, restarted", [("before the read", True), ("between read and write", False), ("after the write", False)])
+def test_late_increment_after_the_swap(flip_at, restarted):
+    # a report admitted two cycles before the swap is read after it, in the closed bank
+    admitted = swap(2) - 2
+    read = _increment_read(admitted)
+    assert read >= swap(2)
+    reports = [report(swap(1) + 100, energy=1000), report(admitted, energy=1000)]
+    flip = {"before the read": read, "between read and write": read + 1, "after the write": read + 6}[flip_at]
+    flips = [(flip, LANE, 0, TWO_BITS, _address(8))]
+    reads = [(read, LANE, 0, _address(8))] if restarted else []
+    if flip_at == "after the write":
+        reads = [(swap(2) + 300, LANE, 0, _address(8))]
+    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 600, swap(3) + 600), flips=flips, reads=reads)
+    assert notes == [] and result.misplaced == []
+    first, second = result.packets[:2]
+    assert first.integration.sequence == 0 and not second.words[516] & 0b010
+    if flip_at == "before the read":
+        assert first.words[4 + 8] == 1 and first.words[516] & 0b010
+    elif flip_at == "between read and write":
+        assert first.words[4 + 8] == 2 and not first.words[516] & 0b010 and result.errors == []
+    else:
+        assert first.words[4 + 8] == 0 and first.words[516] & 0b010
 
 
 @pytest.mark.parametrize(
-    "flip, read, reason",
+    "patterns, count, found, flagged",
     [
-        (swap(1) + 200, swap(1) + 900, "no report"),
-        (swap(1) - 1000, swap(1) + 300, "clear"),
-        (swap(2) - 30, swap(2) + 5, "late increment"),
+        ((ONE_BIT, ONE_BIT), 2, [], False),
+        ((TWO_BITS, TWO_BITS), 2, [], False),
+        ((ONE_BIT, OTHER_BIT), 1, [2], True),
+        # three bits look like one flipped check bit, and the count keeps its three flipped bits
+        ((ONE_BIT, TWO_BITS), (1 ^ 0b1011) + 1, [1], False),
     ],
 )
-def test_ambiguous_read_is_undecided(flip, read, reason):
-    reports = [report(swap(1) + 290, energy=1000), report(swap(2) - 20, energy=1000)]
-    flips = [(flip, LANE, 0, 2, _address(8))]
-    reads = [(read, LANE, 0, _address(8))]
-    _, notes = predict(enabled_at(swap(1) - 2052), reports, sent=(swap(2) + 600,), flips=flips, reads=reads)
-    assert len(notes) == 1, reason
+def test_two_flips_found_by_one_read(patterns, count, found, flagged):
+    admissions = [swap(1) + 100, swap(1) + 300]
+    reports = [report(cycle, energy=1000) for cycle in admissions]
+    read = _increment_read(admissions[1])
+    flips = [(swap(1) + 150, LANE, 0, patterns[0], _address(8)), (swap(1) + 250, LANE, 0, patterns[1], _address(8))]
+    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 600,), flips=flips, reads=[(read, LANE, 0, _address(8))])
+    assert notes == [] and result.misplaced == []
+    assert result.packets[0].words[4 + 8] == count
+    assert bool(result.packets[0].words[516] & 0b010) == flagged
+    assert [bits for _, bits in result.errors] == found
+
+
+def test_reads_off_the_specification_timing_are_mismatches():
+    admitted = swap(1) + 300
+    reports = [report(admitted, energy=1000)]
+    flips = [(swap(1) + 200, LANE, 0, ONE_BIT, _address(8))]
+    # the read comes one frame late and no readout runs then
+    reads = [(_increment_read(admitted) + 8, LANE, 0, _address(8))]
+    result, _ = predict(enabled_at(100), reports, sent=(swap(2) + 600,), flips=flips, reads=reads)
+    assert [(cycle, what.split(",")[0]) for cycle, what in result.misplaced] == [
+        (_increment_read(admitted) + 8, f"read of flipped lane {LANE} bank 0 word {_address(8)}"),
+        (_increment_read(admitted), f"increment read of flipped lane {LANE} bank 0 word {_address(8)}"),
+    ]
 
 
 # comparison
@@ -495,14 +590,6 @@ def test_spectrum_setting_ranges(address, data, refused):
     assert (config.RegisterFile().refusal(address, data) is not None) == refused
 
 
-def test_two_flips_found_by_one_read_are_undecided():
-    reports = [report(swap(1) + 300, energy=1000)]
-    flips = [(swap(1) + 100, LANE, 0, 1, _address(8)), (swap(1) + 200, LANE, 0, 1, _address(8))]
-    reads = [(swap(1) + 310, LANE, 0, _address(8))]
-    _, notes = predict(enabled_at(swap(1) - 2052), reports, sent=(swap(2) + 600,), flips=flips, reads=reads)
-    assert len(notes) == 1
-
-
 def test_reset_abandons_the_readout_and_stops_spectra(tmp_path):
     plain = _spectrum_run(tmp_path)
     close = plain.spectra.integrations[0].close_cycle
@@ -523,9 +610,9 @@ def test_reset_abandons_the_readout_and_stops_spectra(tmp_path):
 
 
 def test_bank_flip_lines_are_read_per_epoch(tmp_path):
-    (tmp_path / "inputs.log").write_text("0 RESET_ASSERT\n10 RESET_RELEASE\n500 SPEC_ECC 2 1 2 1029\n700 SPEC_ECC_READ 2 1 1029\n900 RESET_ASSERT\n910 RESET_RELEASE\n")
+    (tmp_path / "inputs.log").write_text("0 RESET_ASSERT\n10 RESET_RELEASE\n500 SPEC_ECC 2 1 2 1029 3\n700 SPEC_ECC_READ 2 1 1029\n900 RESET_ASSERT\n910 RESET_RELEASE\n")
     inputs = logs.read_inputs(tmp_path / "inputs.log")
-    assert inputs.spec_ecc == [(500, 2, 1, 2, 1029)]
+    assert inputs.spec_ecc == [(500, 2, 1, 3, 1029)]
     assert inputs.spec_ecc_reads == [(700, 2, 1, 1029)]
     assert model._epoch_inputs(inputs, 10, 900).spec_ecc == inputs.spec_ecc
     assert model._epoch_inputs(inputs, 910, model.NEVER).spec_ecc_reads == []
@@ -537,8 +624,34 @@ def test_reports_of_two_lanes_in_one_cycle_both_count():
     assert [(packet.channel, packet.words[4 + 8]) for packet in result.packets] == [(CHANNEL, 1), (9, 1)]
 
 
-def test_enable_set_again_before_its_boundary_is_undecided():
+def test_enable_set_again_before_its_boundary_keeps_the_first_clear():
+    # the second enable comes too late for a clear of its own before boundary 1
     changes = system_changes((100, dict(spec_enable=True)), (swap(1) - 500, dict(spec_enable=False)), (swap(1) - 400, dict(spec_enable=True)))
     result, notes = predict(changes)
-    assert len(notes) == 1 and "ENABLE" in notes[0]
+    assert notes == []
+    assert result.integrations[0].open_cycle == swap(1)
+    assert [clear.start for clear in result.clears if clear.start < swap(3)] == [100, 100]
+
+
+def test_boundary_met_with_enable_off_before_the_clear_ends_keeps_the_wait():
+    # ENABLE is 0 at boundary 1, where the clear is not done, and 1 again at boundary 2
+    changes = system_changes((swap(1) - 1000, dict(spec_enable=True)), (swap(1) - 500, dict(spec_enable=False)), (swap(2) - 400, dict(spec_enable=True)))
+    result, notes = predict(changes)
+    assert notes == []
     assert result.integrations[0].open_cycle == swap(2)
+    assert [clear.start for clear in result.clears if clear.start < swap(3)] == [swap(1) - 1000] * 2
+
+
+def test_boundary_met_with_enable_off_after_the_clear_ends_the_wait():
+    changes = system_changes((100, dict(spec_enable=True)), (swap(1) - 500, dict(spec_enable=False)), (swap(2) - 400, dict(spec_enable=True)))
+    result, notes = predict(changes)
+    assert notes == []
+    assert result.integrations[0].open_cycle == swap(3)
+    assert [clear.start for clear in result.clears if clear.start < swap(4)] == [100, 100, swap(2) - 400, swap(2) - 400]
+
+
+def test_enable_toggled_in_an_integration_is_read_only_at_its_boundaries():
+    changes = system_changes((100, dict(spec_enable=True)), (swap(1) + 100, dict(spec_enable=False)), (swap(1) + 200, dict(spec_enable=True)))
+    result, notes = predict(changes, sent=(swap(2) + 600, swap(3) + 600), run_end=swap(3))
+    assert notes == []
+    assert [(item.open_cycle, item.close_cycle) for item in result.integrations[:2]] == [(swap(1), swap(2)), (swap(2), swap(3))]
