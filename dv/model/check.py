@@ -416,6 +416,8 @@ def check_fairness(run, failures):
         failures.error("no window had a backlogged channel")
     else:
         print(f"fairness: {checked} windows, lowest share of a backlogged channel {worst:.3f}")
+    if checked < run.params.get("windows", 1):
+        failures.error(f"{checked} windows measured, the test is meant to measure {run.params['windows']}")
     for channel, read in sorted(final_reads(run).items()):
         if (read["flux"] - read["lost"]) & pk.MASK32 != read["sent"]:
             failures.mismatch(read["done"], f"FLUX - LOST = SENT on channel {channel}",

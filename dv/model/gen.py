@@ -285,7 +285,7 @@ def pileup_132k_short(seed):
     return _pileup(2)
 
 
-def _fairness(duration_ms):
+def _fairness(duration_ms, first_edge_ms=1.0):
     base_rate, hot = 20_000, 7
     samples = FIRST_PULSE + int(duration_ms * SAMPLES_PER_MS) + 2000
     plan = Plan(samples, channels=rate_channels(base_rate, hot=hot, hot_factor=10))
@@ -295,8 +295,13 @@ def _fairness(duration_ms):
     for channel in range(NUM_CHANNELS):
         rate = base_rate * (10 if channel == hot else 1)
         offered += 2 * rate / (1 + rate * 4e-6)
+    # Group reads at every window edge from first_edge to the end of the traffic
+    traffic_end = samples - 2000
+    first_edge = FIRST_PULSE + int(first_edge_ms * SAMPLES_PER_MS)
+    edges = len(range(first_edge, traffic_end, SAMPLES_PER_MS))
     plan.params.update({"link_budget": max(1, round(offered / 4 / 100_000)), "hot_channel": hot,
-                        "traffic_end": samples - 2000, "window": SAMPLES_PER_MS})
+                        "traffic_end": traffic_end, "window": SAMPLES_PER_MS,
+                        "first_edge": first_edge, "windows": edges - 1})
     return plan
 
 
@@ -1261,8 +1266,15 @@ def _with_spectra(plan, period_ms, budget=None):
 
 
 def fairness_quarter_spectra(seed):
-    # 150 words per 10 us sends a 16-channel readout in 0.55 ms
-    return _with_spectra(_fairness(3.5), 1, budget=150)
+    # Four windows from 0.5 ms, once every channel is backlogged. 150 words per 10 us sends
+    # a 16-channel readout in 0.55 ms. Spectra are disabled a quarter into integration 2,
+    # so it is the last, and its readout after boundary 4 falls in the last window.
+    plan = _fairness(4.55, first_edge_ms=0.5)
+    # a quiet quarter millisecond for the drain after the traffic
+    plan.config = replace(plan.config, samples=plan.config.samples + SAMPLES_PER_MS // 4)
+    plan.params.update({"spec_period": 1, "spec_budget": 150, "spec_integrations": 3,
+                        "spec_stop": 3 * SAMPLES_PER_MS + SAMPLES_PER_MS // 4})
+    return plan
 
 
 def flare_200k_spectra(seed):

@@ -1,6 +1,8 @@
 // Link budget at a quarter of the offered rate, one channel at ten times the
 // others, and a PPS every millisecond. The per-window shares are checked
-// after the run from the group reads at each window edge.
+// after the run from the group reads at each window edge. With spectra on,
+// they may be disabled during the traffic (spec_stop), so that the last
+// readout falls inside the windows.
 
 localparam longint CyclesPerCredit = 4500;
 
@@ -12,6 +14,7 @@ task automatic test_fairness_quarter();
   longint next_edge;
   int pps_sent;
   int pps[$];
+  bit spectra_on;
 
   window = param("window");
   traffic_end = param("traffic_end");
@@ -21,13 +24,19 @@ task automatic test_fairness_quarter();
   apb_write(BUDGET_BURST, 64);
   if (params.exists("spec_period")) apb_write(SPEC_BUDGET, 32'(param("spec_budget")));
   commit_and_wait();
-  if (params.exists("spec_period")) spectra_enable(int'(param("spec_period")), 16'hFFFF);
+  spectra_on = params.exists("spec_period");
+  if (spectra_on) spectra_enable(int'(param("spec_period")), 16'hFFFF);
   start_acquisition();
   sink_random(90);
 
   pps_sent  = 0;
-  next_edge = FirstTrafficSample + window;
+  next_edge = param("first_edge");
   while (next_edge < traffic_end) begin
+    if (spectra_on && params.exists("spec_stop") && param("spec_stop") < next_edge) begin
+      wait_sample(param("spec_stop"));
+      spectra_disable();
+      spectra_on = 1'b0;
+    end
     wait_sample(next_edge);
     read_all_groups();
     fork
@@ -57,9 +66,8 @@ task automatic test_fairness_quarter();
 
   // With spectra on, every integration went out on its own budget in time.
   if (params.exists("spec_period")) begin
-    spectra_disable();
+    if (spectra_on) spectra_disable();
     wait_spectra_stopped(4 * (param("spec_period") + 1) * SamplesPerMs);
-    expect_spectra_complete(int'((traffic_end - FirstTrafficSample) / SamplesPerMs / param(
-                            "spec_period")) - 1);
+    expect_spectra_complete(int'(param("spec_integrations")));
   end
 endtask
