@@ -190,7 +190,8 @@ RTL, from the requirements and the plan alone.
        readout and clear use only that. An enable clears only banks that are
        not being read out.
      - ``spectra_commit_mid_integration``, ``spectra_ecc``,
-       ``spectra_enable_disable``, ``unit_spectra``
+       ``spectra_ecc_corners``, ``spectra_enable_disable``,
+       ``spectra_enable_toggle``, ``unit_spectra``
    * - Spectra paid from the event budget. With LINK_BUDGET 25 one 8,272-word
        readout takes 3.3 ms with no events, and seven channels fall below 90 %
        of an equal share.
@@ -350,3 +351,15 @@ Cases found during design and in reviews of the RTL
        samples count in its class, while its timing takes crossings up to the
        sample before.
      - ``cfd_no_crossing``, ``commit_forced_report_energy``
+   * - The specification did not say which enable the first boundary waits
+       for when ENABLE goes 0 and back to 1 before it, nor what a bank bit
+       flip does when it lands in a clear pass, at an increment read after a
+       swap, or with a second flip before one read. The model left such runs
+       undecided.
+     - contradiction
+     - The wait is timed from the enable that started it and ENABLE counts
+       only at boundaries. The specification gives the code, the cycle of
+       every increment read and write and of every clear write, and that a
+       read sees all flips since the last write at once. The RTL already
+       behaved so.
+     - ``spectra_enable_toggle``, ``spectra_ecc_corners``

@@ -251,6 +251,28 @@ an error at gate level.
      - the last spectrum sent whole, the next integration opened in the other
        bank with the next sequence number, SPEC_ACTIVE
      - review: enable clears the bank being read
+   * - ``spectra_enable_toggle``
+     - ENABLE on and off within an integration, an enable during the last
+       readout of a stop that is off again at the next boundary, an enable
+       1,000 cycles before a boundary that is off at it, and on again 1,000
+       cycles before the boundary after
+     - the integration goes on through the first toggle, the wait ends at a
+       boundary that finds ENABLE 0 after the clear, goes on through one that
+       finds it 0 inside the clear, and opens at the next boundary on the first
+       enable's clear, with SPEC_ACTIVE at each step. The model must see every
+       one of these cases
+     - ENABLE toggled before the first boundary
+   * - ``spectra_ecc_corners``
+     - flips in the cycle an enable's or a readout's clear writes the word and
+       in the cycle after it, flips of reports admitted before a swap and read
+       after it (before the read, between read and write, after the write),
+       and two flips before one read (same bit, two bits, three bits) on busy
+       and empty bins
+     - the flips the specification's access timing erases and the ones it
+       keeps, UNCORRECTABLE of the integration each belongs to, SPEC_ERRORS,
+       a count that three flipped bits change, every bank read at the cycle
+       the specification gives. The model must see every one of these cases
+     - bank upsets that one read cannot resolve
    * - ``spectra_reset_mid_readout``
      - reset in the middle of a readout, a write in the first cycle after it
        and pulses as it ends, then a new enable
@@ -272,9 +294,13 @@ an error at gate level.
      - review: budgeted packet that runs out of credit
    * - ``fairness_quarter_spectra``, ``flare_200k_spectra`` and its short
        variant
-     - the fairness and flare procedures with spectra on at a short period
+     - the fairness and flare procedures with spectra on at a short period.
+       The fairness run measures four 1 ms windows from 0.5 ms into the
+       traffic and stops spectra a quarter into the third integration, so
+       that all three readouts fall inside the windows
      - their targets, every integration sent whole, no overrun, totals equal
-       to FLUX
+       to FLUX, and the fairness runs measure the number of windows they are
+       meant to
      - fairness and throughput with spectra
    * - ``normal_each_channel``
      - thresholds and BASELINE_SUB on all channels, commit, one pulse a
@@ -1039,7 +1065,8 @@ which had not finished after 25 minutes.
 
 The spectra proof leaves out the live-samples word, which depends on the
 rates unit's counter timing and is checked by ``spectra_live_boundary``, bit
-flips in the banks (``unit_spectra`` and ``spectra_ecc``), counts near
+flips in the banks (``unit_spectra``, ``spectra_ecc`` and
+``spectra_ecc_corners``), counts near
 saturation (the harness keeps a bin at 3 or below), lanes swapping together
 (one lane) and resets after the first cycle (the simulation twin resets in
 mid-traffic). UNCORRECTABLE is checked only in the twin, which watches every

@@ -131,7 +131,7 @@ netlist figures.
 | Throughput with spectra on (1 ms integrations) | as above, and every spectrum equal to its FLUX increase | 32,367 events and 64 spectrum packets bit-exact with the model, every one of 31,118 pulses started in live time sent, every LIVE read within 0.1 %, spectrum totals equal to FLUX on every channel | `make test TEST=flare_200k_spectra SEED=101` |
 | Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
 | Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel | `make test TEST=fairness_quarter SEED=28` |
-| Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 2 windows, no time packet dropped, no deferred swap, every integration sent whole | `make test TEST=fairness_quarter_spectra SEED=99` |
+| Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, three readouts inside them, no time packet dropped, no deferred swap, every integration sent whole | `make test TEST=fairness_quarter_spectra SEED=99` |
 | Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release 1.0 work; the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on this release | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
 | Tests of the CI list (82 top-level, 14 unit, 6 proof harness) | all pass | 96 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
@@ -172,8 +172,8 @@ shared the cores with the other steps.
   keeps counts at 3 or below. It checks neither the live-samples word nor
   UNCORRECTABLE, injects no bit flips and resets only at the start. Those
   are checked in simulation only (`unit_spectra`, `proof_spectra`,
-  `spectra_ecc`, `spectra_live_boundary`). The credit counters of the
-  scheduler are checked by assertions and `unit_sched`, not proved.
+  `spectra_ecc`, `spectra_ecc_corners`, `spectra_live_boundary`). The credit
+  counters of the scheduler are checked by assertions and `unit_sched`, not proved.
 - The pairing stage ORs the enabled pairs into its per-channel view. A
   channel named in two enabled pairs, which the PAIR write check refuses and
   only an uncorrected double upset of the configuration could produce, would
@@ -186,15 +186,15 @@ shared the cores with the other steps.
 - Hold slack at the fast corner is +16 ps after layout, a thin margin. It
   closes only with the hold buffers that repair puts on the paths from the
   inputs, whose minimum delay is 100 ps.
-- The reference model marks as undecided, and so fails, a run whose bank bit
-  flip it cannot tie to one read (a flip in a clear pass, a read within 40
-  cycles of a report that lands after the swap, two flips found by one read),
-  and a run in which ENABLE goes to 0 and back to 1 between an enable and the
-  boundary that would open its first integration. The tests keep away from
-  these cases, so they are specified but not checked at the top level.
-- `fairness_quarter_spectra` measures the fairness target over two 1 ms
-  windows only, against four in `fairness_quarter`, to keep it short enough
-  for every CI run.
+- The specification does not fix the cycle in which the readout reads a bin,
+  only that it comes after the bank's last increment and before the bin's
+  word goes out. A bank bit flip that lands while its own packet is being read
+  out may therefore be found or not, and the model takes the readout's reads
+  from the testbench's log of the RAM port. The other bank accesses have their
+  cycles specified, and the model predicts them.
+- The spectra corner tests time their bit flips from the RAM port and the
+  holding registers of the spectra unit, so they run on the RTL only, as the
+  other upset tests do.
 
 ## Layout of the repository
 
