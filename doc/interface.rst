@@ -807,23 +807,23 @@ completes), the first integration opens at the first millisecond boundary
 whose swap cycle ``S`` is ``E + 2,052`` or later, provided ``ENABLE`` is
 still 1 in cycle ``S``. If it is 0 then, no integration opens, and a later
 enable starts again with a clear. An integration always opens in the bank
-that did not hold the previous one.
-
-From ``E`` to that boundary the unit waits, and it reads ``ENABLE`` only in
-the swap cycles of the boundaries it meets. A boundary before ``E + 2,052``
-leaves the wait as it is, whatever ``ENABLE`` is then. Changes of ``ENABLE``
-between two boundaries are not seen, so turning it off and on again during
-the wait starts no new clear and does not move the opening, even when the
-last change comes less than 2,052 cycles before the boundary. For example,
-``ENABLE`` takes effect at 1 in cycle 10,000 (``E``), at 0 in cycle 440,000
-and at 1 again in cycle 449,500. The boundary with ``S`` = 450,040 finds it at
-1 and opens the integration there, because the clear that started in cycle
-10,000 is done. Had it been 0 in cycle 450,040, the wait would have ended, and the
-enable after it would clear the banks again. A bank being read out is never cleared by an enable:
+that did not hold the previous one. A bank being read out is never cleared by an enable:
 its readout and its own clear go on, and the next swap waits for them as
 usual. An enable during the clear that follows a readout lets that clear
 finish as it is. Re-enabling during the last readout of a stop therefore opens an
 integration in the other bank and leaves the readout intact.
+
+From ``E`` until its first integration opens the unit waits, and it reads
+``ENABLE`` only in the swap cycles of the boundaries it meets. A boundary before ``E + 2,052``
+leaves the wait as it is, whatever ``ENABLE`` is then. Changes of ``ENABLE``
+between two boundaries are not seen, so turning it off and on again during the
+wait starts no new clear and does not move the opening, even when the last
+change comes less than 2,052 cycles before the boundary. For example,
+``ENABLE`` takes effect at 1 in cycle 10,000 (``E``), at 0 in cycle 440,000
+and at 1 again in cycle 449,500. The boundary with ``S`` = 450,040 finds it at
+1 and opens the integration there, because the clear that started in cycle
+10,000 is done. Had it been 0 in cycle 450,040, the wait would have ended, and
+the enable after it would clear the banks again.
 
 Spectrum settings (``SPEC_CTRL``, ``SPEC_PERIOD``, ``SPEC_MASK`` and
 ``CH_SPEC``) are written to the shadow and committed with COMMIT. They act in
