@@ -393,6 +393,7 @@ def _play_word(spectra: Spectra, key, flips, seen: set, origin: int, notes: list
     count = None
     pattern = 0
     flips_since_write = 0
+    flips_at_read = 0
     result = 0
     read_out = set()
     for cycle, _, kind, item in events:
@@ -404,7 +405,7 @@ def _play_word(spectra: Spectra, key, flips, seen: set, origin: int, notes: list
                     written = clear.start + CLEAR_WRITE_DELAY + address
                     spectra.cases.add("a flip in a clear pass before its word" if cycle <= written else "a flip in a clear pass after its word")
         elif kind in ("clear", "write"):
-            if flips_since_write and kind == "write":
+            if kind == "write" and flips_since_write > flips_at_read:
                 spectra.cases.add("a flip between an increment's read and write")
             count = 0 if kind == "clear" else result
             pattern = 0
@@ -435,6 +436,7 @@ def _play_word(spectra: Spectra, key, flips, seen: set, origin: int, notes: list
                 item.uncorrectable |= 1 << channel
             if kind == "increment":
                 result = 1 if found == 2 else min(value + 1, COUNT_MAX)
+                flips_at_read = flips_since_write
             else:
                 read_out.add(id(item))
                 _set_count(item, channel, where, 0 if found == 2 else value)

@@ -387,6 +387,9 @@ def test_late_increment_after_the_swap(flip_at, restarted):
     assert notes == [] and result.misplaced == []
     first, second = result.packets[:2]
     assert first.integration.sequence == 0 and not second.words[516] & 0b010
+    assert ("a flip between an increment's read and write" in result.cases) == (flip_at == "between read and write")
+    assert ("a flip found by an increment after the swap" in result.cases) == restarted
+    assert ("a flip found by the readout after a late increment" in result.cases) == (flip_at == "after the write")
     if flip_at == "before the read":
         assert first.words[4 + 8] == 1 and first.words[516] & 0b010
     elif flip_at == "between read and write":
