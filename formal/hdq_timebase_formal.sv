@@ -11,17 +11,19 @@ module hdq_timebase_formal
     // Zero leaves out the exact drop rule, so that the loss count is checked alone
     parameter bit CHECK_FULL_DROP = 1'b1
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [SLOT_WIDTH-1:0] phase_start,
-    input logic                  frame_locked,
-    input logic                  pps_async,
-    input logic                  utc_valid,
-    input logic [          31:0] utc_word,
-    input logic                  time_set,
-    input logic [TIME_WIDTH-1:0] time_load,
-    input logic                  time_ready,
-    input logic                  watch
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic               [SLOT_WIDTH-1:0] phase_start,
+    input logic                                frame_locked,
+    input logic                                pps_async,
+    input logic                                utc_valid,
+    input logic               [          31:0] utc_word,
+    input hdq_burst_trigger_t                  burst_trigger,
+    input logic                                burst_enable,
+    input logic                                time_set,
+    input logic               [TIME_WIDTH-1:0] time_load,
+    input logic                                time_ready,
+    input logic                                watch
 );
 
   localparam int unsigned TallyWidth = 8;
@@ -29,12 +31,12 @@ module hdq_timebase_formal
 
   typedef logic [TallyWidth-1:0] tally_t;
 
-  logic      [SLOT_WIDTH-1:0] frame_phase;
-  hdq_time_t                  time_code;
-  logic      [TIME_WIDTH-1:0] time_now;
-  logic      [          31:0] pps_period;
-  hdq_word_t                  time_word;
-  logic      [           1:0] time_fifo_drops;
+  logic      [     SLOT_WIDTH-1:0] frame_phase;
+  hdq_time_t                       time_code;
+  logic      [     TIME_WIDTH-1:0] time_now;
+  logic      [               31:0] pps_period;
+  hdq_word_t                       time_word;
+  logic      [TIME_DROP_WIDTH-1:0] time_fifo_drops;
 
   hdq_timebase u_dut (
       .clk            (clk),
@@ -44,6 +46,8 @@ module hdq_timebase_formal
       .pps_async      (pps_async),
       .utc_valid      (utc_valid),
       .utc_word       (utc_word),
+      .burst_trigger  (burst_trigger),
+      .burst_enable   (burst_enable),
       .time_set       (time_set),
       .time_load      (time_load),
       .time_code      (time_code),
@@ -181,6 +185,7 @@ module hdq_timebase_formal
   logic carry_arrival;
   logic pps_arrival;
   logic utc_arrival;
+  logic burst_arrival;
   logic [$clog2(TIME_FIFO_DEPTH):0] fill;
   tally_t occupancy;
   tally_t room;
@@ -191,12 +196,13 @@ module hdq_timebase_formal
   assign carry_arrival = u_dut.carry_event;
   assign pps_arrival = u_dut.pps_arrival;
   assign utc_arrival = u_dut.utc_arrival;
+  assign burst_arrival = u_dut.burst_arrival;
   // The pointers carry one wrap bit, so their difference is taken at their own width
   assign fill = u_dut.fifo_write_ptr - u_dut.fifo_read_ptr;
   assign occupancy = TallyWidth'(fill);
   assign room = TallyWidth'(TIME_FIFO_DEPTH) - occupancy;
   assign waiting = TallyWidth'(u_dut.carry_staged) + TallyWidth'(u_dut.pps_staged)
-      + TallyWidth'(u_dut.utc_staged);
+      + TallyWidth'(u_dut.utc_staged) + TallyWidth'(u_dut.burst_staged);
   assign drop_now = TallyWidth'(u_dut.drop_count);
   assign excess = waiting > room ? waiting - room : '0;
 
@@ -215,7 +221,7 @@ module hdq_timebase_formal
       dropped  <= '0;
     end else begin
       arrived <= arrived + TallyWidth'(carry_arrival) + TallyWidth'(pps_arrival)
-          + TallyWidth'(utc_arrival);
+          + TallyWidth'(utc_arrival) + TallyWidth'(burst_arrival);
       departed <= departed + TallyWidth'(departure);
       dropped <= dropped + TallyWidth'(time_fifo_drops);
     end
@@ -256,7 +262,7 @@ module hdq_timebase_formal
   //
   // The solver picks one carry. We note its expected word and, when it reaches
   // the FIFO, the packets already there. It must leave right after those, so no
-  // PPS or UTC packet that arrived with it or later can pass it, and it must
+  // PPS, UTC or burst packet that arrived with it or later can pass it, and it must
   // leave intact. A carry that meets a full FIFO must raise a drop pulse.
   if (CHECK_ORDER) begin : g_order
     logic                         armed;
@@ -348,12 +354,14 @@ module hdq_timebase_formal
         && occupancy > 8'd1);
   end
 
-  // Two and three packets dropped in one cycle, reached only with the FIFO filled
+  // Two, three and four packets dropped in one cycle, reached only with the FIFO filled
   if (FILL_ONLY) begin : g_drop_covers
     c_two_dropped :
-    cover property (@(posedge clk) disable iff (!rst_n) time_fifo_drops == 2'd2);
+    cover property (@(posedge clk) disable iff (!rst_n) time_fifo_drops == 3'd2);
     c_three_dropped :
-    cover property (@(posedge clk) disable iff (!rst_n) time_fifo_drops == 2'd3);
+    cover property (@(posedge clk) disable iff (!rst_n) time_fifo_drops == 3'd3);
+    c_four_dropped :
+    cover property (@(posedge clk) disable iff (!rst_n) time_fifo_drops == 3'd4);
   end
 
   c_wrap_and_pps :

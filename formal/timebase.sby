@@ -1,12 +1,12 @@
 # Time base: exact carry, one counter step a period, carry order and time packet loss.
-# prove: every property by k-induction at depth 10, with UTC strobes in any cycle
-# (consecutive ones included) and any TIME_SET value.
+# prove: every property by k-induction at depth 10, with UTC strobes and burst triggers in
+# any cycle (consecutive ones included) and any TIME_SET value.
 # utc_any and utc_any_count: UTC strobes in any cycle and no reads, bounded to depth 44
 # from reset, which fills the 32-packet FIFO. utc_any checks that only the packets beyond
 # the free places are dropped, and utc_any_count leaves that rule out and checks the loss
 # count alone, so that each fault shows in its own task.
 # cover: a watched carry leaves behind older packets, and a wrap meets a PPS edge.
-# cover_drops: two and three packets dropped in one cycle, reached from reset.
+# cover_drops: two, three and four packets dropped in one cycle, reached from reset.
 [tasks]
 prove
 utc_any

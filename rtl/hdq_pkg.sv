@@ -100,8 +100,8 @@ package hdq_pkg;
   localparam int unsigned EVENT_PACKET_WORDS = EVENT_WIDTH / 32;
   localparam int unsigned ECC_WIDTH = 8;
   localparam int unsigned TIME_FIFO_DEPTH = 32;
-  // Time packets dropped in one cycle: carry, PPS and UTC
-  localparam int unsigned TIME_DROP_WIDTH = 2;
+  // Time packets dropped in one cycle: carry, PPS, UTC and burst
+  localparam int unsigned TIME_DROP_WIDTH = 3;
   // Corrected words in one cycle: data and link of a dequeue, or a free word
   localparam int unsigned SINGLE_ERROR_WIDTH = 2;
   // Cycles a report waits in the veto stage for its verdict
@@ -232,11 +232,11 @@ package hdq_pkg;
 
   // Spectrum settings. The unit latches all but the budget and burst at a swap.
   typedef struct packed {
-    logic                                enable;
-    logic [ENG_PERIOD_WIDTH-1:0]         period_ms;
-    logic [NUM_CHANNELS-1:0]             mask;
-    logic [BUDGET_WIDTH-1:0]             budget;
-    logic [BUDGET_WIDTH-1:0]             burst;
+    logic                                 enable;
+    logic [ENG_PERIOD_WIDTH-1:0]          period_ms;
+    logic [NUM_CHANNELS-1:0]              mask;
+    logic [BUDGET_WIDTH-1:0]              budget;
+    logic [BUDGET_WIDTH-1:0]              burst;
     hdq_spec_bin_cfg_t [NUM_CHANNELS-1:0] bin_map;
   } hdq_spec_cfg_t;
 
@@ -432,7 +432,7 @@ package hdq_pkg;
   } hdq_burst_report_t;
 
   typedef struct packed {
-    logic                                live;
+    logic                              live;
     hdq_burst_report_t [NUM_LANES-1:0] lane;
   } hdq_burst_feed_t;
 

@@ -323,7 +323,7 @@ module hdq_rates
 
   always_comb begin
     error_counts_next.single_error =
-        saturating_add(error_counts.single_error, status.single_errors);
+        saturating_add(error_counts.single_error, TIME_DROP_WIDTH'(status.single_errors));
     error_counts_next.double_error = saturating_inc(error_counts.double_error, status.double_error);
     error_counts_next.time_drops = saturating_add(error_counts.time_drops, status.time_fifo_drops);
     error_counts_next.eng_merged = saturating_inc(error_counts.eng_merged, merge_now);

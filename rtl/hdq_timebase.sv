@@ -2,8 +2,9 @@
 // The 48-bit sample counter starts at the first locked sample period and counts
 // periods at the lane input stage's output, so time_code always names the sample
 // leaving that stage. PPS edges and UTC strobes are tagged with the index and phase
-// of their port cycle. The carry, PPS and UTC packets of one cycle enter a
-// 32-packet FIFO together in that order, and those that find no place are counted.
+// of their port cycle, and so is a burst trigger while BURST_EN is set. The carry, PPS,
+// UTC and burst packets of one cycle enter a 32-packet FIFO together in that order, and
+// those that find no place are counted.
 module hdq_timebase
   import hdq_pkg::*;
 #(
@@ -20,6 +21,9 @@ module hdq_timebase
     input logic                 utc_valid,
     input logic [UTC_WIDTH-1:0] utc_word,
 
+    input hdq_burst_trigger_t burst_trigger,
+    input logic               burst_enable,
+
     input logic                  time_set,
     input logic [TIME_WIDTH-1:0] time_load,
 
@@ -35,6 +39,7 @@ module hdq_timebase
   localparam int unsigned PpsSyncLatency = 1;
   localparam int unsigned PpsDelay = PORT_LATENCY - PpsSyncLatency;
   localparam int unsigned UtcDelay = PORT_LATENCY + 1;
+  localparam int unsigned BurstDelay = UtcDelay;
 
   typedef struct packed {
     packet_type_e               type_code;
@@ -44,6 +49,16 @@ module hdq_timebase
     logic [FRACTION_WIDTH-1:0]  fraction;
     logic [STREAM_WIDTH-1:0]    extra;
   } time_packet_t;
+
+  // Last word of a burst packet
+  typedef struct packed {
+    logic [11:0]                   reserved_high;
+    logic [NUM_INSTANCES-1:0]      instances;
+    logic [1:0]                    reserved_low;
+    logic [BURST_RANGE_WIDTH-1:0]  range_index;
+    logic [BURST_LEVEL_WIDTH-1:0]  level;
+    logic [BURST_NUMBER_WIDTH-1:0] number;
+  } burst_word_t;
 
   // Sample counter
   //
@@ -129,14 +144,19 @@ module hdq_timebase
 
   assign pps_edge = pps_sync && !pps_sync_last;
 
-  // The edge and the strobe are delayed until the lane input stage shows their port cycle
+  // The edge, the strobe and the trigger are delayed until the lane input stage shows
+  // their port cycle
   logic [PpsDelay:0] pps_pipe;
   logic [UtcDelay:0] utc_pipe;
   logic [UTC_WIDTH-1:0] utc_word_pipe[UtcDelay+1];
+  logic [BurstDelay:0] burst_pipe;
+  hdq_burst_trigger_t burst_fields_pipe[BurstDelay+1];
 
-  assign pps_pipe[0]      = pps_edge;
-  assign utc_pipe[0]      = utc_valid;
-  assign utc_word_pipe[0] = utc_word;
+  assign pps_pipe[0]          = pps_edge;
+  assign utc_pipe[0]          = utc_valid;
+  assign utc_word_pipe[0]     = utc_word;
+  assign burst_pipe[0]        = burst_trigger.valid && burst_enable;
+  assign burst_fields_pipe[0] = burst_trigger;
 
   for (genvar stage = 0; stage < PpsDelay; stage++) begin : g_pps_pipe
     always_ff @(posedge clk or negedge rst_n) begin
@@ -157,6 +177,20 @@ module hdq_timebase
         utc_pipe[stage+1] <= utc_pipe[stage];
         if (utc_pipe[stage]) begin
           utc_word_pipe[stage+1] <= utc_word_pipe[stage];
+        end
+      end
+    end
+  end
+
+  for (genvar stage = 0; stage < BurstDelay; stage++) begin : g_burst_pipe
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        burst_pipe[stage+1]        <= 1'b0;
+        burst_fields_pipe[stage+1] <= '0;
+      end else begin
+        burst_pipe[stage+1] <= burst_pipe[stage];
+        if (burst_pipe[stage]) begin
+          burst_fields_pipe[stage+1] <= burst_fields_pipe[stage];
         end
       end
     end
@@ -203,30 +237,42 @@ module hdq_timebase
   end
 
   // Packets of one cycle
-  logic         pps_arrival;
-  logic         utc_arrival;
-  logic         carry_staged;
-  logic         pps_staged;
-  logic         utc_staged;
-  time_packet_t carry_packet;
-  time_packet_t pps_packet;
-  time_packet_t utc_packet;
+  logic               pps_arrival;
+  logic               utc_arrival;
+  logic               burst_arrival;
+  hdq_burst_trigger_t burst_fields;
+  logic               carry_staged;
+  logic               pps_staged;
+  logic               utc_staged;
+  logic               burst_staged;
+  time_packet_t       carry_packet;
+  time_packet_t       pps_packet;
+  time_packet_t       utc_packet;
+  time_packet_t       burst_packet;
 
-  assign pps_arrival = pps_pipe[PpsDelay];
-  assign utc_arrival = utc_pipe[UtcDelay];
+  assign pps_arrival   = pps_pipe[PpsDelay];
+  assign utc_arrival   = utc_pipe[UtcDelay];
+  assign burst_arrival = burst_pipe[BurstDelay];
+  assign burst_fields  = burst_fields_pipe[BurstDelay];
+
+  logic unused_burst_valid;
+  assign unused_burst_valid = burst_fields.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry_staged <= 1'b0;
       pps_staged   <= 1'b0;
       utc_staged   <= 1'b0;
+      burst_staged <= 1'b0;
       carry_packet <= '0;
       pps_packet   <= '0;
       utc_packet   <= '0;
+      burst_packet <= '0;
     end else begin
       carry_staged <= carry_event;
       pps_staged   <= pps_arrival;
       utc_staged   <= utc_arrival;
+      burst_staged <= burst_arrival;
 
       if (carry_event) begin
         carry_packet           <= '0;
@@ -252,13 +298,28 @@ module hdq_timebase
         utc_packet.fraction  <= {frame_phase, 2'b00};
         utc_packet.extra     <= utc_word_pipe[UtcDelay];
       end
+
+      if (burst_arrival) begin
+        burst_packet <= '0;
+        burst_packet.type_code <= PACKET_BURST;
+        burst_packet.stime <= sample_count[TIME_WIDTH-1:HALF_TIME_WIDTH];
+        burst_packet.ptime <= sample_count[HALF_TIME_WIDTH-1:0];
+        burst_packet.fraction <= {frame_phase, 2'b00};
+        burst_packet.extra <= burst_word_t'{
+            instances: burst_fields.instances,
+            range_index: burst_fields.range_index,
+            level: burst_fields.level,
+            number: burst_fields.number,
+            default: '0
+        };
+      end
     end
   end
 
   // Places in the FIFO
   //
   // Every packet of a cycle is written in the next cycle, carry first, then PPS,
-  // then UTC, so none waits behind another. Packets beyond the free places are
+  // UTC and burst, so none waits behind another. Packets beyond the free places are
   // dropped, and each one is counted.
   typedef logic [FifoAddrWidth:0] fifo_count_t;
 
@@ -268,9 +329,11 @@ module hdq_timebase
   fifo_count_t                       fifo_room;
   fifo_count_t                       pps_offset;
   fifo_count_t                       utc_offset;
+  fifo_count_t                       burst_offset;
   logic                              carry_accepted;
   logic                              pps_accepted;
   logic                              utc_accepted;
+  logic                              burst_accepted;
   fifo_count_t                       push_count;
   logic        [TIME_DROP_WIDTH-1:0] staged_count;
   logic        [TIME_DROP_WIDTH-1:0] drop_count;
@@ -279,15 +342,17 @@ module hdq_timebase
   assign fifo_room = fifo_count_t'(TIME_FIFO_DEPTH) - fifo_fill;
   assign pps_offset = fifo_count_t'(carry_staged);
   assign utc_offset = fifo_count_t'(carry_staged) + fifo_count_t'(pps_staged);
+  assign burst_offset = utc_offset + fifo_count_t'(utc_staged);
 
   assign carry_accepted = carry_staged && fifo_room != '0;
   assign pps_accepted = pps_staged && fifo_room > pps_offset;
   assign utc_accepted = utc_staged && fifo_room > utc_offset;
+  assign burst_accepted = burst_staged && fifo_room > burst_offset;
 
   assign push_count = fifo_count_t'(carry_accepted) + fifo_count_t'(pps_accepted)
-      + fifo_count_t'(utc_accepted);
+      + fifo_count_t'(utc_accepted) + fifo_count_t'(burst_accepted);
   assign staged_count = TIME_DROP_WIDTH'(carry_staged) + TIME_DROP_WIDTH'(pps_staged)
-      + TIME_DROP_WIDTH'(utc_staged);
+      + TIME_DROP_WIDTH'(utc_staged) + TIME_DROP_WIDTH'(burst_staged);
   assign drop_count = staged_count - TIME_DROP_WIDTH'(push_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -303,6 +368,7 @@ module hdq_timebase
   logic         [FifoAddrWidth-1:0] carry_slot;
   logic         [FifoAddrWidth-1:0] pps_slot;
   logic         [FifoAddrWidth-1:0] utc_slot;
+  logic         [FifoAddrWidth-1:0] burst_slot;
   logic                             fifo_empty;
   logic                             fifo_pop;
   logic         [              1:0] word_index;
@@ -312,6 +378,7 @@ module hdq_timebase
   assign carry_slot = fifo_write_ptr[FifoAddrWidth-1:0];
   assign pps_slot   = carry_slot + pps_offset[FifoAddrWidth-1:0];
   assign utc_slot   = carry_slot + utc_offset[FifoAddrWidth-1:0];
+  assign burst_slot = carry_slot + burst_offset[FifoAddrWidth-1:0];
   assign fifo_empty = fifo_write_ptr == fifo_read_ptr;
   assign head       = fifo_mem[fifo_read_ptr[FifoAddrWidth-1:0]];
   assign head_last  = head.type_code == PACKET_CARRY || word_index == 2'd2;
@@ -326,6 +393,9 @@ module hdq_timebase
     end
     if (utc_accepted) begin
       fifo_mem[utc_slot] <= utc_packet;
+    end
+    if (burst_accepted) begin
+      fifo_mem[burst_slot] <= burst_packet;
     end
   end
 
@@ -385,6 +455,26 @@ module hdq_timebase
       time_word
   ))
   else $error("hdq_timebase: time word changed before it was taken");
+  a_burst_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_trigger.valid && burst_enable |-> ##(BurstDelay + 1) burst_staged)
+  else $error("hdq_timebase: burst trigger with BURST_EN set was not staged");
+  a_burst_queued_or_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_staged |-> burst_accepted || push_count == fifo_room && drop_count != '0)
+  else $error("hdq_timebase: burst packet neither queued nor counted");
+  a_burst_packet_written :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_accepted |=> fifo_mem[$past(
+      burst_slot
+  )] == $past(
+      burst_packet
+  ))
+  else $error("hdq_timebase: burst packet not in its FIFO place");
+  a_burst_after_others :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_accepted |->
+      (carry_accepted || !carry_staged) && (pps_accepted || !pps_staged) &&
+      (utc_accepted || !utc_staged))
+  else $error("hdq_timebase: burst packet queued ahead of an earlier time packet");
   a_load_value_stable :
   assert property (@(posedge clk) disable iff (!rst_n) set_delay != '0 |-> $stable(time_load))
   else $error("hdq_timebase: TIME_LOAD changed while a TIME_SET was armed");

@@ -4,19 +4,21 @@ module hdq_timebase_formal_tb;
 
   localparam int unsigned Cycles = 40_000;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic [SLOT_WIDTH-1:0] phase_start;
-  logic                  frame_locked;
-  logic                  pps_async;
-  logic                  utc_valid;
-  logic [          31:0] utc_word;
-  logic                  time_set;
-  logic [TIME_WIDTH-1:0] time_load;
-  int                    load_hold = 0;
-  logic                  time_ready;
-  logic                  watch;
-  logic                  ready_coin;
+  logic                                clk;
+  logic                                rst_n;
+  logic               [SLOT_WIDTH-1:0] phase_start;
+  logic                                frame_locked;
+  logic                                pps_async;
+  logic                                utc_valid;
+  logic               [          31:0] utc_word;
+  hdq_burst_trigger_t                  burst_trigger;
+  logic                                burst_enable;
+  logic                                time_set;
+  logic               [TIME_WIDTH-1:0] time_load;
+  int                                  load_hold = 0;
+  logic                                time_ready;
+  logic                                watch;
+  logic                                ready_coin;
 
   initial clk = 1'b0;
   always #1.111 clk = ~clk;
@@ -25,17 +27,19 @@ module hdq_timebase_formal_tb;
       .CHECK_ORDER(1'b1),
       .UTC_SPACING(1)
   ) u_harness (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .phase_start (phase_start),
-      .frame_locked(frame_locked),
-      .pps_async   (pps_async),
-      .utc_valid   (utc_valid),
-      .utc_word    (utc_word),
-      .time_set    (time_set),
-      .time_load   (time_load),
-      .time_ready  (time_ready),
-      .watch       (watch)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .phase_start  (phase_start),
+      .frame_locked (frame_locked),
+      .pps_async    (pps_async),
+      .utc_valid    (utc_valid),
+      .utc_word     (utc_word),
+      .burst_trigger(burst_trigger),
+      .burst_enable (burst_enable),
+      .time_set     (time_set),
+      .time_load    (time_load),
+      .time_ready   (time_ready),
+      .watch        (watch)
   );
 
   assign time_ready = ready_coin && u_harness.time_word.valid;
@@ -44,6 +48,7 @@ module hdq_timebase_formal_tb;
   int unsigned carries_out;
   int unsigned pps_out;
   int unsigned utc_out;
+  int unsigned burst_out;
   int unsigned drops;
   int unsigned multiple_drops;
   int unsigned watched_out;
@@ -54,6 +59,7 @@ module hdq_timebase_formal_tb;
       carries_out    <= 0;
       pps_out        <= 0;
       utc_out        <= 0;
+      burst_out      <= 0;
       drops          <= 0;
       multiple_drops <= 0;
       watched_out    <= 0;
@@ -64,13 +70,14 @@ module hdq_timebase_formal_tb;
           case (u_harness.time_word.data[28:26])
             3'(PACKET_CARRY): carries_out <= carries_out + 1;
             3'(PACKET_PPS): pps_out <= pps_out + 1;
+            3'(PACKET_BURST): burst_out <= burst_out + 1;
             default: utc_out <= utc_out + 1;
           endcase
         end
         packet_start <= u_harness.time_word.last;
       end
       drops <= drops + u_harness.time_fifo_drops;
-      if (u_harness.time_fifo_drops > 2'd1) multiple_drops <= multiple_drops + 1;
+      if (u_harness.time_fifo_drops > 3'd1) multiple_drops <= multiple_drops + 1;
       if (u_harness.g_order.tracking && u_harness.g_order.ahead == '0
           && u_harness.time_word.valid && time_ready) begin
         watched_out <= watched_out + 1;
@@ -79,7 +86,8 @@ module hdq_timebase_formal_tb;
   end
 
   // Stimulus: loads just below a wrap, PPS pulses of three cycles or more,
-  // UTC strobes alone or in runs of consecutive cycles, and reads that stall in long runs
+  // UTC strobes alone or in runs of consecutive cycles, burst triggers with BURST_EN mostly
+  // set, and reads that stall in long runs
   int unsigned pps_left;
   int unsigned utc_run;
   int unsigned stall_left;
@@ -92,6 +100,8 @@ module hdq_timebase_formal_tb;
     pps_async = 1'b0;
     utc_valid = 1'b0;
     utc_word = '0;
+    burst_trigger = '0;
+    burst_enable = 1'b1;
     time_set = 1'b0;
     time_load = '0;
     watch = 1'b0;
@@ -129,6 +139,18 @@ module hdq_timebase_formal_tb;
         if ($urandom_range(0, 15) == 0) utc_run = $urandom_range(1, 40);
       end
 
+      burst_trigger = '0;
+      if ($urandom_range(0, 30) == 0) begin
+        burst_trigger = '{
+            valid: 1'b1,
+            number: 8'($urandom),
+            level: 4'($urandom_range(0, 9)),
+            range_index: 2'($urandom),
+            instances: 4'($urandom)
+        };
+      end
+      if ($urandom_range(0, 500) == 0) burst_enable = !burst_enable;
+
       // TIME_LOAD holds while a TIME_SET is armed, as the register file keeps it
       time_set = 1'b0;
       if (load_hold != 0) begin
@@ -153,10 +175,10 @@ module hdq_timebase_formal_tb;
     end
 
     $display(
-        "carries %0d, PPS %0d, UTC %0d, drops %0d (%0d cycles with several), watched carries %0d",
-        carries_out, pps_out, utc_out, drops, multiple_drops, watched_out);
-    if (carries_out == 0 || pps_out == 0 || utc_out == 0 || drops == 0 || multiple_drops == 0
-        || watched_out == 0) begin
+        "carries %0d, PPS %0d, UTC %0d, burst %0d, drops %0d (%0d cycles with several), watched carries %0d",
+        carries_out, pps_out, utc_out, burst_out, drops, multiple_drops, watched_out);
+    if (carries_out == 0 || pps_out == 0 || utc_out == 0 || burst_out == 0 || drops == 0
+        || multiple_drops == 0 || watched_out == 0) begin
       $error("the run missed a case");
     end else begin
       $display("TEST PASSED");

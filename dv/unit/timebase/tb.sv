@@ -1,4 +1,4 @@
-// Time base unit test: counter, carry, PPS and UTC time tags, close strobes, FIFO overflow
+// Time base unit test: counter, carry, PPS, UTC and burst time tags, close strobes, FIFO overflow
 module tb;
   import hdq_pkg::*;
 
@@ -9,25 +9,31 @@ module tb;
   typedef enum int unsigned {
     KIND_CARRY = 0,
     KIND_PPS   = 1,
-    KIND_UTC   = 2
+    KIND_UTC   = 2,
+    KIND_BURST = 5
   } kind_e;
+
+  // Order of the packets of one time cycle in the FIFO
+  localparam kind_e KindOrder[4] = '{KIND_CARRY, KIND_PPS, KIND_UTC, KIND_BURST};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1.111 clk = ~clk;
 
-  logic                          frame_locked;
-  logic         [SLOT_WIDTH-1:0] frame_phase;
-  logic                          pps_async;
-  logic                          utc_valid;
-  logic         [          31:0] utc_word;
-  hdq_command_t                  command;
-  hdq_time_t                     time_code;
-  logic         [TIME_WIDTH-1:0] time_now;
-  logic         [          31:0] pps_period;
-  hdq_word_t                     time_word;
-  logic                          time_ready;
-  logic         [           1:0] time_fifo_drops;
+  logic                                frame_locked;
+  logic               [SLOT_WIDTH-1:0] frame_phase;
+  logic                                pps_async;
+  logic                                utc_valid;
+  logic               [          31:0] utc_word;
+  hdq_burst_trigger_t                  burst_trigger;
+  logic                                burst_enable;
+  hdq_command_t                        command;
+  hdq_time_t                           time_code;
+  logic               [TIME_WIDTH-1:0] time_now;
+  logic               [          31:0] pps_period;
+  hdq_word_t                           time_word;
+  logic                                time_ready;
+  logic               [           2:0] time_fifo_drops;
 
   hdq_timebase #(
       .PORT_LATENCY(PortLatency)
@@ -39,6 +45,8 @@ module tb;
       .pps_async      (pps_async),
       .utc_valid      (utc_valid),
       .utc_word       (utc_word),
+      .burst_trigger  (burst_trigger),
+      .burst_enable   (burst_enable),
       .time_set       (command.time_set),
       .time_load      (command.time_load),
       .time_code      (time_code),
@@ -189,8 +197,8 @@ module tb;
         end
         here = arrivals[at];
         arrivals.delete(at);
-        for (int kind = KIND_CARRY; kind <= KIND_UTC; kind++) begin
-          foreach (here[i]) if (here[i].kind == kind_e'(kind)) ordered.push_back(here[i]);
+        foreach (KindOrder[kind]) begin
+          foreach (here[i]) if (here[i].kind == KindOrder[kind]) ordered.push_back(here[i]);
         end
         foreach (ordered[i]) begin
           decision_t decision;
@@ -336,6 +344,37 @@ module tb;
     utc_burst(1, word);
   endtask
 
+  // A burst trigger in the next port cycle, queued only with BURST_EN set
+  int unsigned burst_number = 0;
+
+  task automatic burst_now();
+    burst_trigger = '{
+        valid: 1'b1,
+        number: 8'(burst_number),
+        level: 4'($urandom_range(9)),
+        range_index: 2'($urandom),
+        instances: 4'($urandom)
+    };
+    burst_number++;
+    if (burst_enable) begin
+      add_arrival(cycle + 1 + PortLatency, KIND_BURST, 1'b0, {
+                  12'd0,
+                  burst_trigger.instances,
+                  2'd0,
+                  burst_trigger.range_index,
+                  burst_trigger.level,
+                  burst_trigger.number
+                  });
+    end
+    fork
+      begin
+        @(negedge clk);
+        burst_trigger = '0;
+        burst_trigger.number = 8'($urandom);
+      end
+    join_none
+  endtask
+
   // A TIME_SET write that completes at the last edge
   task automatic time_set_now(input longint unsigned value);
     command.time_set  = 1'b1;
@@ -372,11 +411,13 @@ module tb;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    frame_locked = 1'b0;
-    pps_async    = 1'b0;
-    utc_valid    = 1'b0;
-    utc_word     = '0;
-    command      = '0;
+    frame_locked  = 1'b0;
+    pps_async     = 1'b0;
+    utc_valid     = 1'b0;
+    utc_word      = '0;
+    burst_trigger = '0;
+    burst_enable  = 1'b1;
+    command       = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (7) @(negedge clk);
@@ -436,12 +477,29 @@ module tb;
       wait_drained();
     end
 
-    // Carry, PPS and UTC in one time cycle, with the sink stalled
+    // Burst triggers at each phase, one beside a UTC strobe, and one with BURST_EN clear
+    for (int phase = 0; phase < 4; phase++) begin
+      while (frame_phase != 2'(phase)) @(negedge clk);
+      burst_now();
+      if (phase == 2) utc_now(32'h5A00_0000);
+      @(negedge clk);
+      utc_valid = 1'b0;
+      repeat ($urandom_range(3, 20)) @(negedge clk);
+    end
+    burst_enable = 1'b0;
+    burst_now();
+    @(negedge clk);
+    burst_enable = 1'b1;
+    repeat (20) @(negedge clk);
+    wait_drained();
+
+    // Carry, PPS, UTC and burst in one time cycle, with the sink stalled
     ready_percent = 0;
     time_set(48'h0000_07FF_FFF0);
     repeat (40) @(negedge clk);
     wait_before_wrap();
     pps_rise();
+    burst_now();
     utc_burst(3, 32'hB000_0000);
     repeat (20) @(negedge clk);
     ready_percent = 100;
@@ -457,12 +515,19 @@ module tb;
     utc_burst(4, 32'hC000_0000);
     repeat (20) @(negedge clk);
 
-    // and with the FIFO full: a load carry, then carry, PPS and UTC all dropped
+    // and with the FIFO full: a load carry, then carry, PPS, UTC and burst all dropped
     time_set(48'h0000_09FF_FFF0);
     repeat (40) @(negedge clk);
     wait_before_wrap();
     pps_rise();
+    burst_now();
     utc_burst(2, 32'hD000_0000);
+    repeat (20) @(negedge clk);
+
+    // PPS, UTC and burst in one cycle, all dropped
+    pps_rise();
+    burst_now();
+    utc_burst(1, 32'hD100_0000);
     repeat (20) @(negedge clk);
     ready_percent = 60;
     repeat (200) @(negedge clk);
@@ -495,8 +560,9 @@ module tb;
              drops_expected, drop_runs_expected);
       errors++;
     end
-    if (!(2 inside {drop_runs_expected}) || !(3 inside {drop_runs_expected})) begin
-      $error("no cycle dropped two and three packets: %p", drop_runs_expected);
+    if (!(2 inside {drop_runs_expected}) || !(3 inside {drop_runs_expected}) ||
+        !(4 inside {drop_runs_expected})) begin
+      $error("no cycle dropped two, three and four packets: %p", drop_runs_expected);
       errors++;
     end
     $display("%0d packets accepted, %0d dropped in cycles %p", accepted, drops_expected,
