@@ -30,6 +30,7 @@ module hdq_ctrl
     output logic         [NUM_CHANNELS-1:0] ch_restart,
     output logic         [NUM_CHANNELS-1:0] force_apply,
     output logic         [NUM_CHANNELS-1:0] settings_take,
+    output logic                            feed_change,
     output logic                            irq
 );
 
@@ -47,7 +48,8 @@ module hdq_ctrl
 
   // Register layouts
   typedef struct packed {
-    logic [23:0]          reserved_high;
+    logic [22:0]          reserved_high;
+    logic                 burst_enable;
     logic [NUM_LANES-1:0] test_pattern;
     logic [2:0]           reserved_low;
     logic                 acq_enable;
@@ -72,6 +74,7 @@ module hdq_ctrl
   } status_reg_t;
 
   typedef struct packed {
+    logic burst;
     logic spec_double;
     logic spec_single;
     logic spec_overrun;
@@ -127,6 +130,7 @@ module hdq_ctrl
   logic       [   SpecCountWidth-1:0]                        spec_overruns;
   logic       [   SpecCountWidth-1:0]                        spec_corrected;
   logic       [   SpecCountWidth-1:0]                        spec_uncorrectable;
+  logic       [BURST_COUNT_WIDTH-1:0]                        burst_count;
 
   // Access in flight
   apb_state_e                                                state;
@@ -155,6 +159,7 @@ module hdq_ctrl
   logic                                                      commit_done;
   logic                                                      commit_forced;
   logic                                                      config_corrected;
+  logic                                                      burst_received;
 
   hdq_ctrl_config u_config (
       .clk          (clk),
@@ -176,6 +181,7 @@ module hdq_ctrl
       .ch_restart   (ch_restart),
       .force_apply  (force_apply),
       .settings_take(settings_take),
+      .feed_change  (feed_change),
       .commit_done  (commit_done),
       .commit_forced(commit_forced),
       .corrected    (config_corrected)
@@ -289,6 +295,10 @@ module hdq_ctrl
         REG_SPEC_ERRORS: begin
           kind        = KIND_READ_ONLY;
           local_rdata = {spec_uncorrectable, spec_corrected};
+        end
+        REG_BURST_COUNT: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = word_t'(burst_count);
         end
         REG_LANE_STATUS: begin
           kind        = KIND_READ_ONLY;
@@ -419,6 +429,7 @@ module hdq_ctrl
     irq_set.spec_overrun   = status.spec.overrun;
     irq_set.spec_single    = status.spec.corrected != '0;
     irq_set.spec_double    = status.spec.uncorrectable != '0;
+    irq_set.burst          = burst_received;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -432,6 +443,7 @@ module hdq_ctrl
       irq              <= 1'b0;
     end else begin
       ctrl_reg <= '{
+          burst_enable: ctrl_next.burst_enable,
           test_pattern: ctrl_next.test_pattern,
           acq_enable: ctrl_next.acq_enable,
           default: '0
@@ -471,6 +483,7 @@ module hdq_ctrl
 
   assign command.acq_enable   = ctrl_reg.acq_enable;
   assign command.test_pattern = ctrl_reg.test_pattern;
+  assign command.burst_enable = ctrl_reg.burst_enable;
   assign command.time_load    = {time_load_hi, time_load_lo};
 
   // Test-pattern mismatches, cleared when the lane's pattern mode is switched on
@@ -527,6 +540,21 @@ module hdq_ctrl
       spec_overruns <= saturating_add(spec_overruns, SPEC_ERROR_COUNT_WIDTH'(spec_overrun_q));
       spec_corrected <= saturating_add(spec_corrected, spec_corrected_q);
       spec_uncorrectable <= saturating_add(spec_uncorrectable, spec_uncorrectable_q);
+    end
+  end
+
+  // Burst triggers, counted whatever BURST_EN
+  //
+  // The trigger port is registered first, so the count and the interrupt see a flop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_received <= 1'b0;
+      burst_count    <= '0;
+    end else begin
+      burst_received <= status.burst_trigger;
+      if (burst_received && burst_count != '1) begin
+        burst_count <= burst_count + 1'b1;
+      end
     end
   end
 
@@ -615,6 +643,21 @@ module hdq_ctrl
       spec_uncorrectable
   ))
   else $error("hdq_ctrl: a spectrum count went down or wrapped");
+
+  a_burst_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      burst_count
+  ) |-> $past(
+      burst_received && burst_count != '1
+  ))
+  else $error("hdq_ctrl: BURST_COUNT moved without a trigger, or past its top");
+
+  a_burst_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_received && burst_count != '1 |=> burst_count == $past(
+      burst_count
+  ) + 1'b1)
+  else $error("hdq_ctrl: burst trigger not counted");
 
   a_command_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -34,6 +34,7 @@ module hdq_ctrl_config
     output logic     [NUM_CHANNELS-1:0] ch_restart,
     output logic     [NUM_CHANNELS-1:0] force_apply,
     output logic     [NUM_CHANNELS-1:0] settings_take,
+    output logic                        feed_change,
     output logic                        commit_done,
     output logic                        commit_forced,
     output logic                        corrected
@@ -516,6 +517,16 @@ module hdq_ctrl_config
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // System settings that decide which reports reach admission, and their spectrum bins. The
+  // other system settings are left out of the compare.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic feed_settings_differ(input hdq_sys_cfg_t next, input hdq_sys_cfg_t now);
+    return next.spec.bin_map != now.spec.bin_map || next.pairs != now.pairs ||
+        next.pair_window != now.pair_window || next.cpd_mask != now.cpd_mask ||
+        next.veto_discard != now.veto_discard;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Voted words of the three sets
   word_t        [      GlobalWords-1:0]                       shadow_global;
   word_t        [     NUM_CHANNELS-1:0][    ChannelWords-1:0] shadow_channel;
@@ -805,6 +816,17 @@ module hdq_ctrl_config
 
   assign settings_take = applied & take_changes;
 
+  // A COMMIT that changes what the burst feed counts pulses in the cycle its system
+  // settings become active. The shadow set cannot change in the COMMIT cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_change <= 1'b0;
+    end else begin
+      feed_change <= commit &&
+          feed_settings_differ(compose_system(shadow_global, shadow_channel), active_system);
+    end
+  end
+
   // Pending flags, time-out and apply pulses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -891,6 +913,14 @@ module hdq_ctrl_config
   a_system_changes_on_commit :
   assert property (@(posedge clk) disable iff (!rst_n) !commit |=> $stable(active_system))
   else $error("hdq_ctrl_config: system settings changed without a commit");
+
+  a_feed_change_on_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) feed_change == ($past(
+      commit
+  ) && feed_settings_differ(
+      active_system, $past(active_system)
+  )))
+  else $error("hdq_ctrl_config: feed change pulse disagrees with the committed system settings");
 
   a_applied_was_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (applied & ~pending) == '0)

@@ -266,6 +266,7 @@ package hdq_pkg;
   typedef struct packed {
     logic                  acq_enable;
     logic [NUM_LANES-1:0]  test_pattern;
+    logic                  burst_enable;
     logic                  realign;
     logic                  flush;
     logic                  time_set;
@@ -532,6 +533,7 @@ package hdq_pkg;
     logic                          eng_merged;
     logic                          pipeline_empty;
     hdq_spec_status_t              spec;
+    logic                          burst_trigger;
   } hdq_status_t;
 
   // Register map
@@ -555,6 +557,7 @@ package hdq_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_CONFIG_CORRECTIONS = 12'h054;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_OVERRUNS = 12'h058;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_ERRORS = 12'h05C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_BURST_COUNT = 12'h060;
 
   localparam logic [APB_ADDR_WIDTH-1:0] REG_NORMAL_DEADTIME = 12'h080;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SAT_HOLDOFF = 12'h084;
@@ -606,7 +609,7 @@ package hdq_pkg;
   localparam int unsigned COUNTERS_PER_CHANNEL = 12;
 
   localparam logic [31:0] ID_VALUE = 32'h4844_5141;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
 
   // Reset values of the configuration
   localparam hdq_ch_cfg_t CH_CFG_RESET = '{

@@ -518,7 +518,8 @@ module hdq_rates
     status.flush_busy,
     status.eng_merged,
     status.pipeline_empty,
-    status.spec
+    status.spec,
+    status.burst_trigger
   };
 
 `ifndef SYNTHESIS

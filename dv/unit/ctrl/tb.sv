@@ -23,27 +23,29 @@ module tb;
   logic           [NUM_CHANNELS-1:0] ch_restart;
   logic           [NUM_CHANNELS-1:0] force_apply;
   logic           [NUM_CHANNELS-1:0] settings_take;
+  logic                              feed_change;
   logic                              irq;
 
   hdq_ctrl #(
       .apb_req_t(hdq_apb_req_t),
       .apb_rsp_t(hdq_apb_rsp_t)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .apb_req    (apb_req),
-      .apb_rsp    (apb_rsp),
-      .status     (status),
-      .lane_status(lane_status),
-      .time_now   (time_now),
-      .pps_period (pps_period),
-      .cnt_req    (cnt_req),
-      .cnt_rsp    (cnt_rsp),
-      .cfg        (cfg),
-      .command    (command),
-      .ch_restart (ch_restart),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .apb_req      (apb_req),
+      .apb_rsp      (apb_rsp),
+      .status       (status),
+      .lane_status  (lane_status),
+      .time_now     (time_now),
+      .pps_period   (pps_period),
+      .cnt_req      (cnt_req),
+      .cnt_rsp      (cnt_rsp),
+      .cfg          (cfg),
+      .command      (command),
+      .ch_restart   (ch_restart),
       .force_apply  (force_apply),
       .settings_take(settings_take),
+      .feed_change  (feed_change),
       .irq          (irq)
   );
 
@@ -85,7 +87,8 @@ module tb;
     if (addr >= 'h0E0 && addr <= 'h0FC) return K_SHADOW;
     if (addr >= 'h040 && addr <= 'h04C) return K_RO;
     case (addr)
-      'h000, 'h004, 'h014, 'h018, 'h02C, 'h030, 'h034, 'h03C, 'h054, 'h058, 'h05C: return K_RO;
+      'h000, 'h004, 'h014, 'h018, 'h02C, 'h030, 'h034, 'h03C, 'h054, 'h058, 'h05C, 'h060:
+      return K_RO;
       'h008, 'h020, 'h024, 'h028: return K_RW;
       'h00C, 'h010: return K_WO;
       'h01C: return K_W1C;
@@ -107,8 +110,8 @@ module tb;
     end
     if (addr >= 'h0E0 && addr <= 'h0FC) return 32'h1FF;
     case (addr)
-      'h008: return 32'hF1;
-      'h01C, 'h020: return 32'hFFF;
+      'h008: return 32'h1F1;
+      'h01C, 'h020: return 32'h1FFF;
       'h024, 'h028: return 32'hFF_FFFF;
       'h080, 'h084, 'h088, 'h08C: return 32'hFFFF;
       'h090: return 32'hFFFF_0073;
@@ -204,7 +207,8 @@ module tb;
   bit m_realign, m_flush, m_time_set;
   bit m_acq;
   bit [3:0] m_test_pattern;
-  bit [11:0] m_irq_status, m_irq_mask;
+  bit m_burst_enable;
+  bit [12:0] m_irq_status, m_irq_mask;
   bit m_irq;
   bit [23:0] m_load_hi, m_load_lo, m_now_hi;
   bit [15:0] m_pattern[NUM_LANES];
@@ -213,6 +217,9 @@ module tb;
   bit [NUM_LANES-1:0] m_align_prev;
   bit [15:0] m_spec_overruns, m_spec_corrected, m_spec_uncorrectable;
   hdq_spec_status_t m_spec_seen;
+  bit [15:0] m_burst_count;
+  bit m_burst_seen;
+  bit m_feed_change;
 
   // An enabled pair names two channels that no other enabled pair of the shadow set names
   function automatic bit pair_legal(input int unsigned addr, input bit [31:0] value);
@@ -282,6 +289,7 @@ module tb;
   int unsigned n_race_write, n_race_commit, n_race_take, n_saturated;
   int unsigned n_take_changed, n_take_same, n_force_changed, n_force_same, n_take_after_commit;
   int unsigned n_spec_overrun, n_spec_errors, n_spec_saturated;
+  int unsigned n_burst, n_burst_saturated, n_feed_change, n_feed_same;
 
   function automatic hdq_ch_cfg_t compose_channel(input int unsigned channel);
     hdq_ch_cfg_t c;
@@ -318,6 +326,13 @@ module tb;
     c.cfd_arm = m_pending_words['h098/4][31:16];
     c.veto_window = m_pending_words['h09C/4][9:0];
     return c;
+  endfunction
+
+  // A COMMIT of these changes which reports the burst feed counts, or their bins
+  function automatic bit feed_settings_differ(input hdq_sys_cfg_t next, input hdq_sys_cfg_t now);
+    return next.cpd_mask != now.cpd_mask || next.veto_discard != now.veto_discard ||
+        next.pair_window != now.pair_window || next.pairs != now.pairs ||
+        next.spec.bin_map != now.spec.bin_map;
   endfunction
 
   function automatic hdq_sys_cfg_t compose_system();
@@ -374,6 +389,7 @@ module tb;
     m_time_set = 0;
     m_acq = 0;
     m_test_pattern = '0;
+    m_burst_enable = 0;
     m_irq_status = '0;
     m_irq_mask = '0;
     m_irq = 0;
@@ -388,6 +404,9 @@ module tb;
     m_spec_corrected = '0;
     m_spec_uncorrectable = '0;
     m_spec_seen = '0;
+    m_burst_count = '0;
+    m_burst_seen = 0;
+    m_feed_change = 0;
     m_access = '{default: 0};
     m_upset = '0;
     m_scrub = 0;
@@ -414,8 +433,8 @@ module tb;
     if (addr >= 'h040 && addr <= 'h04C) return 32'(m_pattern[(addr-'h040)/4]);
     case (addr)
       'h000: return 32'h4844_5141;
-      'h004: return 32'h0001_0100;
-      'h008: return {24'd0, m_test_pattern, 3'd0, m_acq};
+      'h004: return 32'h0001_0200;
+      'h008: return {23'd0, m_burst_enable, m_test_pattern, 3'd0, m_acq};
       'h014:
       return {
         25'd0,
@@ -439,6 +458,7 @@ module tb;
       'h054: return 32'(m_corrections);
       'h058: return 32'(m_spec_overruns);
       'h05C: return {m_spec_uncorrectable, m_spec_corrected};
+      'h060: return 32'(m_burst_count);
       default: return 32'h0;
     endcase
   endfunction
@@ -447,7 +467,7 @@ module tb;
   task automatic model_step();
     bit [NUM_CHANNELS-1:0] idle_seen, slot_seen, apply_idle, apply_force, take_expected;
     bit commit_now, timed_out, first_timed_out;
-    bit [11:0] irq_set, irq_clear;
+    bit [12:0] irq_set, irq_clear;
     bit [ScrubWords-1:0] loaded;
     bit [31:0] clear_bits;
     bit [3:0] test_pattern_next;
@@ -489,6 +509,7 @@ module tb;
       fail($sformatf("force_apply %h, expected %h", force_apply, m_force));
     end
     if (command.acq_enable !== m_acq || command.test_pattern !== m_test_pattern ||
+        command.burst_enable !== m_burst_enable ||
         command.realign !== m_realign || command.flush !== m_flush ||
         command.time_set !== m_time_set || command.time_load !== {m_load_hi, m_load_lo}) begin
       fail($sformatf(
@@ -502,6 +523,9 @@ module tb;
            ));
     end
     if (irq !== m_irq) fail($sformatf("irq %0d, expected %0d", irq, m_irq));
+    if (feed_change !== m_feed_change) begin
+      fail($sformatf("feed_change %0d, expected %0d", feed_change, m_feed_change));
+    end
 
     irq_next = (m_irq_status & m_irq_mask) != 0;
 
@@ -565,8 +589,9 @@ module tb;
                 'h008: begin
                   test_pattern_next = v[7:4];
                   m_acq = v[0];
+                  m_burst_enable = v[8];
                 end
-                'h020:   m_irq_mask = v[11:0];
+                'h020:   m_irq_mask = v[12:0];
                 'h024:   m_load_hi = v[23:0];
                 'h028:   m_load_lo = v[23:0];
                 default: ;
@@ -574,7 +599,7 @@ module tb;
             end
             K_W1C: begin
               clear_bits = merge(0, d, s);
-              irq_clear  = clear_bits[11:0];
+              irq_clear  = clear_bits[12:0];
             end
             K_WO: begin
               if (a == 'h00C && s[0] && d[0]) commit_now = 1;
@@ -692,6 +717,7 @@ module tb;
     irq_set[9] = status.spec.overrun;
     irq_set[10] = status.spec.corrected != 0;
     irq_set[11] = status.spec.uncorrectable != 0;
+    irq_set[12] = m_burst_seen;
     m_align_prev = status.align_error;
 
     m_done_pulse = m_pending != 0 && (apply_idle | apply_force) != 0 &&
@@ -699,12 +725,16 @@ module tb;
     m_forced_pulse = apply_force != 0;
     if (m_done_pulse) n_done++;
 
+    m_feed_change = 0;
     if (commit_now) begin
       if (m_pending != 0) n_recommit++;
       n_commit++;
       m_pending_words = m_shadow;
       for (int word = WordPendingLane; word < WordActiveChannel; word++) loaded[word] = 1;
       loaded[WordActiveSystem] = 1;
+      m_feed_change = feed_settings_differ(compose_system(), m_active_sys);
+      if (m_feed_change) n_feed_change++;
+      else n_feed_same++;
       m_active_sys = compose_system();
       m_pending = '1;
       m_commit_cycle = cycle;
@@ -735,6 +765,15 @@ module tb;
     m_spec_seen = status.spec;
     if (status.spec.overrun) n_spec_overrun++;
     if (status.spec.corrected != 0 || status.spec.uncorrectable != 0) n_spec_errors++;
+
+    // Burst triggers reach BURST_COUNT two cycles after the status, counted with or
+    // without BURST_EN
+    if (m_burst_seen) begin
+      if (m_burst_count == 16'hFFFF) n_burst_saturated++;
+      else m_burst_count++;
+    end
+    m_burst_seen = status.burst_trigger;
+    if (status.burst_trigger) n_burst++;
 
     m_irq = irq_next;
     if ((irq_clear & m_irq_status) != 0) n_clear++;
@@ -978,8 +1017,13 @@ module tb;
         1, 3
     )) : '0;
     status.double_error <= $urandom_range(999) < pulse_percent;
-    status.time_fifo_drops <= $urandom_range(999) < pulse_percent ? 2'($urandom_range(1, 3)) : 2'd0;
+    status.time_fifo_drops <= $urandom_range(
+        999
+    ) < pulse_percent ? TIME_DROP_WIDTH'($urandom_range(
+        1, 4
+    )) : '0;
     status.eng_merged <= $urandom_range(999) < pulse_percent;
+    status.burst_trigger <= !spec_quiet && (spec_flood || $urandom_range(999) < pulse_percent);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       status.pattern_error[lane] <= pattern_flood || $urandom_range(999) < 3 * pulse_percent;
     end
@@ -992,10 +1036,18 @@ module tb;
 
     // Spectra: error counts of up to five words a cycle
     status.spec.overrun <= !spec_quiet && (spec_flood || $urandom_range(999) < pulse_percent);
-    status.spec.corrected <= spec_quiet ? '0 : spec_flood ? 3'd5 :
-        ($urandom_range(999) < pulse_percent) ? 3'($urandom_range(5, 1)) : '0;
-    status.spec.uncorrectable <= spec_quiet ? '0 : spec_flood ? 3'($urandom_range(5, 4)) :
-        ($urandom_range(999) < pulse_percent) ? 3'($urandom_range(5, 1)) : '0;
+    status.spec.corrected <= spec_quiet ? '0 : spec_flood ? 3'd5 : ($urandom_range(
+        999
+    ) < pulse_percent) ? 3'($urandom_range(
+        5, 1
+    )) : '0;
+    status.spec.uncorrectable <= spec_quiet ? '0 : spec_flood ? 3'($urandom_range(
+        5, 4
+    )) : ($urandom_range(
+        999
+    ) < pulse_percent) ? 3'($urandom_range(
+        5, 1
+    )) : '0;
     if ($urandom_range(999) < 4) status.spec.integrating <= $urandom_range(1);
     if ($urandom_range(999) < 4) status.spec.readout_busy <= $urandom_range(1);
     if ($urandom_range(9999) < 3) pps_period <= $urandom;
@@ -1330,8 +1382,8 @@ module tb;
       write_reg('h0E0, 32'h0000_0145);
       write_reg('h0E0, 32'h0000_01BA);
       for (int i = 0; i < 60; i++) begin
-        write_reg('h0E0 + 4 * $urandom_range(7), pick_value('h0E0),
-                  ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF);
+        write_reg('h0E0 + 4 * $urandom_range(7), pick_value('h0E0), ($urandom_range(3
+                  ) == 0) ? 4'($urandom) : 4'hF);
       end
       for (int p = 0; p < NUM_PAIRS; p++) read_reg('h0E0 + 4 * p, value);
       write_reg('h00C, 1);
@@ -1473,6 +1525,24 @@ module tb;
       write_reg('h01C, 32'h0000_0E00);
       read_reg('h01C, value);
       if (value[11:9] != 3'b000) fail($sformatf("IRQ_STATUS %h after its clear", value));
+
+      // and so does a burst trigger, with BURST_EN clear and set
+      for (int enable = 0; enable < 2; enable++) begin
+        write_reg('h008, 32'(enable) << 8);
+        write_reg('h01C, 32'h0000_1000);
+        read_reg('h060, overruns_before);
+        @(posedge clk);
+        #0.2;
+        status.burst_trigger = 1'b1;
+        read_reg('h060, overruns_after);
+        if (overruns_after != overruns_before + 1) begin
+          fail($sformatf(
+               "BURST_COUNT %h to %h with BURST_EN %0d", overruns_before, overruns_after, enable));
+        end
+        read_reg('h01C, value);
+        if (!value[12]) fail($sformatf("IRQ_STATUS %h after a burst trigger", value));
+      end
+      write_reg('h008, 32'h0);
       spec_quiet = 0;
     end
 
@@ -1622,6 +1692,8 @@ module tb;
     if (value != 32'hFFFF) fail($sformatf("SPEC_OVERRUNS %h after the flood", value));
     read_reg('h05C, value);
     if (value != 32'hFFFF_FFFF) fail($sformatf("SPEC_ERRORS %h after the flood", value));
+    read_reg('h060, value);
+    if (value != 32'hFFFF) fail($sformatf("BURST_COUNT %h after the flood", value));
     spec_quiet = 0;
     for (int lane = 0; lane < NUM_LANES; lane++) read_reg('h040 + 4 * lane, value);
     if (value != 32'hFFFF) fail($sformatf("PATTERN_ERRORS(3) %h after the flood", value));
@@ -1683,7 +1755,8 @@ module tb;
         n_race_write == 0 || n_race_commit == 0 || n_race_take == 0 || n_saturated == 0 ||
         n_take_changed == 0 || n_take_same == 0 || n_force_changed == 0 || n_force_same == 0 ||
         n_take_after_commit == 0 || n_spec_overrun == 0 || n_spec_errors == 0 ||
-        n_spec_saturated == 0) begin
+        n_spec_saturated == 0 || n_burst == 0 || n_burst_saturated == 0 || n_feed_change == 0 ||
+        n_feed_same == 0) begin
       fail("a scenario was not reached");
     end
     $display("applies %0d (restart %0d, none %0d), forced %0d, commits %0d (again %0d)",
@@ -1702,6 +1775,8 @@ module tb;
              n_take_changed, n_take_same, n_force_changed, n_force_same);
     $display("takes in the cycle after a COMMIT %0d, spectrum overruns %0d, error cycles %0d",
              n_take_after_commit, n_spec_overrun, n_spec_errors);
+    $display("burst triggers %0d (at the top %0d), commits changing the feed %0d, not %0d",
+             n_burst, n_burst_saturated, n_feed_change, n_feed_same);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
