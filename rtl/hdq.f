@@ -32,4 +32,5 @@ rtl/hdq_spectra_bin.sv
 rtl/hdq_spectra_lane.sv
 rtl/hdq_spectra_readout.sv
 rtl/hdq_spectra.sv
+rtl/hdq_feed.sv
 rtl/hdq_top.sv

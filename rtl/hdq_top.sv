@@ -2,7 +2,8 @@
 // Four lanes turn ADC samples into event reports, the veto stage marks or discards
 // them, the scheduler admits them into the shared buffer and sends them
 // on the stream behind time and engineering packets. Control holds the one
-// configuration struct that every unit reads.
+// configuration struct that every unit reads. The reports that count in FLUX also
+// leave on the burst feed, and a burst trigger comes back as a time packet.
 module hdq_top
   import hdq_pkg::*;
 (
@@ -39,75 +40,80 @@ module hdq_top
     input  logic                    tready,
     output logic                    tlast,
 
-    output logic irq
+    output logic irq,
+
+    // Burst trigger block
+    output hdq_burst_feed_t    burst_feed,
+    input  hdq_burst_trigger_t burst_trigger
 );
 
-  logic                                                      rst_n_sync;
+  logic                                                         rst_n_sync;
 
-  hdq_apb_req_t                                              apb_req;
-  hdq_apb_rsp_t                                              apb_rsp;
-  hdq_cfg_t                                                  cfg;
-  hdq_command_t                                              command;
-  hdq_status_t                                               status;
-  hdq_time_t                                                 time_code;
+  hdq_apb_req_t                                                 apb_req;
+  hdq_apb_rsp_t                                                 apb_rsp;
+  hdq_cfg_t                                                     cfg;
+  hdq_command_t                                                 command;
+  hdq_status_t                                                  status;
+  hdq_time_t                                                    time_code;
 
-  logic           [      NUM_CHANNELS-1:0]                   ch_restart;
-  logic           [      NUM_CHANNELS-1:0]                   commit_restart;
-  logic           [         NUM_LANES-1:0]                   lane_locked_last;
-  logic           [      NUM_CHANNELS-1:0]                   force_apply;
+  logic             [      NUM_CHANNELS-1:0]                    ch_restart;
+  logic             [      NUM_CHANNELS-1:0]                    commit_restart;
+  logic             [         NUM_LANES-1:0]                    lane_locked_last;
+  logic             [      NUM_CHANNELS-1:0]                    force_apply;
 
-  logic           [         NUM_LANES-1:0]                   frame_seen;
-  logic           [         NUM_LANES-1:0][  SLOT_WIDTH-1:0] lane_delay;
-  logic           [         NUM_LANES-1:0]                   lane_locked;
-  logic           [         NUM_LANES-1:0]                   align_error;
-  logic           [         NUM_LANES-1:0]                   pattern_error;
-  logic                                                      frame_locked;
-  logic           [        SLOT_WIDTH-1:0]                   frame_phase;
+  logic             [         NUM_LANES-1:0]                    frame_seen;
+  logic             [         NUM_LANES-1:0][   SLOT_WIDTH-1:0] lane_delay;
+  logic             [         NUM_LANES-1:0]                    lane_locked;
+  logic             [         NUM_LANES-1:0]                    align_error;
+  logic             [         NUM_LANES-1:0]                    pattern_error;
+  logic                                                         frame_locked;
+  logic             [        SLOT_WIDTH-1:0]                    frame_phase;
 
-  hdq_report_t    [         NUM_LANES-1:0]                   lane_report;
-  hdq_ch_status_t [         NUM_LANES-1:0]                   lane_status;
-  logic           [      NUM_CHANNELS-1:0][SAMPLE_WIDTH-1:0] baseline;
-  hdq_report_t    [         NUM_LANES-1:0]                   admit_report;
-  logic           [      NUM_CHANNELS-1:0]                   merged_inc;
-  logic           [      NUM_CHANNELS-1:0]                   vetoed_inc;
+  hdq_report_t      [         NUM_LANES-1:0]                    lane_report;
+  hdq_ch_status_t   [         NUM_LANES-1:0]                    lane_status;
+  logic             [      NUM_CHANNELS-1:0][ SAMPLE_WIDTH-1:0] baseline;
+  hdq_report_t      [         NUM_LANES-1:0]                    admit_report;
+  logic             [      NUM_CHANNELS-1:0]                    merged_inc;
+  logic             [      NUM_CHANNELS-1:0]                    vetoed_inc;
 
-  hdq_count_inc_t [      NUM_CHANNELS-1:0]                   count_inc;
-  hdq_cnt_req_t                                              cnt_req;
-  hdq_cnt_rsp_t                                              cnt_rsp;
+  hdq_count_inc_t   [      NUM_CHANNELS-1:0]                    count_inc;
+  hdq_cnt_req_t                                                 cnt_req;
+  hdq_cnt_rsp_t                                                 cnt_rsp;
 
-  hdq_word_t                                                 time_word;
-  logic                                                      time_ready;
-  hdq_word_t                                                 eng_word;
-  logic                                                      eng_ready;
-  logic                                                      eng_pending;
-  logic                                                      eng_grant;
-  logic           [   TIME_DROP_WIDTH-1:0]                   time_fifo_drops;
-  logic                                                      eng_merged;
-  hdq_word_t                                                 spec_word;
-  hdq_spec_status_t                                          spec_status;
-  logic                                                      ms_tick;
-  logic           [      NUM_CHANNELS-1:0][COUNTER_WIDTH-1:0] live_count;
-  logic           [      NUM_CHANNELS-1:0]                   settings_take;
-  logic                                                      spec_ready;
-  logic                                                      spec_sent;
+  hdq_word_t                                                    time_word;
+  logic                                                         time_ready;
+  hdq_word_t                                                    eng_word;
+  logic                                                         eng_ready;
+  logic                                                         eng_pending;
+  logic                                                         eng_grant;
+  logic             [   TIME_DROP_WIDTH-1:0]                    time_fifo_drops;
+  logic                                                         eng_merged;
+  hdq_word_t                                                    spec_word;
+  hdq_spec_status_t                                             spec_status;
+  logic                                                         ms_tick;
+  logic             [      NUM_CHANNELS-1:0][COUNTER_WIDTH-1:0] live_count;
+  logic             [      NUM_CHANNELS-1:0]                    settings_take;
+  logic                                                         spec_ready;
+  logic                                                         spec_sent;
+  logic                                                         feed_change;
 
-  logic           [        TIME_WIDTH-1:0]                   time_now;
-  logic           [  PPS_PERIOD_WIDTH-1:0]                   pps_period;
+  logic             [        TIME_WIDTH-1:0]                    time_now;
+  logic             [  PPS_PERIOD_WIDTH-1:0]                    pps_period;
 
-  hdq_enq_req_t                                              enq_req;
-  logic                                                      enq_ready;
-  hdq_deq_req_t                                              deq_req;
-  logic                                                      deq_ready;
-  hdq_deq_rsp_t                                              deq_rsp;
-  logic                                                      buffer_flush;
-  logic                                                      buffer_ready;
-  logic                                                      list_reset;
-  logic           [SINGLE_ERROR_WIDTH-1:0]                   single_errors;
-  logic                                                      double_error;
-  logic                                                      sched_idle;
-  logic                                                      flush_busy;
-  logic           [       COUNT_WIDTH-1:0]                   free_count;
-  logic           [      NUM_CHANNELS-1:0][ COUNT_WIDTH-1:0] list_count;
+  hdq_enq_req_t                                                 enq_req;
+  logic                                                         enq_ready;
+  hdq_deq_req_t                                                 deq_req;
+  logic                                                         deq_ready;
+  hdq_deq_rsp_t                                                 deq_rsp;
+  logic                                                         buffer_flush;
+  logic                                                         buffer_ready;
+  logic                                                         list_reset;
+  logic             [SINGLE_ERROR_WIDTH-1:0]                    single_errors;
+  logic                                                         double_error;
+  logic                                                         sched_idle;
+  logic                                                         flush_busy;
+  logic             [       COUNT_WIDTH-1:0]                    free_count;
+  logic             [      NUM_CHANNELS-1:0][  COUNT_WIDTH-1:0] list_count;
 
   // Reset release
   hdq_rst_sync u_rst_sync (
@@ -192,6 +198,8 @@ module hdq_top
       .pps_async      (pps_async),
       .utc_valid      (utc_valid),
       .utc_word       (utc_word),
+      .burst_trigger  (burst_trigger),
+      .burst_enable   (command.burst_enable),
       .time_set       (command.time_set),
       .time_load      (command.time_load),
       .time_code      (time_code),
@@ -308,6 +316,21 @@ module hdq_top
       .spec_status  (spec_status)
   );
 
+  // Burst trigger feed
+  hdq_feed u_feed (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .report       (admit_report),
+      .bin_map      (cfg.sys.spec.bin_map),
+      .acq_enable   (command.acq_enable),
+      .test_pattern (command.test_pattern),
+      .lane_locked  (lane_locked),
+      .adc_valid    (adc_valid),
+      .settings_take(settings_take),
+      .feed_change  (feed_change),
+      .feed         (burst_feed)
+  );
+
   // Status into control
   always_comb begin
     status                 = '0;
@@ -322,6 +345,7 @@ module hdq_top
     status.eng_merged      = eng_merged;
     status.pipeline_empty  = sched_idle;
     status.spec            = spec_status;
+    status.burst_trigger   = burst_trigger.valid;
   end
 
   // Control and configuration
@@ -354,6 +378,7 @@ module hdq_top
       .ch_restart   (commit_restart),
       .force_apply  (force_apply),
       .settings_take(settings_take),
+      .feed_change  (feed_change),
       .irq          (irq)
   );
 
@@ -366,6 +391,18 @@ module hdq_top
   // pairing absorbs it or the veto discards it, and either is counted. Admission
   // decodes the channel within the lane it arrives on.
   localparam int unsigned VetoLatency = VETO_REPORT_DELAY + 1;
+
+  // A feed entry shows exactly each FLUX increment of its lane, one cycle after it
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_feed_assert
+    localparam int unsigned Lane = channel / NUM_SLOTS;
+    localparam int unsigned Slot = channel % NUM_SLOTS;
+
+    a_feed_is_flux :
+    assert property (@(posedge clk) disable iff (!rst_n_sync) $past(
+        count_inc[channel].flux
+    ) == (burst_feed.lane[Lane].valid && burst_feed.lane[Lane].slot == SLOT_WIDTH'(Slot)))
+    else $error("hdq_top: burst feed and FLUX of channel %0d disagree", channel);
+  end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_assert
     logic [  VetoLatency-1:0]                    sent_valid;

@@ -6,3 +6,8 @@
 // asynchronously, and its last stage is the block's asynchronous reset.
 // That is the synchronizer's purpose, not a mixed reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/hdq_rst_sync.sv"
+
+// The package also holds the definitions that the burst trigger block shares
+// with the instance. The instance build does not use these two.
+lint_off -rule UNUSEDPARAM -file "*rtl/hdq_pkg.sv" -match "*'INSTANCE_WIDTH'"
+lint_off -rule UNUSEDPARAM -file "*rtl/hdq_pkg.sv" -match "*'BURST_LEVELS'"

@@ -13,21 +13,25 @@ set adc_ports [get_ports {adc_data[*] adc_ovr[*] adc_frame[*] adc_valid[*]}]
 set apb_ports [get_ports {psel penable pwrite paddr[*] pwdata[*] pstrb[*] pprot[*]}]
 set slow_inputs [get_ports {utc_valid utc_word[*] instance_id[*]}]
 set stream_inputs [get_ports tready]
+set burst_inputs [get_ports {burst_trigger[*]}]
 set apb_outputs [get_ports {prdata[*] pready pslverr irq}]
 set stream_outputs [get_ports {tdata[*] tvalid tlast}]
+set burst_outputs [get_ports {burst_feed[*]}]
 
 foreach {ports min_delay max_delay} [list \
     $adc_ports 100 700 \
     $apb_ports 100 900 \
     $slow_inputs 100 900 \
-    $stream_inputs 100 800] {
+    $stream_inputs 100 800 \
+    $burst_inputs 100 1000] {
   set_input_delay -clock clk -min $min_delay $ports
   set_input_delay -clock clk -max $max_delay $ports
 }
 
 foreach {ports min_delay max_delay} [list \
     $apb_outputs 0 900 \
-    $stream_outputs 0 800] {
+    $stream_outputs 0 800 \
+    $burst_outputs 0 1000] {
   set_output_delay -clock clk -min $min_delay $ports
   set_output_delay -clock clk -max $max_delay $ports
 }
