@@ -37,15 +37,18 @@ extern "C" {
 #define HDQ_CONFIG_CORRECTIONS   0x054u
 #define HDQ_SPEC_OVERRUNS        0x058u
 #define HDQ_SPEC_ERRORS          0x05Cu
+#define HDQ_BURST_COUNT          0x060u
 
 #define HDQ_ID_VALUE      0x48445141u
-#define HDQ_VERSION_VALUE 0x00010100u
+#define HDQ_VERSION_VALUE 0x00010200u
 
 /* CTRL */
 #define HDQ_CTRL_ACQ_EN_SHIFT       0u
 #define HDQ_CTRL_ACQ_EN_MASK        0x00000001u
 #define HDQ_CTRL_TEST_PATTERN_SHIFT 4u
 #define HDQ_CTRL_TEST_PATTERN_MASK  0x000000F0u
+#define HDQ_CTRL_BURST_EN_SHIFT     8u
+#define HDQ_CTRL_BURST_EN_MASK      0x00000100u
 #define HDQ_CTRL_RESET              0x00000000u
 
 /* COMMIT */
@@ -81,7 +84,8 @@ extern "C" {
 #define HDQ_IRQ_SPEC_OVERRUN   0x00000200u
 #define HDQ_IRQ_SPEC_SINGLE    0x00000400u
 #define HDQ_IRQ_SPEC_DOUBLE    0x00000800u
-#define HDQ_IRQ_ALL            0x00000FFFu
+#define HDQ_IRQ_BURST          0x00001000u
+#define HDQ_IRQ_ALL            0x00001FFFu
 #define HDQ_IRQ_STATUS_RESET   0x00000000u
 #define HDQ_IRQ_MASK_RESET     0x00000000u
 
@@ -122,6 +126,10 @@ extern "C" {
 #define HDQ_SPEC_ERRORS_CORRECTED_MASK      0x0000FFFFu
 #define HDQ_SPEC_ERRORS_UNCORRECTABLE_SHIFT 16u
 #define HDQ_SPEC_ERRORS_UNCORRECTABLE_MASK  0xFFFF0000u
+
+/* BURST_COUNT, burst triggers received with or without BURST_EN, saturating */
+#define HDQ_BURST_COUNT_SHIFT 0u
+#define HDQ_BURST_COUNT_MASK  0x0000FFFFu
 
 /*
  * Shadowed settings. A write lands in the shadow set and acts only after a

@@ -117,6 +117,27 @@ task automatic utc_send(input logic [31:0] word);
   kick();
 endtask
 
+// One cycle of burst_trigger, as the burst trigger block sends it, captured at the next edge
+longint unsigned last_burst_edge;
+
+task automatic burst_send(input int unsigned number, input int unsigned level,
+                          input int unsigned range_index, input int unsigned instances);
+  @(posedge clk);
+  burst_trigger <= '{
+      valid: 1'b1,
+      number: 8'(number),
+      level: 4'(level),
+      range_index: 2'(range_index),
+      instances: 4'(instances)
+  };
+  last_burst_edge = cycle + 1;
+  $fdisplay(inputs_log, "%0d BURST %0d %0d %0d %0d", cycle + 1, number, level, range_index,
+            instances);
+  @(posedge clk);
+  burst_trigger <= '0;
+  kick();
+endtask
+
 // sink modes, logged so the model can replay the departures
 
 function automatic void sink_always_ready();

@@ -9,35 +9,39 @@ module tb;
   localparam longint DefaultBudget = 2_000_000;
 
   // design ports
-  logic                                 clk;
-  logic                                 rst_n;
-  logic            [         1:0]       instance_id;
-  logic            [NumLanes-1:0][13:0] adc_data;
-  logic            [NumLanes-1:0]       adc_ovr;
-  logic            [NumLanes-1:0]       adc_frame;
-  logic            [NumLanes-1:0]       adc_valid;
-  logic                                 pps_async;
-  logic                                 utc_valid;
-  logic            [        31:0]       utc_word;
-  logic            [        31:0]       tdata;
-  logic                                 tvalid;
-  logic                                 tready;
-  logic                                 tlast;
-  logic                                 irq;
+  logic                                             clk;
+  logic                                             rst_n;
+  logic                        [         1:0]       instance_id;
+  logic                        [NumLanes-1:0][13:0] adc_data;
+  logic                        [NumLanes-1:0]       adc_ovr;
+  logic                        [NumLanes-1:0]       adc_frame;
+  logic                        [NumLanes-1:0]       adc_valid;
+  logic                                             pps_async;
+  logic                                             utc_valid;
+  logic                        [        31:0]       utc_word;
+  logic                        [        31:0]       tdata;
+  logic                                             tvalid;
+  logic                                             tready;
+  logic                                             tlast;
+  logic                                             irq;
+
+  // burst trigger block: the trigger is 0 unless a test sends one
+  hdq_pkg::hdq_burst_feed_t                         burst_feed;
+  hdq_pkg::hdq_burst_trigger_t                      burst_trigger;
 
   // run control
-  longint unsigned                      cycle;
-  string                                test_name;
-  int unsigned                          seed;
-  string                                out_dir;
-  params_t                              params;
-  int                                   inputs_log;
-  int                                   packets_log;
-  int                                   reads_log;
-  int                                   errors;
-  longint                               stall_limit;
-  longint                               cycle_budget;
-  longint unsigned                      last_progress;
+  longint unsigned                                  cycle;
+  string                                            test_name;
+  int unsigned                                      seed;
+  string                                            out_dir;
+  params_t                                          params;
+  int                                               inputs_log;
+  int                                               packets_log;
+  int                                               reads_log;
+  int                                               errors;
+  longint                                           stall_limit;
+  longint                                           cycle_budget;
+  longint unsigned                                  last_progress;
 
   initial begin
     clk = 1'b0;
@@ -58,31 +62,33 @@ module tb;
   );
 
   hdq_top u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .instance_id(instance_id),
-      .adc_data   (adc_data),
-      .adc_ovr    (adc_ovr),
-      .adc_frame  (adc_frame),
-      .adc_valid  (adc_valid),
-      .pps_async  (pps_async),
-      .utc_valid  (utc_valid),
-      .utc_word   (utc_word),
-      .psel       (apb_if.psel),
-      .penable    (apb_if.penable),
-      .pwrite     (apb_if.pwrite),
-      .paddr      (apb_if.paddr),
-      .pwdata     (apb_if.pwdata),
-      .pstrb      (apb_if.pstrb),
-      .pprot      (apb_if.pprot),
-      .prdata     (apb_if.prdata),
-      .pready     (apb_if.pready),
-      .pslverr    (apb_if.pslverr),
-      .tdata      (tdata),
-      .tvalid     (tvalid),
-      .tready     (tready),
-      .tlast      (tlast),
-      .irq        (irq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .instance_id  (instance_id),
+      .adc_data     (adc_data),
+      .adc_ovr      (adc_ovr),
+      .adc_frame    (adc_frame),
+      .adc_valid    (adc_valid),
+      .pps_async    (pps_async),
+      .utc_valid    (utc_valid),
+      .utc_word     (utc_word),
+      .psel         (apb_if.psel),
+      .penable      (apb_if.penable),
+      .pwrite       (apb_if.pwrite),
+      .paddr        (apb_if.paddr),
+      .pwdata       (apb_if.pwdata),
+      .pstrb        (apb_if.pstrb),
+      .pprot        (apb_if.pprot),
+      .prdata       (apb_if.prdata),
+      .pready       (apb_if.pready),
+      .pslverr      (apb_if.pslverr),
+      .tdata        (tdata),
+      .tvalid       (tvalid),
+      .tready       (tready),
+      .tlast        (tlast),
+      .irq          (irq),
+      .burst_feed   (burst_feed),
+      .burst_trigger(burst_trigger)
   );
 
   hdq_tb_adc u_adc (
@@ -158,6 +164,7 @@ module tb;
     last_progress = 0;
     rst_n = 1'b1;
     instance_id = 2'b00;
+    burst_trigger = '0;
     apb = new(apb_if);
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test given");
