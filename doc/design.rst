@@ -34,7 +34,8 @@ Block diagram
                                                              v        v
                                             hdq_pairveto (opens, veto, delay)
                                                              |
-   pps_async, utc  hdq_timebase -- time code to the lanes    v
+   pps_async, utc, hdq_timebase -- time code to the lanes    +--> hdq_feed --> burst_feed
+   burst_trigger        |                                    v
                         |                           hdq_sched_admit (4 lanes/cycle)
                         |                                    |  staging FIFOs
                         |  time packet FIFO (32)             v
@@ -52,6 +53,8 @@ Block diagram
 
 ``hdq_top`` connects the units, synchronizes ``rst_n`` through
 ``hdq_rst_sync`` and restarts a lane's channels when the lane locks.
+``hdq_feed`` takes the reports at admission beside the spectra and drives
+``burst_feed``.
 
 .. list-table:: Modules
    :header-rows: 1
@@ -88,7 +91,10 @@ Block diagram
      - dual-gain pairing, anticoincidence veto, fixed report delay
    * - ``hdq_timebase``
      - 1
-     - 48-bit sample counter, PPS, UTC, time packet FIFO
+     - 48-bit sample counter, PPS, UTC, burst packets, time packet FIFO
+   * - ``hdq_feed``
+     - 1
+     - burst trigger feed and its ``live`` bit
    * - ``hdq_rates``
      - 1
      - counters, counter read port, engineering packet
@@ -738,17 +744,63 @@ which is the first period starting two port cycles after the write. The count is
 edge and the UTC strobe are then delayed (one and three cycles) until the
 time code names the port cycle of their sampling edge, and the packet takes
 the count and ``4 * phase`` as fraction. The PPS period counter counts cycles between edges and gives 0 for
-the first edge after reset.
+the first edge after reset. A burst trigger is ANDed with ``BURST_EN`` at the
+port and then runs down the same three-cycle delay as a UTC strobe, its
+fields beside it, so a burst packet is stamped exactly as a UTC packet of the
+same port cycle would be.
 
-Each cycle's carry, PPS and UTC packets are registered together and written
-into the 32-entry FIFO in the next cycle, carry first, then PPS, then UTC, at
-the write pointer and the two places after it. Nothing waits in front of the
-FIFO, so UTC strobes in consecutive cycles all get their packets. A packet is
-taken when the free places outnumber the packets staged ahead of it, and the
-rest are dropped; ``time_fifo_drops`` gives their number (0 to 3) in that
-cycle so that the error counter counts each. The FIFO is 32 x 88 bits of flops
-with three write ports and gives the scheduler one word a cycle (1 word for
-carry, 3 for PPS and UTC).
+Each cycle's carry, PPS, UTC and burst packets are registered together and
+written into the 32-entry FIFO in the next cycle, carry first, then PPS, UTC
+and burst, at the write pointer and the three places after it. Nothing waits
+in front of the FIFO, so UTC strobes in consecutive cycles all get their
+packets. A packet is taken when the free places outnumber the packets staged
+ahead of it, and the rest are dropped; ``time_fifo_drops`` gives their number
+(0 to 4) in that cycle so that the error counter counts each. The FIFO is
+32 x 88 bits of flops with four write ports and gives the scheduler one word
+a cycle (1 word for carry, 3 for PPS, UTC and burst).
+
+Burst feed and trigger (``hdq_feed``)
+-------------------------------------
+
+The instance's side of the burst trigger is small. A copy of every report
+that counts in FLUX goes out on ``burst_feed``, a ``live`` bit tells the
+burst block whether the counts still mean what they meant, and a trigger
+coming back becomes a time packet.
+
+``admit_report`` reaches ``hdq_top`` one cycle before the admission decision,
+and FLUX and the spectra both count from it. ``hdq_feed`` registers each
+lane's report in its admission cycle ``A``, keeping only slot, VETO flag,
+class and energy, and runs it through its own ``hdq_spectra_bin`` with the
+channel's map from ``cfg.sys.spec.bin_map``. That is the active map, which a
+COMMIT changes in the cycle after the access, and not the map latched by a
+spectrum integration. The bin stage subtracts the offset in cycle ``A`` and
+shifts and range-checks in ``A + 1``, ahead of the port register, so an entry
+shows at the port in ``A + 2`` (``BURST_FEED_LATENCY``). The VETO flag rides
+in the bin stage's bank tag, which the spectra use for the bank. Assertions
+check each entry against the report three cycles earlier and the map two
+cycles earlier, and ``hdq_top`` checks that an entry shows one cycle after
+each FLUX increment of its channel and at no other time.
+
+``live`` is two flops. The first registers the AND of ``ACQ_EN``, the four
+``lane_locked`` bits, the four ``adc_valid`` port bits and no
+``TEST_PATTERN`` bit, cleared by any ``settings_take`` (a channel taking lane
+settings that differ from its old ones) or by ``feed_change``. The second is
+the port register, so ``live`` describes the cycle two before it. Control
+raises ``feed_change`` in the cycle after a COMMIT whose system settings
+differ from the active ones in the bin maps, the pairs, ``PAIR_WINDOW``,
+``CPD_MASK`` or ``VETO.ACTION``. It compares the composed shadow set with the
+active one in the COMMIT cycle and registers the result, as ``take_changes``
+is prepared for the channel takes. While reset is asserted every feed flop
+is 0.
+
+``burst_trigger`` is taken at the port twice. ``hdq_ctrl`` registers its
+valid bit and counts it, a cycle later, into the saturating 16-bit
+``BURST_COUNT`` and ``IRQ_STATUS.BURST``, whatever ``BURST_EN``.
+``hdq_timebase`` gates it with ``CTRL.BURST_EN`` of the same cycle and queues
+the packet (see Time base), whose last word holds the number, level, range
+and instance mask. Nothing in the instance reads the fields, so a pulse in
+every cycle gives a packet every cycle until the FIFO is full, and the rest
+are dropped and counted like any time packet.
 
 Event buffer (``hdq_evbuf``)
 ----------------------------

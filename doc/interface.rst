@@ -217,8 +217,8 @@ slot-``s`` words of sample ``n`` are sampled at ``M(n) + s`` (one edge earlier
 on a lane that leads by one cycle). The sample counter holds 0 until the first
 lock after reset and then counts sample periods. A port cycle therefore has a
 sample index and a phase 0 to 3, and port-level times (PPS, UTC) are given as
-index plus phase. Before the first lock, PPS and UTC packets carry time 0 and
-an undefined fraction.
+index plus phase. Before the first lock, PPS, UTC and burst packets carry
+time 0 and an undefined fraction.
 
 Markers count toward a lock from the first edge that samples ``adc_valid``
 high on all four lanes after the internal reset has ended. A test should keep
@@ -949,20 +949,29 @@ The entry of a report with admission cycle ``A = M(R) + s + 33`` is valid at
 the port in cycle ``A + 2``, and an entry is valid exactly when a report
 counts in ``FLUX``, so the feed of a lane shows at most one report a cycle.
 The bin is computed from the report with ``CH_SPEC(ch)`` of the active
-configuration in cycle ``A + 1``, which a COMMIT changes in the cycle after
+configuration in cycle ``A``, which a COMMIT changes in the cycle after
 the access, whether spectra are on or off. An integration's latched context
-plays no part in the feed.
+plays no part in the feed. Example: a COMMIT of a new ``CH_SPEC`` completes
+in cycle ``w``. Reports admitted up to cycle ``w`` take the old map and show
+at the port up to cycle ``w + 2``. Those admitted from ``w + 1`` on take the
+new map and show from ``w + 3`` on, the cycle in which ``live`` is low for
+that commit.
 
 ``live`` at the port in cycle ``c`` is 1 when all of these hold in cycle
 ``c - 2``: the internal reset has ended, ``CTRL.ACQ_EN`` is 1, all four lanes
-are locked, no ``CTRL.TEST_PATTERN`` bit is set, and the cycle is not a
-change cycle. A change cycle is one in which either:
+are locked, ``adc_valid`` is high on all four lanes at the port, no
+``CTRL.TEST_PATTERN`` bit is set, and the cycle is not a change cycle. The
+``CTRL`` bits are those in force in that cycle, so a write that completes in
+cycle ``w`` acts on ``live`` from cycle ``w + 3``. A lane whose ``adc_valid``
+is low has invalid samples, as in test-pattern mode, so its gap clears
+``live`` too. A change cycle is one in which either:
 
 * a channel takes a pending set whose channel settings differ from its
-  active ones in any field (the take that SETTINGS of Energy spectra counts);
+  active ones in any field (the take that SETTINGS of Energy spectra counts).
+  ``VETO_WINDOW`` is such a setting;
 * the system settings become active after a COMMIT (the cycle after the
   access) and differ from the old ones in ``CH_SPEC`` of any channel, any
-  ``PAIR(p)``, ``PAIR_WINDOW``, ``CPD_MASK`` or ``VETO``.
+  ``PAIR(p)``, ``PAIR_WINDOW``, ``CPD_MASK`` or ``VETO.ACTION``.
 
 So ``live`` is low for one cycle after each such change, and the burst block
 restarts the instance's history at its next bin boundary. While the internal
@@ -972,16 +981,18 @@ Trigger
 ~~~~~~~
 
 ``burst_trigger`` is sampled at the port. A cycle ``P`` with ``valid`` high
-is one trigger. It increments ``BURST_COUNT`` and sets
-``IRQ_STATUS.BURST``, and when ``CTRL.BURST_EN`` is 1 it queues a burst
-packet in the time packet FIFO with the time code of ``P`` (its sample
-index, and fraction ``4 * phase`` as for a UTC strobe). The burst packet of
-cycle ``P`` enters the FIFO with the other time packets whose times fall in
-``P``, after them, so the order is carry, PPS, UTC, burst. A burst packet that
-finds no free place is dropped and counted in ``ERROR_COUNTS.TIME_DROPS`` and
-sets ``IRQ_STATUS.TIME_FIFO_DROP`` like any time packet. While the internal
-reset is asserted the port is ignored. Before the first lock the packet
-carries time 0, like a UTC packet.
+is one trigger, and a ``valid`` held for n cycles is n triggers. It
+increments ``BURST_COUNT`` and sets ``IRQ_STATUS.BURST``, both shown from
+cycle ``P + 2`` on, whatever ``CTRL.BURST_EN``. When ``CTRL.BURST_EN`` is 1
+in cycle ``P`` (a write that completes in cycle ``w`` acts from ``w + 1``) it
+also queues a burst packet in the time packet FIFO with the time code of
+``P`` (its sample index, and fraction ``4 * phase`` as for a UTC strobe). The
+burst packet of cycle ``P`` enters the FIFO with the other time packets whose
+times fall in ``P``, after them, so the order is carry, PPS, UTC, burst. A
+burst packet that finds no free place is dropped and counted in
+``ERROR_COUNTS.TIME_DROPS`` and sets ``IRQ_STATUS.TIME_FIFO_DROP`` like any
+time packet. While the internal reset is asserted the port is ignored. Before
+the first lock the packet carries time 0, like a UTC packet.
 
 .. list-table::
    :header-rows: 1
@@ -1125,7 +1136,7 @@ and a PPS edge fall in the same sample period, both carry the same counter
 value and the carry packet is queued first.
 
 A burst packet is queued for each trigger that arrives while ``CTRL.BURST_EN``
-is 1 (see Burst feed and trigger).
+is 1 in the cycle it arrives (see Burst feed and trigger).
 
 Time packets wait in a FIFO of 32 packets. The packets whose times fall in
 one cycle enter it together, carry first, then PPS, then UTC, then burst (a
@@ -1704,6 +1715,14 @@ Where requests meet
      - PSLVERR, nothing acts.
    * - A burst trigger while ``CTRL.BURST_EN`` is 0
      - It is counted in ``BURST_COUNT`` and queues no packet.
+   * - A burst trigger in the cycle that completes a write of ``CTRL``
+     - The trigger takes ``BURST_EN`` as it stood before the write, which acts
+       from the next cycle.
+   * - A COMMIT of a new ``CH_SPEC`` and a report at admission
+     - A report admitted in the cycle after the access or later takes the new
+       map on the burst feed. Its entry shows in the cycle in which ``live``
+       is low for the commit or later, and every earlier entry has the old
+       map.
 
 
 Burst trigger block
