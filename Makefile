@@ -120,7 +120,7 @@ RUNTEST = $(PYTHON) dv/scripts/runtest.py --build $(BUILD) --timeout $(TEST_TIME
 	$(if $(filter 1,$(GATE)),--netlist $(PNR_NETLIST) --netlist-for $(SIM_LIST) \
 	  --cell-models "$(CELL_MODELS) $(GATE_MODELS) $(GATE_CHECKS)")
 
-.PHONY: help lint lint-top check-lists elab test coverage formal synth pnr mutants versions clean
+.PHONY: help lint lint-top check-lists elab elab-top test coverage formal synth pnr mutants versions clean
 
 help:
 	@echo "make lint                     Verilator and slang on the simulation and synthesis builds of $(LINT_TOPS)"
@@ -159,13 +159,18 @@ lint-top:
 	exit $$failed
 
 elab: check-lists
+	@status=0; \
+	for top in $(LINT_TOPS); do $(MAKE) --no-print-directory elab-top TOP=$$top || status=1; done; \
+	exit $$status
+
+elab-top:
 	@mkdir -p $(BUILD)/elab
-	@if $(ELAB_RUN) > $(BUILD)/elab/elab.log 2>&1 \
-	    && ! grep -Eq '$(ELAB_FINDINGS)' $(BUILD)/elab/elab.log; then \
+	@if $(ELAB_RUN) > $(BUILD)/elab/$(TOP).log 2>&1 \
+	    && ! grep -Eq '$(ELAB_FINDINGS)' $(BUILD)/elab/$(TOP).log; then \
 	  echo "PASS elab $(TOP)"; \
 	else \
-	  grep -E '$(ELAB_FINDINGS)' $(BUILD)/elab/elab.log || cat $(BUILD)/elab/elab.log; \
-	  echo "FAIL elab $(TOP) (build/elab/elab.log)"; exit 1; \
+	  grep -E '$(ELAB_FINDINGS)' $(BUILD)/elab/$(TOP).log || cat $(BUILD)/elab/$(TOP).log; \
+	  echo "FAIL elab $(TOP) (build/elab/$(TOP).log)"; exit 1; \
 	fi
 
 test:
