@@ -1270,3 +1270,127 @@ The slacks come from one slack table per corner and check, which
 ``syn/corner_slack.tcl`` writes on the extracted parasitics after the final
 report. A missing report, metric or corner, or a line the check cannot read,
 fails it. The routed netlist is then proved equal to the RTL.
+
+Burst trigger block
+===================
+
+``hdq_burst`` sits beside the four instances on their clock, with its own
+reset synchronizer and APB4 completer. It has three parts: the count unit,
+the engine (``hdq_burst_background``, ``hdq_burst_windows`` and
+``hdq_burst_test``) and control (``hdq_burst_ctrl`` with
+``hdq_burst_ctrl_config``). The shared types are in ``hdq_burst_pkg``, which
+takes the feed and trigger structs from ``hdq_pkg`` so that both sides of the
+ports use one definition.
+
+.. code-block:: text
+
+   burst_feed[0..3] -> count: input register, bands, masks, 16 counters, bin timer
+                             |  bin_counts at B + 2
+                             v
+                       background (sequencer, restarts, averages, latches)
+                             |  windows: level 0 from the counts, one half sum a level
+                             v
+                       test: range sums, squarer, K2 x B, coincidence, hold-off
+                             |  result at B + 1023
+                             v
+   APB4 <-> control (registers, record, counters, shadow/pending/active x3, scrub)
+                             -> burst_trigger and irq in B + 1024
+
+Counting
+--------
+
+``hdq_burst_count`` registers the 16 lane entries and the four ``live`` bits
+at the port. The band edges, channel masks and EXCLUDE_VETO are registered
+beside the entries, together with ``enable``, the boundary flag and
+``commit_restart``, so an entry is judged with the settings of the cycle in
+which the port sampled it, although it is decoded a cycle later. A set that
+becomes active in boundary cycle ``B`` therefore counts the entry of ``B``
+and not that of ``B - 1``. The band of an entry is the number of edges at or
+below its bin, three 9-bit compares. The next stage registers, per instance
+and band, how many of the four lanes fall in it (0 to 4), and the last stage
+adds that into a 16-bit saturating counter. In the stage of a boundary
+cycle's entries the counters still hold the finished bin, so they go to the
+engine as they stand and restart from that cycle's sums. The bin timer counts
+the position in the bin and marks the cycle before each boundary
+(``boundary_next``), which control uses to load a pending set in time.
+
+Engine pass
+-----------
+
+Every pass takes the same cycles, whichever levels step. The sequencer in
+``hdq_burst_background`` starts when the counts arrive (``B + 2``), decides
+each instance's restart, history length, warm-up and latch count at once,
+then runs the 16 averages one a cycle through a five-stage pipeline (read,
+the two 16-bit halves of ``(c << 16) - A``, the arithmetic shift by TAU, the
+two halves of the add). The latches take the averages as they are written.
+Then it walks the ten levels: two cycles for a level's window step and one
+cycle for each of its 16 test slots (range, then instance). A level that does
+not step, a level or range not enabled and an instance not in tests still
+take their slots, with the test bit low. The last test leaves the pipeline at
+``B + 214``, well inside the 1,000-cycle bound, and a timer loads the result
+register in ``B + 1023`` so that the trigger, the record and the state show
+in the result cycle ``B + 1024``.
+
+``hdq_burst_windows`` holds the 16 level-0 windows (the counts of the bin)
+and one half sum per instance, band and level from 1 to 9, 2,880 bits of
+flops. A step of level ``t`` adds the half sum into the window register in
+place and stores the old window as the new half sum. The add is split into
+the low 13 bits in the first cycle and the high bits with the carry in the
+second. Because the levels step in increasing order, the window register
+holds level ``t`` from its step to the step of level ``t + 1``, exactly when
+the tests of level ``t`` read it.
+
+Tests
+-----
+
+``hdq_burst_test`` forms, for each slot, ``S`` and the sum of ``Lp`` over the
+range's bands as two pair sums and one final sum, then ``B`` by one right
+shift of ``16 - t`` and ``E = S - B``. The squarer and the ``K2(t) x B``
+multiplier are the only ones in the block and take one slot a cycle. Both are
+cut into digits (9-bit digits of ``E``, 6 x 9-bit digit products for ``K2 x
+B``) with registered partial sums, because the synthesized adders are ripple
+chains and a 14-bit digit product or a 34-bit add does not fit a 2.22 ns
+cycle. The comparison ``16 E^2 >= K2 B`` is a subtraction in two halves over
+two stages. Any bit of ``E^2`` above the product's width makes the
+comparison true at once.
+
+The four slots of one level and range come back to back, so the coincidence
+count closes on the fourth, and the first group that reaches
+``MIN_DETECTORS`` outside a hold-off writes the record and the trigger. A
+counter of bins since the last trigger decides whether the new one freezes
+(no trigger in the ``2^TAU`` bins before it), and a hold-off counter loaded
+with HOLDOFF marks the bins in which no group may fire and, for a freezing
+trigger, the passes in which the background holds the averages, the warm-up
+sums and turns restarts into pending ones.
+
+Control
+-------
+
+``hdq_burst_ctrl`` follows the instance's APB scheme: the access is
+registered in the setup phase, decoded in the first access cycle and
+answered from flops in the second. ``hdq_burst_ctrl_config`` keeps the
+shadow, pending and active sets as 32 word places each, every word in three
+``hdq_ctrl_tmr`` copies, and a scrub index that visits one word of one set a
+cycle (96 cycles a round). COMMIT checks the LATCH rule on the voted shadow in
+the decode cycle and refuses with PSLVERR. A pending set is loaded into the
+active one at the edge that starts a boundary cycle, or at once while the
+block is disabled, and ``commit_restart`` is raised for that cycle when a
+history setting differs. Counters saturate, and SATURATED_BINS adds the
+saturated flags of a pass in a small low byte with a pre-incremented upper
+part, so no stage has a long carry chain.
+
+Assertions check the boundary spacing against BIN_CYCLES, that every counted
+entry lands in exactly one counter of the bin of its port cycle, that no
+counter wraps, that the result comes 1,021 cycles after the counts, that the
+trigger pulse lasts one cycle, that no trigger falls in a hold-off and that
+no restart happens in a frozen pass.
+
+Implementation
+--------------
+
+The block is synthesized and laid out from ``syn/burst/constraints.sdc`` and
+``syn/burst/config.mk`` (``make synth TOP=hdq_burst``, ``make pnr
+TOP=hdq_burst``). It has no RAM macro, so the die is sized from the cell area
+at about 70 % placement density. The constraints have the same clock and the
+port budgets of the block's port timing table, and ``rst_n`` is a false path
+from its port as in the instance.
