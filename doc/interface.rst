@@ -217,8 +217,8 @@ slot-``s`` words of sample ``n`` are sampled at ``M(n) + s`` (one edge earlier
 on a lane that leads by one cycle). The sample counter holds 0 until the first
 lock after reset and then counts sample periods. A port cycle therefore has a
 sample index and a phase 0 to 3, and port-level times (PPS, UTC) are given as
-index plus phase. Before the first lock, PPS and UTC packets carry time 0 and
-an undefined fraction.
+index plus phase. Before the first lock, PPS, UTC and burst packets carry
+time 0 and an undefined fraction.
 
 Markers count toward a lock from the first edge that samples ``adc_valid``
 high on all four lanes after the internal reset has ended. A test should keep
@@ -828,6 +828,18 @@ usual. An enable during the clear that follows a readout lets that clear
 finish as it is. Re-enabling during the last readout of a stop therefore opens an
 integration in the other bank and leaves the readout intact.
 
+From ``E`` until its first integration opens the unit waits, and it reads
+``ENABLE`` only in the swap cycles of the boundaries it meets. A boundary before ``E + 2,052``
+leaves the wait as it is, whatever ``ENABLE`` is then. Changes of ``ENABLE``
+between two boundaries are not seen, so turning it off and on again during the
+wait starts no new clear and does not move the opening, even when the last
+change comes less than 2,052 cycles before the boundary. For example,
+``ENABLE`` takes effect at 1 in cycle 10,000 (``E``), at 0 in cycle 440,000
+and at 1 again in cycle 449,500. The boundary with ``S`` = 450,040 finds it at
+1 and opens the integration there, because the clear that started in cycle
+10,000 is done. Had it been 0 in cycle 450,040, the wait would have ended, and
+the enable after it would clear the banks again.
+
 Spectrum settings (``SPEC_CTRL``, ``SPEC_PERIOD``, ``SPEC_MASK`` and
 ``CH_SPEC``) are written to the shadow and committed with COMMIT. They act in
 the cycle after the COMMIT access completes, like the other settings outside
@@ -889,8 +901,86 @@ two flipped bits is uncorrectable. When the accumulation reads one, the bin
 restarts from zero and the report is counted in it, so it holds 1. When the
 readout reads one, the packet carries 0 for that bin. Either adds one to
 ``SPEC_ERRORS.UNCORRECTABLE``, sets ``IRQ_STATUS.SPEC_DOUBLE`` and sets
-UNCORRECTABLE of the channel in the integration the bank holds. The counters
-show a detection within 16 cycles.
+UNCORRECTABLE of the channel in the integration the bank holds. For an
+increment, that is the integration its report counts in, also when the report
+was admitted before a swap and its read comes after it. The counters show a
+detection within 16 cycles.
+
+The code. Bits 31:0 of a word hold the count, bits 37:32 the check bits and
+bit 38 the parity of bits 37:0. Count bit ``j`` sits at position ``p(j)``, the
+``(j + 1)``-th integer from 3 up that is not a power of two (3, 5, 6, 7, 9 and
+so on up to 38), and check bit ``i`` (word bit ``32 + i``) at position
+``2^i``. Check bit ``i`` is the XOR of the count bits whose position has bit
+``i`` set, so the word of a zero count is all zeros. A read takes the
+syndrome, the stored check bits XOR those of the stored count, and the parity
+of all 39 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parity
+     - Syndrome
+     - Finding
+     - Count read
+   * - even
+     - 0
+     - none
+     - as stored
+   * - odd
+     - 0 to 38
+     - corrected
+     - as stored, with count bit ``j`` inverted when the syndrome is ``p(j)``
+   * - odd
+     - 39 to 63
+     - uncorrectable
+     -
+   * - even
+     - not 0
+     - uncorrectable
+     -
+
+Three flipped bits give odd parity, so such a word can be taken as corrected
+with a wrong count, and no uncorrectable error is seen.
+
+Upsets and bank access. An upset changes a stored word between two edges. We
+say it is in cycle ``f`` when it comes after the edge of cycle ``f - 1`` and
+before the edge of cycle ``f``, so an access in cycle ``f`` sees it. The first
+read of the word after an upset finds it, and a write before any read erases
+it. A read finds every upset since the word was last written, with all their
+flipped bits inverted together: two upsets of the same bit cancel and leave
+nothing to find, and two upsets of different bits make the word
+uncorrectable. The accesses are made in these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Cycle
+   * - Increment read of a report of slot ``s`` admitted in cycle ``a``
+     - the first cycle ``r`` from ``a + 3`` on in which ``r - r0 - 2s`` is a
+       multiple of 8
+   * - Increment write of that report
+     - ``r + 5``
+   * - Clear of word ``w`` (``512 * s + bin``) of a bank that an enable
+       clears
+     - ``E + 3 + w``
+   * - Clear of word ``w`` after a readout
+     - ``t + 3 + w``, with ``t`` the cycle its last word was accepted, or the
+       swap cycle ``S`` of a readout with no packet
+   * - Readout read of a bin
+     - once, after the last increment write of the bank and before the bin's
+       word is presented on the stream
+
+Here ``r0`` is the first edge after the internal reset ends, the second edge
+after the first one that samples ``rst_n`` high. An increment write puts back
+the count its read found plus one (or 1 after an uncorrectable read), so an
+upset between an increment's read and its write is lost. The specification
+does not fix the cycle of a readout read within its span, so an upset of a bin
+that comes while its packet is being read out may be found by the readout or
+not, and if not, the clear after the readout erases it. For example, with
+``r0`` = 22, a report of slot 2 admitted in cycle 1,000,004 is read in cycle
+1,000,010 and written in 1,000,015. A double upset of its word in cycle
+1,000,010 restarts the bin, and one in cycle 1,000,011 is lost.
 
 Reset, FLUSH, TIME_SET and ACQ_EN
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -949,20 +1039,29 @@ The entry of a report with admission cycle ``A = M(R) + s + 33`` is valid at
 the port in cycle ``A + 2``, and an entry is valid exactly when a report
 counts in ``FLUX``, so the feed of a lane shows at most one report a cycle.
 The bin is computed from the report with ``CH_SPEC(ch)`` of the active
-configuration in cycle ``A + 1``, which a COMMIT changes in the cycle after
+configuration in cycle ``A``, which a COMMIT changes in the cycle after
 the access, whether spectra are on or off. An integration's latched context
-plays no part in the feed.
+plays no part in the feed. Example: a COMMIT of a new ``CH_SPEC`` completes
+in cycle ``w``. Reports admitted up to cycle ``w`` take the old map and show
+at the port up to cycle ``w + 2``. Those admitted from ``w + 1`` on take the
+new map and show from ``w + 3`` on, the cycle in which ``live`` is low for
+that commit.
 
 ``live`` at the port in cycle ``c`` is 1 when all of these hold in cycle
 ``c - 2``: the internal reset has ended, ``CTRL.ACQ_EN`` is 1, all four lanes
-are locked, no ``CTRL.TEST_PATTERN`` bit is set, and the cycle is not a
-change cycle. A change cycle is one in which either:
+are locked, ``adc_valid`` is high on all four lanes at the port, no
+``CTRL.TEST_PATTERN`` bit is set, and the cycle is not a change cycle. The
+``CTRL`` bits are those in force in that cycle, so a write that completes in
+cycle ``w`` acts on ``live`` from cycle ``w + 3``. A lane whose ``adc_valid``
+is low has invalid samples, as in test-pattern mode, so its gap clears
+``live`` too. A change cycle is one in which either:
 
 * a channel takes a pending set whose channel settings differ from its
-  active ones in any field (the take that SETTINGS of Energy spectra counts);
+  active ones in any field (the take that SETTINGS of Energy spectra counts).
+  ``VETO_WINDOW`` is such a setting;
 * the system settings become active after a COMMIT (the cycle after the
   access) and differ from the old ones in ``CH_SPEC`` of any channel, any
-  ``PAIR(p)``, ``PAIR_WINDOW``, ``CPD_MASK`` or ``VETO``.
+  ``PAIR(p)``, ``PAIR_WINDOW``, ``CPD_MASK`` or ``VETO.ACTION``.
 
 So ``live`` is low for one cycle after each such change, and the burst block
 restarts the instance's history at its next bin boundary. While the internal
@@ -972,16 +1071,18 @@ Trigger
 ~~~~~~~
 
 ``burst_trigger`` is sampled at the port. A cycle ``P`` with ``valid`` high
-is one trigger. It increments ``BURST_COUNT`` and sets
-``IRQ_STATUS.BURST``, and when ``CTRL.BURST_EN`` is 1 it queues a burst
-packet in the time packet FIFO with the time code of ``P`` (its sample
-index, and fraction ``4 * phase`` as for a UTC strobe). The burst packet of
-cycle ``P`` enters the FIFO with the other time packets whose times fall in
-``P``, after them, so the order is carry, PPS, UTC, burst. A burst packet that
-finds no free place is dropped and counted in ``ERROR_COUNTS.TIME_DROPS`` and
-sets ``IRQ_STATUS.TIME_FIFO_DROP`` like any time packet. While the internal
-reset is asserted the port is ignored. Before the first lock the packet
-carries time 0, like a UTC packet.
+is one trigger, and a ``valid`` held for n cycles is n triggers. It
+increments ``BURST_COUNT`` and sets ``IRQ_STATUS.BURST``, both shown from
+cycle ``P + 2`` on, whatever ``CTRL.BURST_EN``. When ``CTRL.BURST_EN`` is 1
+in cycle ``P`` (a write that completes in cycle ``w`` acts from ``w + 1``) it
+also queues a burst packet in the time packet FIFO with the time code of
+``P`` (its sample index, and fraction ``4 * phase`` as for a UTC strobe). The
+burst packet of cycle ``P`` enters the FIFO with the other time packets whose
+times fall in ``P``, after them, so the order is carry, PPS, UTC, burst. A
+burst packet that finds no free place is dropped and counted in
+``ERROR_COUNTS.TIME_DROPS`` and sets ``IRQ_STATUS.TIME_FIFO_DROP`` like any
+time packet. While the internal reset is asserted the port is ignored. Before
+the first lock the packet carries time 0, like a UTC packet.
 
 .. list-table::
    :header-rows: 1
@@ -1125,7 +1226,7 @@ and a PPS edge fall in the same sample period, both carry the same counter
 value and the carry packet is queued first.
 
 A burst packet is queued for each trigger that arrives while ``CTRL.BURST_EN``
-is 1 (see Burst feed and trigger).
+is 1 in the cycle it arrives (see Burst feed and trigger).
 
 Time packets wait in a FIFO of 32 packets. The packets whose times fall in
 one cycle enter it together, carry first, then PPS, then UTC, then burst (a
@@ -1704,6 +1805,14 @@ Where requests meet
      - PSLVERR, nothing acts.
    * - A burst trigger while ``CTRL.BURST_EN`` is 0
      - It is counted in ``BURST_COUNT`` and queues no packet.
+   * - A burst trigger in the cycle that completes a write of ``CTRL``
+     - The trigger takes ``BURST_EN`` as it stood before the write, which acts
+       from the next cycle.
+   * - A COMMIT of a new ``CH_SPEC`` and a report at admission
+     - A report admitted in the cycle after the access or later takes the new
+       map on the burst feed. Its entry shows in the cycle in which ``live``
+       is low for the commit or later, and every earlier entry has the old
+       map.
 
 
 Burst trigger block

@@ -100,8 +100,8 @@ package hdq_pkg;
   localparam int unsigned EVENT_PACKET_WORDS = EVENT_WIDTH / 32;
   localparam int unsigned ECC_WIDTH = 8;
   localparam int unsigned TIME_FIFO_DEPTH = 32;
-  // Time packets dropped in one cycle: carry, PPS and UTC
-  localparam int unsigned TIME_DROP_WIDTH = 2;
+  // Time packets dropped in one cycle: carry, PPS, UTC and burst
+  localparam int unsigned TIME_DROP_WIDTH = 3;
   // Corrected words in one cycle: data and link of a dequeue, or a free word
   localparam int unsigned SINGLE_ERROR_WIDTH = 2;
   // Cycles a report waits in the veto stage for its verdict
@@ -232,11 +232,11 @@ package hdq_pkg;
 
   // Spectrum settings. The unit latches all but the budget and burst at a swap.
   typedef struct packed {
-    logic                                enable;
-    logic [ENG_PERIOD_WIDTH-1:0]         period_ms;
-    logic [NUM_CHANNELS-1:0]             mask;
-    logic [BUDGET_WIDTH-1:0]             budget;
-    logic [BUDGET_WIDTH-1:0]             burst;
+    logic                                 enable;
+    logic [ENG_PERIOD_WIDTH-1:0]          period_ms;
+    logic [NUM_CHANNELS-1:0]              mask;
+    logic [BUDGET_WIDTH-1:0]              budget;
+    logic [BUDGET_WIDTH-1:0]              burst;
     hdq_spec_bin_cfg_t [NUM_CHANNELS-1:0] bin_map;
   } hdq_spec_cfg_t;
 
@@ -266,6 +266,7 @@ package hdq_pkg;
   typedef struct packed {
     logic                  acq_enable;
     logic [NUM_LANES-1:0]  test_pattern;
+    logic                  burst_enable;
     logic                  realign;
     logic                  flush;
     logic                  time_set;
@@ -432,7 +433,7 @@ package hdq_pkg;
   } hdq_burst_report_t;
 
   typedef struct packed {
-    logic                                live;
+    logic                              live;
     hdq_burst_report_t [NUM_LANES-1:0] lane;
   } hdq_burst_feed_t;
 
@@ -532,6 +533,7 @@ package hdq_pkg;
     logic                          eng_merged;
     logic                          pipeline_empty;
     hdq_spec_status_t              spec;
+    logic                          burst_trigger;
   } hdq_status_t;
 
   // Register map
@@ -555,6 +557,7 @@ package hdq_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_CONFIG_CORRECTIONS = 12'h054;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_OVERRUNS = 12'h058;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_ERRORS = 12'h05C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_BURST_COUNT = 12'h060;
 
   localparam logic [APB_ADDR_WIDTH-1:0] REG_NORMAL_DEADTIME = 12'h080;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SAT_HOLDOFF = 12'h084;
@@ -606,7 +609,7 @@ package hdq_pkg;
   localparam int unsigned COUNTERS_PER_CHANNEL = 12;
 
   localparam logic [31:0] ID_VALUE = 32'h4844_5141;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
 
   // Reset values of the configuration
   localparam hdq_ch_cfg_t CH_CFG_RESET = '{
