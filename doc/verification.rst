@@ -1058,14 +1058,14 @@ statement, for a cover task).
        BIN_CYCLES anywhere in its register range, free feeds, settings,
        ENABLE and restart pulse
      - smtbmc (bitwuzla), k-induction at depth 4, unbounded
-     - 48 s
+     - 51 s
      - ``proof_burst_count``
    * - ``burst_count`` ``cover``
      - a report in a boundary cycle, the record of a second bin, a record
        with a restart and a live gap
      - as ``prove``, BIN_CYCLES from 3
      - smtbmc (yices), cover to depth 16
-     - 11 s
+     - 9 s
      - ``proof_burst_count``
    * - ``burst_engine`` ``pass``
      - Every pass has ended (no average, window step or test slot issued or
@@ -1076,7 +1076,7 @@ statement, for a cover task).
        least BIN_CYCLES_MIN cycles, free counts, flags, settings and ENABLE,
        free test verdicts
      - smtbmc (bitwuzla), k-induction at depth 2, unbounded
-     - 17 s
+     - 39 s
      - ``proof_burst_engine``
    * - ``burst_engine`` ``windows``
      - In every test slot of a level ``t`` of 0 to 3 that steps, the window of
@@ -1085,19 +1085,20 @@ statement, for a cover task).
        windows of their last steps.
      - as ``pass``, one watched stream of free choice
      - smtbmc (bitwuzla), k-induction at depth 2, unbounded
-     - 187 s
+     - 328 s
      - ``proof_burst_engine``
    * - ``burst_engine`` ``holdoff``
      - No trigger comes in the HOLDOFF bins after the last one, with the
        HOLDOFF in force at that trigger, whatever the tests find.
      - as ``pass``
      - smtbmc (bitwuzla), k-induction at depth 2, unbounded
-     - 23 s
+     - 50 s
      - ``proof_burst_engine``
 
 The times of the ``spectra`` rows are from a run of that file alone with two
-jobs, those of the ``burst_count`` and ``burst_engine`` rows from runs of
-those files alone with two and three jobs, and the others from an earlier ``make formal`` with ``NPROC=8`` on a
+jobs, those of the ``burst_count`` and ``burst_engine`` rows from a run of
+those two files alone with two jobs under a load average of about 30 (the
+``windows`` task took 213 s of processor time), and the others from an earlier ``make formal`` with ``NPROC=8`` on a
 shared machine. The last full run is given below.
 
 The invariants of the buffer harness are checked on the state of the same
