@@ -102,7 +102,7 @@ def read_reads(path):
 def read_inputs(path):
     """Testbench inputs as (cycle, kind, fields) in log order."""
     known = {"INSTANCE", "SKEW", "GAP", "RESET_ASSERT", "RESET_RELEASE", "APBW", "APBR", "PPS",
-             "UTC", "SINK", "STREAM", "ECC", "ECC_READ", "UPSET", "SPEC_ECC", "SPEC_ECC_READ"}
+             "UTC", "SINK", "STREAM", "ECC", "ECC_READ", "UPSET", "SPEC_ECC", "SPEC_ECC_READ", "BURST"}
     inputs = []
     for number, fields in _lines(path):
         if len(fields) < 2 or fields[1] not in known:
@@ -179,6 +179,19 @@ def compare_stream(run, expected, failures):
     model = importlib.import_module("hdq_model.model")
     observed = [pk.decode_packet(words, first, last) for first, last, words in run.packets]
     for mismatch in model.compare(expected, observed, run.test, run.seed):
+        failures.mismatch(mismatch.cycle, f"{mismatch.kind}: {mismatch.expected}", mismatch.seen)
+
+
+def compare_feed(run, expected, failures):
+    """The burst feed at the port, every entry and the live bit, against the model."""
+    model = importlib.import_module("hdq_model.model")
+    logs = importlib.import_module("hdq_model.logs")
+    try:
+        feed = logs.read_feed(os.path.join(run.dir, "feed.log"))
+    except (OSError, logs.LogError) as error:
+        failures.error(f"the burst feed cannot be checked: {error}")
+        return
+    for mismatch in model.compare_feed(expected, feed, run.test, run.seed):
         failures.mismatch(mismatch.cycle, f"{mismatch.kind}: {mismatch.expected}", mismatch.seen)
 
 
@@ -747,6 +760,7 @@ def main(argv=None):
     expected = run_model(run, failures)
     if expected is not None:
         compare_stream(run, expected, failures)
+        compare_feed(run, expected, failures)
 
     check_time_order(run, failures)
     targets = TARGETS.get(args.test, ())

@@ -1,4 +1,4 @@
-"""Testbench input log: resets, APB accesses, PPS, UTC, lane skew and gaps, sink modes."""
+"""Testbench logs: resets, APB accesses, PPS, UTC, burst triggers, lane skew and gaps, sink modes, the burst feed."""
 
 from __future__ import annotations
 
@@ -33,6 +33,8 @@ class RunInputs:
     upsets: list = field(default_factory=list)
     spec_ecc: list = field(default_factory=list)
     spec_ecc_reads: list = field(default_factory=list)
+    # (cycle, number, level, range, instances) of each burst trigger sampled at the port
+    bursts: list = field(default_factory=list)
 
 
 class LogError(ValueError):
@@ -94,6 +96,9 @@ def read_inputs(path: str | Path) -> RunInputs:
                     inputs.spec_ecc.append((cycle, int(rest[0]), int(rest[1]), int(rest[2]), int(rest[3])))
                 elif kind == "SPEC_ECC_READ":
                     inputs.spec_ecc_reads.append((cycle, int(rest[0]), int(rest[1]), int(rest[2])))
+                elif kind == "BURST":
+                    number, level, range_index, instances = (int(value, 16) for value in rest[:4])
+                    inputs.bursts.append((cycle, number, level, range_index, instances))
                 elif kind == "UPSET":
                     # one copy of a configuration word, which the vote hides and the scrubber
                     # corrects, so the model takes no action on it
@@ -125,3 +130,46 @@ def read_group_reads(path: str | Path) -> list[dict]:
             except ValueError as error:
                 raise LogError(f"{path}:{number}: cannot parse '{text}': {error}") from error
     return reads
+
+
+@dataclass
+class FeedLog:
+    """The burst feed as the port showed it: lane entries, live changes and the last cycle logged."""
+
+    # (cycle, 52 lane bits) at every cycle with a valid lane or a change of the lane bits
+    lanes: list = field(default_factory=list)
+    # (cycle, live) at the first cycle logged and at every change
+    live: list = field(default_factory=list)
+    # cycles at which some bit of the feed was unknown
+    unknown: list = field(default_factory=list)
+    end: int = 0
+
+
+def read_feed(path: str | Path) -> FeedLog:
+    """Parse a feed log ("<cycle> F <hex>", "<cycle> L <bit>", "<cycle> X", "<cycle> END")."""
+    feed = FeedLog()
+    ended = False
+    with open(path) as log:
+        for number, line in enumerate(log, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split()
+            try:
+                cycle, kind = int(parts[0]), parts[1]
+                if kind == "F":
+                    feed.lanes.append((cycle, int(parts[2], 16)))
+                elif kind == "L":
+                    feed.live.append((cycle, int(parts[2])))
+                elif kind == "X":
+                    feed.unknown.append(cycle)
+                elif kind == "END":
+                    feed.end = cycle
+                    ended = True
+                else:
+                    raise LogError(f"{path}:{number}: unknown entry {kind}")
+            except (IndexError, ValueError) as error:
+                raise LogError(f"{path}:{number}: cannot parse '{text}': {error}") from error
+    if not ended:
+        raise LogError(f"{path}: no END line, the run did not finish its log")
+    return feed

@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import adc, config, logs, packets, pairing, spectra
+from . import adc, config, feed, logs, packets, pairing, spectra
 from .channel import NEVER, ChannelModel, ChannelResult, Commit, UnsupportedCase
 
 NUM_CHANNELS = 16
@@ -25,6 +25,7 @@ MASK32 = (1 << 32) - 1
 SAMPLES_PER_MS = 112_500
 TIME_FIFO_DEPTH = 32
 TIME_FIFO_DOUBT = 8
+BURST_COUNT_MAX = 0xFFFF
 
 # Port timing of the specification, in cycles
 LOCK_START_DELAY = 2  # first edge that can record a marker, after the RESET_RELEASE edge
@@ -111,6 +112,13 @@ class Expected:
     merged: list = field(default_factory=list)
     vetoed: list = field(default_factory=list)
     apb_reads: list = field(default_factory=list)
+    # every APB access of the epoch, in order
+    apb_accesses: list = field(default_factory=list)
+    # (cycle, number, level, range, instances) of every burst trigger at the port
+    bursts: list = field(default_factory=list)
+    # feed entries at the port and the port cycles [start, end) with live 1
+    feed: list = field(default_factory=list)
+    live_on: list = field(default_factory=list)
     apb_errors: list = field(default_factory=list)
     spectra: spectra.Spectra = field(default_factory=spectra.Spectra)
 
@@ -306,6 +314,8 @@ class ApbEffects:
     commit_cycles: list
     pattern: list  # (lane, first edge, end edge) while test-pattern mode is on
     errors: list = field(default_factory=list)  # (cycle, address, expected refusal, PSLVERR seen)
+    # (first active cycle, whole setting set) of every COMMIT
+    commit_sets: list = field(default_factory=list)
 
 
 def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> ApbEffects:
@@ -321,6 +331,7 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> A
     pattern_from = [None] * NUM_LANES
     pattern = []
     errors = []
+    commit_sets = []
     for access in inputs.apb:
         if access.write and config.is_checked_setting(access.address):
             # the model decides these refusals, and a refused write changes nothing
@@ -343,6 +354,7 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> A
                     last_idle = timeline.first_starting_at(status + COMMIT_IDLE_LIMIT + 1) - 1
                     channel_commits[channel].append(Commit(first, settings.channels[channel], forced + 1, last_idle))
                 system_changes.append((access.cycle + SYSTEM_SETTING_DELAY, settings.system))
+                commit_sets.append((access.cycle + SYSTEM_SETTING_DELAY, settings))
         elif access.address == config.REG_CTRL:
             ctrl = config.merge_bytes(ctrl, access.data, access.strobe)
             start = min(timeline.sample_after(access.cycle + 1), samples)
@@ -361,7 +373,7 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> A
     for lane, start in enumerate(pattern_from):
         if start is not None:
             pattern.append((lane, start, NEVER))
-    return ApbEffects(channel_commits, system_changes, acq, commands, commit_cycles, pattern, errors)
+    return ApbEffects(channel_commits, system_changes, acq, commands, commit_cycles, pattern, errors, commit_sets)
 
 
 def _system_at(changes, cycle, admission: bool = False):
@@ -439,6 +451,8 @@ def _epoch_inputs(inputs: logs.RunInputs, release: int, stop: int) -> logs.RunIn
     part.ecc_reads = [entry for entry in inputs.ecc_reads if inside(entry[0])]
     part.spec_ecc = [entry for entry in inputs.spec_ecc if inside(entry[0])]
     part.spec_ecc_reads = [entry for entry in inputs.spec_ecc_reads if inside(entry[0])]
+    # the trigger port is ignored until the logic leaves reset, like PPS and UTC
+    part.bursts = [entry for entry in inputs.bursts if release + LOCK_START_DELAY <= entry[0] < stop]
     earlier = [mode for mode in inputs.sink if mode[0] < release]
     part.sink = earlier[-1:] + [mode for mode in inputs.sink if inside(mode[0])]
     return part
@@ -595,6 +609,8 @@ def _unlocked(instance_id: int, release: int, stop: int, run_end: int, inputs: l
     expected.scale = TimeScale()
     expected.time_packets, expected.time_queue = _time_packets(inputs, expected.timeline, 0, expected.scale, stop)
     expected.word_cycles = _sink_word_cycles(inputs, 4500)
+    expected.bursts = inputs.bursts
+    expected.apb_accesses = list(inputs.apb)
     return expected
 
 
@@ -722,6 +738,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     expected.merged = sorted((pairing.stage_cycle(timeline, report.event), report.channel) for report in absorbed if report.cycle < stop)
     expected.vetoed = sorted((pairing.stage_cycle(timeline, report.event), report.channel) for report in reports if report.vetoed and not report.absorbed)
     expected.apb_reads = [access for access in inputs.apb if not access.write]
+    expected.apb_accesses = list(inputs.apb)
     expected.apb_errors = effects.errors
     live_sums = [np.concatenate([[0], np.cumsum(result.live, dtype=np.int64)]) for result in results]
     expected.spectra = spectra.predict(
@@ -739,6 +756,10 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         notes,
     )
     expected.spectra.word_cycles = _sink_word_cycles(inputs, min(system.spec_budget for _, system in system_changes))
+    expected.bursts = inputs.bursts
+    expected.feed = feed.entries(decisions, lambda cycle: _system_at(system_changes, cycle), stop)
+    changes = feed.change_cycles(results, timeline, effects.commit_sets)
+    expected.live_on = feed.live_on(release, stop, inputs.apb, [(start, end) for start, end, _ in lock_spans], changes)
     return expected
 
 
@@ -1068,6 +1089,12 @@ def _time_packets(inputs: logs.RunInputs, timeline: Timeline, samples: int, scal
     for edge, word in inputs.utc:
         count, fraction = _port_time(timeline, scale, edge)
         queued.append((edge, 2, ("utc", count >> HALF_TIME_BITS, count & HALF_MASK, fraction, word)))
+    # a burst packet for each trigger that finds BURST_EN set, after the others of its cycle
+    for edge, number, level, range_index, instances in inputs.bursts:
+        if not _ctrl_at(inputs.apb, edge) >> CTRL_BURST_EN & 1:
+            continue
+        count, fraction = _port_time(timeline, scale, edge)
+        queued.append((edge, 3, ("burst", count >> HALF_TIME_BITS, count & HALF_MASK, fraction, number, level, range_index, instances)))
     # carries at every PTime wrap of the counter, and one per load
     boundaries = [0] + [at for at, _ in scale.loads] + [samples]
     for index, (at, until) in enumerate(zip(boundaries[:-1], boundaries[1:])):
@@ -1084,7 +1111,24 @@ def _time_packets(inputs: logs.RunInputs, timeline: Timeline, samples: int, scal
     return [item[2] for item in queued], [item[0] for item in queued]
 
 
+CTRL_BURST_EN = 8
+
+
+def _ctrl_at(apb, cycle: int) -> int:
+    """CTRL as it stands in a cycle: a write that completes in w acts from w + 1."""
+    value = 0
+    for access in apb:
+        if access.cycle >= cycle:
+            break
+        if access.write and not access.error and access.address == config.REG_CTRL:
+            value = config.merge_bytes(value, access.data, access.strobe)
+    return value
+
+
 def _time_fields(packet: packets.Packet):
+    if packet.kind == "burst":
+        fields = packet.fields
+        return ("burst", fields["stime"], fields["ptime"], fields["fraction"], fields["number"], fields["level"], fields["range_index"], fields["instances"], packet.words[2])
     if packet.kind == "pps":
         return ("pps", packet.fields["stime"], packet.fields["ptime"], packet.fields["fraction"], packet.fields["period"])
     if packet.kind == "utc":
@@ -1095,9 +1139,14 @@ def _time_fields(packet: packets.Packet):
 def _same_time_packet(want, seen) -> bool:
     if want[0] != seen[0]:
         return False
-    if want[0] in ("pps", "utc") and want[3] is None:
+    if want[0] == "burst":
+        # the whole word 2, so that bits no field names must be 0
+        if seen[8] != (want[4] | want[5] << 8 | want[6] << 12 | want[7] << 16):
+            return False
+        seen = seen[:8]
+    if want[0] in ("pps", "utc", "burst") and want[3] is None:
         # before the first lock the fraction is undefined
-        return want[:3] == seen[:3] and want[4] == seen[4]
+        return want[:3] == seen[:3] and want[4:] == seen[4:]
     return want == seen
 
 
@@ -1108,7 +1157,7 @@ def _expected_time_stream(expected: Expected, observed: list[packets.Packet], mi
     queued with the FIFO full within a few cycles of a departure is reported
     as undecided rather than guessed.
     """
-    leaves = sorted((packet.first_cycle, packet.last_cycle) for packet in observed if packet.kind in ("pps", "utc", "carry"))
+    leaves = sorted((packet.first_cycle, packet.last_cycle) for packet in observed if packet.kind in packets.TIME_KINDS)
     firsts = np.array([first for first, _ in leaves], dtype=np.int64)
     lasts = np.sort(np.array([last for _, last in leaves], dtype=np.int64))
     kept, drop_cycles = [], []
@@ -1361,6 +1410,99 @@ def _check_spectrum_reads(expected: Expected, mismatches, test, seed):
             mismatches.append(Mismatch(test, seed, access.cycle, f"reserved bits of {fields[0][0].split('.')[0]}", 0, f"{access.data:08x}"))
 
 
+REG_ERROR_COUNTS = 0x038
+REG_BURST_COUNT = 0x060
+IRQ_BURST = 12
+# ERROR_COUNTS gives no delay from a drop to its count, so a read this close
+# after a drop may show it either way
+TIME_DROP_DOUBT = 16
+TIME_DROPS_MAX = 0xFF
+
+
+def _check_burst_reads(expected: Expected, mismatches, test, seed):
+    """Reads of BURST_COUNT, IRQ_STATUS.BURST and ERROR_COUNTS.TIME_DROPS.
+
+    A register read takes its value in the first cycle of its access phase,
+    one cycle before it completes, and that value holds the triggers of the
+    cycles before it. A clearing write to IRQ_STATUS.BURST acts from the cycle
+    after it, and a trigger in the cycle of the write leaves the bit set.
+    """
+    triggers = sorted(cycle for cycle, *_ in expected.bursts)
+    drops = sorted(getattr(expected, "time_drop_cycles", []))
+    cleared = expected.start
+    for access in expected.apb_accesses:
+        if access.error:
+            continue
+        if access.write:
+            if access.address == config.REG_IRQ_STATUS and access.strobe >> 1 & 1 and access.data >> IRQ_BURST & 1:
+                cleared = access.cycle
+            continue
+        seen_at = access.cycle - 1
+        if access.address == REG_BURST_COUNT:
+            want = min(sum(1 for cycle in triggers if cycle < seen_at), BURST_COUNT_MAX)
+            if access.data != want:
+                mismatches.append(Mismatch(test, seed, access.cycle, "read of BURST_COUNT", want, access.data))
+        elif access.address == config.REG_IRQ_STATUS:
+            want = int(any(cleared <= cycle < seen_at for cycle in triggers))
+            if access.data >> IRQ_BURST & 1 != want:
+                mismatches.append(Mismatch(test, seed, access.cycle, "read of IRQ_STATUS.BURST", want, access.data >> IRQ_BURST & 1))
+        elif access.address == REG_ERROR_COUNTS:
+            # three wait states, so the value is taken three cycles before the read completes
+            taken = access.cycle - 3
+            low = min(sum(1 for cycle in drops if cycle < taken - TIME_DROP_DOUBT), TIME_DROPS_MAX)
+            high = min(sum(1 for cycle in drops if cycle < taken), TIME_DROPS_MAX)
+            value = access.data >> 16 & 0xFF
+            if not low <= value <= high:
+                mismatches.append(Mismatch(test, seed, access.cycle, "read of ERROR_COUNTS.TIME_DROPS", (low, high), value))
+
+
+def compare_feed(expected: Expected, log: logs.FeedLog, test: str = "", seed: int = 0) -> list[Mismatch]:
+    """The burst feed at the port against the model: every entry, the live bit, and zero in reset.
+
+    A lane that is not valid may carry any slot, veto and bin outside reset.
+    The first two edges are left out, because a design started from a random
+    state whose internal reset already reads asserted clears only at the
+    first edge.
+    """
+    parts = expected.epochs or [expected]
+    mismatches = [Mismatch(test, seed, cycle, "burst feed unknown", "known bits", "X") for cycle in log.unknown[:20]]
+    want = {}
+    live = []
+    zero = [(2, parts[0].start + feed.INTERNAL_RESET_CYCLES + 1)]
+    for index, part in enumerate(parts):
+        for entry in part.feed:
+            if entry.cycle <= log.end:
+                want[(entry.cycle, entry.lane)] = entry
+        live += part.live_on
+        following = parts[index + 1].start + feed.INTERNAL_RESET_CYCLES + 1 if index + 1 < len(parts) else log.end + 1
+        if part.stop < NEVER:
+            zero.append((part.stop, following))
+    seen = set()
+    for cycle, bits in log.lanes:
+        if cycle > log.end:
+            continue
+        if any(start <= cycle < end for start, end in zero):
+            if bits:
+                mismatches.append(Mismatch(test, seed, cycle, "burst feed in reset", 0, f"{bits:013x}"))
+            continue
+        for lane, valid, slot, veto, where in feed.decode_lanes(bits):
+            if not valid:
+                continue
+            seen.add((cycle, lane))
+            entry = want.get((cycle, lane))
+            if entry is None:
+                mismatches.append(Mismatch(test, seed, cycle, f"extra burst feed entry on lane {lane}", None, (slot, int(veto), where)))
+            elif (entry.slot, entry.veto, entry.bin) != (slot, veto, where):
+                mismatches.append(Mismatch(test, seed, cycle, f"burst feed entry on lane {lane} (slot, veto, bin)", (entry.slot, int(entry.veto), entry.bin), (slot, int(veto), where)))
+    for key in sorted(set(want) - seen):
+        entry = want[key]
+        mismatches.append(Mismatch(test, seed, entry.cycle, f"burst feed entry missing on lane {entry.lane}", (entry.slot, int(entry.veto), entry.bin), None))
+    observed = feed.observed_live(log.live, log.end)
+    for start, end, value in feed.interval_differences(live, observed, 2, log.end + 1):
+        mismatches.append(Mismatch(test, seed, start, f"burst feed live in cycles {start} to {end - 1}", int(value), int(not value)))
+    return mismatches
+
+
 def compare(expected: Expected, observed: list[packets.Packet], test: str = "", seed: int = 0, drained_at: int | None = None) -> list[Mismatch]:
     """Every difference between the predicted and the observed stream, reads and engineering packets.
 
@@ -1408,7 +1550,7 @@ def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str
                 mismatches.append(Mismatch(test, seed, cycle, f"event {index} of channel {event.channel}", want.packet, event))
             if packet.first_cycle <= want.cycle:
                 mismatches.append(Mismatch(test, seed, cycle, f"event {index} of channel {event.channel} left before its admission", want.cycle, packet.first_cycle))
-        elif packet.kind in ("pps", "utc", "carry"):
+        elif packet.kind in packets.TIME_KINDS:
             seen = _time_fields(packet)
             if time_index >= len(time_packets):
                 mismatches.append(Mismatch(test, seed, cycle, "extra time packet", None, seen))
@@ -1439,6 +1581,7 @@ def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str
     _check_engineering(expected, observed, mismatches, test, seed)
     _check_spectra(expected, observed, mismatches, test, seed, end)
     _check_spectrum_reads(expected, mismatches, test, seed)
+    _check_burst_reads(expected, mismatches, test, seed)
     for cycle, address, refusal, seen in expected.apb_errors:
         mismatches.append(Mismatch(test, seed, cycle, f"PSLVERR of the write to {address:03x}", refusal, "PSLVERR" if seen else "no PSLVERR"))
     return mismatches

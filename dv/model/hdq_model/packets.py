@@ -29,7 +29,10 @@ TYPE_PPS = 1
 TYPE_UTC = 2
 TYPE_ENG = 3
 TYPE_SPEC = 4
-TIME_TYPES = (TYPE_CARRY, TYPE_PPS, TYPE_UTC)
+TYPE_BURST = 5
+TIME_TYPES = (TYPE_CARRY, TYPE_PPS, TYPE_UTC, TYPE_BURST)
+# kinds of the packets that pass the time packet FIFO
+TIME_KINDS = ("carry", "pps", "utc", "burst")
 
 ENG_WORDS = 189
 ENG_COUNTER_WORD = 3
@@ -141,6 +144,11 @@ def encode_utc(stime: int, ptime: int, fraction: int, utc_word: int, instance_id
     return (_header(TYPE_UTC, instance_id, stime & MASK24), ((ptime & MASK24) << 4) | fraction, utc_word & MASK32)
 
 
+def encode_burst(stime: int, ptime: int, fraction: int, number: int, level: int, range_index: int, instances: int, instance_id: int) -> tuple[int, int, int]:
+    fields = (number & 0xFF) | (level & 0xF) << 8 | (range_index & 0x3) << 12 | (instances & 0xF) << 16
+    return (_header(TYPE_BURST, instance_id, stime & MASK24), ((ptime & MASK24) << 4) | fraction, fields)
+
+
 def encode_engineering(
     sequence: int,
     stime: int,
@@ -226,7 +234,7 @@ def decode_packet(words: tuple[int, ...] | list[int], first_cycle: int = -1, las
         return Packet("event", words, instance_id, fields, first_cycle, last_cycle)
 
     packet_type = _bits(head, 28, 26)
-    expected_length = {TYPE_CARRY: 1, TYPE_PPS: 3, TYPE_UTC: 3, TYPE_ENG: ENG_WORDS, TYPE_SPEC: SPEC_WORDS}.get(packet_type)
+    expected_length = {TYPE_CARRY: 1, TYPE_PPS: 3, TYPE_UTC: 3, TYPE_BURST: 3, TYPE_ENG: ENG_WORDS, TYPE_SPEC: SPEC_WORDS}.get(packet_type)
     if expected_length is None:
         raise DecodeError(f"packet type {packet_type}")
     if len(words) != expected_length:
@@ -235,10 +243,13 @@ def decode_packet(words: tuple[int, ...] | list[int], first_cycle: int = -1, las
     if packet_type == TYPE_CARRY:
         fields = {"stime": _bits(head, 23, 0), "load": bool(_bits(head, 25, 25))}
         return Packet("carry", words, instance_id, fields, first_cycle, last_cycle)
-    if packet_type in (TYPE_PPS, TYPE_UTC):
+    if packet_type in (TYPE_PPS, TYPE_UTC, TYPE_BURST):
         fields = {"stime": _bits(head, 23, 0), "ptime": _bits(words[1], 27, 4), "fraction": _bits(words[1], 3, 0)}
         if _bits(words[1], 31, 28):
             raise DecodeError("time word 1 bits 31:28 not zero")
+        if packet_type == TYPE_BURST:
+            fields.update(number=_bits(words[2], 7, 0), level=_bits(words[2], 11, 8), range_index=_bits(words[2], 13, 12), instances=_bits(words[2], 19, 16))
+            return Packet("burst", words, instance_id, fields, first_cycle, last_cycle)
         if packet_type == TYPE_PPS:
             fields["period"] = words[2]
             return Packet("pps", words, instance_id, fields, first_cycle, last_cycle)
