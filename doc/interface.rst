@@ -968,6 +968,16 @@ So ``live`` is low for one cycle after each such change, and the burst block
 restarts the instance's history at its next bin boundary. While the internal
 reset is asserted the whole feed is 0.
 
+A take at sample ``n`` on slot ``s`` is a change cycle in port cycle
+``M(n) + s + 19``, the first cycle of the channel's new active set, and a
+forced apply at sample ``a`` in ``M(a) + s + 15``. ``VETO`` counts with both
+of its fields, ``VETO_WINDOW`` and ``ACTION``. The lanes are locked from the
+cycle after the one in which a lock completes (see Frame lock) up to the cycle
+in which a REALIGN acts. A lane whose ``adc_valid`` is low keeps its lock, so
+a valid gap does not clear ``live``. For example, with ``ACQ_EN`` written in
+a write that completes in cycle ``w`` after the lock, ``live`` rises at the
+port in cycle ``w + 3``.
+
 Trigger
 ~~~~~~~
 
@@ -982,6 +992,11 @@ finds no free place is dropped and counted in ``ERROR_COUNTS.TIME_DROPS`` and
 sets ``IRQ_STATUS.TIME_FIFO_DROP`` like any time packet. While the internal
 reset is asserted the port is ignored. Before the first lock the packet
 carries time 0, like a UTC packet.
+
+``CTRL.BURST_EN`` is taken as it stands in cycle ``P``, so a write that
+completes in cycle ``P - 1`` decides for a trigger in ``P``. ``BURST_COUNT``
+and ``IRQ_STATUS.BURST`` show the trigger of cycle ``P`` from cycle ``P + 1``
+on, so a read whose access phase starts in ``P + 1`` counts it.
 
 .. list-table::
    :header-rows: 1
