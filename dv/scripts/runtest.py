@@ -93,9 +93,18 @@ def run_logged(command, cwd, log, timeout):
 
 
 def write_file_list(source, destination, replace=None):
+    """Writes the expanded list. A source that two nested lists share (the package, the
+    reset synchronizer) is kept once, where it first appears."""
     lines = []
     expand_file_list(source, ROOT, lines, frozenset(), replace)
-    destination.write_text("\n".join(lines) + "\n")
+    kept, seen = [], set()
+    for line in lines:
+        if not line.startswith(("+", "-")):
+            if line in seen:
+                continue
+            seen.add(line)
+        kept.append(line)
+    destination.write_text("\n".join(kept) + "\n")
 
 
 class Test:
