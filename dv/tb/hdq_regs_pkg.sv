@@ -30,12 +30,14 @@ package hdq_regs_pkg;
   localparam addr_t CONFIG_CORRECTIONS = 12'h054;
   localparam addr_t SPEC_OVERRUNS = 12'h058;
   localparam addr_t SPEC_ERRORS = 12'h05C;
+  localparam addr_t BURST_COUNT = 12'h060;
 
   localparam logic [31:0] ID_VALUE = 32'h4844_5141;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
 
   // CTRL, CMD and STATUS bits
   localparam logic [31:0] ACQ_EN = 32'h1;
+  localparam logic [31:0] BURST_EN = 32'h100;
   localparam int TestPatternLsb = 4;
   localparam logic [31:0] REALIGN = 32'h1;
   localparam logic [31:0] FLUSH = 32'h2;
@@ -61,7 +63,8 @@ package hdq_regs_pkg;
   localparam int IrqSpecOverrun = 9;
   localparam int IrqSpecSingle = 10;
   localparam int IrqSpecDouble = 11;
-  localparam logic [31:0] IrqAll = 32'hFFF;
+  localparam int IrqBurst = 12;
+  localparam logic [31:0] IrqAll = 32'h1FFF;
 
   // shadowed settings
   localparam addr_t NORMAL_DEADTIME = 12'h080;
@@ -291,6 +294,7 @@ package hdq_regs_pkg;
       CONFIG_CORRECTIONS: return "CONFIG_CORRECTIONS";
       SPEC_OVERRUNS: return "SPEC_OVERRUNS";
       SPEC_ERRORS: return "SPEC_ERRORS";
+      BURST_COUNT: return "BURST_COUNT";
       NORMAL_DEADTIME: return "NORMAL_DEADTIME";
       SAT_HOLDOFF: return "SAT_HOLDOFF";
       MAX_DURATION: return "MAX_DURATION";
@@ -337,6 +341,7 @@ package hdq_regs_pkg;
   localparam logic [2:0] PACKET_UTC = 3'd2;
   localparam logic [2:0] PACKET_ENG = 3'd3;
   localparam logic [2:0] PACKET_SPEC = 3'd4;
+  localparam logic [2:0] PACKET_BURST = 3'd5;
 
   localparam int EngWords = 189;
   localparam int EventWords = 2;
@@ -363,7 +368,7 @@ package hdq_regs_pkg;
   endfunction
 
   function automatic bit is_time_packet(input logic [31:0] header);
-    return !header[31] && packet_type(header) <= PACKET_UTC;
+    return !header[31] && (packet_type(header) <= PACKET_UTC || packet_type(header) == PACKET_BURST);
   endfunction
 
   function automatic bit is_carry_packet(input logic [31:0] header);
@@ -379,7 +384,7 @@ package hdq_regs_pkg;
   endfunction
 
   function automatic bit packet_type_known(input logic [31:0] header);
-    return header[31] || packet_type(header) <= PACKET_SPEC;
+    return header[31] || packet_type(header) <= PACKET_BURST;
   endfunction
 
   function automatic logic [1:0] packet_instance(input logic [31:0] header);
@@ -396,6 +401,7 @@ package hdq_regs_pkg;
       PACKET_UTC: return 3;
       PACKET_ENG: return EngWords;
       PACKET_SPEC: return SpecWords;
+      PACKET_BURST: return 3;
       default: return -1;
     endcase
   endfunction

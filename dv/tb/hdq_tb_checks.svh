@@ -378,12 +378,14 @@ task automatic finish_test();
     read_all_groups();
   end
   repeat (2) @(posedge clk);
-  total = errors + u_sink.errors + u_adc.errors;
+  u_burst.end_log();
+  total = errors + u_sink.errors + u_adc.errors + u_burst.errors;
   $display("tb: %0d packets (%0d event, %0d time, %0d engineering, %0d spectrum), %0d cycles",
            u_sink.packets, event_packets, time_packets, eng_packets, spec_packets, cycle);
   $fclose(inputs_log);
   $fclose(packets_log);
   $fclose(reads_log);
+  $fclose(feed_log);
   if (total == 0) $display("TEST PASSED");
   else $display("TEST FAILED: %0d errors", total);
   $finish;

@@ -269,3 +269,26 @@ endfunction
 task automatic read_counter(input addr_t addr, output logic [31:0] value);
   apb_read(addr, value);
 endtask
+
+// burst trigger input
+
+// One trigger a cycle for `cycles` cycles from the next edge on, the number
+// counting up from `number`. first_edge is the first edge that samples one.
+task automatic burst_pulses(input int cycles, input logic [7:0] number, input logic [3:0] level,
+                            input logic [1:0] range_index, input logic [3:0] instances,
+                            output longint unsigned first_edge);
+  @(posedge clk);
+  first_edge = cycle + 1;
+  for (int index = 0; index < cycles; index++) begin
+    burst_trigger <= '{
+        valid: 1'b1,
+        number: number + 8'(index),
+        level: level,
+        range_index: range_index,
+        instances: instances
+    };
+    @(posedge clk);
+  end
+  burst_trigger <= '0;
+  kick();
+endtask

@@ -7,6 +7,7 @@ dv/tb/hdq_regs_pkg.sv
 dv/tb/hdq_tb_adc.sv
 dv/tb/hdq_tb_time.sv
 dv/tb/hdq_tb_sink.sv
+dv/tb/hdq_tb_burst.sv
 dv/tb/hdq_tb_cover.sv
 dv/tb/hdq_tb_cover_cfd.sv
 dv/tb/hdq_tb_cover_pulse.sv

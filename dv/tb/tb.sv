@@ -24,6 +24,8 @@ module tb;
   logic                                 tready;
   logic                                 tlast;
   logic                                 irq;
+  hdq_pkg::hdq_burst_feed_t             burst_feed;
+  hdq_pkg::hdq_burst_trigger_t          burst_trigger;
 
   // run control
   longint unsigned                      cycle;
@@ -34,6 +36,7 @@ module tb;
   int                                   inputs_log;
   int                                   packets_log;
   int                                   reads_log;
+  int                                   feed_log;
   int                                   errors;
   longint                               stall_limit;
   longint                               cycle_budget;
@@ -114,6 +117,15 @@ module tb;
       .tready  (tready)
   );
 
+  hdq_tb_burst u_burst (
+      .clk          (clk),
+      .cycle        (cycle),
+      .inputs_log   (inputs_log),
+      .feed_log     (feed_log),
+      .burst_feed   (burst_feed),
+      .burst_trigger(burst_trigger)
+  );
+
   hdq_tb_cover u_cover (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -158,6 +170,7 @@ module tb;
     last_progress = 0;
     rst_n = 1'b1;
     instance_id = 2'b00;
+    burst_trigger = '0;
     apb = new(apb_if);
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test given");
@@ -171,12 +184,14 @@ module tb;
     inputs_log  = $fopen({out_dir, "/inputs.log"}, "w");
     packets_log = $fopen({out_dir, "/packets.log"}, "w");
     reads_log   = $fopen({out_dir, "/reads.log"}, "w");
-    if (inputs_log == 0 || packets_log == 0 || reads_log == 0) begin
+    feed_log    = $fopen({out_dir, "/feed.log"}, "w");
+    if (inputs_log == 0 || packets_log == 0 || reads_log == 0 || feed_log == 0) begin
       $fatal(1, "cannot write the logs in %s", out_dir);
     end
     $fdisplay(inputs_log, "# cycle is the clk edge at which the design samples the input");
     $fdisplay(packets_log, "# first_cycle last_cycle words data, cycles are handshake edges");
     $fdisplay(reads_log, "# done_cycle setup_cycle channel flux lost sent resident");
+    $fdisplay(feed_log, "# cycle F lane bits, cycle L live, at the burst feed port");
 
     instance_id = 2'(params.get_or("instance_id", 0));
     $fdisplay(inputs_log, "0 INSTANCE %0d", instance_id);

@@ -67,7 +67,8 @@ task automatic test_register_access();
       '{LANE_STATUS, 32'h0f},
       '{CONFIG_CORRECTIONS, 32'h0},
       '{SPEC_OVERRUNS, 32'h0},
-      '{SPEC_ERRORS, 32'h0}
+      '{SPEC_ERRORS, 32'h0},
+      '{BURST_COUNT, 32'h0}
   };
   for (int lane = 0; lane < 4; lane++) resets.push_back('{PATTERN_ERRORS(lane), 32'h0});
   for (addr_t addr = 12'h080; addr <= 12'h0D4; addr += 4)
@@ -101,6 +102,7 @@ task automatic test_register_access();
       CONFIG_CORRECTIONS,
       SPEC_OVERRUNS,
       SPEC_ERRORS,
+      BURST_COUNT,
       FLUX(3),
       BASELINE(15)
   };
@@ -121,7 +123,7 @@ task automatic test_register_access();
   apb_write(TIME_LOAD_LO, 32'hff12_3456);
   expect_read(TIME_LOAD_LO, 32'h0012_3456);
   apb_write(CTRL, 32'hffff_fff0);
-  expect_read(CTRL, 32'h0000_00f0);
+  expect_read(CTRL, 32'h0000_01f0);
   apb_write(CTRL, 32'h0);
 
   // write one to clear on a clear register changes nothing
@@ -236,7 +238,7 @@ task automatic test_register_access();
       12'h001,
       12'h082,
       12'h050,
-      12'h060,
+      12'h064,
       12'h07C,
       12'h0D8,
       12'h0DC,
