@@ -201,6 +201,11 @@ def time_fifo_full(seed):
     return Plan(FIRST_PULSE + 20000)
 
 
+def burst_packet_fifo_full(seed):
+    # traffic from FIRST_PULSE on, for a trigger under backpressure
+    return Plan(FIRST_PULSE + 8000, channels=rate_channels(20_000))
+
+
 def time_packets_backpressure(seed):
     # 1.2 ms of events at 20 kcps a channel, past the first engineering tick,
     # with PPS and UTC every few thousand cycles and the wrap 30,000 samples

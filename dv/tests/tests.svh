@@ -73,6 +73,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "spectra_enable_disable.svh"
 `include "spectra_reset_mid_readout.svh"
 `include "spectra_live_boundary.svh"
+`include "burst_packet_fifo_full.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -165,6 +166,7 @@ bit test_claimed;
 `HDQ_TEST(fairness_quarter_spectra, fairness_quarter)
 `HDQ_TEST(flare_200k_spectra, flare_200k)
 `HDQ_TEST(flare_200k_spectra_short, flare_200k)
+`HDQ_TEST(burst_packet_fifo_full, burst_packet_fifo_full)
 
 `undef HDQ_TEST
 
