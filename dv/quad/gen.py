@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+"""Write the ADC stimulus of one test of the four-instance testbench.
+
+Every instance gets a folder of its own (inst0 to inst3) with the reference
+model's stimulus files, so that the instance model runs on it as on a
+top-level run. params.txt in the run folder holds the integers that the
+testbench and the test procedure read by name, the block settings among them.
+"""
+
+import argparse
+import os
+import sys
+from dataclasses import replace
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from hdq_model import adc  # noqa: E402
+
+NUM_INSTANCES = 4
+NUM_CHANNELS = 16
+CYCLES_PER_SAMPLE = 4
+SAMPLES_PER_BIN = 1024
+BIN_CYCLES = SAMPLES_PER_BIN * CYCLES_PER_SAMPLE
+# Results of bin n appear in cycle B(n + 1) + 1,024.
+RESULT_DELAY = 1024
+
+# Lane skews of each instance, so that the four lock on different cycles
+SKEWS = ((0, 0, 0, 0), (1, 1, 1, 1), (0, 1, 0, 1), (2, 2, 3, 3))
+
+# The block is enabled by a write that starts at this edge. The write
+# completes four edges later and bin 0 starts in the cycle after that.
+ENABLE_AT = 1600
+FIRST_BIN_CYCLE = ENABLE_AT + 5
+# Background on every channel, from a few hundred samples after power-on
+BACKGROUND_CPS = 100e3
+FIRST_SAMPLE = 200
+# A burst pulse reaches the feed about this many samples after it starts.
+REPORT_LEAD = 250
+# Burst pulses a channel a bin, placed this far apart so that each falls
+# outside the normal dead time of the one before
+BURST_PER_CHANNEL = 2
+BURST_SPACING = SAMPLES_PER_BIN // BURST_PER_CHANNEL
+BURST_AMPLITUDE = (300.0, 1500.0)
+# Small pulses under the reset threshold (THR_HI 64) and over the lowered one
+SMALL_AMPLITUDE = 48.0
+SMALL_CPS = 200e3
+# cycles after the run for the streams to drain and the group reads
+TAIL_CYCLES = 20_000
+
+
+def bin_start(number):
+    """Edge of the boundary cycle that starts bin `number`."""
+    return FIRST_BIN_CYCLE + number * BIN_CYCLES
+
+
+def result_cycle(number):
+    return bin_start(number + 1) + RESULT_DELAY
+
+
+class QuadPlan:
+    """Stimulus of the four instances and the parameters of the run."""
+
+    def __init__(self, run_end):
+        self.run_end = int(run_end)
+        self.samples = self.run_end // CYCLES_PER_SAMPLE + 2000
+        self.channels = [[replace(adc.ChannelStim(), rate_cps=BACKGROUND_CPS)] * NUM_CHANNELS for _ in range(NUM_INSTANCES)]
+        self.pulses = [[] for _ in range(NUM_INSTANCES)]
+        self.params = {
+            "bin_cycles": BIN_CYCLES,
+            "enable_at": ENABLE_AT,
+            "run_end": self.run_end,
+            "ready_percent": 70,
+            "min_excess": 16,
+            "min_detectors": 2,
+            "holdoff": 4,
+            "cycle_budget": self.run_end + TAIL_CYCLES + 100_000,
+        }
+
+    def average(self, tau, latch, level_enable):
+        self.params.update({"tau": tau, "latch": latch, "level_enable": level_enable})
+
+    def burst(self, instance, bins, seed):
+        """Two pulses a channel in each of `bins`, timed so that their reports fall in those bins."""
+        rng = np.random.default_rng([seed, 77, instance])
+        for number in bins:
+            start = bin_start(number) // CYCLES_PER_SAMPLE - REPORT_LEAD
+            for channel in range(NUM_CHANNELS):
+                for index in range(BURST_PER_CHANNEL):
+                    at = start + 16 + 29 * channel + index * BURST_SPACING + float(rng.uniform(0, 8))
+                    self.pulses[instance].append((channel, at, float(rng.uniform(*BURST_AMPLITUDE))))
+
+    def small_pulses(self, instance):
+        """Add pulses on every channel that only count once the thresholds are lowered."""
+        for channel in range(NUM_CHANNELS):
+            stim = self.channels[instance][channel]
+            total = stim.rate_cps + SMALL_CPS
+            share = stim.rate_cps / total
+            small = adc.Line(SMALL_AMPLITUDE / stim.gain, SMALL_CPS / total, 0.02)
+            lines = (small,) + tuple(replace(line, weight=line.weight * share) for line in stim.spectrum.lines)
+            spectrum = replace(stim.spectrum, lines=lines, continuum=stim.spectrum.continuum * share)
+            self.channels[instance][channel] = replace(stim, rate_cps=total, spectrum=spectrum)
+
+    def write(self, out, seed):
+        for instance in range(NUM_INSTANCES):
+            folder = os.path.join(out, f"inst{instance}")
+            config = adc.StimConfig(
+                samples=self.samples,
+                channels=tuple(self.channels[instance]),
+                pulses=tuple(self.pulses[instance]),
+                quiet_samples=FIRST_SAMPLE,
+                lanes=adc.LaneOptions(skew=SKEWS[instance]),
+            )
+            stim = adc.generate_stimulus(config, seed * NUM_INSTANCES + instance)
+            adc.write_stimulus(stim, folder)
+            for lane, cycles in enumerate(SKEWS[instance]):
+                self.params[f"inst{instance}_lane_skew_{lane}"] = cycles
+        os.makedirs(os.path.join(out, "block"), exist_ok=True)
+        with open(os.path.join(out, "params.txt"), "w", encoding="ascii") as handle:
+            for key, value in sorted(self.params.items()):
+                handle.write(f"{key} {int(value)}\n")
+
+
+# stimulus of each test
+
+
+def quad_burst(seed):
+    # warm-up over bins 0 to 2 (TAU 1, LATCH 1), a burst on instances 1 and 2 in bins 4 and 5
+    plan = QuadPlan(result_cycle(5) + 1500)
+    plan.average(tau=1, latch=1, level_enable=0b11)
+    for instance in (1, 2):
+        plan.burst(instance, (4, 5), seed)
+    plan.params.update({"burst_instances": 0b0110, "burst_first_bin": 4})
+    return plan
+
+
+def quad_commit_thresholds(seed):
+    # Instances in tests from bin 1 (TAU 0, LATCH 0). The thresholds drop in
+    # bin 2, every history restarts, and bins 4 to 7 are tested on the new rate.
+    plan = QuadPlan(result_cycle(7) + 500)
+    plan.average(tau=0, latch=0, level_enable=0b1)
+    for instance in range(NUM_INSTANCES):
+        plan.small_pulses(instance)
+    # A short dead time lets the lowered thresholds double the counts.
+    plan.params.update({
+        "normal_deadtime": 100,
+        "min_excess": 12,
+        "commit_at": bin_start(2) + 200,
+        "thr_lo": 20,
+        "thr_hi": 35,
+        "restart_read_at": result_cycle(3) + 16,
+        "commit_bin": 2,
+    })
+    return plan
+
+
+def quad_instance_reset(seed):
+    # A burst on instances 0 and 1 in bins 4 and 5 fires at the result of bin
+    # 4, while instance 2, reset in the middle of bin 4, is still in reset.
+    # Its restart waits for the end of the freeze (HOLDOFF 2, bins 5 and 6).
+    plan = QuadPlan(result_cycle(8) + 500)
+    plan.average(tau=1, latch=1, level_enable=0b11)
+    for instance in (0, 1):
+        plan.burst(instance, (4, 5), seed)
+    plan.params.update({
+        "holdoff": 2,
+        "burst_instances": 0b0011,
+        "reset_instance": 2,
+        "reset_at": bin_start(4) + 2000,
+        "release_at": result_cycle(4) + 300,
+        "state_read_at": result_cycle(5) + 16,
+    })
+    return plan
+
+
+TESTS = {"quad_burst": quad_burst, "quad_commit_thresholds": quad_commit_thresholds, "quad_instance_reset": quad_instance_reset}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+    if args.test not in TESTS:
+        print(f"gen.py: no stimulus for test {args.test}", file=sys.stderr)
+        return 2
+    plan = TESTS[args.test](args.seed)
+    plan.write(args.out, args.seed)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
