@@ -313,6 +313,9 @@ def check_quad_instance_reset(run, predictions, failures, bins):
     for access in reads:
         if not access.data >> (8 + index) & 1 or access.data >> index & 1:
             failures.differs(access.cycle, f"INST_STATE: instance {index} with its restart pending in the freeze", "RESTART_PENDING", f"{access.data:08x}")
+    last = run.block_reads(INST_STATE)[-1:]
+    if not last or not last[0].data >> (4 + index) & 1:
+        failures.differs(last[0].cycle if last else -1, f"INST_STATE at the end: instance {index} warming after its deferred restart", "WARMING", f"{last[0].data:08x}" if last else None)
     print(f"quad_instance_reset: instance {index} in reset from {asserted[0]} to {released[0]}, triggers inside: {inside}")
 
 

@@ -46,7 +46,7 @@ BURST_SPACING = SAMPLES_PER_BIN // BURST_PER_CHANNEL
 BURST_AMPLITUDE = (300.0, 1500.0)
 # Small pulses under the reset threshold (THR_HI 64) and over the lowered one
 SMALL_AMPLITUDE = 48.0
-SMALL_CPS = 200e3
+SMALL_CPS = 300e3
 # cycles after the run for the streams to drain and the group reads
 TAIL_CYCLES = 20_000
 
@@ -65,7 +65,8 @@ class QuadPlan:
 
     def __init__(self, run_end):
         self.run_end = int(run_end)
-        self.samples = self.run_end // CYCLES_PER_SAMPLE + 2000
+        # pulses end with the run, so that the streams drain at once
+        self.samples = self.run_end // CYCLES_PER_SAMPLE + 200
         self.channels = [[replace(adc.ChannelStim(), rate_cps=BACKGROUND_CPS)] * NUM_CHANNELS for _ in range(NUM_INSTANCES)]
         self.pulses = [[] for _ in range(NUM_INSTANCES)]
         self.params = {
@@ -76,6 +77,8 @@ class QuadPlan:
             "min_excess": 16,
             "min_detectors": 2,
             "holdoff": 4,
+            # 16.0, a 4 sigma excess over a background of about ten counts a bin
+            "k2": 256,
             "cycle_budget": self.run_end + TAIL_CYCLES + 100_000,
         }
 
@@ -127,8 +130,9 @@ class QuadPlan:
 
 
 def quad_burst(seed):
-    # warm-up over bins 0 to 2 (TAU 1, LATCH 1), a burst on instances 1 and 2 in bins 4 and 5
-    plan = QuadPlan(result_cycle(5) + 1500)
+    # Warm-up over bins 0 to 2 (TAU 1, LATCH 1), in tests from bin 3, and a
+    # burst on instances 1 and 2 from bin 4 on, which fires at the result of bin 4.
+    plan = QuadPlan(result_cycle(4) + 1000)
     plan.average(tau=1, latch=1, level_enable=0b11)
     for instance in (1, 2):
         plan.burst(instance, (4, 5), seed)
@@ -137,21 +141,22 @@ def quad_burst(seed):
 
 
 def quad_commit_thresholds(seed):
-    # Instances in tests from bin 1 (TAU 0, LATCH 0). The thresholds drop in
-    # bin 2, every history restarts, and bins 4 to 7 are tested on the new rate.
-    plan = QuadPlan(result_cycle(7) + 500)
-    plan.average(tau=0, latch=0, level_enable=0b1)
+    # Instances in tests from bin 3 (TAU 1, LATCH 1). The thresholds drop
+    # early in bin 3, every history restarts at its pass, and the new
+    # histories are in tests in bins 7 and 8, on the new rate.
+    plan = QuadPlan(result_cycle(8) + 500)
+    plan.average(tau=1, latch=1, level_enable=0b11)
     for instance in range(NUM_INSTANCES):
         plan.small_pulses(instance)
-    # A short dead time lets the lowered thresholds double the counts.
+    # A short dead time lets the lowered thresholds more than double the counts.
     plan.params.update({
         "normal_deadtime": 100,
         "min_excess": 12,
-        "commit_at": bin_start(2) + 200,
+        "commit_at": bin_start(3) + 200,
         "thr_lo": 20,
         "thr_hi": 35,
-        "restart_read_at": result_cycle(3) + 16,
-        "commit_bin": 2,
+        "restart_read_at": result_cycle(4) + 16,
+        "commit_bin": 3,
     })
     return plan
 
@@ -159,8 +164,9 @@ def quad_commit_thresholds(seed):
 def quad_instance_reset(seed):
     # A burst on instances 0 and 1 in bins 4 and 5 fires at the result of bin
     # 4, while instance 2, reset in the middle of bin 4, is still in reset.
-    # Its restart waits for the end of the freeze (HOLDOFF 2, bins 5 and 6).
-    plan = QuadPlan(result_cycle(8) + 500)
+    # Its restart waits for the end of the freeze (HOLDOFF 2, bins 5 and 6)
+    # and comes in the pass of bin 7.
+    plan = QuadPlan(result_cycle(7) + 500)
     plan.average(tau=1, latch=1, level_enable=0b11)
     for instance in (0, 1):
         plan.burst(instance, (4, 5), seed)

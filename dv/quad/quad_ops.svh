@@ -257,6 +257,9 @@ task automatic configure_block();
   block_write(TESTS, tests(int'(param("level_enable")), 4'hF, 4'hF, int'(param("min_detectors"))));
   block_write(MIN_EXCESS, 32'(param("min_excess")));
   block_write(HOLDOFF, 32'(param("holdoff")));
+  if (params.exists("k2")) begin
+    for (int level = 0; level < NumLevels; level++) block_write(K2(level), 32'(param("k2")));
+  end
   block_write(BLOCK_COMMIT, 1);
 endtask
 
