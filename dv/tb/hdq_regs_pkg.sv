@@ -37,8 +37,8 @@ package hdq_regs_pkg;
 
   // CTRL, CMD and STATUS bits
   localparam logic [31:0] ACQ_EN = 32'h1;
-  localparam logic [31:0] BURST_EN = 32'h100;
   localparam int TestPatternLsb = 4;
+  localparam logic [31:0] BURST_EN = 32'h100;
   localparam logic [31:0] REALIGN = 32'h1;
   localparam logic [31:0] FLUSH = 32'h2;
   localparam logic [31:0] TIME_SET = 32'h4;
@@ -368,7 +368,8 @@ package hdq_regs_pkg;
   endfunction
 
   function automatic bit is_time_packet(input logic [31:0] header);
-    return !header[31] && (packet_type(header) <= PACKET_UTC || packet_type(header) == PACKET_BURST);
+    return !header[31] &&
+        (packet_type(header) <= PACKET_UTC || packet_type(header) == PACKET_BURST);
   endfunction
 
   function automatic bit is_carry_packet(input logic [31:0] header);
@@ -483,6 +484,27 @@ package hdq_regs_pkg;
 
   function automatic logic [3:0] time_fraction(input logic [31:0] word);
     return word[3:0];
+  endfunction
+
+  function automatic bit is_burst_packet(input logic [31:0] header);
+    return !header[31] && packet_type(header) == PACKET_BURST;
+  endfunction
+
+  // burst packet word 2
+  function automatic logic [7:0] burst_number(input logic [31:0] word);
+    return word[7:0];
+  endfunction
+
+  function automatic logic [3:0] burst_level(input logic [31:0] word);
+    return word[11:8];
+  endfunction
+
+  function automatic logic [1:0] burst_range(input logic [31:0] word);
+    return word[13:12];
+  endfunction
+
+  function automatic logic [3:0] burst_instances(input logic [31:0] word);
+    return word[19:16];
   endfunction
 
   // engineering packet

@@ -117,6 +117,15 @@ task automatic utc_send(input logic [31:0] word);
   kick();
 endtask
 
+// One cycle of burst_trigger, as the burst trigger block sends it, captured at
+// the next edge. The monitor at the port logs it.
+longint unsigned last_burst_edge;
+
+task automatic burst_send(input int unsigned number, input int unsigned level,
+                          input int unsigned range_index, input int unsigned instances);
+  burst_pulses(1, 8'(number), 4'(level), 2'(range_index), 4'(instances), last_burst_edge);
+endtask
+
 // sink modes, logged so the model can replay the departures
 
 function automatic void sink_always_ready();

@@ -279,6 +279,7 @@ task automatic test_register_access();
   expect_read(CONFIG_CORRECTIONS, 32'h0);
   expect_read(SPEC_OVERRUNS, 32'h0);
   expect_read(SPEC_ERRORS, 32'h0);
+  expect_read(BURST_COUNT, 32'h0);
   apb_read(STATUS, value);
   expect_flag("STATUS.SPEC_ACTIVE with spectra off", value[StatusSpecActive], 1'b0);
   expect_flag("STATUS.SPEC_BUSY with spectra off", value[StatusSpecBusy], 1'b0);
