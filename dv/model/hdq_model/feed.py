@@ -13,7 +13,7 @@ LANE_BITS = 13
 
 # Port timing of the specification, in cycles
 FEED_LATENCY = 2  # the entry of a report admitted in cycle A is at the port in A + 2
-BIN_MAP_DELAY = 1  # its bin uses CH_SPEC as active in A + 1
+BIN_MAP_DELAY = 0  # its bin uses CH_SPEC as active in A
 LIVE_LAG = 2  # live at the port in cycle c is the state of cycle c - 2
 INTERNAL_RESET_CYCLES = 2  # the logic leaves reset on the second edge after the release edge
 # A channel's take at sample n makes its active set new from M(n) + s + 19
@@ -49,7 +49,10 @@ def entries(decisions, system_at, stop: int) -> list[Entry]:
 
 
 def _system_differs(old: config.SettingSet, new: config.SettingSet) -> bool:
-    """A committed set that changes which reports count or their bins: bin maps, pairs, CPD mask or VETO."""
+    """A committed set that changes which reports count or their bins: bin maps, pairs, CPD mask or VETO.ACTION.
+
+    VETO_WINDOW is a channel setting, so its change counts at each channel's take.
+    """
     before, after = old.system, new.system
     return (
         before.spec_bins != after.spec_bins
@@ -57,7 +60,6 @@ def _system_differs(old: config.SettingSet, new: config.SettingSet) -> bool:
         or before.pair_window != after.pair_window
         or before.cpd_mask != after.cpd_mask
         or before.veto_discard != after.veto_discard
-        or old.channels[0].veto_window != new.channels[0].veto_window
     )
 
 
@@ -68,8 +70,8 @@ def change_cycles(channel_results, timeline, commit_sets) -> list[int]:
     ones counts in the first cycle of the new active set, M(n) + s + 19 for a
     take at n. The model records a forced apply at a as a take at a - 1, which
     gives M(a) + s + 15, as the specification states for it. A COMMIT that
-    changes a bin map, a pair, PAIR_WINDOW, CPD_MASK or VETO counts in the
-    cycle its system settings become active.
+    changes a bin map, a pair, PAIR_WINDOW, CPD_MASK or VETO.ACTION counts in
+    the cycle its system settings become active.
     """
     cycles = set()
     for result in channel_results:
@@ -102,13 +104,15 @@ def _merge(intervals):
     return [(start, end) for start, end in merged]
 
 
-def live_on(release: int, stop: int, apb, lock_spans, changes) -> list[tuple[int, int]]:
+def live_on(release: int, stop: int, apb, lock_spans, changes, gaps=()) -> list[tuple[int, int]]:
     """Port cycles [start, end) in which live is 1, within one reset epoch.
 
     The state of cycle x is live when the internal reset has ended, ACQ_EN is
-    set, no TEST_PATTERN bit is set, all lanes are locked and x is no change
-    cycle. A CTRL write that completes in w acts from w + 1. `lock_spans`
-    lists the cycles [from, to) in which the lanes are locked.
+    set, no TEST_PATTERN bit is set, all lanes are locked, adc_valid is high
+    on every lane at the port and x is no change cycle. A CTRL write that
+    completes in w acts from w + 1. `lock_spans` lists the cycles [from, to)
+    in which the lanes are locked, and `gaps` the cycles [from, to) in which a
+    lane's adc_valid is low.
     """
     off = [(-NEVER, release + INTERNAL_RESET_CYCLES)]
     ctrl, since = 0, release
@@ -128,6 +132,7 @@ def live_on(release: int, stop: int, apb, lock_spans, changes) -> list[tuple[int
         edge = end
     off.append((edge, NEVER))
     off += [(cycle, cycle + 1) for cycle in changes]
+    off += list(gaps)
     on = []
     edge = release
     for start, end in _merge(off):

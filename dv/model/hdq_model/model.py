@@ -759,7 +759,8 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     expected.bursts = inputs.bursts
     expected.feed = feed.entries(decisions, lambda cycle: _system_at(system_changes, cycle), stop)
     changes = feed.change_cycles(results, timeline, effects.commit_sets)
-    expected.live_on = feed.live_on(release, stop, inputs.apb, [(start, end) for start, end, _ in lock_spans], changes)
+    gaps = [(start, start + length) for start, _, length in inputs.gaps]
+    expected.live_on = feed.live_on(release, stop, inputs.apb, [(start, end) for start, end, _ in lock_spans], changes, gaps)
     return expected
 
 
@@ -1412,6 +1413,8 @@ def _check_spectrum_reads(expected: Expected, mismatches, test, seed):
 
 REG_ERROR_COUNTS = 0x038
 REG_BURST_COUNT = 0x060
+# BURST_COUNT and IRQ_STATUS.BURST show a trigger of cycle P from P + 2 on
+BURST_SHOW_DELAY = 2
 IRQ_BURST = 12
 # ERROR_COUNTS gives no delay from a drop to its count, so a read this close
 # after a drop may show it either way
@@ -1423,9 +1426,10 @@ def _check_burst_reads(expected: Expected, mismatches, test, seed):
     """Reads of BURST_COUNT, IRQ_STATUS.BURST and ERROR_COUNTS.TIME_DROPS.
 
     A register read takes its value in the first cycle of its access phase,
-    one cycle before it completes, and that value holds the triggers of the
-    cycles before it. A clearing write to IRQ_STATUS.BURST acts from the cycle
-    after it, and a trigger in the cycle of the write leaves the bit set.
+    one cycle before it completes. BURST_COUNT and IRQ_STATUS.BURST show the
+    trigger of cycle P from P + 2 on, so the bit is set at the edge that ends
+    P + 1. A clearing write that completes in w clears it from w + 1, and a
+    bit set at the edge of the write's own cycle stays set.
     """
     triggers = sorted(cycle for cycle, *_ in expected.bursts)
     drops = sorted(getattr(expected, "time_drop_cycles", []))
@@ -1439,11 +1443,11 @@ def _check_burst_reads(expected: Expected, mismatches, test, seed):
             continue
         seen_at = access.cycle - 1
         if access.address == REG_BURST_COUNT:
-            want = min(sum(1 for cycle in triggers if cycle < seen_at), BURST_COUNT_MAX)
+            want = min(sum(1 for cycle in triggers if cycle + BURST_SHOW_DELAY <= seen_at), BURST_COUNT_MAX)
             if access.data != want:
                 mismatches.append(Mismatch(test, seed, access.cycle, "read of BURST_COUNT", want, access.data))
         elif access.address == config.REG_IRQ_STATUS:
-            want = int(any(cleared <= cycle < seen_at for cycle in triggers))
+            want = int(any(cleared <= cycle + BURST_SHOW_DELAY - 1 and cycle + BURST_SHOW_DELAY <= seen_at for cycle in triggers))
             if access.data >> IRQ_BURST & 1 != want:
                 mismatches.append(Mismatch(test, seed, access.cycle, "read of IRQ_STATUS.BURST", want, access.data >> IRQ_BURST & 1))
         elif access.address == REG_ERROR_COUNTS:

@@ -24,6 +24,12 @@ def test_live_waits_for_the_lock_and_drops_at_a_realign():
     assert on == [(202, 902), (1002, 5000)]
 
 
+def test_a_valid_gap_clears_live():
+    apb = [_write(20, config.REG_CTRL, 1)]
+    on = feed.live_on(release=10, stop=NEVER, apb=apb, lock_spans=[(15, NEVER)], changes=[], gaps=[(400, 800)])
+    assert on == [(23, 402), (802, NEVER)]
+
+
 def test_a_change_cycle_clears_live_for_one_cycle():
     apb = [_write(20, config.REG_CTRL, 1)]
     on = feed.live_on(release=10, stop=NEVER, apb=apb, lock_spans=[(15, NEVER)], changes=[500, 501, 700])
@@ -52,9 +58,12 @@ def test_change_cycles_of_takes_and_commits():
     settings = config.SettingSet()
     mapped = replace(settings, system=replace(settings.system, spec_bins=((3, 5),) + settings.system.spec_bins[1:]))
     budget = replace(mapped, system=replace(mapped.system, link_budget=100))
-    cycles = feed.change_cycles(results, _Timeline(), [(50, mapped), (60, budget), (70, budget)])
-    # channel 5 (slot 1) at M(100) + 1 + 19, channel 2 (slot 2) at M(200) + 2 + 15, the bin map at 50
-    assert cycles == [50, 1000 + 400 + 1 + 19, 1000 + 800 + 2 + 15]
+    window = replace(budget, channels=tuple(replace(channel, veto_window=8) for channel in budget.channels))
+    action = replace(window, system=replace(window.system, veto_discard=True))
+    cycles = feed.change_cycles(results, _Timeline(), [(50, mapped), (60, budget), (70, budget), (80, window), (90, action)])
+    # Channel 5 (slot 1) at M(100) + 1 + 19, channel 2 (slot 2) at M(200) + 2 + 15,
+    # the bin map at 50 and VETO.ACTION at 90. VETO_WINDOW counts at the takes.
+    assert cycles == [50, 90, 1000 + 400 + 1 + 19, 1000 + 800 + 2 + 15]
 
 
 @dataclass
@@ -71,21 +80,22 @@ class _Report:
     discarded: bool = False
 
 
-def test_entries_bin_with_the_map_active_a_cycle_after_admission():
+def test_entries_bin_with_the_map_of_the_admission_cycle():
+    # a COMMIT completing in cycle 500 makes the map active from 501
     old = config.SystemConfig()
     new = replace(old, spec_bins=((1000, 4),) * 16, cpd_mask=1)
     changes = [(-1, old), (501, new)]
     decisions = [
-        (499, _Report(6, _Event(packets.CLASS_NORMAL, 3000))),
-        (500, _Report(6, _Event(packets.CLASS_NORMAL, 3000), vetoed=True)),
+        (500, _Report(6, _Event(packets.CLASS_NORMAL, 3000))),
+        (501, _Report(6, _Event(packets.CLASS_NORMAL, 3000), vetoed=True)),
         (600, _Report(13, _Event(packets.CLASS_SATURATED, 9), vetoed=True, discarded=True)),
         (700, _Report(13, _Event(packets.CLASS_ULTRAWIDE, 9))),
         (998, _Report(0, _Event(packets.CLASS_NORMAL, 9))),
     ]
     found = feed.entries(decisions, lambda cycle: model._system_at(changes, cycle), stop=1000)
     assert found == [
-        feed.Entry(501, 1, 2, False, spectra.bin_of(packets.CLASS_NORMAL, 3000, 0, 7)),
-        feed.Entry(502, 1, 2, True, 1 + (3000 - 1000 >> 4)),
+        feed.Entry(502, 1, 2, False, spectra.bin_of(packets.CLASS_NORMAL, 3000, 0, 7)),
+        feed.Entry(503, 1, 2, True, 1 + (3000 - 1000 >> 4)),
         feed.Entry(702, 3, 1, False, spectra.BIN_ULTRAWIDE),
     ]
 
