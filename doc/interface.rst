@@ -978,10 +978,14 @@ restarts the instance's history at its next bin boundary. While the internal
 reset is asserted the whole feed is 0.
 
 A take at sample ``n`` on slot ``s`` is a change cycle in port cycle
-``M(n) + s + 19``, the first cycle of the channel's new active set, and a
-forced apply at sample ``a`` in ``M(a) + s + 15``. The lanes are locked from
-the cycle after the one in which a lock completes (see Frame lock) up to the
-cycle in which a REALIGN acts.
+``M(n) + s + 18``, the cycle of the trigger status that takes the set, one
+cycle before the new active set shows. A forced apply at sample ``a`` acts as
+a take at ``a - 1`` and is a change cycle in ``M(a) + s + 14``. The lanes
+count as locked from cycle ``M(i) + 2``, where ``i`` is the first sample of
+the lock's grid (sample 0 after reset, the first sample of the new grid after
+a REALIGN, see Frame lock), up to and including the cycle in which a REALIGN
+acts. For example, with ``ACQ_EN`` already set, a lock whose sample 0 starts
+at cycle 108 gives ``live`` at the port from cycle 112 on.
 
 Trigger
 ~~~~~~~

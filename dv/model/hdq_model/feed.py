@@ -16,9 +16,10 @@ FEED_LATENCY = 2  # the entry of a report admitted in cycle A is at the port in 
 BIN_MAP_DELAY = 0  # its bin uses CH_SPEC as active in A
 LIVE_LAG = 2  # live at the port in cycle c is the state of cycle c - 2
 INTERNAL_RESET_CYCLES = 2  # the logic leaves reset on the second edge after the release edge
-# A channel's take at sample n makes its active set new from M(n) + s + 19
-TAKE_ACTIVE_DELAY = 19
+# A channel takes a set in the cycle of its trigger status, M(n) + s + 18
+TAKE_STATUS_DELAY = 18
 SYSTEM_ACTIVE_DELAY = 1  # system settings are active in the cycle after the COMMIT
+LOCK_DELAY = 2  # the lanes count as locked from M(i) + 2, i the first sample of a lock
 
 
 @dataclass(frozen=True)
@@ -67,9 +68,10 @@ def change_cycles(channel_results, timeline, commit_sets) -> list[int]:
     """Cycles that clear live for one cycle.
 
     A channel's take of a set whose channel settings differ from its active
-    ones counts in the first cycle of the new active set, M(n) + s + 19 for a
-    take at n. The model records a forced apply at a as a take at a - 1, which
-    gives M(a) + s + 15, as the specification states for it. A COMMIT that
+    ones counts in the cycle of the trigger status that takes it, M(n) + s +
+    18 for a take at n. The model records a forced apply at a as a take at
+    a - 1, which gives M(a) + s + 14, the cycle before its new active set. A
+    COMMIT that
     changes a bin map, a pair, PAIR_WINDOW, CPD_MASK or VETO.ACTION counts in
     the cycle its system settings become active.
     """
@@ -78,7 +80,7 @@ def change_cycles(channel_results, timeline, commit_sets) -> list[int]:
         slot = result.channel % NUM_SLOTS
         for (_, before, _, _), (sample, after, _, _) in zip(result.applied, result.applied[1:]):
             if after != before:
-                cycles.add(int(timeline.edge_of(sample, slot)) + TAKE_ACTIVE_DELAY)
+                cycles.add(int(timeline.edge_of(sample, slot)) + TAKE_STATUS_DELAY)
     previous = config.SettingSet()
     for active, settings in commit_sets:
         if _system_differs(previous, settings):

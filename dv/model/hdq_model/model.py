@@ -760,7 +760,10 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     expected.feed = feed.entries(decisions, lambda cycle: _system_at(system_changes, cycle), stop)
     changes = feed.change_cycles(results, timeline, effects.commit_sets)
     gaps = [(start, start + length) for start, _, length in inputs.gaps]
-    expected.live_on = feed.live_on(release, stop, inputs.apb, [(start, end) for start, end, _ in lock_spans], changes, gaps)
+    # The lanes count as locked from M(i) + 2, i the first sample of a lock's
+    # grid, through the cycle in which a REALIGN acts.
+    locked = [(int(timeline.edge_of(first)) + feed.LOCK_DELAY, end if end == NEVER else end + 1) for (first, _), (_, end, _) in zip(locks, lock_spans)]
+    expected.live_on = feed.live_on(release, stop, inputs.apb, locked, changes, gaps)
     return expected
 
 

@@ -61,9 +61,9 @@ def test_change_cycles_of_takes_and_commits():
     window = replace(budget, channels=tuple(replace(channel, veto_window=8) for channel in budget.channels))
     action = replace(window, system=replace(window.system, veto_discard=True))
     cycles = feed.change_cycles(results, _Timeline(), [(50, mapped), (60, budget), (70, budget), (80, window), (90, action)])
-    # Channel 5 (slot 1) at M(100) + 1 + 19, channel 2 (slot 2) at M(200) + 2 + 15,
+    # Channel 5 (slot 1) at M(100) + 1 + 18, channel 2 (slot 2) at M(200) + 2 + 14,
     # the bin map at 50 and VETO.ACTION at 90. VETO_WINDOW counts at the takes.
-    assert cycles == [50, 90, 1000 + 400 + 1 + 19, 1000 + 800 + 2 + 15]
+    assert cycles == [50, 90, 1000 + 400 + 1 + 18, 1000 + 800 + 2 + 14]
 
 
 @dataclass
