@@ -360,6 +360,16 @@ an error at gate level.
      - 40 PPS edges with the sink never ready
      - 6 to 8 drops, TIME_FIFO_DROP, delivered plus dropped is 40
      - review: time FIFO overflow
+   * - ``burst_packet_fifo_full``
+     - burst triggers with BURST_EN clear and set: four in a row over the
+       cycle of a TIME_SET's carry, one in the cycle of a PPS edge and a UTC
+       strobe, then, with the sink stalled and 30 UTC packets queued, one
+       whose PPS and UTC packets take the last two places, one alone and one
+       with BURST_EN clear, and a last one under traffic
+     - every burst packet against the model (time code, place after the
+       carry, PPS and UTC of its cycle, fields), two drops in TIME_DROPS,
+       BURST_COUNT, IRQ_STATUS.BURST and its clear, the feed
+     - burst packet, time FIFO full
    * - ``group_read_under_traffic``
      - group reads of all channels at 100 kcps with a random sink
      - identity and SENT against the stream on each read
@@ -672,6 +682,32 @@ for a given seed. The model's own tests
 ``lfilter`` bit for bit, and against an ideal real-valued pole-zero within the
 rounding bound of the specification.
 
+Burst feed and packets in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hdq_model/feed.py`` predicts the ``burst_feed`` port from the admission
+decisions. Every report that reaches admission in cycle ``A`` gives the entry
+of its lane in cycle ``A + 2``, with its slot, its VETO flag and the bin of the
+``CH_SPEC`` active in ``A``. ``live`` is worked out per reset epoch as the
+cycles in which ``ACQ_EN`` is set, no ``TEST_PATTERN`` bit is set, the lanes
+are locked, no lane has a valid gap and no change cycle falls, moved two
+cycles later. A change cycle is the first cycle of a channel's new active set
+after a take that changes its settings, taken from the channel model's
+record of its takes, or the cycle after a COMMIT that changes a bin map, a
+pair, ``PAIR_WINDOW``, ``CPD_MASK`` or ``VETO.ACTION``. The testbench logs the
+port in ``feed.log`` and every top-level test compares it, entry by entry and
+cycle by cycle for ``live``, and checks that the whole feed is 0 in reset.
+
+The testbench also logs each trigger that the ``burst_trigger`` port samples.
+The model queues a burst packet for each one that finds ``BURST_EN`` set, with
+the time code of its cycle, after the carry, PPS and UTC packets of that
+cycle, and the FIFO model drops it like any time packet. Reads of
+``BURST_COUNT`` and ``IRQ_STATUS.BURST`` are checked exactly. The
+specification gives no delay from a drop to its count, so a read of
+``ERROR_COUNTS.TIME_DROPS`` may show a drop of the 16 cycles before it or
+not. All other top-level tests keep ``BURST_EN`` clear
+and the trigger at 0, and stay bit exact with the model.
+
 Constant-fraction timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -868,6 +904,63 @@ These checks run on all packets and group reads of the top-level tests:
   and no packet runs over 1,024 words.
 * A watchdog fails a test with no handshake for its stall limit or past its
   cycle budget.
+
+Four-instance testbench
+-----------------------
+
+``dv/quad/tb.sv`` connects four ``hdq_top`` (``instance_id`` 0 to 3) and one
+``hdq_burst`` as the ASIC does. The four ``burst_feed`` ports drive the
+block's feeds and the block's ``burst_trigger`` goes to all four instances.
+Every instance has its own ADC model replaying its own waveforms, its own
+stream sink with random backpressure (ready in 70 % of cycles) and its own
+APB port, and the block has a fifth. ``dv/quad/gen.py`` draws the waveforms
+with the top level's generator, a seed and lane skews of their own for each
+instance, 100 kcps on every channel, and adds the burst as two pulses a
+channel in each burst bin. Bins are 4,096 cycles, so a test of ten bins runs
+in about 45,000 cycles. Every instance logs into a folder of its own
+(``inst0`` to ``inst3``) in the format of a top-level run, so the instance
+model runs on it unchanged, and the block's APB accesses, resets and trigger
+pulses go to ``block/inputs.log``.
+
+``dv/quad/check.py`` compares each instance's stream and feed with the
+instance model, which takes the triggers at the cycles its port sampled
+them. It checks that all four ports saw the block's pulses, and runs the
+block model (``hdq_model/burst.py``) on the logged feeds and the block's APB
+log, which must give every trigger pulse, every block read and every PSLVERR.
+On top of that each test checks that the run reached its case.
+
+.. list-table:: Four-instance tests
+   :header-rows: 1
+   :widths: 22 34 26 18
+
+   * - Test
+     - Procedure
+     - Checks
+     - Covers
+   * - ``quad_burst``
+     - TAU 1, LATCH 1, levels 0 and 1, K2 16.0, MIN_DETECTORS 2, a burst on
+       instances 1 and 2 from bin 4 on
+     - one trigger at the result of bin 4 naming instances 1 and 2, a burst
+       packet on all four streams, the streams, feeds and the record against
+       the models
+     - burst packet on every link, coincidence
+   * - ``quad_commit_thresholds``
+     - NORMAL_DEADTIME 100 and 300 kcps of pulses under the threshold on
+       every channel, CH_THR lowered from 40/64 to 20/35 on all instances
+       early in bin 3
+     - live low on every instance after the commit, counts at least 1.5
+       times higher, every instance WARMING after the pass of bin 4, no
+       trigger, and the block model firing on the same feeds with the live
+       gaps taken out
+     - review: thresholds committed inside an instance
+   * - ``quad_instance_reset``
+     - a burst on instances 0 and 1 from bin 4 on, HOLDOFF 2, instance 2
+       reset in the middle of bin 4 and released after the trigger, a read in
+       its first cycle out of reset, acquisition once its buffer is rebuilt
+     - the trigger while instance 2 is in reset, burst packets on the other
+       three streams only, instance 2's feed 0 in reset, its restart pending
+       through the freeze and made in the pass of bin 7
+     - review: restart inside a hold-off, reset of one instance alone
 
 Formal proofs
 -------------

@@ -205,19 +205,23 @@ task automatic release_reset(input int index);
   kick();
 endtask
 
-task automatic wait_locked(input int index, input longint limit);
+task automatic wait_instance_status(input int index, input int bit_index, input longint limit);
   logic [31:0] status;
   longint unsigned start;
   start = cycle;
   forever begin
     inst_read(index, STATUS, status);
-    if (status[StatusLocked]) return;
+    if (status[bit_index]) return;
     if (cycle - start > limit) begin
-      fail($sformatf("instance %0d not locked after %0d cycles", index, limit));
+      fail($sformatf("instance %0d: STATUS bit %0d not set after %0d cycles", index, bit_index, limit));
       return;
     end
     wait_cycles(8);
   end
+endtask
+
+task automatic wait_locked(input int index, input longint limit);
+  wait_instance_status(index, StatusLocked, limit);
 endtask
 
 // Release the power-on reset of the block and every instance in one cycle,

@@ -1,5 +1,15 @@
 // One instance reset alone in mid-traffic while the block triggers
 
+// A read in the first cycle after the instance leaves reset, then acquisition
+// once its buffer is rebuilt, so that no report meets the end of the rebuild
+task automatic restart_instance(input int index);
+  logic [31:0] status;
+  inst_read(index, STATUS, status);
+  wait_instance_status(index, StatusBufferReady, 6_000);
+  start_instance(index);
+  sink_random(index, int'(param("ready_percent")));
+endtask
+
 task automatic test_quad_instance_reset();
   int index;
   logic [31:0] state;
@@ -9,9 +19,9 @@ task automatic test_quad_instance_reset();
   assert_reset(index);
   wait_until(param("release_at"));
   release_reset(index);
-  // a write in the first cycle after the instance leaves reset
-  start_instance(index);
-  sink_random(index, int'(param("ready_percent")));
+  fork
+    restart_instance(index);
+  join_none
   wait_until(param("state_read_at"));
   block_read(INST_STATE, state);
   wait_until(param("run_end"));
