@@ -1123,28 +1123,28 @@ On top of that each test checks that the run reached its case.
      - Checks
      - Covers
    * - ``quad_burst``
-     - TAU 1, LATCH 1, levels 0 and 1, K2 16.0, MIN_DETECTORS 2, a burst on
-       instances 1 and 2 from bin 4 on
+     - TAU 1, LATCH 1, levels 0 and 1, K2 9.0, MIN_EXCESS 10,
+       MIN_DETECTORS 2, a burst on instances 1 and 2 from bin 4 on
      - one trigger at the result of bin 4 naming instances 1 and 2, a burst
        packet on all four streams, the streams, feeds and the record against
        the models
      - burst packet on every link, coincidence
    * - ``quad_commit_thresholds``
-     - NORMAL_DEADTIME 100 and 300 kcps of pulses under the threshold on
-       every channel, CH_THR lowered from 40/64 to 20/35 on all instances
-       early in bin 3
+     - TAU 0, LATCH 0, level 0, NORMAL_DEADTIME 100 and 300 kcps of pulses
+       under the threshold on every channel, CH_THR lowered from 40/64 to
+       20/35 on all instances early in bin 2
      - live low on every instance after the commit, counts at least 1.5
-       times higher, every instance WARMING after the pass of bin 4, no
-       trigger, and the block model firing on the same feeds with the live
-       gaps taken out
+       times higher, every instance WARMING after the pass of bin 3, no
+       trigger up to bin 5, and the block model firing on the same feeds with
+       the live gaps taken out
      - review: thresholds committed inside an instance
    * - ``quad_instance_reset``
-     - a burst on instances 0 and 1 from bin 4 on, HOLDOFF 2, instance 2
+     - a burst on instances 0 and 1 from bin 4 on, HOLDOFF 1, instance 2
        reset in the middle of bin 4 and released after the trigger, a read in
        its first cycle out of reset, acquisition once its buffer is rebuilt
      - the trigger while instance 2 is in reset, burst packets on the other
        three streams only, instance 2's feed 0 in reset, its restart pending
-       through the freeze and made in the pass of bin 7
+       through the freeze (bin 5) and made in the pass of bin 6
      - review: restart inside a hold-off, reset of one instance alone
 
 Formal proofs

@@ -96,7 +96,7 @@ def check_instances(run, failures):
     predictions = []
     for index, folder in enumerate(run.folders):
         try:
-            expected = model.run_model(folder)
+            expected = model.run_model(folder, workers=1)
         except UnsupportedCase as error:
             failures.error(f"instance {index}: the reference model does not cover this run: {error}")
             predictions.append(None)

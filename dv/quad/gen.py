@@ -30,9 +30,11 @@ RESULT_DELAY = 1024
 # Lane skews of each instance, so that the four lock on different cycles
 SKEWS = ((0, 0, 0, 0), (1, 1, 1, 1), (0, 1, 0, 1), (2, 2, 3, 3))
 
-# The block is enabled by a write that starts at this edge. The write
-# completes four edges later and bin 0 starts in the cycle after that.
-ENABLE_AT = 1600
+# Acquisition starts once every buffer is rebuilt (about 4,100 cycles after
+# power-on), so that no report meets the end of a rebuild, and the block is
+# enabled by a write that starts at this edge. The write completes four edges
+# later and bin 0 starts in the cycle after that.
+ENABLE_AT = 4400
 FIRST_BIN_CYCLE = ENABLE_AT + 5
 # Background on every channel, from a few hundred samples after power-on
 BACKGROUND_CPS = 100e3
@@ -46,7 +48,7 @@ BURST_SPACING = SAMPLES_PER_BIN // BURST_PER_CHANNEL
 BURST_AMPLITUDE = (300.0, 1500.0)
 # Small pulses under the reset threshold (THR_HI 64) and over the lowered one
 SMALL_AMPLITUDE = 48.0
-SMALL_CPS = 300e3
+SMALL_CPS = 400e3
 # cycles after the run for the streams to drain and the group reads
 TAIL_CYCLES = 20_000
 
@@ -74,11 +76,12 @@ class QuadPlan:
             "enable_at": ENABLE_AT,
             "run_end": self.run_end,
             "ready_percent": 70,
-            "min_excess": 16,
+            "min_excess": 10,
             "min_detectors": 2,
             "holdoff": 4,
-            # 16.0, a 4 sigma excess over a background of about ten counts a bin
-            "k2": 256,
+            # 9.0, a 3 sigma excess, since the burst adds only 12 to 18 counts a bin
+            # to a background of about ten and two instances must pass at once
+            "k2": 144,
             "cycle_budget": self.run_end + TAIL_CYCLES + 100_000,
         }
 
@@ -141,22 +144,23 @@ def quad_burst(seed):
 
 
 def quad_commit_thresholds(seed):
-    # Instances in tests from bin 3 (TAU 1, LATCH 1). The thresholds drop
-    # early in bin 3, every history restarts at its pass, and the new
-    # histories are in tests in bins 7 and 8, on the new rate.
-    plan = QuadPlan(result_cycle(8) + 500)
-    plan.average(tau=1, latch=1, level_enable=0b11)
+    # Instances in tests from bin 1 (TAU 0, LATCH 0, level 0). The thresholds
+    # drop late in bin 1, so that bin 2 counts at the new rate and would fire
+    # against bin 1. Every history restarts at the pass of bin 1 (or 2 for a
+    # late take), and the new histories are in tests in bins 3 to 5.
+    plan = QuadPlan(result_cycle(5) + 500)
+    plan.average(tau=0, latch=0, level_enable=0b1)
     for instance in range(NUM_INSTANCES):
         plan.small_pulses(instance)
     # A short dead time lets the lowered thresholds more than double the counts.
     plan.params.update({
         "normal_deadtime": 100,
         "min_excess": 12,
-        "commit_at": bin_start(3) + 200,
+        "commit_at": bin_start(2) - 400,
         "thr_lo": 20,
         "thr_hi": 35,
-        "restart_read_at": result_cycle(4) + 16,
-        "commit_bin": 3,
+        "restart_read_at": result_cycle(2) + 16,
+        "commit_bin": 1,
     })
     return plan
 
@@ -164,14 +168,14 @@ def quad_commit_thresholds(seed):
 def quad_instance_reset(seed):
     # A burst on instances 0 and 1 in bins 4 and 5 fires at the result of bin
     # 4, while instance 2, reset in the middle of bin 4, is still in reset.
-    # Its restart waits for the end of the freeze (HOLDOFF 2, bins 5 and 6)
-    # and comes in the pass of bin 7.
-    plan = QuadPlan(result_cycle(7) + 500)
+    # Its restart waits for the end of the freeze (HOLDOFF 1, bin 5) and
+    # comes in the pass of bin 6.
+    plan = QuadPlan(result_cycle(6) + 500)
     plan.average(tau=1, latch=1, level_enable=0b11)
     for instance in (0, 1):
         plan.burst(instance, (4, 5), seed)
     plan.params.update({
-        "holdoff": 2,
+        "holdoff": 1,
         "burst_instances": 0b0011,
         "reset_instance": 2,
         "reset_at": bin_start(4) + 2000,

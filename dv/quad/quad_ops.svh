@@ -267,8 +267,8 @@ task automatic configure_block();
   block_write(BLOCK_COMMIT, 1);
 endtask
 
-// Power on, settings, acquisition with random backpressure on every
-// instance, and the block enabled at the planned edge
+// Power on, settings, acquisition with random backpressure on every instance
+// once its buffer is rebuilt, and the block enabled at the planned edge
 task automatic start_run();
   power_on();
   configure_block();
@@ -276,6 +276,12 @@ task automatic start_run();
     all_write(NORMAL_DEADTIME, 32'(param("normal_deadtime")));
     all_write(COMMIT, 1);
   end
+  fork
+    wait_instance_status(0, StatusBufferReady, 6_000);
+    wait_instance_status(1, StatusBufferReady, 6_000);
+    wait_instance_status(2, StatusBufferReady, 6_000);
+    wait_instance_status(3, StatusBufferReady, 6_000);
+  join
   fork
     start_instance(0);
     start_instance(1);
