@@ -1147,6 +1147,37 @@ On top of that each test checks that the run reached its case.
        through the freeze (bin 5) and made in the pass of bin 6
      - review: restart inside a hold-off, reset of one instance alone
 
+The CPU times below are user plus system time of ``make test`` for each test
+(gen.py, simulation and check.py), measured with ``/usr/bin/time`` on the
+machine of this work while it ran other jobs (load about 35 on 8 cores), so
+they are high rather than low. The target is 60 s a test. A simulation of the
+four instances and the block costs about 1.5 ms of CPU a cycle and 8 s of
+start-up (from runs of 10,000 and 40,000 cycles), and gen.py and check.py
+take about 10 s together.
+
+.. list-table:: CPU time of the four-instance tests
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - CPU time
+   * - ``quad_burst``
+     - 28,402
+     - 60 s
+   * - ``quad_commit_thresholds``
+     - 32,040
+     - 69 s
+   * - ``quad_instance_reset``
+     - 35,350
+     - 76 s
+
+``quad_commit_thresholds`` fails and is in the known issues: a channel whose
+trigger status falls in the cycle after the COMMIT takes the set there, which
+the specification rules out, so its live gap comes early. The same fault now
+shows in the feed of seven top-level tests that commit channel settings, which
+are listed there too. The block's triggers and registers match its model in
+all three tests.
+
 Formal proofs
 -------------
 
