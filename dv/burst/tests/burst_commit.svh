@@ -85,6 +85,10 @@ task automatic test_burst_commit();
   expect_value("trigger pulse in the cycle the disable acts", pulses[$].cycle, param("given_result"));
   read_all();
   enable_at(param("third_enable_at"));
+  // no pass has run on the new histories yet
+  apb_read(INST_STATE, value);
+  expect_value("INST_STATE before the first result after an enable", value & 32'hfff, 0);
+  read_status_registers();
 
   // a disable that acts the cycle before drops it, and its number is never used
   disable_at(param("dropped_result") - 2);
