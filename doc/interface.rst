@@ -1985,8 +1985,9 @@ already holds changes nothing. While ``ENABLE`` is 0, ``STATUS.FROZEN``,
 ``STATUS.HOLDOFF`` and the READY, WARMING and RESTART_PENDING fields of
 ``INST_STATE`` read 0, and ``BIN_NUMBER``, the record and the counters keep
 their values. After an enable these fields stay 0 until the pass of bin 0
-gives its results, since no pass has run on the new histories. ``INST_STATE.LIVE`` gives the ``live`` bits that the port
-sampled in the setup cycle of the read.
+gives its results, since no pass has run on the new histories.
+``INST_STATE.LIVE`` gives the ``live`` bits that the port sampled in the
+setup cycle of the read.
 
 .. list-table:: Status and control
    :header-rows: 1
