@@ -1067,6 +1067,16 @@ So ``live`` is low for one cycle after each such change, and the burst block
 restarts the instance's history at its next bin boundary. While the internal
 reset is asserted the whole feed is 0.
 
+A take at sample ``n`` on slot ``s`` is a change cycle in port cycle
+``M(n) + s + 18``, the cycle of the trigger status that takes the set, one
+cycle before the new active set shows. A forced apply at sample ``a`` acts as
+a take at ``a - 1`` and is a change cycle in ``M(a) + s + 14``. The lanes
+count as locked from cycle ``M(i) + 2``, where ``i`` is the first sample of
+the lock's grid (sample 0 after reset, the first sample of the new grid after
+a REALIGN, see Frame lock), up to and including the cycle in which a REALIGN
+acts. For example, with ``ACQ_EN`` already set, a lock whose sample 0 starts
+at cycle 108 gives ``live`` at the port from cycle 112 on.
+
 Trigger
 ~~~~~~~
 
@@ -2093,8 +2103,10 @@ clearing write leaves its bit set. Writing ``CTRL.ENABLE`` with the value it
 already holds changes nothing. While ``ENABLE`` is 0, ``STATUS.FROZEN``,
 ``STATUS.HOLDOFF`` and the READY, WARMING and RESTART_PENDING fields of
 ``INST_STATE`` read 0, and ``BIN_NUMBER``, the record and the counters keep
-their values. ``INST_STATE.LIVE`` gives the ``live`` bits that the port
-sampled in the setup cycle of the read.
+their values. After an enable these fields stay 0 until the pass of bin 0
+gives its results, since no pass has run on the new histories.
+``INST_STATE.LIVE`` gives the ``live`` bits that the port sampled in the
+setup cycle of the read.
 
 .. list-table:: Status and control
    :header-rows: 1

@@ -386,6 +386,16 @@ an error at gate level.
      - 40 PPS edges with the sink never ready
      - 6 to 8 drops, TIME_FIFO_DROP, delivered plus dropped is 40
      - review: time FIFO overflow
+   * - ``burst_packet_fifo_full``
+     - burst triggers with BURST_EN clear and set: four in a row over the
+       cycle of a TIME_SET's carry, one in the cycle of a PPS edge and a UTC
+       strobe, then, with the sink stalled and 30 UTC packets queued, one
+       whose PPS and UTC packets take the last two places, one alone and one
+       with BURST_EN clear, and a last one under traffic
+     - every burst packet against the model (time code, place after the
+       carry, PPS and UTC of its cycle, fields), two drops in TIME_DROPS,
+       BURST_COUNT, IRQ_STATUS.BURST and its clear, the feed
+     - burst packet, time FIFO full
    * - ``group_read_under_traffic``
      - group reads of all channels at 100 kcps with a random sink
      - identity and SENT against the stream on each read
@@ -698,6 +708,32 @@ for a given seed. The model's own tests
 ``lfilter`` bit for bit, and against an ideal real-valued pole-zero within the
 rounding bound of the specification.
 
+Burst feed and packets in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hdq_model/feed.py`` predicts the ``burst_feed`` port from the admission
+decisions. Every report that reaches admission in cycle ``A`` gives the entry
+of its lane in cycle ``A + 2``, with its slot, its VETO flag and the bin of the
+``CH_SPEC`` active in ``A``. ``live`` is worked out per reset epoch as the
+cycles in which ``ACQ_EN`` is set, no ``TEST_PATTERN`` bit is set, the lanes
+are locked, no lane has a valid gap and no change cycle falls, moved two
+cycles later. A change cycle is the first cycle of a channel's new active set
+after a take that changes its settings, taken from the channel model's
+record of its takes, or the cycle after a COMMIT that changes a bin map, a
+pair, ``PAIR_WINDOW``, ``CPD_MASK`` or ``VETO.ACTION``. The testbench logs the
+port in ``feed.log`` and every top-level test compares it, entry by entry and
+cycle by cycle for ``live``, and checks that the whole feed is 0 in reset.
+
+The testbench also logs each trigger that the ``burst_trigger`` port samples.
+The model queues a burst packet for each one that finds ``BURST_EN`` set, with
+the time code of its cycle, after the carry, PPS and UTC packets of that
+cycle, and the FIFO model drops it like any time packet. Reads of
+``BURST_COUNT`` and ``IRQ_STATUS.BURST`` are checked exactly. The
+specification gives no delay from a drop to its count, so a read of
+``ERROR_COUNTS.TIME_DROPS`` may show a drop of the 16 cycles before it or
+not. All other top-level tests keep ``BURST_EN`` clear
+and the trigger at 0, and stay bit exact with the model.
+
 Constant-fraction timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -894,6 +930,279 @@ These checks run on all packets and group reads of the top-level tests:
   and no packet runs over 1,024 words.
 * A watchdog fails a test with no handshake for its stall limit or past its
   cycle budget.
+
+Burst trigger block
+-------------------
+
+The burst trigger block has a model and a testbench of its own. Both were
+written from the part "Burst trigger block" of the specification and from the
+ports and register map of ``hdq_burst``, without reading the bodies of its
+modules.
+
+Model
+~~~~~
+
+``dv/model/hdq_model/burst.py`` predicts what the block shows for a given
+feed, APB history and reset history: every trigger pulse with its cycle and
+fields, the level of ``irq`` in every cycle, and the value and PSLVERR of
+every transfer. It works bin by bin. The counts of a bin are taken with NumPy
+from the feed entries between two boundary cycles, under the settings active
+in the bin, and one engine pass per boundary follows the steps of the
+specification in order: restart, history and average, latch, windows and
+tests. Around the engine the model keeps the registers cycle by cycle: the
+shadow, pending and active sets, ``ENABLE``, the result cycle
+``B(n + 1) + 1,024`` of each pass, the counters, the record and the
+interrupt. Within one cycle a write that completed in the cycle before acts
+first, then a boundary, then the results of a pass, and a read sees all of
+them when that cycle is the first of its access phase. So a COMMIT in the
+cycle before a boundary replaces the pending set before the boundary could
+take it, and an interrupt event in the cycle of its clearing write leaves
+the bit set.
+
+The model's own tests (``python3 -m pytest tests/test_burst.py`` in
+``dv/model``) are small worked cases. The windows of all ten levels equal a
+brute-force sum of their bins over 1,500 random bins. The starting mean of
+1, 2, 3 and 4 is 2.5 in 16.16, and a bin of 0 then a bin of 1 take it to 1.875
+and 1.65625. The running average's arithmetic shift matches floor division on
+2,000 random cases, so an average of 5 units of 2^-16 with a count of 0 and
+TAU 1 goes to 2, not 3. The test passes exactly on its
+K2 edge (E = 12 on B = 16 with K2 = 9.0) and its MIN_EXCESS edge and fails
+one count short of each. Other cases cover the background's rounding, band
+edges out of order, coincidence and the firing order, hold-off, freeze and
+retrigger, a restart deferred by a freeze, an entry in a boundary cycle,
+COMMITs two and one cycles before a boundary with and without a set pending,
+saturation at 65,535, the register and PSLVERR rules, disables one and two
+cycles before a result cycle, a reset with a pass in progress, and the feed
+file's round trip.
+
+Testbench
+~~~~~~~~~
+
+``dv/burst/tb.sv`` instantiates ``hdq_burst`` alone and drives the four
+feeds from ``feed.bin``, which ``dv/burst/gen.py`` writes with NumPy: Poisson
+counts per instance, band and bin, burst light curves as rates over bins,
+live gaps, and reports placed on given cycles and lanes. A record of the
+file holds the port value of one cycle with a valid entry or a change of
+``live``, and the lanes are idle between records. Tests are tasks in
+``dv/burst/tests/<name>.svh`` that program the block as flight software
+would, at cycles that ``params.txt`` gives, so that a COMMIT or a disable can
+land on an exact cycle. ``burst_random`` runs the transfers of ``apb.txt``.
+The testbench logs every transfer with its setup and completion edges and
+every reset in ``inputs.log``, and every trigger pulse and change of ``irq``
+in ``outputs.log``. ``dv/burst/check.py`` then runs the model on the feed
+and on those logs, compares everything it predicts, and checks that the
+model saw the case the test is about (for example that ``burst_long`` first
+fires at level 5 or above, and that ``burst_warmup`` would fire if the
+average started from the first bin). A run is started like any other test,
+``make test TEST=burst_short SEED=1``, and ``dv/burst/random_init`` starts
+the block from a random state.
+
+The testbench checks these without the model: one wait state on every
+transfer, no unknown PSLVERR or read data, ``burst_trigger`` low, ``pready``
+low and ``irq`` low while the block's reset is asserted, no unknown
+``burst_trigger.valid`` or ``irq`` after it, a pulse never longer than one
+cycle, trigger numbers counting up from 0 after each reset, ``TRIGGERS``
+equal to the pulses seen up to the read, ``REC_INFO`` equal to the fields of
+the last pulse, ``irq`` equal to ``IRQ_STATUS & IRQ_MASK`` in the sampled
+cycle, and each test's own point in the table below.
+
+To see that the comparison can fail, we changed one rule of the model at a
+time and checked logged runs against it: the result one cycle late, the
+average rounded toward zero, either compare of the test made strict, and B
+rounded up. Each change fails ``burst_quiet`` or ``burst_bin_boundary``, and
+several fail other tests too. The average's rounding shows only in a long
+window at a large TAU, which is why ``burst_quiet`` ends with a level-9
+probe.
+
+.. list-table:: Burst trigger tests (simulation CPU time of one run, user seconds, on the final RTL)
+   :header-rows: 1
+   :widths: 22 44 26 8
+
+   * - Test
+     - Stimulus and procedure
+     - Own checks
+     - CPU (s)
+   * - ``burst_quiet``
+     - reset settings with 4,096-cycle bins, Poisson background on every
+       instance and band with 5 % vetoed entries, 3,010 bins; then a probe
+       that passes every level-9 test on all bands
+     - no pulse in 3,010 bins, all instances READY, a level-9 pulse at bin
+       3,071
+     - 37
+   * - ``burst_short``
+     - a 2-bin spike on instances 1 and 2 at bin 80
+     - one pulse, at level 0, in the result cycle of bin 80, instances
+       ``0110``, STATUS frozen and in hold-off
+     - 7
+   * - ``burst_long``
+     - bands 1 to 3 of every instance rise by 7 % over 40 bins and stay,
+       TAU 7, LATCH 7
+     - the first pulse after the rise, at level 5 or above
+     - 13
+   * - ``burst_latch_rule``
+     - a COMMIT with LATCH 4 under level 5 (and K2 and MIN_EXCESS that would
+       stop every trigger), a burst, then a valid COMMIT and a refused one
+       before the same boundary, then LATCH equal to the top level
+     - PSLVERR on both refused COMMITs and none on the accepted ones, no
+       COMMIT_PENDING after the first, the valid set still pending after the
+       second, a pulse on each burst
+     - 9
+   * - ``burst_coincidence``
+     - bursts on one instance with MIN_DETECTORS 2 and 1, on two with 2, on
+       three with 4 and on four with 4
+     - a pulse with the right instances exactly where enough instances pass
+     - 10
+   * - ``burst_warmup``
+     - an empty first bin after enable, and after a live gap of two
+       instances, TAU 6
+     - no pulse, all instances READY at the end
+     - 13
+   * - ``burst_retrigger``
+     - a burst on three instances three hold-offs long, HOLDOFF 6, TAU 4
+     - FROZEN after the first pulse and not after a retrigger, HOLDOFF after
+       both
+     - 8
+   * - ``burst_restart_in_holdoff``
+     - live gaps of instances 3 and 0 inside the freeze after a trigger
+     - LIVE low in the gap, RESTART_PENDING through the freeze, WARMING
+       after the first pass out of it
+     - 7
+   * - ``burst_bin_boundary``
+     - reports on all 16 lanes two cycles either side of five boundaries,
+       with band masks committed two cycles and one cycle before a boundary
+       and 5,000-cycle bins committed before another; every bin fires with
+       K2 0; then counts on the K2 and MIN_EXCESS edges
+     - REC_S of each instance equal to the count that ``gen.py`` makes of
+       the placed reports, the instances that pass on the edges
+     - 4
+   * - ``burst_saturated_bin``
+     - 70,000-cycle bins: four flooded bands, counts ending at 65,535 and at
+       65,534, and one more flooded band later
+     - SATURATED_BINS 5 then 6, ``irq`` on the SATURATED mask, the record
+       of a 65,534 and of four saturated counts
+     - 6
+   * - ``burst_commit``
+     - commits of thresholds, of the same history values, of TAU and of
+       BIN_CYCLES, two commits before one boundary, a COMMIT in the cycle
+       before a boundary, a set pending at a disable, an interrupt clear and
+       disables next to result cycles
+     - READY or WARMING after each, COMMIT_PENDING, STATUS after the
+       disable, the pulse kept or dropped, the number after a dropped one
+     - 14
+   * - ``burst_reset_alone``
+     - a reset of the block with a pass in progress, then a write with its
+       setup phase and a feed entry in the first cycle after it, and a new
+       enable
+     - quiet outputs in reset, the first access on time without PSLVERR,
+       reset values, the first pulse after it numbered 0
+     - 6
+   * - ``burst_random``
+     - random settings, rates, bursts, live gaps, commits (some refused),
+       interrupt writes, reads, a disable, and accesses to read-only, absent
+       and unaligned addresses, byte writes range checked on the merged
+       value, reserved bits and random ``pprot``, 550 bins
+     - the checks above
+     - 13 to 15
+
+The CPU times were measured with ``/usr/bin/time`` on the simulation step of
+each test, run from its folder with a warm build cache, on the machine of
+this work. ``burst_quiet`` needs 3,000 bins of at least 4,096 cycles, about
+12.6 million cycles, and takes 37 s, over the 20 s that each test aims at.
+The other tests take 4 to 15 s, and ``gen.py`` and ``check.py`` about 1 to 2 s
+each.
+
+What these tests leave out: no bit is flipped in the settings, so the
+scrubber and CONFIG_CORRECTIONS are only seen at 0. The counters are never
+driven to their top values, the bin number never wraps, and BIN_CYCLES stays
+at 70,000 or below. No reset falls inside an APB transfer.
+
+Four-instance testbench
+-----------------------
+
+``dv/quad/tb.sv`` connects four ``hdq_top`` (``instance_id`` 0 to 3) and one
+``hdq_burst`` as the ASIC does. The four ``burst_feed`` ports drive the
+block's feeds and the block's ``burst_trigger`` goes to all four instances.
+Every instance has its own ADC model replaying its own waveforms, its own
+stream sink with random backpressure (ready in 70 % of cycles) and its own
+APB port, and the block has a fifth. ``dv/quad/gen.py`` draws the waveforms
+with the top level's generator, a seed and lane skews of their own for each
+instance, 100 kcps on every channel, and adds the burst as two pulses a
+channel in each burst bin. Bins are 4,096 cycles, so a test of ten bins runs
+in about 45,000 cycles. Every instance logs into a folder of its own
+(``inst0`` to ``inst3``) in the format of a top-level run, so the instance
+model runs on it unchanged, and the block's APB accesses, resets and trigger
+pulses go to ``block/inputs.log``.
+
+``dv/quad/check.py`` compares each instance's stream and feed with the
+instance model, which takes the triggers at the cycles its port sampled
+them. It checks that all four ports saw the block's pulses, and runs the
+block model (``hdq_model/burst.py``) on the logged feeds and the block's APB
+log, which must give every trigger pulse, every block read and every PSLVERR.
+On top of that each test checks that the run reached its case.
+
+.. list-table:: Four-instance tests
+   :header-rows: 1
+   :widths: 22 34 26 18
+
+   * - Test
+     - Procedure
+     - Checks
+     - Covers
+   * - ``quad_burst``
+     - TAU 1, LATCH 1, levels 0 and 1, K2 9.0, MIN_EXCESS 10,
+       MIN_DETECTORS 2, a burst on instances 1 and 2 from bin 4 on
+     - one trigger at the result of bin 4 naming instances 1 and 2, a burst
+       packet on all four streams, the streams, feeds and the record against
+       the models
+     - burst packet on every link, coincidence
+   * - ``quad_commit_thresholds``
+     - TAU 0, LATCH 0, level 0, NORMAL_DEADTIME 100 and 300 kcps of pulses
+       under the threshold on every channel, CH_THR lowered from 40/64 to
+       20/35 on all instances early in bin 2
+     - live low on every instance after the commit, counts at least 1.5
+       times higher, every instance WARMING after the pass of bin 3, no
+       trigger up to bin 5, and the block model firing on the same feeds with
+       the live gaps taken out
+     - review: thresholds committed inside an instance
+   * - ``quad_instance_reset``
+     - a burst on instances 0 and 1 from bin 4 on, HOLDOFF 1, instance 2
+       reset in the middle of bin 4 and released after the trigger, a read in
+       its first cycle out of reset, acquisition once its buffer is rebuilt
+     - the trigger while instance 2 is in reset, burst packets on the other
+       three streams only, instance 2's feed 0 in reset, its restart pending
+       through the freeze (bin 5) and made in the pass of bin 6
+     - review: restart inside a hold-off, reset of one instance alone
+
+The CPU times below are user plus system time of ``make test`` for each test
+(gen.py, simulation and check.py), measured with ``/usr/bin/time`` on the
+machine of this work while it ran other jobs (load about 35 on 8 cores), so
+they are high rather than low. The target is 60 s a test. A simulation of the
+four instances and the block costs about 1.5 ms of CPU a cycle and 8 s of
+start-up (from runs of 10,000 and 40,000 cycles), and gen.py and check.py
+take about 10 s together.
+
+.. list-table:: CPU time of the four-instance tests
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - CPU time
+   * - ``quad_burst``
+     - 28,402
+     - 60 s
+   * - ``quad_commit_thresholds``
+     - 32,040
+     - 69 s
+   * - ``quad_instance_reset``
+     - 35,350
+     - 76 s
+
+``quad_commit_thresholds`` fails and is in the known issues: a channel whose
+trigger status falls in the cycle after the COMMIT takes the set there, which
+the specification rules out, so its live gap comes early. The same fault now
+shows in the feed of seven top-level tests that commit channel settings, which
+are listed there too. The block's triggers and registers match its model in
+all three tests.
 
 Formal proofs
 -------------
