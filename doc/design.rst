@@ -34,7 +34,8 @@ Block diagram
                                                              v        v
                                             hdq_pairveto (opens, veto, delay)
                                                              |
-   pps_async, utc  hdq_timebase -- time code to the lanes    v
+   pps_async, utc, hdq_timebase -- time code to the lanes    +--> hdq_feed --> burst_feed
+   burst_trigger        |                                    v
                         |                           hdq_sched_admit (4 lanes/cycle)
                         |                                    |  staging FIFOs
                         |  time packet FIFO (32)             v
@@ -52,6 +53,8 @@ Block diagram
 
 ``hdq_top`` connects the units, synchronizes ``rst_n`` through
 ``hdq_rst_sync`` and restarts a lane's channels when the lane locks.
+``hdq_feed`` takes the reports at admission beside the spectra and drives
+``burst_feed``.
 
 .. list-table:: Modules
    :header-rows: 1
@@ -88,7 +91,10 @@ Block diagram
      - dual-gain pairing, anticoincidence veto, fixed report delay
    * - ``hdq_timebase``
      - 1
-     - 48-bit sample counter, PPS, UTC, time packet FIFO
+     - 48-bit sample counter, PPS, UTC, burst packets, time packet FIFO
+   * - ``hdq_feed``
+     - 1
+     - burst trigger feed and its ``live`` bit
    * - ``hdq_rates``
      - 1
      - counters, counter read port, engineering packet
@@ -101,12 +107,21 @@ Block diagram
    * - ``hdq_ctrl``, ``hdq_ctrl_config``
      - 1
      - APB4 register file, commands, status, interrupt, shadow and commit
+   * - ``hdq_spectra``, ``hdq_spectra_readout``
+     - 1
+     - energy spectra: integrations, bank contexts, spectrum packets
+   * - ``hdq_spectra_lane``, ``hdq_spectra_bin``
+     - 4
+     - two spectrum banks a lane, bin map and accumulation
+   * - ``hdq_spectra_decode``
+     - 5
+     - bank read pipeline of the accumulation and of the readout
    * - ``hdq_ram_sp``, ``hdq_sync``, ``hdq_rst_sync``
      -
      - RAM, synchronizer and reset synchronizer wrappers
    * - ``hdq_secded_enc``, ``hdq_secded_dec``
-     - 6
-     - extended Hamming code of the buffer words
+     - 15
+     - extended Hamming code of the buffer and bank words
 
 Slots, phases and the time code
 -------------------------------
@@ -738,17 +753,63 @@ which is the first period starting two port cycles after the write. The count is
 edge and the UTC strobe are then delayed (one and three cycles) until the
 time code names the port cycle of their sampling edge, and the packet takes
 the count and ``4 * phase`` as fraction. The PPS period counter counts cycles between edges and gives 0 for
-the first edge after reset.
+the first edge after reset. A burst trigger is ANDed with ``BURST_EN`` at the
+port and then runs down the same three-cycle delay as a UTC strobe, its
+fields beside it, so a burst packet is stamped exactly as a UTC packet of the
+same port cycle would be.
 
-Each cycle's carry, PPS and UTC packets are registered together and written
-into the 32-entry FIFO in the next cycle, carry first, then PPS, then UTC, at
-the write pointer and the two places after it. Nothing waits in front of the
-FIFO, so UTC strobes in consecutive cycles all get their packets. A packet is
-taken when the free places outnumber the packets staged ahead of it, and the
-rest are dropped; ``time_fifo_drops`` gives their number (0 to 3) in that
-cycle so that the error counter counts each. The FIFO is 32 x 88 bits of flops
-with three write ports and gives the scheduler one word a cycle (1 word for
-carry, 3 for PPS and UTC).
+Each cycle's carry, PPS, UTC and burst packets are registered together and
+written into the 32-entry FIFO in the next cycle, carry first, then PPS, UTC
+and burst, at the write pointer and the three places after it. Nothing waits
+in front of the FIFO, so UTC strobes in consecutive cycles all get their
+packets. A packet is taken when the free places outnumber the packets staged
+ahead of it, and the rest are dropped; ``time_fifo_drops`` gives their number
+(0 to 4) in that cycle so that the error counter counts each. The FIFO is
+32 x 88 bits of flops with four write ports and gives the scheduler one word
+a cycle (1 word for carry, 3 for PPS, UTC and burst).
+
+Burst feed and trigger (``hdq_feed``)
+-------------------------------------
+
+The instance's side of the burst trigger is small. A copy of every report
+that counts in FLUX goes out on ``burst_feed``, a ``live`` bit tells the
+burst block whether the counts still mean what they meant, and a trigger
+coming back becomes a time packet.
+
+``admit_report`` reaches ``hdq_top`` one cycle before the admission decision,
+and FLUX and the spectra both count from it. ``hdq_feed`` registers each
+lane's report in its admission cycle ``A``, keeping only slot, VETO flag,
+class and energy, and runs it through its own ``hdq_spectra_bin`` with the
+channel's map from ``cfg.sys.spec.bin_map``. That is the active map, which a
+COMMIT changes in the cycle after the access, and not the map latched by a
+spectrum integration. The bin stage subtracts the offset in cycle ``A`` and
+shifts and range-checks in ``A + 1``, ahead of the port register, so an entry
+shows at the port in ``A + 2`` (``BURST_FEED_LATENCY``). The VETO flag rides
+in the bin stage's bank tag, which the spectra use for the bank. Assertions
+check each entry against the report three cycles earlier and the map two
+cycles earlier, and ``hdq_top`` checks that an entry shows one cycle after
+each FLUX increment of its channel and at no other time.
+
+``live`` is two flops. The first registers the AND of ``ACQ_EN``, the four
+``lane_locked`` bits, the four ``adc_valid`` port bits and no
+``TEST_PATTERN`` bit, cleared by any ``settings_take`` (a channel taking lane
+settings that differ from its old ones) or by ``feed_change``. The second is
+the port register, so ``live`` describes the cycle two before it. Control
+raises ``feed_change`` in the cycle after a COMMIT whose system settings
+differ from the active ones in the bin maps, the pairs, ``PAIR_WINDOW``,
+``CPD_MASK`` or ``VETO.ACTION``. It compares the composed shadow set with the
+active one in the COMMIT cycle and registers the result, as ``take_changes``
+is prepared for the channel takes. While reset is asserted every feed flop
+is 0.
+
+``burst_trigger`` is taken at the port twice. ``hdq_ctrl`` registers its
+valid bit and counts it, a cycle later, into the saturating 16-bit
+``BURST_COUNT`` and ``IRQ_STATUS.BURST``, whatever ``BURST_EN``.
+``hdq_timebase`` gates it with ``CTRL.BURST_EN`` of the same cycle and queues
+the packet (see Time base), whose last word holds the number, level, range
+and instance mask. Nothing in the instance reads the fields, so a pulse in
+every cycle gives a packet every cycle until the FIFO is full, and the rest
+are dropped and counted like any time packet.
 
 Event buffer (``hdq_evbuf``)
 ----------------------------
@@ -906,7 +967,9 @@ before the admission decision, so a report is counted exactly when it counts
 in FLUX. ``hdq_spectra`` holds the integration and bank state machines and
 each bank's context, ``hdq_spectra_lane`` (one a lane) the two banks and the
 accumulate pipeline, ``hdq_spectra_bin`` the bin map and
-``hdq_spectra_readout`` the packets. The unit is parameterized by lanes, slots
+``hdq_spectra_readout`` the packets. Both the accumulation and the readout
+read the banks through ``hdq_spectra_decode``, three registered steps (read,
+raw code, SECDED decode) that carry a tag of the caller's type alongside. The unit is parameterized by lanes, slots
 and bins so that the proof can build one lane of two slots and a few bins.
 
 Boundaries
@@ -949,8 +1012,10 @@ runs a free 8-cycle frame: slot ``s`` reads its bank at phase ``2s`` and
 writes five cycles later, at an odd phase, so reads and writes of the four
 slots never meet on the port and a write always lands before the slot's next
 read. The read-modify-write is read, raw code, SECDED decode, saturating
-increment, encode and write, one step a cycle. A double-bit error makes the
-new count 1.
+increment, encode and write, one step a cycle, with the first three in the
+lane's ``hdq_spectra_decode``. A double-bit error makes the new count 1. The
+frame starts at reset, so the read of a report admitted in cycle ``a`` comes
+3 to 10 cycles later, as the specification's bank access table gives it.
 
 One holding register a slot is enough, because two reports of one channel
 reach admission at least 16 sample periods apart and a held report leaves
@@ -968,10 +1033,11 @@ Readout
 
 ``hdq_spectra_readout`` issues one word a cycle, for the channels of the
 mask in order, while an 8-entry prefetch FIFO has room for every word in
-flight. Bin words are read from the bank and go through the same decode as
-the accumulation. Header, time, length and live words, and the status word
-last, travel through the same three-stage pipeline so every word enters the
-FIFO in packet order. Once the scheduler takes a packet's first word, the
+flight. Bin words are read from the bank and go through an
+``hdq_spectra_decode`` of their own, whose tag (word kind, channel, last
+word) also picks the lane's read data. Header, time, length and live words,
+and the status word last, travel through the same three stages as accesses
+that read no bank word, so every word enters the FIFO in packet order. Once the scheduler takes a packet's first word, the
 FIFO never runs dry, whatever ``tready`` does. An uncorrectable bin goes out
 as 0 and marks the packet's status. ``spec_sent`` from the scheduler counts
 the packets sent, and after the last the bank moves to ``BANK_RELEASE``.
@@ -1204,3 +1270,127 @@ The slacks come from one slack table per corner and check, which
 ``syn/corner_slack.tcl`` writes on the extracted parasitics after the final
 report. A missing report, metric or corner, or a line the check cannot read,
 fails it. The routed netlist is then proved equal to the RTL.
+
+Burst trigger block
+===================
+
+``hdq_burst`` sits beside the four instances on their clock, with its own
+reset synchronizer and APB4 completer. It has three parts: the count unit,
+the engine (``hdq_burst_background``, ``hdq_burst_windows`` and
+``hdq_burst_test``) and control (``hdq_burst_ctrl`` with
+``hdq_burst_ctrl_config``). The shared types are in ``hdq_burst_pkg``, which
+takes the feed and trigger structs from ``hdq_pkg`` so that both sides of the
+ports use one definition.
+
+.. code-block:: text
+
+   burst_feed[0..3] -> count: input register, bands, masks, 16 counters, bin timer
+                             |  bin_counts at B + 2
+                             v
+                       background (sequencer, restarts, averages, latches)
+                             |  windows: level 0 from the counts, one half sum a level
+                             v
+                       test: range sums, squarer, K2 x B, coincidence, hold-off
+                             |  result at B + 1023
+                             v
+   APB4 <-> control (registers, record, counters, shadow/pending/active x3, scrub)
+                             -> burst_trigger and irq in B + 1024
+
+Counting
+--------
+
+``hdq_burst_count`` registers the 16 lane entries and the four ``live`` bits
+at the port. The band edges, channel masks and EXCLUDE_VETO are registered
+beside the entries, together with ``enable``, the boundary flag and
+``commit_restart``, so an entry is judged with the settings of the cycle in
+which the port sampled it, although it is decoded a cycle later. A set that
+becomes active in boundary cycle ``B`` therefore counts the entry of ``B``
+and not that of ``B - 1``. The band of an entry is the number of edges at or
+below its bin, three 9-bit compares. The next stage registers, per instance
+and band, how many of the four lanes fall in it (0 to 4), and the last stage
+adds that into a 16-bit saturating counter. In the stage of a boundary
+cycle's entries the counters still hold the finished bin, so they go to the
+engine as they stand and restart from that cycle's sums. The bin timer counts
+the position in the bin and marks the cycle before each boundary
+(``boundary_next``), which control uses to load a pending set in time.
+
+Engine pass
+-----------
+
+Every pass takes the same cycles, whichever levels step. The sequencer in
+``hdq_burst_background`` starts when the counts arrive (``B + 2``), decides
+each instance's restart, history length, warm-up and latch count at once,
+then runs the 16 averages one a cycle through a five-stage pipeline (read,
+the two 16-bit halves of ``(c << 16) - A``, the arithmetic shift by TAU, the
+two halves of the add). The latches take the averages as they are written.
+Then it walks the ten levels: two cycles for a level's window step and one
+cycle for each of its 16 test slots (range, then instance). A level that does
+not step, a level or range not enabled and an instance not in tests still
+take their slots, with the test bit low. The last test leaves the pipeline at
+``B + 214``, well inside the 1,000-cycle bound, and a timer loads the result
+register in ``B + 1023`` so that the trigger, the record and the state show
+in the result cycle ``B + 1024``.
+
+``hdq_burst_windows`` holds the 16 level-0 windows (the counts of the bin)
+and one half sum per instance, band and level from 1 to 9, 2,880 bits of
+flops. A step of level ``t`` adds the half sum into the window register in
+place and stores the old window as the new half sum. The add is split into
+the low 13 bits in the first cycle and the high bits with the carry in the
+second. Because the levels step in increasing order, the window register
+holds level ``t`` from its step to the step of level ``t + 1``, exactly when
+the tests of level ``t`` read it.
+
+Tests
+-----
+
+``hdq_burst_test`` forms, for each slot, ``S`` and the sum of ``Lp`` over the
+range's bands as two pair sums and one final sum, then ``B`` by one right
+shift of ``16 - t`` and ``E = S - B``. The squarer and the ``K2(t) x B``
+multiplier are the only ones in the block and take one slot a cycle. Both are
+cut into digits (9-bit digits of ``E``, 6 x 9-bit digit products for ``K2 x
+B``) with registered partial sums, because the synthesized adders are ripple
+chains and a 14-bit digit product or a 34-bit add does not fit a 2.22 ns
+cycle. The comparison ``16 E^2 >= K2 B`` is a subtraction in two halves over
+two stages. Any bit of ``E^2`` above the product's width makes the
+comparison true at once.
+
+The four slots of one level and range come back to back, so the coincidence
+count closes on the fourth, and the first group that reaches
+``MIN_DETECTORS`` outside a hold-off writes the record and the trigger. A
+counter of bins since the last trigger decides whether the new one freezes
+(no trigger in the ``2^TAU`` bins before it), and a hold-off counter loaded
+with HOLDOFF marks the bins in which no group may fire and, for a freezing
+trigger, the passes in which the background holds the averages, the warm-up
+sums and turns restarts into pending ones.
+
+Control
+-------
+
+``hdq_burst_ctrl`` follows the instance's APB scheme: the access is
+registered in the setup phase, decoded in the first access cycle and
+answered from flops in the second. ``hdq_burst_ctrl_config`` keeps the
+shadow, pending and active sets as 32 word places each, every word in three
+``hdq_ctrl_tmr`` copies, and a scrub index that visits one word of one set a
+cycle (96 cycles a round). COMMIT checks the LATCH rule on the voted shadow in
+the decode cycle and refuses with PSLVERR. A pending set is loaded into the
+active one at the edge that starts a boundary cycle, or at once while the
+block is disabled, and ``commit_restart`` is raised for that cycle when a
+history setting differs. Counters saturate, and SATURATED_BINS adds the
+saturated flags of a pass in a small low byte with a pre-incremented upper
+part, so no stage has a long carry chain.
+
+Assertions check the boundary spacing against BIN_CYCLES, that every counted
+entry lands in exactly one counter of the bin of its port cycle, that no
+counter wraps, that the result comes 1,021 cycles after the counts, that the
+trigger pulse lasts one cycle, that no trigger falls in a hold-off and that
+no restart happens in a frozen pass.
+
+Implementation
+--------------
+
+The block is synthesized and laid out from ``syn/burst/constraints.sdc`` and
+``syn/burst/config.mk`` (``make synth TOP=hdq_burst``, ``make pnr
+TOP=hdq_burst``). It has no RAM macro, so the die is sized from the cell area
+at about 70 % placement density. The constraints have the same clock and the
+port budgets of the block's port timing table, and ``rst_n`` is a false path
+from its port as in the instance.

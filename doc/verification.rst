@@ -251,6 +251,28 @@ an error at gate level.
      - the last spectrum sent whole, the next integration opened in the other
        bank with the next sequence number, SPEC_ACTIVE
      - review: enable clears the bank being read
+   * - ``spectra_enable_toggle``
+     - ENABLE on and off within an integration, an enable during the last
+       readout of a stop that is off again at the next boundary, an enable
+       1,000 cycles before a boundary that is off at it, and on again 1,000
+       cycles before the boundary after
+     - the integration goes on through the first toggle, the wait ends at a
+       boundary that finds ENABLE 0 after the clear, goes on through one that
+       finds it 0 inside the clear, and opens at the next boundary on the first
+       enable's clear, with SPEC_ACTIVE at each step. The model must see every
+       one of these cases
+     - ENABLE toggled before the first boundary
+   * - ``spectra_ecc_corners``
+     - flips in the cycle an enable's or a readout's clear writes the word and
+       in the cycle after it, flips of reports admitted before a swap and read
+       after it (before the read, between read and write, after the write),
+       and two flips before one read (same bit, two bits, three bits) on busy
+       and empty bins
+     - the flips the specification's access timing erases and the ones it
+       keeps, UNCORRECTABLE of the integration each belongs to, SPEC_ERRORS,
+       a count that three flipped bits change, every bank read at the cycle
+       the specification gives. The model must see every one of these cases
+     - bank upsets that one read cannot resolve
    * - ``spectra_reset_mid_readout``
      - reset in the middle of a readout, a write in the first cycle after it
        and pulses as it ends, then a new enable
@@ -272,9 +294,13 @@ an error at gate level.
      - review: budgeted packet that runs out of credit
    * - ``fairness_quarter_spectra``, ``flare_200k_spectra`` and its short
        variant
-     - the fairness and flare procedures with spectra on at a short period
+     - the fairness and flare procedures with spectra on at a short period.
+       The fairness run measures four 1 ms windows from 0.5 ms into the
+       traffic and stops spectra a quarter into the third integration, so
+       that all three readouts fall inside the windows
      - their targets, every integration sent whole, no overrun, totals equal
-       to FLUX
+       to FLUX, and the fairness runs measure the number of windows they are
+       meant to
      - fairness and throughput with spectra
    * - ``normal_each_channel``
      - thresholds and BASELINE_SUB on all channels, commit, one pulse a
@@ -360,6 +386,16 @@ an error at gate level.
      - 40 PPS edges with the sink never ready
      - 6 to 8 drops, TIME_FIFO_DROP, delivered plus dropped is 40
      - review: time FIFO overflow
+   * - ``burst_packet_fifo_full``
+     - burst triggers with BURST_EN clear and set: four in a row over the
+       cycle of a TIME_SET's carry, one in the cycle of a PPS edge and a UTC
+       strobe, then, with the sink stalled and 30 UTC packets queued, one
+       whose PPS and UTC packets take the last two places, one alone and one
+       with BURST_EN clear, and a last one under traffic
+     - every burst packet against the model (time code, place after the
+       carry, PPS and UTC of its cycle, fields), two drops in TIME_DROPS,
+       BURST_COUNT, IRQ_STATUS.BURST and its clear, the feed
+     - burst packet, time FIFO full
    * - ``group_read_under_traffic``
      - group reads of all channels at 100 kcps with a random sink
      - identity and SENT against the stream on each read
@@ -671,6 +707,32 @@ for a given seed. The model's own tests
 (``python3 -m pytest`` in ``dv/model``) check the trapezoid against SciPy's
 ``lfilter`` bit for bit, and against an ideal real-valued pole-zero within the
 rounding bound of the specification.
+
+Burst feed and packets in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hdq_model/feed.py`` predicts the ``burst_feed`` port from the admission
+decisions. Every report that reaches admission in cycle ``A`` gives the entry
+of its lane in cycle ``A + 2``, with its slot, its VETO flag and the bin of the
+``CH_SPEC`` active in ``A``. ``live`` is worked out per reset epoch as the
+cycles in which ``ACQ_EN`` is set, no ``TEST_PATTERN`` bit is set, the lanes
+are locked, no lane has a valid gap and no change cycle falls, moved two
+cycles later. A change cycle is the first cycle of a channel's new active set
+after a take that changes its settings, taken from the channel model's
+record of its takes, or the cycle after a COMMIT that changes a bin map, a
+pair, ``PAIR_WINDOW``, ``CPD_MASK`` or ``VETO.ACTION``. The testbench logs the
+port in ``feed.log`` and every top-level test compares it, entry by entry and
+cycle by cycle for ``live``, and checks that the whole feed is 0 in reset.
+
+The testbench also logs each trigger that the ``burst_trigger`` port samples.
+The model queues a burst packet for each one that finds ``BURST_EN`` set, with
+the time code of its cycle, after the carry, PPS and UTC packets of that
+cycle, and the FIFO model drops it like any time packet. Reads of
+``BURST_COUNT`` and ``IRQ_STATUS.BURST`` are checked exactly. The
+specification gives no delay from a drop to its count, so a read of
+``ERROR_COUNTS.TIME_DROPS`` may show a drop of the 16 cycles before it or
+not. All other top-level tests keep ``BURST_EN`` clear
+and the trigger at 0, and stay bit exact with the model.
 
 Constant-fraction timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1054,6 +1116,94 @@ scrubber and CONFIG_CORRECTIONS are only seen at 0. The counters are never
 driven to their top values, the bin number never wraps, and BIN_CYCLES stays
 at 70,000 or below. No reset falls inside an APB transfer.
 
+Four-instance testbench
+-----------------------
+
+``dv/quad/tb.sv`` connects four ``hdq_top`` (``instance_id`` 0 to 3) and one
+``hdq_burst`` as the ASIC does. The four ``burst_feed`` ports drive the
+block's feeds and the block's ``burst_trigger`` goes to all four instances.
+Every instance has its own ADC model replaying its own waveforms, its own
+stream sink with random backpressure (ready in 70 % of cycles) and its own
+APB port, and the block has a fifth. ``dv/quad/gen.py`` draws the waveforms
+with the top level's generator, a seed and lane skews of their own for each
+instance, 100 kcps on every channel, and adds the burst as two pulses a
+channel in each burst bin. Bins are 4,096 cycles, so a test of ten bins runs
+in about 45,000 cycles. Every instance logs into a folder of its own
+(``inst0`` to ``inst3``) in the format of a top-level run, so the instance
+model runs on it unchanged, and the block's APB accesses, resets and trigger
+pulses go to ``block/inputs.log``.
+
+``dv/quad/check.py`` compares each instance's stream and feed with the
+instance model, which takes the triggers at the cycles its port sampled
+them. It checks that all four ports saw the block's pulses, and runs the
+block model (``hdq_model/burst.py``) on the logged feeds and the block's APB
+log, which must give every trigger pulse, every block read and every PSLVERR.
+On top of that each test checks that the run reached its case.
+
+.. list-table:: Four-instance tests
+   :header-rows: 1
+   :widths: 22 34 26 18
+
+   * - Test
+     - Procedure
+     - Checks
+     - Covers
+   * - ``quad_burst``
+     - TAU 1, LATCH 1, levels 0 and 1, K2 9.0, MIN_EXCESS 10,
+       MIN_DETECTORS 2, a burst on instances 1 and 2 from bin 4 on
+     - one trigger at the result of bin 4 naming instances 1 and 2, a burst
+       packet on all four streams, the streams, feeds and the record against
+       the models
+     - burst packet on every link, coincidence
+   * - ``quad_commit_thresholds``
+     - TAU 0, LATCH 0, level 0, NORMAL_DEADTIME 100 and 300 kcps of pulses
+       under the threshold on every channel, CH_THR lowered from 40/64 to
+       20/35 on all instances early in bin 2
+     - live low on every instance after the commit, counts at least 1.5
+       times higher, every instance WARMING after the pass of bin 3, no
+       trigger up to bin 5, and the block model firing on the same feeds with
+       the live gaps taken out
+     - review: thresholds committed inside an instance
+   * - ``quad_instance_reset``
+     - a burst on instances 0 and 1 from bin 4 on, HOLDOFF 1, instance 2
+       reset in the middle of bin 4 and released after the trigger, a read in
+       its first cycle out of reset, acquisition once its buffer is rebuilt
+     - the trigger while instance 2 is in reset, burst packets on the other
+       three streams only, instance 2's feed 0 in reset, its restart pending
+       through the freeze (bin 5) and made in the pass of bin 6
+     - review: restart inside a hold-off, reset of one instance alone
+
+The CPU times below are user plus system time of ``make test`` for each test
+(gen.py, simulation and check.py), measured with ``/usr/bin/time`` on the
+machine of this work while it ran other jobs (load about 35 on 8 cores), so
+they are high rather than low. The target is 60 s a test. A simulation of the
+four instances and the block costs about 1.5 ms of CPU a cycle and 8 s of
+start-up (from runs of 10,000 and 40,000 cycles), and gen.py and check.py
+take about 10 s together.
+
+.. list-table:: CPU time of the four-instance tests
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - CPU time
+   * - ``quad_burst``
+     - 28,402
+     - 60 s
+   * - ``quad_commit_thresholds``
+     - 32,040
+     - 69 s
+   * - ``quad_instance_reset``
+     - 35,350
+     - 76 s
+
+``quad_commit_thresholds`` fails and is in the known issues: a channel whose
+trigger status falls in the cycle after the COMMIT takes the set there, which
+the specification rules out, so its live gap comes early. The same fault now
+shows in the feed of seven top-level tests that commit channel settings, which
+are listed there too. The block's triggers and registers match its model in
+all three tests.
+
 Formal proofs
 -------------
 
@@ -1205,9 +1355,59 @@ statement, for a cover task).
      - smtbmc (yices), cover to depth 75
      - 72 s
      - ``proof_spectra``
+   * - ``burst_count`` ``prove``
+     - Every feed report is counted exactly once, in the bin of the cycle in
+       which the port samples it: each bin record (counts, saturation flags,
+       live gaps, restart flag, bin number) equals a shadow count per instance
+       and band built from the specification's band, mask and veto rules, and
+       comes ``COUNT_LATENCY`` cycles after its boundary. ``boundary_next``
+       marks every boundary of the specification's bins, bin 0 starting in
+       the first enabled cycle.
+     - full size (16 lanes, 16 counters of 16 bits, 24-bit bin timer),
+       BIN_CYCLES anywhere in its register range, free feeds, settings,
+       ENABLE and restart pulse
+     - smtbmc (bitwuzla), k-induction at depth 4, unbounded
+     - 51 s
+     - ``proof_burst_count``
+   * - ``burst_count`` ``cover``
+     - a report in a boundary cycle, the record of a second bin, a record
+       with a restart and a live gap
+     - as ``prove``, BIN_CYCLES from 3
+     - smtbmc (yices), cover to depth 16
+     - 9 s
+     - ``proof_burst_count``
+   * - ``burst_engine`` ``pass``
+     - Every pass has ended (no average, window step or test slot issued or
+       in flight) within PASS_BOUND cycles of its boundary, the counts of the
+       next bin find the sequencer idle, and the result comes
+       ``RESULT_LATENCY - 1`` cycles after the boundary with the bin's number.
+     - full size (4 instances, 4 bands, 10 levels, 4 ranges), bins of at
+       least BIN_CYCLES_MIN cycles, free counts, flags, settings and ENABLE,
+       free test verdicts
+     - smtbmc (bitwuzla), k-induction at depth 2, unbounded
+     - 39 s
+     - ``proof_burst_engine``
+   * - ``burst_engine`` ``windows``
+     - In every test slot of a level ``t`` of 0 to 3 that steps, the window of
+       a watched instance and band is the sum of its last ``2^t`` bins (bins
+       before the enable count 0), and the half sums of levels 1 to 3 hold the
+       windows of their last steps.
+     - as ``pass``, one watched stream of free choice
+     - smtbmc (bitwuzla), k-induction at depth 2, unbounded
+     - 328 s
+     - ``proof_burst_engine``
+   * - ``burst_engine`` ``holdoff``
+     - No trigger comes in the HOLDOFF bins after the last one, with the
+       HOLDOFF in force at that trigger, whatever the tests find.
+     - as ``pass``
+     - smtbmc (bitwuzla), k-induction at depth 2, unbounded
+     - 50 s
+     - ``proof_burst_engine``
 
 The times of the ``spectra`` rows are from a run of that file alone with two
-jobs, and the others from an earlier ``make formal`` with ``NPROC=8`` on a
+jobs, those of the ``burst_count`` and ``burst_engine`` rows from a run of
+those two files alone with two jobs under a load average of about 30 (the
+``windows`` task took 213 s of processor time), and the others from an earlier ``make formal`` with ``NPROC=8`` on a
 shared machine. The last full run is given below.
 
 The invariants of the buffer harness are checked on the state of the same
@@ -1224,7 +1424,8 @@ which had not finished after 25 minutes.
 
 The spectra proof leaves out the live-samples word, which depends on the
 rates unit's counter timing and is checked by ``spectra_live_boundary``, bit
-flips in the banks (``unit_spectra`` and ``spectra_ecc``), counts near
+flips in the banks (``unit_spectra``, ``spectra_ecc`` and
+``spectra_ecc_corners``), counts near
 saturation (the harness keeps a bin at 3 or below), lanes swapping together
 (one lane) and resets after the first cycle (the simulation twin resets in
 mid-traffic). UNCORRECTABLE is checked only in the twin, which watches every
@@ -1240,6 +1441,30 @@ their open, as the report point (``q + 16`` or later) keeps them. The
 classifier's cover task shortens the trigger's partner reach to 2 samples (a
 parameter that only the harness sets), because a saturated report at the
 full reach of 16 needs about 90 steps.
+
+The burst block is proved in two parts: the count unit alone, and the engine
+(``hdq_burst_background`` with the pass sequencer, ``hdq_burst_windows`` and
+``hdq_burst_test``) alone, each fed as the specification says the other unit
+and the control unit feed it. The count harness lets the settings change only
+in a boundary cycle or while disabled, ENABLE only once in three cycles, and
+the restart pulse come only in a boundary cycle. The engine harness brings the
+counts of a bin ``COUNT_LATENCY`` cycles after its boundary and cuts every test
+verdict, the averages, the latches and the record free, so the squarer, the
+multiplier, S, B and the significance test are not proved, nor are the
+averages, latches, warm-up, restarts and freeze.
+The block's model tests check those. The windows are checked at levels 0 to 3
+on one instance and band that the solver picks, so the proof holds for every
+stream, and levels 4 to 9 are left to the model tests. Every pass has the
+same length, so the pass bound is proved at full size. The harness's
+invariants follow the sequencer's schedule cycle by cycle (the settle cycles,
+the two cycles of a window step, the depths of the average and test
+pipelines), so a change of that schedule needs the harness's constants
+changed with it. The control unit is in
+none of these proofs. A run from reset does not reach a second bin at the
+register's least BIN_CYCLES of 4,096, so every burst property is proved by
+induction, with invariants that tie the units' state to the harness's model.
+The count cover task lets BIN_CYCLES go down to 3, below the register's range,
+so that its covers fit in 16 steps.
 
 Each property also runs as a concurrent assertion in simulation. The harness
 properties, and the assertions of ``hdq_sched_poll`` and ``hdq_evbuf`` that
@@ -1277,6 +1502,21 @@ also run in every unit and top-level test that contains them.
      - ``hdq_spectra_formal``
      - 1,000,000 cycles at the proof's sizes with every bin watched, resets in
        mid-traffic, stops and re-enables during a readout, deferred swaps
+   * - ``proof_burst_count``
+     - ``hdq_burst_count_formal``
+     - about 500,000 cycles: bins of 4,096 to 5,596 cycles, feeds from empty
+       to every lane in every cycle, vetoes, band edges out of order, live
+       gaps, commits at boundaries with and without a restart, disables of 2
+       to 300 cycles, and bins of 17,000 cycles in which instance 0 saturates
+       band 0
+   * - ``proof_burst_engine``
+     - ``hdq_burst_engine_formal``
+     - 170 bins of 4,096 to 4,200 cycles (about 700,000 cycles): counts near
+       100 with bursts of 2 to 24 bins on random instances, saturated counts,
+       live gaps and restarts, settings that trigger often (TAU 0 to 2, LATCH
+       2 to 4, HOLDOFF 0 to 6, K2 from 1.0) committed at boundaries, disables
+       in mid-pass. The tests run for real, and the run must see triggers, a
+       trigger right after a hold-off and a firing test held off.
 
 Each testbench fails when its run missed one of the cases it counts (for
 example a flush, a full buffer or a tie).

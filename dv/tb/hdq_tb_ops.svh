@@ -117,6 +117,15 @@ task automatic utc_send(input logic [31:0] word);
   kick();
 endtask
 
+// One cycle of burst_trigger, as the burst trigger block sends it, captured at
+// the next edge. The monitor at the port logs it.
+longint unsigned last_burst_edge;
+
+task automatic burst_send(input int unsigned number, input int unsigned level,
+                          input int unsigned range_index, input int unsigned instances);
+  burst_pulses(1, 8'(number), 4'(level), 2'(range_index), 4'(instances), last_burst_edge);
+endtask
+
 // sink modes, logged so the model can replay the departures
 
 function automatic void sink_always_ready();
@@ -268,4 +277,27 @@ endfunction
 
 task automatic read_counter(input addr_t addr, output logic [31:0] value);
   apb_read(addr, value);
+endtask
+
+// burst trigger input
+
+// One trigger a cycle for `cycles` cycles from the next edge on, the number
+// counting up from `number`. first_edge is the first edge that samples one.
+task automatic burst_pulses(input int cycles, input logic [7:0] number, input logic [3:0] level,
+                            input logic [1:0] range_index, input logic [3:0] instances,
+                            output longint unsigned first_edge);
+  @(posedge clk);
+  first_edge = cycle + 1;
+  for (int index = 0; index < cycles; index++) begin
+    burst_trigger <= '{
+        valid: 1'b1,
+        number: number + 8'(index),
+        level: level,
+        range_index: range_index,
+        instances: instances
+    };
+    @(posedge clk);
+  end
+  burst_trigger <= '0;
+  kick();
 endtask

@@ -9,35 +9,40 @@ module tb;
   localparam longint DefaultBudget = 2_000_000;
 
   // design ports
-  logic                                 clk;
-  logic                                 rst_n;
-  logic            [         1:0]       instance_id;
-  logic            [NumLanes-1:0][13:0] adc_data;
-  logic            [NumLanes-1:0]       adc_ovr;
-  logic            [NumLanes-1:0]       adc_frame;
-  logic            [NumLanes-1:0]       adc_valid;
-  logic                                 pps_async;
-  logic                                 utc_valid;
-  logic            [        31:0]       utc_word;
-  logic            [        31:0]       tdata;
-  logic                                 tvalid;
-  logic                                 tready;
-  logic                                 tlast;
-  logic                                 irq;
+  logic                                             clk;
+  logic                                             rst_n;
+  logic                        [         1:0]       instance_id;
+  logic                        [NumLanes-1:0][13:0] adc_data;
+  logic                        [NumLanes-1:0]       adc_ovr;
+  logic                        [NumLanes-1:0]       adc_frame;
+  logic                        [NumLanes-1:0]       adc_valid;
+  logic                                             pps_async;
+  logic                                             utc_valid;
+  logic                        [        31:0]       utc_word;
+  logic                        [        31:0]       tdata;
+  logic                                             tvalid;
+  logic                                             tready;
+  logic                                             tlast;
+  logic                                             irq;
+
+  // burst trigger block: the trigger is 0 unless a test sends one
+  hdq_pkg::hdq_burst_feed_t                         burst_feed;
+  hdq_pkg::hdq_burst_trigger_t                      burst_trigger;
 
   // run control
-  longint unsigned                      cycle;
-  string                                test_name;
-  int unsigned                          seed;
-  string                                out_dir;
-  params_t                              params;
-  int                                   inputs_log;
-  int                                   packets_log;
-  int                                   reads_log;
-  int                                   errors;
-  longint                               stall_limit;
-  longint                               cycle_budget;
-  longint unsigned                      last_progress;
+  longint unsigned                                  cycle;
+  string                                            test_name;
+  int unsigned                                      seed;
+  string                                            out_dir;
+  params_t                                          params;
+  int                                               inputs_log;
+  int                                               packets_log;
+  int                                               reads_log;
+  int                                               feed_log;
+  int                                               errors;
+  longint                                           stall_limit;
+  longint                                           cycle_budget;
+  longint unsigned                                  last_progress;
 
   initial begin
     clk = 1'b0;
@@ -58,31 +63,33 @@ module tb;
   );
 
   hdq_top u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .instance_id(instance_id),
-      .adc_data   (adc_data),
-      .adc_ovr    (adc_ovr),
-      .adc_frame  (adc_frame),
-      .adc_valid  (adc_valid),
-      .pps_async  (pps_async),
-      .utc_valid  (utc_valid),
-      .utc_word   (utc_word),
-      .psel       (apb_if.psel),
-      .penable    (apb_if.penable),
-      .pwrite     (apb_if.pwrite),
-      .paddr      (apb_if.paddr),
-      .pwdata     (apb_if.pwdata),
-      .pstrb      (apb_if.pstrb),
-      .pprot      (apb_if.pprot),
-      .prdata     (apb_if.prdata),
-      .pready     (apb_if.pready),
-      .pslverr    (apb_if.pslverr),
-      .tdata      (tdata),
-      .tvalid     (tvalid),
-      .tready     (tready),
-      .tlast      (tlast),
-      .irq        (irq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .instance_id  (instance_id),
+      .adc_data     (adc_data),
+      .adc_ovr      (adc_ovr),
+      .adc_frame    (adc_frame),
+      .adc_valid    (adc_valid),
+      .pps_async    (pps_async),
+      .utc_valid    (utc_valid),
+      .utc_word     (utc_word),
+      .psel         (apb_if.psel),
+      .penable      (apb_if.penable),
+      .pwrite       (apb_if.pwrite),
+      .paddr        (apb_if.paddr),
+      .pwdata       (apb_if.pwdata),
+      .pstrb        (apb_if.pstrb),
+      .pprot        (apb_if.pprot),
+      .prdata       (apb_if.prdata),
+      .pready       (apb_if.pready),
+      .pslverr      (apb_if.pslverr),
+      .tdata        (tdata),
+      .tvalid       (tvalid),
+      .tready       (tready),
+      .tlast        (tlast),
+      .irq          (irq),
+      .burst_feed   (burst_feed),
+      .burst_trigger(burst_trigger)
   );
 
   hdq_tb_adc u_adc (
@@ -112,6 +119,15 @@ module tb;
       .tvalid  (tvalid),
       .tlast   (tlast),
       .tready  (tready)
+  );
+
+  hdq_tb_burst u_burst (
+      .clk          (clk),
+      .cycle        (cycle),
+      .inputs_log   (inputs_log),
+      .feed_log     (feed_log),
+      .burst_feed   (burst_feed),
+      .burst_trigger(burst_trigger)
   );
 
   hdq_tb_cover u_cover (
@@ -158,6 +174,7 @@ module tb;
     last_progress = 0;
     rst_n = 1'b1;
     instance_id = 2'b00;
+    burst_trigger = '0;
     apb = new(apb_if);
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test given");
@@ -171,12 +188,14 @@ module tb;
     inputs_log  = $fopen({out_dir, "/inputs.log"}, "w");
     packets_log = $fopen({out_dir, "/packets.log"}, "w");
     reads_log   = $fopen({out_dir, "/reads.log"}, "w");
-    if (inputs_log == 0 || packets_log == 0 || reads_log == 0) begin
+    feed_log    = $fopen({out_dir, "/feed.log"}, "w");
+    if (inputs_log == 0 || packets_log == 0 || reads_log == 0 || feed_log == 0) begin
       $fatal(1, "cannot write the logs in %s", out_dir);
     end
     $fdisplay(inputs_log, "# cycle is the clk edge at which the design samples the input");
     $fdisplay(packets_log, "# first_cycle last_cycle words data, cycles are handshake edges");
     $fdisplay(reads_log, "# done_cycle setup_cycle channel flux lost sent resident");
+    $fdisplay(feed_log, "# cycle F lane bits, cycle L live, at the burst feed port");
 
     instance_id = 2'(params.get_or("instance_id", 0));
     $fdisplay(inputs_log, "0 INSTANCE %0d", instance_id);

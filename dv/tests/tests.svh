@@ -71,8 +71,11 @@ localparam longint SamplesPerMs = 112_500;
 `include "spectra_sink_stall.svh"
 `include "spectra_ecc.svh"
 `include "spectra_enable_disable.svh"
+`include "spectra_enable_toggle.svh"
+`include "spectra_ecc_corners.svh"
 `include "spectra_reset_mid_readout.svh"
 `include "spectra_live_boundary.svh"
+`include "burst_packet_fifo_full.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -160,11 +163,14 @@ bit test_claimed;
 `HDQ_TEST(spectra_sink_stall, spectra_sink_stall)
 `HDQ_TEST(spectra_ecc, spectra_ecc)
 `HDQ_TEST(spectra_enable_disable, spectra_enable_disable)
+`HDQ_TEST(spectra_enable_toggle, spectra_enable_toggle)
+`HDQ_TEST(spectra_ecc_corners, spectra_ecc_corners)
 `HDQ_TEST(spectra_reset_mid_readout, spectra_reset_mid_readout)
 `HDQ_TEST(spectra_live_boundary, spectra_live_boundary)
 `HDQ_TEST(fairness_quarter_spectra, fairness_quarter)
 `HDQ_TEST(flare_200k_spectra, flare_200k)
 `HDQ_TEST(flare_200k_spectra_short, flare_200k)
+`HDQ_TEST(burst_packet_fifo_full, burst_packet_fifo_full)
 
 `undef HDQ_TEST
 
