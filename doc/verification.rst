@@ -1604,7 +1604,7 @@ below, each committed before any of its rows was run. A row leaves the table
 only when its line is gone from the RTL: m005, m022 and m026 earlier, m023
 and m033 when the scheduler's credit counters were rewritten to pay each
 packet whole, and m029 when the shaper's pole-zero product was split into
-halves. It holds 49 rows.
+halves. It holds 53 rows.
 
 .. list-table::
    :header-rows: 1
@@ -1635,6 +1635,15 @@ halves. It holds 49 rows.
        hdq_burst.sv hdq_burst_count.sv hdq_burst_windows.sv
        hdq_burst_background.sv hdq_burst_test.sv hdq_burst_ctrl.sv
        hdq_burst_ctrl_config.sv``), four of them control lines
+   * - m056, m057
+     - two lines of the instance's burst feed (``--count 2 --files
+       hdq_feed.sv --default-test burst_packet_fifo_full --test-seed 103``),
+       one of them a control line
+   * - m058, m059
+     - two burst lines of the time base and of control (``--count 2
+       --files hdq_timebase.sv hdq_ctrl.sv --match burst``), one of them a
+       control line. The burst wiring of ``hdq_top`` is all port connections,
+       which are never drawn.
 
 Running
 ~~~~~~~
