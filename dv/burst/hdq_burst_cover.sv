@@ -1,4 +1,7 @@
 // Cover points of the burst trigger block, bound into hdq_burst.
+
+// A gate-level netlist keeps neither the RTL hierarchy to bind into nor the block's package
+`ifndef HDQ_GATE_LEVEL
 module hdq_burst_cover
   import hdq_pkg::*;
   import hdq_burst_pkg::*;
@@ -143,8 +146,6 @@ module hdq_burst_cover
 
 endmodule
 
-// A gate-level netlist keeps no RTL hierarchy to bind into
-`ifndef HDQ_GATE_LEVEL
 bind hdq_burst hdq_burst_cover u_cover (
     .clk            (clk),
     .rst_n          (rst_n_sync),
