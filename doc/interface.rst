@@ -1358,7 +1358,11 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 
 * Each channel takes the pending set at its first idle sample ``n`` whose
   trigger status (port cycle ``M(n) + s + 18``) comes after the COMMIT access
-  has completed. Trigger and pulse settings act from sample ``n + 1``. The
+  has completed, that is in cycle ``C + 1`` or later with ``C`` the port
+  cycle in which the access completes. No channel applies a set in cycle
+  ``C`` itself, so a channel still pending from an earlier COMMIT never takes
+  the old set there, and a channel idle then takes the new set at its next
+  idle sample. Trigger and pulse settings act from sample ``n + 1``. The
   channel's active set, as the pairing and veto stage reads it (ENABLE), is
   the new one from port cycle ``M(n) + s + 19`` on.
   Settings used before the trigger (ENABLE, MODE, INVERT, TRIM, RISE, FLAT,
@@ -1373,17 +1377,18 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 * A commit in mid-pulse therefore acts after that pulse.
 * Settings outside the lanes (CPD_MASK, VETO.ACTION, PAIR, PAIR_WINDOW,
   ENG_PERIOD) act in the cycle after the COMMIT access completes, and the
-  admission settings (MIN_RESERVE, SHARE, RAMP, LFSR_SEED) one cycle later. No channel applies a set in that cycle, so a
-  channel idle then takes the new set at its next idle sample. LINK_BUDGET,
+  admission settings (MIN_RESERVE, SHARE, RAMP, LFSR_SEED) one cycle later.
+  A channel whose idle status falls in cycle ``C + 1`` takes its set in the
+  same cycle in which these settings change. LINK_BUDGET,
   BUDGET_BURST, SPEC_BUDGET and SPEC_BURST act at the next packet boundary.
   The spectrum settings act like the settings outside the lanes, and the
   spectra unit takes them at a swap (see Energy spectra).
 * A channel that has found no idle sample 131,072 sample periods (524,288
   cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
   the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
-  Exactly, with ``C`` the port cycle in which the COMMIT access completes, a
-  channel still pending after its status of port cycle ``C + 524,288`` (an
-  idle status in that cycle still applies the set normally) takes it by force
+  Exactly, a channel still pending after its status of port cycle
+  ``C + 524,288`` (an idle status in that cycle still applies the set
+  normally) takes it by force
   at its first sample ``a`` whose trigger status leaves in port cycle
   ``C + 524,292`` or later, that is ``M(a) + s + 18 >= C + 524,292``.
   Sample ``a`` is the first sample under the new set. The apply acts as a
@@ -1774,6 +1779,9 @@ Where requests meet
        every earlier write in it.
    * - A COMMIT and a pulse on a channel
      - The channel applies the set at its first idle sample, after the pulse.
+   * - A COMMIT and an idle trigger status in the cycle the access completes
+     - No set is applied in that cycle, old or new. The channel takes the new
+       set at its next idle status.
    * - A restart and a sample of the same channel in one cycle
      - That sample is the first of the restarted history, with the new
        settings.

@@ -34,7 +34,8 @@ VETO_MASK_CYCLE = 22  # CPD_MASK and ENABLE of a CPD open at M(q) + 22, q the la
 VETO_ACTION_CYCLE = 31  # exemption and VETO.ACTION at M(R) + slot + 31
 EARLY_VERDICT_REACH = 0  # CPD opens qualifying this many samples past an early forced report still count
 COMMIT_STATUS_DELAY = 18  # trigger status of sample n at M(n) + slot + 18
-COMMIT_FIRST_STATUS = 2  # first status cycle that may take a set, after the COMMIT completes
+COMMIT_FIRST_STATUS = 1  # first status cycle that may take a set, after the COMMIT completes
+# No set is taken at the status of the COMMIT's own cycle, an earlier pending one included
 # A channel still pending after its status of cycle C + COMMIT_IDLE_LIMIT, C
 # the COMMIT's completion, is forced at its first sample whose status comes
 # at C + COMMIT_FORCE_STATUS or later.
@@ -349,6 +350,10 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> A
                 commit_cycles.append(access.cycle)
                 for channel in range(NUM_CHANNELS):
                     status = access.cycle - COMMIT_STATUS_DELAY - channel % NUM_SLOTS
+                    if channel_commits[channel]:
+                        # a set still pending is taken idle up to the status before the COMMIT's cycle
+                        earlier = channel_commits[channel][-1]
+                        earlier.last_idle = min(earlier.last_idle, timeline.first_starting_at(status) - 1)
                     first = timeline.first_starting_at(status + COMMIT_FIRST_STATUS)
                     forced = timeline.first_starting_at(status + COMMIT_FORCE_STATUS)
                     last_idle = timeline.first_starting_at(status + COMMIT_IDLE_LIMIT + 1) - 1

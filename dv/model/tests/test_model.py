@@ -536,7 +536,7 @@ def test_veto_reads_enable_of_the_active_set(tmp_path, cpd):
     mode = config.REG_CHANNEL_BASE + config.CHANNEL_STRIDE * cpd + 4
 
     def vetoed_with_take_at(sample):
-        # the status of `sample` is the first at or after the COMMIT's completion plus 2
+        # the status of `sample` is the first at or after the COMMIT's completion plus 1
         commit = edge(sample) + slot + model.COMMIT_STATUS_DELAY - model.COMMIT_FIRST_STATUS
         write_run(tmp_path, setup + f"{commit - 4} APBW {mode:03x} 00000000 f 0 0\n{commit} APBW 00c 00000001 f 0 0\n", pulses=pulses)
         expected = run_model(tmp_path, workers=1)
