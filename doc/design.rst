@@ -465,7 +465,13 @@ is no crossing and an early report's flag holds the crossings up to
 
 The gate to the baseline is high for a saturated sample, a sample that is not
 idle, and the ``NORMAL_DEADTIME`` samples from a fall start on
-(``guard_left``), which covers the undershoot after every close. Status and
+(``guard_left``), which covers the undershoot after every close. A close
+loads what is left of its own guard after it, ``NORMAL_DEADTIME - FALL_QUAL``
+when a fall run qualifies and ``NORMAL_DEADTIME - 1`` when it is closed by
+force, unless the count still running is longer. The guards of all closes
+therefore add up, and a close after a take of a shorter ``NORMAL_DEADTIME``
+keeps the earlier guard. S0 works out both lengths and S1 compares, so S2
+selects from flops. Status and
 gate leave from the S2 register, so control can apply a new set before the
 slot's next sample reaches the read stage.
 

@@ -394,7 +394,9 @@ is live again only once the trigger is CLOSED, a pulse that starts in dead
 time extends the dead time until it closes, and it is not an event.
 
 Undershoot guard. A close at ``c`` (event or not) gates the baseline for
-samples ``c`` to ``c + NORMAL_DEADTIME - 1``.
+samples ``c`` to ``c + NORMAL_DEADTIME - 1``, with the ``NORMAL_DEADTIME`` in
+force at ``c``. The guards of several closes add up, so a later close under a
+shorter ``NORMAL_DEADTIME`` never ends an earlier guard.
 
 Hold-off. Every saturated sample ``n``, in an event or not, makes samples
 ``n`` to ``n + SAT_HOLDOFF - 1`` a hold-off. A hold-off is dead time and gates

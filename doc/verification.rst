@@ -88,7 +88,9 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
      - ``hdq_trigger`` and ``hdq_pulse`` of one lane: directed waveforms
        (dead-time extension, pile-up window edges, class boundary, saturation
        in fall runs, hold-off, forced close, aborted rises, restart arming,
-       commit in mid-pulse, forced apply, acquisition off) and a random
+       commit in mid-pulse, forced apply, acquisition off, an undershoot
+       guard that outlasts a later close under a shorter
+       ``NORMAL_DEADTIME``) and a random
        Poisson part with random ``CFD_WINDOW``
      - status and gate of each sample, the applies, and each report with its
        cycle (the report point with its ``q + 16`` and ``o + CFD_WINDOW + 1``

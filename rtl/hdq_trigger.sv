@@ -147,7 +147,8 @@ module hdq_trigger
     logic [WINDOW_WIDTH-1:0]      veto_reach;
     logic [WINDOW_WIDTH-1:0]      pair_reach;
     logic [WINDOW_WIDTH-1:0]      cfd_reach;
-    age_t                         guard_load;
+    age_t                         forced_tail;
+    logic signed [AGE_WIDTH:0]    fall_tail;
     age_t                         holdoff_load;
     logic [EVENT_TIME_WIDTH-1:0]  count;
     logic [INDEX_WIDTH-1:0]       lag;
@@ -190,6 +191,7 @@ module hdq_trigger
     logic                         report_piled;
     age_t                         report_duration;
     run_t                         run_next;
+    logic                         guard_reload;
     age_t                         guard_load;
     age_t                         holdoff_load;
     hdq_ch_status_t               status;
@@ -301,6 +303,12 @@ module hdq_trigger
   assign s0_cfg        = read_q.cfg;
   assign s0_record_age = s0_state.pending ? s0_state.event_age : s0_state.open_age;
 
+  // Guard still to run after the last sample of a qualified fall run. It is
+  // negative when FALL_QUAL outlasts NORMAL_DEADTIME, and then never loaded.
+  logic signed [AGE_WIDTH:0] s0_fall_tail;
+
+  assign s0_fall_tail = {1'b0, s0_cfg.normal_deadtime} - (AGE_WIDTH + 1)'(s0_cfg.fall_qual);
+
   always_comb begin
     s1_d = '0;
     s1_d.valid = read_q.valid;
@@ -332,7 +340,8 @@ module hdq_trigger
     // interpolated by the sample after it
     s1_d.pair_reach = WINDOW_WIDTH'(s0_cfg.rise_qual) + WINDOW_WIDTH'(PARTNER_REACH - 1);
     s1_d.cfd_reach = WINDOW_WIDTH'(s0_cfg.cfd_window) + WINDOW_WIDTH'(1);
-    s1_d.guard_load = s0_cfg.normal_deadtime - age_t'(1);
+    s1_d.forced_tail = s0_cfg.normal_deadtime - age_t'(1);
+    s1_d.fall_tail = s0_fall_tail;
     s1_d.holdoff_load = s0_cfg.sat_holdoff - age_t'(1);
     s1_d.count = read_q.count;
     s1_d.lag = read_q.lag;
@@ -375,6 +384,8 @@ module hdq_trigger
   logic        s1_class_saturated;
   age_t        s1_close_duration;
   logic        s1_post_hit;
+  logic        s1_fall_reload;
+  logic        s1_forced_reload;
 
   assign s1_state = s1_q.state;
   assign s1_closed = !s1_state.open;
@@ -424,6 +435,15 @@ module hdq_trigger
       ? s1_state.open_age : s1_state.duration;
   assign s1_post_hit = s1_crossing && s1_in_window && !s1_record_start;
 
+  // Undershoot guard of a close. The guards of all closes add up, so a close
+  // loads its own only where the one still running ends no later.
+  logic signed [AGE_WIDTH:0] s1_guard_running;
+
+  assign s1_guard_running = {1'b0, s1_state.guard_left};
+  assign s1_fall_reload = s1_close_normal && (s1_guard_running <= s1_q.fall_tail);
+  assign s1_forced_reload = (s1_forced_close || (s1_q.force_close && s1_state.open))
+      && (s1_state.guard_left <= s1_q.forced_tail);
+
   always_comb begin
     s2_d = '0;
     s2_d.valid = s1_q.valid;
@@ -465,7 +485,8 @@ module hdq_trigger
     s2_d.report_piled = s1_state.prior_pileup || s1_state.post_pileup || s1_post_hit;
     s2_d.report_duration = s1_event_closing ? s1_close_duration : s1_state.duration;
     s2_d.run_next = s1_q.run_next;
-    s2_d.guard_load = s1_q.guard_load;
+    s2_d.guard_reload = s1_fall_reload || s1_forced_reload;
+    s2_d.guard_load = s1_close_normal ? s1_q.fall_tail[AGE_WIDTH-1:0] : s1_q.forced_tail;
     s2_d.holdoff_load = s1_q.holdoff_load;
     s2_d.state = s1_state;
 
@@ -524,10 +545,9 @@ module hdq_trigger
     s2_next.event_age = s2_q.new_event ? s2_next.open_age : age_step(s2_q.state.event_age);
 
     // The guard covers the close sample c and the NORMAL_DEADTIME - 1 samples
-    // after it. We load it at every fall start, so after the close it still runs
-    // to the right sample. While open the sample is gated anyway, so a load by a
-    // run that is later cancelled does no harm.
-    if (s2_q.fall_start || s2_q.forced_close || (s2_q.force_close && s2_q.state.open)) begin
+    // after it. A fall run closes FALL_QUAL - 1 samples after c, so it loads
+    // only what is left then, and the samples before are gated as not idle.
+    if (s2_q.guard_reload) begin
       s2_next.guard_left = s2_q.guard_load;
     end else begin
       s2_next.guard_left = count_down(s2_q.state.guard_left);
@@ -716,6 +736,16 @@ module hdq_trigger
   assert property (@(posedge clk) disable iff (!rst_n)
     trig.valid && trig.report |-> awaiting_report[trig.slot])
   else $error("slot %0d reported with no event open", trig.slot);
+
+  // Every close guards its own NORMAL_DEADTIME, so the guard runs down one a sample at most
+  age_t guard_floor;
+
+  assign guard_floor = count_down(s2_q.state.guard_left);
+
+  a_guard_never_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_q.valid |-> s2_next.guard_left >= guard_floor)
+  else $error("slot %0d: undershoot guard cut short", s2_q.slot);
 
   a_live_not_dead :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -133,7 +133,7 @@ class Channel:
             event.forced = True
             report = self.report(n, sample, event)
         if self.open:
-            self.guard_end = n + cfg["normal_deadtime"]
+            self.guard_end = max(self.guard_end, n + cfg["normal_deadtime"])
         self.open = False
         self.rise_start = None
         self.open_is_event = False
@@ -241,7 +241,8 @@ class Channel:
                 else:
                     close = self.fall_start
                     class_saturated = self.open_saturated
-                self.guard_end = close + cfg["normal_deadtime"]
+                # the guards of all closes add up
+                self.guard_end = max(self.guard_end, close + cfg["normal_deadtime"])
                 if self.open_is_event:
                     event = self.event
                     event.closed = True
@@ -429,7 +430,7 @@ def compare_rows(name, expected, actual, columns, failures, limit=10):
         failures.append(f"{name}: {shown - limit} more mismatches")
 
 
-def check_expectations(expect, reports, statuses, applies, failures):
+def check_expectations(expect, reports, statuses, gates, applies, failures):
     for item in expect:
         slot = item["slot"]
         if item["type"] == "events":
@@ -448,6 +449,12 @@ def check_expectations(expect, reports, statuses, applies, failures):
                     and item["first"] <= row[0] <= item["last"]]
             if live:
                 failures.append(f"slot {slot} live at {live[:5]} inside "
+                                f"[{item['first']}, {item['last']}]")
+        elif item["type"] == "gated":
+            open_gate = [row[0] for row in gates if row[1] == slot and not row[2]
+                         and item["first"] <= row[0] <= item["last"]]
+            if open_gate:
+                failures.append(f"slot {slot} not gated at {open_gate[:5]} inside "
                                 f"[{item['first']}, {item['last']}]")
         elif item["type"] == "apply":
             found = [a for a in applies if a[0] == "A" and a[2] == slot
@@ -521,8 +528,8 @@ def main():
             failures.append(f"report at cycle {report['cycle']}: fixed fields {fixed}")
 
     expect = json.loads((run / "expect.json").read_text())
-    check_expectations(expect, actual, read_table(run / "status.log", 8), design_applies,
-                       failures)
+    check_expectations(expect, actual, read_table(run / "status.log", 8),
+                       read_table(run / "gate.log", 5), design_applies, failures)
 
     # What the run covered; a case that no longer occurs fails the test
     coverage = {

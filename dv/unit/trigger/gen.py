@@ -274,6 +274,18 @@ def main():
         expect_events(slot, 4590, 4610, 0)
         expect.append(dict(type="not_live", slot=slot, first=4500, last=4799))
 
+    # Guards add up: an event closes under NORMAL_DEADTIME 100, the channel takes 16
+    # at the end of its dead time, and the next event closes inside the first guard,
+    # which still runs to its end
+    wave.pulse(3, 4850, 300, rise=3, flat=80, fall=4)
+    commands.append(("SET", 4925, 3, dict(INITIAL[3], thr_hi=45, normal_deadtime=16)))
+    commands.append(("COMMIT", 4930))
+    wave.pulse(3, 4955, 300, rise=3, flat=14, fall=4)
+    expect_events(3, 4845, 4855, 1, event_class=0)
+    expect_events(3, 4950, 4960, 1)
+    expect.append(dict(type="apply", slot=3, first=4945, last=4956))
+    expect.append(dict(type="gated", slot=3, first=5010, last=5030))
+
     # Random part: Poisson pulses, spikes, saturation, commits and forced applies
     for slot in range(NUM_SLOTS):
         n = random_start
