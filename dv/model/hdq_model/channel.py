@@ -220,6 +220,10 @@ class ChannelModel:
         self.is_event = False
         self.dead_end = 0
         self.guard_end = 0
+        # the guard before the last close and that close's last sample, for a forced apply
+        # that takes the place of the decision that closed it
+        self.guard_before_close = 0
+        self.last_close = -1
         self.last_report = -1
 
         self.opens: list[tuple[int, bool]] = []
@@ -598,6 +602,7 @@ class ChannelModel:
     def _close(self, close: int, last: int, forced: bool) -> None:
         cfg = self.tcfg
         saturated = 0 <= self.first_sat <= close
+        self.guard_before_close, self.last_close = self.guard_end, last
         self.guard_end = max(self.guard_end, close + cfg.normal_deadtime)
         self.open_spans.append((self.qualified + 1, last + 1))
         if self.is_event:
@@ -733,12 +738,15 @@ class ChannelModel:
             self.trig_open = False
             self.opens.pop()
             self.open_qualified.pop()
-        elif not self.trig_open and self.events and self.events[-1].close_last == last and not self.events[-1].forced:
-            event = self.events[-1]
-            event.close = event.close_last = last
-            event.saturated = 0 <= event.first_sat <= last
-            if self.last_report < sample:
-                self._report_at_forced_apply(event, last, new)
+        elif not self.trig_open and self.last_close == last:
+            # the fall run never qualified, so its guard gives way to the forced close's
+            self.guard_end = max(self.guard_before_close, last + new.normal_deadtime)
+            if self.events and self.events[-1].close_last == last and not self.events[-1].forced:
+                event = self.events[-1]
+                event.close = event.close_last = last
+                event.saturated = 0 <= event.first_sat <= last
+                if self.last_report < sample:
+                    self._report_at_forced_apply(event, last, new)
         if self.last_report >= sample:
             self._report_at_forced_apply(self.events[-1], last, new)
         if self.trig_open:
@@ -747,6 +755,8 @@ class ChannelModel:
                 self._report_at_forced_apply(self.events[-1], last, new)
             else:
                 self._close(last, last, False)
+            # the forced close guards with the new NORMAL_DEADTIME, which acts from its sample
+            self.guard_end = max(self.guard_before_close, last + new.normal_deadtime)
         self.dead_end = min(self.dead_end, sample)
         self.dead_spans = [(start, min(end, sample)) for start, end in self.dead_spans]
         self.rise_count = 0
