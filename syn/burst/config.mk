@@ -17,10 +17,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
 
-# Floorplan, set from the synthesized area at about 60 % utilization
-export DIE_AREA ?= 0 0 200 200
-export CORE_AREA ?= 2 2 198 198
-export PLACE_DENSITY ?= 0.60
+# Floorplan
+#
+# Synthesis gives about 7,460 um2 of standard cells. At 60 % utilization the
+# core needs some 12,400 um2, so it is 112 um square. The placement density
+# is set above that utilization, as the placer cannot spread the cells thinner
+# than the core allows.
+export DIE_AREA ?= 0 0 116 116
+export CORE_AREA ?= 2 2 114 114
+export PLACE_DENSITY ?= 0.70
 
 # Reset recovery is timed from placement on, as in the instance
 export PRE_FLOORPLAN_TCL = $(abspath $(SYN_DIR)../floorplan_pre.tcl)
