@@ -7,6 +7,28 @@ package hdq_tb_pkg;
   localparam int SampleBytes = 2;
   localparam int PeriodBits = NumChannels * SampleBytes * 8;
 
+  // Burst ports as the specification lays them out. A gate netlist is compiled
+  // without the RTL package, so the testbench keeps its own copy.
+  typedef struct packed {
+    logic       valid;
+    logic [1:0] slot;
+    logic       veto;
+    logic [8:0] bin;
+  } burst_report_t;
+
+  typedef struct packed {
+    logic                         live;
+    burst_report_t [NumLanes-1:0] lane;
+  } burst_feed_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [7:0] number;
+    logic [3:0] level;
+    logic [1:0] range_index;
+    logic [3:0] instances;
+  } burst_trigger_t;
+
   // xorshift32, so that every simulator draws the same sequence for a seed
   function automatic int unsigned xorshift32(input int unsigned state);
     int unsigned next;

@@ -9,39 +9,39 @@ module tb;
   localparam longint DefaultBudget = 2_000_000;
 
   // design ports
-  logic                                             clk;
-  logic                                             rst_n;
-  logic                        [         1:0]       instance_id;
-  logic                        [NumLanes-1:0][13:0] adc_data;
-  logic                        [NumLanes-1:0]       adc_ovr;
-  logic                        [NumLanes-1:0]       adc_frame;
-  logic                        [NumLanes-1:0]       adc_valid;
-  logic                                             pps_async;
-  logic                                             utc_valid;
-  logic                        [        31:0]       utc_word;
-  logic                        [        31:0]       tdata;
-  logic                                             tvalid;
-  logic                                             tready;
-  logic                                             tlast;
-  logic                                             irq;
+  logic                                 clk;
+  logic                                 rst_n;
+  logic            [         1:0]       instance_id;
+  logic            [NumLanes-1:0][13:0] adc_data;
+  logic            [NumLanes-1:0]       adc_ovr;
+  logic            [NumLanes-1:0]       adc_frame;
+  logic            [NumLanes-1:0]       adc_valid;
+  logic                                 pps_async;
+  logic                                 utc_valid;
+  logic            [        31:0]       utc_word;
+  logic            [        31:0]       tdata;
+  logic                                 tvalid;
+  logic                                 tready;
+  logic                                 tlast;
+  logic                                 irq;
 
   // burst trigger block: the trigger is 0 unless a test sends one
-  hdq_pkg::hdq_burst_feed_t                         burst_feed;
-  hdq_pkg::hdq_burst_trigger_t                      burst_trigger;
+  burst_feed_t                          burst_feed;
+  burst_trigger_t                       burst_trigger;
 
   // run control
-  longint unsigned                                  cycle;
-  string                                            test_name;
-  int unsigned                                      seed;
-  string                                            out_dir;
-  params_t                                          params;
-  int                                               inputs_log;
-  int                                               packets_log;
-  int                                               reads_log;
-  int                                               errors;
-  longint                                           stall_limit;
-  longint                                           cycle_budget;
-  longint unsigned                                  last_progress;
+  longint unsigned                      cycle;
+  string                                test_name;
+  int unsigned                          seed;
+  string                                out_dir;
+  params_t                              params;
+  int                                   inputs_log;
+  int                                   packets_log;
+  int                                   reads_log;
+  int                                   errors;
+  longint                               stall_limit;
+  longint                               cycle_budget;
+  longint unsigned                      last_progress;
 
   initial begin
     clk = 1'b0;
