@@ -1,17 +1,17 @@
 // Burst feed and trigger monitor at one instance's ports
 module hdq_tb_burst
-  import hdq_pkg::*;
+  import hdq_tb_pkg::*;
 (
     input logic                               clk,
     input longint unsigned                    cycle,
     input int                                 inputs_log,
     input int                                 feed_log,
-    input hdq_burst_feed_t                    burst_feed,
-    input hdq_burst_trigger_t                 burst_trigger
+    input burst_feed_t                        burst_feed,
+    input burst_trigger_t                     burst_trigger
 );
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int LaneBits = $bits(hdq_burst_report_t) * NUM_LANES;
+  localparam int LaneBits = $bits(burst_report_t) * NumLanes;
 
   logic [LaneBits-1:0] last_lanes;
   logic last_live;
@@ -41,7 +41,7 @@ module hdq_tb_burst
       end else begin
         lanes = burst_feed.lane;
         any_valid = 1'b0;
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int lane = 0; lane < NumLanes; lane++) begin
           if (burst_feed.lane[lane].valid) begin
             any_valid = 1'b1;
             reports++;
