@@ -33,16 +33,13 @@ module hdq_burst_cover
     input hdq_burst_result_t                     result
 );
 
-  // Feed entries on every lane of every instance, and on any lane
-  logic all_lanes;
+  // Feed entries on any lane
   logic any_lane;
 
   always_comb begin
-    all_lanes = 1'b1;
-    any_lane  = 1'b0;
+    any_lane = 1'b0;
     for (int instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        all_lanes &= burst_feed[instance_index].lane[lane].valid;
         any_lane |= burst_feed[instance_index].lane[lane].valid;
       end
     end
@@ -97,6 +94,34 @@ module hdq_burst_cover
     end
   end
 
+  // Entries of each lane of each instance in the last cycle of a bin and in the boundary cycle,
+  // as {boundary cycle, instance, lane}
+  localparam int unsigned LaneWidth = $clog2(NUM_LANES);
+  localparam int unsigned EntryWidth = 1 + INSTANCE_WIDTH + LaneWidth;
+  localparam int unsigned FeedLanes = NUM_INSTANCES * NUM_LANES;
+
+  covergroup cg_burst_boundary_feed with function sample (logic [EntryWidth-1:0] entry);
+    cp_entry: coverpoint entry {
+      bins last_cycle[] = {[0 : FeedLanes - 1]};
+      bins boundary_cycle[] = {[FeedLanes : 2 * FeedLanes - 1]};
+    }
+  endgroup
+
+  cg_burst_boundary_feed burst_boundary_feed_cover = new();
+
+  always @(posedge clk) begin
+    if (rst_n && enable && (boundary_next || boundary_cycle)) begin
+      for (int instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (burst_feed[instance_index].lane[lane].valid) begin
+            burst_boundary_feed_cover.sample(
+                EntryWidth'({boundary_cycle, INSTANCE_WIDTH'(instance_index), LaneWidth'(lane)}));
+          end
+        end
+      end
+    end
+  end
+
   // Freeze and retrigger
   c_burst_trigger_freezes :
   cover property (@(posedge clk) disable iff (!rst_n) result.valid && result.fire && result.frozen);
@@ -115,12 +140,6 @@ module hdq_burst_cover
   // Counting
   c_burst_saturated_bin :
   cover property (@(posedge clk) disable iff (!rst_n) bin_counts.valid && bin_counts.saturated != '0);
-
-  c_burst_feed_last_cycle_all_lanes :
-  cover property (@(posedge clk) disable iff (!rst_n) boundary_next && all_lanes);
-
-  c_burst_feed_boundary_cycle_all_lanes :
-  cover property (@(posedge clk) disable iff (!rst_n) boundary_cycle && enable && all_lanes);
 
   c_burst_feed_after_boundary_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) boundary_cycle && enable ##1 any_lane);
