@@ -1105,12 +1105,22 @@ probe.
        value, reserved bits and random ``pprot``, 550 bins
      - the checks above
      - 13 to 15
+   * - ``burst_level_sweep``
+     - TAU 6 and LATCH 9, K2 and MIN_EXCESS 0, HOLDOFF 0, rates doubled at
+       bin 900; one level enabled at a time from 9 down to 0, each firing at
+       its next step, then ranges 1 to 3 at level 0, with MIN_DETECTORS 2, 3
+       (three instances enabled) and 4 among them; then a disable in the
+       middle of a pass
+     - a pulse of the phase's level and range in each phase's result cycle,
+       STATUS 0 after the disable and no pulse after it
+     - 17
 
 The CPU times were measured with ``/usr/bin/time`` on the simulation step of
 each test, run from its folder with a warm build cache, on the machine of
 this work. ``burst_quiet`` needs 3,000 bins of at least 4,096 cycles, about
 12.6 million cycles, and takes 37 s, over the 20 s that each test aims at.
-The other tests take 4 to 15 s, and ``gen.py`` and ``check.py`` about 1 to 2 s
+``burst_level_sweep`` runs 1,290 bins, because level 9 is tested only once
+two latches of 512 bins have been taken. The other tests take 4 to 15 s, and ``gen.py`` and ``check.py`` about 1 to 2 s
 each.
 
 What these tests leave out: no bit is flipped in the settings, so the
@@ -1656,7 +1666,8 @@ copies the tree once a mutant, replaces the old text on its line (or on the
 nearest line holding it, when edits above have moved it) and runs the row's
 test with ``make test``. The mutant is killed when the test fails. A build
 error, a setup failure or a wall-clock time-out is reported as such and kills
-nothing. ``--only`` runs the named rows.
+nothing. ``--only`` runs the named rows, and so does
+``make mutants MUTANTS="m048 m049"``.
 
 A survivor is shown equivalent or gets a new test. A survivor with a proof
 file ``dv/mutants/<id>_equivalence.eqy`` is rerun through eqy against its
@@ -1702,6 +1713,13 @@ With three jobs (``NPROC=3``), beside a coverage run and a synthesis run on
 the same 8 cores, ``make mutants`` took about 2 minutes, of which the proof
 of m027 took 16 s.
 
+The rows of the burst trigger and of the instance's burst side, m048 to
+m059, were run on their own (``make mutants NPROC=1 MUTANTS="m048 ... m059"``)
+on this tree, in under 7 minutes with one job. All 12 were killed. m055 empties the sum of
+saturated counts that ``SATURATED_BINS`` adds, and it first survived
+``burst_commit``, its unit's test, in which no count saturates. Its row
+therefore names ``burst_saturated_bin``, which kills it.
+
 Coverage
 --------
 
@@ -1744,11 +1762,14 @@ pragma without its partner, fails the run. These are the spans today:
        own, which is never entered
    * - ``hdq_frame_align.sv``
      - the four lock states fill the 2-bit code, so no value reaches the arm
+   * - ``hdq_burst_ctrl_config.sv``
+     - only the word index parameters call this function, so it never runs
+       in simulation
    * - ``hdq_pkg.sv``
      - only SECDED_POSITIONS calls this function
 
-Functional coverage. The same run counts every cover property of ``rtl/`` and
-``dv/tb/`` and every covergroup bin. Each must be reached by some test. A
+Functional coverage. The same run counts every cover property of ``rtl/``,
+``dv/tb/`` and ``dv/burst/`` and every covergroup bin. Each must be reached by some test. A
 point that the tests cannot reach is named in
 ``dv/tests/coverage_unreached.list`` with its reason (a cover property by its
 label, a bin as ``covergroup.coverpoint.bin``). The run fails on any other
@@ -1783,6 +1804,42 @@ simulations whose coverage data is counted.
    * - Cover properties and bins reached
      - 243 of 243 (72 cover properties, 171 bins), none listed as
        unreachable
+
+The CI list holds the tests of the burst trigger's testbench, so
+``make coverage`` also builds that testbench and counts the block's files of
+``rtl/`` and the cover points of ``dv/burst/hdq_burst_cover.sv``. The run
+above came before the block. We measured the block on its own: its 16 tests
+of the CI list run with ``SIM=verilator COVERAGE=1`` in a build of their own,
+merged by ``coverage.py --list`` on that list. All 16 ran to their end.
+``burst_random`` seeds 2 and 3 failed one testbench check in Verilator
+(``pready`` high in cycle 0, before the power-on reset acts on a random start
+state), and their coverage data is counted. The whole ``make coverage`` with
+the block in has not been run.
+
+.. list-table:: Coverage of the burst trigger block
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Lines of ``rtl/hdq_burst*.sv``
+     - 99.1 % (1,068 of 1,078)
+   * - Branches of ``rtl/hdq_burst*.sv``
+     - 97.1 % (305 of 314)
+   * - Cover properties and bins of ``dv/burst/``
+     - 61 of 61 (11 cover properties, 50 bins), none listed as unreachable
+
+These lines and branches were not reached. Neither default arm of the two
+state machines is reached without an upset, since the pass sequencer's seven
+states and the APB sequence's three leave one code and one code unused.
+``SATURATED_BINS`` never carries into its upper 24 bits, which takes 256
+saturated counts (16 bins with all 16 counts saturated, where
+``burst_saturated_bin`` gives 6). ``CONFIG_CORRECTIONS`` never counts,
+because no burst test flips a bit of a settings copy, as
+``dv/tb/hdq_tb_upsets.svh`` does for the instance. The default arm of
+``setting_legal`` in ``hdq_burst_ctrl_config`` is never called, as its
+callers pass only the three checked words, and the refusal of the checker's
+``latch_rule`` and the checker bin counter's arm past 2^23 cycles would only
+run on a design fault.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1969,6 +2026,62 @@ a gate-level run.
    * - top
      - each test above reaching its own case, and the port covergroups
      - the test's own checks, ``make coverage``
+
+The cover points of the burst trigger block are in
+``dv/burst/hdq_burst_cover.sv``, bound into ``hdq_burst``. They read the
+block's ports and the signals between its units at the top of the block, and
+they are left out of a gate-level build. The last column gives the tests
+that reached each point in the measurement above.
+
+.. list-table:: Burst trigger cover points
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Point
+     - Reached when
+     - Reached by
+   * - ``cg_burst_trigger``: ``cp_level``, ``cp_range``,
+       ``cp_min_detectors``
+     - a trigger pulse of each level 0 to 9 and each range 0 to 3, and one
+       with each MIN_DETECTORS 1 to 4 in force
+     - levels 5, 7 and 8 and MIN_DETECTORS 3 only in ``burst_level_sweep``,
+       the others also in earlier tests
+   * - ``c_burst_trigger_freezes``, ``c_burst_retrigger_no_freeze``
+     - a result with a trigger and the averages frozen, and one in a
+       hold-off with them running
+     - ``burst_retrigger`` and ``burst_random`` (a freezing trigger in most
+       tests)
+   * - ``c_burst_restart_pending_in_freeze``,
+       ``c_burst_restart_pending_applied``
+     - a pass that is frozen leaves a restart pending, and a pass that is
+       not frozen starts with one pending
+     - ``burst_restart_in_holdoff``, ``burst_random``
+   * - ``c_burst_saturated_bin``
+     - the counts of a bin handed to the engine with a saturated count
+     - ``burst_saturated_bin``
+   * - ``cg_burst_boundary_feed``
+     - an entry on each of the 16 lanes in the last cycle of a bin, and in a
+       boundary cycle
+     - ``burst_quiet``, ``burst_warmup``, ``burst_level_sweep``,
+       ``burst_random`` (28 of the 32 in ``burst_bin_boundary``)
+   * - ``c_burst_feed_after_boundary_cycle``
+     - an entry in the cycle after a boundary cycle
+     - every test
+   * - ``c_burst_commit_refused``
+     - a COMMIT answered with PSLVERR
+     - ``burst_latch_rule``, ``burst_random``
+   * - ``c_burst_commit_history_at_boundary``,
+       ``c_burst_commit_thresholds_at_boundary``
+     - settings that change at a boundary cycle while enabled, with a
+       history restart and without one
+     - ``burst_commit``, ``burst_bin_boundary`` and ``burst_random`` (the
+       second also in four more)
+   * - ``c_burst_commit_while_disabled``
+     - settings that change while the block is disabled
+     - every test
+   * - ``c_burst_disable_mid_pass``
+     - a disable that takes effect while a pass runs
+     - ``burst_level_sweep``
 
 Results
 -------
