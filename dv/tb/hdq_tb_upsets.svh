@@ -294,6 +294,16 @@ typedef struct {
   logic [3:0][8:0] bin;
 } spec_held_t;
 
+// The bank that the spectra unit accumulates into
+function automatic logic spec_acc_bank();
+`ifdef HDQ_GATE_LEVEL
+  $fatal(1, "the spectrum bank select needs the RTL hierarchy");
+  return 1'b0;
+`else
+  return u_dut.u_spectra.acc_bank;
+`endif
+endfunction
+
 function automatic spec_held_t spec_lane_held(input int lane);
   spec_held_t view;
 `ifdef HDQ_GATE_LEVEL

@@ -123,8 +123,8 @@ task automatic test_spectra_ecc_corners();
   // is flipped before its read and lane 1's twice, lane 2's between its read and its write,
   // and lane 3's after its write, where the readout finds it.
   wait_sample(boundary_sample(2) - 100);
-  closing = u_dut.u_spectra.acc_bank;
-  while (u_dut.u_spectra.acc_bank == closing) @(posedge clk);
+  closing = spec_acc_bank();
+  while (spec_acc_bank() == closing) @(posedge clk);
   foreach (state[lane]) state[lane] = 0;
   repeat (40) begin
     @(posedge clk);
