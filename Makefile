@@ -24,10 +24,10 @@
 #   - SIM=verilator runs the same tests in Verilator, and COVERAGE=1 adds line
 #     and branch coverage to its builds.
 #   - GATE=1 runs a test on the netlist of the last make synth of TOP, with the
-#     cell and macro models in place of TOP's simulation list (a top-level test
-#     for hdq_top, a test of dv/burst for hdq_burst), from unknown values. It
-#     fails if a control output of TOP is unknown on any edge after reset is
-#     released.
+#     cell and macro models and the RTL packages in place of TOP's simulation
+#     list (a top-level test for hdq_top, a test of dv/burst for hdq_burst),
+#     from unknown values. It fails if a control output of TOP is unknown on
+#     any edge after reset is released.
 
 SHELL := bash
 .SHELLFLAGS := -euo pipefail -c
@@ -47,6 +47,8 @@ SYN_LIST := rtl/hdq_burst_syn.f
 SDC := $(CURDIR)/syn/burst/constraints.sdc
 PNR_CONFIG ?= $(CURDIR)/syn/burst/config.mk
 GATE_CHECKS := dv/gate/hdq_burst_gate_known.sv
+# The testbench takes its port types from the packages, which hold no logic
+GATE_PACKAGES := rtl/hdq_pkg.sv rtl/hdq_burst_pkg.sv
 # The block imports the instance's package and leaves its own constants unused
 TOP_LINT_WAIVERS := rtl/hdq_burst_lint.vlt
 else ifeq ($(TOP),hdq_top)
@@ -56,6 +58,7 @@ SDC := $(CURDIR)/syn/constraints.sdc
 PNR_CONFIG ?= $(CURDIR)/syn/config.mk
 # Bound into the netlist of a gate-level run: known control outputs after reset
 GATE_CHECKS := dv/gate/hdq_gate_known.sv
+GATE_PACKAGES := rtl/hdq_pkg.sv
 else
 $(error TOP is hdq_top or hdq_burst, not $(TOP))
 endif
@@ -118,7 +121,7 @@ RUNTEST = $(PYTHON) dv/scripts/runtest.py --build $(BUILD) --timeout $(TEST_TIME
 	$(if $(filter verilator,$(SIM)),--sim verilator,--sim-run $(SIM_RUN)) \
 	$(if $(filter 0,$(RANDOM_INIT)),--no-random-init) $(if $(filter 1,$(COVERAGE)),--coverage) \
 	$(if $(filter 1,$(GATE)),--netlist $(PNR_NETLIST) --netlist-for $(SIM_LIST) \
-	  --cell-models "$(CELL_MODELS) $(GATE_MODELS) $(GATE_CHECKS)")
+	  --cell-models "$(GATE_PACKAGES) $(CELL_MODELS) $(GATE_MODELS) $(GATE_CHECKS)")
 
 .PHONY: help lint lint-top check-lists elab test coverage formal synth pnr mutants versions clean
 
