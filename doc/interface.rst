@@ -394,7 +394,9 @@ is live again only once the trigger is CLOSED, a pulse that starts in dead
 time extends the dead time until it closes, and it is not an event.
 
 Undershoot guard. A close at ``c`` (event or not) gates the baseline for
-samples ``c`` to ``c + NORMAL_DEADTIME - 1``.
+samples ``c`` to ``c + NORMAL_DEADTIME - 1``, with the ``NORMAL_DEADTIME`` in
+force at ``c``. The guards of several closes add up, so a later close under a
+shorter ``NORMAL_DEADTIME`` never ends an earlier guard.
 
 Hold-off. Every saturated sample ``n``, in an event or not, makes samples
 ``n`` to ``n + SAT_HOLDOFF - 1`` a hold-off. A hold-off is dead time and gates
@@ -1067,6 +1069,16 @@ So ``live`` is low for one cycle after each such change, and the burst block
 restarts the instance's history at its next bin boundary. While the internal
 reset is asserted the whole feed is 0.
 
+A take at sample ``n`` on slot ``s`` is a change cycle in port cycle
+``M(n) + s + 18``, the cycle of the trigger status that takes the set, one
+cycle before the new active set shows. A forced apply at sample ``a`` acts as
+a take at ``a - 1`` and is a change cycle in ``M(a) + s + 14``. The lanes
+count as locked from cycle ``M(i) + 2``, where ``i`` is the first sample of
+the lock's grid (sample 0 after reset, the first sample of the new grid after
+a REALIGN, see Frame lock), up to and including the cycle in which a REALIGN
+acts. For example, with ``ACQ_EN`` already set, a lock whose sample 0 starts
+at cycle 108 gives ``live`` at the port from cycle 112 on.
+
 Trigger
 ~~~~~~~
 
@@ -1348,7 +1360,11 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 
 * Each channel takes the pending set at its first idle sample ``n`` whose
   trigger status (port cycle ``M(n) + s + 18``) comes after the COMMIT access
-  has completed. Trigger and pulse settings act from sample ``n + 1``. The
+  has completed, that is in cycle ``C + 1`` or later with ``C`` the port
+  cycle in which the access completes. No channel applies a set in cycle
+  ``C`` itself, so a channel still pending from an earlier COMMIT never takes
+  the old set there, and a channel idle then takes the new set at its next
+  idle sample. Trigger and pulse settings act from sample ``n + 1``. The
   channel's active set, as the pairing and veto stage reads it (ENABLE), is
   the new one from port cycle ``M(n) + s + 19`` on.
   Settings used before the trigger (ENABLE, MODE, INVERT, TRIM, RISE, FLAT,
@@ -1363,17 +1379,18 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 * A commit in mid-pulse therefore acts after that pulse.
 * Settings outside the lanes (CPD_MASK, VETO.ACTION, PAIR, PAIR_WINDOW,
   ENG_PERIOD) act in the cycle after the COMMIT access completes, and the
-  admission settings (MIN_RESERVE, SHARE, RAMP, LFSR_SEED) one cycle later. No channel applies a set in that cycle, so a
-  channel idle then takes the new set at its next idle sample. LINK_BUDGET,
+  admission settings (MIN_RESERVE, SHARE, RAMP, LFSR_SEED) one cycle later.
+  A channel whose idle status falls in cycle ``C + 1`` takes its set in the
+  same cycle in which these settings change. LINK_BUDGET,
   BUDGET_BURST, SPEC_BUDGET and SPEC_BURST act at the next packet boundary.
   The spectrum settings act like the settings outside the lanes, and the
   spectra unit takes them at a swap (see Energy spectra).
 * A channel that has found no idle sample 131,072 sample periods (524,288
   cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
   the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
-  Exactly, with ``C`` the port cycle in which the COMMIT access completes, a
-  channel still pending after its status of port cycle ``C + 524,288`` (an
-  idle status in that cycle still applies the set normally) takes it by force
+  Exactly, a channel still pending after its status of port cycle
+  ``C + 524,288`` (an idle status in that cycle still applies the set
+  normally) takes it by force
   at its first sample ``a`` whose trigger status leaves in port cycle
   ``C + 524,292`` or later, that is ``M(a) + s + 18 >= C + 524,292``.
   Sample ``a`` is the first sample under the new set. The apply acts as a
@@ -1764,6 +1781,9 @@ Where requests meet
        every earlier write in it.
    * - A COMMIT and a pulse on a channel
      - The channel applies the set at its first idle sample, after the pulse.
+   * - A COMMIT and an idle trigger status in the cycle the access completes
+     - No set is applied in that cycle, old or new. The channel takes the new
+       set at its next idle status.
    * - A restart and a sample of the same channel in one cycle
      - That sample is the first of the restarted history, with the new
        settings.
@@ -2094,8 +2114,9 @@ already holds changes nothing. While ``ENABLE`` is 0, ``STATUS.FROZEN``,
 ``STATUS.HOLDOFF`` and the READY, WARMING and RESTART_PENDING fields of
 ``INST_STATE`` read 0, and ``BIN_NUMBER``, the record and the counters keep
 their values. After an enable these fields stay 0 until the pass of bin 0
-gives its results, since no pass has run on the new histories. ``INST_STATE.LIVE`` gives the ``live`` bits that the port
-sampled in the setup cycle of the read.
+gives its results, since no pass has run on the new histories.
+``INST_STATE.LIVE`` gives the ``live`` bits that the port sampled in the
+setup cycle of the read.
 
 .. list-table:: Status and control
    :header-rows: 1
