@@ -6,11 +6,16 @@ SystemVerilog for ASAP7. One instance takes four ADC lanes of four interleaved
 channels on one 450 MHz clock, finds and measures pulses, tags them with a
 48-bit local time code and sends a rate-capped event stream on a 32-bit
 AXI4-Stream behind time, engineering and spectrum packets. Flight software drives it
-over APB4. The specification is `doc/interface.rst`, the design is described
-in `doc/design.rst`, and the test plan in `doc/verification.rst`.
+over APB4. The four instances of an ASIC feed one burst trigger block
+(`hdq_burst`), which counts their events in energy bands, tests windows of 1 to
+512 bins against a learned background and sends a trigger back to all four,
+each of which queues a burst packet on its own link. The specification is
+`doc/interface.rst`, the design is described in `doc/design.rst`, and the test
+plan in `doc/verification.rst`.
 
-This is version 1.1 of the block, which its VERSION register reads as
-0x00010100. It adds on-chip energy spectra to release 1.0. Every feature below
+This is version 1.2 of the instance, which its VERSION register reads as
+0x00010200, and the first release of the burst trigger block, whose VERSION
+reads the same. It adds the burst trigger to release 1.1. Every feature below
 is built, and the known issues at the end hold no missing feature, data
 corruption or hang.
 
@@ -32,6 +37,13 @@ corruption or hang.
                                                     spectra > round robin, per-channel lists)
                                                     two word budgets
  APB4 -> control (shadow, commit per channel, commands, status, irq) -> one configuration struct
+ reports at admission, bin, live -> burst_feed        burst_trigger -> burst packet in the time FIFO
+
+ burst trigger block, one per ASIC:
+ burst_feed x4 -> count (4 instances x 4 bands, base bins) -> engine, one pass a bin:
+                  averages and latches -> windows, levels 0 to 9 -> test (S - B, squarer,
+                  K2 x B, coincidence, hold-off) -> burst_trigger to the four instances, irq
+ APB4 -> control (shadow, commit at a bin boundary, three copies with scrub, record, counters)
 ```
 
 ## Running it
@@ -49,8 +61,8 @@ make test TEST=normal_each_channel SEED=1
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make coverage` | the CI list, less the two 20 ms rate runs of `dv/tests/coverage_skip.list`, in Verilator with line, branch and functional coverage, with the exclusions and their reasons |
 | `make mutants` | the planted faults of `dv/mutants/mutants.csv` against their tests |
-| `make synth` | synthesis of `hdq_top` at the slow corner, with area and slack |
-| `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check |
+| `make synth` | synthesis of `hdq_top` at the slow corner, with area and slack; `TOP=hdq_burst` synthesizes the burst trigger block |
+| `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check; `TOP=hdq_burst` for the burst trigger block |
 
 `.ci/run` installs what the flow needs and runs the test command above. It
 then starts the coverage run on every core and, alongside it, runs lint, elab,
@@ -112,6 +124,22 @@ Each feature below is built and passes the tests named in
 - Shadow, pending and active configuration held in three copies each, with
   a majority vote on every bit and a scrubber that corrects and counts
   upsets.
+- A burst feed of every report that counts in FLUX, with its slot, VETO flag
+  and spectrum bin from the active bin map, and a `live` bit that drops with
+  acquisition, lock, a lane's valid, test-pattern mode and for one cycle after
+  every change of what the feed counts. A burst trigger on the port is
+  counted and, with BURST_EN, queued as a three-word burst packet in the time
+  packet FIFO with the time code of its arrival.
+- The burst trigger block: 16 saturating band counters on base bins of 4,096
+  to 2^23 cycles with channel masks, band edges and EXCLUDE_VETO, windows of
+  2^t bins for levels 0 to 9 from one half sum a level, a 16.16 running
+  average per instance and band that starts from the mean of its first 2^TAU
+  bins, latches on the global bin grid, the test `S - B >= MIN_EXCESS` and
+  `16 (S - B)^2 >= K2(t) B` on one pipelined squarer and one K2 x B
+  multiplier, MIN_DETECTORS coincidence over four ranges, hold-off, freeze
+  only for a trigger with none in the 2^TAU bins before it, restarts on live
+  gaps deferred past a freeze, the LATCH rule on COMMIT, and triplicated
+  settings with scrub.
 
 ## Measured results
 
@@ -200,13 +228,15 @@ shared the cores with the other steps.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | the RTL, `hdq.f` (simulation) and `hdq_syn.f` (synthesis, with the ASAP7 RAM tiling of `rtl/asap7/`) |
-| `sw/` | `hdq_regs.h`, the register map for software |
+| `rtl/` | the RTL, `hdq.f` (simulation) and `hdq_syn.f` (synthesis, with the ASAP7 RAM tiling of `rtl/asap7/`), and `hdq_burst.f` and `hdq_burst_syn.f` for the burst trigger block |
+| `sw/` | `hdq_regs.h` and `hdq_burst_regs.h`, the register maps for software |
 | `dv/tb/`, `dv/tests/` | the top-level testbench and its tests, one flight procedure each |
+| `dv/burst/` | the burst trigger block's testbench, which drives the 16 lane feeds directly, and its tests |
+| `dv/quad/` | four instances and the burst trigger block at ADC level, and its tests |
 | `dv/unit/` | unit testbenches |
 | `dv/model/` | the Python reference model and the NumPy stimulus generator |
 | `dv/mutants/` | the planted-fault table and its scripts |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | timing constraints and the layout settings |
+| `syn/` | timing constraints and the layout settings, the burst trigger block's in `syn/burst/` |
 | `doc/` | specification, design, verification plan and design review |
 | `tools/` | everything that names the team's synthesis, layout, simulation and equivalence tools |
