@@ -38,8 +38,12 @@ module tb;
   end
 
   // Power-on reset falls before the first edge, so the asynchronous reset
-  // acts on a real edge of rst_n from a random start state.
-  initial #(ClockPeriod / 4) rst_n = 1'b0;
+  // acts on a real edge of rst_n from a random start state. rst_n starts at 1,
+  // since a random start of 0 would give no falling edge.
+  initial begin
+    rst_n = 1'b1;
+    #(ClockPeriod / 4) rst_n = 1'b0;
+  end
 
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
