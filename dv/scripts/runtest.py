@@ -13,6 +13,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -76,17 +77,37 @@ def expand_file_list(path, relative_to, output, seen, replace=None):
             output.append(str(source))
 
 
-def run_logged(command, cwd, log, timeout):
-    """Runs a command into a log; on a time-out its whole process group is killed."""
+def run_logged(command, cwd, log, timeout, usage=None):
+    """Runs a command into a log; on a time-out its whole process group is killed.
+
+    The processor seconds (user plus system) of the command and the children it waited
+    for are added to usage["cpu"].
+    """
     with open(log, "ab") as handle:
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
         try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            raise
+        except ProcessLookupError:
+            pass
+
+    # os.wait4 rather than Popen.wait, for the resource use of the whole tree
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    try:
+        _, status, resources = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    if usage is not None:
+        usage["cpu"] = usage.get("cpu", 0.0) + resources.ru_utime + resources.ru_stime
+    if expired.is_set():
+        raise subprocess.TimeoutExpired(command, timeout)
+    return process.returncode
 
 
 def write_file_list(source, destination, replace=None):
@@ -105,6 +126,8 @@ class Test:
         self.random_init = []
         self.missing = None
         self.top = "tb"
+        # Wall and processor seconds of each step, the simulator's build as a step of its own
+        self.times = {}
         if name.startswith("unit_"):
             self.setup_unit(name[len("unit_"):])
         elif name.startswith("proof_"):
@@ -165,6 +188,7 @@ class Test:
     def run(self):
         start = time.monotonic()
         deadline = start + self.options.timeout
+        self.times = {}
         if self.dir.exists():
             shutil.rmtree(self.dir)
         self.dir.mkdir(parents=True)
@@ -188,6 +212,9 @@ class Test:
             "step": step,
             "reason": reason,
             "seconds": round(time.monotonic() - start, 1),
+            "cpu": round(sum(usage["cpu"] for usage in self.times.values()), 1),
+            "steps": {name: {key: round(value, 1) for key, value in usage.items()}
+                      for name, usage in self.times.items()},
             "dir": str(self.dir),
         }
         (self.dir / "result.json").write_text(json.dumps(record, indent=1) + "\n")
@@ -203,7 +230,7 @@ class Test:
         if remaining <= 0:
             return ("timeout", step, f"no time left for {step}")
         try:
-            returncode = run_logged(command, self.dir, log, remaining)
+            returncode = self.timed(step, command, self.dir, log, remaining)
         except subprocess.TimeoutExpired:
             return ("timeout", step, f"wall-clock limit of {self.options.timeout:g} s")
         if step == "sim" and returncode == SIM_NO_BUILD:
@@ -213,6 +240,14 @@ class Test:
         if step == "sim" and not PASS_LINE.search(log.read_text(errors="replace")):
             return ("fail", step, f"no TEST PASSED line in {log.name}")
         return None
+
+    def timed(self, step, command, cwd, log, timeout):
+        usage = self.times.setdefault(step, {"wall": 0.0, "cpu": 0.0})
+        start = time.monotonic()
+        try:
+            return run_logged(command, cwd, log, timeout, usage)
+        finally:
+            usage["wall"] += time.monotonic() - start
 
     def sim_command(self, deadline, log):
         """The command that runs the simulation, after any build it needs."""
@@ -258,7 +293,7 @@ class Test:
             write_file_list(self.files, build_dir / "files.f")
             remaining = deadline - time.monotonic()
             try:
-                returncode = run_logged(build, build_dir, log, max(remaining, 1))
+                returncode = self.timed("build", build, build_dir, log, max(remaining, 1))
             except subprocess.TimeoutExpired:
                 return ("timeout", "sim", "wall-clock limit reached in the build")
             if returncode != 0:
@@ -284,7 +319,8 @@ def known_issues(path):
 
 
 def describe(record, known=None):
-    line = f"{record['status'].upper():8} {record['name']} seed {record['seed']} ({record['seconds']} s)"
+    line = (f"{record['status'].upper():8} {record['name']} seed {record['seed']} "
+            f"({record['seconds']} s, cpu {record['cpu']} s)")
     if record["status"] != "pass":
         line += f" {record['step']}: {record['reason']}"
     if known and record["status"] != "pass":
@@ -342,6 +378,7 @@ def run_list(options):
     for record in fixed:
         print(f"listed as a known issue but passed: {record['name']} seed {record['seed']}")
     print(f"{len(known)} known issues")
+    print(f"processor time of the tests {sum(r['cpu'] for r in records) / 60:.1f} min")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
