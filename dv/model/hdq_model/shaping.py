@@ -3,7 +3,6 @@
 from __future__ import annotations
 
 import numpy as np
-from scipy import signal
 
 TRAP_WIDTH = 40
 ENERGY_MAX = 65535
@@ -52,6 +51,9 @@ def trapezoid_coefficients(rise: int, flat: int, pz_m: float, pz_shift: int) -> 
 
 
 def trapezoid_float(y: np.ndarray, rise: int, flat: int, pz_m: float, pz_shift: int) -> np.ndarray:
+    # Imported here, because loading SciPy takes about two seconds and only the float reference needs it
+    from scipy import signal
+
     numerator, denominator = trapezoid_coefficients(rise, flat, pz_m, pz_shift)
     return signal.lfilter(numerator, denominator, np.asarray(y, dtype=np.float64))
 
