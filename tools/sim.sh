@@ -39,6 +39,11 @@ fi
 # to keep the log small; the exit stays 1.
 options=(sim -f "$files" --top "$top" --seed "$seed" --timescale 1ns/1ps --status "$dir/sim.status" --status-ended
   --stop-after-errors 50)
+
+# Two build threads. Poppy's default of one a core nearly doubles the processor time of a
+# short test and gains no wall time when the tests run in parallel.
+options+=(--build-threads 2)
+
 if [[ -n "$cache" ]]; then
   options+=(--cache "$cache")
 fi
