@@ -284,6 +284,9 @@ class Test:
             "-Wno-fatal", "-Werror-USERFATAL", "-Werror-USERERROR",
             "-j", str(self.options.build_jobs), "-Mdir", str(build_dir / "obj"),
             "-f", str(build_dir / "files.f"),
+            # The top-level testbench's procedures become large coroutines, which take gcc
+            # several times longer to compile at Verilator's usual -Os than at -O1
+            "-MAKEFLAGS", "OPT_FAST=-O1",
         ]
         if self.options.coverage:
             build += ["--coverage-line", "--coverage-user"]
