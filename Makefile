@@ -52,8 +52,8 @@ SEED ?= 1
 # Test list of make test, dv/tests/ci.list unless given
 TEST_LIST ?=
 TEST_TIMEOUT ?= 900
-# The coverage builds run the 20 ms flare and pile-up tests about three times
-# slower than the simulator does
+# The coverage builds run a top-level test four to five times slower than the
+# simulator does
 COVERAGE_TIMEOUT ?= 2400
 RANDOM_INIT ?= 1
 COVERAGE ?= 0
@@ -143,13 +143,14 @@ test:
 	@$(RUNTEST) $(if $(TEST),--test $(TEST) --seed $(SEED))
 
 # The CI list in Verilator with coverage, in a build folder of its own, less
-# the long rate runs named in dv/tests/coverage_skip.list
-COVERAGE_SKIP := dv/tests/coverage_skip.list
+# the tests named in dv/tests/coverage_skip.list (COVERAGE_SKIP=/dev/null runs
+# them all)
+COVERAGE_SKIP ?= dv/tests/coverage_skip.list
 coverage:
 	@rm -rf $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
-	@awk 'NR == FNR { if ($$0 !~ /^#/ && NF) skip[$$1 " " $$2] = 1; next } !(($$1 " " $$2) in skip)' \
+	@awk 'FILENAME == ARGV[1] { if ($$0 !~ /^#/ && NF) skip[$$1 " " $$2] = 1; next } !(($$1 " " $$2) in skip)' \
 	  $(COVERAGE_SKIP) dv/tests/ci.list > $(BUILD)/coverage/tests.list
-	@grep -v '^#' $(COVERAGE_SKIP) | sed 's/^/left out of the coverage run: /'
+	@sed -n 's/^\([^#]\)/left out of the coverage run: \1/p' $(COVERAGE_SKIP)
 	@status=0; \
 	$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 BUILD=$(BUILD)/coverage TEST_TIMEOUT=$(COVERAGE_TIMEOUT) \
 	  TEST_LIST=$(BUILD)/coverage/tests.list || status=1; \
