@@ -144,17 +144,19 @@ Each feature below is built and passes the tests named in
 ## Measured results
 
 Every figure below was measured on the RTL of this release, with the make
-target named in its row. The synthesis and layout runs took the RTL before the
-spectra unit's assertions moved inside its simulation-only block, which
-changes no logic, and a second `make synth` on the final RTL gave the same
-netlist figures.
+target named in its row.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Area, cells plus macros | at most 0.2 mm² | 0.1286 mm² (69,398 µm² logic, 59,165 µm² macros, 433,329 cells) | `make synth` |
-| Clock, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +72 ps by the layout estimate, +41 ps with ideal clocks | `make synth` |
-| Layout of the whole block, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations; setup +287.3 ps (WC) and +864.9 ps (BC), hold +38.5 ps (WC) and +16.1 ps (BC); 487,606 cells after repair on a 440 µm square die, 70.0 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 20 macros compared at their pins | `make pnr` |
-| Synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | passes bit-exact with the model, tvalid, tlast, pready, pslverr and irq known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
+| Area of the instance, cells plus macros | at most 0.2 mm² | 0.1291 mm² (69,970 µm² logic, 59,165 µm² macros, 437,867 cells) | `make synth` |
+| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +54 ps by the layout estimate, +86 ps with ideal clocks | `make synth` |
+| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations; setup +279.1 ps (WC) and +835.1 ps (BC), hold +37.8 ps (WC) and +14.4 ps (BC); 499,052 standard cells after repair (fill cells not counted) on a 440 µm square die, 70.4 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 20 macros compared at their pins | `make pnr` |
+| Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | passes bit-exact with the model, tvalid, tlast, pready, pslverr, irq and the burst feed's live and lane valid bits known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
+| Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,457 µm² logic, no macros, 43,236 cells) | `make synth TOP=hdq_burst` |
+| Clock of the burst trigger block, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +126 ps by the layout estimate, +29 ps with ideal clocks | `make synth TOP=hdq_burst` |
+| Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets, 0 router DRC violations; setup +649.7 ps (WC) and +1,025.5 ps (BC), hold +50.1 ps (WC) and +18.0 ps (BC); 50,848 standard cells after repair on a 116 µm square die, 63.9 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free | `make pnr TOP=hdq_burst` |
+| Burst trigger block's synthesized netlist from unknown values | one burst test passes, control outputs known after reset | burst_short passes bit-exact with the model (one trigger over 129 bins), trigger valid, pready, pslverr and irq known on all 533,441 edges after reset | `make test GATE=1 TOP=hdq_burst TEST=burst_short SEED=1` |
+| Burst at ADC level, two of four instances | every stream's burst packet and events bit-exact with the models | the block fires on the burst, and all four streams, feeds and the block's record match the instance and block models | `make test TEST=quad_burst SEED=1` |
 | Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,937 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
 | Throughput with spectra on (1 ms integrations) | as above, and every spectrum equal to its FLUX increase | 32,367 events and 64 spectrum packets bit-exact with the model, every one of 31,118 pulses started in live time sent, every LIVE read within 0.1 %, spectrum totals equal to FLUX on every channel | `make test TEST=flare_200k_spectra SEED=101` |
 | Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
@@ -211,9 +213,29 @@ shared the cores with the other steps.
   trim. The specification states this timing.
 - The scrub index, the correction counter and the interrupt bits of the
   triplicated configuration are single copies.
-- Hold slack at the fast corner is +16 ps after layout, a thin margin. It
-  closes only with the hold buffers that repair puts on the paths from the
-  inputs, whose minimum delay is 100 ps.
+- Hold slack at the fast corner is +14.4 ps after layout of the instance and
+  +18.0 ps for the burst trigger block, thin margins. The instance's closes
+  only with the hold buffers that repair puts on the paths from the inputs,
+  whose minimum delay is 100 ps.
+- The burst trigger block's setup slack after synthesis with ideal clocks is
+  +29 ps, on the digit products of its squarer. Layout leaves +649.7 ps at
+  WC.
+- The burst proofs leave free the test verdicts, the averages, the latches
+  and the record, and prove the windows at levels 0 to 3 only. They rest on
+  assumptions about when settings change (at a boundary or while disabled)
+  that no proof of `hdq_burst_ctrl` backs. The squarer, the multiplier, the
+  significance test, warm-up, restarts and freeze are checked by the block's
+  tests against its model, not proved.
+- The burst tests never upset a setting, so the block's scrubber and
+  CONFIG_CORRECTIONS are seen only at 0, and no test saturates 256 counts, so
+  SATURATED_BINS never carries into its upper bits. The block's counters are
+  not run to their top values, the bin number does not wrap, and BIN_CYCLES
+  stays below 70,000 in the tests.
+- The four-instance tests run one seed each, with no PPS or UTC, and the
+  coverage run leaves them out.
+- The commit-pending flag, CTRL.ENABLE and IRQ_MASK of the burst trigger
+  block are single flops, as the instance's scrub index and interrupt bits
+  are, so an upset of the pending flag can lose a commit.
 - The specification does not fix the cycle in which the readout reads a bin,
   only that it comes after the bank's last increment and before the bin's
   word goes out. A bank bit flip that lands while its own packet is being read
