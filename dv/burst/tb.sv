@@ -151,8 +151,12 @@ module tb;
   logic                                          irq_at           [IrqHistory];
   longint unsigned                               irq_at_cycle     [IrqHistory];
 
+  // At power-on the edge-triggered model of the asynchronous reset clears a flop
+  // whose reset synchronizer starts at 0 only on the first clock edge, so the
+  // outputs are checked from the edge after it. Later resets are checked from
+  // their first edge.
   always @(posedge clk) begin
-    if (cycle >= reset_from && cycle <= reset_until) begin
+    if (cycle >= reset_from && cycle <= reset_until && (out_of_reset || cycle > reset_from)) begin
       if (burst_trigger.valid !== 1'b0) fail("burst_trigger valid during the block's reset");
       if (apb_if.pready !== 1'b0) fail("PREADY high during the block's reset");
       if (out_of_reset && irq !== 1'b0) fail("irq not low during the block's reset");
