@@ -2090,3 +2090,57 @@ The measured figures are in the README, produced by ``make test``,
 ``make coverage``, ``make formal``, ``make mutants``, ``make synth``,
 ``make pnr`` and the gate-level run of one top-level test
 (``make test GATE=1``).
+
+CI time
+-------
+
+``.ci/run`` runs every step on all cores. The coverage run in Verilator
+starts first, and the other steps follow one another beside it. At the end
+it prints each step's wall time and processor time (user plus system of the
+step and all its children, from the shell's ``times``), and the totals. The
+table gives the last run, on a clean clone of this release with ``HOME``
+unset, on a machine of 8 cores (``env -u HOME CI=true bash .ci/run``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall (min)
+     - Processor (min)
+   * - readme
+     - 0.1
+     - 0.3
+   * - lint
+     - 0.4
+     - 0.4
+   * - test (126 runs)
+     - 15.7
+     - 80.7
+   * - elab
+     - 0.0
+     - 0.0
+   * - coverage (its two Verilator builds of the testbenches included)
+     - 40.6
+     - 109.1
+   * - formal
+     - 3.6
+     - 18.4
+   * - mutants
+     - 1.2
+     - 5.9
+   * - all steps
+     - 40.6
+     - 214.9
+
+The elaboration check's processor time reads 0.0 because the shell's
+``times`` did not count it. Release 1.1 took 60 and 64 minutes on the same
+kind of machine. The aims are about 30 minutes on 8 cores and under 100
+minutes on 2 cores, and both are missed: the coverage run's builds set the
+wall time, and 214.9 processor minutes need at least 107 minutes on 2 cores
+(see the README's known issues). In that run the coverage step failed on two
+burst tests and one cover bin, which the following commits mend (the burst
+testbench's reset check at power-on in Verilator, and ``deadtime_pileup``
+back in the coverage list). Those three runs were repeated in the same
+coverage build, and ``dv/scripts/coverage.py`` over the whole coverage list
+then passed (99.6 % of lines, 98.8 % of branches, 304 of 304 cover points),
+but not in a whole ``.ci/run``.
