@@ -9,9 +9,10 @@ AXI4-Stream behind time, engineering and spectrum packets. Flight software drive
 over APB4. The four instances of an ASIC feed one burst trigger block
 (`hdq_burst`), which counts their events in energy bands, tests windows of 1 to
 512 bins against a learned background and sends a trigger back to all four,
-each of which queues a burst packet on its own link. The specification is
-`doc/interface.rst`, the design is described in `doc/design.rst`, and the test
-plan in `doc/verification.rst`.
+each of which queues a burst packet on its own link. The ports and registers
+are specified in the Hawkesbury-DAQ interface specification, the RTL is
+described in Hawkesbury-DAQ design, and the tests, proofs and planted faults
+in Hawkesbury-DAQ verification, all three in `doc/`.
 
 This is version 1.2 of the instance, which its VERSION register reads as
 0x00010200, and the first release of the burst trigger block, whose VERSION
@@ -66,13 +67,14 @@ make test TEST=normal_each_channel SEED=1
 
 `.ci/run` installs what the flow needs, starts the coverage run on every
 core and, alongside it, runs the test command above, lint, elab, the tests,
-the proofs and the mutants one after another, also on every core. Which tool runs each
-step, and its version, is in `tools/README.rst`.
+the proofs and the mutants one after another, also on every core. The README
+of `tools/` names the tool that runs each step, with its version.
 
 ## Features
 
-Each feature below is built and passes the tests named in
-`doc/verification.rst`.
+Each feature below is built and tested by the tests that Hawkesbury-DAQ
+verification names. They all pass but for the six timing runs under Known
+issues.
 
 - Four ADC lanes of four interleaved channels, locked to their frame markers
   at reset and on REALIGN, with up to one cycle of lane skew, saturation
