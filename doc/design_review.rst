@@ -6,8 +6,12 @@ requirements and the plan, and a second set of cases came from a later reading
 of the plan and the requirements. The energy spectra and the burst trigger each had a
 review of their own. Each row below is a failing case that held
 for the plan, with the fix that the design carries and the test or run that
-covers it. Tests named ``unit_*`` run a unit testbench, the others run the
-whole block (``make test TEST=name``).
+covers it. Every test runs with ``make test TEST=name``. Tests named
+``unit_*`` run a unit testbench, ``proof_*`` the simulation twin of a proof
+harness, ``burst_*`` the burst trigger block's testbench (but
+``burst_packet_fifo_full``, a top-level test), ``quad_*`` the four instances
+with the burst trigger block, and the others the whole instance. A row that
+names a proof means its SymbiYosys tasks (``make formal``).
 
 First review
 ------------
@@ -224,7 +228,9 @@ counts per band and bin on every instance.
        COMMIT. ``live`` is low in test-pattern mode and for one cycle after a
        channel takes different settings or a commit changes the bin map,
        pairs, CPD mask or veto, so the block restarts that instance.
-     - ``quad_commit_thresholds``, ``burst_commit``
+     - ``quad_commit_thresholds``, ``burst_commit``, and the feed check of
+       every top-level test, among them ``spectra_commit_mid_integration``
+       (bin map commits) and ``pattern_error_count`` (test-pattern mode)
    * - With TAU 10 and LATCH 8 the first latch still holds 0.78 of the first
        bin's count. An instance whose first bin was 0.5 sigma low has a
        level-9 B about 2,000 counts low, and two instances pass in about a
@@ -314,8 +320,8 @@ Cases found during design and in reviews of the RTL
      - lost packet
      - The packets of one cycle enter the FIFO together, and the drop count
        is a number.
-     - ``unit_timebase``, ``formal/timebase.sby`` tasks ``utc_any`` and
-       ``utc_any_count``
+     - ``unit_timebase``, time-base proof (tasks ``utc_any`` and
+       ``utc_any_count``)
    * - The SECDED position table was written out in both the encoder and the
        decoder. A change to one of them alone leaves words that the other
        decodes into wrong data, with no error flagged.
