@@ -19,7 +19,8 @@ never from the RTL.
    * - Target
      - What runs
    * - ``make test TEST=name SEED=n``
-     - one test, unit (``unit_<unit>``) or top level
+     - one test: unit (``unit_<unit>``), top level, of the burst trigger
+       block or of the four instances
    * - ``make test``
      - the CI list ``dv/tests/ci.list``, in parallel
    * - ``make coverage``
@@ -41,8 +42,9 @@ modules named in its ``random_init`` file. Failing tests that are accepted for
 now are listed in ``dv/tests/known_issues.list`` (name, seed, reason). They
 are reported and do not fail ``make test``.
 
-``dv/tests/ci.list`` holds every top-level test, every unit test and the
-simulation twins of the proof harnesses, each with its seed.
+``dv/tests/ci.list`` holds every top-level test, every unit test, the
+simulation twins of the proof harnesses and the tests of the burst trigger
+and four-instance testbenches, each with its seed.
 
 Unit tests
 ----------
@@ -198,8 +200,9 @@ stream bit for bit and checks the test's targets.
 A gate-level run (``make test GATE=1``) puts the synthesized netlist, with the
 cell models and the macro models of ``dv/gate``, in place of the RTL and
 starts it from unknown values. ``dv/gate/hdq_gate_known.sv`` is bound into it
-and fails the run if ``tvalid``, ``tlast``, ``pready``, ``pslverr`` or ``irq``
-is unknown on any edge after reset is released. The two upset tests
+and fails the run if ``tvalid``, ``tlast``, ``pready``, ``pslverr``, ``irq``
+or the burst feed's ``live`` and lane valid bits are unknown on any edge
+after reset is released. The two upset tests
 (``ecc_errors_under_traffic`` and ``config_upset_under_traffic``) flip bits
 inside the RTL hierarchy, which the netlist does not keep, so they stop with
 an error at gate level.
@@ -703,7 +706,8 @@ from the specification without reading the RTL. It works at event level, is
 bit exact, and covers input trim, baseline, exact-integer trapezoid and fast filter,
 trigger, dead time, hold-off, forced close, live time, classes, pile-up and
 report point, constant-fraction timing, veto, dual-gain pairing, admission
-with the LFSR drop, the accounting and the time packets. Admission takes the
+with the LFSR drop, the accounting, the time and engineering packets, the
+energy spectra, and the burst feed and burst packets. Admission takes the
 departure cycle of each packet from the sink's log, so it predicts each drop
 for a given seed. The model's own tests
 (``python3 -m pytest`` in ``dv/model``) check the trapezoid against SciPy's
@@ -997,7 +1001,12 @@ model saw the case the test is about (for example that ``burst_long`` first
 fires at level 5 or above, and that ``burst_warmup`` would fire if the
 average started from the first bin). A run is started like any other test,
 ``make test TEST=burst_short SEED=1``, and ``dv/burst/random_init`` starts
-the block from a random state.
+the block from a random state. A gate-level run
+(``make test GATE=1 TOP=hdq_burst TEST=burst_short SEED=1``) puts the
+synthesized netlist of ``hdq_burst`` in place of its RTL and starts it from
+unknown values, and ``dv/gate/hdq_burst_gate_known.sv`` fails the run if the
+trigger's valid bit, ``pready``, ``pslverr`` or ``irq`` is unknown on any edge
+after reset is released.
 
 The testbench checks these without the model: one wait state on every
 transfer, no unknown PSLVERR or read data, ``burst_trigger`` low, ``pready``
@@ -1116,8 +1125,8 @@ probe.
      - 17
 
 The CPU times were measured with ``/usr/bin/time`` on the simulation step of
-each test, run from its folder with a warm build cache, on the machine of
-this work. ``burst_quiet`` needs 3,000 bins of at least 4,096 cycles, about
+each test, run from its folder with a warm build cache, on a shared 8-core
+machine. ``burst_quiet`` needs 3,000 bins of at least 4,096 cycles, about
 12.6 million cycles, and takes 37 s, over the 20 s that each test aims at.
 ``burst_level_sweep`` runs 1,290 bins, because level 9 is tested only once
 two latches of 512 bins have been taken. The other tests take 4 to 15 s, and ``gen.py`` and ``check.py`` about 1 to 2 s
@@ -1186,8 +1195,8 @@ On top of that each test checks that the run reached its case.
      - review: restart inside a hold-off, reset of one instance alone
 
 The CPU times below are user plus system time of ``make test`` for each test
-(gen.py, simulation and check.py), measured with ``/usr/bin/time`` on the
-machine of this work while it ran other jobs (load about 35 on 8 cores), so
+(gen.py, simulation and check.py), measured with ``/usr/bin/time`` on an
+8-core machine while it ran other jobs (a load of about 35), so
 they are high rather than low. The target is 60 s a test. A simulation of the
 four instances and the block costs about 1.5 ms of CPU a cycle and 8 s of
 start-up (from runs of 10,000 and 40,000 cycles), and gen.py and check.py
@@ -1209,12 +1218,9 @@ take about 10 s together.
      - 35,350
      - 76 s
 
-``quad_commit_thresholds`` fails and is in the known issues: a channel whose
-trigger status falls in the cycle after the COMMIT takes the set there, which
-the specification rules out, so its live gap comes early. The same fault now
-shows in the feed of seven top-level tests that commit channel settings, which
-are listed there too. The block's triggers and registers match its model in
-all three tests.
+All three tests pass in ``make test``. In each of them the block's triggers
+and registers match its model, and every instance's stream and feed match the
+instance model.
 
 Formal proofs
 -------------
@@ -1222,9 +1228,9 @@ Formal proofs
 The proofs run in SymbiYosys on Yosys with ``read_slang``, on small sizes of
 the units where simulation is weakest: the buffer's ownership of each entry,
 the round robin's service bound, the time base's carry and packet order, the
-classifier's hold-off, the pairing stage's one kept report a match and the
+classifier's hold-off, the pairing stage's one kept report a match, the
 spectra unit's count of every report once, in the bank of its admission
-cycle. Each
+cycle, and the burst block's counting, windows, hold-off and pass bound. Each
 ``.sby`` file in ``formal/`` proves a harness that drives its unit from free
 inputs under a few environment assumptions, with reset in the first cycle only.
 ``make formal`` runs every task of every file and passes only when each one
@@ -1419,8 +1425,10 @@ statement, for a cover task).
 The times of the ``spectra`` rows are from a run of that file alone with two
 jobs, those of the ``burst_count`` and ``burst_engine`` rows from a run of
 those two files alone with two jobs under a load average of about 30 (the
-``windows`` task took 213 s of processor time), and the others from an earlier ``make formal`` with ``NPROC=8`` on a
-shared machine. The last full run is given below.
+``windows`` task took 213 s of processor time), and the others from an
+earlier ``make formal`` with ``NPROC=8`` on a shared machine. The wall time
+below is that of the last ``make formal`` run on its own, from before the two
+burst files were added.
 
 The invariants of the buffer harness are checked on the state of the same
 cycle in the proofs and as concurrent assertions in simulation (the
@@ -1544,8 +1552,10 @@ example a flush, a full buffer or a tie).
      - ``pair`` ``prove``, 229 s
 
 The run shared the 8 cores with a coverage run and a synthesis run (a load
-average of 10 to 25), so the times are high. The 21 tasks took about 18
-minutes of processor time in all, and every one passed.
+average of 10 to 25), so the times are high. Its 21 tasks took about 18
+minutes of processor time in all, and every one passed. The README gives
+the result of the last ``make formal`` over all 26 tasks, and its time in
+``.ci/run`` is under CI time.
 
 The classifier harness found a report sent before its flat-top sample when a
 forced apply met an event awaiting its report. Such a report now carries
@@ -1605,7 +1615,11 @@ the block test aimed at it: ``hdq_burst`` by ``burst_short``,
 ``hdq_burst_count`` by ``burst_bin_boundary``, ``hdq_burst_windows`` by
 ``burst_long``, ``hdq_burst_background`` by ``burst_restart_in_holdoff``,
 ``hdq_burst_test`` by ``burst_retrigger``, and ``hdq_burst_ctrl`` with
-``hdq_burst_ctrl_config`` by ``burst_commit``. The block's package is left
+``hdq_burst_ctrl_config`` by ``burst_commit``. These are the tests that a draw
+gives. A row was later moved to a shorter test when that test was seen to
+kill its mutant (``hdq_cfd_divide`` rows name ``unit_trigger``, for example),
+so every row but m025 and m027, which no test kills, names the test that
+killed it in the least time. The block's package is left
 out like the instance's. Elaboration checks (a generate block that holds only
 an error message) count as checker code, and the later lines of a
 declaration that spans several lines as declarations.
@@ -1684,9 +1698,8 @@ output, among them a dropped restart on the fast filter's even pair sums
 Results
 ~~~~~~~
 
-The last full run of ``make mutants`` ended as below. It ran on 43 rows,
-before m023 and m033 left the table as "line gone", and the other 41 rows
-are the table as it stands.
+The last full run of ``make mutants``, whose figures the README gives, ran
+all 53 rows of the table and ended as below.
 
 .. list-table::
    :header-rows: 1
@@ -1696,8 +1709,8 @@ are the table as it stands.
      - Rows
      - Which and why
    * - killed
-     - 39
-     - every row except the two below, including m034 to m047
+     - 51
+     - every row except the two below
    * - equivalent
      - 1
      - m027, whose extra loop pass writes a pair sum past the end of the
@@ -1709,13 +1722,15 @@ are the table as it stands.
        equivalent by reading. A proof of it settled every partition but the
        bank's 188-word shift register, which no engine finished in 7 minutes.
 
-With three jobs (``NPROC=3``), beside a coverage run and a synthesis run on
-the same 8 cores, ``make mutants`` took about 2 minutes, of which the proof
-of m027 took 16 s.
+An earlier run over 43 rows, before m023 and m033 left the table and before
+the burst rows were drawn, took about 2 minutes with three jobs
+(``NPROC=3``) beside a coverage run and a synthesis run on the same 8 cores,
+and the proof of m027 took 16 s of it.
 
 The rows of the burst trigger and of the instance's burst side, m048 to
-m059, were run on their own (``make mutants NPROC=1 MUTANTS="m048 ... m059"``)
-on this tree, in under 7 minutes with one job. All 12 were killed. m055 empties the sum of
+m059, were first run on their own
+(``make mutants NPROC=1 MUTANTS="m048 ... m059"``) in under 7 minutes with one
+job, and all 12 were killed. m055 empties the sum of
 saturated counts that ``SATURATED_BINS`` adds, and it first survived
 ``burst_commit``, its unit's test, in which no count saturates. Its row
 therefore names ``burst_saturated_bin``, which kills it.
@@ -2088,8 +2103,9 @@ Results
 
 The measured figures are in the README, produced by ``make test``,
 ``make coverage``, ``make formal``, ``make mutants``, ``make synth``,
-``make pnr`` and the gate-level run of one top-level test
-(``make test GATE=1``).
+``make pnr`` and the gate-level runs of one top-level test
+(``make test GATE=1``) and of one burst test
+(``make test GATE=1 TOP=hdq_burst``).
 
 CI time
 -------
