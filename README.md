@@ -88,10 +88,11 @@ issues.
 - A Schmitt trigger in FIXED and BASELINE_SUB modes with rise and fall
   qualification, running through dead time, the normal dead time, the
   saturation hold-off, MAX_DURATION forced close, and the live-time count.
-- The classes of Table 1 of the reference document (normal, ultrawide,
-  saturated) with energy, compressed energy and duration, the piled-up flag
-  (including pulses in dead time) and a report point that covers the veto
-  window.
+- The three classes (normal, ultrawide, saturated) of Table 1 in section 3.2
+  of the reference document, "The SiPM Array Data Acquisition Algorithm
+  Applied to the GECAM Satellite Payload", with energy, compressed energy and
+  duration, the piled-up flag (including pulses in dead time) and a report
+  point that covers the veto window.
 - Constant-fraction timing of every event to 1/16 sample: an armed crossing
   of the bipolar signal formed from the fast sum and its delayed copy, with
   programmable delay, fraction, window and arming level, interpolated by one
