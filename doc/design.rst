@@ -7,7 +7,8 @@ four channels of a lane through it in turn, one channel a cycle, so there are
 four filters, four triggers and four classifiers rather than sixteen. Each
 lane turns ADC words into event reports. The reports of all four lanes pass
 one pairing and veto stage, are admitted into a shared SRAM buffer by the loss policy,
-and leave on a 32-bit AXI4-Stream behind the time and engineering packets.
+and leave on a 32-bit AXI4-Stream behind the time, engineering and spectrum
+packets.
 Control holds the one configuration struct (``hdq_cfg_t`` in ``hdq_pkg``)
 that all units read.
 
@@ -35,7 +36,8 @@ Block diagram
                                             hdq_pairveto (opens, veto, delay)
                                                              |
    pps_async, utc, hdq_timebase -- time code to the lanes    +--> hdq_feed --> burst_feed
-   burst_trigger        |                                    v
+   burst_trigger        |                                    +--> hdq_spectra --> spectrum words to hdq_sched
+                        |                                    v
                         |                           hdq_sched_admit (4 lanes/cycle)
                         |                                    |  staging FIFOs
                         |  time packet FIFO (32)             v
@@ -43,8 +45,8 @@ Block diagram
                         |                                    |  dequeue ahead (3)
                         v                                    v
                    +-----------------------------------------------+
-                   | hdq_sched: time > engineering > round robin   |--> tdata, tvalid,
-                   |            word budget, serializer            |    tlast
+                   | hdq_sched: time > eng > spectra > round robin |--> tdata, tvalid,
+                   |            two word budgets, serializer       |    tlast
                    +-----------------------------------------------+
                         ^ engineering words
                    hdq_rates (counters, group latch, snapshot bank)
@@ -107,12 +109,18 @@ Block diagram
    * - ``hdq_ctrl``, ``hdq_ctrl_config``
      - 1
      - APB4 register file, commands, status, interrupt, shadow and commit
+   * - ``hdq_ctrl_tmr``
+     - 233
+     - one configuration word in three copies with a bitwise vote
    * - ``hdq_spectra``, ``hdq_spectra_readout``
      - 1
      - energy spectra: integrations, bank contexts, spectrum packets
-   * - ``hdq_spectra_lane``, ``hdq_spectra_bin``
+   * - ``hdq_spectra_lane``
      - 4
-     - two spectrum banks a lane, bin map and accumulation
+     - two spectrum banks a lane and their accumulation
+   * - ``hdq_spectra_bin``
+     - 8
+     - bin map, one in each spectra lane and one a lane in ``hdq_feed``
    * - ``hdq_spectra_decode``
      - 5
      - bank read pipeline of the accumulation and of the readout
@@ -740,10 +748,9 @@ when both channels use the same ``RISE_QUAL``.
 The longest new paths end at the records. From the settings they run through
 the per-channel view and the partner's 16-to-1 select into the match, and from
 a report as it enters through the 4-to-1 record select, the saturation lookup
-and the decode of the partner's channel into the record write enables. In a
-synthesis of ``hdq_pairveto`` alone at the slow corner, with the settings
-arriving 400 ps and the lane ports 150 ps into the cycle, the worst of them
-has 883 ps of slack.
+and the decode of the partner's channel into the record write enables.
+They meet the clock in the synthesis of the whole instance (``make synth``),
+whose slack the README gives.
 
 Time base (``hdq_timebase``)
 ----------------------------
@@ -1241,15 +1248,16 @@ Synthesis and layout
 --------------------
 
 The block is synthesized whole at the slow corner of the ASAP7 RVT cells, then
-placed and routed from that netlist by OpenROAD-flow-scripts with the settings
-in ``syn/config.mk``. The layout is timed at the slow (WC) and fast (BC)
-corners, with the constraints of ``syn/constraints.sdc`` in both.
+placed and routed from that netlist in the OpenROAD-flow-scripts flow with the
+settings in ``syn/config.mk`` (``make synth``, ``make pnr``). The layout is
+timed at the slow (WC) and fast (BC) corners, with the constraints of
+``syn/constraints.sdc`` in both.
 
-The die is 374 um square with a 2 um core margin. The twelve macros of the
-table above (about 33,000 um2) are placed by the macro placer with a 2 um
-halo, and the standard cells (about 67,000 um2 after repair) fill the rest of
-the core to some 73 % counting the macros. The placer raises its target
-density above the 0.60 of the settings on its own when the cells need it.
+The die is 440 um square with a 2 um core margin. The twenty macros of the
+table above (about 59,000 um2) are placed by the macro placer with a 2 um
+halo, and the standard cells fill the rest of the core, to 70.4 % counting
+the macros in the last ``make pnr``. The placer raises its target density
+above the 0.60 of the settings on its own when the cells need it.
 
 The constraints have one clock of 2,222 ps, and every synchronous port has a
 minimum and a maximum delay, taken from the port timing table of the
@@ -1267,7 +1275,7 @@ specification. There are two exceptions:
 At the fast corner the ADC, APB and ``tready`` inputs, with their 100 ps
 minimum delay, arrive before the clock tree's insertion delay at their first
 registers. The repairs after clock tree synthesis and after global routing
-pad these paths with hold buffers (about 1,900 and 2,400), which is expected.
+pad these paths with hold buffers, which is expected.
 
 The layout passes when ``syn/pnr_check.py`` finds no global or detailed route
 error, no DRC violation left by the router, every net of two or more pins
@@ -1396,7 +1404,8 @@ Implementation
 
 The block is synthesized and laid out from ``syn/burst/constraints.sdc`` and
 ``syn/burst/config.mk`` (``make synth TOP=hdq_burst``, ``make pnr
-TOP=hdq_burst``). It has no RAM macro, so the die is sized from the cell area
-at about 70 % placement density. The constraints have the same clock and the
+TOP=hdq_burst``). It has no RAM macro, so the die (116 um square) is sized
+from the cell area at 60 % utilization, and the placement density is set to
+0.70. The constraints have the same clock and the
 port budgets of the block's port timing table, and ``rst_n`` is a false path
 from its port as in the instance.
