@@ -55,7 +55,7 @@ make test TEST=normal_each_channel SEED=1
 
 | Target | What it does |
 |---|---|
-| `make test TEST=name SEED=n` | one test on the simulator (`unit_<unit>` for a unit testbench); `SIM=verilator` runs it in Verilator |
+| `make test TEST=name SEED=n` | one test on the simulator (`unit_<unit>` for a unit testbench); `SIM=verilator` runs it in Verilator, and `GATE=1` on the netlist of the last `make synth` |
 | `make test` | the CI list in `dv/tests/ci.list`, in parallel, ending with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
@@ -273,9 +273,12 @@ figures above.
 | `dv/burst/` | the burst trigger block's testbench, which drives the 16 lane feeds directly, and its tests |
 | `dv/quad/` | four instances and the burst trigger block at ADC level, and its tests |
 | `dv/unit/` | unit testbenches |
+| `dv/gate/` | the macro models and the checks of a gate-level run |
+| `dv/scripts/` | the scripts behind `make test`, `make coverage`, `make formal` and the file-list check of `make lint` and `make elab` |
 | `dv/model/` | the Python reference model and the NumPy stimulus generator |
 | `dv/mutants/` | the planted-fault table and its scripts |
-| `formal/` | SymbiYosys proofs |
+| `formal/` | SymbiYosys proofs, and in `formal/sim/` their simulation twins |
 | `syn/` | timing constraints and the layout settings, the burst trigger block's in `syn/burst/` |
 | `doc/` | specification, design, verification plan and design review |
 | `tools/` | everything that names the team's synthesis, layout, simulation and equivalence tools |
+| `.ci/` | `run`, the CI script |
