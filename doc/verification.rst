@@ -1197,7 +1197,9 @@ On top of that each test checks that the run reached its case.
 The CPU times below are user plus system time of ``make test`` for each test
 (gen.py, simulation and check.py), measured with ``/usr/bin/time`` on an
 8-core machine while it ran other jobs (a load of about 35), so
-they are high rather than low. The target is 60 s a test. A simulation of the
+they are high rather than low. The aim is 60 s a test, which
+``quad_commit_thresholds`` and ``quad_instance_reset`` miss in this
+measurement. A simulation of the
 four instances and the block costs about 1.5 ms of CPU a cycle and 8 s of
 start-up (from runs of 10,000 and 40,000 cycles), and gen.py and check.py
 take about 10 s together.
