@@ -73,8 +73,7 @@ of `tools/` names the tool that runs each step, with its version.
 ## Features
 
 Each feature below is built and tested by the tests that Hawkesbury-DAQ
-verification names. They all pass but for the six timing runs under Known
-issues.
+verification names. The runs that do not pass are listed under Known issues.
 
 - Four ADC lanes of four interleaved channels, locked to their frame markers
   at reset and on REALIGN, with up to one cycle of lane skew, saturation
