@@ -1908,8 +1908,8 @@ specification lays them out.
        TIME_SET while running
    * - ``cg_irq_source``
      - each read of IRQ_STATUS
-     - each of the twelve bits read as set, SPEC_OVERRUN, SPEC_SINGLE and
-       SPEC_DOUBLE included
+     - each of the thirteen bits read as set, SPEC_OVERRUN, SPEC_SINGLE,
+       SPEC_DOUBLE and BURST included
    * - ``cg_irq_pin``
      - each cycle out of reset
      - ``irq`` rising and falling

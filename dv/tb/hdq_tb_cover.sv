@@ -331,6 +331,7 @@ module hdq_tb_cover
       bins spec_overrun = {IrqSpecOverrun};
       bins spec_single = {IrqSpecSingle};
       bins spec_double = {IrqSpecDouble};
+      bins burst = {IrqBurst};
     }
   endgroup
 
