@@ -8,6 +8,7 @@ dv/tb/hdq_tb_pkg.sv
 dv/tb/hdq_regs_pkg.sv
 dv/quad/hdq_quad_pkg.sv
 dv/tb/hdq_tb_adc.sv
+dv/tb/hdq_tb_time.sv
 dv/tb/hdq_tb_sink.sv
 dv/tb/hdq_tb_burst.sv
 dv/quad/tb.sv

@@ -175,6 +175,96 @@ task automatic all_write(input logic [11:0] addr, input logic [31:0] data);
   join
 endtask
 
+// time inputs
+
+// The shared source raises PPS mid-cycle after the next edge, so a call two
+// edges ahead gives the planned edge. The edge goes in every input log, and
+// the model drops it for an instance in reset.
+task automatic pps_pulse_at(input longint edge_index, input int high_cycles);
+  wait_until(edge_index - 2);
+  u_time.pps_pulse(high_cycles);
+  for (int index = 0; index < NumInstances; index++) begin
+    $fdisplay(inputs_log[index], "%0d PPS", u_time.last_pps_edge);
+  end
+  if (longint'(u_time.last_pps_edge) != edge_index) begin
+    fail($sformatf("PPS edge sampled at %0d, planned for %0d", u_time.last_pps_edge, edge_index));
+  end
+  kick();
+endtask
+
+// A UTC strobe sampled at the given edge, with the same two-edge lead
+task automatic utc_send_at(input longint edge_index, input logic [31:0] word);
+  wait_until(edge_index - 2);
+  u_time.utc_send(word);
+  for (int index = 0; index < NumInstances; index++) begin
+    $fdisplay(inputs_log[index], "%0d UTC %08h", u_time.last_utc_edge, word);
+  end
+  if (longint'(u_time.last_utc_edge) != edge_index) begin
+    fail($sformatf("UTC strobe sampled at %0d, planned for %0d", u_time.last_utc_edge, edge_index));
+  end
+  kick();
+endtask
+
+// Start cycle of sample period `count` of one instance, from TIME_NOW_LO
+// reads before any load. A read whose setup cycle is s returns the count of
+// cycle s - 2, so each read bounds the start of its period to four cycles,
+// and reads at the four phases pin it.
+task automatic find_period_grid(input int index, output longint first_cycle,
+                                output longint first_count);
+  logic [31:0] value;
+  longint low, high, seen_at;
+  low = 0;
+  high = longint'(cycle) + 1_000_000;
+  for (int read_index = 0; read_index < 16 && low != high; read_index++) begin
+    inst_read(index, TIME_NOW_LO, value);
+    seen_at = longint'(apb[index].setup_cycle) - 2;
+    if (read_index == 0) first_count = longint'(value[23:0]);
+    seen_at -= 4 * (longint'(value[23:0]) - first_count);
+    if (seen_at - 3 > low) low = seen_at - 3;
+    if (seen_at < high) high = seen_at;
+    wait_cycles(1 + read_index % 2);
+  end
+  if (low != high) fail($sformatf("instance %0d: period grid not found from TIME_NOW_LO", index));
+  first_cycle = low;
+endtask
+
+// Load the counter of one stopped instance so that PTime wraps to 0 at the
+// sample period `wrap_offset` periods after the one holding cycle `target`,
+// giving STime `stime` + 1 there.
+task automatic time_set_wrap_at(input int index, input longint target, input int wrap_offset,
+                                input logic [23:0] stime);
+  logic [31:0] unused;
+  longint grid_cycle, grid_count, latency, call_edge, write_edge;
+  longint target_count, load_count;
+  logic [23:0] ptime;
+  wait_instance_status(index, StatusStopped, 2_000);
+  find_period_grid(index, grid_cycle, grid_count);
+
+  // write latency from a call just after an edge
+  @(posedge clk);
+  call_edge = longint'(cycle);
+  inst_read(index, ID, unused);
+  latency = longint'(apb[index].done_cycle) - call_edge;
+  inst_write(index, TIME_LOAD_HI, 32'(stime));
+
+  // A write that completes at edge w loads at the first period that starts
+  // after cycle w + 1.
+  call_edge = longint'(cycle) + latency + 16;
+  write_edge = call_edge + latency;
+  target_count = grid_count + (target - grid_cycle) / 4 + wrap_offset;
+  load_count = grid_count + (write_edge + 2 - grid_cycle + 3) / 4;
+  ptime = 24'(-(target_count - load_count));
+  inst_write(index, TIME_LOAD_LO, 32'(ptime));
+  wait_until(call_edge);
+  inst_write(index, CMD, TIME_SET);
+  if (longint'(apb[index].done_cycle) != write_edge) begin
+    fail($sformatf("instance %0d: TIME_SET done at edge %0d, planned for %0d", index,
+                   apb[index].done_cycle, write_edge));
+  end
+  note($sformatf("instance %0d: %06h_%06h loaded at period %0d, wrap at period %0d", index, stime,
+                 ptime, load_count, target_count));
+endtask
+
 // resets
 
 // Reset lines are asserted and released mid-cycle, so the edge logged is the
@@ -271,6 +361,14 @@ endtask
 // once its buffer is rebuilt, and the block enabled at the planned edge
 task automatic start_run();
   power_on();
+  if (params.exists("wrap_offset")) begin
+    fork
+      time_set_wrap_at(0, param("trigger_at"), int'(param("wrap_offset")), 24'(param("wrap_stime")));
+      time_set_wrap_at(1, param("trigger_at"), int'(param("wrap_offset")), 24'(param("wrap_stime")));
+      time_set_wrap_at(2, param("trigger_at"), int'(param("wrap_offset")), 24'(param("wrap_stime")));
+      time_set_wrap_at(3, param("trigger_at"), int'(param("wrap_offset")), 24'(param("wrap_stime")));
+    join
+  end
   configure_block();
   if (params.exists("normal_deadtime")) begin
     all_write(NORMAL_DEADTIME, 32'(param("normal_deadtime")));
@@ -351,6 +449,14 @@ task automatic read_block_state();
   block_read(BLOCK_IRQ_STATUS, value);
 endtask
 
+// BURST_COUNT, ERROR_COUNTS and PPS_PERIOD of one instance, checked by the models
+task automatic read_time_state(input int index);
+  logic [31:0] value;
+  inst_read(index, BURST_COUNT, value);
+  inst_read(index, ERROR_COUNTS, value);
+  inst_read(index, PPS_PERIOD, value);
+endtask
+
 task automatic finish_test();
   int total;
   wait_streams_idle(256, 200_000);
@@ -359,6 +465,12 @@ task automatic finish_test();
     if (rst_n[1]) read_groups(1);
     if (rst_n[2]) read_groups(2);
     if (rst_n[3]) read_groups(3);
+  join
+  fork
+    if (rst_n[0]) read_time_state(0);
+    if (rst_n[1]) read_time_state(1);
+    if (rst_n[2]) read_time_state(2);
+    if (rst_n[3]) read_time_state(3);
   join
   repeat (2) @(posedge clk);
   end_feed_logs();

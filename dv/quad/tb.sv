@@ -23,6 +23,9 @@ module tb;
   logic                        [NumInstances-1:0]            tlast;
   logic                        [NumInstances-1:0]            irq;
   logic                                                      block_irq;
+  logic                                                      pps_async;
+  logic                                                      utc_valid;
+  logic                                                [31:0]     utc_word;
 
   // run control
   longint unsigned                                           cycle;
@@ -75,9 +78,9 @@ module tb;
         .adc_ovr      (adc_ovr),
         .adc_frame    (adc_frame),
         .adc_valid    (adc_valid),
-        .pps_async    (1'b0),
-        .utc_valid    (1'b0),
-        .utc_word     (32'h0),
+        .pps_async    (pps_async),
+        .utc_valid    (utc_valid),
+        .utc_word     (utc_word),
         .psel         (apb_if[index].psel),
         .penable      (apb_if[index].penable),
         .pwrite       (apb_if[index].pwrite),
@@ -126,6 +129,17 @@ module tb;
         .burst_trigger(burst_trigger)
     );
   end
+
+  // One PPS and UTC source for the four instances, as on the ASIC. The
+  // operations log its edges in every input log, so it keeps no log of its own.
+  hdq_tb_time u_time (
+      .clk      (clk),
+      .cycle    (cycle),
+      .log_file (0),
+      .pps_async(pps_async),
+      .utc_valid(utc_valid),
+      .utc_word (utc_word)
+  );
 
   hdq_burst u_burst (
       .clk          (clk),
