@@ -233,7 +233,68 @@ def instance_bursts(run, index):
     return [packet for packet in run.packets[index] if packet.kind == "burst"]
 
 
+def time_queue(expected):
+    """(cycle, packet) of every time packet the model queues, over the reset epochs."""
+    parts = expected.epochs or [expected]
+    return [(cycle, packet) for part in parts for packet, cycle in zip(part.time_packets, part.time_queue)]
+
+
+def time_kind(packet):
+    """carry (a wrap), load, pps, utc or burst."""
+    if packet[0] == "carry":
+        return "load" if packet[2] else "carry"
+    return packet[0]
+
+
+PPS_PERIOD = 0x034
+# time packets counted as meeting a burst packet
+NEAR_CYCLES = 4
+
+
+def check_pps_period(run, failures):
+    """PPS_PERIOD read at the end against the last two edges since the instance's last reset."""
+    for index, inputs in enumerate(run.inputs):
+        release = max(cycle for kind, cycle in inputs.resets if kind == "release")
+        edges = [cycle for cycle in inputs.pps if cycle > release + 1]
+        for access in (access for access in inputs.apb if not access.write and not access.error and access.address == PPS_PERIOD):
+            if len(edges) < 2:
+                print(f"instance {index}: PPS_PERIOD reads {access.data} after {len(edges)} PPS edges since reset, not checked")
+            elif access.data != edges[-1] - edges[-2]:
+                failures.differs(access.cycle, f"instance {index}: PPS_PERIOD", edges[-1] - edges[-2], access.data)
+
+
+def check_time_meeting(run, predictions, failures):
+    """Each instance queues PPS, UTC and wrap carry packets within a few cycles of its burst packet.
+
+    With same_cycle set, some instance must queue all four in one cycle.
+    The order of the packets in the stream is the model's, which the
+    stream comparison holds the design to.
+    """
+    together = []
+    for index, expected in enumerate(predictions):
+        if expected is None:
+            continue
+        queue = time_queue(expected)
+        bursts = [cycle for cycle, packet in queue if packet[0] == "burst"]
+        if not bursts:
+            failures.error(f"instance {index}: no burst packet queued")
+            continue
+        near = [(cycle - bursts[0], time_kind(packet)) for cycle, packet in queue if abs(cycle - bursts[0]) <= NEAR_CYCLES]
+        for kind in ("carry", "pps", "utc"):
+            if not any(found == kind for _, found in near):
+                failures.error(f"instance {index}: no {kind} packet within {NEAR_CYCLES} cycles of the burst packet, so the run misses its case")
+        if {"carry", "pps", "utc"} <= {kind for offset, kind in near if offset == 0}:
+            together.append(index)
+        stream = [packet.kind for packet in run.packets[index] if packet.kind in pk.TIME_KINDS]
+        print(f"instance {index}: time packets queued at these offsets from the burst packet: {near}, stream {stream}")
+    if run.params.get("same_cycle") and not together:
+        failures.error("no instance queues carry, PPS, UTC and burst packets in one cycle")
+    elif together:
+        print(f"carry, PPS, UTC and burst packets queued in one cycle in instances {together}")
+
+
 def check_quad_burst(run, predictions, failures, bins):
+    check_time_meeting(run, predictions, failures)
     burst = run.params["burst_instances"]
     triggers = run.block.bursts
     if not triggers:
@@ -317,6 +378,35 @@ def check_quad_instance_reset(run, predictions, failures, bins):
     if not last or not last[0].data >> (4 + index) & 1:
         failures.differs(last[0].cycle if last else -1, f"INST_STATE at the end: instance {index} warming after its deferred restart", "WARMING", f"{last[0].data:08x}" if last else None)
     print(f"quad_instance_reset: instance {index} in reset from {asserted[0]} to {released[0]}, triggers inside: {inside}")
+    check_time_in_reset(run, failures, index, asserted[0], released[0])
+
+
+def check_time_in_reset(run, failures, index, asserted, released):
+    """A PPS edge and a UTC strobe while one instance is in reset, and a PPS edge after.
+
+    The instance in reset sends neither, and its first PPS packet after the
+    release counts 0. The others count the cycles between the two edges.
+    """
+    edges = run.inputs[index].pps
+    inside = [cycle for cycle in edges if asserted <= cycle < released]
+    after = [cycle for cycle in edges if cycle >= released]
+    strobes = [(cycle, word) for cycle, word in run.inputs[index].utc if asserted <= cycle < released]
+    if not inside or not after or not strobes:
+        failures.error(f"the run needs a PPS edge and a UTC strobe while instance {index} is in reset and a PPS edge after, it has {inside}, {strobes} and {after}")
+        return
+    for other in range(NUM_INSTANCES):
+        pps = [packet for packet in run.packets[other] if packet.kind == "pps"]
+        utc = [packet for packet in run.packets[other] if packet.kind == "utc" and packet.fields["utc_word"] == strobes[0][1]]
+        if other == index:
+            want_pps, want_periods, want_utc = len(after), [0], 0
+        else:
+            want_pps, want_periods, want_utc = len(edges), [0, after[0] - inside[-1]], 1
+        periods = [packet.fields["period"] for packet in pps]
+        if len(pps) != want_pps or periods[: len(want_periods)] != want_periods:
+            failures.differs(-1, f"instance {other}: PPS packets and their counts", (want_pps, want_periods), (len(pps), periods))
+        if len(utc) != want_utc:
+            failures.differs(strobes[0][0], f"instance {other}: UTC packets of the strobe at cycle {strobes[0][0]}", want_utc, len(utc))
+    print(f"quad_instance_reset: PPS edges at {edges}, UTC strobe at {strobes[0][0]}, instance {index} in reset from {asserted} to {released}")
 
 
 GOALS = {
@@ -342,6 +432,7 @@ def main(argv=None):
     predictions = check_instances(run, failures)
     bins = check_trigger_structure(run, failures)
     check_block_model(run, failures)
+    check_pps_period(run, failures)
     goal = GOALS.get(args.test)
     if goal is None:
         failures.error(f"no goals for test {args.test}")

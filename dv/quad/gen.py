@@ -132,14 +132,38 @@ class QuadPlan:
 # stimulus of each test
 
 
+# Pairs of instances that can carry the burst, one picked by the seed
+BURST_PAIRS = ((1, 2), (0, 3), (0, 2), (1, 3), (0, 1), (2, 3))
+# STime loaded ahead of the wrap near the trigger
+WRAP_STIME = 0x5A5A00
+
+
 def quad_burst(seed):
     # Warm-up over bins 0 to 2 (TAU 1, LATCH 1), in tests from bin 3, and a
-    # burst on instances 1 and 2 from bin 4 on, which fires at the result of bin 4.
-    plan = QuadPlan(result_cycle(4) + 1000)
+    # burst on two instances from bin 4 on, which fires at the result of bin 4.
+    trigger = result_cycle(4)
+    plan = QuadPlan(trigger + 1000)
     plan.average(tau=1, latch=1, level_enable=0b11)
-    for instance in (1, 2):
+    pair = BURST_PAIRS[(seed - 1) % len(BURST_PAIRS)]
+    for instance in pair:
         plan.burst(instance, (4, 5), seed)
-    plan.params.update({"burst_instances": 0b0110, "burst_first_bin": 4})
+    plan.params.update({
+        "burst_instances": sum(1 << instance for instance in pair),
+        "burst_first_bin": 4,
+        "trigger_at": trigger,
+        "wrap_stime": WRAP_STIME,
+        "utc_word": 0x5EED0000 | seed,
+    })
+    if seed % 2:
+        # PPS, UTC and the PTime wrap in the trigger cycle. In an instance
+        # whose sample period starts there, carry, PPS, UTC and burst packets
+        # enter the FIFO in one cycle.
+        plan.params.update({"pps_at": trigger, "utc_at": trigger, "wrap_offset": 0, "same_cycle": 1})
+    else:
+        # UTC strobes one cycle either side of the trigger, PPS with the second
+        # one and the wrap in the next sample period, so the burst packet sits
+        # between time packets of nearby cycles.
+        plan.params.update({"pps_at": trigger + 1, "utc_at": trigger - 1, "utc_again_at": trigger + 1, "wrap_offset": 1, "same_cycle": 0})
     return plan
 
 
@@ -169,7 +193,9 @@ def quad_instance_reset(seed):
     # A burst on instances 0 and 1 in bins 4 and 5 fires at the result of bin
     # 4, while instance 2, reset in the middle of bin 4, is still in reset.
     # Its restart waits for the end of the freeze (HOLDOFF 1, bin 5) and
-    # comes in the pass of bin 6.
+    # comes in the pass of bin 6. A PPS edge and a UTC strobe meet the
+    # trigger while instance 2 is in reset, and a second PPS edge comes after
+    # its release, so that its first PPS packet after reset counts 0.
     plan = QuadPlan(result_cycle(6) + 500)
     plan.average(tau=1, latch=1, level_enable=0b11)
     for instance in (0, 1):
@@ -181,6 +207,10 @@ def quad_instance_reset(seed):
         "reset_at": bin_start(4) + 2000,
         "release_at": result_cycle(4) + 300,
         "state_read_at": result_cycle(5) + 16,
+        "pps_at": result_cycle(4),
+        "utc_at": result_cycle(4),
+        "utc_word": 0x5EED0000 | seed,
+        "pps_again_at": result_cycle(5) + 100,
     })
     return plan
 

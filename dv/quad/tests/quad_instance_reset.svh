@@ -17,6 +17,10 @@ task automatic test_quad_instance_reset();
   start_run();
   wait_until(param("reset_at"));
   assert_reset(index);
+  fork
+    pps_pulse_at(param("pps_at"), 100);
+    utc_send_at(param("utc_at"), 32'(param("utc_word")));
+  join
   wait_until(param("release_at"));
   release_reset(index);
   fork
@@ -24,6 +28,7 @@ task automatic test_quad_instance_reset();
   join_none
   wait_until(param("state_read_at"));
   block_read(INST_STATE, state);
+  pps_pulse_at(param("pps_again_at"), 100);
   wait_until(param("run_end"));
   read_block_state();
 endtask
