@@ -1134,23 +1134,42 @@ Four-instance testbench
 ``dv/quad/tb.sv`` connects four ``hdq_top`` (``instance_id`` 0 to 3) and one
 ``hdq_burst`` as the ASIC does. The four ``burst_feed`` ports drive the
 block's feeds and the block's ``burst_trigger`` goes to all four instances.
-Every instance has its own ADC model replaying its own waveforms, its own
-stream sink with random backpressure (ready in 70 % of cycles) and its own
-APB port, and the block has a fifth. ``dv/quad/gen.py`` draws the waveforms
-with the top level's generator, a seed and lane skews of their own for each
-instance, 100 kcps on every channel, and adds the burst as two pulses a
-channel in each burst bin. Bins are 4,096 cycles, so a test of ten bins runs
-in about 45,000 cycles. Every instance logs into a folder of its own
-(``inst0`` to ``inst3``) in the format of a top-level run, so the instance
-model runs on it unchanged, and the block's APB accesses, resets and trigger
-pulses go to ``block/inputs.log``.
+One PPS and UTC source (the top level's ``hdq_tb_time``) drives
+``pps_async``, ``utc_valid`` and ``utc_word`` of all four, as on the ASIC, and
+every edge and strobe goes into each instance's input log, so the model of
+an instance in reset drops it as the design must. Every instance has its own
+ADC model replaying its own waveforms, its own stream sink with random
+backpressure (ready in 70 % of cycles) and its own APB port, and the block has
+a fifth. ``dv/quad/gen.py`` draws the waveforms with the top level's
+generator, a seed and lane skews of their own for each instance, 100 kcps on
+every channel, and adds the burst as two pulses a channel in each burst bin.
+Bins are 4,096 cycles, so a test of ten bins runs in about 45,000 cycles.
+Every instance logs into a folder of its own (``inst0`` to ``inst3``) in the
+format of a top-level run, so the instance model runs on it unchanged, and the
+block's APB accesses, resets and trigger pulses go to ``block/inputs.log``.
+
+The lane skews make the four instances lock on different cycles, so their
+sample periods start at different phases of the trigger cycle. To put a
+PTime wrap at a planned sample period, the testbench first finds each
+instance's period grid from ``TIME_NOW_LO`` reads at all four phases, then
+writes a TIME_SET that completes at a planned edge with the load value that
+wraps there. In ``quad_burst`` the trigger falls at the result of bin 4
+(cycle 25,909), where instances 1 and 2 start a sample period, instance 0 is
+one cycle into its period and instance 3 two cycles.
 
 ``dv/quad/check.py`` compares each instance's stream and feed with the
 instance model, which takes the triggers at the cycles its port sampled
-them. It checks that all four ports saw the block's pulses, and runs the
-block model (``hdq_model/burst.py``) on the logged feeds and the block's APB
-log, which must give every trigger pulse, every block read and every PSLVERR.
-On top of that each test checks that the run reached its case.
+them. The time packets are part of the stream, so carry, PPS, UTC and burst
+packets must come in the model's order, which is the specified one (carry,
+PPS, UTC, burst within a cycle). The end of each run reads ``BURST_COUNT``,
+``ERROR_COUNTS`` and ``PPS_PERIOD`` of every instance, and the first two are
+checked by the model. ``PPS_PERIOD`` is checked against the last two edges
+since the instance's last reset, and is only printed after fewer than two,
+because the specification gives no value for that case. The check also
+confirms that all four ports saw the block's pulses, and runs the block model
+(``hdq_model/burst.py``) on the logged feeds and the block's APB log, which
+must give every trigger pulse, every block read and every PSLVERR. On top of
+that each test checks that the run reached its case.
 
 .. list-table:: Four-instance tests
    :header-rows: 1
@@ -1162,11 +1181,18 @@ On top of that each test checks that the run reached its case.
      - Covers
    * - ``quad_burst``
      - TAU 1, LATCH 1, levels 0 and 1, K2 9.0, MIN_EXCESS 10,
-       MIN_DETECTORS 2, a burst on instances 1 and 2 from bin 4 on
-     - one trigger at the result of bin 4 naming instances 1 and 2, a burst
-       packet on all four streams, the streams, feeds and the record against
-       the models
-     - burst packet on every link, coincidence
+       MIN_DETECTORS 2, a burst on two instances from bin 4 on. Seed 1: the
+       burst on instances 1 and 2, and a PPS edge, a UTC strobe and the PTime
+       wrap in the trigger cycle. Seed 2: the burst on instances 0 and 3, UTC
+       strobes one cycle before and one after the trigger, the PPS edge with
+       the second strobe and the wrap one sample period after the trigger's
+     - one trigger at the result of bin 4 naming the burst instances, a burst
+       packet on all four streams, PPS, UTC and wrap carry packets queued
+       within 4 cycles of every burst packet (seed 1: all four in one cycle in
+       instances 1 and 2), the streams, feeds and the record against the
+       models
+     - burst packet on every link, coincidence, burst packet among the other
+       time packets of its cycle (seed 1) and of the cycles around it (seed 2)
    * - ``quad_commit_thresholds``
      - TAU 0, LATCH 0, level 0, NORMAL_DEADTIME 100 and 300 kcps of pulses
        under the threshold on every channel, CH_THR lowered from 40/64 to
@@ -1178,20 +1204,33 @@ On top of that each test checks that the run reached its case.
      - review: thresholds committed inside an instance
    * - ``quad_instance_reset``
      - a burst on instances 0 and 1 from bin 4 on, HOLDOFF 1, instance 2
-       reset in the middle of bin 4 and released after the trigger, a read in
-       its first cycle out of reset, acquisition once its buffer is rebuilt
+       reset in the middle of bin 4 and released after the trigger, a PPS
+       edge and a UTC strobe in the trigger cycle and a second PPS edge in
+       bin 6, a read in its first cycle out of reset, acquisition once its
+       buffer is rebuilt
      - the trigger while instance 2 is in reset, burst packets on the other
        three streams only, instance 2's feed 0 in reset, its restart pending
-       through the freeze (bin 5) and made in the pass of bin 6
-     - review: restart inside a hold-off, reset of one instance alone
+       through the freeze (bin 5) and made in the pass of bin 6. No PPS or
+       UTC packet of the reset on instance 2 and a count of 0 in its first
+       PPS packet after it, while the other three send both edges and count
+       the cycles between them
+     - review: restart inside a hold-off, reset of one instance alone, PPS
+       and UTC during a reset of one instance
 
-The CPU times below are user plus system time of ``make test`` for each test
-(gen.py, simulation and check.py), measured with ``/usr/bin/time`` on the
-machine of this work while it ran other jobs (load about 35 on 8 cores), so
-they are high rather than low. The target is 60 s a test. A simulation of the
-four instances and the block costs about 1.5 ms of CPU a cycle and 8 s of
-start-up (from runs of 10,000 and 40,000 cycles), and gen.py and check.py
-take about 10 s together.
+The seed of ``quad_burst`` picks the burst pair from the six pairs in turn and,
+by its parity, one of the two time arrangements, so seeds 1 to 6 name every
+pair. The CI list runs seeds 1 and 2, and the second adds a trigger naming
+instances 0 and 3, a burst packet between UTC packets of the cycles before
+and after it, and a wrap carry behind the burst packet.
+
+The CPU times below are the ``cpu`` figures of ``make test`` for each run
+(gen.py, simulation and check.py, user plus system time), taken on the
+machine of this work while it ran other jobs (load about 45 on 8 cores), so
+they are high rather than low. Repeated runs at that load differ by up to
+13 s. The target is 60 s a test. A simulation of the four instances and the
+block costs about 1.7 ms of CPU a cycle at that load, and gen.py and check.py
+take about 3 s together. The time inputs and the reads at the end of a run
+add 14 cycles to each test.
 
 .. list-table:: CPU time of the four-instance tests
    :header-rows: 1
@@ -1199,22 +1238,22 @@ take about 10 s together.
    * - Test
      - Cycles
      - CPU time
-   * - ``quad_burst``
-     - 28,402
-     - 60 s
+   * - ``quad_burst`` seed 1
+     - 28,416
+     - 51 s
+   * - ``quad_burst`` seed 2
+     - 27,862
+     - 50 s
    * - ``quad_commit_thresholds``
-     - 32,040
-     - 69 s
+     - 32,054
+     - 54 s
    * - ``quad_instance_reset``
-     - 35,350
-     - 76 s
+     - 35,364
+     - 71 s
 
-``quad_commit_thresholds`` fails and is in the known issues: a channel whose
-trigger status falls in the cycle after the COMMIT takes the set there, which
-the specification rules out, so its live gap comes early. The same fault now
-shows in the feed of seven top-level tests that commit channel settings, which
-are listed there too. The block's triggers and registers match its model in
-all three tests.
+``quad_instance_reset`` is over the 60 s target, as it was before the time
+inputs were added. All four runs pass, and the block's triggers and registers
+match its model in each.
 
 Formal proofs
 -------------

@@ -245,7 +245,7 @@ figures above.
   SATURATED_BINS never carries into its upper bits. The block's counters are
   not run to their top values, the bin number does not wrap, and BIN_CYCLES
   stays below 70,000 in the tests.
-- The four-instance tests run one seed each, with no PPS or UTC, and the
+- The four-instance tests run one seed each, two for `quad_burst`, and the
   coverage run leaves them out.
 - The commit-pending flag, CTRL.ENABLE and IRQ_MASK of the burst trigger
   block are single flops, as the instance's scrub index and interrupt bits
