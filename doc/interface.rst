@@ -153,8 +153,11 @@ synchronizer, so the paths from them to the first flop are false paths.
 Reset
 -----
 
-There is one clock domain and one reset. While the internal reset is asserted
-``pready`` and ``tvalid`` are low and no transfer is accepted. Reset clears
+There is one clock domain and one reset. The internal reset is asserted at
+once when ``rst_n`` falls and ends at the second rising edge of ``clk`` after
+``rst_n`` rises. While the internal reset is asserted ``pready`` and
+``tvalid`` are low and no transfer is accepted, and ``pps_async``,
+``utc_valid`` and ``burst_trigger`` are ignored. Reset clears
 all control state and counters and loads the reset value of every register.
 It does not clear RAM contents. After reset:
 
@@ -1229,9 +1232,12 @@ Time packets
 
 A carry packet is queued whenever PTime wraps to 0, with LOAD = 0, and after a
 TIME_SET, with LOAD = 1. The PPS edge time is the sample index and phase of the
-first cycle at which ``pps_async`` is sampled high at the port, with fraction
-``4 * phase``. The PPS count is the number of cycles between two such edges
-(0 for the first edge after reset). Every cycle in which ``utc_valid`` is
+first cycle at which ``pps_async`` is sampled high at the port after a cycle
+in which it was sampled low, with fraction ``4 * phase``. The cycles of the
+internal reset count as low, so a pulse that is already high when the internal
+reset ends makes an edge in the first cycle after it. The PPS count is the
+number of cycles between two such edges (0 for the first edge after reset),
+and stops at 2^32 - 1. Every cycle in which ``utc_valid`` is
 high makes its own UTC packet, with the time and ``utc_word`` of that cycle,
 so a strobe held high for n cycles gives n packets in cycle order. When a wrap
 and a PPS edge fall in the same sample period, both carry the same counter
@@ -1583,7 +1589,8 @@ Global registers
    * - 0x034
      - PPS_PERIOD
      - RO
-     - cycles between the last two PPS edges
+     - cycles between the last two PPS edges, 0 until the second edge after
+       reset
    * - 0x038
      - ERROR_COUNTS
      - RO
