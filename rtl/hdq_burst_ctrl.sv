@@ -78,33 +78,6 @@ module hdq_burst_ctrl
     logic [BURST_NUMBER_WIDTH-1:0] number;
   } rec_info_reg_t;
 
-  typedef enum logic [2:0] {
-    KIND_NONE,
-    KIND_READ_ONLY,
-    KIND_READ_WRITE,
-    KIND_WRITE_ONLY,
-    KIND_CLEAR,
-    KIND_SHADOW
-  } access_kind_e;
-
-  typedef enum logic [1:0] {
-    APB_IDLE,
-    APB_DECODE,
-    APB_RESPOND
-  } apb_state_e;
-
-  function automatic word_t merge_bytes(input word_t old_value, input word_t new_value,
-                                        input logic [StrbWidth-1:0] strb);
-    word_t merged;
-    merged = old_value;
-    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
-      if (strb[byte_index]) begin
-        merged[8*byte_index+:8] = new_value[8*byte_index+:8];
-      end
-    end
-    return merged;
-  endfunction
-
   // Direct registers
   irq_bits_t                                             irq_status;
   irq_bits_t                                             irq_mask;
@@ -121,15 +94,12 @@ module hdq_burst_ctrl
   logic                                                  holdoff;
 
   // Access in flight
-  apb_state_e                                            state;
   logic                                                  access_pwrite;
-  logic                                                  write_allowed;
   logic            [  APB_ADDR_WIDTH-1:0]                access_addr;
   word_t                                                 access_wdata;
   logic            [       StrbWidth-1:0]                access_strb;
-  logic                                                  rsp_ready;
-  logic                                                  rsp_error;
-  word_t                                                 rsp_data;
+  logic                                                  decode;
+  logic                                                  deferred_start;
 
   // Settings
   logic                                                  lookup_hit;
@@ -170,9 +140,9 @@ module hdq_burst_ctrl
   logic            [  APB_ADDR_WIDTH-1:0] addr;
   logic                                   record_hit;
   logic            [RecordIndexWidth-1:0] record_index;
-  access_kind_e                           kind;
+  hdq_reg_kind_e                          kind;
   word_t                                  local_rdata;
-  logic                                   access_error;
+  logic                                   commit_refused;
   logic                                   commit_request;
   status_reg_t                            status_word;
   inst_state_reg_t                        inst_state_word;
@@ -269,67 +239,32 @@ module hdq_burst_ctrl
     end
   end
 
-  always_comb begin
-    access_error = 1'b0;
-    if (kind == KIND_NONE) begin
-      access_error = 1'b1;
-    end else if (access_pwrite) begin
-      case (kind)
-        KIND_READ_ONLY: access_error = 1'b1;
-        KIND_SHADOW: access_error = !lookup_legal;
-        KIND_WRITE_ONLY: access_error = commit_request && !commit_legal;
-        default: access_error = 1'b0;
-      endcase
-    end
-  end
+  assign commit_refused = commit_request && !commit_legal;
 
   // Access sequence
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state         <= APB_IDLE;
-      access_pwrite <= 1'b0;
-      access_addr   <= '0;
-      access_wdata  <= '0;
-      access_strb   <= '0;
-      write_allowed <= 1'b0;
-      rsp_ready     <= 1'b0;
-      rsp_error     <= 1'b0;
-      rsp_data      <= '0;
-    end else begin
-      case (state)
-        APB_IDLE: begin
-          // A master that entered its access phase during reset is taken here as well,
-          // one cycle late, so it still completes after reset.
-          if (apb_req.psel) begin
-            state         <= APB_DECODE;
-            access_pwrite <= apb_req.pwrite;
-            access_addr   <= apb_req.paddr;
-            access_wdata  <= apb_req.pwdata;
-            access_strb   <= apb_req.pstrb;
-          end
-        end
-        APB_DECODE: begin
-          state         <= APB_RESPOND;
-          write_allowed <= access_pwrite && !access_error;
-          rsp_ready     <= 1'b1;
-          rsp_error     <= access_error;
-          rsp_data      <= (access_error || access_pwrite) ? '0 : local_rdata;
-        end
-        APB_RESPOND: begin
-          state         <= APB_IDLE;
-          write_allowed <= 1'b0;
-          rsp_ready     <= 1'b0;
-          rsp_error     <= 1'b0;
-          rsp_data      <= '0;
-        end
-        default: state <= APB_IDLE;
-      endcase
-    end
-  end
-
-  assign apb_rsp.pready  = rsp_ready;
-  assign apb_rsp.pslverr = rsp_error;
-  assign apb_rsp.prdata  = rsp_data;
+  hdq_ctrl_apb #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_apb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_req       (apb_req),
+      .apb_rsp       (apb_rsp),
+      .access_pwrite (access_pwrite),
+      .access_addr   (access_addr),
+      .access_wdata  (access_wdata),
+      .access_strb   (access_strb),
+      .decode        (decode),
+      .decode_kind   (kind),
+      .decode_legal  (lookup_legal),
+      .decode_refused(commit_refused),
+      .decode_rdata  (local_rdata),
+      .deferred_read (1'b0),
+      .deferred_start(deferred_start),
+      .deferred_valid(1'b0),
+      .deferred_data ('0),
+      .write         (do_write)
+  );
 
   // Writes at the end of the access phase
   ctrl_reg_t ctrl_merged;
@@ -340,10 +275,13 @@ module hdq_burst_ctrl
   irq_bits_t irq_status_next;
   irq_bits_t irq_mask_next;
 
-  assign do_write = state == APB_RESPOND && write_allowed;
+  logic      enable_load;
+  logic      irq_mask_load;
+
   assign commit = do_write && access_addr == BREG_COMMIT && commit_request;
   assign ctrl_merged = ctrl_reg_t'(merge_bytes(word_t'(enable), access_wdata, access_strb));
-  assign enable_next = (do_write && access_addr == BREG_CTRL) ? ctrl_merged.enable : enable;
+  assign enable_load = do_write && access_addr == BREG_CTRL;
+  assign enable_next = enable_load ? ctrl_merged.enable : enable;
   assign mask_merged = merge_bytes(word_t'(irq_mask), access_wdata, access_strb);
   assign clear_merged = (do_write && access_addr == BREG_IRQ_STATUS) ? merge_bytes(
       '0, access_wdata, access_strb
@@ -367,9 +305,8 @@ module hdq_burst_ctrl
   // An event in the clearing cycle stays set, so none is lost. The interrupt follows
   // IRQ_STATUS and IRQ_MASK in the same cycle.
   assign irq_status_next = (irq_status & ~irq_clear) | irq_set;
-  assign irq_mask_next = (do_write && access_addr == BREG_IRQ_MASK) ? irq_bits_t'(mask_merged[$bits(
-      irq_bits_t
-  )-1:0]) : irq_mask;
+  assign irq_mask_load = do_write && access_addr == BREG_IRQ_MASK;
+  assign irq_mask_next = irq_mask_load ? irq_bits_t'(mask_merged[$bits(irq_bits_t)-1:0]) : irq_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,8 +422,9 @@ module hdq_burst_ctrl
 
   logic unused_bits;
   assign unused_bits = ^{
-    apb_req.pprot,
-    apb_req.penable,
+    deferred_start,
+    access_pwrite,
+    decode,
     ctrl_merged.reserved,
     mask_merged[APB_DATA_WIDTH-1:$bits(
       irq_bits_t
@@ -495,40 +433,6 @@ module hdq_burst_ctrl
   )], result.trigger.valid};
 
 `ifndef SYNTHESIS
-  a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      apb_rsp.pready |-> apb_req.psel && apb_req.penable)
-  else $error("hdq_burst_ctrl: PREADY outside an access phase");
-
-  a_one_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      apb_req.psel && !apb_req.penable |=> !apb_rsp.pready ##1 apb_rsp.pready)
-  else $error("hdq_burst_ctrl: access not answered after one wait state");
-
-  a_ready_single_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pready |=> !apb_rsp.pready)
-  else $error("hdq_burst_ctrl: PREADY held for two cycles");
-
-  a_error_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pslverr |-> apb_rsp.pready)
-  else $error("hdq_burst_ctrl: PSLVERR without PREADY");
-
-  a_data_with_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      apb_rsp.prdata != '0 |-> apb_rsp.pready && !apb_req.pwrite && !apb_rsp.pslverr)
-  else $error("hdq_burst_ctrl: PRDATA driven outside a read answer");
-
-  a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      apb_req.psel && apb_req.penable && !apb_rsp.pready |=> $stable(
-      {apb_req.paddr, apb_req.pwrite, apb_req.pwdata, apb_req.pstrb}
-  ))
-  else $error("hdq_burst_ctrl: APB request changed before PREADY");
-
-  a_write_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pslverr |-> !do_write && !commit)
-  else $error("hdq_burst_ctrl: a refused access wrote");
-
   a_counters_saturate :
   assert property (@(posedge clk) disable iff (!rst_n) triggers >= $past(
       triggers

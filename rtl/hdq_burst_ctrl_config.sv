@@ -35,11 +35,10 @@ module hdq_burst_ctrl_config
     output logic           corrected
 );
 
-  localparam int unsigned StrbWidth = APB_DATA_WIDTH / 8;
   localparam int unsigned SettingWords = 32;
   localparam int unsigned IndexWidth = $clog2(SettingWords);
   localparam int unsigned Sets = 3;
-  localparam int unsigned SetWidth = $clog2(Sets);
+  localparam int unsigned ScrubPlaces = Sets * SettingWords;
   localparam logic [APB_ADDR_WIDTH-IndexWidth-3:0] SettingRegion =
       BREG_BIN_CYCLES[APB_ADDR_WIDTH-1:IndexWidth+2];
 
@@ -193,18 +192,6 @@ module hdq_burst_ctrl_config
     return legal;
   endfunction
 
-  function automatic word_t merge_bytes(input word_t old_value, input word_t new_value,
-                                        input logic [StrbWidth-1:0] strb);
-    word_t merged;
-    merged = old_value;
-    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
-      if (strb[byte_index]) begin
-        merged[8*byte_index+:8] = new_value[8*byte_index+:8];
-      end
-    end
-    return merged;
-  endfunction
-
   // Register words to settings
   function automatic hdq_burst_cfg_t compose(input word_t [SettingWords-1:0] words);
     hdq_burst_cfg_t settings;
@@ -295,35 +282,18 @@ module hdq_burst_ctrl_config
   end
 
   // Scrub order: shadow, pending, then active, every word place of a set in turn
-  logic [IndexWidth-1:0] scrub_index;
-  logic [SetWidth-1:0] scrub_set;
   logic [Sets-1:0][SettingWords-1:0] scrub_select;
   logic [Sets-1:0][SettingWords-1:0] scrub_corrected;
 
-  always_comb begin
-    for (int set = 0; set < Sets; set++) begin
-      for (int word = 0; word < SettingWords; word++) begin
-        scrub_select[set][word] = scrub_set == SetWidth'(set) && scrub_index == IndexWidth'(word);
-      end
-    end
-  end
-
-  // An upset that takes the set past the last one brings it back at once
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_index <= '0;
-      scrub_set   <= '0;
-      corrected   <= 1'b0;
-    end else begin
-      scrub_index <= scrub_index + 1'b1;
-      if (scrub_set >= SetWidth'(Sets - 1)) begin
-        scrub_set <= (scrub_index == '1) ? '0 : SetWidth'(Sets - 1);
-      end else if (scrub_index == '1) begin
-        scrub_set <= scrub_set + 1'b1;
-      end
-      corrected <= scrub_corrected != '0;
-    end
-  end
+  hdq_ctrl_scrub #(
+      .WORDS(ScrubPlaces)
+  ) u_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .select        (scrub_select),
+      .word_corrected(scrub_corrected),
+      .corrected     (corrected)
+  );
 
   // Commit and apply
   //
@@ -410,6 +380,7 @@ module hdq_burst_ctrl_config
 
   assign cfg = compose(active);
 
+  // The word places with no register leave their selects unused
   logic unused_selects;
   assign unused_selects = ^scrub_select;
 
@@ -475,10 +446,6 @@ module hdq_burst_ctrl_config
       compose(pending).level_en, compose(pending).latch
   ))
   else $error("hdq_burst_ctrl_config: pending LATCH below an enabled level");
-
-  a_one_correction_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_corrected))
-  else $error("hdq_burst_ctrl_config: corrections from more than one word in a cycle");
 
   a_write_not_with_commit :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && write_hit))

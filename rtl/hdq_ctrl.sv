@@ -1,8 +1,8 @@
 // APB4 register file, commands, status and interrupt of the block.
-// The APB inputs are registered in the setup phase and decoded in the first access
-// cycle, and the answer comes from flops one cycle later, so a register access takes
-// one wait state. Counter reads are recognized in the setup phase and passed to the
-// rates unit at once. The shadowed settings and the commit live in hdq_ctrl_config.
+// hdq_ctrl_apb registers the APB inputs in the setup phase, this module decodes them in
+// the first access cycle, and the answer comes from flops one cycle later, so a register
+// access takes one wait state. Counter reads are recognized in the setup phase and passed
+// to the rates unit at once. The shadowed settings and the commit live in hdq_ctrl_config.
 module hdq_ctrl
   import hdq_pkg::*;
 #(
@@ -89,77 +89,44 @@ module hdq_ctrl
     logic align_error;
   } irq_bits_t;
 
-  typedef enum logic [2:0] {
-    KIND_NONE,
-    KIND_READ_ONLY,
-    KIND_READ_WRITE,
-    KIND_WRITE_ONLY,
-    KIND_CLEAR,
-    KIND_SHADOW,
-    KIND_COUNTER
-  } access_kind_e;
-
-  typedef enum logic [1:0] {
-    APB_IDLE,
-    APB_DECODE,
-    APB_COUNTER,
-    APB_RESPOND
-  } apb_state_e;
-
-  function automatic word_t merge_bytes(input word_t old_value, input word_t new_value,
-                                        input logic [StrbWidth-1:0] strb);
-    word_t merged;
-    merged = old_value;
-    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
-      if (strb[byte_index]) begin
-        merged[8*byte_index+:8] = new_value[8*byte_index+:8];
-      end
-    end
-    return merged;
-  endfunction
-
   // Direct registers
-  ctrl_reg_t                                                 ctrl_reg;
-  irq_bits_t                                                 irq_status;
-  irq_bits_t                                                 irq_mask;
-  logic       [  HALF_TIME_WIDTH-1:0]                        time_load_hi;
-  logic       [  HALF_TIME_WIDTH-1:0]                        time_load_lo;
-  logic       [  HALF_TIME_WIDTH-1:0]                        time_now_hi;
-  logic       [        NUM_LANES-1:0][PatternCountWidth-1:0] pattern_errors;
-  logic       [  CorrectionWidth-1:0]                        config_corrections;
-  logic       [   SpecCountWidth-1:0]                        spec_overruns;
-  logic       [   SpecCountWidth-1:0]                        spec_corrected;
-  logic       [   SpecCountWidth-1:0]                        spec_uncorrectable;
-  logic       [BURST_COUNT_WIDTH-1:0]                        burst_count;
+  ctrl_reg_t                                                ctrl_reg;
+  irq_bits_t                                                irq_status;
+  irq_bits_t                                                irq_mask;
+  logic      [  HALF_TIME_WIDTH-1:0]                        time_load_hi;
+  logic      [  HALF_TIME_WIDTH-1:0]                        time_load_lo;
+  logic      [  HALF_TIME_WIDTH-1:0]                        time_now_hi;
+  logic      [        NUM_LANES-1:0][PatternCountWidth-1:0] pattern_errors;
+  logic      [  CorrectionWidth-1:0]                        config_corrections;
+  logic      [   SpecCountWidth-1:0]                        spec_overruns;
+  logic      [   SpecCountWidth-1:0]                        spec_corrected;
+  logic      [   SpecCountWidth-1:0]                        spec_uncorrectable;
+  logic      [BURST_COUNT_WIDTH-1:0]                        burst_count;
 
   // Access in flight
-  apb_state_e                                                state;
-  logic                                                      access_pwrite;
-  logic                                                      write_allowed;
-  logic       [   APB_ADDR_WIDTH-1:0]                        access_addr;
-  word_t                                                     access_wdata;
-  logic       [        StrbWidth-1:0]                        access_strb;
-  logic                                                      rsp_ready;
-  logic                                                      rsp_error;
-  word_t                                                     rsp_data;
+  logic                                                     access_pwrite;
+  logic      [   APB_ADDR_WIDTH-1:0]                        access_addr;
+  word_t                                                    access_wdata;
+  logic      [        StrbWidth-1:0]                        access_strb;
+  logic                                                     decode;
 
   // Status
-  logic       [     NUM_CHANNELS-1:0]                        channel_active;
-  logic       [StoppedCountWidth-1:0]                        stopped_count;
-  logic                                                      stopped;
-  logic       [        NUM_LANES-1:0]                        align_error_seen;
+  logic      [     NUM_CHANNELS-1:0]                        channel_active;
+  logic      [StoppedCountWidth-1:0]                        stopped_count;
+  logic                                                     stopped;
+  logic      [        NUM_LANES-1:0]                        align_error_seen;
 
   // Configuration
-  logic                                                      lookup_hit;
-  word_t                                                     lookup_rdata;
-  logic                                                      lookup_legal;
-  logic                                                      do_write;
-  logic                                                      commit;
-  logic       [     NUM_CHANNELS-1:0]                        pending;
-  logic                                                      commit_done;
-  logic                                                      commit_forced;
-  logic                                                      config_corrected;
-  logic                                                      burst_received;
+  logic                                                     lookup_hit;
+  word_t                                                    lookup_rdata;
+  logic                                                     lookup_legal;
+  logic                                                     do_write;
+  logic                                                     commit;
+  logic      [     NUM_CHANNELS-1:0]                        pending;
+  logic                                                     commit_done;
+  logic                                                     commit_forced;
+  logic                                                     config_corrected;
+  logic                                                     burst_received;
 
   hdq_ctrl_config u_config (
       .clk          (clk),
@@ -189,6 +156,7 @@ module hdq_ctrl
 
   // Counter reads, known in the setup phase
   logic counter_read;
+  logic counter_start;
 
   assign counter_read = !apb_req.pwrite && apb_req.paddr[1:0] == 2'b00 &&
       ((apb_req.paddr[11:10] == CounterRegion &&
@@ -196,13 +164,13 @@ module hdq_ctrl
        apb_req.paddr == REG_ERROR_COUNTS);
 
   // Decode in the first access cycle
-  logic         [APB_ADDR_WIDTH-1:0] addr;
-  logic                              counter_hit;
-  access_kind_e                      kind;
-  word_t                             local_rdata;
-  logic                              access_error;
-  cmd_reg_t                          cmd_request;
-  status_reg_t                       status_word;
+  logic          [APB_ADDR_WIDTH-1:0] addr;
+  logic                               counter_hit;
+  hdq_reg_kind_e                      kind;
+  word_t                              local_rdata;
+  logic                               command_refused;
+  cmd_reg_t                           cmd_request;
+  status_reg_t                        status_word;
 
   assign addr = access_addr;
   assign counter_hit = addr[11:10] == CounterRegion &&
@@ -313,86 +281,49 @@ module hdq_ctrl
     end
   end
 
-  always_comb begin
-    access_error = 1'b0;
-    if (kind == KIND_NONE) begin
-      access_error = 1'b1;
-    end else if (access_pwrite) begin
-      case (kind)
-        KIND_READ_ONLY, KIND_COUNTER: access_error = 1'b1;
-        KIND_SHADOW: access_error = !lookup_legal;
-        KIND_WRITE_ONLY: access_error = addr == REG_CMD && cmd_request.time_set && !stopped;
-        default: access_error = 1'b0;
-      endcase
-    end
-  end
+  assign command_refused = addr == REG_CMD && cmd_request.time_set && !stopped;
 
   // Access sequence
+  hdq_ctrl_apb #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_apb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_req       (apb_req),
+      .apb_rsp       (apb_rsp),
+      .access_pwrite (access_pwrite),
+      .access_addr   (access_addr),
+      .access_wdata  (access_wdata),
+      .access_strb   (access_strb),
+      .decode        (decode),
+      .decode_kind   (kind),
+      .decode_legal  (lookup_legal),
+      .decode_refused(command_refused),
+      .decode_rdata  (local_rdata),
+      .deferred_read (counter_read),
+      .deferred_start(counter_start),
+      .deferred_valid(cnt_rsp.valid),
+      .deferred_data (cnt_rsp.data),
+      .write         (do_write)
+  );
+
+  // The high half of TIME_NOW is held at the read of its low half
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state         <= APB_IDLE;
-      access_pwrite <= 1'b0;
-      access_addr   <= '0;
-      access_wdata  <= '0;
-      access_strb   <= '0;
-      write_allowed <= 1'b0;
-      rsp_ready     <= 1'b0;
-      rsp_error     <= 1'b0;
-      rsp_data      <= '0;
       cnt_req.valid <= 1'b0;
       cnt_req.addr  <= '0;
       time_now_hi   <= '0;
     end else begin
-      cnt_req.valid <= 1'b0;
-      case (state)
-        APB_IDLE: begin
-          // A master that entered its access phase during reset is taken here as well,
-          // one cycle late, so it still completes after reset.
-          if (apb_req.psel) begin
-            access_pwrite <= apb_req.pwrite;
-            access_addr   <= apb_req.paddr;
-            access_wdata  <= apb_req.pwdata;
-            access_strb   <= apb_req.pstrb;
-            if (counter_read) begin
-              state         <= APB_COUNTER;
-              cnt_req.valid <= 1'b1;
-              cnt_req.addr  <= apb_req.paddr;
-            end else begin
-              state <= APB_DECODE;
-            end
-          end
-        end
-        APB_DECODE: begin
-          state         <= APB_RESPOND;
-          write_allowed <= access_pwrite && !access_error;
-          rsp_ready     <= 1'b1;
-          rsp_error     <= access_error;
-          rsp_data      <= (access_error || access_pwrite) ? '0 : local_rdata;
-          if (!access_pwrite && addr == REG_TIME_NOW_LO) begin
-            time_now_hi <= time_now[TIME_WIDTH-1:HALF_TIME_WIDTH];
-          end
-        end
-        APB_COUNTER: begin
-          if (cnt_rsp.valid) begin
-            state     <= APB_RESPOND;
-            rsp_ready <= 1'b1;
-            rsp_data  <= cnt_rsp.data;
-          end
-        end
-        APB_RESPOND: begin
-          state         <= APB_IDLE;
-          write_allowed <= 1'b0;
-          rsp_ready     <= 1'b0;
-          rsp_error     <= 1'b0;
-          rsp_data      <= '0;
-        end
-      endcase
+      cnt_req.valid <= counter_start;
+      if (counter_start) begin
+        cnt_req.addr <= apb_req.paddr;
+      end
+      if (decode && !access_pwrite && addr == REG_TIME_NOW_LO) begin
+        time_now_hi <= time_now[TIME_WIDTH-1:HALF_TIME_WIDTH];
+      end
     end
   end
-
-  assign apb_rsp.pready  = rsp_ready;
-  assign apb_rsp.pslverr = rsp_error;
-  assign apb_rsp.prdata  = rsp_data;
 
   // Writes at the end of the access phase
   cmd_reg_t  cmd_write;
@@ -402,7 +333,6 @@ module hdq_ctrl
   word_t     mask_merged;
   word_t     clear_merged;
 
-  assign do_write = state == APB_RESPOND && write_allowed;
   assign commit = do_write && access_addr == REG_COMMIT && access_strb[0] && access_wdata[0];
   assign cmd_write = cmd_reg_t'((do_write && access_addr == REG_CMD && access_strb[0]) ?
                                     access_wdata : '0);
@@ -585,8 +515,6 @@ module hdq_ctrl
 
   logic unused_bits;
   assign unused_bits = ^{
-    apb_req.pprot,
-    apb_req.penable,
     cmd_request.reserved,
     cmd_request.flush,
     cmd_request.realign,
@@ -600,31 +528,14 @@ module hdq_ctrl
   )]};
 
 `ifndef SYNTHESIS
-  a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      apb_rsp.pready |-> apb_req.psel && apb_req.penable)
-  else $error("hdq_ctrl: PREADY outside an access phase");
-
-  a_ready_single_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pready |=> !apb_rsp.pready)
-  else $error("hdq_ctrl: PREADY held for two cycles");
-
   a_counter_answered :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_req.valid |-> ##[1:3] cnt_rsp.valid)
   else $error("hdq_ctrl: counter read answered late or not at all");
 
-  a_counter_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) cnt_rsp.valid |-> state == APB_COUNTER)
-  else $error("hdq_ctrl: counter answer without a request");
-
   a_counter_read_in_setup :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == APB_DECODE |-> access_pwrite || kind != KIND_COUNTER)
+      decode |-> access_pwrite || kind != KIND_COUNTER)
   else $error("hdq_ctrl: counter read missed in the setup phase");
-
-  a_respond_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) state == APB_RESPOND |-> apb_rsp.pready)
-  else $error("hdq_ctrl: response state without PREADY");
 
   a_time_set_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) command.time_set |-> $past(

@@ -40,7 +40,6 @@ module hdq_ctrl_config
     output logic                        corrected
 );
 
-  localparam int unsigned StrbWidth = APB_DATA_WIDTH / 8;
   localparam int unsigned GlobalWords = 32;
   localparam int unsigned GlobalIndexWidth = $clog2(GlobalWords);
   localparam int unsigned ChannelWords = 6;
@@ -407,18 +406,6 @@ module hdq_ctrl_config
     return addr[5+:CHANNEL_WIDTH] - REG_CHANNEL_BASE[5+:CHANNEL_WIDTH];
   endfunction
 
-  function automatic word_t merge_bytes(input word_t old_value, input word_t new_value,
-                                        input logic [StrbWidth-1:0] strb);
-    word_t merged;
-    merged = old_value;
-    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
-      if (strb[byte_index]) begin
-        merged[8*byte_index+:8] = new_value[8*byte_index+:8];
-      end
-    end
-    return merged;
-  endfunction
-
   // Register words to settings
   function automatic hdq_ch_cfg_t compose_channel(input word_t [LaneWords-1:0] lane,
                                                   input word_t [LaneChannelWords-1:0] words);
@@ -599,28 +586,19 @@ module hdq_ctrl_config
       NUM_CHANNELS * LaneChannelWords;
   localparam int unsigned ScrubActiveSystem = ScrubActiveChannel + NUM_CHANNELS;
   localparam int unsigned ScrubWords = ScrubActiveSystem + 1;
-  localparam int unsigned ScrubIndexWidth = $clog2(ScrubWords);
 
-  logic [ScrubIndexWidth-1:0] scrub_index;
-  logic [     ScrubWords-1:0] scrub_select;
-  logic [     ScrubWords-1:0] scrub_corrected;
+  logic [ScrubWords-1:0] scrub_select;
+  logic [ScrubWords-1:0] scrub_corrected;
 
-  always_comb begin
-    for (int word = 0; word < ScrubWords; word++) begin
-      scrub_select[word] = scrub_index == ScrubIndexWidth'(word);
-    end
-  end
-
-  // An upset that takes the index past the last word wraps it at once
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_index <= '0;
-      corrected   <= 1'b0;
-    end else begin
-      scrub_index <= (scrub_index >= ScrubIndexWidth'(ScrubWords - 1)) ? '0 : scrub_index + 1'b1;
-      corrected   <= scrub_corrected != '0;
-    end
-  end
+  hdq_ctrl_scrub #(
+      .WORDS(ScrubWords)
+  ) u_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .select        (scrub_select),
+      .word_corrected(scrub_corrected),
+      .corrected     (corrected)
+  );
 
   // Shadow set
   logic                         write_global;
@@ -935,10 +913,6 @@ module hdq_ctrl_config
           "hdq_ctrl_config: channel %0d still pending at its status after the time-out", channel
       );
   end
-
-  a_one_correction_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_corrected))
-  else $error("hdq_ctrl_config: corrections from more than one word in a cycle");
 
   a_write_not_with_commit :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && (write_global || write_channel_region)))

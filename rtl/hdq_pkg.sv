@@ -481,6 +481,31 @@ package hdq_pkg;
     logic                      pslverr;
   } hdq_apb_rsp_t;
 
+  // Bytes of a register write that pstrb selects, over the old value
+  function automatic logic [APB_DATA_WIDTH-1:0] merge_bytes(
+      input logic [APB_DATA_WIDTH-1:0] old_value, input logic [APB_DATA_WIDTH-1:0] new_value,
+      input logic [APB_DATA_WIDTH/8-1:0] strb);
+    logic [APB_DATA_WIDTH-1:0] merged;
+    merged = old_value;
+    for (int byte_index = 0; byte_index < APB_DATA_WIDTH / 8; byte_index++) begin
+      if (strb[byte_index]) begin
+        merged[8*byte_index+:8] = new_value[8*byte_index+:8];
+      end
+    end
+    return merged;
+  endfunction
+
+  // Kinds of register in the register files, which decide the refused accesses
+  typedef enum logic [2:0] {
+    KIND_NONE,
+    KIND_READ_ONLY,
+    KIND_READ_WRITE,
+    KIND_WRITE_ONLY,
+    KIND_CLEAR,
+    KIND_SHADOW,
+    KIND_COUNTER
+  } hdq_reg_kind_e;
+
   // Counter bank read port, from control to rates
   typedef struct packed {
     logic                      valid;

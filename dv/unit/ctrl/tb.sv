@@ -489,8 +489,8 @@ module tb;
              "word %0d: copies agree %0d with upset %0d", word, copies_agree[word], m_upset[word]));
       end
     end
-    if (int'(dut.u_config.scrub_index) != m_scrub) begin
-      fail($sformatf("scrubber at word %0d, expected %0d", dut.u_config.scrub_index, m_scrub));
+    if (int'(dut.u_config.u_scrub.index) != m_scrub) begin
+      fail($sformatf("scrubber at word %0d, expected %0d", dut.u_config.u_scrub.index, m_scrub));
     end
 
     // Outputs of this cycle
