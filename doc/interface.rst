@@ -2083,16 +2083,22 @@ new histories hold only bins counted under it. The others (``TESTS``,
 ``RANGES``, ``MIN_EXCESS``, ``HOLDOFF`` and ``K2``) act from the pass that
 starts in the boundary cycle, with no restart.
 
-The shadow, pending and active sets are each held in three copies, and every
-bit in use is the majority of its three copies. A register write and a COMMIT
-write all three copies. A scrubber reads one word of one set each cycle,
-writes its voted value back to all three copies, and adds one to
-``CONFIG_CORRECTIONS`` and sets ``IRQ_STATUS.CONFIG_UPSET`` for a word whose
-copies disagreed. A write or a commit that loads a word in its scrub cycle
-wins, and the scrub counts nothing. The scrubber visits the shadow, pending
-and active sets in turn, each over the 32 word places from ``0x080`` to
-``0x0FC`` (places with no register included), so every word is scrubbed once
-every 96 cycles and an upset is counted within 98 cycles.
+The shadow, pending and active sets, ``CTRL.ENABLE``, ``IRQ_MASK`` and the
+commit-pending flag that ``STATUS.COMMIT_PENDING`` reads are each held in
+three copies, and every bit in use is the majority of its three copies. A
+register write, a COMMIT and the activation of a pending set write all three
+copies of what they load. A scrubber reads one word each cycle, writes its
+voted value back to all three copies, and adds one to ``CONFIG_CORRECTIONS``
+and sets ``IRQ_STATUS.CONFIG_UPSET`` for a word whose copies disagreed. A
+load of a word in its scrub cycle wins, and the scrub counts nothing. The
+scrubber visits the shadow, pending and active sets in turn, each over the 32
+word places from ``0x080`` to ``0x0FC`` (places with no register included).
+In the shadow pass the places ``0x0A8``, ``0x0AC`` and ``0x0B0``, which hold
+no setting, scrub ``CTRL.ENABLE``, ``IRQ_MASK`` and the commit-pending flag.
+Every word is therefore scrubbed once every 96 cycles, and an upset is
+counted within 98 cycles. A single upset never changes the settings in force,
+the enable, the interrupt mask or a pending commit. Two upsets of the same
+bit in different copies within one scrub period are not corrected.
 
 Registers
 ---------

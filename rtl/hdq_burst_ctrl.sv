@@ -2,7 +2,8 @@
 // An access is registered in its setup phase, decoded in the first access cycle and
 // answered from flops in the second, so every access takes one wait state. The record,
 // state registers and counters load from the engine's result of each pass, and the
-// settings with their commit live in hdq_burst_ctrl_config.
+// settings with their commit live in hdq_burst_ctrl_config. CTRL.ENABLE and IRQ_MASK are
+// held in three copies, which that module's scrubber visits with the settings.
 module hdq_burst_ctrl
   import hdq_pkg::*;
   import hdq_burst_pkg::*;
@@ -111,29 +112,37 @@ module hdq_burst_ctrl
   logic                                                  enable_next;
   logic                                                  commit_pending;
   logic                                                  config_corrected;
+  logic                                                  scrub_enable;
+  logic                                                  enable_corrected;
+  logic                                                  scrub_irq_mask;
+  logic                                                  irq_mask_corrected;
 
   hdq_burst_ctrl_config u_config (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lookup_addr   (access_addr),
-      .lookup_wdata  (access_wdata),
-      .lookup_strb   (access_strb),
-      .lookup_hit    (lookup_hit),
-      .lookup_rdata  (lookup_rdata),
-      .lookup_legal  (lookup_legal),
-      .commit_legal  (commit_legal),
-      .write_valid   (do_write),
-      .write_addr    (access_addr),
-      .write_data    (access_wdata),
-      .write_strb    (access_strb),
-      .commit        (commit),
-      .enable        (enable),
-      .enable_next   (enable_next),
-      .boundary_next (boundary_next),
-      .cfg           (cfg),
-      .commit_pending(commit_pending),
-      .commit_restart(commit_restart),
-      .corrected     (config_corrected)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lookup_addr       (access_addr),
+      .lookup_wdata      (access_wdata),
+      .lookup_strb       (access_strb),
+      .lookup_hit        (lookup_hit),
+      .lookup_rdata      (lookup_rdata),
+      .lookup_legal      (lookup_legal),
+      .commit_legal      (commit_legal),
+      .write_valid       (do_write),
+      .write_addr        (access_addr),
+      .write_data        (access_wdata),
+      .write_strb        (access_strb),
+      .commit            (commit),
+      .enable            (enable),
+      .enable_next       (enable_next),
+      .boundary_next     (boundary_next),
+      .scrub_enable      (scrub_enable),
+      .enable_corrected  (enable_corrected),
+      .scrub_irq_mask    (scrub_irq_mask),
+      .irq_mask_corrected(irq_mask_corrected),
+      .cfg               (cfg),
+      .commit_pending    (commit_pending),
+      .commit_restart    (commit_restart),
+      .corrected         (config_corrected)
   );
 
   // Decode in the first access cycle
@@ -310,17 +319,38 @@ module hdq_burst_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable     <= 1'b0;
       irq_status <= '0;
-      irq_mask   <= '0;
       irq        <= 1'b0;
     end else begin
-      enable     <= enable_next;
       irq_status <= irq_status_next;
-      irq_mask   <= irq_mask_next;
       irq        <= (irq_status_next & irq_mask_next) != '0;
     end
   end
+
+  // CTRL.ENABLE and IRQ_MASK in three copies
+  hdq_ctrl_tmr #(
+      .WIDTH(1)
+  ) u_enable (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (enable_load),
+      .load_value(ctrl_merged.enable),
+      .scrub     (scrub_enable),
+      .value     (enable),
+      .corrected (enable_corrected)
+  );
+
+  hdq_ctrl_tmr #(
+      .WIDTH($bits(irq_bits_t))
+  ) u_irq_mask (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (irq_mask_load),
+      .load_value(mask_merged[$bits(irq_bits_t)-1:0]),
+      .scrub     (scrub_irq_mask),
+      .value     (irq_mask),
+      .corrected (irq_mask_corrected)
+  );
 
   // Record of the last trigger
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,7 +1,9 @@
 // Shadow, pending and active settings of the burst trigger, every word in three copies.
 // Register writes land in the shadow set. COMMIT copies it into the pending set, which
 // becomes the active set at the edge that starts the next boundary cycle, or at once while
-// the block is disabled. A scrubber rewrites one word of one set a cycle with its vote.
+// the block is disabled. A scrubber rewrites one word of one set a cycle with its vote, and
+// three unused word places of the shadow set scrub CTRL.ENABLE, IRQ_MASK and the
+// commit-pending flag, which are held in three copies as well.
 module hdq_burst_ctrl_config
   import hdq_pkg::*;
   import hdq_burst_pkg::*;
@@ -28,6 +30,12 @@ module hdq_burst_ctrl_config
     input logic enable,
     input logic enable_next,
     input logic boundary_next,
+
+    // Scrub of the registers that the register file holds in three copies
+    output logic scrub_enable,
+    input  logic enable_corrected,
+    output logic scrub_irq_mask,
+    input  logic irq_mask_corrected,
 
     output hdq_burst_cfg_t cfg,
     output logic           commit_pending,
@@ -66,6 +74,11 @@ module hdq_burst_ctrl_config
 
   // The history settings are the first words, up to AVERAGE
   localparam int unsigned HistoryWords = WAverage + 1;
+
+  // Shadow word places with no register, which scrub the other triplicated flops
+  localparam int unsigned PlaceEnable = WHoldoff + 1;
+  localparam int unsigned PlaceIrqMask = WHoldoff + 2;
+  localparam int unsigned PlacePending = WHoldoff + 3;
 
   // Register layouts
   typedef struct packed {
@@ -284,6 +297,15 @@ module hdq_burst_ctrl_config
   // Scrub order: shadow, pending, then active, every word place of a set in turn
   logic [Sets-1:0][SettingWords-1:0] scrub_select;
   logic [Sets-1:0][SettingWords-1:0] scrub_corrected;
+  logic [Sets-1:0][SettingWords-1:0] place_corrected;
+  logic                              pending_corrected;
+
+  always_comb begin
+    place_corrected                  = scrub_corrected;
+    place_corrected[0][PlaceEnable]  = enable_corrected;
+    place_corrected[0][PlaceIrqMask] = irq_mask_corrected;
+    place_corrected[0][PlacePending] = pending_corrected;
+  end
 
   hdq_ctrl_scrub #(
       .WORDS(ScrubPlaces)
@@ -291,9 +313,12 @@ module hdq_burst_ctrl_config
       .clk           (clk),
       .rst_n         (rst_n),
       .select        (scrub_select),
-      .word_corrected(scrub_corrected),
+      .word_corrected(place_corrected),
       .corrected     (corrected)
   );
+
+  assign scrub_enable   = scrub_select[0][PlaceEnable];
+  assign scrub_irq_mask = scrub_select[0][PlaceIrqMask];
 
   // Commit and apply
   //
@@ -310,16 +335,23 @@ module hdq_burst_ctrl_config
   assign active_load = apply || (commit && !enable);
   assign history_changes = pending[HistoryWords-1:0] != active[HistoryWords-1:0];
 
+  // An apply never falls in a COMMIT cycle, so every load takes commit as the new flag
+  hdq_ctrl_tmr #(
+      .WIDTH(1)
+  ) u_commit_pending (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      ((commit && enable) || apply),
+      .load_value(commit),
+      .scrub     (scrub_select[0][PlacePending]),
+      .value     (commit_pending),
+      .corrected (pending_corrected)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_pending <= 1'b0;
       commit_restart <= 1'b0;
     end else begin
-      if (commit && enable) begin
-        commit_pending <= 1'b1;
-      end else if (apply) begin
-        commit_pending <= 1'b0;
-      end
       commit_restart <= apply && boundary_next && enable_next && history_changes;
     end
   end
@@ -404,6 +436,13 @@ module hdq_burst_ctrl_config
     a_reset_words :
     assert (compose(reset_words) == BURST_CFG_RESET)
     else $error("hdq_burst_ctrl_config: reset words do not match BURST_CFG_RESET");
+
+    // The scrub places of the register file's flops hold no setting
+    for (int place = PlaceEnable; place <= PlacePending; place++) begin
+      a_place_unused :
+      assert (setting_mask(place) == '0)
+      else $error("hdq_burst_ctrl_config: scrub place %0d holds a setting", place);
+    end
   end
 
   a_active_at_boundary :

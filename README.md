@@ -138,8 +138,9 @@ Each feature below is built and passes the tests named in
   `16 (S - B)^2 >= K2(t) B` on one pipelined squarer and one K2 x B
   multiplier, MIN_DETECTORS coincidence over four ranges, hold-off, freeze
   only for a trigger with none in the 2^TAU bins before it, restarts on live
-  gaps deferred past a freeze, the LATCH rule on COMMIT, and triplicated
-  settings with scrub.
+  gaps deferred past a freeze, the LATCH rule on COMMIT, and settings,
+  CTRL.ENABLE, IRQ_MASK and the commit-pending flag in three copies with
+  scrub.
 
 ## Measured results
 
@@ -247,9 +248,11 @@ figures above.
   stays below 70,000 in the tests.
 - The four-instance tests run one seed each, with no PPS or UTC, and the
   coverage run leaves them out.
-- The commit-pending flag, CTRL.ENABLE and IRQ_MASK of the burst trigger
-  block are single flops, as the instance's scrub index and interrupt bits
-  are, so an upset of the pending flag can lose a commit.
+- The instance's per-channel commit-pending flags, its commit time-out timer
+  and its IRQ_MASK are single flops, so an upset of a pending flag can leave a
+  channel on its old settings. The burst trigger block holds its
+  commit-pending flag, CTRL.ENABLE and IRQ_MASK in three copies, and its scrub
+  index, IRQ_STATUS and counters are single flops.
 - The specification does not fix the cycle in which the readout reads a bin,
   only that it comes after the bank's last increment and before the bin's
   word goes out. A bank bit flip that lands while its own packet is being read
