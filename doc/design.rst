@@ -107,6 +107,10 @@ Block diagram
    * - ``hdq_ctrl``, ``hdq_ctrl_config``
      - 1
      - APB4 register file, commands, status, interrupt, shadow and commit
+   * - ``hdq_ctrl_apb``, ``hdq_ctrl_scrub``, ``hdq_ctrl_tmr``
+     - 1, 1, 233
+     - APB access sequence, scrub order and triplicated words, which the
+       burst trigger block uses too
    * - ``hdq_spectra``, ``hdq_spectra_readout``
      - 1
      - energy spectra: integrations, bank contexts, spectrum packets
@@ -1057,15 +1061,24 @@ Control (``hdq_ctrl``, ``hdq_ctrl_config``)
 APB access
 ~~~~~~~~~~
 
-``hdq_ctrl`` registers the request in the setup phase. A register access is
-decoded in the first access cycle and answered from flops in the second
-(``APB_DECODE``, ``APB_RESPOND``), which is one wait state. A counter read is
-recognized in the setup phase and sent to ``hdq_rates`` at once
-(``APB_COUNTER``). The rates unit answers two cycles later, so counter reads
-and ERROR_COUNTS take three wait states. Writes act at the end of the access
-phase. PSLVERR is decided in the decode cycle for unmapped or unaligned
-addresses, writes to read-only registers, out-of-range values (checked on the
-byte-merged word), and TIME_SET while not stopped.
+The instance and the burst trigger block share their APB front end,
+``hdq_ctrl_apb``. It registers the request in the setup phase. The register
+file decodes a register access in the first access cycle, and the front end
+answers it from flops in the second (``APB_DECODE``, ``APB_RESPOND``), which
+is one wait state. The register file gives the front end the kind of the
+addressed register (an ``hdq_reg_kind_e`` of ``hdq_pkg``), and PSLVERR follows
+from it in the decode cycle: an unmapped or unaligned address, a write to a
+read-only register or counter, a shadowed write whose value is out of range
+(checked on the byte-merged word), and a refused write-only command. In the
+instance that last case is TIME_SET while not stopped. The write of an access
+that was not refused acts at the end of the access phase, and the byte merge
+of every register write is ``merge_bytes`` of ``hdq_pkg``.
+
+A counter read is recognized by ``hdq_ctrl`` in the setup phase and marked as
+a deferred read, so the front end sends it to ``hdq_rates`` at once
+(``APB_DEFERRED``) and answers with the data the rates unit returns two
+cycles later. Counter reads and ERROR_COUNTS therefore take three wait
+states. The burst trigger block has no deferred read.
 
 Shadow, pending and active
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1115,22 +1128,23 @@ samples of some slots. Only the first timed-out cycle still takes an idle
 status as an idle take. ``commit_done`` is raised when the last pending channel applies,
 ``commit_forced`` on each forced apply.
 
-Every word of the shadow, pending and active sets is an ``hdq_ctrl_tmr``
-word of three copies with a bitwise majority on its output, 233 words in all.
-An active channel word holds the whole ``hdq_ch_cfg_t`` (234 bits), so a new
+Every word of the shadow, pending and active sets is an ``hdq_ctrl_tmr`` word
+of three copies with a bitwise majority on its output, 233 words in all. An
+active channel word holds the whole ``hdq_ch_cfg_t`` (234 bits), so a new
 field such as ``CFD_ARM`` widens words and leaves their count and the scrub
 order unchanged. The spectrum settings are system settings: their global
 registers sit in the shadow words from 0x080 that were already scrubbed,
 ``CH_SPEC`` adds a sixth shadow word to each channel with no pending copy, and
-the active system word carries all of them.
-Loads write all three copies, and a scrub index visits one word a cycle,
-rewrites its copies with the vote and reports a correction when they
-differed. Because the copies are equal from reset, synthesis would merge them
-back into one flop, so the word's ``always_ff`` block carries ``(* keep *)``.
-Putting the attribute on the variable instead also kept unused configuration
-bits. The copies add about 14,000 flops. The scrub index, the correction
-counter and the interrupt bits are single copies, and the logic that feeds the
-three copies is shared.
+the active system word carries all of them. Loads write all three copies, and
+a scrub index (``hdq_ctrl_scrub``, which the burst trigger block uses too)
+visits one word a cycle, rewrites its copies with the vote and reports a
+correction when they differed. Because the copies are equal from reset,
+synthesis would merge them back into one flop, so the word's ``always_ff``
+block carries ``(* keep *)``. Putting the attribute on the variable instead
+also kept unused configuration bits. The copies add about 14,000 flops. The
+scrub index, the correction counter, the interrupt bits, the per-channel
+pending flags and the commit time-out timer are single copies, and the logic
+that feeds the three copies is shared.
 
 Status
 ~~~~~~
@@ -1372,18 +1386,24 @@ sums and turns restarts into pending ones.
 Control
 -------
 
-``hdq_burst_ctrl`` follows the instance's APB scheme: the access is
-registered in the setup phase, decoded in the first access cycle and
-answered from flops in the second. ``hdq_burst_ctrl_config`` keeps the
-shadow, pending and active sets as 32 word places each, every word in three
-``hdq_ctrl_tmr`` copies, and a scrub index that visits one word of one set a
-cycle (96 cycles a round). COMMIT checks the LATCH rule on the voted shadow in
-the decode cycle and refuses with PSLVERR. A pending set is loaded into the
-active one at the edge that starts a boundary cycle, or at once while the
-block is disabled, and ``commit_restart`` is raised for that cycle when a
-history setting differs. Counters saturate, and SATURATED_BINS adds the
-saturated flags of a pass in a small low byte with a pre-incremented upper
-part, so no stage has a long carry chain.
+``hdq_burst_ctrl`` uses the instance's APB front end ``hdq_ctrl_apb``: the
+access is registered in the setup phase, decoded in the first access cycle and
+answered from flops in the second, and no read is deferred.
+``hdq_burst_ctrl_config`` keeps the shadow, pending and active sets as 32 word
+places each, every word in three ``hdq_ctrl_tmr`` copies, and an
+``hdq_ctrl_scrub`` index that visits one word place a cycle, the shadow set
+first (96 cycles a round). CTRL.ENABLE and IRQ_MASK (``u_enable`` and
+``u_irq_mask`` in ``hdq_burst_ctrl``) and the commit-pending flag
+(``u_commit_pending`` in ``hdq_burst_ctrl_config``) are ``hdq_ctrl_tmr`` words
+too. They are scrubbed in the shadow places 0x0A8, 0x0AC and 0x0B0, which hold
+no register, so the round stays at 96 cycles. Their votes sit in front of the
+paths they start, as the settings' votes do. COMMIT checks the LATCH rule on
+the voted shadow in the decode cycle and refuses with PSLVERR. A pending set
+is loaded into the active one at the edge that starts a boundary cycle, or at
+once while the block is disabled, and ``commit_restart`` is raised for that
+cycle when a history setting differs. Counters saturate, and SATURATED_BINS
+adds the saturated flags of a pass in a small low byte with a pre-incremented
+upper part, so no stage has a long carry chain.
 
 Assertions check the boundary spacing against BIN_CYCLES, that every counted
 entry lands in exactly one counter of the bin of its port cycle, that no
