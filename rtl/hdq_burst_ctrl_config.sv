@@ -1,7 +1,9 @@
 // Shadow, pending and active settings of the burst trigger, every word in three copies.
 // Register writes land in the shadow set. COMMIT copies it into the pending set, which
 // becomes the active set at the edge that starts the next boundary cycle, or at once while
-// the block is disabled. A scrubber rewrites one word of one set a cycle with its vote.
+// the block is disabled. A scrubber rewrites one word of one set a cycle with its vote, and
+// three unused word places of the shadow set scrub CTRL.ENABLE, IRQ_MASK and the
+// commit-pending flag, which are held in three copies as well.
 module hdq_burst_ctrl_config
   import hdq_pkg::*;
   import hdq_burst_pkg::*;
@@ -29,17 +31,22 @@ module hdq_burst_ctrl_config
     input logic enable_next,
     input logic boundary_next,
 
+    // Scrub of the registers that the register file holds in three copies
+    output logic scrub_enable,
+    input  logic enable_corrected,
+    output logic scrub_irq_mask,
+    input  logic irq_mask_corrected,
+
     output hdq_burst_cfg_t cfg,
     output logic           commit_pending,
     output logic           commit_restart,
     output logic           corrected
 );
 
-  localparam int unsigned StrbWidth = APB_DATA_WIDTH / 8;
   localparam int unsigned SettingWords = 32;
   localparam int unsigned IndexWidth = $clog2(SettingWords);
   localparam int unsigned Sets = 3;
-  localparam int unsigned SetWidth = $clog2(Sets);
+  localparam int unsigned ScrubPlaces = Sets * SettingWords;
   localparam logic [APB_ADDR_WIDTH-IndexWidth-3:0] SettingRegion =
       BREG_BIN_CYCLES[APB_ADDR_WIDTH-1:IndexWidth+2];
 
@@ -67,6 +74,11 @@ module hdq_burst_ctrl_config
 
   // The history settings are the first words, up to AVERAGE
   localparam int unsigned HistoryWords = WAverage + 1;
+
+  // Shadow word places with no register, which scrub the other triplicated flops
+  localparam int unsigned PlaceEnable = WHoldoff + 1;
+  localparam int unsigned PlaceIrqMask = WHoldoff + 2;
+  localparam int unsigned PlacePending = WHoldoff + 3;
 
   // Register layouts
   typedef struct packed {
@@ -193,18 +205,6 @@ module hdq_burst_ctrl_config
     return legal;
   endfunction
 
-  function automatic word_t merge_bytes(input word_t old_value, input word_t new_value,
-                                        input logic [StrbWidth-1:0] strb);
-    word_t merged;
-    merged = old_value;
-    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
-      if (strb[byte_index]) begin
-        merged[8*byte_index+:8] = new_value[8*byte_index+:8];
-      end
-    end
-    return merged;
-  endfunction
-
   // Register words to settings
   function automatic hdq_burst_cfg_t compose(input word_t [SettingWords-1:0] words);
     hdq_burst_cfg_t settings;
@@ -295,35 +295,30 @@ module hdq_burst_ctrl_config
   end
 
   // Scrub order: shadow, pending, then active, every word place of a set in turn
-  logic [IndexWidth-1:0] scrub_index;
-  logic [SetWidth-1:0] scrub_set;
   logic [Sets-1:0][SettingWords-1:0] scrub_select;
   logic [Sets-1:0][SettingWords-1:0] scrub_corrected;
+  logic [Sets-1:0][SettingWords-1:0] place_corrected;
+  logic                              pending_corrected;
 
   always_comb begin
-    for (int set = 0; set < Sets; set++) begin
-      for (int word = 0; word < SettingWords; word++) begin
-        scrub_select[set][word] = scrub_set == SetWidth'(set) && scrub_index == IndexWidth'(word);
-      end
-    end
+    place_corrected                  = scrub_corrected;
+    place_corrected[0][PlaceEnable]  = enable_corrected;
+    place_corrected[0][PlaceIrqMask] = irq_mask_corrected;
+    place_corrected[0][PlacePending] = pending_corrected;
   end
 
-  // An upset that takes the set past the last one brings it back at once
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_index <= '0;
-      scrub_set   <= '0;
-      corrected   <= 1'b0;
-    end else begin
-      scrub_index <= scrub_index + 1'b1;
-      if (scrub_set >= SetWidth'(Sets - 1)) begin
-        scrub_set <= (scrub_index == '1) ? '0 : SetWidth'(Sets - 1);
-      end else if (scrub_index == '1) begin
-        scrub_set <= scrub_set + 1'b1;
-      end
-      corrected <= scrub_corrected != '0;
-    end
-  end
+  hdq_ctrl_scrub #(
+      .WORDS(ScrubPlaces)
+  ) u_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .select        (scrub_select),
+      .word_corrected(place_corrected),
+      .corrected     (corrected)
+  );
+
+  assign scrub_enable   = scrub_select[0][PlaceEnable];
+  assign scrub_irq_mask = scrub_select[0][PlaceIrqMask];
 
   // Commit and apply
   //
@@ -340,16 +335,23 @@ module hdq_burst_ctrl_config
   assign active_load = apply || (commit && !enable);
   assign history_changes = pending[HistoryWords-1:0] != active[HistoryWords-1:0];
 
+  // An apply never falls in a COMMIT cycle, so every load takes commit as the new flag
+  hdq_ctrl_tmr #(
+      .WIDTH(1)
+  ) u_commit_pending (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      ((commit && enable) || apply),
+      .load_value(commit),
+      .scrub     (scrub_select[0][PlacePending]),
+      .value     (commit_pending),
+      .corrected (pending_corrected)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_pending <= 1'b0;
       commit_restart <= 1'b0;
     end else begin
-      if (commit && enable) begin
-        commit_pending <= 1'b1;
-      end else if (apply) begin
-        commit_pending <= 1'b0;
-      end
       commit_restart <= apply && boundary_next && enable_next && history_changes;
     end
   end
@@ -410,6 +412,7 @@ module hdq_burst_ctrl_config
 
   assign cfg = compose(active);
 
+  // The word places with no register leave their selects unused
   logic unused_selects;
   assign unused_selects = ^scrub_select;
 
@@ -433,6 +436,13 @@ module hdq_burst_ctrl_config
     a_reset_words :
     assert (compose(reset_words) == BURST_CFG_RESET)
     else $error("hdq_burst_ctrl_config: reset words do not match BURST_CFG_RESET");
+
+    // The scrub places of the register file's flops hold no setting
+    for (int place = PlaceEnable; place <= PlacePending; place++) begin
+      a_place_unused :
+      assert (setting_mask(place) == '0)
+      else $error("hdq_burst_ctrl_config: scrub place %0d holds a setting", place);
+    end
   end
 
   a_active_at_boundary :
@@ -475,10 +485,6 @@ module hdq_burst_ctrl_config
       compose(pending).level_en, compose(pending).latch
   ))
   else $error("hdq_burst_ctrl_config: pending LATCH below an enabled level");
-
-  a_one_correction_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(scrub_corrected))
-  else $error("hdq_burst_ctrl_config: corrections from more than one word in a cycle");
 
   a_write_not_with_commit :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && write_hit))
