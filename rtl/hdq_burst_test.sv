@@ -48,6 +48,7 @@ module hdq_burst_test
   localparam int unsigned LatchLow = AVERAGE_WIDTH / 2;
   localparam int unsigned LatchHigh = AVERAGE_WIDTH - LatchLow;
   localparam int unsigned LatchSumWidth = AVERAGE_WIDTH + BAND_WIDTH;
+  localparam int unsigned BandPairs = BURST_BANDS / 2;
   localparam int unsigned DifferenceWidth = SUM_WIDTH + 1;
   localparam int unsigned ExcessLow = 14;
   localparam int unsigned ExcessHigh = SUM_WIDTH - ExcessLow;
@@ -55,7 +56,9 @@ module hdq_burst_test
   // digits and K2 = k1 2^6 + k0
   localparam int unsigned DigitWidth = 9;
   localparam int unsigned DigitProductWidth = 2 * DigitWidth;
-  localparam int unsigned FactorDigit = K2_WIDTH / 2;
+  localparam int unsigned SumDigits = SUM_WIDTH / DigitWidth;
+  localparam int unsigned FactorDigits = 2;
+  localparam int unsigned FactorDigit = K2_WIDTH / FactorDigits;
   localparam int unsigned FactorPartWidth = FactorDigit + DigitWidth;
   localparam int unsigned FactorProductWidth = K2_WIDTH + DigitWidth;
   localparam int unsigned MergeProductWidth = K2_WIDTH + 2 * DigitWidth;
@@ -140,10 +143,10 @@ module hdq_burst_test
     end
   end
 
-  logic [1:0][SignalLow:0] pair_signal_low;
-  logic [3:0][SignalHigh-1:0] pair_signal_high;
-  logic [1:0][LatchLow:0] pair_latch_low;
-  logic [3:0][LatchHigh-1:0] pair_latch_high;
+  logic [BandPairs-1:0][SignalLow:0] pair_signal_low;
+  logic [BURST_BANDS-1:0][SignalHigh-1:0] pair_signal_high;
+  logic [BandPairs-1:0][LatchLow:0] pair_latch_low;
+  logic [BURST_BANDS-1:0][LatchHigh-1:0] pair_latch_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,7 +155,7 @@ module hdq_burst_test
       pair_latch_low   <= '0;
       pair_latch_high  <= '0;
     end else begin
-      for (int pair = 0; pair < 2; pair++) begin
+      for (int pair = 0; pair < BandPairs; pair++) begin
         pair_signal_low[pair] <= (SignalLow + 1)'(band_window[2*pair][SignalLow-1:0]) +
             (SignalLow + 1)'(band_window[2*pair+1][SignalLow-1:0]);
         pair_latch_low[pair] <= (LatchLow + 1)'(band_latch[2*pair][LatchLow-1:0]) +
@@ -166,10 +169,10 @@ module hdq_burst_test
   end
 
   // High halves of the pairs, low half of the total
-  logic [        1:0][SignalHigh:0] sum_signal_high;
-  logic [SignalLow:0]               sum_signal_low;
-  logic [        1:0][ LatchHigh:0] sum_latch_high;
-  logic [ LatchLow:0]               sum_latch_low;
+  logic [BandPairs-1:0][SignalHigh:0] sum_signal_high;
+  logic [  SignalLow:0]               sum_signal_low;
+  logic [BandPairs-1:0][ LatchHigh:0] sum_latch_high;
+  logic [   LatchLow:0]               sum_latch_low;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,7 +181,7 @@ module hdq_burst_test
       sum_latch_high  <= '0;
       sum_latch_low   <= '0;
     end else begin
-      for (int pair = 0; pair < 2; pair++) begin
+      for (int pair = 0; pair < BandPairs; pair++) begin
         sum_signal_high[pair] <= (SignalHigh + 1)'(pair_signal_high[2*pair]) +
             (SignalHigh + 1)'(pair_signal_high[2*pair+1]) +
             (SignalHigh + 1)'(pair_signal_low[pair][SignalLow]);
@@ -291,30 +294,30 @@ module hdq_burst_test
   logic [DigitWidth-1:0] digit_high;
   logic [DigitWidth-1:0] digit_mid;
   logic [DigitWidth-1:0] digit_low;
-  logic [2:0][DigitWidth-1:0] background_digit;
-  logic [1:0][FactorDigit-1:0] factor_digit;
+  logic [   SumDigits-1:0][ DigitWidth-1:0] background_digit;
+  logic [FactorDigits-1:0][FactorDigit-1:0] factor_digit;
 
   assign {digit_high, digit_mid, digit_low} = excess[SUM_WIDTH-1:0];
 
   always_comb begin
-    for (int digit = 0; digit < 3; digit++) begin
+    for (int digit = 0; digit < SumDigits; digit++) begin
       background_digit[digit] = excess_background[digit*DigitWidth+:DigitWidth];
     end
-    for (int digit = 0; digit < 2; digit++) begin
+    for (int digit = 0; digit < FactorDigits; digit++) begin
       factor_digit[digit] = excess_factor[digit*FactorDigit+:FactorDigit];
     end
   end
 
-  logic                                                   part_excess_ok;
-  logic [DigitProductWidth-1:0]                           part_high_high;
-  logic [DigitProductWidth-1:0]                           part_mid_mid;
-  logic [DigitProductWidth-1:0]                           part_low_low;
-  logic [DigitProductWidth-1:0]                           part_high_mid;
-  logic [DigitProductWidth-1:0]                           part_high_low;
-  logic [DigitProductWidth-1:0]                           part_mid_low;
-  logic [                  2:0][1:0][FactorPartWidth-1:0] part_product;
-  logic [        SUM_WIDTH-1:0]                           part_signal;
-  logic [        SUM_WIDTH-1:0]                           part_background;
+  logic                                                                part_excess_ok;
+  logic [DigitProductWidth-1:0]                                        part_high_high;
+  logic [DigitProductWidth-1:0]                                        part_mid_mid;
+  logic [DigitProductWidth-1:0]                                        part_low_low;
+  logic [DigitProductWidth-1:0]                                        part_high_mid;
+  logic [DigitProductWidth-1:0]                                        part_high_low;
+  logic [DigitProductWidth-1:0]                                        part_mid_low;
+  logic [        SumDigits-1:0][FactorDigits-1:0][FactorPartWidth-1:0] part_product;
+  logic [        SUM_WIDTH-1:0]                                        part_signal;
+  logic [        SUM_WIDTH-1:0]                                        part_background;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,8 +340,8 @@ module hdq_burst_test
       part_high_mid <= DigitProductWidth'(digit_high) * DigitProductWidth'(digit_mid);
       part_high_low <= DigitProductWidth'(digit_high) * DigitProductWidth'(digit_low);
       part_mid_low <= DigitProductWidth'(digit_mid) * DigitProductWidth'(digit_low);
-      for (int digit = 0; digit < 3; digit++) begin
-        for (int factor = 0; factor < 2; factor++) begin
+      for (int digit = 0; digit < SumDigits; digit++) begin
+        for (int factor = 0; factor < FactorDigits; factor++) begin
           part_product[digit][factor] <= FactorPartWidth'(factor_digit[factor]) *
               FactorPartWidth'(background_digit[digit]);
         end
@@ -353,7 +356,7 @@ module hdq_burst_test
   logic [ FoldLowWidth-1:0]                         fold_square_low;
   logic [ FoldMidWidth-1:0]                         fold_square_mid;
   logic [FoldHighWidth-1:0]                         fold_square_high;
-  logic [              2:0][FactorProductWidth-1:0] fold_product;
+  logic [    SumDigits-1:0][FactorProductWidth-1:0] fold_product;
   logic [    SUM_WIDTH-1:0]                         fold_signal;
   logic [    SUM_WIDTH-1:0]                         fold_background;
 
@@ -373,7 +376,7 @@ module hdq_burst_test
       fold_square_mid <= FoldMidWidth'(part_mid_mid) + (FoldMidWidth'(part_high_low) << 1);
       fold_square_high <= (FoldHighWidth'(part_high_high) << (DigitWidth - 1)) +
           FoldHighWidth'(part_high_mid);
-      for (int digit = 0; digit < 3; digit++) begin
+      for (int digit = 0; digit < SumDigits; digit++) begin
         fold_product[digit] <= FactorProductWidth'(part_product[digit][0]) +
             (FactorProductWidth'(part_product[digit][1]) << FactorDigit);
       end
@@ -407,7 +410,7 @@ module hdq_burst_test
       merge_square_high <= fold_square_high;
       merge_product_low <= MergeProductWidth'(fold_product[0]) +
           (MergeProductWidth'(fold_product[1]) << DigitWidth);
-      merge_product_high <= fold_product[2];
+      merge_product_high <= fold_product[SumDigits-1];
       merge_signal <= fold_signal;
       merge_background <= fold_background;
     end
@@ -576,8 +579,9 @@ module hdq_burst_test
     end
   end
 
-  // Result, shown for one cycle. The trigger number counts the triggers given out, and a
-  // disable in the result cycle withholds the result and keeps the number.
+  // Result, shown for one cycle ahead of the result cycle. The trigger number counts the
+  // triggers given out, and a disable that takes effect in the cycle before the result cycle
+  // withholds the result and keeps the number.
   hdq_burst_result_t                          result_reg;
   logic              [BURST_NUMBER_WIDTH-1:0] trigger_number;
 
@@ -713,7 +717,9 @@ module hdq_burst_test
     );
 `endif
 
-  if (SUM_WIDTH != 3 * DigitWidth || K2_WIDTH != 2 * FactorDigit || CompareHigh > 24 ||
+  if (BandPairs != 2 || BURST_BANDS != 2 * BandPairs || SumDigits != 3 ||
+      SUM_WIDTH != SumDigits * DigitWidth || K2_WIDTH != FactorDigits * FactorDigit ||
+      CompareHigh > 24 ||
       SquareLow <= HighShift || SquareSplit >= HighShift || EXCESS_WIDTH >= SUM_WIDTH ||
       2 * DigitWidth < CompareLow) begin : g_digit_check
     $error("hdq_burst_test: digits or halves do not fit S, B, K2 and the comparison");
