@@ -108,7 +108,6 @@ module hdq_burst_test
   // Tag pipeline, cleared by a disable
   localparam int unsigned TotalStage = 3;
   localparam int unsigned ScaleStage = 4;
-  localparam int unsigned ExcessStage = 6;
   localparam int unsigned SquareStage = 10;
   localparam int unsigned VerdictStage = 11;
   localparam int unsigned Stages = VerdictStage;
@@ -627,69 +626,133 @@ module hdq_burst_test
 
 `ifndef SYNTHESIS
   // Assertions
-  localparam int unsigned ArithmeticDepth = SquareStage - ExcessStage;
-
-  // The squarer and the multiplier take E and B in the same stage and give E^2 and K2 B in
-  // the same stage, so one pair of checks covers both
-  a_arithmetic_carries_issued :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      tag[ExcessStage].test |-> ##ArithmeticDepth tag[SquareStage].test)
-  else $error("hdq_burst_test: a test entered the squarer and multiplier and did not leave them");
-
-  a_arithmetic_carries_only_issued :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) tag[SquareStage].test |-> $past(
-      tag[ExcessStage].test, ArithmeticDepth
-  ))
-  else $error("hdq_burst_test: a test left the squarer and multiplier that did not enter them");
-
-  a_issue_to_excess :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      test_slot |-> ##ExcessStage tag[ExcessStage] == $past(
-      issue_tag, ExcessStage
-  ))
-  else $error("hdq_burst_test: a test slot lost on its way to the squarer");
-
-  a_excess_to_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      tag[ExcessStage].slot |-> ##(VerdictStage - ExcessStage) verdict_tag == $past(
-      tag[ExcessStage], VerdictStage - ExcessStage
-  ))
-  else $error("hdq_burst_test: a test slot lost on its way to the verdict");
-
   a_one_test_a_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) test_valid |-> test_group && test_slot)
   else $error("hdq_burst_test: test outside a tried slot");
-
-  a_no_fire_in_holdoff :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) fire |-> !pass_holdoff)
-  else $error("hdq_burst_test: trigger inside a hold-off");
 
   a_detectors_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       enable |-> cfg.min_detectors != '0 && 32'(cfg.min_detectors) <= NUM_INSTANCES)
   else $error("hdq_burst_test: MIN_DETECTORS %0d out of range", cfg.min_detectors);
 
-  a_holdoff_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      pass_start |=> holdoff_left == $past(
-      holdoff_left
-  ) - ($past(
-      holdoff_left
-  ) != '0))
-  else $error("hdq_burst_test: hold-off count wrapped");
-
-  a_since_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      pass_start |=> since_trigger >= $past(
-      since_trigger
-  ))
-  else $error("hdq_burst_test: bins since the last trigger wrapped");
-
   a_result_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) result.valid |=> !result.valid)
   else $error("hdq_burst_test: result valid for more than one cycle");
 
-  // Hold-off against the bin numbers of the triggers themselves
+  // Reference test of every slot, in full width from the windows, latches and settings of its
+  // issue cycle, carried down beside the tag
+  localparam int unsigned ReferenceWidth = 64;
+
+  typedef struct packed {
+    logic [ReferenceWidth-1:0] signal;
+    logic [ReferenceWidth-1:0] background;
+    logic [K2_WIDTH-1:0]       factor;
+    logic [EXCESS_WIDTH-1:0]   min_excess;
+  } reference_t;
+
+  reference_t            reference_issue;
+  reference_t [Stages:1] reference_stage;
+  reference_t            verdict_reference;
+
+  always_comb begin
+    logic [ReferenceWidth-1:0] latch_sum;
+    reference_issue = '0;
+    latch_sum = '0;
+    for (int band = 0; band < BURST_BANDS; band++) begin
+      if (cfg.ranges[test_range][band]) begin
+        reference_issue.signal += ReferenceWidth'(window[test_instance][band]);
+        latch_sum += ReferenceWidth'(latch_previous[test_instance][band]);
+      end
+    end
+    reference_issue.background = (latch_sum << test_level) >> AVERAGE_FRACTION;
+    if (32'(test_level) < BURST_LEVELS) begin
+      reference_issue.factor = cfg.k2[test_level];
+    end
+    reference_issue.min_excess = cfg.min_excess;
+  end
+
+  always_ff @(posedge clk) begin
+    reference_stage <= {reference_stage[Stages-1:1], reference_issue};
+  end
+
+  assign verdict_reference = reference_stage[VerdictStage];
+
+  // E^2 and K2 B as the squarer and the multiplier give them. A negative E is left out, as
+  // the squarer takes its low bits and the excess test fails it anyway.
+  longint                    square_excess;
+  logic   [ SquareWidth-1:0] square_expected;
+  logic   [ProductWidth-1:0] product_expected;
+
+  always_comb begin
+    square_excess = longint'(reference_stage[SquareStage].signal) -
+        longint'(reference_stage[SquareStage].background);
+    square_expected = SquareWidth'(square_excess * square_excess);
+    product_expected = ProductWidth'(longint'(reference_stage[SquareStage].factor) *
+                                     longint'(reference_stage[SquareStage].background));
+  end
+
+  a_square_value :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      tag[SquareStage].test && square_excess >= 0 |->
+      square_upper == square_expected[SquareWidth-1:HighShift] &&
+      square_lower == square_expected[HighShift-1:SquareSplit] &&
+      square_product == product_expected[ProductWidth-1:CompareLow] &&
+      square_borrow == ({square_expected[SquareSplit-1:0], K2_FRACTION'(0)} <
+                        product_expected[CompareLow-1:0]))
+  else $error("hdq_burst_test: E^2 or K2 B wrong for E %0d", $sampled(square_excess));
+
+  // E >= MIN_EXCESS and 16 E^2 >= K2 B in signed 64-bit arithmetic
+  longint reference_excess;
+  longint reference_square;
+  longint reference_product;
+  logic   reference_pass;
+
+  always_comb begin
+    reference_excess = longint'(verdict_reference.signal) - longint'(verdict_reference.background);
+    reference_square = (longint'(1) << K2_FRACTION) * reference_excess * reference_excess;
+    reference_product = longint'(verdict_reference.factor) * longint'(verdict_reference.background);
+    reference_pass = verdict_tag.test && reference_excess >= longint'(verdict_reference.min_excess) &&
+        reference_square >= reference_product;
+  end
+
+  a_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      verdict_tag.slot |-> verdict_pass == reference_pass)
+  else $error("hdq_burst_test: verdict wrong for E %0d", $sampled(reference_excess));
+
+  a_verdict_values :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      verdict_tag.test |-> ReferenceWidth'(verdict_signal) == verdict_reference.signal &&
+      ReferenceWidth'(verdict_background) == verdict_reference.background)
+  else $error("hdq_burst_test: S or B wrong at the verdict");
+
+  // The record takes S and B of an instance in tests, and 0 for one that is not
+  logic                      record_written;
+  logic [INSTANCE_WIDTH-1:0] record_instance;
+  logic [     SUM_WIDTH-1:0] record_expected_signal;
+  logic [     SUM_WIDTH-1:0] record_expected_background;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_written             <= 1'b0;
+      record_instance            <= '0;
+      record_expected_signal     <= '0;
+      record_expected_background <= '0;
+    end else begin
+      record_written <= enable && verdict_tag.slot && !fired;
+      record_instance <= verdict_tag.instance_index;
+      record_expected_signal <= verdict_tag.test ? SUM_WIDTH'(verdict_reference.signal) : '0;
+      record_expected_background <= verdict_tag.test ? SUM_WIDTH'(verdict_reference.background) : '0;
+    end
+  end
+
+  a_record_values :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      record_written |-> record_signal[record_instance] == record_expected_signal &&
+      record_background[record_instance] == record_expected_background)
+  else $error("hdq_burst_test: record of instance %0d wrong", $sampled(record_instance));
+
+  // Hold-off and bins since the last trigger against the bin numbers of the triggers themselves
   logic                        shadow_fired;
   logic [BIN_NUMBER_WIDTH-1:0] shadow_bin;
   logic [   HOLDOFF_WIDTH-1:0] shadow_holdoff;
@@ -714,6 +777,51 @@ module hdq_burst_test
   else
     $error(
         "hdq_burst_test: trigger at bin %0d inside the hold-off of bin %0d", bin_number, shadow_bin
+    );
+
+  // In the pass of bin m after a trigger at bin n, HOLDOFF - (m - n) bins of hold-off are left
+  // and m - n bins have passed, the latter stopping at all ones
+  localparam logic [SinceWidth-1:0] SinceLast = '1;
+
+  logic [BIN_NUMBER_WIDTH-1:0] shadow_gap;
+  logic [   HOLDOFF_WIDTH-1:0] holdoff_expected;
+  logic [      SinceWidth-1:0] since_expected;
+
+  assign shadow_gap = bin_number - shadow_bin;
+
+  always_comb begin
+    holdoff_expected = '0;
+    since_expected   = SinceLast;
+    if (shadow_fired) begin
+      if (shadow_gap < BIN_NUMBER_WIDTH'(shadow_holdoff)) begin
+        holdoff_expected = shadow_holdoff - HOLDOFF_WIDTH'(shadow_gap);
+      end
+      if (shadow_gap < BIN_NUMBER_WIDTH'(SinceLast)) begin
+        since_expected = SinceWidth'(shadow_gap);
+      end
+    end
+  end
+
+  a_holdoff_left :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      pass_start |=> holdoff_left == holdoff_expected)
+  else
+    $error(
+        "hdq_burst_test: %0d hold-off bins left at bin %0d, %0d expected",
+        holdoff_left,
+        bin_number,
+        holdoff_expected
+    );
+
+  a_since_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      pass_start |=> since_trigger == since_expected)
+  else
+    $error(
+        "hdq_burst_test: %0d bins since the last trigger at bin %0d, %0d expected",
+        since_trigger,
+        bin_number,
+        since_expected
     );
 `endif
 
