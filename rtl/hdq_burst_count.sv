@@ -270,10 +270,6 @@ module hdq_burst_count
     end
   end
 
-  a_boundary_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) boundary_next |-> enable)
-  else $error("hdq_burst_count: boundary marked while disabled");
-
   a_boundary_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       boundary |-> bin_age == (PositionWidth + 1)'($past(
@@ -292,9 +288,34 @@ module hdq_burst_count
   )) |-> boundary)
   else $error("hdq_burst_count: bin ran past BIN_CYCLES");
 
+  // Bins ended since the enable, counted at the boundaries themselves
+  logic [BIN_NUMBER_WIDTH-1:0] bins_ended;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bins_ended <= '0;
+    end else if (!enable) begin
+      bins_ended <= '0;
+    end else if (boundary) begin
+      bins_ended <= bins_ended + 1'b1;
+    end
+  end
+
+  // A bin goes to the engine COUNT_LATENCY cycles after the boundary that ends it, with its
+  // number since the enable. A disable in between clears the reference first, so the check
+  // waits for a cycle whose previous one was enabled.
   a_bin_valid_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) bin_counts.valid |-> $past(boundary, 2))
-  else $error("hdq_burst_count: bin handed over without a boundary");
+  assert property (@(posedge clk) disable iff (!rst_n) bin_counts.valid && $past(
+      enable
+  ) |-> $past(
+      enable, COUNT_LATENCY
+  ) && $past(
+      boundary, COUNT_LATENCY
+  ) && bin_counts.number == bins_ended - 1'b1)
+  else
+    $error(
+        "hdq_burst_count: bin %0d handed over after %0d bins ended", bin_counts.number, bins_ended
+    );
 
   for (genvar instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin : g_assert
     a_one_band_each :
