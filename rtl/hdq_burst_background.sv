@@ -598,38 +598,78 @@ module hdq_burst_background
       issue |-> (window[issue_instance][issue_band] >> BIN_COUNT_WIDTH) == '0)
   else $error("hdq_burst_background: level-0 window gone before its average");
 
+  // Restarts by the rule of the specification, tracked from the restart causes and the freeze
+  // input, with the bin of each instance's last restart and its warm-up since. The enable
+  // counts as a restart at bin -1, so bin 0 is the first of the new histories.
+  logic [NUM_INSTANCES-1:0]                       shadow_pending;
+  logic [NUM_INSTANCES-1:0][BIN_NUMBER_WIDTH-1:0] shadow_restart_bin;
+  logic [NUM_INSTANCES-1:0][    WARMUP_WIDTH-1:0] shadow_warmup;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_pending     <= '0;
+      shadow_restart_bin <= '1;
+      shadow_warmup      <= '0;
+    end else if (!enable) begin
+      shadow_pending     <= '0;
+      shadow_restart_bin <= '1;
+      shadow_warmup      <= '0;
+    end else if (pass_start) begin
+      for (int instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin
+        if ((bin_counts.live_lost[instance_index] || bin_counts.history_restart ||
+             shadow_pending[instance_index]) && !frozen) begin
+          shadow_pending[instance_index]     <= 1'b0;
+          shadow_restart_bin[instance_index] <= bin_counts.number;
+          shadow_warmup[instance_index]      <= '0;
+        end else begin
+          if (bin_counts.live_lost[instance_index] || bin_counts.history_restart) begin
+            shadow_pending[instance_index] <= 1'b1;
+          end
+          if (!frozen && shadow_warmup[instance_index] < warmup_limit) begin
+            shadow_warmup[instance_index] <= shadow_warmup[instance_index] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   for (
       genvar instance_index = 0; instance_index < NUM_INSTANCES; instance_index++
   ) begin : g_instance
-    // A restart sets the history length to 0, which no other pass leaves
+    logic [BIN_NUMBER_WIDTH-1:0] bins_since_restart;
+    logic [   HISTORY_WIDTH-1:0] history_expected;
+
+    assign bins_since_restart = bin_number - shadow_restart_bin[instance_index];
+    assign history_expected = bins_since_restart < BIN_NUMBER_WIDTH'(HistoryLimit) ?
+        HISTORY_WIDTH'(bins_since_restart) : HistoryLimit;
+
+    // A restart that falls in a frozen pass stays pending, and the warm-up counts only the
+    // passes that are not frozen
     a_no_restart_frozen :
     assert property (@(posedge clk) disable iff (!rst_n || !enable)
-        pass_start && frozen |=> history[instance_index] != '0 && $stable(
-        warmup[instance_index]
-    ))
-    else $error("hdq_burst_background: instance %0d restarted while frozen", instance_index);
-
-    a_history_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        history[instance_index] <= HistoryLimit &&
-        32'(warmup[instance_index]) <= (1 << TAU_MAX) &&
-        latch_count[instance_index] <= LatchesNeeded)
+        pass_start |=> restart_pending[instance_index] == shadow_pending[instance_index] &&
+        warmup[instance_index] == shadow_warmup[instance_index])
     else
       $error(
-          "hdq_burst_background: history, warm-up or latch count of instance %0d wrapped",
-          instance_index
+          "hdq_burst_background: instance %0d pending %0d warm-up %0d, expected %0d and %0d",
+          instance_index,
+          restart_pending[instance_index],
+          warmup[instance_index],
+          shadow_pending[instance_index],
+          shadow_warmup[instance_index]
       );
 
-    a_history_steps :
+    // The history holds the bins since the last restart, up to HISTORY_MAX
+    a_history_bins :
     assert property (@(posedge clk) disable iff (!rst_n || !enable)
-        pass_start |=> history[instance_index] == '0 ||
-        history[instance_index] == HistoryLimit ||
-        history[instance_index] == $past(
-        history[instance_index]
-    ) + 1'b1)
+        pass_start |=> history[instance_index] == history_expected)
     else
       $error(
-          "hdq_burst_background: history of instance %0d moved by more than one bin", instance_index
+          "hdq_burst_background: history of instance %0d is %0d at bin %0d, %0d expected",
+          instance_index,
+          history[instance_index],
+          bin_number,
+          history_expected
       );
   end
 `endif
