@@ -69,24 +69,6 @@ module hdq_burst_windows
         end
       end
     end
-
-`ifndef SYNTHESIS
-    // The window stored as a half sum is the level t - 1 window, which fits its width
-    for (genvar instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin : g_fit
-      for (genvar band = 0; band < BURST_BANDS; band++) begin : g_band
-        a_half_fits :
-        assert property (@(posedge clk) disable iff (!rst_n || !enable)
-            step && step_high && selected |-> (window[instance_index][band] >> HalfWidth) == '0)
-        else
-          $error(
-              "hdq_burst_windows: level %0d window of stream %0d.%0d too wide to store",
-              level - 1,
-              instance_index,
-              band
-          );
-      end
-    end
-`endif
   end
 
   always_comb begin
@@ -158,6 +140,27 @@ module hdq_burst_windows
           step && !step_high |-> {1'b0, window[instance_index][band]} +
           (WINDOW_WIDTH + 1)'(half_step[instance_index][band]) < (1 << WINDOW_WIDTH))
       else $error("hdq_burst_windows: window of stream %0d.%0d wrapped", instance_index, band);
+    end
+  end
+
+  // The window stored as a half sum is the level t - 1 window, which fits its width
+  for (genvar level = 1; level < BURST_LEVELS; level++) begin : g_half_fit
+    localparam int unsigned HalfWidth = BIN_COUNT_WIDTH + level - 1;
+
+    for (genvar instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin : g_fit
+      for (genvar band = 0; band < BURST_BANDS; band++) begin : g_band
+        a_half_fits :
+        assert property (@(posedge clk) disable iff (!rst_n || !enable)
+            step && step_high && step_level == BURST_LEVEL_WIDTH'(level) |->
+            (window[instance_index][band] >> HalfWidth) == '0)
+        else
+          $error(
+              "hdq_burst_windows: level %0d window of stream %0d.%0d too wide to store",
+              level - 1,
+              instance_index,
+              band
+          );
+      end
     end
   end
 `endif
