@@ -3,6 +3,7 @@
 // the first access cycle, and the answer comes from flops one cycle later, so a register
 // access takes one wait state. Counter reads are recognized in the setup phase and passed
 // to the rates unit at once. The shadowed settings and the commit live in hdq_ctrl_config.
+// IRQ_MASK is held in three copies, which that module's scrubber visits with the settings.
 module hdq_ctrl
   import hdq_pkg::*;
 #(
@@ -126,32 +127,36 @@ module hdq_ctrl
   logic                                                     commit_done;
   logic                                                     commit_forced;
   logic                                                     config_corrected;
+  logic                                                     scrub_irq_mask;
+  logic                                                     irq_mask_corrected;
   logic                                                     burst_received;
 
   hdq_ctrl_config u_config (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lookup_addr  (access_addr),
-      .lookup_wdata (access_wdata),
-      .lookup_strb  (access_strb),
-      .lookup_hit   (lookup_hit),
-      .lookup_rdata (lookup_rdata),
-      .lookup_legal (lookup_legal),
-      .write_valid  (do_write),
-      .write_addr   (access_addr),
-      .write_data   (access_wdata),
-      .write_strb   (access_strb),
-      .commit       (commit),
-      .lane_status  (lane_status),
-      .cfg          (cfg),
-      .pending      (pending),
-      .ch_restart   (ch_restart),
-      .force_apply  (force_apply),
-      .settings_take(settings_take),
-      .feed_change  (feed_change),
-      .commit_done  (commit_done),
-      .commit_forced(commit_forced),
-      .corrected    (config_corrected)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lookup_addr       (access_addr),
+      .lookup_wdata      (access_wdata),
+      .lookup_strb       (access_strb),
+      .lookup_hit        (lookup_hit),
+      .lookup_rdata      (lookup_rdata),
+      .lookup_legal      (lookup_legal),
+      .write_valid       (do_write),
+      .write_addr        (access_addr),
+      .write_data        (access_wdata),
+      .write_strb        (access_strb),
+      .commit            (commit),
+      .lane_status       (lane_status),
+      .cfg               (cfg),
+      .pending           (pending),
+      .ch_restart        (ch_restart),
+      .force_apply       (force_apply),
+      .settings_take     (settings_take),
+      .feed_change       (feed_change),
+      .commit_done       (commit_done),
+      .commit_forced     (commit_forced),
+      .scrub_irq_mask    (scrub_irq_mask),
+      .irq_mask_corrected(irq_mask_corrected),
+      .corrected         (config_corrected)
   );
 
   // Counter reads, known in the setup phase
@@ -332,6 +337,7 @@ module hdq_ctrl
   irq_bits_t irq_set;
   word_t     mask_merged;
   word_t     clear_merged;
+  logic      irq_mask_load;
 
   assign commit = do_write && access_addr == REG_COMMIT && access_strb[0] && access_wdata[0];
   assign cmd_write = cmd_reg_t'((do_write && access_addr == REG_CMD && access_strb[0]) ?
@@ -340,6 +346,7 @@ module hdq_ctrl
       ctrl_reg, access_wdata, access_strb
   )) : ctrl_reg;
   assign mask_merged = merge_bytes(word_t'(irq_mask), access_wdata, access_strb);
+  assign irq_mask_load = do_write && access_addr == REG_IRQ_MASK;
   assign clear_merged = (do_write && access_addr == REG_IRQ_STATUS) ? merge_bytes(
       '0, access_wdata, access_strb
   ) : '0;
@@ -366,7 +373,6 @@ module hdq_ctrl
     if (!rst_n) begin
       ctrl_reg         <= '0;
       irq_status       <= '0;
-      irq_mask         <= '0;
       time_load_hi     <= '0;
       time_load_lo     <= '0;
       align_error_seen <= '0;
@@ -384,9 +390,6 @@ module hdq_ctrl
       align_error_seen <= status.align_error;
       irq <= (irq_status & irq_mask) != '0;
 
-      if (do_write && access_addr == REG_IRQ_MASK) begin
-        irq_mask <= irq_bits_t'(mask_merged[$bits(irq_bits_t)-1:0]);
-      end
       if (do_write && access_addr == REG_TIME_LOAD_HI) begin
         time_load_hi <=
             HALF_TIME_WIDTH'(merge_bytes(word_t'(time_load_hi), access_wdata, access_strb));
@@ -397,6 +400,19 @@ module hdq_ctrl
       end
     end
   end
+
+  // IRQ_MASK in three copies
+  hdq_ctrl_tmr #(
+      .WIDTH($bits(irq_bits_t))
+  ) u_irq_mask (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (irq_mask_load),
+      .load_value(mask_merged[$bits(irq_bits_t)-1:0]),
+      .scrub     (scrub_irq_mask),
+      .value     (irq_mask),
+      .corrected (irq_mask_corrected)
+  );
 
   // Commands
   always_ff @(posedge clk or negedge rst_n) begin

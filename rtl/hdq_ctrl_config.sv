@@ -4,6 +4,8 @@
 // idle sample for it, or by force once the commit has waited out its time-out. Every
 // word of the three sets is held in three copies and used through their vote, and a
 // scrubber rewrites one word a cycle with its vote and reports the words it corrected.
+// The unused shadow place 0x0D8 scrubs IRQ_MASK, which the register file holds in three
+// copies.
 module hdq_ctrl_config
   import hdq_pkg::*;
 #(
@@ -37,7 +39,12 @@ module hdq_ctrl_config
     output logic                        feed_change,
     output logic                        commit_done,
     output logic                        commit_forced,
-    output logic                        corrected
+
+    // Scrub of IRQ_MASK, which the register file holds in three copies
+    output logic scrub_irq_mask,
+    input  logic irq_mask_corrected,
+
+    output logic corrected
 );
 
   localparam int unsigned GlobalWords = 32;
@@ -79,6 +86,9 @@ module hdq_ctrl_config
   localparam int unsigned GSpecBudget = global_index(REG_SPEC_BUDGET);
   localparam int unsigned GSpecBurst = global_index(REG_SPEC_BURST);
   localparam int unsigned GPair = global_index(REG_PAIR_BASE);
+
+  // Shadow place with no register, which scrubs IRQ_MASK
+  localparam int unsigned PlaceIrqMask = GSpecBurst + 1;
 
   // The lane settings are the first words, and only they go through the pending set
   localparam int unsigned LaneWords = GVeto + 1;
@@ -589,6 +599,12 @@ module hdq_ctrl_config
 
   logic [ScrubWords-1:0] scrub_select;
   logic [ScrubWords-1:0] scrub_corrected;
+  logic [ScrubWords-1:0] place_corrected;
+
+  always_comb begin
+    place_corrected               = scrub_corrected;
+    place_corrected[PlaceIrqMask] = irq_mask_corrected;
+  end
 
   hdq_ctrl_scrub #(
       .WORDS(ScrubWords)
@@ -596,9 +612,11 @@ module hdq_ctrl_config
       .clk           (clk),
       .rst_n         (rst_n),
       .select        (scrub_select),
-      .word_corrected(scrub_corrected),
+      .word_corrected(place_corrected),
       .corrected     (corrected)
   );
+
+  assign scrub_irq_mask = scrub_select[PlaceIrqMask];
 
   // Shadow set
   logic                         write_global;
@@ -859,6 +877,11 @@ module hdq_ctrl_config
     a_system_reset_words :
     assert (compose_system(reset_global, {NUM_CHANNELS{reset_channel}}) == SYS_CFG_RESET)
     else $error("hdq_ctrl_config: system reset words do not match SYS_CFG_RESET");
+
+    // The scrub place of IRQ_MASK holds no setting
+    a_place_unused :
+    assert (global_mask(PlaceIrqMask) == '0)
+    else $error("hdq_ctrl_config: scrub place %0d holds a setting", PlaceIrqMask);
   end
 
   // Coverage counts the declaration as a block of its own, which the assertions never enter
