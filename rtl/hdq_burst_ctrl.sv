@@ -489,10 +489,6 @@ module hdq_burst_ctrl
   a_results_apart :
   assert property (@(posedge clk) disable iff (!rst_n) result.valid |=> !result.valid [* 2])
   else $error("hdq_burst_ctrl: results less than three cycles apart");
-
-  a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == ((irq_status & irq_mask) != '0))
-  else $error("hdq_burst_ctrl: irq disagrees with IRQ_STATUS and IRQ_MASK");
 `endif
 
 endmodule

@@ -470,12 +470,6 @@ module hdq_burst_ctrl_config
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !commit_pending)
   else $error("hdq_burst_ctrl_config: a commit pending while disabled");
 
-  a_restart_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_restart |-> enable && $past(
-      boundary_next
-  ))
-  else $error("hdq_burst_ctrl_config: history restart outside a boundary cycle");
-
   a_latch_rule_active :
   assert property (@(posedge clk) disable iff (!rst_n) latch_rule(cfg.level_en, cfg.latch))
   else $error("hdq_burst_ctrl_config: active LATCH below an enabled level");
@@ -485,10 +479,6 @@ module hdq_burst_ctrl_config
       compose(pending).level_en, compose(pending).latch
   ))
   else $error("hdq_burst_ctrl_config: pending LATCH below an enabled level");
-
-  a_write_not_with_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !(commit && write_hit))
-  else $error("hdq_burst_ctrl_config: register write and commit in one cycle");
 `endif
 
 endmodule

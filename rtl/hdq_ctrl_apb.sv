@@ -162,9 +162,17 @@ module hdq_ctrl_apb
   ))
   else $error("hdq_ctrl_apb: APB request changed before PREADY");
 
-  a_write_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pslverr |-> !write)
-  else $error("hdq_ctrl_apb: a refused access wrote");
+  a_write_in_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> apb_rsp.pready && apb_req.pwrite)
+  else $error("hdq_ctrl_apb: register write outside the answer of a write access");
+
+  // Judged from the register file's decode inputs, apart from decode_error
+  a_refused_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode && access_pwrite && (decode_kind == KIND_NONE || decode_kind == KIND_READ_ONLY ||
+      decode_kind == KIND_COUNTER || (decode_kind == KIND_SHADOW && !decode_legal) ||
+      (decode_kind == KIND_WRITE_ONLY && decode_refused)) |=> !write && apb_rsp.pslverr)
+  else $error("hdq_ctrl_apb: a refused write was taken or not answered with PSLVERR");
 
   a_deferred_requested :
   assert property (@(posedge clk) disable iff (!rst_n) deferred_valid |-> state == APB_DEFERRED)

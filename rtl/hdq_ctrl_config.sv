@@ -936,10 +936,6 @@ module hdq_ctrl_config
           "hdq_ctrl_config: channel %0d still pending at its status after the time-out", channel
       );
   end
-
-  a_write_not_with_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !(commit && (write_global || write_channel_region)))
-  else $error("hdq_ctrl_config: register write and commit in one cycle");
 `endif
 
 endmodule

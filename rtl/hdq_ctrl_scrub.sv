@@ -34,9 +34,35 @@ module hdq_ctrl_scrub #(
   end
 
 `ifndef SYNTHESIS
-  a_one_correction_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_corrected))
-  else $error("hdq_ctrl_scrub: corrections from more than one word in a cycle");
+  // Places visited since the round began, followed apart from the index
+  logic        [WORDS-1:0] visited;
+  int unsigned             round_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visited     <= '0;
+      round_cycle <= 0;
+    end else if (round_cycle == WORDS - 1) begin
+      visited     <= '0;
+      round_cycle <= 0;
+    end else begin
+      visited     <= visited | select;
+      round_cycle <= round_cycle + 1;
+    end
+  end
+
+  a_one_place :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(select))
+  else $error("hdq_ctrl_scrub: %0d word places selected", $countones(select));
+
+  a_place_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (select & visited) == '0)
+  else $error("hdq_ctrl_scrub: a word place visited twice in one round");
+
+  a_round_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      round_cycle == WORDS - 1 |-> (visited | select) == '1)
+  else $error("hdq_ctrl_scrub: a word place missed in a round");
 `endif
 
 endmodule

@@ -57,6 +57,25 @@ module hdq_ctrl_tmr #(
 
   assert property (@(posedge clk) disable iff (!rst_n) scrub && !load |=> $stable(value))
   else $error("hdq_ctrl_tmr: scrub changed the voted value");
+
+  // A correction is counted for a scrub that no load overrides, when some stored bit is
+  // not the same in all three copies
+  logic copies_disagree;
+
+  always_comb begin
+    copies_disagree = 1'b0;
+    for (int position = 0; position < WIDTH; position++) begin
+      if (MASK[position] && (copies[1][position] != copies[0][position] ||
+                             copies[2][position] != copies[0][position])) begin
+        copies_disagree = 1'b1;
+      end
+    end
+  end
+
+  a_correction_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corrected == (scrub && !load && copies_disagree))
+  else $error("hdq_ctrl_tmr: correction flag disagrees with the scrub, load and copies");
 `endif
 
 endmodule
