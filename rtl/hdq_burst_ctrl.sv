@@ -70,15 +70,6 @@ module hdq_burst_ctrl
     logic [NUM_INSTANCES-1:0] ready;
   } inst_state_reg_t;
 
-  typedef struct packed {
-    logic [11:0]                   reserved_high;
-    logic [NUM_INSTANCES-1:0]      instances;
-    logic [1:0]                    reserved_low;
-    logic [BURST_RANGE_WIDTH-1:0]  range_index;
-    logic [BURST_LEVEL_WIDTH-1:0]  level;
-    logic [BURST_NUMBER_WIDTH-1:0] number;
-  } rec_info_reg_t;
-
   // Direct registers
   irq_bits_t                                             irq_status;
   irq_bits_t                                             irq_mask;
@@ -87,7 +78,7 @@ module hdq_burst_ctrl
   logic            [ CorrectionWidth-1:0]                config_corrections;
   logic            [BIN_NUMBER_WIDTH-1:0]                bin_number;
   logic            [BIN_NUMBER_WIDTH-1:0]                rec_bin;
-  rec_info_reg_t                                         rec_info;
+  hdq_burst_word_t                                       rec_info;
   logic            [   NUM_INSTANCES-1:0][SUM_WIDTH-1:0] rec_signal;
   logic            [   NUM_INSTANCES-1:0][SUM_WIDTH-1:0] rec_background;
   inst_state_reg_t                                       inst_state;

@@ -446,6 +446,16 @@ package hdq_pkg;
     logic [NUM_INSTANCES-1:0]      instances;
   } hdq_burst_trigger_t;
 
+  // Trigger word of the burst record (REC_INFO) and of the burst time packet
+  typedef struct packed {
+    logic [11:0]                   reserved_high;
+    logic [NUM_INSTANCES-1:0]      instances;
+    logic [1:0]                    reserved_low;
+    logic [BURST_RANGE_WIDTH-1:0]  range_index;
+    logic [BURST_LEVEL_WIDTH-1:0]  level;
+    logic [BURST_NUMBER_WIDTH-1:0] number;
+  } hdq_burst_word_t;
+
   // Packet word streams into the serializer
   typedef struct packed {
     logic                    valid;

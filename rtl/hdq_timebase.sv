@@ -50,16 +50,6 @@ module hdq_timebase
     logic [STREAM_WIDTH-1:0]    extra;
   } time_packet_t;
 
-  // Last word of a burst packet
-  typedef struct packed {
-    logic [11:0]                   reserved_high;
-    logic [NUM_INSTANCES-1:0]      instances;
-    logic [1:0]                    reserved_low;
-    logic [BURST_RANGE_WIDTH-1:0]  range_index;
-    logic [BURST_LEVEL_WIDTH-1:0]  level;
-    logic [BURST_NUMBER_WIDTH-1:0] number;
-  } burst_word_t;
-
   // Sample counter
   //
   // A TIME_SET arrives in the cycle after the edge that completes its write, and must load
@@ -305,7 +295,7 @@ module hdq_timebase
         burst_packet.stime <= sample_count[TIME_WIDTH-1:HALF_TIME_WIDTH];
         burst_packet.ptime <= sample_count[HALF_TIME_WIDTH-1:0];
         burst_packet.fraction <= {frame_phase, 2'b00};
-        burst_packet.extra <= burst_word_t'{
+        burst_packet.extra <= hdq_burst_word_t'{
             instances: burst_fields.instances,
             range_index: burst_fields.range_index,
             level: burst_fields.level,
