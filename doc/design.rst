@@ -110,7 +110,7 @@ Block diagram
      - 1
      - APB4 register file, commands, status, interrupt, shadow and commit
    * - ``hdq_ctrl_apb``, ``hdq_ctrl_scrub``, ``hdq_ctrl_tmr``
-     - 1, 1, 233
+     - 1, 1, 234
      - APB access sequence, scrub order and triplicated words, which the
        burst trigger block uses too
    * - ``hdq_spectra``, ``hdq_spectra_readout``
@@ -1145,10 +1145,14 @@ visits one word a cycle, rewrites its copies with the vote and reports a
 correction when they differed. Because the copies are equal from reset,
 synthesis would merge them back into one flop, so the word's ``always_ff``
 block carries ``(* keep *)``. Putting the attribute on the variable instead
-also kept unused configuration bits. The copies add about 14,000 flops. The
-scrub index, the correction counter, the interrupt bits, the per-channel
-pending flags and the commit time-out timer are single copies, and the logic
-that feeds the three copies is shared.
+also kept unused configuration bits. The copies add about 14,000 flops.
+IRQ_MASK (``u_irq_mask`` in ``hdq_ctrl``) is an ``hdq_ctrl_tmr`` word too,
+scrubbed in the shadow place 0x0D8, which holds no register, so the round
+stays at 233 cycles. The scrub index, the correction counter, IRQ_STATUS, the
+per-channel pending flags and the commit time-out timer are single copies,
+and the logic that feeds the three copies is shared. We leave the pending
+flags single because their vote would sit in front of the apply enables of
+about 11,000 flops.
 
 Status
 ~~~~~~

@@ -1441,25 +1441,29 @@ restarts from a zero history. The channel is not live until both have settled
 
 Reads of a shadowed register return the shadow value.
 
-Triplication. The shadow, pending and active sets are each held in three
-copies, and every bit in use is the majority of its three copies. A register
-write, a COMMIT and a channel's take of the pending set write all three copies
-of the words they load, and reads return the voted value. A scrubber visits
-one word a cycle and rewrites its three copies with their vote. After reset
-it starts at the shadow word of 0x080. It takes the 32 shadow words of 0x080
-to 0x0FC in address order, the unused addresses included, then the six shadow
-words of each channel 0 to 15 (+0x00 to +0x14), then the pending words in the
-same order (0x080 to 0x09C, then +0x00 to +0x10 of each channel, since
-``CH_SPEC`` has no pending copy), then the active settings of channel 0 to 15
-and last the system settings, which hold the spectrum settings and every bin
-map as one word. That is 32 + 96 + 8 + 80 + 16 + 1 = 233 words, so every word
-is visited once every 233 cycles. A word whose copies differed is counted in
-``CONFIG_CORRECTIONS`` and sets ``IRQ_STATUS.CONFIG_UPSET`` two cycles after
-its scrub cycle. When a register write, a COMMIT or a channel's take loads a
-word in its scrub cycle, the load wins and the scrub of that word counts
-nothing. A single upset in any set therefore never reaches a channel, even
-when that set is committed later. Two upsets of the same bit in different
-copies within one scrub period are not corrected.
+Triplication. The shadow, pending and active sets and ``IRQ_MASK`` are each
+held in three copies, and every bit in use is the majority of its three
+copies. A register write, a COMMIT and a channel's take of the pending set
+write all three copies of the words they load, and reads return the voted
+value. A scrubber visits one word a cycle and rewrites its three copies with
+their vote. After reset it starts at the shadow word of 0x080. It takes the
+32 shadow words of 0x080 to 0x0FC in address order, the unused addresses
+included, then the six shadow words of each channel 0 to 15 (+0x00 to +0x14),
+then the pending words in the same order (0x080 to 0x09C, then +0x00 to +0x10
+of each channel, since ``CH_SPEC`` has no pending copy), then the active
+settings of channel 0 to 15 and last the system settings, which hold the
+spectrum settings and every bin map as one word. That is
+32 + 96 + 8 + 80 + 16 + 1 = 233 words, so every word is visited once every
+233 cycles. ``IRQ_MASK`` is scrubbed in the shadow place of 0x0D8, which
+holds no register. A word whose copies differed is counted in ``CONFIG_CORRECTIONS``
+and sets ``IRQ_STATUS.CONFIG_UPSET`` two cycles after its scrub cycle. When a
+register write, a COMMIT or a channel's take loads a word in its scrub cycle,
+the load wins and the scrub of that word counts nothing. A single upset in
+any set therefore never reaches a channel, even when that set is committed
+later, and never changes the interrupt mask. Two upsets of the same bit in
+different copies within one scrub period are not corrected. The per-channel
+commit-pending flags and the commit time-out are held once, so an upset of a
+pending flag can leave a channel on its old settings.
 
 Commands
 ~~~~~~~~

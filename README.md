@@ -123,9 +123,9 @@ verification names. The runs that do not pass are listed under Known issues.
   consistent group read, and engineering packets on a programmable period.
 - An APB4 register file with shadow, commit per channel at its first idle
   sample, a commit time-out, commands, status and an interrupt.
-- Shadow, pending and active configuration held in three copies each, with
-  a majority vote on every bit and a scrubber that corrects and counts
-  upsets.
+- Shadow, pending and active configuration and IRQ_MASK held in three
+  copies each, with a majority vote on every bit and a scrubber that corrects
+  and counts upsets.
 - A burst feed of every report that counts in FLUX, with its slot, VETO flag
   and spectrum bin from the active bin map, and a `live` bit that drops with
   acquisition, lock, a lane's valid, test-pattern mode and for one cycle after
@@ -228,7 +228,7 @@ figures above.
 - INVERT and TRIM act one sample after the restart that a change of them
   causes, so the first sample of the restarted history still has the old
   trim. The specification states this timing.
-- The scrub index, the correction counter and the interrupt bits of the
+- The scrub index, the correction counter and IRQ_STATUS of the instance's
   triplicated configuration are single copies.
 - Hold slack at the fast corner is +14.4 ps after layout of the instance and
   +18.0 ps for the burst trigger block, thin margins. The instance's closes
@@ -250,11 +250,13 @@ figures above.
   stays below 70,000 in the tests.
 - The four-instance tests run one seed each, two for `quad_burst`, and the
   coverage run leaves them out.
-- The instance's per-channel commit-pending flags, its commit time-out timer
-  and its IRQ_MASK are single flops, so an upset of a pending flag can leave a
-  channel on its old settings. The burst trigger block holds its
-  commit-pending flag, CTRL.ENABLE and IRQ_MASK in three copies, and its scrub
-  index, IRQ_STATUS and counters are single flops.
+- The instance's per-channel commit-pending flags and its commit time-out
+  timer are single flops, so an upset of a pending flag can leave a channel on
+  its old settings. Three copies would put a vote in front of the apply
+  enables of about 11,000 flops. The instance's IRQ_MASK and the burst trigger
+  block's commit-pending flag, CTRL.ENABLE and IRQ_MASK are held in three
+  copies, and the burst block's scrub index, IRQ_STATUS and counters are
+  single flops.
 - The specification does not fix the cycle in which the readout reads a bin,
   only that it comes after the bank's last increment and before the bin's
   word goes out. A bank bit flip that lands while its own packet is being read
