@@ -628,8 +628,8 @@ an error at gate level.
      - one bit of one copy upset at a time under traffic, in the shadow
        NORMAL_DEADTIME, SHARE and CH_THR(9) before a COMMIT, in the pending
        NORMAL_DEADTIME and CH_THR(9) while channels take them, and in the
-       active set of channel 9 and the system set, each bit upset again in a
-       second copy one scrub period later
+       active set of channel 9, the system set and the CONFIG_UPSET bit of
+       IRQ_MASK, each bit upset again in a second copy one scrub period later
      - shadow reads return the vote, CONFIG_CORRECTIONS one more for each
        upset, CONFIG_UPSET and ``irq``, the stream against the model, which
        sees only the values written

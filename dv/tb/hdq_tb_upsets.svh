@@ -163,15 +163,17 @@ localparam int UpsetPendingDeadtime = 3;
 localparam int UpsetPendingThreshold9 = 4;
 localparam int UpsetActiveChannel9 = 5;
 localparam int UpsetActiveSystem = 6;
+localparam int UpsetIrqMask = 7;
 
-string upset_names[7] = '{
+string upset_names[8] = '{
     "shadow NORMAL_DEADTIME",
     "shadow SHARE",
     "shadow CH_THR(9)",
     "pending NORMAL_DEADTIME",
     "pending CH_THR(9)",
     "active channel 9",
-    "active system"
+    "active system",
+    "IRQ_MASK"
 };
 
 // Flip one bit of one copy, half a cycle before an edge, as an upset of its flop.
@@ -193,7 +195,8 @@ task automatic flip_config_copy(input int word, input int copy, input int bit_in
     u_dut.u_ctrl.u_config.g_pending_channel[9].g_word[0].u_word.copies[copy][bit_index] ^= 1'b1;
     UpsetActiveChannel9:
     u_dut.u_ctrl.u_config.g_active_channel[9].u_word.copies[copy][bit_index] ^= 1'b1;
-    default: u_dut.u_ctrl.u_config.u_active_system.copies[copy][bit_index] ^= 1'b1;
+    UpsetActiveSystem: u_dut.u_ctrl.u_config.u_active_system.copies[copy][bit_index] ^= 1'b1;
+    default: u_dut.u_ctrl.u_irq_mask.copies[copy][bit_index] ^= 1'b1;
   endcase
 `endif
   $fdisplay(inputs_log, "%0d UPSET %0d %0d %0d", cycle, word, copy, bit_index);

@@ -102,6 +102,10 @@ task automatic test_config_upset_under_traffic();
   upset_twice(UpsetActiveSystem, 2, 1, 0);
   expect_corrected("active system");
 
+  // The mask bit of the upset interrupt itself, so a wrong vote would keep irq low
+  upset_twice(UpsetIrqMask, 1, 0, IrqConfigUpset);
+  expect_corrected("IRQ_MASK");
+
   wait_sample(param("end") - 500);
   read_all_groups();
   stop_acquisition();
