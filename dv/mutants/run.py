@@ -64,20 +64,20 @@ def copy_tree(destination):
 
 def apply(tree, row):
     """Replaces the old text on its line, or on the nearest line that holds it if edits above
-    moved it; False if no line holds it any more."""
+    moved it. Returns the line changed, None if no line holds the text any more."""
     path = tree / row["file"]
     if not path.is_file():
-        return False
+        return None
     lines = path.read_text().split("\n")
     holders = [number for number, line in enumerate(lines)
                if line.split("//", 1)[0].strip() == row["old"].strip()]
     if not holders:
-        return False
+        return None
     index = min(holders, key=lambda number: abs(number - (int(row["line"]) - 1)))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"].strip()
     path.write_text("\n".join(lines))
-    return True
+    return index + 1
 
 
 def run_test(tree, test, seed, timeout):
@@ -114,8 +114,13 @@ def run_mutant(row, build, timeout, baseline):
     if baseline.get(key) != "pass":
         return row, "baseline fails", 0.0
     copy_tree(tree)
-    if not apply(tree, row):
+    changed = apply(tree, row)
+    if changed is None:
         return row, "line gone", 0.0
+    # The nearest holder of a text that occurs twice may not be the line that was drawn
+    if changed != int(row["line"]):
+        print(f"{row['id']}: line {row['line']} moved, changed line {changed} instead; check and"
+              f" update the row", flush=True)
     result = run_test(tree, row["test"], row["seed"], timeout)
     verdict = VERDICTS.get(result["status"], "error")
     if verdict == "killed" and result.get("step") == "setup":
