@@ -40,9 +40,10 @@ fi
 options=(sim -f "$files" --top "$top" --seed "$seed" --timescale 1ns/1ps --status "$dir/sim.status" --status-ended
   --stop-after-errors 50)
 
-# Two build threads. Poppy's default of one a core nearly doubles the processor time of a
-# short test and gains no wall time when the tests run in parallel.
-options+=(--build-threads 2)
+# One build thread. Poppy's default of one a core nearly doubles the processor time of a
+# short test, two cost a fifth more than one, and neither gains wall time when the tests
+# run in parallel.
+options+=(--build-threads 1)
 
 if [[ -n "$cache" ]]; then
   options+=(--cache "$cache")
