@@ -406,6 +406,9 @@ def run_list(options):
         print("0 passed, 1 failed")
         return 1
 
+    # The reference model of each check gets its share of the cores, not a worker a core
+    os.environ.setdefault("HDQ_MODEL_WORKERS", str(max(1, (os.cpu_count() or 1) // options.jobs)))
+
     records = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for future in concurrent.futures.as_completed([pool.submit(test.run) for test in tests]):

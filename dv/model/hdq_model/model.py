@@ -701,7 +701,9 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         )
         for channel in range(NUM_CHANNELS)
     ]
-    workers = workers or min(NUM_CHANNELS, os.cpu_count() or 1)
+    # The test runner gives each test its share of the cores (HDQ_MODEL_WORKERS), because a
+    # pool of workers costs about a fifth more processor time than one process
+    workers = workers or int(os.environ.get("HDQ_MODEL_WORKERS") or 0) or min(NUM_CHANNELS, os.cpu_count() or 1)
     if workers > 1:
         with ProcessPoolExecutor(max_workers=workers) as pool:
             results = list(pool.map(_run_channel, jobs))
