@@ -85,6 +85,9 @@ COVERAGE ?= 0
 GATE ?= 0
 # Mutant ids of make mutants, every row of the table unless given
 MUTANTS ?=
+# Build folder of a make test of this same tree, whose passes make mutants takes as its
+# baseline instead of running those tests again (CI, right after its test step)
+MUTANT_BASELINE ?=
 # Top parameters of a reduced build for synth and pnr, as NAME=VALUE words
 PARAMS ?=
 
@@ -220,7 +223,8 @@ pnr:
 	exit $$failed
 
 mutants:
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(NPROC) $(if $(MUTANTS),--only $(MUTANTS))
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(NPROC) $(if $(MUTANTS),--only $(MUTANTS)) \
+	  $(if $(MUTANT_BASELINE),--baseline-from $(MUTANT_BASELINE))
 
 versions:
 	@$(TOOL_VERSIONS)

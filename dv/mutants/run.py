@@ -138,6 +138,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds a test")
     parser.add_argument("--only", nargs="*", help="ids to run")
+    parser.add_argument("--baseline-from", type=pathlib.Path,
+                        help="build folder of a make test of this same tree, whose passes stand for the baseline")
     options = parser.parse_args()
     options.build = options.build.resolve()
     options.build.mkdir(parents=True, exist_ok=True)
@@ -155,11 +157,22 @@ def main():
         print("killed/total: 0/0")
         return 1
 
-    # Each test must pass on the unchanged tree, or a failure kills nothing
+    # Each test must pass on the unchanged tree, or a failure kills nothing. A pass that
+    # make test recorded on this tree (CI runs it just before) stands, and the rest run here.
     baseline = {}
     base_tree = options.build / "baseline"
     copy_tree(base_tree)
     pairs = sorted({(row["test"], row["seed"]) for row in rows})
+    if options.baseline_from:
+        for test, seed in pairs:
+            recorded = options.baseline_from / "test" / test / seed / "result.json"
+            try:
+                if json.loads(recorded.read_text()).get("status") == "pass":
+                    baseline[(test, seed)] = "pass"
+            except (OSError, ValueError):
+                pass
+        print(f"baseline: {len(baseline)} of {len(pairs)} tests passed in {options.baseline_from}")
+        pairs = [pair for pair in pairs if pair not in baseline]
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for (test, seed), result in zip(pairs, pool.map(
                 lambda pair: run_test(base_tree, pair[0], pair[1], options.timeout), pairs)):
