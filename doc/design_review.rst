@@ -314,8 +314,7 @@ Cases found during design and in reviews of the RTL
      - lost packet
      - The packets of one cycle enter the FIFO together, and the drop count
        is a number.
-     - ``unit_timebase``, ``formal/timebase.sby`` tasks ``utc_any`` and
-       ``utc_any_count``
+     - ``unit_timebase``, ``formal/timebase.sby`` task ``utc_any``
    * - The SECDED position table was written out in both the encoder and the
        decoder. A change to one of them alone leaves words that the other
        decodes into wrong data, with no error flagged.

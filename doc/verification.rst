@@ -1286,13 +1286,13 @@ statement, for a cover task).
      - smtbmc (yices), k-induction at depth 10, unbounded
      - 9 s
      - ``proof_timebase``
-   * - ``timebase`` ``utc_any``, ``utc_any_count``
-     - No packet is lost without being counted, with the drop rule
-       (``utc_any``) and with the loss count alone (``utc_any_count``), under
-       UTC strobes in any cycles and no reads.
+   * - ``timebase`` ``utc_any``
+     - No packet is lost without being counted, and only the packets beyond
+       the free places are dropped, under UTC strobes in any cycles and no
+       reads.
      - full size
      - abc bmc3, bounded at depth 44 from reset
-     - 39 s, 52 s
+     - 39 s
      - ``proof_timebase``
    * - ``timebase`` ``cover``, ``cover_drops``
      - a watched carry leaves behind older packets, a wrap meets a PPS edge,

@@ -1,16 +1,14 @@
 # Time base: exact carry, one counter step a period, carry order and time packet loss.
 # prove: every property by k-induction at depth 10, with UTC strobes and burst triggers in
 # any cycle (consecutive ones included) and any TIME_SET value.
-# utc_any and utc_any_count: UTC strobes in any cycle and no reads, bounded to depth 44
-# from reset, which fills the 32-packet FIFO. utc_any checks that only the packets beyond
-# the free places are dropped, and utc_any_count leaves that rule out and checks the loss
-# count alone, so that each fault shows in its own task.
+# utc_any: UTC strobes in any cycle and no reads, bounded to depth 44 from reset, which
+# fills the 32-packet FIFO. Only the packets beyond the free places are dropped, and the
+# loss count holds with them.
 # cover: a watched carry leaves behind older packets, and a wrap meets a PPS edge.
 # cover_drops: two, three and four packets dropped in one cycle, reached from reset.
 [tasks]
 prove
 utc_any
-utc_any_count
 cover
 cover_drops
 
@@ -19,8 +17,6 @@ prove: mode prove
 prove: depth 10
 utc_any: mode bmc
 utc_any: depth 44
-utc_any_count: mode bmc
-utc_any_count: depth 44
 cover: mode cover
 cover: depth 16
 cover_drops: mode cover
@@ -29,14 +25,12 @@ cover_drops: depth 44
 [engines]
 prove: smtbmc yices
 utc_any: abc bmc3
-utc_any_count: abc bmc3
 cover: smtbmc yices
 cover_drops: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 hdq_pkg.sv hdq_sync.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
 utc_any: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 -G CHECK_ORDER=0 -G FILL_ONLY=1 hdq_pkg.sv hdq_sync.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
-utc_any_count: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 -G CHECK_ORDER=0 -G FILL_ONLY=1 -G CHECK_FULL_DROP=0 hdq_pkg.sv hdq_sync.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
 cover: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 hdq_pkg.sv hdq_sync.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
 cover_drops: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 -G CHECK_ORDER=0 -G FILL_ONLY=1 hdq_pkg.sv hdq_sync.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
 prep -top hdq_timebase_formal
