@@ -1310,7 +1310,7 @@ statement, for a cover task).
      - one lane of 4 channels, RISE_QUAL and FALL_QUAL 1 to 3, SAT_HOLDOFF 1
        to 7, NORMAL_DEADTIME 1 to 31, MAX_DURATION 1 to 63, PEAK_DELAY and
        VETO_WINDOW 0 to 3
-     - smtbmc (yices), k-induction at depth 8, unbounded
+     - smtbmc (bitwuzla), k-induction at depth 8, unbounded
      - 52 s, 65 s
      - ``proof_trigger``
    * - ``trigger`` ``cover``
