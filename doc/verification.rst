@@ -1661,13 +1661,25 @@ Running
 ~~~~~~~
 
 ``dv/mutants/run.py`` first runs each test of the table on an unchanged copy
-of the tree, because a test that already fails there kills nothing. It then
+of the tree, because a test that already fails there kills nothing. With
+``MUTANT_BASELINE=build`` it takes the passes that ``make test`` recorded in
+that folder instead and runs only the other tests, which is what CI does
+right after its test step on the same tree. It then
 copies the tree once a mutant, replaces the old text on its line (or on the
 nearest line holding it, when edits above have moved it) and runs the row's
 test with ``make test``. The mutant is killed when the test fails. A build
 error, a setup failure or a wall-clock time-out is reported as such and kills
 nothing. ``--only`` runs the named rows, and so does
 ``make mutants MUTANTS="m048 m049"``.
+
+Several old texts occur more than once in their file (seven times for m025
+and four times for m044), so the nearest holder can be a twin of the drawn
+line once edits have moved it. The line numbers of the table therefore follow
+later edits of the RTL. Each row's drawn line was traced with ``git blame``
+from the commit that added the row to where it stands now, and 20 rows were
+moved so. m025 had been applied to a twin of its loop in the reset branch of
+the rates counters, and now mutates its snapshot loop again. The runner
+prints a note whenever it changes another line than the one its row names.
 
 A survivor is shown equivalent or gets a new test. A survivor with a proof
 file ``dv/mutants/<id>_equivalence.eqy`` is rerun through eqy against its
@@ -1684,9 +1696,8 @@ output, among them a dropped restart on the fast filter's even pair sums
 Results
 ~~~~~~~
 
-The last full run of ``make mutants`` ended as below. It ran on 43 rows,
-before m023 and m033 left the table as "line gone", and the other 41 rows
-are the table as it stands.
+The last full run of ``make mutants`` ended as below, on the 53 rows of the
+table with the line numbers traced as above.
 
 .. list-table::
    :header-rows: 1
@@ -1696,8 +1707,8 @@ are the table as it stands.
      - Rows
      - Which and why
    * - killed
-     - 39
-     - every row except the two below, including m034 to m047
+     - 51
+     - every row except the two below
    * - equivalent
      - 1
      - m027, whose extra loop pass writes a pair sum past the end of the
@@ -1709,13 +1720,9 @@ are the table as it stands.
        equivalent by reading. A proof of it settled every partition but the
        bank's 188-word shift register, which no engine finished in 7 minutes.
 
-With three jobs (``NPROC=3``), beside a coverage run and a synthesis run on
-the same 8 cores, ``make mutants`` took about 2 minutes, of which the proof
-of m027 took 16 s.
-
-The rows of the burst trigger and of the instance's burst side, m048 to
-m059, were run on their own (``make mutants NPROC=1 MUTANTS="m048 ... m059"``)
-on this tree, in under 7 minutes with one job. All 12 were killed. m055 empties the sum of
+With three jobs (``NPROC=3``), on 8 cores shared with other work (a load
+average of about 45), ``make mutants`` took 6.5 minutes and 7.8 minutes of
+processor time, its own baseline runs included. m055 empties the sum of
 saturated counts that ``SATURATED_BINS`` adds, and it first survived
 ``burst_commit``, its unit's test, in which no count saturates. Its row
 therefore names ``burst_saturated_bin``, which kills it.
