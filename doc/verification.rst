@@ -1292,7 +1292,7 @@ statement, for a cover task).
        reads.
      - full size
      - abc bmc3, bounded at depth 44 from reset
-     - 39 s
+     - 117 s
      - ``proof_timebase``
    * - ``timebase`` ``cover``, ``cover_drops``
      - a watched carry leaves behind older packets, a wrap meets a PPS edge,
@@ -1311,7 +1311,7 @@ statement, for a cover task).
        to 7, NORMAL_DEADTIME 1 to 31, MAX_DURATION 1 to 63, PEAK_DELAY and
        VETO_WINDOW 0 to 3
      - smtbmc (bitwuzla), k-induction at depth 8, unbounded
-     - 52 s, 65 s
+     - 36 s, 33 s
      - ``proof_trigger``
    * - ``trigger`` ``cover``
      - a saturated report, a late saturation and a live sample after a
@@ -1419,8 +1419,20 @@ statement, for a cover task).
 The times of the ``spectra`` rows are from a run of that file alone with two
 jobs, those of the ``burst_count`` and ``burst_engine`` rows from a run of
 those two files alone with two jobs under a load average of about 30 (the
-``windows`` task took 213 s of processor time), and the others from an earlier ``make formal`` with ``NPROC=8`` on a
-shared machine. The last full run is given below.
+``windows`` task took 213 s of processor time), those of ``trigger``
+``prove`` and ``forced`` and of ``timebase`` ``utc_any`` from the last full
+run below, and the others from an earlier ``make formal`` with ``NPROC=8`` on
+a shared machine.
+
+The classifier's two induction tasks run on bitwuzla, which took 23 s and
+22 s of processor time where yices took 62 s and 52 s. Bitwuzla stays on the
+other induction tasks: yices took longer than bitwuzla on ``evbuf``
+``prove8`` and ``spectra`` ``prove4``, and yices and boolector were stopped
+unfinished on the ``burst_engine`` ``windows`` induction step after
+10 minutes on a loaded machine. The cover tasks stay on yices, which took half the processor
+time of bitwuzla on ``pair`` ``cover`` (37 s against 70 s). k-induction on
+the pairing stage failed at depth 20, so its proof stays with property
+directed reachability.
 
 The invariants of the buffer harness are checked on the state of the same
 cycle in the proofs and as concurrent assertions in simulation (the
@@ -1539,13 +1551,15 @@ example a flush, a full buffer or a tie).
    * - Jobs
      - Wall time
      - Longest task
-   * - ``NPROC=2``
-     - about 10.5 min
-     - ``pair`` ``prove``, 229 s
+   * - ``NPROC=3``
+     - 12.5 min
+     - ``burst_engine`` ``windows``, 390 s
 
-The run shared the 8 cores with a coverage run and a synthesis run (a load
-average of 10 to 25), so the times are high. The 21 tasks took about 18
-minutes of processor time in all, and every one passed.
+The run shared the 8 cores with other work (a load average of about 50), so
+the wall times are high. The 25 tasks took 19.5 minutes of processor time in
+all (sby's own count), and 20.0 minutes with the runner, and every one
+passed. The run of the 26 tasks before the changes of the time-base and
+classifier tasks, in CI with ``NPROC=8``, took 22.7 minutes by sby's count.
 
 The classifier harness found a report sent before its flat-top sample when a
 forced apply met an event awaiting its report. Such a report now carries

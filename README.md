@@ -165,7 +165,7 @@ target named in its row.
 | Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release 1.0 work; the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on this release | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
 | Tests of the CI list (85 top-level, 16 of the burst trigger block, 3 of four instances, 14 unit, 8 proof harness) | all pass | 120 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
-| Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound) | all pass, unbounded where the block has it | 26 passed. Unbounded: event buffer at 4 and 8 entries, pairing stage, scheduler, time base, classifier hold-off, spectra unit (one lane, 2 slots with 4 and 8 bins, 4 slots with 4 bins, by induction), the burst block's counting, its windows at levels 0 to 3, its hold-off and its pass bound (full size, by induction). Bounded at depth 44: two time-base tasks on UTC strobes | `make formal` |
+| Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound) | all pass, unbounded where the block has it | 25 passed. Unbounded: event buffer at 4 and 8 entries, pairing stage, scheduler, time base, classifier hold-off, spectra unit (one lane, 2 slots with 4 and 8 bins, 4 slots with 4 bins, by induction), the burst block's counting, its windows at levels 0 to 3, its hold-off and its pass bound (full size, by induction). Bounded at depth 44: one time-base task on UTC strobes | `make formal` |
 | Planted faults, 53 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 51 killed, 1 proved equivalent (m027), 1 waived (m025). The twelve rows m048 to m059 lie on lines of the burst trigger block and the instance's feed and burst packet, six of them control | `make mutants` |
 | Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.6 % of lines (4,665 of 4,683) and 98.8 % of branches (1,510 of 1,529) in Verilator over the coverage list (51 runs of the CI list, the others left out with their reasons), 7 exclusions each with its reason. 304 of 304 cover points reached, none listed as unreachable. The burst block's files are at 97.0 % lines or more and 93.2 % branches or more; `hdq_feed.sv` is at 75 % of branches, all four missed arms in its simulation-only bin check | `make coverage` |
 
@@ -210,7 +210,7 @@ figures above.
   errors injected, whose paths are checked in `unit_evbuf` only. The
   scheduler proof covers the round robin alone, and the bound at the stream,
   once time and engineering packets have drained, is measured by `unit_sched`
-  and `fairness_quarter`, not proved. Two time-base tasks are bounded at depth
+  and `fairness_quarter`, not proved. One time-base task is bounded at depth
   44. The classifier proof's cover task uses a partner reach of 2 samples.
   The spectra proof builds one lane of 2 or 4 slots with 4 or 8 bins and
   keeps counts at 3 or below. It checks neither the live-samples word nor
