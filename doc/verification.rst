@@ -1736,7 +1736,9 @@ table with the line numbers traced as above.
 
 With three jobs (``NPROC=3``), on 8 cores shared with other work (a load
 average of about 45), ``make mutants`` took 6.5 minutes and 7.8 minutes of
-processor time, its own baseline runs included. m055 empties the sum of
+processor time, its own baseline runs included. With the baseline taken from
+a ``make test`` of the same tree (``MUTANT_BASELINE``), as in CI, it took
+3.4 minutes and 4.7 minutes of processor time, with the same result. m055 empties the sum of
 saturated counts that ``SATURATED_BINS`` adds, and it first survived
 ``burst_commit``, its unit's test, in which no count saturates. Its row
 therefore names ``burst_saturated_bin``, which kills it.
