@@ -1335,13 +1335,13 @@ statement, for a cover task).
      - smtbmc (yices), k-induction at depth 10, unbounded
      - 9 s
      - ``proof_timebase``
-   * - ``timebase`` ``utc_any``, ``utc_any_count``
-     - No packet is lost without being counted, with the drop rule
-       (``utc_any``) and with the loss count alone (``utc_any_count``), under
-       UTC strobes in any cycles and no reads.
+   * - ``timebase`` ``utc_any``
+     - No packet is lost without being counted, and only the packets beyond
+       the free places are dropped, under UTC strobes in any cycles and no
+       reads.
      - full size
      - abc bmc3, bounded at depth 44 from reset
-     - 39 s, 52 s
+     - 117 s
      - ``proof_timebase``
    * - ``timebase`` ``cover``, ``cover_drops``
      - a watched carry leaves behind older packets, a wrap meets a PPS edge,
@@ -1359,8 +1359,8 @@ statement, for a cover task).
      - one lane of 4 channels, RISE_QUAL and FALL_QUAL 1 to 3, SAT_HOLDOFF 1
        to 7, NORMAL_DEADTIME 1 to 31, MAX_DURATION 1 to 63, PEAK_DELAY and
        VETO_WINDOW 0 to 3
-     - smtbmc (yices), k-induction at depth 8, unbounded
-     - 52 s, 65 s
+     - smtbmc (bitwuzla), k-induction at depth 8, unbounded
+     - 36 s, 33 s
      - ``proof_trigger``
    * - ``trigger`` ``cover``
      - a saturated report, a late saturation and a live sample after a
@@ -1468,10 +1468,20 @@ statement, for a cover task).
 The times of the ``spectra`` rows are from a run of that file alone with two
 jobs, those of the ``burst_count`` and ``burst_engine`` rows from a run of
 those two files alone with two jobs under a load average of about 30 (the
-``windows`` task took 213 s of processor time), and the others from an
-earlier ``make formal`` with ``NPROC=8`` on a shared machine. The wall time
-below is that of the last ``make formal`` run on its own, from before the two
-burst files were added.
+``windows`` task took 213 s of processor time), those of ``trigger``
+``prove`` and ``forced`` and of ``timebase`` ``utc_any`` from the last full
+run below, and the others from an earlier ``make formal`` with ``NPROC=8`` on
+a shared machine.
+
+The classifier's two induction tasks run on bitwuzla, which took 23 s and
+22 s of processor time where yices took 62 s and 52 s. Bitwuzla stays on the
+other induction tasks: yices took longer than bitwuzla on ``evbuf``
+``prove8`` and ``spectra`` ``prove4``, and yices and boolector were stopped
+unfinished on the ``burst_engine`` ``windows`` induction step after
+10 minutes on a loaded machine. The cover tasks stay on yices, which took half the processor
+time of bitwuzla on ``pair`` ``cover`` (37 s against 70 s). k-induction on
+the pairing stage failed at depth 20, so its proof stays with property
+directed reachability.
 
 The invariants of the buffer harness are checked on the state of the same
 cycle in the proofs and as concurrent assertions in simulation (the
@@ -1590,15 +1600,15 @@ example a flush, a full buffer or a tie).
    * - Jobs
      - Wall time
      - Longest task
-   * - ``NPROC=2``
-     - about 10.5 min
-     - ``pair`` ``prove``, 229 s
+   * - ``NPROC=3``
+     - 12.5 min
+     - ``burst_engine`` ``windows``, 390 s
 
-The run shared the 8 cores with a coverage run and a synthesis run (a load
-average of 10 to 25), so the times are high. Its 21 tasks took about 18
-minutes of processor time in all, and every one passed. The README gives
-the result of the last ``make formal`` over all 26 tasks, and its time in
-``.ci/run`` is under CI time.
+The run shared the 8 cores with other work (a load average of about 50), so
+the wall times are high. The 25 tasks took 19.5 minutes of processor time in
+all (sby's own count), and 20.0 minutes with the runner, and every one
+passed. The run of the 26 tasks before the changes of the time-base and
+classifier tasks, in CI with ``NPROC=8``, took 22.7 minutes by sby's count.
 
 The classifier harness found a report sent before its flat-top sample when a
 forced apply met an event awaiting its report. Such a report now carries
@@ -1718,13 +1728,25 @@ Running
 ~~~~~~~
 
 ``dv/mutants/run.py`` first runs each test of the table on an unchanged copy
-of the tree, because a test that already fails there kills nothing. It then
+of the tree, because a test that already fails there kills nothing. With
+``MUTANT_BASELINE=build`` it takes the passes that ``make test`` recorded in
+that folder instead and runs only the other tests, which is what CI does
+right after its test step on the same tree. It then
 copies the tree once a mutant, replaces the old text on its line (or on the
 nearest line holding it, when edits above have moved it) and runs the row's
 test with ``make test``. The mutant is killed when the test fails. A build
 error, a setup failure or a wall-clock time-out is reported as such and kills
 nothing. ``--only`` runs the named rows, and so does
 ``make mutants MUTANTS="m048 m049"``.
+
+Several old texts occur more than once in their file (seven times for m025
+and four times for m044), so the nearest holder can be a twin of the drawn
+line once edits have moved it. The line numbers of the table therefore follow
+later edits of the RTL. Each row's drawn line was traced with ``git blame``
+from the commit that added the row to where it stands now, and 20 rows were
+moved so. m025 had been applied to a twin of its loop in the reset branch of
+the rates counters, and now mutates its snapshot loop again. The runner
+prints a note whenever it changes another line than the one its row names.
 
 A survivor is shown equivalent or gets a new test. A survivor with a proof
 file ``dv/mutants/<id>_equivalence.eqy`` is rerun through eqy against its
@@ -1741,8 +1763,8 @@ output, among them a dropped restart on the fast filter's even pair sums
 Results
 ~~~~~~~
 
-The last full run of ``make mutants``, whose figures the README gives, ran
-all 53 rows of the table and ended as below.
+The last full run of ``make mutants`` ended as below, on the 53 rows of the
+table with the line numbers traced as above.
 
 .. list-table::
    :header-rows: 1
@@ -1765,15 +1787,11 @@ all 53 rows of the table and ended as below.
        equivalent by reading. A proof of it settled every partition but the
        bank's 188-word shift register, which no engine finished in 7 minutes.
 
-An earlier run over 43 rows, before m023 and m033 left the table and before
-the burst rows were drawn, took about 2 minutes with three jobs
-(``NPROC=3``) beside a coverage run and a synthesis run on the same 8 cores,
-and the proof of m027 took 16 s of it.
-
-The rows of the burst trigger and of the instance's burst side, m048 to
-m059, were first run on their own
-(``make mutants NPROC=1 MUTANTS="m048 ... m059"``) in under 7 minutes with one
-job, and all 12 were killed. m055 empties the sum of
+With three jobs (``NPROC=3``), on 8 cores shared with other work (a load
+average of about 45), ``make mutants`` took 6.5 minutes and 7.8 minutes of
+processor time, its own baseline runs included. With the baseline taken from
+a ``make test`` of the same tree (``MUTANT_BASELINE``), as in CI, it took
+3.4 minutes and 4.7 minutes of processor time, with the same result. m055 empties the sum of
 saturated counts that ``SATURATED_BINS`` adds, and it first survived
 ``burst_commit``, its unit's test, in which no count saturates. Its row
 therefore names ``burst_saturated_bin``, which kills it.

@@ -64,20 +64,20 @@ def copy_tree(destination):
 
 def apply(tree, row):
     """Replaces the old text on its line, or on the nearest line that holds it if edits above
-    moved it; False if no line holds it any more."""
+    moved it. Returns the line changed, None if no line holds the text any more."""
     path = tree / row["file"]
     if not path.is_file():
-        return False
+        return None
     lines = path.read_text().split("\n")
     holders = [number for number, line in enumerate(lines)
                if line.split("//", 1)[0].strip() == row["old"].strip()]
     if not holders:
-        return False
+        return None
     index = min(holders, key=lambda number: abs(number - (int(row["line"]) - 1)))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"].strip()
     path.write_text("\n".join(lines))
-    return True
+    return index + 1
 
 
 def run_test(tree, test, seed, timeout):
@@ -114,8 +114,13 @@ def run_mutant(row, build, timeout, baseline):
     if baseline.get(key) != "pass":
         return row, "baseline fails", 0.0
     copy_tree(tree)
-    if not apply(tree, row):
+    changed = apply(tree, row)
+    if changed is None:
         return row, "line gone", 0.0
+    # The nearest holder of a text that occurs twice may not be the line that was drawn
+    if changed != int(row["line"]):
+        print(f"{row['id']}: line {row['line']} moved, changed line {changed} instead; check and"
+              f" update the row", flush=True)
     result = run_test(tree, row["test"], row["seed"], timeout)
     verdict = VERDICTS.get(result["status"], "error")
     if verdict == "killed" and result.get("step") == "setup":
@@ -133,6 +138,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds a test")
     parser.add_argument("--only", nargs="*", help="ids to run")
+    parser.add_argument("--baseline-from", type=pathlib.Path,
+                        help="build folder of a make test of this same tree, whose passes stand for the baseline")
     options = parser.parse_args()
     options.build = options.build.resolve()
     options.build.mkdir(parents=True, exist_ok=True)
@@ -150,11 +157,22 @@ def main():
         print("killed/total: 0/0")
         return 1
 
-    # Each test must pass on the unchanged tree, or a failure kills nothing
+    # Each test must pass on the unchanged tree, or a failure kills nothing. A pass that
+    # make test recorded on this tree (CI runs it just before) stands, and the rest run here.
     baseline = {}
     base_tree = options.build / "baseline"
     copy_tree(base_tree)
     pairs = sorted({(row["test"], row["seed"]) for row in rows})
+    if options.baseline_from:
+        for test, seed in pairs:
+            recorded = options.baseline_from / "test" / test / seed / "result.json"
+            try:
+                if json.loads(recorded.read_text()).get("status") == "pass":
+                    baseline[(test, seed)] = "pass"
+            except (OSError, ValueError):
+                pass
+        print(f"baseline: {len(baseline)} of {len(pairs)} tests passed in {options.baseline_from}")
+        pairs = [pair for pair in pairs if pair not in baseline]
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for (test, seed), result in zip(pairs, pool.map(
                 lambda pair: run_test(base_tree, pair[0], pair[1], options.timeout), pairs)):
