@@ -1682,8 +1682,10 @@ lines are skipped like single-line checks. The table was filled in the draws
 below, each committed before any of its rows was run. A row leaves the table
 only when its line is gone from the RTL: m005, m022 and m026 earlier, m023
 and m033 when the scheduler's credit counters were rewritten to pay each
-packet whole, and m029 when the shaper's pole-zero product was split into
-halves. It holds 53 rows.
+packet whole, m029 when the shaper's pole-zero product was split into
+halves, and m051 when the byte-strobe merge of the burst trigger's settings
+moved into a function of the package that both control units share. It holds
+52 rows.
 
 .. list-table::
    :header-rows: 1
