@@ -90,6 +90,16 @@ IRQ_SATURATED = 1 << 1
 IRQ_CONFIG_UPSET = 1 << 2
 IRQ_BITS = 0x7
 
+# Sets of the triplicated settings, as the scrubber visits them
+SHADOW_SET = 0
+PENDING_SET = 1
+ACTIVE_SET = 2
+NUM_SETS = 3
+SCRUB_PLACES = 32
+SCRUB_PERIOD = NUM_SETS * SCRUB_PLACES
+# an upset is counted within this many cycles
+CORRECTION_BOUND = 98
+
 STATUS_ENABLED = 1 << 0
 STATUS_COMMIT_PENDING = 1 << 1
 STATUS_FROZEN = 1 << 2
@@ -432,6 +442,8 @@ class Feed:
     spectrum_bin: np.ndarray
     # per instance: (cycles, values) of each change of live, sorted; live is 0 before the first
     live: list
+    # cycles each entry holds on its lane from its cycle on, 1 for all when None
+    repeat: np.ndarray | None = None
 
     @staticmethod
     def empty() -> Feed:
@@ -441,8 +453,12 @@ class Feed:
 
     def sort(self) -> Feed:
         order = np.argsort(self.cycle, kind="stable")
+        repeat = None if self.repeat is None else self.repeat[order]
         return Feed(self.cycle[order], self.instance[order], self.lane[order], self.slot[order], self.veto[order],
-                    self.spectrum_bin[order], self.live)
+                    self.spectrum_bin[order], self.live, repeat)
+
+    def repeats(self) -> np.ndarray:
+        return np.ones(len(self.cycle), dtype=np.int64) if self.repeat is None else self.repeat
 
     def live_at(self, instance: int, cycle: int) -> int:
         cycles, values = self.live[instance]
@@ -460,8 +476,13 @@ class Feed:
 
     def count(self, first: int, end: int, cfg: Settings):
         """Counts of the 16 streams over cycles [first, end), saturated, and their saturation flags."""
-        low = np.searchsorted(self.cycle, first, side="left")
+        longest = 1 if self.repeat is None or len(self.repeat) == 0 else int(self.repeat.max())
+        low = np.searchsorted(self.cycle, first - longest + 1, side="left")
         high = np.searchsorted(self.cycle, end, side="left")
+        weight = None
+        if longest > 1:
+            start = self.cycle[low:high]
+            weight = np.clip(np.minimum(start + self.repeat[low:high], end) - np.maximum(start, first), 0, None)
         instance = self.instance[low:high]
         channel = 4 * self.lane[low:high] + self.slot[low:high]
         masks = np.array(cfg.ch_mask, dtype=np.int64)[instance]
@@ -469,8 +490,12 @@ class Feed:
         if cfg.exclude_veto:
             keep &= self.veto[low:high] == 0
         band = band_of(self.spectrum_bin[low:high], cfg.edges)
-        raw = np.bincount((instance * NUM_BANDS + band)[keep], minlength=NUM_STREAMS).reshape(NUM_INSTANCES,
-                                                                                              NUM_BANDS)
+        if weight is None:
+            raw = np.bincount((instance * NUM_BANDS + band)[keep], minlength=NUM_STREAMS)
+        else:
+            raw = np.bincount((instance * NUM_BANDS + band)[keep], weights=weight[keep], minlength=NUM_STREAMS)
+            raw = np.rint(raw).astype(np.int64)
+        raw = raw.reshape(NUM_INSTANCES, NUM_BANDS)
         counts = np.minimum(raw, COUNT_MAX)
         return counts.tolist(), (counts == COUNT_MAX).tolist()
 
@@ -524,20 +549,24 @@ class Outputs:
     # (cycle, value) of each change of ENABLE, from the cycle it acts
     enables: list = field(default_factory=list)
     resets: list = field(default_factory=list)
+    # (cycle, set, address) of each load of all three copies of a settings word, address None for
+    # every word of the set
+    loads: list = field(default_factory=list)
 
 
 # Order of events within one cycle. A write that completed in the cycle before
 # a boundary cycle acts first, so a COMMIT there replaces the pending set
 # before the boundary could make it active.
-_RESET, _WRITE, _BOUNDARY, _RESULT, _READ = range(5)
+_RESET, _WRITE, _BOUNDARY, _RESULT, _CORRECTION, _READ = range(6)
 
 
 class Block:
     """The block's registers and timing around the engine, driven by a feed, APB transfers and resets."""
 
     def __init__(self, feed: Feed, accesses: list, resets: list = (), end: int | None = None,
-                 keep_tests: bool = False, engine=None):
+                 keep_tests: bool = False, engine=None, corrections: list = ()):
         self.feed = feed
+        self.corrections = sorted(corrections)
         self.end = end
         self.engine_class = engine or Engine
         self.accesses = sorted(accesses, key=lambda a: a.done)
@@ -558,6 +587,7 @@ class Block:
         self._clear_state()
         self.triggers = 0
         self.saturated_bins = 0
+        self.config_corrections = 0
         self.rec_bin = 0
         self.rec_info = 0
         self.rec_signal = [0] * NUM_INSTANCES
@@ -582,6 +612,8 @@ class Block:
                 events.append((access.setup + READ_SAMPLE_DELAY, _READ, order, access))
         for order, (asserted, released) in enumerate(self.resets):
             events.append((asserted, _RESET, order, released))
+        for order, cycle in enumerate(self.corrections):
+            events.append((cycle, _CORRECTION, order, None))
         heapq.heapify(events)
         self._events = events
         self._sequence = len(events)
@@ -603,6 +635,9 @@ class Block:
             elif kind == _RESULT:
                 if id(item) not in self.dropped:
                     self._result(cycle, item)
+            elif kind == _CORRECTION:
+                self.config_corrections = min(self.config_corrections + 1, CORRECTIONS_MAX)
+                self.irq_status |= IRQ_CONFIG_UPSET
             elif kind == _READ:
                 self._read(cycle, item)
             value = int(self.irq_status & self.irq_mask != 0)
@@ -635,6 +670,8 @@ class Block:
         self.dropped = dropped
         self.epoch = epoch + 1
         self.out.resets.append(cycle)
+        for settings_set in range(NUM_SETS):
+            self.out.loads.append((cycle, settings_set, None))
 
     def _start(self, cycle):
         """ENABLE set: bin 0 starts in this cycle with new histories."""
@@ -666,6 +703,7 @@ class Block:
 
     def _activate(self, cycle, settings):
         self.out.commits.append((cycle, settings))
+        self.out.loads.append((cycle, ACTIVE_SET, None))
         self.active = settings
         self.pending = None
 
@@ -727,6 +765,7 @@ class Block:
         mask = strobe_mask(access.strobe)
         if address in SHADOW_FIELDS:
             self.shadow[address] = self._merged(self.shadow[address], access, SHADOW_FIELDS[address])
+            self.out.loads.append((cycle, SHADOW_SET, address))
         elif address == CTRL and access.strobe & 1:
             enable = bool(access.data & 1)
             if enable and not self.enabled:
@@ -739,6 +778,7 @@ class Block:
             self.irq_status &= ~(access.data & mask & IRQ_BITS)
         elif address == COMMIT and access.strobe & 1 and access.data & 1:
             settings = Settings.from_images(self.shadow)
+            self.out.loads.append((cycle, PENDING_SET, None))
             if self.enabled:
                 self.pending = (settings, access.done)
             else:
@@ -801,7 +841,7 @@ class Block:
         if address == SATURATED_BINS:
             return self.saturated_bins
         if address == CONFIG_CORRECTIONS:
-            return 0
+            return self.config_corrections
         if address == REC_BIN:
             return self.rec_bin
         if address == REC_INFO:
@@ -815,9 +855,13 @@ class Block:
 
 
 def run_block(feed: Feed, accesses: list, resets: list = (), end: int | None = None,
-              keep_tests: bool = False, engine=None) -> Outputs:
-    """Everything the block shows up to cycle end (by default the last access)."""
-    return Block(feed.sort(), accesses, resets, end, keep_tests, engine).run()
+              keep_tests: bool = False, engine=None, corrections: list = ()) -> Outputs:
+    """Everything the block shows up to cycle end (by default the last access).
+
+    corrections gives the cycles in which the scrubber counts a corrected word, which the
+    specification bounds but does not fix.
+    """
+    return Block(feed.sort(), accesses, resets, end, keep_tests, engine, corrections).run()
 
 
 # Files of the block's testbench
@@ -853,7 +897,9 @@ def write_feed(path: str | Path, feed: Feed, end: int) -> int:
     A record is ten big-endian 32-bit words: the cycle, the four live bits,
     then the 16 lane entries (instance-major, two 16-bit entries a word with
     the even lane in the low half), each {valid, slot, veto, bin} as the port
-    packs it. Returns the number of records.
+    packs it. Bits 31:8 of the second word give the cycles after the record's
+    own in which the port holds its value (entries that repeat), and no other
+    record may fall in them. Returns the number of records.
     """
     cycles = [feed.cycle]
     for cycles_i, _ in feed.live:
@@ -869,6 +915,17 @@ def write_feed(path: str | Path, feed: Feed, end: int) -> int:
         records[:, 1] |= (live.astype(np.uint32) & 1) << instance
     keep = feed.cycle < end
     row = np.searchsorted(all_cycles, feed.cycle[keep])
+    if feed.repeat is not None:
+        hold = feed.repeat[keep].astype(np.int64) - 1
+        if len(hold) and (hold.min() < 0 or hold.max() >= 1 << 24):
+            raise ValueError("an entry repeats on fewer than 1 or more than 2^24 cycles")
+        holds = np.zeros(len(all_cycles), dtype=np.int64)
+        np.maximum.at(holds, row, hold)
+        if np.any(holds[row] != hold):
+            raise ValueError("entries of one cycle repeat on different numbers of cycles")
+        if len(all_cycles) > 1 and np.any(all_cycles[:-1] + holds[:-1] >= all_cycles[1:]):
+            raise ValueError("a record falls in the cycles of a repeating one")
+        records[:, 1] |= (holds.astype(np.uint32) << 8)
     lane_index = feed.instance[keep] * NUM_LANES + feed.lane[keep]
     entry = encode_entries(np.ones(int(keep.sum()), dtype=np.int64), feed.slot[keep], feed.veto[keep],
                            feed.spectrum_bin[keep])
@@ -886,7 +943,8 @@ def write_feed(path: str | Path, feed: Feed, end: int) -> int:
 def read_feed(path: str | Path) -> Feed:
     records = np.fromfile(str(path), dtype=">u4").reshape(-1, FEED_WORDS).astype(np.int64)
     cycles = records[:, 0]
-    columns = {"cycle": [], "instance": [], "lane": [], "slot": [], "veto": [], "spectrum_bin": []}
+    holds = records[:, 1] >> 8
+    columns = {"cycle": [], "instance": [], "lane": [], "slot": [], "veto": [], "spectrum_bin": [], "repeat": []}
     for instance in range(NUM_INSTANCES):
         for lane in range(NUM_LANES):
             index = instance * NUM_LANES + lane
@@ -898,8 +956,11 @@ def read_feed(path: str | Path) -> Feed:
             columns["slot"].append((entry[valid] >> 10) & 3)
             columns["veto"].append((entry[valid] >> 9) & 1)
             columns["spectrum_bin"].append(entry[valid] & 0x1FF)
+            columns["repeat"].append(holds[valid] + 1)
     arrays = {key: np.concatenate(value).astype(np.int64) if value else np.zeros(0, dtype=np.int64)
               for key, value in columns.items()}
+    if not np.any(holds):
+        arrays["repeat"] = None
     live = []
     for instance in range(NUM_INSTANCES):
         bits = (records[:, 1] >> instance) & 1
@@ -909,21 +970,28 @@ def read_feed(path: str | Path) -> Feed:
     return Feed(live=live, **arrays).sort()
 
 
-def make_feed(entries: list, live_changes: list = ()) -> Feed:
-    """A feed from (cycle, instance, lane, slot, veto, bin) rows and (cycle, instance, value) changes of live."""
+def make_feed(entries: list, live_changes: list = (), repeat=None) -> Feed:
+    """A feed from (cycle, instance, lane, slot, veto, bin) rows and (cycle, instance, value) changes of live.
+
+    repeat, when given, holds the cycles on which each entry repeats from its own.
+    """
     rows = np.asarray(entries, dtype=np.int64).reshape(-1, 6)
     live = []
     for instance in range(NUM_INSTANCES):
         changes = sorted((c, v) for c, i, v in live_changes if i == instance)
         live.append((np.array([c for c, _ in changes], dtype=np.int64), np.array([v for _, v in changes],
                                                                                  dtype=np.int8)))
-    return Feed(rows[:, 0], rows[:, 1], rows[:, 2], rows[:, 3], rows[:, 4], rows[:, 5], live).sort()
+    repeat = None if repeat is None else np.asarray(repeat, dtype=np.int64)
+    return Feed(rows[:, 0], rows[:, 1], rows[:, 2], rows[:, 3], rows[:, 4], rows[:, 5], live, repeat).sort()
 
 
 def merge_feeds(*feeds: Feed) -> Feed:
     live = feeds[0].live
+    repeat = None
+    if any(f.repeat is not None for f in feeds):
+        repeat = np.concatenate([f.repeats() for f in feeds])
     return Feed(*(np.concatenate([getattr(f, name) for f in feeds])
-                  for name in ("cycle", "instance", "lane", "slot", "veto", "spectrum_bin")), live).sort()
+                  for name in ("cycle", "instance", "lane", "slot", "veto", "spectrum_bin")), live, repeat).sort()
 
 
 __all__ = ["Access", "Block", "Engine", "Feed", "Settings", "make_feed", "read_feed", "run_block", "write_feed"]

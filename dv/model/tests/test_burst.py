@@ -509,3 +509,34 @@ def test_feed_file_round_trip(tmp_path):
     assert again.live_at(2, 2) == 0 and again.live_at(2, 3) == 1 and again.live_at(1, 50) == 0
     with pytest.raises(ValueError):
         b.write_feed(path, b.make_feed(rows + [(5, 0, 0, 2, 0, 1)]), end=100)
+
+
+def test_repeated_entries_count_on_every_cycle_they_hold(tmp_path):
+    rows = [(10, 0, 0, 0, 0, 3), (10, 1, 2, 0, 0, 300), (40, 2, 1, 0, 0, 20)]
+    feed = b.make_feed(rows, [(0, i, 1) for i in range(4)], repeat=[20, 20, 1])
+    path = tmp_path / "feed.bin"
+    b.write_feed(path, feed, end=100)
+    again = b.read_feed(path)
+    assert sorted(zip(again.cycle, again.instance, again.repeat)) == [(10, 0, 20), (10, 1, 20), (40, 2, 1)]
+    counts, _ = again.count(15, 41, b.Settings())
+    assert counts[0][0] == 15 and counts[1][3] == 15 and counts[2][1] == 1
+    counts, _ = again.count(0, 12, b.Settings())
+    assert counts[0][0] == 2 and counts[2][1] == 0
+    # a record inside the cycles of a repeating one, and entries of one cycle held differently
+    with pytest.raises(ValueError):
+        b.write_feed(path, b.make_feed(rows + [(25, 3, 0, 0, 0, 1)], repeat=[20, 20, 1, 1]), end=100)
+    with pytest.raises(ValueError):
+        b.write_feed(path, b.make_feed(rows, repeat=[20, 19, 1]), end=100)
+
+
+def test_corrections_count_and_raise_config_upset():
+    accesses = [write(100, b.IRQ_MASK, b.IRQ_CONFIG_UPSET), read(200, b.CONFIG_CORRECTIONS),
+                read(300, b.CONFIG_CORRECTIONS), write(400, b.IRQ_STATUS, b.IRQ_CONFIG_UPSET),
+                read(410, b.IRQ_STATUS), read(500, b.IRQ_STATUS)]
+    out = b.run_block(b.make_feed([], []), accesses, corrections=[199, 250, 401])
+    assert [e.data for e in out.accesses if not e.access.write] == [1, 2, b.IRQ_CONFIG_UPSET, b.IRQ_CONFIG_UPSET]
+    assert out.irq == [(0, 0), (199, 1)]
+    out = b.run_block(b.make_feed([], []), accesses, corrections=[199] * 70_000)
+    assert [e.data for e in out.accesses if not e.access.write][:2] == [b.CORRECTIONS_MAX] * 2
+    loads = [(cycle, s, a) for cycle, s, a in out.loads]
+    assert (401, b.SHADOW_SET, b.IRQ_STATUS) not in loads
