@@ -14,6 +14,8 @@ import argparse
 import os
 import sys
 
+from dataclasses import dataclass
+
 import numpy as np
 
 # The block model is loaded on its own, without the instance model and SciPy
@@ -74,6 +76,8 @@ class Run:
         self.feed_records = None
         self.triggers = []
         self.irq = []
+        # (cycle, set, word place, copy, bit, bulk) of each upset of a settings copy
+        self.upsets = []
         asserted = None
         path = os.path.join(directory, "inputs.log")
         for number, fields in lines(path):
@@ -91,6 +95,8 @@ class Run:
                     if asserted is not None:
                         self.resets.append((asserted, cycle))
                     asserted = None
+                elif kind == "UPSET":
+                    self.upsets.append((cycle, *(int(x) for x in fields[2:7])))
                 elif kind == "FEED_END":
                     self.feed_records = int(fields[2])
                 elif kind == "END":
@@ -172,6 +178,119 @@ def compare(run, out, failures):
                               f"PSLVERR {int(access.error)}")
         elif not access.write and not access.error and expectation.data != access.data:
             failures.mismatch(access.done, f"read of {name}: {expectation.data:08x}", f"{access.data:08x}")
+
+
+# corrections of upset settings
+
+
+@dataclass
+class Upset:
+    cycle: int
+    settings_set: int
+    word: int
+    copy: int
+    bit: int
+    bulk: bool
+    # first load of the word near the upset, or None
+    load: int | None = None
+    rise: int | None = None
+    proven_lost: bool = False
+
+
+def load_near(loads, upset):
+    """First load of the upset word from two cycles before the upset to the end of its bound.
+
+    A load overwrites all three copies, so an upset it meets before the scrubber does is never
+    counted. The two cycles before allow for the edge at which a write or COMMIT loads.
+    """
+    address = 0x080 + 4 * upset.word
+    for cycle, settings_set, loaded in loads:
+        if settings_set != upset.settings_set or (loaded is not None and loaded != address):
+            continue
+        if upset.cycle - 2 <= cycle <= upset.cycle + bm.CORRECTION_BOUND:
+            return cycle
+    return None
+
+
+def resolve_corrections(run, out, failures):
+    """The cycles in which CONFIG_CORRECTIONS counts, from the upsets and the irq they raised.
+
+    The specification fixes that each word whose copies disagree is counted once, within 98 cycles
+    of its upset, unless a load meets it first, and that the scrubber reads each word once every 96
+    cycles. It fixes neither the order nor the phase of the scrubber, so a watched upset (irq
+    unmasked for CONFIG_UPSET alone and cleared after each correction) is checked against those
+    bounds and its correction taken in the cycle irq rose. An upset that a load meets is counted
+    at most once, and not at all when an earlier correction of the same word shows that the
+    scrubber cannot read it before the load. A bulk upset is taken as counted at the end of its
+    bound, and no read may depend on when within the bound that is.
+    """
+    upsets = [Upset(cycle, settings_set, word, copy, bit, bool(bulk))
+              for cycle, settings_set, word, copy, bit, bulk in sorted(run.upsets)]
+    for upset in upsets:
+        upset.load = load_near(out.loads, upset)
+    # a write to IRQ_MASK raises irq from the cycle it acts, with no correction
+    unmasked = {a.done + 1 for a in run.accesses if a.write and a.address == bm.IRQ_MASK}
+    rises = [cycle for cycle, value in run.irq if value == 1 and cycle not in unmasked]
+    used = set()
+    watched = [u for u in upsets if not u.bulk]
+    bulk = [u for u in upsets if u.bulk]
+    corrections = []
+    for index, upset in enumerate(watched):
+        following = [u.cycle for u in upsets[upsets.index(upset) + 1:]]
+        until = following[0] if following else run.end + 1
+        seen = [r for r in rises if upset.cycle <= r < until]
+        used.update(seen)
+        where = (f"upset of {['shadow', 'pending', 'active'][upset.settings_set]} word {0x080 + 4 * upset.word:03x} "
+                 f"copy {upset.copy} bit {upset.bit}")
+        late = [r for r in seen if r > upset.cycle + bm.CORRECTION_BOUND]
+        if late:
+            failures.mismatch(upset.cycle, f"{where}: counted by cycle {upset.cycle + bm.CORRECTION_BOUND}",
+                              f"irq rise in cycle {late[0]}")
+        if len(seen) > 1:
+            failures.mismatch(upset.cycle, f"{where}: one correction", f"irq rises in cycles {seen}")
+        if upset.load is None:
+            if not seen:
+                failures.mismatch(upset.cycle, f"{where}: one correction within {bm.CORRECTION_BOUND} cycles",
+                                  "no irq rise")
+        else:
+            # an earlier correction of the word puts its next scrub at least 96 cycles after that upset
+            upset.proven_lost = any(
+                p.rise is not None and p.rise < upset.cycle and upset.load + 2 < p.cycle + bm.SCRUB_PERIOD
+                for p in watched[:index] if (p.settings_set, p.word) == (upset.settings_set, upset.word))
+            if upset.proven_lost and seen:
+                failures.mismatch(upset.cycle, f"{where}: no correction, the load in cycle {upset.load} wins",
+                                  f"irq rise in cycle {seen[0]}")
+        if seen:
+            upset.rise = seen[0]
+            corrections.append(seen[0])
+    stray = [r for r in rises if r not in used]
+    if run.upsets and stray:
+        failures.mismatch(stray[0], "no irq rise without an upset", f"irq rises in cycles {stray[:5]}")
+
+    if bulk:
+        last = {}
+        for upset in bulk:
+            key = (upset.settings_set, upset.word)
+            if upset.load is not None:
+                failures.error(f"bulk upset in cycle {upset.cycle} meets a load in cycle {upset.load}")
+            if key in last and upset.cycle - last[key] <= bm.CORRECTION_BOUND:
+                failures.error(f"bulk upsets of one word in cycles {last[key]} and {upset.cycle}")
+            last[key] = upset.cycle
+            corrections.append(upset.cycle + bm.CORRECTION_BOUND)
+        spans = sorted({(u.cycle, u.cycle + bm.CORRECTION_BOUND) for u in bulk})
+        starts = np.array([first for first, _ in spans])
+        ends = np.array([last_cycle for _, last_cycle in spans])
+        for access in run.accesses:
+            if access.write or access.address not in (bm.CONFIG_CORRECTIONS, bm.IRQ_STATUS):
+                continue
+            sample = access.setup + bm.READ_SAMPLE_DELAY
+            index = np.searchsorted(starts, sample, side="right") - 1
+            if index >= 0 and np.max(ends[:index + 1]) >= sample:
+                failures.error(f"the read of {register_name(access.address)} in cycle {sample} falls inside "
+                               "the bound of a bulk upset")
+        if [r for r in rises if starts[0] <= r <= ends.max()]:
+            failures.error("irq rises while bulk upsets are outstanding")
+    return upsets, sorted(corrections)
 
 
 # what each test is about, on the model's side
@@ -335,6 +454,47 @@ def point_level_sweep(out, params, run, failures):
         failures.error("the disable drops no pass")
 
 
+def point_config_upset(out, params, run, failures, upsets):
+    watched = [u for u in upsets if not u.bulk]
+    covered = {(u.settings_set, u.word, u.copy) for u in watched}
+    for settings_set in range(bm.NUM_SETS):
+        for copy in range(3):
+            if not any((settings_set, word, copy) in covered for word in (0, 6, 8, 16)):
+                failures.error(f"no upset of copy {copy} of the key words of set {settings_set}")
+    loaded = [u for u in watched if u.load is not None]
+    if not any(u.settings_set == bm.PENDING_SET for u in loaded) or \
+            not any(u.settings_set == bm.ACTIVE_SET for u in loaded):
+        failures.error("no upset of a pending and an active word just before their load")
+    lost = sum(1 for u in loaded if u.proven_lost)
+    latencies = sorted(u.rise - u.cycle for u in watched if u.rise is not None)
+    print(f"check: {len(watched)} watched upsets, {len(upsets) - len(watched)} bulk upsets, {len(loaded)} met by a "
+          f"load ({lost} of them shown lost to it), cycles from upset to count {latencies[0]} to {latencies[-1]}")
+    if len(out.triggers) < 4:
+        failures.error(f"the model predicts only {len(out.triggers)} triggers")
+    final = [e.data for e in out.accesses if not e.access.write and e.access.address == bm.CONFIG_CORRECTIONS]
+    if not final or final[-1] != bm.CORRECTIONS_MAX:
+        failures.error("CONFIG_CORRECTIONS is not read at its top value")
+    if not any(p.history_restart for _, p in out.passes):
+        failures.error("the TAU commit restarts no history")
+
+
+def point_saturated_count(out, params, run, failures):
+    passes = passes_of(out)
+    saturated = [sum(sum(row) for row in p.saturated) for p in passes]
+    if sum(saturated) != 271 or max(saturated) != 16:
+        failures.error(f"saturated counts per bin {[s for s in saturated if s]}")
+    numbers = [t.number for t in out.triggers]
+    if 255 not in numbers or len(numbers) < 257 or numbers[numbers.index(255) + 1] != 0:
+        failures.error("the trigger number does not wrap")
+    long = [p for p in passes if p.boundary > params["long_commit_at"] and p.fire is not None
+            and not p.history_restart]
+    if not long:
+        failures.error("no trigger in a bin of 400,000 cycles")
+    reads = [e.data for e in out.accesses if not e.access.write and e.access.address == bm.SATURATED_BINS]
+    if not reads or max(reads) <= 255:
+        failures.error("SATURATED_BINS is not read above 255")
+
+
 POINTS = {
     "burst_quiet": point_quiet,
     "burst_short": point_short,
@@ -350,6 +510,8 @@ POINTS = {
     "burst_reset_alone": point_reset_alone,
     "burst_random": point_random,
     "burst_level_sweep": point_level_sweep,
+    "burst_config_upset": point_config_upset,
+    "burst_saturated_count": point_saturated_count,
 }
 
 
@@ -381,10 +543,16 @@ def main(argv=None):
         failures.error(f"the testbench drove {run.feed_records} feed records, the file has {driven_low} up to the end")
 
     out = bm.run_block(feed, run.accesses, run.resets, run.end)
+    upsets = []
+    if run.upsets:
+        upsets, corrections = resolve_corrections(run, out, failures)
+        out = bm.run_block(feed, run.accesses, run.resets, run.end, corrections=corrections)
     compare(run, out, failures)
     point = POINTS[args.test]
     if point is point_warmup:
         point(out, params, run, failures, feed)
+    elif point is point_config_upset:
+        point(out, params, run, failures, upsets)
     else:
         point(out, params, run, failures)
 

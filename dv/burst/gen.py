@@ -65,6 +65,7 @@ class Plan:
         self.rows = []
         self.live = [(LIVE_FROM, instance, 1) for instance in range(bm.NUM_INSTANCES)]
         self.script = []
+        self.held = []
 
     def set(self, **values):
         self.params.update({key: int(value) for key, value in values.items()})
@@ -111,6 +112,14 @@ class Plan:
         """Entries on given cycles and lanes, which take the place of any background entry there."""
         self.rows.append(("placed", np.array(rows, dtype=np.int64).reshape(-1, 6)))
 
+    def hold(self, rows, cycles):
+        """Entries that hold on their lanes for the given number of cycles, one record for all of them.
+
+        Every other entry in those cycles is dropped.
+        """
+        rows = np.array(rows, dtype=np.int64).reshape(-1, 6)
+        self.held.append((rows, int(cycles)))
+
     def gap(self, instance, first, end):
         """live low on cycles first to end - 1"""
         self.live += [(first, instance, 0), (end, instance, 1)]
@@ -124,7 +133,15 @@ class Plan:
             def key(rows):
                 return (rows[:, 0] * bm.NUM_INSTANCES + rows[:, 1]) * bm.NUM_LANES + rows[:, 2]
             drawn = drawn[~np.isin(key(drawn), key(placed))]
-        return bm.make_feed(np.concatenate([drawn, placed]), self.live)
+        rows = np.concatenate([drawn, placed])
+        if not self.held:
+            return bm.make_feed(rows, self.live)
+        for held, cycles in self.held:
+            first = held[0, 0]
+            rows = rows[(rows[:, 0] < first) | (rows[:, 0] >= first + cycles)]
+        repeat = [np.ones(len(rows), dtype=np.int64)] + [np.full(len(held), cycles) for held, cycles in self.held]
+        rows = np.concatenate([rows] + [held for held, _ in self.held])
+        return bm.make_feed(rows, self.live, np.concatenate(repeat))
 
     def write(self, out):
         os.makedirs(out, exist_ok=True)
@@ -725,6 +742,157 @@ def burst_level_sweep(seed):
     rates = flat_rates(bins, per_band=(20, 20, 20, 20))
     rates[SWEEP_STEP_BIN:] *= 2
     plan.background(*grid(start, bins), rates)
+    return plan
+
+
+# word places of the settings, by index from 0x080
+SETTING_WORDS = tuple(range(10)) + tuple(range(16, 26))
+# words whose every copy is upset in each set: BIN_CYCLES, BANDS, TESTS, RANGES, MIN_EXCESS, K2(0)
+KEY_WORDS = (0, 1, 6, 7, 8, 16)
+BULK_ROUNDS = 1094
+
+
+def burst_config_upset(seed):
+    start = ENABLE_AT + 1
+    boundary = lambda n: start + n * SHORT_BIN  # noqa: E731
+    base = bm.Settings(bin_cycles=SHORT_BIN, tau=3, latch=3, level_en=0xF, holdoff=8, k2=(300,) * 10, min_excess=20)
+    thresholds = with_fields(base, holdoff=12, min_excess=24, k2=(320,) * 10)
+    later = with_fields(thresholds, holdoff=10, min_excess=18, k2=(280,) + (320,) * 9)
+    history = with_fields(later, tau=2)
+    plan = Plan(seed, 0)
+    plan.settings(base)
+    rng = plan.rng
+
+    # Watched upsets in bins 3 to 29, eight a bin, where no write or COMMIT loads a word. Each flips
+    # a bit that is set in the word when there is one, so that a copy taken alone would change it.
+    images = base.images()
+    upsets = []
+    for settings_set in range(bm.NUM_SETS):
+        for word in SETTING_WORDS:
+            copies = range(3) if word in KEY_WORDS else [(word + settings_set + seed) % 3]
+            for copy in copies:
+                upsets.append((settings_set, word, copy))
+    order = rng.permutation(len(upsets))
+    slots = [boundary(n) + 300 + 450 * j for n in range(3, 30) for j in range(8)]
+    assert len(slots) >= len(upsets)
+    for index, item in enumerate(order):
+        settings_set, word, copy = upsets[item]
+        address = 0x080 + 4 * word
+        used = bm.SHADOW_FIELDS[address]
+        candidates = [b for b in range(32) if images[address] >> b & 1] or [b for b in range(32) if used >> b & 1]
+        plan.set(**{f"upset{index}_at": slots[index], f"upset{index}_set": settings_set, f"upset{index}_word": word,
+                    f"upset{index}_copy": copy, f"upset{index}_bit": int(rng.choice(candidates))})
+    # Then upsets of the active words that decide the passes of bursts at bins 32 and 47, each of which
+    # would change the trigger or the bins if a copy acted alone. (cycle, word, bit) with the copy turned
+    # on for each burst.
+    deciding = ((2, 8, 15), (150, 6, 0), (300, 16, 11), (450, 7, 1), (600, 6, 24), (750, 9, 3), (900, 6, 29),
+                (4096 - 40, 0, 12), (4096 + 300, 1, 3))
+    index = len(upsets)
+    for turn, burst in enumerate((32, 47)):
+        for step, (offset, word, bit) in enumerate(deciding):
+            plan.set(**{f"upset{index}_at": boundary(burst + 1) + offset, f"upset{index}_set": bm.ACTIVE_SET,
+                        f"upset{index}_word": word, f"upset{index}_copy": (step + turn) % 3, f"upset{index}_bit": bit})
+            index += 1
+    plan.set(upsets=index)
+    for word in SETTING_WORDS:
+        plan.params[f"used_{word}"] = bm.SHADOW_FIELDS[0x080 + 4 * word]
+
+    # commits: thresholds at bin 50, thresholds at bin 55 late in the bin, TAU at bin 70
+    plan.params.update(changed_params(base, thresholds, "a_"))
+    plan.params.update(changed_params(thresholds, later, "c_"))
+    plan.params.update(changed_params(later, history, "d_"))
+    plan.set(a_commit_at=boundary(50) + 300, a_active_at=boundary(51), a_min_excess=thresholds.min_excess,
+             c_commit_at=boundary(55) + 2000, c_active_at=boundary(56), d_commit_at=boundary(70) + 300,
+             d_active_at=boundary(71))
+
+    # bulk upsets from bin 75, with a pause after round 400
+    bulk_at = boundary(75) + 100
+    bulk_end = bulk_at + 100 * BULK_ROUNDS + 200
+    plan.set(bulk_at=bulk_at, bulk_rounds=BULK_ROUNDS, bulk_pause=400)
+    bins = (bulk_end + 2000 - start) // SHORT_BIN + 12
+    plan.end = boundary(bins) + bm.RESULT_LATENCY + 2000
+    plan.set(end=plan.end, cycle_budget=plan.end + 200_000, enable_at=ENABLE_AT)
+
+    rates = flat_rates(bins + 1, per_band=(20, 20, 20, 10), rng=rng)
+    for first in (32, 47, 62, 92, 100, bins - 6):
+        rates[first:first + 2, 0:3, 1] += 70
+    plan.background(*grid(start, bins + 1), rates, veto=0.05)
+    return plan
+
+
+def burst_saturated_count(seed):
+    start = ENABLE_AT + 1
+    settings = bm.Settings(bin_cycles=SHORT_BIN, tau=0, latch=0, level_en=0x1, range_en=0x1, ranges=(0xF, 0, 0, 0),
+                           min_detectors=1, min_excess=0, holdoff=0, k2=(0,) * 10)
+    flood_cycles = 65_540
+    long_cycles = 400_000
+    flood = with_fields(settings, bin_cycles=flood_cycles)
+    long = with_fields(settings, bin_cycles=long_cycles)
+    short_bins = 270
+    flood_bins = 17
+    long_bins = 3
+    plan = Plan(seed, 0)
+    plan.settings(settings)
+    accesses = planned_setup(settings)
+    short_start = start
+    flood_commit = short_start + short_bins * SHORT_BIN + 2000
+    add_commit(accesses, settings, flood, flood_commit)
+    # the first bin of 65,540 cycles restarts every history and is left empty
+    flood_start = short_start + (short_bins + 1) * SHORT_BIN
+    first_flood = flood_start + flood_cycles
+    long_commit = first_flood + flood_bins * flood_cycles + 300
+    add_commit(accesses, flood, long, long_commit)
+    long_start = first_flood + (flood_bins + 1) * flood_cycles
+    end = long_start + (long_bins + 1) * long_cycles + bm.RESULT_LATENCY + 2000
+    bounds = sorted(boundaries_of(accesses, end))
+    assert flood_start in bounds and long_start in bounds
+    plan.end = end
+    plan.params.update(changed_params(settings, flood, "flood_"))
+    plan.params.update(changed_params(flood, long, "long_"))
+
+    # Short bins: instance 0 gets n + 10 reports in bin n on lane 0, so every pass from bin 2 on fires
+    # (K2 and MIN_EXCESS 0 pass when S is at least B, the count of an earlier bin), and the trigger
+    # number wraps.
+    rows = []
+    for number in range(short_bins):
+        for index in range(number + 10):
+            rows.append((short_start + number * SHORT_BIN + 100 + index, 0, 0, int(index % 4), 0, 20))
+    plan.place(rows)
+    rates = flat_rates(short_bins, per_band=(3, 3, 3, 3), rng=plan.rng)
+    rates[:, 0] = 0
+    plan.background(*grid(short_start, short_bins), rates)
+
+    # Flooded bins: every lane valid for 65,535 cycles, lane L in band L, so all 16 counts end their
+    # bin at 65,535, except in bin 5, where lane 1 of instance 2 misses the first cycle.
+    spectrum = (3, 20, 60, 300)
+    for number in range(flood_bins):
+        first = first_flood + number * flood_cycles + 2
+        lanes = [(instance, lane) for instance in range(bm.NUM_INSTANCES) for lane in range(bm.NUM_LANES)]
+        if number == 5:
+            plan.hold([(first, i, lane, lane, 0, spectrum[lane]) for i, lane in lanes if (i, lane) != (2, 1)], 1)
+            first += 1
+            plan.hold([(first, i, lane, lane, 0, spectrum[lane]) for i, lane in lanes], 65_534)
+        else:
+            plan.hold([(first, i, lane, lane, 0, spectrum[lane]) for i, lane in lanes], 65_535)
+
+    # Long bins: sparse reports, with instance 0 on a rising count again
+    rows = []
+    for number in range(long_bins + 1):
+        for index in range(50 + 20 * number):
+            rows.append((long_start + number * long_cycles + 1000 + 3000 * index, 0, 1, 0, 0, 40))
+    plan.place(rows)
+    rates = flat_rates(long_bins + 1, per_band=(30, 30, 30, 30), rng=plan.rng)
+    rates[:, 0] = 0
+    plan.background(*grid(long_start, long_bins + 1, long_cycles), rates)
+
+    result = lambda boundary: boundary + bm.RESULT_LATENCY  # noqa: E731
+    plan.set(enable_at=ENABLE_AT, end=end, cycle_budget=end + 200_000, short_bins=short_bins,
+             wrap_read_at=result(short_start + short_bins * SHORT_BIN) + 100, flood_commit_at=flood_commit,
+             long_commit_at=long_commit, flood_bins=flood_bins,
+             saturated_239_at=result(first_flood + 15 * flood_cycles) + 100,
+             saturated_255_at=result(first_flood + 16 * flood_cycles) + 100,
+             saturated_271_at=result(first_flood + 17 * flood_cycles) + 100,
+             long_read_at=result(long_start + long_bins * long_cycles) + 100, long_cycles=long_cycles)
     return plan
 
 

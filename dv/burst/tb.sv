@@ -72,13 +72,15 @@ module tb;
   );
 
   // Feed driver. Each record of feed.bin holds the port value of one cycle
-  // in which an entry is valid or live changes. Between records the lanes
-  // are idle and live holds.
+  // in which an entry is valid or live changes, and in bits 31:8 of its second
+  // word the number of cycles after it that keep the value. Between records
+  // the lanes are idle and live holds.
   int                                            feed_file;
   logic               [                    31:0] feed_record      [FeedWords];
   bit                                            feed_more;
   longint unsigned                               feed_next;
   longint unsigned                               feed_records;
+  longint unsigned                               feed_hold;
   logic               [       Instances-1:0] feed_live;
 
   function automatic void feed_fetch();
@@ -93,7 +95,7 @@ module tb;
       feed_more = 1'b0;
       return;
     end
-    if (longint'(feed_record[0]) <= longint'(feed_next) && feed_records > 0) begin
+    if (longint'(feed_record[0]) <= longint'(feed_next + feed_hold) && feed_records > 0) begin
       fail($sformatf("feed.bin record for cycle %0d after cycle %0d", feed_record[0], feed_next));
     end
     feed_more = 1'b1;
@@ -114,6 +116,7 @@ module tb;
     end
     if (feed_more && feed_next == cycle + 1) begin
       feed_live = feed_record[1][Instances-1:0];
+      feed_hold = longint'(feed_record[1][31:8]);
       for (int instance_index = 0; instance_index < Instances; instance_index++) begin
         next[instance_index].live = feed_live[instance_index];
         for (int lane = 0; lane < Lanes; lane++) begin
@@ -126,6 +129,8 @@ module tb;
       feed_fetch();
       burst_feed <= next;
       feed_idle = 1'b0;
+    end else if (feed_hold > 0) begin
+      feed_hold--;
     end else if (!feed_idle) begin
       for (int instance_index = 0; instance_index < Instances; instance_index++) begin
         next[instance_index] = '0;
@@ -196,6 +201,7 @@ module tb;
 
   `include "burst_tb_apb.svh"
   `include "burst_tb_ops.svh"
+  `include "burst_tb_upsets.svh"
   `include "tests.svh"
 
   // watchdog
@@ -216,6 +222,7 @@ module tb;
     pulses_since_reset = 0;
     feed_live = '0;
     feed_records = 0;
+    feed_hold = 0;
     feed_next = 0;
     feed_more = 1'b0;
     burst_feed = '0;

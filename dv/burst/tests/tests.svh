@@ -14,6 +14,8 @@
 `include "burst_reset_alone.svh"
 `include "burst_random.svh"
 `include "burst_level_sweep.svh"
+`include "burst_config_upset.svh"
+`include "burst_saturated_count.svh"
 
 // Each test runs in its own process, so that every procedure stays a
 // separate function in a compiled model of the testbench.
@@ -44,6 +46,8 @@ bit test_claimed;
 `BURST_TEST(burst_reset_alone)
 `BURST_TEST(burst_random)
 `BURST_TEST(burst_level_sweep)
+`BURST_TEST(burst_config_upset)
+`BURST_TEST(burst_saturated_count)
 
 `undef BURST_TEST
 
