@@ -17,6 +17,7 @@ module hdq_burst_cover
     input logic                                    pwrite,
     input logic               [APB_ADDR_WIDTH-1:0] paddr,
     input logic               [APB_DATA_WIDTH-1:0] pwdata,
+    input logic               [APB_DATA_WIDTH-1:0] prdata,
     input logic                                    pready,
     input logic                                    pslverr,
 
@@ -60,6 +61,11 @@ module hdq_burst_cover
   logic commit_done;
 
   assign commit_done = psel && penable && pready && pwrite && paddr == BREG_COMMIT && pwdata[0];
+
+  // A read in its last access cycle
+  logic read_done;
+
+  assign read_done = psel && penable && pready && !pwrite && !pslverr;
 
   // Settings taken while enabled, with and without a history restart
   hdq_burst_cfg_t cfg_before;
@@ -141,6 +147,9 @@ module hdq_burst_cover
   c_burst_saturated_bin :
   cover property (@(posedge clk) disable iff (!rst_n) bin_counts.valid && bin_counts.saturated != '0);
 
+  c_burst_saturated_bins_past_byte :
+  cover property (@(posedge clk) disable iff (!rst_n) read_done && paddr == BREG_SATURATED_BINS && prdata > 255);
+
   c_burst_feed_after_boundary_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) boundary_cycle && enable ##1 any_lane);
 
@@ -159,6 +168,14 @@ module hdq_burst_cover
   c_burst_commit_while_disabled :
   cover property (@(posedge clk) disable iff (!rst_n) !enable && !enable_before && cfg != cfg_before);
 
+  // Scrubber corrections, counted and saturated
+  c_burst_config_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) read_done && paddr == BREG_CONFIG_CORRECTIONS && prdata != '0);
+
+  c_burst_config_corrections_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_done && paddr == BREG_CONFIG_CORRECTIONS && prdata == 32'h0000_ffff);
+
   // Disable
   c_burst_disable_mid_pass :
   cover property (@(posedge clk) disable iff (!rst_n) enable_before && !enable && pass_busy);
@@ -175,6 +192,7 @@ bind hdq_burst hdq_burst_cover u_cover (
     .pwrite         (pwrite),
     .paddr          (paddr),
     .pwdata         (pwdata),
+    .prdata         (prdata),
     .pready         (pready),
     .pslverr        (pslverr),
     .cfg            (cfg),
