@@ -466,6 +466,8 @@ def point_config_upset(out, params, run, failures, upsets):
             not any(u.settings_set == bm.ACTIVE_SET for u in loaded):
         failures.error("no upset of a pending and an active word just before their load")
     lost = sum(1 for u in loaded if u.proven_lost)
+    if not any(u.proven_lost and u.settings_set == bm.PENDING_SET for u in loaded):
+        failures.error("no pending upset is shown lost to the COMMIT that loads its word")
     latencies = sorted(u.rise - u.cycle for u in watched if u.rise is not None)
     print(f"check: {len(watched)} watched upsets, {len(upsets) - len(watched)} bulk upsets, {len(loaded)} met by a "
           f"load ({lost} of them shown lost to it), cycles from upset to count {latencies[0]} to {latencies[-1]}")
