@@ -497,6 +497,12 @@ def point_saturated_count(out, params, run, failures):
         failures.error("SATURATED_BINS is not read above 255")
 
 
+def point_longest_bin(out, params, run, failures):
+    passes = passes_of(out)
+    if not passes or passes[0].boundary != params["boundary"] or passes[0].counts[1][2] != bm.COUNT_MAX:
+        failures.error("the model's first bin does not end at the longest length with a saturated count")
+
+
 POINTS = {
     "burst_quiet": point_quiet,
     "burst_short": point_short,
@@ -514,6 +520,7 @@ POINTS = {
     "burst_level_sweep": point_level_sweep,
     "burst_config_upset": point_config_upset,
     "burst_saturated_count": point_saturated_count,
+    "burst_longest_bin": point_longest_bin,
 }
 
 

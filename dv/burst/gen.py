@@ -896,6 +896,24 @@ def burst_saturated_count(seed):
     return plan
 
 
+def burst_longest_bin(seed):
+    start = ENABLE_AT + 1
+    longest = bm.BIN_CYCLES_MAX
+    plan = Plan(seed, start + longest + bm.RESULT_LATENCY + 2000)
+    plan.settings(bm.Settings(bin_cycles=longest, tau=0, latch=0, level_en=0x1))
+    # Band 2 of instance 1 ends bin 0 at exactly 65,535, one report every 128 cycles with the last in
+    # the bin's last cycle, so the saturated count shows in the result cycle of a bin of the longest
+    # length.
+    last = start + longest - 1
+    # A bin one cycle short would end the count at 65,534, and one cycle long would move the result.
+    plan.place([(last - 128 * index, 1, index % 4, 0, 0, 60) for index in range(65_535)])
+    rates = flat_rates(1, per_band=(200, 200, 200, 200), rng=plan.rng)
+    rates[0, 1, 2] = 0
+    plan.background(*grid(start, 1, longest), rates)
+    plan.set(enable_at=ENABLE_AT, boundary=start + longest, result=start + longest + bm.RESULT_LATENCY)
+    return plan
+
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

@@ -16,6 +16,7 @@
 `include "burst_level_sweep.svh"
 `include "burst_config_upset.svh"
 `include "burst_saturated_count.svh"
+`include "burst_longest_bin.svh"
 
 // Each test runs in its own process, so that every procedure stays a
 // separate function in a compiled model of the testbench.
@@ -48,6 +49,7 @@ bit test_claimed;
 `BURST_TEST(burst_level_sweep)
 `BURST_TEST(burst_config_upset)
 `BURST_TEST(burst_saturated_count)
+`BURST_TEST(burst_longest_bin)
 
 `undef BURST_TEST
 
