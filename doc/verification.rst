@@ -985,7 +985,9 @@ feeds from ``feed.bin``, which ``dv/burst/gen.py`` writes with NumPy: Poisson
 counts per instance, band and bin, burst light curves as rates over bins,
 live gaps, and reports placed on given cycles and lanes. A record of the
 file holds the port value of one cycle with a valid entry or a change of
-``live``, and the lanes are idle between records. Tests are tasks in
+``live``, and the lanes are idle between records. A record may also give a
+number of following cycles that keep its value, so that a lane flooded for
+65,535 cycles takes one record. Tests are tasks in
 ``dv/burst/tests/<name>.svh`` that program the block as flight software
 would, at cycles that ``params.txt`` gives, so that a COMMIT or a disable can
 land on an exact cycle. ``burst_random`` runs the transfers of ``apb.txt``.
@@ -998,6 +1000,44 @@ fires at level 5 or above, and that ``burst_warmup`` would fire if the
 average started from the first bin). A run is started like any other test,
 ``make test TEST=burst_short SEED=1``, and ``dv/burst/random_init`` starts
 the block from a random state.
+
+Upsets of the triplicated settings are flips of one bit of one copy in the
+RTL's storage (``u_ctrl.u_config``), made half a cycle before an edge and
+logged in ``inputs.log`` with that edge. A gate-level run of such a test
+stops with an error, since the netlist keeps no such hierarchy. The model
+does not place the corrections itself, because the specification bounds
+their cycle without fixing it (see below). While ``IRQ_MASK`` holds
+CONFIG_UPSET alone, and the test clears the bit after each correction,
+``check.py`` takes each rise of ``irq`` as the correction of the upset
+before it. It checks that an upset that no load of its word meets within 98
+cycles gets exactly one such rise within 98 cycles, that an upset met by a
+load gets at most one, and none when an earlier correction of the same word
+shows that the next scrub of the word comes after the load (the scrubber
+reads each word once every 96 cycles, never before its upset). Upsets made
+too close together to tell apart (``burst_config_upset`` ends with 65,640 of
+them) are counted at the end of their bound, and the check fails if a read
+of CONFIG_CORRECTIONS or IRQ_STATUS, or ``irq``, could depend on where in
+the bound they fall. The model then runs with those correction cycles, so
+every read of CONFIG_CORRECTIONS and IRQ_STATUS and every change of ``irq``
+is compared as before. To see that the flips reach the settings in use, we
+ran the test once with a second copy of the same bit flipped for some of the
+active upsets, which the vote cannot correct. The block's own assertions
+then stopped the run: settings changed outside a boundary cycle for
+MIN_EXCESS and RANGES, and a pass still running at a boundary for
+BIN_CYCLES.
+
+The specification does not fix the cycle of a correction. It names the
+shadow, pending and active sets in turn and 32 word places for each, but not
+where the scrubber starts after reset, and gives the count only as within 98
+cycles of the upset, not the cycles from the scrub to the count. So neither
+the cycle of a count nor whether an upset is counted when a write, a COMMIT
+or the boundary that makes a set active loads its word within those 98
+cycles can be predicted from it. Nor does it give the edge at which a COMMIT
+loads the pending set, relative to the cycle in which the write completes,
+so ``check.py`` treats a load up to two cycles before an upset as meeting
+it. It says nothing of bits not in use, which the tests never flip. In
+``burst_config_upset`` seed 1 the counts came 2 to 97 cycles after their
+upsets.
 
 The testbench checks these without the model: one wait state on every
 transfer, no unknown PSLVERR or read data, ``burst_trigger`` low, ``pready``
@@ -1114,6 +1154,37 @@ probe.
      - a pulse of the phase's level and range in each phase's result cycle,
        STATUS 0 after the disable and no pulse after it
      - 17
+   * - ``burst_config_upset``
+     - single-bit upsets, one at a time, of every word of the shadow,
+       pending and active sets (all three copies of BIN_CYCLES, BANDS,
+       TESTS, RANGES, MIN_EXCESS and K2(0)), then of the active words that
+       decide the passes of two bursts and of BIN_CYCLES 40 cycles before a
+       boundary; a shadow word upset just before a COMMIT copies it, pending
+       and active words upset just after a COMMIT and after the boundary
+       that loads them, and just before them; a TAU commit; then every word
+       of every set upset once every 100 cycles, 65,640 upsets
+     - a correction within 98 cycles of each upset that no load meets,
+       none where an earlier correction shows that the COMMIT or the
+       boundary loads the word first, the voted value read back from an
+       upset shadow word, CONFIG_CORRECTIONS at 65,535 and CONFIG_UPSET set
+       at the end
+     - 7
+   * - ``burst_saturated_count``
+     - TAU 0, K2 and MIN_EXCESS 0, HOLDOFF 0, 270 bins of 4,096 cycles with a
+       rising count that fires every bin; then 17 bins of 65,540 cycles with
+       all 16 lanes valid for 65,535 cycles (one lane a cycle short in one
+       bin); then bins of 400,000 cycles
+     - at least 257 pulses, so that the number wraps, SATURATED_BINS 239,
+       255 and 271 after 15, 16 and 17 flooded bins, SATURATED set again
+       after a clear, a pulse in a 400,000-cycle bin
+     - 19
+   * - ``burst_longest_bin``
+     - one bin of 8,388,608 cycles, the top of BIN_CYCLES, in which one
+       band of instance 1 ends at exactly 65,535 with its last report in
+       the bin's last cycle
+     - SATURATED_BINS 0 before the boundary and 1 after it, ``irq`` low in
+       the cycle before the result cycle and high after it
+     - 18
 
 The CPU times were measured with ``/usr/bin/time`` on the simulation step of
 each test, run from its folder with a warm build cache, on the machine of
@@ -1121,12 +1192,21 @@ this work. ``burst_quiet`` needs 3,000 bins of at least 4,096 cycles, about
 12.6 million cycles, and takes 37 s, over the 20 s that each test aims at.
 ``burst_level_sweep`` runs 1,290 bins, because level 9 is tested only once
 two latches of 512 bins have been taken. The other tests take 4 to 15 s, and ``gen.py`` and ``check.py`` about 1 to 2 s
-each.
+each. The rows of ``burst_config_upset``, ``burst_saturated_count`` and
+``burst_longest_bin`` come from the simulation step in ``result.json`` of
+``make test TEST=name SEED=1``. Their whole runs, with ``gen.py`` and
+``check.py``, took 10.5, 20.7 and 19.7 s.
 
-What these tests leave out: no bit is flipped in the settings, so the
-scrubber and CONFIG_CORRECTIONS are only seen at 0. The counters are never
-driven to their top values, the bin number never wraps, and BIN_CYCLES stays
-at 70,000 or below. No reset falls inside an APB transfer.
+What these tests leave out: TRIGGERS and SATURATED_BINS are 32-bit counters
+that only reset clears, so their top values need 2^32 triggers or saturated
+counts, at least 1.7 x 10^13 cycles (a trigger needs a bin of 4,096 cycles,
+and 16 saturated counts a bin of 65,535). The bin number wraps only after
+2^32 bins, as long again. Neither can be reached in simulation, and no
+register lets software preset them. CONFIG_CORRECTIONS reaches its top
+value, the trigger number wraps and one bin runs the top BIN_CYCLES. No
+upset of two copies of one bit, which the vote cannot correct, and no upset
+of the scrubber's own state are made. No reset falls inside an APB
+transfer.
 
 Four-instance testbench
 -----------------------
@@ -2082,6 +2162,14 @@ that reached each point in the measurement above.
    * - ``c_burst_disable_mid_pass``
      - a disable that takes effect while a pass runs
      - ``burst_level_sweep``
+   * - ``c_burst_saturated_bins_past_byte``
+     - a read of SATURATED_BINS above 255
+     - ``burst_saturated_count``, added after the measurement, whose reads
+       reach it
+   * - ``c_burst_config_corrected``, ``c_burst_config_corrections_saturated``
+     - a read of CONFIG_CORRECTIONS above 0, and one at 65,535
+     - ``burst_config_upset``, added after the measurement, whose reads
+       reach both
 
 Results
 -------

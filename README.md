@@ -240,11 +240,15 @@ figures above.
   that no proof of `hdq_burst_ctrl` backs. The squarer, the multiplier, the
   significance test, warm-up, restarts and freeze are checked by the block's
   tests against its model, not proved.
-- The burst tests never upset a setting, so the block's scrubber and
-  CONFIG_CORRECTIONS are seen only at 0, and no test saturates 256 counts, so
-  SATURATED_BINS never carries into its upper bits. The block's counters are
-  not run to their top values, the bin number does not wrap, and BIN_CYCLES
-  stays below 70,000 in the tests.
+- The specification bounds the cycle in which the burst block's scrubber
+  counts a corrected word (within 98 cycles of the upset) but does not fix
+  it, since it gives neither the scrubber's place after reset nor the cycles
+  from a scrub to its count. `burst_config_upset` therefore takes each
+  correction's cycle from `irq` and checks it against the bound, and an
+  upset whose word a write, COMMIT or boundary loads within those cycles may
+  be counted or not, unless an earlier correction of the word shows which.
+- TRIGGERS and SATURATED_BINS are not run to their top values, nor does the
+  bin number wrap, since each needs over 10^13 cycles.
 - The four-instance tests run one seed each, with no PPS or UTC, and the
   coverage run leaves them out.
 - The commit-pending flag, CTRL.ENABLE and IRQ_MASK of the burst trigger
