@@ -2164,12 +2164,12 @@ that reached each point in the measurement above.
      - ``burst_level_sweep``
    * - ``c_burst_saturated_bins_past_byte``
      - a read of SATURATED_BINS above 255
-     - ``burst_saturated_count``, added after the measurement, whose reads
-       reach it
+     - not yet counted in a coverage run (the Verilator build did not
+       finish on a loaded machine); ``burst_saturated_count`` reads 271
    * - ``c_burst_config_corrected``, ``c_burst_config_corrections_saturated``
      - a read of CONFIG_CORRECTIONS above 0, and one at 65,535
-     - ``burst_config_upset``, added after the measurement, whose reads
-       reach both
+     - not yet counted in a coverage run; ``burst_config_upset`` reads
+       values above 0 and then 65,535
 
 Results
 -------
