@@ -27,6 +27,9 @@ BENCHES = ("burst", "quad")
 SIM_FAILED = 1
 SIM_NO_BUILD = 2
 
+# Verilator builds that failed or timed out in this run, with the reason
+FAILED_BUILDS = {}
+
 
 def read_rows(path):
     """Lines of a list file split into words, without comments and blank lines."""
@@ -231,7 +234,7 @@ class Test:
 
     def run(self):
         start = time.monotonic()
-        deadline = start + self.options.timeout
+        self.deadline = start + self.options.timeout
         self.times = {}
         if self.dir.exists():
             shutil.rmtree(self.dir)
@@ -242,7 +245,7 @@ class Test:
             result = ("pass", "", "")
             for step, command in self.steps:
                 try:
-                    outcome = self.run_step(step, command, deadline)
+                    outcome = self.run_step(step, command)
                 except OSError as error:
                     outcome = ("fail", step, f"could not run: {error}")
                 if outcome:
@@ -264,13 +267,13 @@ class Test:
         (self.dir / "result.json").write_text(json.dumps(record, indent=1) + "\n")
         return record
 
-    def run_step(self, step, command, deadline):
+    def run_step(self, step, command):
         log = self.dir / f"{step}.log"
         if step == "sim":
-            command = self.sim_command(deadline, log)
+            command = self.sim_command(log)
             if isinstance(command, tuple):
                 return command
-        remaining = deadline - time.monotonic()
+        remaining = self.deadline - time.monotonic()
         if remaining <= 0:
             return ("timeout", step, f"no time left for {step}")
         try:
@@ -293,7 +296,7 @@ class Test:
         finally:
             usage["wall"] += time.monotonic() - start
 
-    def sim_command(self, deadline, log):
+    def sim_command(self, log):
         """The command that runs the simulation, after any build it needs."""
         files = self.dir / "files.f"
         replace = None
@@ -309,7 +312,7 @@ class Test:
         except (OSError, ValueError) as error:
             return ("build", "sim", str(error))
         if self.options.sim == "verilator":
-            return self.verilator_command(deadline, log)
+            return self.verilator_command(log)
         command = [self.options.sim_run, "--files", str(files), "--top", self.top, "--dir", str(self.dir),
                    "--seed", str(self.seed), "--cache", str(self.options.build / "sim-cache")]
         if self.options.netlist:
@@ -318,7 +321,7 @@ class Test:
             command += ["--random-init", module]
         return command + ["--"] + self.plusargs
 
-    def verilator_command(self, deadline, log):
+    def verilator_command(self, log):
         key = self.build_key + ("-coverage" if self.options.coverage else "")
         build_dir = self.options.build / "verilator" / key
         build_dir.mkdir(parents=True, exist_ok=True)
@@ -328,22 +331,31 @@ class Test:
             "-Wno-fatal", "-Werror-USERFATAL", "-Werror-USERERROR",
             "-j", str(self.options.build_jobs), "-Mdir", str(build_dir / "obj"),
             "-f", str(build_dir / "files.f"),
-            # The top-level testbench's procedures become large coroutines, which take gcc
-            # several times longer to compile at Verilator's usual -Os than at -O1
-            "-MAKEFLAGS", "OPT_FAST=-O1",
+            # -Og rather than Verilator's -Os for the fast-path code. The top-level testbench's
+            # procedures become large coroutines, and its coverage build takes gcc about 14
+            # processor minutes at -Og against more than 17 at -O1.
+            "-MAKEFLAGS", "OPT_FAST=-Og",
         ]
         if self.options.coverage:
             build += ["--coverage-line", "--coverage-user"]
-        # Tests of one build wait for each other here, so it is made once
+        # Tests of one build wait for each other here, so it is made once. The wait and the
+        # build have a time-out of their own, so the test that makes the build keeps its
+        # whole time for its own steps, and a build that failed is not tried again.
         with open(build_dir / "lock", "w") as lock:
+            waiting = time.monotonic()
             fcntl.flock(lock, fcntl.LOCK_EX)
+            if build_dir in FAILED_BUILDS:
+                return ("build", "sim", FAILED_BUILDS[build_dir])
             write_file_list(self.files, build_dir / "files.f")
-            remaining = deadline - time.monotonic()
             try:
-                returncode = self.timed("build", build, build_dir, log, max(remaining, 1))
+                returncode = self.timed("build", build, build_dir, log, self.options.timeout)
             except subprocess.TimeoutExpired:
+                FAILED_BUILDS[build_dir] = f"the build of {self.name} seed {self.seed} ran past its time-out"
                 return ("timeout", "sim", "wall-clock limit reached in the build")
+            finally:
+                self.deadline += time.monotonic() - waiting
             if returncode != 0:
+                FAILED_BUILDS[build_dir] = f"the build failed in {self.name} seed {self.seed}"
                 return ("build", "sim", f"the build failed, see {log.name}")
         # Verilator takes seed 0 as a request for a random seed
         run = [str(build_dir / "obj" / f"V{self.top}")] + self.plusargs + [f"+verilator+seed+{self.seed or 1}",
@@ -405,6 +417,15 @@ def run_list(options):
         print(f"{options.list} lists no test")
         print("0 passed, 1 failed")
         return 1
+
+    # Verilator builds first. The first test of each build starts ahead of the rest, so
+    # the small builds run beside the top level's instead of after it, while the other
+    # top-level tests would only wait for its lock.
+    if options.sim == "verilator":
+        firsts = {}
+        for test in tests:
+            firsts.setdefault(getattr(test, "build_key", test.name), test)
+        tests = list(firsts.values()) + [test for test in tests if test not in firsts.values()]
 
     records = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
