@@ -78,7 +78,8 @@ SEED ?= 1
 TEST_LIST ?=
 TEST_TIMEOUT ?= 900
 # The coverage builds run a top-level test four to five times slower than the
-# simulator does
+# simulator does. A testbench's Verilator build has a time-out of the same length
+# of its own, outside that of the test that makes it.
 COVERAGE_TIMEOUT ?= 2400
 RANDOM_INIT ?= 1
 COVERAGE ?= 0
@@ -183,8 +184,9 @@ test:
 	@$(RUNTEST) $(if $(TEST),--test $(TEST) --seed $(SEED))
 
 # The CI list in Verilator with coverage, in a build folder of its own, less
-# the tests named in dv/tests/coverage_skip.list (COVERAGE_SKIP=/dev/null runs
-# them all)
+# the runs named in dv/tests/coverage_skip.list (COVERAGE_SKIP=/dev/null runs
+# them all). dv/scripts/coverage_select.py writes that list from the per-test
+# data of a coverage run.
 COVERAGE_SKIP ?= dv/tests/coverage_skip.list
 coverage:
 	@rm -rf $(BUILD)/coverage && mkdir -p $(BUILD)/coverage
