@@ -33,9 +33,11 @@ CI_LIST = ROOT / "dv" / "tests" / "ci.list"
 HEADER = """\
 # Runs of the CI list that make coverage leaves out: name, seed, reason.
 # The simulator still runs every one of them in make test.
-# Written by dv/scripts/coverage_select.py from the per-test data of a make coverage
-# run, on {data}. It chose the other runs by a set cover weighted by processor time.
-# Runs that this data did not hold keep the reason written when they were left out.
+# Written by dv/scripts/coverage_select.py (lines {lines:g} %, branches {branches:g} %, least
+# saving {saving:g} s) from the per-test data of
+# {data}.
+# Runs that this data did not hold keep the reason they were given against the list of that
+# time, and have not been checked against this one.
 """
 
 
@@ -106,7 +108,11 @@ def functional(points):
     return {point for point in points if point[0] in ("cover", "bin")}
 
 
-def choose(runs, builds, least_lines, least_branches, paid_before=frozenset()):
+def sources(points):
+    return {point[1] for point in points if point[0] in ("line", "arm")}
+
+
+def choose(runs, builds, options, paid_before=frozenset()):
     every = set().union(*(run["named"] for run in runs.values()))
     wanted = set().union(*(run["reached"] for run in runs.values()))
     chosen, reached = [], set()
@@ -123,13 +129,23 @@ def choose(runs, builds, least_lines, least_branches, paid_before=frozenset()):
         chosen.append(best)
         reached |= runs[best]["reached"]
 
-    # drop runs again, costliest first
+    # Drop runs again, costliest first. A run that alone reaches a line or branch goes only
+    # if it saves --least-saving processor seconds, and every file of rtl/ in the data must
+    # keep a run that builds it, since a file without one drops out of the report unseen.
     needed = functional(wanted)
+    files = sources(every)
     for key in sorted(chosen, key=lambda key: -runs[key]["cpu"]):
         rest = [other for other in chosen if other != key]
         points = set().union(*(runs[other]["reached"] for other in rest))
+        if runs[key]["reached"] <= points:
+            chosen = rest
+            continue
+        paid = {runs[other]["build"] for other in rest} | paid_before
+        saving = cost(key, paid)
+        named = set().union(*(runs[other]["named"] for other in rest))
         shares = tally(points, every)
-        if needed <= points and shares[0] >= least_lines and shares[1] >= least_branches:
+        if (needed <= points and files <= sources(named) and saving >= options.least_saving
+                and shares[0] >= options.lines and shares[1] >= options.branches):
             chosen = rest
     return chosen, every, wanted
 
@@ -151,7 +167,7 @@ def reaching(key, chosen, runs):
 def describe_lost(points):
     """Lines and branches as file:line lists."""
     parts = []
-    for kind, label in (("line", "lines"), ("arm", "branches")):
+    for kind, label in (("line", "line"), ("arm", "branch")):
         where = collections.defaultdict(set)
         for point in points:
             if point[0] == kind:
@@ -160,7 +176,8 @@ def describe_lost(points):
             spots = ", ".join(f"{pathlib.Path(source).name} {','.join(map(str, sorted(numbers)))}"
                               for source, numbers in sorted(where.items()))
             count = sum(point[0] == kind for point in points)
-            parts.append(f"{count} {label} ({spots})")
+            plural = "" if count == 1 else ("es" if kind == "arm" else "s")
+            parts.append(f"{count} {label}{plural} ({spots})")
     return " and ".join(parts)
 
 
@@ -175,6 +192,8 @@ def main():
     parser.add_argument("--list", type=pathlib.Path, default=CI_LIST, help="the CI list")
     parser.add_argument("--lines", type=float, default=99.0, help="least line coverage to keep, in percent")
     parser.add_argument("--branches", type=float, default=98.0, help="least branch coverage to keep, in percent")
+    parser.add_argument("--least-saving", type=float, default=120.0,
+                        help="processor seconds that leaving out a run must save to lose what it alone reaches")
     parser.add_argument("--data-name", default="", help="how the written list names the run of the data")
     parser.add_argument("--write", action="store_true", help="write dv/tests/coverage_skip.list")
     options = parser.parse_args()
@@ -193,7 +212,7 @@ def main():
     # runs that stay in the coverage list without data still pay their builds
     kept = [key for key in rows if key not in runs and key not in previous]
     paid_before = {build_key(*key) for key in kept}
-    chosen, every, wanted = choose(runs, builds, options.lines, options.branches, paid_before)
+    chosen, every, wanted = choose(runs, builds, options, paid_before)
     reached = set().union(*(runs[key]["reached"] for key in chosen))
     if functional(wanted) - reached:
         print("a cover point of the data is left unreached")
@@ -234,7 +253,8 @@ def main():
     if not options.write:
         return 0
 
-    text = HEADER.format(data=options.data_name or str(options.build))
+    text = HEADER.format(lines=options.lines, branches=options.branches, saving=options.least_saving,
+                         data=options.data_name or str(options.build))
     for key in rows:
         if key in reasons:
             text += f"{key[0]} {key[1]} {reasons[key]}\n"
