@@ -1723,20 +1723,56 @@ therefore names ``burst_saturated_bin``, which kills it.
 Coverage
 --------
 
-``make coverage`` runs the CI list in Verilator with ``--coverage-line`` and
-``--coverage-user``. Each test writes its own coverage data, and
+``make coverage`` runs the coverage list in Verilator with
+``--coverage-line`` and ``--coverage-user``. The coverage list is the CI list
+less the runs of ``dv/tests/coverage_skip.list``, and every run of the CI list
+still runs in ``make test``. Each test writes its own coverage data, and
 ``dv/scripts/coverage.py`` merges them with ``verilator_coverage``. A point
 counts as reached when any instance reached it in any test. The script prints
 line and branch coverage for each file of ``rtl/`` and fails when either total
 is below 90 %. The ``ifndef SYNTHESIS`` checker code counts like any other
 line, since it runs in all simulations.
 
-The run leaves out the three 20 ms rate tests named in
-``dv/tests/coverage_skip.list``, ``flare_200k``, ``flare_200k_spectra`` and
-``pileup_132k``. Each takes over 20 minutes in the coverage build, and their
-short versions in the CI list (``flare_200k_short``,
-``flare_200k_spectra_short``, ``pileup_132k_short``) run the same traffic.
-All three still run in ``make test``.
+The coverage list is chosen from the data of a coverage run, in which every
+test folder holds its ``coverage.dat`` and its processor seconds in
+``result.json``. ``dv/scripts/coverage_select.py --build build/coverage
+--write`` runs a greedy set cover weighted by processor time. Each step takes
+the run that reaches the most lines, branches and cover points not yet reached
+per processor second, and the first run of a testbench also pays for that
+testbench's Verilator build. When the chosen runs reach all that the data
+reaches, the script drops them again, the costliest first. A run that
+reaches nothing of its own is dropped. A run that alone reaches some line or
+branch is dropped only if that saves at least two processor minutes (its build
+included when no other chosen run shares it), every cover point and bin stays
+reached, lines stay at 99 % and branches at 98 % or more, and every file of
+``rtl/`` keeps a chosen run whose build holds it. The last rule keeps
+``unit_ram_asap7``, the only build of ``rtl/asap7/hdq_ram_sp.sv``, because a
+file that no chosen run builds would drop out of the report without a trace.
+The script then writes the skip list. A run left out gets a line that names
+chosen runs which together reach all it reaches, or the lines and branches
+that only it reaches and its processor time. The three 20 ms rate runs
+(``flare_200k``, ``flare_200k_spectra``, ``pileup_132k``), each of which takes
+over 20 minutes in the coverage build, and the three runs of the four-instance
+testbench, which would need a build of its own, are not run with coverage
+and keep the reasons they were given. So do the runs that an earlier whole-list
+run showed to add nothing to the rest of the list of that time. They have not
+been checked against the smaller list of today, which needs a coverage run of
+the whole CI list (``make coverage COVERAGE_SKIP=/dev/null``) and
+``coverage_select.py`` over its data.
+
+The Verilator builds compile the fast-path code at ``-Og`` rather than
+Verilator's ``-Os``. The top-level testbench's procedures become large
+coroutines, and its coverage build took 14 processor minutes at ``-Og`` with
+three compile jobs (13.4 with eight, in the measured run below), where the
+same build at ``-O1`` with eight jobs had spent more than 17 processor minutes
+before its time-out stopped it. Both builds ran on a shared machine under
+heavy load. We did not measure how much slower the runs are at ``-Og``. The first test of each testbench starts ahead of
+the other tests, so the unit, proof and burst builds run beside the top
+level's. A build has a time-out of its own (``COVERAGE_TIMEOUT`` in
+``make coverage``), and neither the build nor the wait for it counts against
+a test's time-out, so the test that makes the build keeps its whole time for
+its own steps. A build that failed or timed out fails every test of that
+testbench without being tried again.
 
 Exclusions. Code between a ``verilator coverage_off`` and ``coverage_on``
 pragma leaves no point, and so does the rest of a block after
@@ -1784,37 +1820,44 @@ therefore remove an impossible combination in a coverpoint of the combined
 fields, where both simulators honour ``ignore_bins``, and only use the bins of
 the data. The simulator compiles and samples the same covergroups.
 
-The last ``make coverage``, run by ``.ci/run`` on a clean clone of this
-revision, ran the 99 tests of its list: 93 passed, and the six timing runs of
-``dv/tests/known_issues.list`` failed only their timing target, after complete
-simulations whose coverage data is counted.
+We measured the coverage step with ``make coverage NPROC=8`` on the coverage
+list as it stood before ``coverage_select.py`` wrote it, 49 runs, on the
+8-core machine shared with other work (a load average of 20 to 70, so the
+processor times carry the cost of shared cores). All 49 runs passed. The step
+took 47.6 minutes of wall time and 118.8 processor minutes (user plus system,
+from ``/usr/bin/time``). Of these, 32.2 minutes went to the eleven Verilator
+builds (13.4 for the top-level testbench, 9.7 for the burst testbench, 9.1 for
+the nine unit and proof benches) and 86 minutes to the runs, the six spectra
+runs of the top level taking 51 of them.
 
-.. list-table:: Last coverage run
+``coverage_select.py`` then chose 31 of the 49 runs. ``coverage.py`` over
+those 31 runs of the same data gives the figures below, which are what
+``make coverage`` reports on the list as it stands, since a run's coverage
+depends only on its seed and build. The measured processor times of those 31
+runs and their nine builds add up to 89.9 minutes. That step has not been
+timed on its own.
+
+.. list-table:: Coverage of the coverage list (31 runs)
    :header-rows: 1
 
    * - Figure
      - Result
    * - Lines of ``rtl/``
-     - 99.9 % (3,515 of 3,519)
+     - 99.6 % (4,665 of 4,683), the same as all 49 runs
    * - Branches of ``rtl/``
-     - 99.7 % (1,180 of 1,184)
+     - 98.7 % (1,509 of 1,529), one fewer than all 49 runs
    * - Lines and branches of the spectra unit
-     - 414 of 414 lines, 163 of 164 branches (an enable that is 0 again at
-       the first boundary after its clear)
+     - 407 of 407 lines, 161 of 162 branches (the arm of ``hdq_spectra.sv``
+       that turns the spectra off at the boundary after arming, which only
+       ``spectra_enable_toggle`` reaches, at 11 processor minutes)
    * - Cover properties and bins reached
-     - 243 of 243 (72 cover properties, 171 bins), none listed as
+     - 304 of 304 (83 cover properties, 221 bins), none listed as
        unreachable
 
 The CI list holds the tests of the burst trigger's testbench, so
 ``make coverage`` also builds that testbench and counts the block's files of
-``rtl/`` and the cover points of ``dv/burst/hdq_burst_cover.sv``. The run
-above came before the block. We measured the block on its own: its 16 tests
-of the CI list run with ``SIM=verilator COVERAGE=1`` in a build of their own,
-merged by ``coverage.py --list`` on that list. All 16 ran to their end.
-``burst_random`` seeds 2 and 3 failed one testbench check in Verilator
-(``pready`` high in cycle 0, before the power-on reset acts on a random start
-state), and their coverage data is counted. The whole ``make coverage`` with
-the block in has not been run.
+``rtl/`` and the cover points of ``dv/burst/hdq_burst_cover.sv``. In the
+measured run, and over the 31 runs, the block's files gave these figures.
 
 .. list-table:: Coverage of the burst trigger block
    :header-rows: 1
@@ -1825,8 +1868,6 @@ the block in has not been run.
      - 99.1 % (1,068 of 1,078)
    * - Branches of ``rtl/hdq_burst*.sv``
      - 97.1 % (305 of 314)
-   * - Cover properties and bins of ``dv/burst/``
-     - 61 of 61 (11 cover properties, 50 bins), none listed as unreachable
 
 These lines and branches were not reached. Neither default arm of the two
 state machines is reached without an upset, since the pass sequencer's seven

@@ -338,9 +338,9 @@ class Test:
         ]
         if self.options.coverage:
             build += ["--coverage-line", "--coverage-user"]
-        # Tests of one build wait for each other here, so it is made once. The wait and the
-        # build have a time-out of their own, so the test that makes the build keeps its
-        # whole time for its own steps, and a build that failed is not tried again.
+        # Tests of one build wait for each other here, so it is made once. The build has a
+        # time-out of its own, and neither it nor the wait counts against the test's time,
+        # so the test that makes the build keeps its whole time. A failed build is not retried.
         with open(build_dir / "lock", "w") as lock:
             waiting = time.monotonic()
             fcntl.flock(lock, fcntl.LOCK_EX)
