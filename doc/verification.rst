@@ -7,9 +7,9 @@ order, the accounting identity) and they are on in all simulations. The
 hardest units have testbenches of their own that check each output against
 a model written from the specification. The top-level testbench drives the
 whole block like flight software and compares the stream with the Python
-reference model. The proofs cover what simulation misses most easily, the
-buffer losing or duplicating nothing and the service bound of the round
-robin.
+reference model. The proofs cover what simulation misses most easily, such
+as the buffer losing or duplicating nothing and the service bound of the
+round robin.
 Expected values always come from a model or an independent implementation,
 never from the RTL.
 
@@ -202,10 +202,11 @@ cell models and the macro models of ``dv/gate``, in place of the RTL and
 starts it from unknown values. ``dv/gate/hdq_gate_known.sv`` is bound into it
 and fails the run if ``tvalid``, ``tlast``, ``pready``, ``pslverr``, ``irq``
 or the burst feed's ``live`` and lane valid bits are unknown on any edge
-after reset is released. The two upset tests
-(``ecc_errors_under_traffic`` and ``config_upset_under_traffic``) flip bits
-inside the RTL hierarchy, which the netlist does not keep, so they stop with
-an error at gate level.
+after reset is released. The four upset tests
+(``ecc_errors_under_traffic``, ``config_upset_under_traffic``,
+``spectra_ecc`` and ``spectra_ecc_corners``) flip bits inside the RTL
+hierarchy, which the netlist does not keep, so they stop with an error at
+gate level.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -415,20 +416,20 @@ an error at gate level.
        open
      - only the close hit vetoes, in both modes
      - review: veto at the report point
-   * - ``flare_200k`` (``_short`` in CI)
+   * - ``flare_200k``, ``flare_200k_short``
      - Poisson pulses at 200 kcps on all channels, unlimited link, 20 ms
-       (0.5 ms)
+       (0.5 ms in the short variant)
      - LOST 0, each true pulse an event or in recorded dead time, LIVE
        within 0.1 % of the model
      - throughput target
-   * - ``pileup_132k`` (``_short`` in CI)
+   * - ``pileup_132k``, ``pileup_132k_short``
      - one line at 132 kcps on channels 0 to 7 and 18 kcps on 8 to 15, 20 ms
-       (2 ms)
+       (2 ms in the short variant)
      - fitted width at 132 kcps at most 1.10 times that at 18 kcps
      - pile-up target
-   * - ``fairness_quarter`` (``_short`` in CI)
+   * - ``fairness_quarter``, ``fairness_quarter_short``
      - budget a quarter of the offer, channel 7 at ten times the others, a
-       PPS every millisecond, 6 ms (2.5 ms)
+       PPS every millisecond, 6 ms (2.5 ms in the short variant)
      - each backlogged channel at least 90 % of an equal share per 1 ms
        window, no time packet dropped, nothing left after the drain
      - fairness target, review: budget covers events only
@@ -685,7 +686,8 @@ an error at gate level.
      - a piled-up ULTRAWIDE event, a piled-up SATURATED event with FORCED, a
        vetoed ULTRAWIDE event, the low gain kept as SATURATED, the stream
        against the model
-     - class by flag crosses that no other test reaches
+     - crosses of class with PILED_UP, FORCED, VETO and the kept low gain
+       in ``cg_event``
    * - ``time_packets_backpressure``
      - a TIME_SET 30,000 samples short of a PTime wrap, then 20 kcps on all
        channels, ENG_PERIOD 1 ms, a PPS edge and two UTC strobes three cycles
@@ -1410,7 +1412,7 @@ statement, for a cover task).
        every load queues exactly one carry with the new STime, a carry leaves
        after the packets queued before it and intact, and the drop count of
        every cycle is the packets staged less the free places. UTC strobes
-       come in any cycles and TIME_SET loads any value.
+       and burst triggers come in any cycles and TIME_SET loads any value.
      - full size (48-bit count, 32-packet FIFO)
      - smtbmc (yices), k-induction at depth 10, unbounded
      - 9 s
@@ -1425,7 +1427,7 @@ statement, for a cover task).
      - ``proof_timebase``
    * - ``timebase`` ``cover``, ``cover_drops``
      - a watched carry leaves behind older packets, a wrap meets a PPS edge,
-       two and three packets are dropped in one cycle
+       two, three and four packets are dropped in one cycle
      - full size
      - smtbmc (yices), cover to depth 16 and 44
      - 6 s, 29 s
@@ -1825,9 +1827,10 @@ Several old texts occur more than once in their file (seven times for m025
 and four times for m044), so the nearest holder can be a twin of the drawn
 line once edits have moved it. The line numbers of the table therefore follow
 later edits of the RTL. Each row's drawn line was traced with ``git blame``
-from the commit that added the row to where it stands now, and 20 rows were
-moved so. m025 had been applied to a twin of its loop in the reset branch of
-the rates counters, and now mutates its snapshot loop again. The runner
+from the commit that added the row to where it stands now, and 31 of the 52
+rows now name another line than the one they were drawn on. m025 had been
+applied to a twin of its loop in the reset branch of the rates counters, and
+now mutates its snapshot loop again. The runner
 prints a note whenever it changes another line than the one its row names.
 
 A survivor is shown equivalent or gets a new test. A survivor with a proof
@@ -1910,7 +1913,7 @@ The script then writes the skip list. A run left out gets a line that names
 chosen runs which together reach all it reaches, or the lines and branches
 that only it reaches and its processor time. The three 20 ms rate runs
 (``flare_200k``, ``flare_200k_spectra``, ``pileup_132k``), each of which takes
-over 20 minutes in the coverage build, and the three runs of the four-instance
+over 20 minutes in the coverage build, and the four runs of the four-instance
 testbench, which would need a build of its own, are not run with coverage
 and keep the reasons they were given. So do the runs that an earlier whole-list
 run showed to add nothing to the rest of the list of that time. They have not
@@ -1989,11 +1992,19 @@ the nine unit and proof benches) and 86 minutes to the runs, the six spectra
 runs of the top level taking 51 of them.
 
 ``coverage_select.py`` then chose 31 of the 49 runs. ``coverage.py`` over
-those 31 runs of the same data gives the figures below, which are what
-``make coverage`` reports on the list as it stands, since a run's coverage
-depends only on its seed and build. The measured processor times of those 31
-runs and their nine builds add up to 89.9 minutes. That step has not been
-timed on its own.
+those 31 runs of the same data gives the figures below. The measured
+processor times of those 31 runs and their nine builds add up to 89.9
+minutes. That step has not been timed on its own.
+
+The coverage list now holds 34 runs. The other three are
+``burst_config_upset``, ``burst_saturated_count`` and ``burst_longest_bin``,
+which were added after the measured run, so its data does not hold them and
+``coverage_select.py`` leaves them in the list. They came with changes of the
+RTL, among them the APB front end that both blocks share, the burst block's
+triplicated control flops, the instance's triplicated IRQ_MASK and new
+assertions in the burst units. Neither the three tests nor those changes
+have been through a coverage run yet, so the figures below are those of the
+RTL before them.
 
 .. list-table:: Coverage of the coverage list (31 runs)
    :header-rows: 1
@@ -2027,14 +2038,16 @@ measured run, and over the 31 runs, the block's files gave these figures.
    * - Branches of ``rtl/hdq_burst*.sv``
      - 97.1 % (305 of 314)
 
-These lines and branches were not reached. Neither default arm of the two
-state machines is reached without an upset, since the pass sequencer's seven
-states and the APB sequence's three leave one code and one code unused.
-``SATURATED_BINS`` never carries into its upper 24 bits, which takes 256
-saturated counts (16 bins with all 16 counts saturated, where
-``burst_saturated_bin`` gives 6). ``CONFIG_CORRECTIONS`` never counts,
-because no burst test flips a bit of a settings copy, as
-``dv/tb/hdq_tb_upsets.svh`` does for the instance. The default arm of
+In that run these lines and branches were not reached. Neither default arm
+of the two state machines is reached without an upset, since the pass
+sequencer's seven states and the APB sequence's three leave one code and one
+code unused. The APB sequence has since moved into ``hdq_ctrl_apb.sv``, which
+both blocks share. ``SATURATED_BINS`` never carried into its upper 24 bits,
+which takes 256 saturated counts (16 bins with all 16 counts saturated, where
+``burst_saturated_bin`` gives 6), and ``CONFIG_CORRECTIONS`` never counted,
+because no burst test then flipped a bit of a settings copy.
+``burst_saturated_count`` and ``burst_config_upset``, added since, reach
+both, but have not been run with coverage. The default arm of
 ``setting_legal`` in ``hdq_burst_ctrl_config`` is never called, as its
 callers pass only the three checked words, and the refusal of the checker's
 ``latch_rule`` and the checker bin counter's arm past 2^23 cycles would only

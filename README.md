@@ -167,9 +167,9 @@ target named in its row.
 | Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, three readouts inside them, no time packet dropped, no deferred swap, every integration sent whole | `make test TEST=fairness_quarter_spectra SEED=99` |
 | Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release 1.0 work; the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on this release | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
-| Tests of the CI list (85 top-level, 16 of the burst trigger block, 3 of four instances, 14 unit, 8 proof harness) | all pass | 120 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
+| Tests of the CI list, 130 runs (85 top-level, 19 of the burst trigger block, 4 of four instances, 14 unit, 8 proof harness) | all pass | 120 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
 | Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound) | all pass, unbounded where the block has it | 25 passed. Unbounded: event buffer at 4 and 8 entries, pairing stage, scheduler, time base, classifier hold-off, spectra unit (one lane, 2 slots with 4 and 8 bins, 4 slots with 4 bins, by induction), the burst block's counting, its windows at levels 0 to 3, its hold-off and its pass bound (full size, by induction). Bounded at depth 44: one time-base task on UTC strobes | `make formal` |
-| Planted faults, 53 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 51 killed, 1 proved equivalent (m027), 1 waived (m025). The twelve rows m048 to m059 lie on lines of the burst trigger block and the instance's feed and burst packet, six of them control | `make mutants` |
+| Planted faults, 52 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 51 killed, 1 proved equivalent (m027), 1 waived (m025). The eleven rows m048 to m059 (m051 left the table when its line moved into the package) lie on lines of the burst trigger block and the instance's feed and burst packet, five of them control | `make mutants` |
 | Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.6 % of lines (4,665 of 4,683) and 98.8 % of branches (1,510 of 1,529) in Verilator over the coverage list (51 runs of the CI list, the others left out with their reasons), 7 exclusions each with its reason. 304 of 304 cover points reached, none listed as unreachable. The burst block's files are at 97.0 % lines or more and 93.2 % branches or more; `hdq_feed.sv` is at 75 % of branches, all four missed arms in its simulation-only bin check | `make coverage` |
 
 `.ci/run` on a clean clone of this release with HOME unset ran every step
@@ -187,11 +187,12 @@ figures above.
   time, against the aims of about 30 minutes and of under 100 minutes on 2
   cores, which that processor time cannot meet (at least 107 minutes).
   Release 1.1 took 60 and 64 minutes on 8 cores. The changes made were a
-  coverage list of its own (tests whose lines, branches and cover points the
-  rest reach are left out, each listed with its reason), each planted fault
-  on the shortest test seen to kill it, two threads and a lighter optimization
-  for the simulator's and Verilator's builds, the longest runs started first,
-  and every step on all cores beside the coverage run. The two Verilator
+  coverage list of its own, chosen from per-test coverage data by a set cover
+  weighted by processor time (every run left out is listed with its reason),
+  each planted fault on the shortest test seen to kill it, one build thread
+  for the simulator and a lighter optimization (`-Og`) for Verilator's
+  builds, the longest runs started first, and every step on all cores beside
+  the coverage run. The two Verilator
   builds of the coverage run, of the top-level and the burst testbenches, set
   the wall time. The 2-core figure was not measured by a whole run.
 - The timing target of 1/16 sample is missed on the smallest pulses. Each
@@ -284,7 +285,7 @@ figures above.
 | `dv/quad/` | four instances and the burst trigger block at ADC level, and its tests |
 | `dv/unit/` | unit testbenches |
 | `dv/gate/` | the macro models and the checks of a gate-level run |
-| `dv/scripts/` | the scripts behind `make test`, `make coverage`, `make formal` and the file-list check of `make lint` and `make elab` |
+| `dv/scripts/` | the scripts behind `make test`, `make coverage`, `make formal` and the file-list check of `make lint` and `make elab`, and `coverage_select.py`, which chooses the coverage list |
 | `dv/model/` | the Python reference model and the NumPy stimulus generator |
 | `dv/mutants/` | the planted-fault table and its scripts |
 | `formal/` | SymbiYosys proofs, and in `formal/sim/` their simulation twins |
