@@ -598,9 +598,9 @@ module hdq_burst_background
       issue |-> (window[issue_instance][issue_band] >> BIN_COUNT_WIDTH) == '0)
   else $error("hdq_burst_background: level-0 window gone before its average");
 
-  // Restarts by the rule of the specification, tracked from the restart causes and the freeze
-  // input, with the bin of each instance's last restart and its warm-up since. The enable
-  // counts as a restart at bin -1, so bin 0 is the first of the new histories.
+  // Restarts followed apart from the design, from the restart causes and the freeze input,
+  // with the bin of each instance's last restart and its warm-up since. The enable counts
+  // as a restart at bin -1, so bin 0 is the first of the new histories.
   logic [NUM_INSTANCES-1:0]                       shadow_pending;
   logic [NUM_INSTANCES-1:0][BIN_NUMBER_WIDTH-1:0] shadow_restart_bin;
   logic [NUM_INSTANCES-1:0][    WARMUP_WIDTH-1:0] shadow_warmup;

@@ -275,8 +275,8 @@ module hdq_burst_ctrl_config
     endcase
   end
 
-  // LATCH at least the highest level enabled for tests, of which only those two fields
-  // are read
+  // LATCH rule on the shadow set
+  // Only LATCH and LEVEL_EN of these two words are read
   /* verilator lint_off UNUSEDSIGNAL */
   average_reg_t shadow_average;
   tests_reg_t   shadow_tests;
