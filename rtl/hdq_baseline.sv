@@ -157,18 +157,25 @@ module hdq_baseline
     logic                  last;
     block_sum_t            sum_before;
     logic                  acq;
+    logic                  current;
+    logic                  open;
+    logic                  awaiting;
+    logic                  follows;
   } block_input_t;
 
   logic          [SLOT_WIDTH-1:0] in_slot;
   shift_t                         in_shift;
   index_t                         in_offset;
   logic                           in_first;
-  block_input_t                   staged;
+  logic                           in_current;
   /* verilator lint_off UNUSEDSIGNAL */
-  block_record_t                  staged_record;
+  block_record_t                  in_record;
   /* verilator lint_on UNUSEDSIGNAL */
-  index_t                         staged_mask;
-  logic                           staged_open;
+  logic                           in_dropped;
+  logic                           in_cut;
+  index_t                         in_start;
+  logic                           in_follows;
+  block_input_t                   staged;
   logic                           staged_continues;
   logic                           staged_target;
   gate_due_t                      staged_stale;
@@ -177,41 +184,6 @@ module hdq_baseline
   assign in_shift  = cfg.ch[LANE*NUM_SLOTS+32'(in_slot)].baseline_shift;
   assign in_offset = sample.index & block_mask(in_shift);
   assign in_first  = in_offset == '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      staged <= '0;
-    end else begin
-      staged <= '{
-          valid: sample.valid,
-          slot: in_slot,
-          index: sample.index,
-          x: sample.x,
-          saturated: sample.saturated,
-          shift: in_shift,
-          slew: cfg.ch[LANE*NUM_SLOTS+32'(in_slot)].baseline_slew,
-          first: in_first,
-          last: in_offset == block_mask(in_shift),
-          sum_before: records[in_slot][current_record[in_slot]].sum,
-          acq: sample.acq
-      };
-    end
-  end
-
-  assign staged_record = records[staged.slot][current_record[staged.slot]];
-  assign staged_open = staged_record.live && !staged_record.complete;
-  assign staged_mask = block_mask(staged.shift);
-  assign staged_continues = staged_open && staged_record.shift == staged.shift &&
-      staged_record.start == (staged.index & ~staged_mask) &&
-      staged.index == last_index[staged.slot] + 1'b1;
-
-  // A new block replaces the current one unless that one waits for its gates. A load can
-  // start a block while the block before it still waits, and the current block is then
-  // the one the load cut.
-  assign staged_target = (staged_record.live && staged_record.complete) ?
-      !current_record[staged.slot] : current_record[staged.slot];
-  assign staged_stale = gates_due[staged.slot] -
-      gate_due_t'(gate.valid && gate.slot == staged.slot);
 
   // Gate side
   logic          [SLOT_WIDTH-1:0] gate_slot;
@@ -267,6 +239,51 @@ module hdq_baseline
     new_op.valid = gate.valid && (new_op.decide || new_op.clear || holdoff_end);
   end
 
+  // We decide on the current record a cycle before the sample is summed, to keep the slot
+  // mux off the record writes. A valid staged sample always has another slot, so in between
+  // only the channel's gate or restart can drop that record, or at a lock an invalid staged
+  // sample of the same slot can drop an open block. Those drops are applied here too.
+  assign in_current = current_record[in_slot];
+  assign in_record = records[in_slot][in_current];
+  assign in_dropped = ch_restart[in_slot] || (gate_slot == in_slot && gate_last[in_current]);
+  assign in_cut = !staged.valid && staged.slot == in_slot;
+  assign in_start = sample.index & ~block_mask(in_shift);
+  assign in_follows = in_record.shift == in_shift && in_record.start == in_start &&
+      sample.index == last_index[in_slot] + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged <= '0;
+    end else begin
+      staged <= '{
+          valid: sample.valid,
+          slot: in_slot,
+          index: sample.index,
+          x: sample.x,
+          saturated: sample.saturated,
+          shift: in_shift,
+          slew: cfg.ch[LANE*NUM_SLOTS+32'(in_slot)].baseline_slew,
+          first: in_first,
+          last: in_offset == block_mask(in_shift),
+          sum_before: in_record.sum,
+          acq: sample.acq,
+          current: in_current,
+          open: in_record.live && !in_record.complete && !in_dropped && !in_cut,
+          awaiting: in_record.live && in_record.complete && !in_dropped,
+          follows: in_follows
+      };
+    end
+  end
+
+  assign staged_continues = staged.open && staged.follows;
+
+  // A new block replaces the current one unless that one waits for its gates. A load can
+  // start a block while the block before it still waits, and the current block is then
+  // the one the load cut.
+  assign staged_target = staged.awaiting ? !staged.current : staged.current;
+  assign staged_stale = gates_due[staged.slot] -
+      gate_due_t'(gate.valid && gate.slot == staged.slot);
+
   // Block records
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,8 +320,8 @@ module hdq_baseline
         last_index[staged.slot] <= staged.index;
         if (staged.first) begin
           // A block still open here was cut by a load and can never complete
-          if (staged_open) begin
-            next[staged.slot][current_record[staged.slot]].live = 1'b0;
+          if (staged.open) begin
+            next[staged.slot][staged.current].live = 1'b0;
           end
           next[staged.slot][staged_target] = '{
               live: !staged.saturated,
@@ -321,20 +338,19 @@ module hdq_baseline
           };
           current_record[staged.slot] <= staged_target;
         end else if (staged_continues) begin
-          next[staged.slot][current_record[staged.slot]].sum =
-              staged.sum_before + BlockSumWidth'(staged.x);
-          next[staged.slot][current_record[staged.slot]].live =
-              next[staged.slot][current_record[staged.slot]].live && !staged.saturated;
-          next[staged.slot][current_record[staged.slot]].complete = staged.last;
+          next[staged.slot][staged.current].sum = staged.sum_before + BlockSumWidth'(staged.x);
+          next[staged.slot][staged.current].live =
+              next[staged.slot][staged.current].live && !staged.saturated;
+          next[staged.slot][staged.current].complete = staged.last;
           // The last sample entered a cycle ago, and the start of the block after next
           // enters 2^B + 1 periods after it
-          next[staged.slot][current_record[staged.slot]].ready_at =
+          next[staged.slot][staged.current].ready_at =
               cycle_count + (stamp_t'(NUM_SLOTS) << staged.shift) + stamp_t'(NUM_SLOTS - 1);
-        end else if (staged_open) begin
-          next[staged.slot][current_record[staged.slot]].live = 1'b0;
+        end else if (staged.open) begin
+          next[staged.slot][staged.current].live = 1'b0;
         end
-      end else if (staged_open) begin
-        next[staged.slot][current_record[staged.slot]].live = 1'b0;
+      end else if (staged.open) begin
+        next[staged.slot][staged.current].live = 1'b0;
       end
 
       // Restart: every block not decided yet is dropped, including one that the sample
@@ -650,6 +666,30 @@ module hdq_baseline
     )))
     else $error("lane %0d slot %0d: two blocks wait for their gates", LANE, slot);
   end
+
+  // Early record state against its late form
+  /* verilator lint_off UNUSEDSIGNAL */
+  block_record_t staged_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  index_t        staged_mask;
+
+  assign staged_record = records[staged.slot][current_record[staged.slot]];
+  assign staged_mask   = block_mask(staged.shift);
+
+  assert property (@(posedge clk) disable iff (!rst_n) staged.valid |-> in_slot != staged.slot)
+  else $error("lane %0d slot %0d: two samples of one channel in a row", LANE, in_slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    staged.current == current_record[staged.slot] &&
+    staged.open == (staged_record.live && !staged_record.complete) &&
+    staged.awaiting == (staged_record.live && staged_record.complete))
+  else $error("lane %0d slot %0d: early record state differs", LANE, staged.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    staged.follows == (staged_record.shift == staged.shift &&
+    staged_record.start == (staged.index & ~staged_mask) &&
+    last_index[staged.slot] + 1'b1 == staged.index))
+  else $error("lane %0d slot %0d: early continuation check differs", LANE, staged.slot);
 
   assert property (@(posedge clk) disable iff (!rst_n) staged.valid && staged.first |-> !awaiting(
       records[staged.slot][staged_target]
