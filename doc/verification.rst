@@ -1765,9 +1765,10 @@ below, each committed before any of its rows was run. A row leaves the table
 only when its line is gone from the RTL: m005, m022 and m026 earlier, m023
 and m033 when the scheduler's credit counters were rewritten to pay each
 packet whole, m029 when the shaper's pole-zero product was split into
-halves, and m051 when the byte-strobe merge of the burst trigger's settings
-moved into a function of the package that both control units share. It holds
-52 rows.
+halves, m051 when the byte-strobe merge of the burst trigger's settings
+moved into a function of the package that both control units share, and m011
+when the baseline's test of a continuing block moved to the cycle that stages
+the sample. It holds 51 rows.
 
 .. list-table::
    :header-rows: 1
@@ -1827,7 +1828,7 @@ Several old texts occur more than once in their file (seven times for m025
 and four times for m044), so the nearest holder can be a twin of the drawn
 line once edits have moved it. The line numbers of the table therefore follow
 later edits of the RTL. Each row's drawn line was traced with ``git blame``
-from the commit that added the row to where it stands now, and 31 of the 52
+from the commit that added the row to where it stands now, and 30 of the 51
 rows now name another line than the one they were drawn on. m025 had been
 applied to a twin of its loop in the reset branch of the rates counters, and
 now mutates its snapshot loop again. The runner

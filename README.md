@@ -169,7 +169,7 @@ target named in its row.
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
 | Tests of the CI list, 130 runs (85 top-level, 19 of the burst trigger block, 4 of four instances, 14 unit, 8 proof harness) | all pass | 120 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
 | Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound) | all pass, unbounded where the block has it | 25 passed. Unbounded: event buffer at 4 and 8 entries, pairing stage, scheduler, time base, classifier hold-off, spectra unit (one lane, 2 slots with 4 and 8 bins, 4 slots with 4 bins, by induction), the burst block's counting, its windows at levels 0 to 3, its hold-off and its pass bound (full size, by induction). Bounded at depth 44: one time-base task on UTC strobes | `make formal` |
-| Planted faults, 52 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 51 killed, 1 proved equivalent (m027), 1 waived (m025). The eleven rows m048 to m059 (m051 left the table when its line moved into the package) lie on lines of the burst trigger block and the instance's feed and burst packet, five of them control | `make mutants` |
+| Planted faults, 51 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 51 killed, 1 proved equivalent (m027), 1 waived (m025). The eleven rows m048 to m059 (m051 left the table when its line moved into the package) lie on lines of the burst trigger block and the instance's feed and burst packet, five of them control | `make mutants` |
 | Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.6 % of lines (4,665 of 4,683) and 98.8 % of branches (1,510 of 1,529) in Verilator over the coverage list (51 runs of the CI list, the others left out with their reasons), 7 exclusions each with its reason. 304 of 304 cover points reached, none listed as unreachable. The burst block's files are at 97.0 % lines or more and 93.2 % branches or more; `hdq_feed.sv` is at 75 % of branches, all four missed arms in its simulation-only bin check | `make coverage` |
 
 `.ci/run` on a clean clone of this release with HOME unset ran every step
