@@ -1379,9 +1379,11 @@ multiplier are the only ones in the block and take one slot a cycle. Both are
 cut into digits (9-bit digits of ``E``, 6 x 9-bit digit products for ``K2 x
 B``) with registered partial sums, because the synthesized adders are ripple
 chains and a 14-bit digit product or a 34-bit add does not fit a 2.22 ns
-cycle. The comparison ``16 E^2 >= K2 B`` is a subtraction in two halves over
-two stages. Any bit of ``E^2`` above the product's width makes the
-comparison true at once.
+cycle. Each of the six digit products of ``E^2`` reads its own registered
+copy of its digits, because a single ``E`` register that drives three
+products misses the cycle on its fan-out. The comparison ``16 E^2 >= K2 B``
+is a subtraction in two halves over two stages. Any bit of ``E^2`` above the
+product's width makes the comparison true at once.
 
 The four slots of one level and range come back to back, so the coincidence
 count closes on the fourth, and the first group that reaches
@@ -1412,7 +1414,9 @@ is loaded into the active one at the edge that starts a boundary cycle, or at
 once while the block is disabled, and ``commit_restart`` is raised for that
 cycle when a history setting differs. Counters saturate, and SATURATED_BINS
 adds the saturated flags of a pass in a small low byte with a pre-incremented
-upper part, so no stage has a long carry chain.
+upper part, so no stage has a long carry chain. TRIGGERS likewise loads an
+increment registered in the cycle before, because its load comes late from
+the voted ENABLE.
 
 Assertions check the boundary spacing against BIN_CYCLES, that every counted
 entry lands in exactly one counter of the bin of its port cycle, that no

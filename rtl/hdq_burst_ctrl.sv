@@ -408,13 +408,20 @@ module hdq_burst_ctrl
   assign saturated_low_sum = {1'b0, saturated_bins[SaturatedLowWidth-1:0]} +
       (SaturatedLowWidth + 1)'(saturated_sum);
 
-  // Results come thousands of cycles apart, so the registered increment of the high part
-  // is always up to date when a result arrives
+  // Results come thousands of cycles apart, so the registered increments of the trigger
+  // count and of the high part are always up to date when a result arrives
+  counter_t triggers_next;
+  logic     triggers_full;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      triggers_next       <= counter_t'(1);
+      triggers_full       <= 1'b0;
       saturated_high_next <= SaturatedHighWidth'(1);
       saturated_high_full <= 1'b0;
     end else begin
+      triggers_next       <= triggers + 1'b1;
+      triggers_full       <= triggers == '1;
       saturated_high_next <= saturated_bins[CounterWidth-1:SaturatedLowWidth] + 1'b1;
       saturated_high_full <= saturated_bins[CounterWidth-1:SaturatedLowWidth] == '1;
     end
@@ -426,8 +433,8 @@ module hdq_burst_ctrl
       saturated_bins     <= '0;
       config_corrections <= '0;
     end else begin
-      if (trigger_load && triggers != '1) begin
-        triggers <= triggers + 1'b1;
+      if (trigger_load && !triggers_full) begin
+        triggers <= triggers_next;
       end
       if (result_load && saturated_low_sum[SaturatedLowWidth]) begin
         saturated_bins <= saturated_high_full ? '1 :

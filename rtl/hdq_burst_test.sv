@@ -262,41 +262,73 @@ module hdq_burst_test
     end
   end
 
-  // E = S - B, signed
-  logic [DifferenceWidth-1:0] excess;
-  logic [  SUM_WIDTH-1:0] excess_signal;
-  logic [  SUM_WIDTH-1:0] excess_background;
-  logic [   K2_WIDTH-1:0] excess_factor;
+  // E = S - B, signed, and the digits of E for the squarer. The squarer takes the low bits of
+  // E without its sign, which is wrong only for a negative E, and that fails the excess test
+  // anyway. A mux to zero here would sit on the squarer's slowest path.
+  logic [DifferenceWidth-1:0] excess_next;
+  logic [     DigitWidth-1:0] digit_high;
+  logic [     DigitWidth-1:0] digit_mid;
+  logic [     DigitWidth-1:0] digit_low;
 
+  assign excess_next = {
+    {1'b0, split_signal[SUM_WIDTH-1:ExcessLow]} - {1'b0, split_background[SUM_WIDTH-1:ExcessLow]} -
+        (ExcessHigh + 1)'(split_low[ExcessLow]),
+    split_low[ExcessLow-1:0]
+  };
+  assign {digit_high, digit_mid, digit_low} = excess_next[SUM_WIDTH-1:0];
+
+  // Every digit product gets its own registered copy of its digits, since one register that
+  // drives three products misses the cycle on its fan-out. The copies are equal, so the keep
+  // stops synthesis from joining them back into one register.
+  logic [DifferenceWidth-1:0]                 excess;
+  logic [     DigitWidth-1:0]                 high_high_operand;
+  logic [     DigitWidth-1:0]                 mid_mid_operand;
+  logic [     DigitWidth-1:0]                 low_low_operand;
+  logic [                1:0][DigitWidth-1:0] high_mid_operand;
+  logic [                1:0][DigitWidth-1:0] high_low_operand;
+  logic [                1:0][DigitWidth-1:0] mid_low_operand;
+
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       excess            <= '0;
+      high_high_operand <= '0;
+      mid_mid_operand   <= '0;
+      low_low_operand   <= '0;
+      high_mid_operand  <= '0;
+      high_low_operand  <= '0;
+      mid_low_operand   <= '0;
+    end else begin
+      excess            <= excess_next;
+      high_high_operand <= digit_high;
+      mid_mid_operand   <= digit_mid;
+      low_low_operand   <= digit_low;
+      high_mid_operand  <= {digit_high, digit_mid};
+      high_low_operand  <= {digit_high, digit_low};
+      mid_low_operand   <= {digit_mid, digit_low};
+    end
+  end
+
+  // S, B and K2 beside E
+  logic [SUM_WIDTH-1:0] excess_signal;
+  logic [SUM_WIDTH-1:0] excess_background;
+  logic [ K2_WIDTH-1:0] excess_factor;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       excess_signal     <= '0;
       excess_background <= '0;
       excess_factor     <= '0;
     end else begin
-      excess <= {
-        {1'b0, split_signal[SUM_WIDTH-1:ExcessLow]} -
-            {1'b0, split_background[SUM_WIDTH-1:ExcessLow]} -
-            (ExcessHigh + 1)'(split_low[ExcessLow]),
-        split_low[ExcessLow-1:0]
-      };
-      excess_signal <= split_signal;
+      excess_signal     <= split_signal;
       excess_background <= split_background;
-      excess_factor <= split_factor;
+      excess_factor     <= split_factor;
     end
   end
 
-  // Digit products of E^2 and K2 x B, and E >= MIN_EXCESS. The squarer takes the low bits of
-  // E without its sign, which is wrong only for a negative E, and that fails the excess test
-  // anyway. A mux to zero here would sit on the squarer's slowest path.
-  logic [DigitWidth-1:0] digit_high;
-  logic [DigitWidth-1:0] digit_mid;
-  logic [DigitWidth-1:0] digit_low;
+  // Digit products of E^2 and K2 x B, and E >= MIN_EXCESS
   logic [   SumDigits-1:0][ DigitWidth-1:0] background_digit;
   logic [FactorDigits-1:0][FactorDigit-1:0] factor_digit;
-
-  assign {digit_high, digit_mid, digit_low} = excess[SUM_WIDTH-1:0];
 
   always_comb begin
     for (int digit = 0; digit < SumDigits; digit++) begin
@@ -333,12 +365,16 @@ module hdq_burst_test
     end else begin
       part_excess_ok <= !excess[DifferenceWidth-1] &&
           (excess[SUM_WIDTH-1:EXCESS_WIDTH] != '0 || excess[EXCESS_WIDTH-1:0] >= cfg.min_excess);
-      part_high_high <= DigitProductWidth'(digit_high) * DigitProductWidth'(digit_high);
-      part_mid_mid <= DigitProductWidth'(digit_mid) * DigitProductWidth'(digit_mid);
-      part_low_low <= DigitProductWidth'(digit_low) * DigitProductWidth'(digit_low);
-      part_high_mid <= DigitProductWidth'(digit_high) * DigitProductWidth'(digit_mid);
-      part_high_low <= DigitProductWidth'(digit_high) * DigitProductWidth'(digit_low);
-      part_mid_low <= DigitProductWidth'(digit_mid) * DigitProductWidth'(digit_low);
+      part_high_high <= DigitProductWidth'(high_high_operand) *
+          DigitProductWidth'(high_high_operand);
+      part_mid_mid <= DigitProductWidth'(mid_mid_operand) * DigitProductWidth'(mid_mid_operand);
+      part_low_low <= DigitProductWidth'(low_low_operand) * DigitProductWidth'(low_low_operand);
+      part_high_mid <= DigitProductWidth'(high_mid_operand[1]) *
+          DigitProductWidth'(high_mid_operand[0]);
+      part_high_low <= DigitProductWidth'(high_low_operand[1]) *
+          DigitProductWidth'(high_low_operand[0]);
+      part_mid_low <= DigitProductWidth'(mid_low_operand[1]) *
+          DigitProductWidth'(mid_low_operand[0]);
       for (int digit = 0; digit < SumDigits; digit++) begin
         for (int factor = 0; factor < FactorDigits; factor++) begin
           part_product[digit][factor] <= FactorPartWidth'(factor_digit[factor]) *
