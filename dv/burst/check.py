@@ -23,47 +23,10 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model", "hdq_model"))
 
 import burst as bm  # noqa: E402
+import logs  # noqa: E402
+from failures import Failures  # noqa: E402
 
 MISMATCHES_SHOWN = 50
-
-
-class Failures:
-    def __init__(self, test, seed):
-        self.test = test
-        self.seed = seed
-        self.count = 0
-
-    def mismatch(self, cycle, expected, seen):
-        self.count += 1
-        if self.count <= MISMATCHES_SHOWN:
-            print(f"MISMATCH ({self.test}, {self.seed}, {cycle}, {expected}, {seen})")
-
-    def error(self, message):
-        self.count += 1
-        print(f"ERROR ({self.test}, {self.seed}): {message}")
-
-
-class LogError(ValueError):
-    pass
-
-
-def lines(path):
-    if not os.path.exists(path):
-        raise LogError(f"{path} is missing")
-    with open(path, encoding="ascii") as handle:
-        for number, line in enumerate(handle, 1):
-            text = line.strip()
-            if text and not text.startswith("#"):
-                yield number, text.split()
-
-
-def read_params(path):
-    params = {}
-    for number, fields in lines(path):
-        if len(fields) != 2:
-            raise LogError(f"{path}:{number}: expected 'name value'")
-        params[fields[0]] = int(fields[1])
-    return params
 
 
 class Run:
@@ -80,7 +43,7 @@ class Run:
         self.upsets = []
         asserted = None
         path = os.path.join(directory, "inputs.log")
-        for number, fields in lines(path):
+        for number, fields in logs.rows(path):
             try:
                 cycle, kind = int(fields[0]), fields[1]
                 if kind == "APBW":
@@ -102,13 +65,13 @@ class Run:
                 elif kind == "END":
                     self.end = cycle
                 else:
-                    raise LogError(f"{path}:{number}: unknown line {kind}")
+                    raise logs.LogError(f"{path}:{number}: unknown line {kind}")
             except (IndexError, ValueError) as error:
-                raise LogError(f"{path}:{number}: {error}") from error
+                raise logs.LogError(f"{path}:{number}: {error}") from error
         if self.end is None:
-            raise LogError(f"{path} has no END line: the simulation did not finish")
+            raise logs.LogError(f"{path} has no END line: the simulation did not finish")
         path = os.path.join(directory, "outputs.log")
-        for number, fields in lines(path):
+        for number, fields in logs.rows(path):
             try:
                 cycle, kind = int(fields[0]), fields[1]
                 if kind == "TRIG":
@@ -116,9 +79,9 @@ class Run:
                 elif kind == "IRQ":
                     self.irq.append((cycle, int(fields[2])))
                 else:
-                    raise LogError(f"{path}:{number}: unknown line {kind}")
+                    raise logs.LogError(f"{path}:{number}: unknown line {kind}")
             except (IndexError, ValueError) as error:
-                raise LogError(f"{path}:{number}: {error}") from error
+                raise logs.LogError(f"{path}:{number}: {error}") from error
 
 
 REGISTER_NAMES = {"ID", "VERSION", "CTRL", "COMMIT", "STATUS", "IRQ_STATUS", "IRQ_MASK", "BIN_NUMBER", "INST_STATE",
@@ -530,18 +493,18 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--dir", required=True)
     args = parser.parse_args(argv)
-    failures = Failures(args.test, args.seed)
+    failures = Failures(args.test, args.seed, MISMATCHES_SHOWN)
     if args.test not in POINTS:
         failures.error(f"no check for test {args.test}")
         return 1
     try:
-        params = read_params(os.path.join(args.dir, "params.txt"))
+        params = logs.read_params(os.path.join(args.dir, "params.txt"))
         run = Run(args.dir)
         feed_path = os.path.join(args.dir, "feed.bin")
         if not os.path.exists(feed_path):
-            raise LogError(f"{feed_path} is missing")
+            raise logs.LogError(f"{feed_path} is missing")
         feed = bm.read_feed(feed_path)
-    except LogError as error:
+    except logs.LogError as error:
         failures.error(str(error))
         return 1
 

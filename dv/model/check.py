@@ -18,7 +18,9 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from hdq_model import logs  # noqa: E402
 from hdq_model import packets as pk  # noqa: E402
+from hdq_model.failures import Failures  # noqa: E402
 
 NUM_CHANNELS = 16
 SAMPLES_PER_MS = 112_500
@@ -37,66 +39,22 @@ OFFSET_MIN_MATCH = 0.9
 CTRL_ADDRESS = 0x008
 
 
-class Failures:
-    def __init__(self, test, seed):
-        self.test = test
-        self.seed = seed
-        self.count = 0
-
-    def mismatch(self, cycle, expected, seen):
-        self.count += 1
-        if self.count <= 200:
-            print(f"MISMATCH ({self.test}, {self.seed}, {cycle}, {expected}, {seen})")
-
-    def error(self, message):
-        self.count += 1
-        print(f"ERROR ({self.test}, {self.seed}): {message}")
-
-
 # logs
-
-
-class LogError(ValueError):
-    pass
-
-
-def _lines(path):
-    if not os.path.exists(path):
-        raise LogError(f"{path} is missing")
-    with open(path, encoding="ascii") as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.strip()
-            if line and not line.startswith("#"):
-                yield number, line.split()
 
 
 def read_packets(path):
     """Packets as (first_cycle, last_cycle, words)."""
     packets = []
-    for number, fields in _lines(path):
+    for number, fields in logs.rows(path):
         try:
             first, last, count = int(fields[0]), int(fields[1]), int(fields[2])
             words = tuple(int(word, 16) for word in fields[3:])
         except (ValueError, IndexError) as error:
-            raise LogError(f"{path}:{number}: cannot parse ({error})") from error
+            raise logs.LogError(f"{path}:{number}: cannot parse ({error})") from error
         if len(words) != count:
-            raise LogError(f"{path}:{number}: {len(words)} words, header says {count}")
+            raise logs.LogError(f"{path}:{number}: {len(words)} words, header says {count}")
         packets.append((first, last, words))
     return packets
-
-
-def read_reads(path):
-    """Group reads as dicts of done, setup, channel, flux, lost, sent, resident."""
-    names = ("done", "setup", "channel", "flux", "lost", "sent", "resident")
-    reads = []
-    for number, fields in _lines(path):
-        if len(fields) != len(names):
-            raise LogError(f"{path}:{number}: expected {len(names)} fields")
-        try:
-            reads.append(dict(zip(names, (int(field) for field in fields))))
-        except ValueError as error:
-            raise LogError(f"{path}:{number}: cannot parse ({error})") from error
-    return reads
 
 
 def read_inputs(path):
@@ -104,23 +62,14 @@ def read_inputs(path):
     known = {"INSTANCE", "SKEW", "GAP", "RESET_ASSERT", "RESET_RELEASE", "APBW", "APBR", "PPS",
              "UTC", "SINK", "STREAM", "ECC", "ECC_READ", "UPSET", "SPEC_ECC", "SPEC_ECC_READ", "BURST"}
     inputs = []
-    for number, fields in _lines(path):
+    for number, fields in logs.rows(path):
         if len(fields) < 2 or fields[1] not in known:
-            raise LogError(f"{path}:{number}: unknown input line")
+            raise logs.LogError(f"{path}:{number}: unknown input line")
         try:
             inputs.append((int(fields[0]), fields[1], fields[2:]))
         except ValueError as error:
-            raise LogError(f"{path}:{number}: cannot parse ({error})") from error
+            raise logs.LogError(f"{path}:{number}: cannot parse ({error})") from error
     return inputs
-
-
-def read_params(path):
-    params = {}
-    for number, fields in _lines(path):
-        if len(fields) != 2:
-            raise LogError(f"{path}:{number}: expected a key and a value")
-        params[fields[0]] = int(fields[1])
-    return params
 
 
 class Run:
@@ -128,9 +77,9 @@ class Run:
         self.test = test
         self.seed = seed
         self.dir = directory
-        self.params = read_params(os.path.join(directory, "params.txt"))
+        self.params = logs.read_params(os.path.join(directory, "params.txt"))
         self.packets = read_packets(os.path.join(directory, "packets.log"))
-        self.reads = read_reads(os.path.join(directory, "reads.log"))
+        self.reads = logs.read_group_reads(os.path.join(directory, "reads.log"))
         self.inputs = read_inputs(os.path.join(directory, "inputs.log"))
         truth = os.path.join(directory, "truth.npy")
         self.truth = np.load(truth) if os.path.exists(truth) else None
@@ -185,7 +134,6 @@ def compare_stream(run, expected, failures):
 def compare_feed(run, expected, failures):
     """The burst feed at the port, every entry and the live bit, against the model."""
     model = importlib.import_module("hdq_model.model")
-    logs = importlib.import_module("hdq_model.logs")
     try:
         feed = logs.read_feed(os.path.join(run.dir, "feed.log"))
     except (OSError, logs.LogError) as error:
@@ -794,7 +742,7 @@ def main(argv=None):
     try:
         run = Run(args.test, args.seed, args.dir)
         run.decoded()
-    except (LogError, pk.DecodeError) as error:
+    except (logs.LogError, pk.DecodeError) as error:
         failures.error(str(error))
         return 1
 

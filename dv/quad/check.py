@@ -21,6 +21,7 @@ from hdq_model import feed as feed_model  # noqa: E402
 from hdq_model import logs, model  # noqa: E402
 from hdq_model import packets as pk  # noqa: E402
 from hdq_model.channel import UnsupportedCase  # noqa: E402
+from hdq_model.failures import Failures  # noqa: E402
 
 NUM_INSTANCES = 4
 RESULT_DELAY = 1024
@@ -39,41 +40,12 @@ TESTS = 0x098
 HOLDOFF = 0x0A4
 
 
-class Failures:
-    def __init__(self, test, seed):
-        self.test = test
-        self.seed = seed
-        self.count = 0
-
-    def mismatch(self, cycle, expected, seen):
-        self.count += 1
-        if self.count <= 200:
-            print(f"MISMATCH ({self.test}, {self.seed}, {cycle}, {expected}, {seen})")
-
-    def differs(self, cycle, what, expected, seen):
-        self.mismatch(cycle, f"{what}: {expected}", seen)
-
-    def error(self, message):
-        self.count += 1
-        print(f"ERROR ({self.test}, {self.seed}): {message}")
-
-
-def read_params(path):
-    params = {}
-    with open(path, encoding="ascii") as handle:
-        for line in handle:
-            words = line.split()
-            if len(words) == 2:
-                params[words[0]] = int(words[1])
-    return params
-
-
 class Run:
     def __init__(self, test, seed, directory):
         self.test = test
         self.seed = seed
         self.dir = directory
-        self.params = read_params(os.path.join(directory, "params.txt"))
+        self.params = logs.read_params(os.path.join(directory, "params.txt"))
         self.folders = [os.path.join(directory, f"inst{index}") for index in range(NUM_INSTANCES)]
         self.inputs = [logs.read_inputs(os.path.join(folder, "inputs.log")) for folder in self.folders]
         self.packets = [pk.read_packet_log(os.path.join(folder, "packets.log")) for folder in self.folders]

@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+import os
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -41,76 +42,92 @@ class LogError(ValueError):
     pass
 
 
+def rows(path: str | Path):
+    """Line number and words of every line that is neither blank nor a comment."""
+    if not os.path.exists(path):
+        raise LogError(f"{path} is missing")
+    with open(path, encoding="ascii") as log:
+        for number, line in enumerate(log, 1):
+            text = line.strip()
+            if text and not text.startswith("#"):
+                yield number, text.split()
+
+
+def read_params(path: str | Path) -> dict:
+    """The "name value" integers of a parameter file."""
+    params = {}
+    for number, parts in rows(path):
+        if len(parts) != 2:
+            raise LogError(f"{path}:{number}: expected 'name value'")
+        params[parts[0]] = int(parts[1])
+    return params
+
+
 def read_inputs(path: str | Path) -> RunInputs:
     """Parse the input log; an unknown or malformed line raises LogError."""
     inputs = RunInputs()
-    with open(path) as log:
-        for number, line in enumerate(log, 1):
-            text = line.strip()
-            if not text or text.startswith("#"):
-                continue
-            parts = text.split()
-            try:
-                cycle, kind, rest = int(parts[0]), parts[1], parts[2:]
-                if kind == "INSTANCE":
-                    inputs.instance_id = int(rest[0])
-                elif kind == "SKEW":
-                    lane, cycles = int(rest[0]), int(rest[1])
-                    if cycle == 0:
-                        inputs.skew[lane] = cycles
-                    else:
-                        inputs.skew_changes.append((cycle, lane, cycles))
-                elif kind == "RESET_ASSERT":
-                    inputs.resets.append(("assert", cycle))
-                elif kind == "RESET_RELEASE":
-                    inputs.resets.append(("release", cycle))
-                elif kind in ("APBW", "APBR"):
-                    write = kind == "APBW"
-                    address = int(rest[0], 16)
-                    data = int(rest[1], 16)
-                    strobe = int(rest[2], 16) if write else 0
-                    error = bool(int(rest[4] if write else rest[2]))
-                    inputs.apb.append(ApbAccess(cycle, write, address, data, strobe, error))
-                elif kind == "PPS":
-                    inputs.pps.append(cycle)
-                elif kind == "UTC":
-                    inputs.utc.append((cycle, int(rest[0], 16)))
-                elif kind == "GAP":
-                    # the line's cycle is the first edge without valid
-                    lane, length = int(rest[0]), int(rest[1])
-                    inputs.gaps.append((cycle, lane, length))
-                elif kind == "SINK":
-                    inputs.sink.append((cycle, rest))
-                elif kind == "STREAM":
-                    # packet in progress (1 or 0) and its header ahead of this edge
-                    inputs.stream.append((cycle, bool(int(rest[0])), int(rest[1], 16)))
-                elif kind == "ECC":
-                    # bits flipped in a RAM word, and the cycle that word was written when it was
-                    # flipped while resident
-                    written = int(rest[3]) if len(rest) > 3 else None
-                    inputs.ecc.append((cycle, rest[0], int(rest[1]), int(rest[2]), written))
-                elif kind == "ECC_READ":
-                    inputs.ecc_reads.append((cycle, rest[0], int(rest[1])))
-                elif kind == "SPEC_ECC":
-                    # lane, bank, number of bits flipped, bank address (512 * slot + bin)
-                    # and the flipped bits of the 39-bit word
-                    pattern = int(rest[4], 16)
-                    if bin(pattern).count("1") != int(rest[2]) or pattern >> 39:
-                        raise ValueError(f"flipped bits {rest[4]} of a {rest[2]}-bit flip")
-                    inputs.spec_ecc.append((cycle, int(rest[0]), int(rest[1]), pattern, int(rest[3])))
-                elif kind == "SPEC_ECC_READ":
-                    inputs.spec_ecc_reads.append((cycle, int(rest[0]), int(rest[1]), int(rest[2])))
-                elif kind == "BURST":
-                    number, level, range_index, instances = (int(value, 16) for value in rest[:4])
-                    inputs.bursts.append((cycle, number, level, range_index, instances))
-                elif kind == "UPSET":
-                    # one copy of a configuration word, which the vote hides and the scrubber
-                    # corrects, so the model takes no action on it
-                    inputs.upsets.append((cycle, int(rest[0]), int(rest[1]), int(rest[2])))
+    for number, parts in rows(path):
+        try:
+            cycle, kind, rest = int(parts[0]), parts[1], parts[2:]
+            if kind == "INSTANCE":
+                inputs.instance_id = int(rest[0])
+            elif kind == "SKEW":
+                lane, cycles = int(rest[0]), int(rest[1])
+                if cycle == 0:
+                    inputs.skew[lane] = cycles
                 else:
-                    raise LogError(f"{path}:{number}: unknown entry {kind}")
-            except (IndexError, ValueError) as error:
-                raise LogError(f"{path}:{number}: cannot parse '{text}': {error}") from error
+                    inputs.skew_changes.append((cycle, lane, cycles))
+            elif kind == "RESET_ASSERT":
+                inputs.resets.append(("assert", cycle))
+            elif kind == "RESET_RELEASE":
+                inputs.resets.append(("release", cycle))
+            elif kind in ("APBW", "APBR"):
+                write = kind == "APBW"
+                address = int(rest[0], 16)
+                data = int(rest[1], 16)
+                strobe = int(rest[2], 16) if write else 0
+                error = bool(int(rest[4] if write else rest[2]))
+                inputs.apb.append(ApbAccess(cycle, write, address, data, strobe, error))
+            elif kind == "PPS":
+                inputs.pps.append(cycle)
+            elif kind == "UTC":
+                inputs.utc.append((cycle, int(rest[0], 16)))
+            elif kind == "GAP":
+                # the line's cycle is the first edge without valid
+                lane, length = int(rest[0]), int(rest[1])
+                inputs.gaps.append((cycle, lane, length))
+            elif kind == "SINK":
+                inputs.sink.append((cycle, rest))
+            elif kind == "STREAM":
+                # packet in progress (1 or 0) and its header ahead of this edge
+                inputs.stream.append((cycle, bool(int(rest[0])), int(rest[1], 16)))
+            elif kind == "ECC":
+                # bits flipped in a RAM word, and the cycle that word was written when it was
+                # flipped while resident
+                written = int(rest[3]) if len(rest) > 3 else None
+                inputs.ecc.append((cycle, rest[0], int(rest[1]), int(rest[2]), written))
+            elif kind == "ECC_READ":
+                inputs.ecc_reads.append((cycle, rest[0], int(rest[1])))
+            elif kind == "SPEC_ECC":
+                # lane, bank, number of bits flipped, bank address (512 * slot + bin)
+                # and the flipped bits of the 39-bit word
+                pattern = int(rest[4], 16)
+                if bin(pattern).count("1") != int(rest[2]) or pattern >> 39:
+                    raise ValueError(f"flipped bits {rest[4]} of a {rest[2]}-bit flip")
+                inputs.spec_ecc.append((cycle, int(rest[0]), int(rest[1]), pattern, int(rest[3])))
+            elif kind == "SPEC_ECC_READ":
+                inputs.spec_ecc_reads.append((cycle, int(rest[0]), int(rest[1]), int(rest[2])))
+            elif kind == "BURST":
+                number, level, range_index, instances = (int(value, 16) for value in rest[:4])
+                inputs.bursts.append((cycle, number, level, range_index, instances))
+            elif kind == "UPSET":
+                # one copy of a configuration word, which the vote hides and the scrubber
+                # corrects, so the model takes no action on it
+                inputs.upsets.append((cycle, int(rest[0]), int(rest[1]), int(rest[2])))
+            else:
+                raise LogError(f"{path}:{number}: unknown entry {kind}")
+        except (IndexError, ValueError) as error:
+            raise LogError(f"{path}:{number}: cannot parse '{' '.join(parts)}': {error}") from error
     return inputs
 
 
@@ -121,18 +138,13 @@ GROUP_READ_FIELDS = ("done", "setup", "channel", "flux", "lost", "sent", "reside
 def read_group_reads(path: str | Path) -> list[dict]:
     """Group reads as the testbench logs them, one dict per read; a malformed line raises LogError."""
     reads = []
-    with open(path) as log:
-        for number, line in enumerate(log, 1):
-            text = line.strip()
-            if not text or text.startswith("#"):
-                continue
-            parts = text.split()
-            if len(parts) != len(GROUP_READ_FIELDS):
-                raise LogError(f"{path}:{number}: expected {len(GROUP_READ_FIELDS)} fields in '{text}'")
-            try:
-                reads.append(dict(zip(GROUP_READ_FIELDS, (int(part) for part in parts))))
-            except ValueError as error:
-                raise LogError(f"{path}:{number}: cannot parse '{text}': {error}") from error
+    for number, parts in rows(path):
+        if len(parts) != len(GROUP_READ_FIELDS):
+            raise LogError(f"{path}:{number}: expected {len(GROUP_READ_FIELDS)} fields in '{' '.join(parts)}'")
+        try:
+            reads.append(dict(zip(GROUP_READ_FIELDS, (int(part) for part in parts))))
+        except ValueError as error:
+            raise LogError(f"{path}:{number}: cannot parse '{' '.join(parts)}': {error}") from error
     return reads
 
 
@@ -153,27 +165,22 @@ def read_feed(path: str | Path) -> FeedLog:
     """Parse a feed log ("<cycle> F <hex>", "<cycle> L <bit>", "<cycle> X", "<cycle> END")."""
     feed = FeedLog()
     ended = False
-    with open(path) as log:
-        for number, line in enumerate(log, 1):
-            text = line.strip()
-            if not text or text.startswith("#"):
-                continue
-            parts = text.split()
-            try:
-                cycle, kind = int(parts[0]), parts[1]
-                if kind == "F":
-                    feed.lanes.append((cycle, int(parts[2], 16)))
-                elif kind == "L":
-                    feed.live.append((cycle, int(parts[2])))
-                elif kind == "X":
-                    feed.unknown.append(cycle)
-                elif kind == "END":
-                    feed.end = cycle
-                    ended = True
-                else:
-                    raise LogError(f"{path}:{number}: unknown entry {kind}")
-            except (IndexError, ValueError) as error:
-                raise LogError(f"{path}:{number}: cannot parse '{text}': {error}") from error
+    for number, parts in rows(path):
+        try:
+            cycle, kind = int(parts[0]), parts[1]
+            if kind == "F":
+                feed.lanes.append((cycle, int(parts[2], 16)))
+            elif kind == "L":
+                feed.live.append((cycle, int(parts[2])))
+            elif kind == "X":
+                feed.unknown.append(cycle)
+            elif kind == "END":
+                feed.end = cycle
+                ended = True
+            else:
+                raise LogError(f"{path}:{number}: unknown entry {kind}")
+        except (IndexError, ValueError) as error:
+            raise LogError(f"{path}:{number}: cannot parse '{' '.join(parts)}': {error}") from error
     if not ended:
         raise LogError(f"{path}: no END line, the run did not finish its log")
     return feed
