@@ -7,15 +7,12 @@ import pathlib
 import sys
 from dataclasses import dataclass, field
 
-NUM_SLOTS = 4
+from gen import CFG_FIELDS, NUM_SLOTS, TRAP_BITS
+
 LANE = 1
-TRAP_BITS = 40
 REPORT_LATENCY = 9
 # Samples from the qualification to the earliest report (the pair partner's reach)
 PAIR_REACH = 16
-CFG_FIELDS = ("enable", "thr_lo", "thr_hi", "rise", "flat", "rise_qual", "fall_qual",
-              "normal_deadtime", "sat_holdoff", "max_duration", "peak_delay", "pileup_guard",
-              "energy_shift", "veto_window", "trim", "cfd_window")
 FRONT_END = ("enable", "rise", "flat", "trim")
 NORMAL, ULTRAWIDE, SATURATED = 0, 1, 2
 
