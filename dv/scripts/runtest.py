@@ -160,24 +160,30 @@ class Test:
                 return bench
         return None
 
-    def setup_bench(self, bench):
-        """A test of another testbench: its gen.py, the simulation of its files.f (top tb) and
-        its check.py, with the arguments of a top-level test."""
-        bench_dir = ROOT / "dv" / bench
-        self.files = bench_dir / "files.f"
-        self.build_key = bench
-        gen = bench_dir / "gen.py"
-        check = bench_dir / "check.py"
+    def setup_checked_run(self, folder, files, build_key):
+        """The steps of a top-level test: gen.py of folder, the simulation of files (top tb)
+        and check.py of folder. False when one of the three is missing."""
+        self.files = files
+        self.build_key = build_key
+        gen = folder / "gen.py"
+        check = folder / "check.py"
         for required in (self.files, gen, check):
             if not required.is_file():
                 self.missing = f"{required.relative_to(ROOT)} not found"
-                return
+                return False
         self.steps = [
             ("gen", [PYTHON, str(gen), "--test", self.name, "--seed", str(self.seed), "--out", str(self.dir)]),
             ("sim", None),
             ("check", [PYTHON, str(check), "--test", self.name, "--seed", str(self.seed), "--dir", str(self.dir)]),
         ]
         self.plusargs = [f"+test={self.name}", f"+seed={self.seed}", f"+dir={self.dir}"]
+        return True
+
+    def setup_bench(self, bench):
+        """A test of another testbench folder, with the steps of a top-level test."""
+        bench_dir = ROOT / "dv" / bench
+        if not self.setup_checked_run(bench_dir, bench_dir / "files.f", bench):
+            return
         random_init = bench_dir / "random_init"
         if random_init.is_file() and self.options.random_init and not self.options.netlist:
             self.random_init = [words[0] for _, words in read_rows(random_init)]
@@ -214,20 +220,8 @@ class Test:
         self.plusargs = [f"+seed={self.seed}"]
 
     def setup_top(self):
-        self.files = ROOT / "dv" / "tb" / "tb.f"
-        self.build_key = "top"
-        gen = ROOT / "dv" / "model" / "gen.py"
-        check = ROOT / "dv" / "model" / "check.py"
-        for required in (self.files, gen, check):
-            if not required.is_file():
-                self.missing = f"{required.relative_to(ROOT)} not found"
-                return
-        self.steps = [
-            ("gen", [PYTHON, str(gen), "--test", self.name, "--seed", str(self.seed), "--out", str(self.dir)]),
-            ("sim", None),
-            ("check", [PYTHON, str(check), "--test", self.name, "--seed", str(self.seed), "--dir", str(self.dir)]),
-        ]
-        self.plusargs = [f"+test={self.name}", f"+seed={self.seed}", f"+dir={self.dir}"]
+        if not self.setup_checked_run(ROOT / "dv" / "model", ROOT / "dv" / "tb" / "tb.f", "top"):
+            return
         # A netlist starts from unknown values, as the silicon would
         if self.options.random_init and not self.options.netlist:
             self.random_init = ["hdq_top"]
