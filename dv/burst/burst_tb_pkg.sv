@@ -8,26 +8,9 @@ package burst_tb_pkg;
 
   typedef logic [11:0] addr_t;
 
-  // Port layouts of the specification: a lane entry, an instance's feed and the trigger
-  typedef struct packed {
-    logic       valid;
-    logic [1:0] slot;
-    logic       veto;
-    logic [8:0] bin;
-  } report_t;
-
-  typedef struct packed {
-    logic                  live;
-    report_t [Lanes-1:0] lane;
-  } feed_t;
-
-  typedef struct packed {
-    logic       valid;
-    logic [7:0] number;
-    logic [3:0] level;
-    logic [1:0] range_index;
-    logic [3:0] instances;
-  } trigger_t;
+  // Port layouts of the specification: an instance's feed and the trigger
+  typedef hdq_tb_pkg::burst_feed_t feed_t;
+  typedef hdq_tb_pkg::burst_trigger_t trigger_t;
 
   localparam addr_t ID = 12'h000;
   localparam addr_t VERSION = 12'h004;
