@@ -282,6 +282,16 @@ module tb;
     return $urandom_range(999) < open_percent;
   endfunction
 
+  // Open the planned event in this sample, for the stage and for the model
+  function automatic void open_event(int lane, int channel, event_plan_t plan);
+    lane_status[lane].event_open = 1'b1;
+    lane_status[lane].event_saturated = plan_saturated(plan, int'(period));
+    pending[channel] = 1'b1;
+    current[channel] = plan;
+    model_new[channel] = 1'b1;
+    model_new_event[channel] = plan;
+  endfunction
+
   // Stimulus, one slot a cycle on every lane
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -361,12 +371,7 @@ module tb;
                     plan.saturated_from + 1 + $urandom_range(4);
               end
             end
-            lane_status[lane].event_open = 1'b1;
-            lane_status[lane].event_saturated = plan_saturated(plan, int'(period));
-            pending[channel] = 1'b1;
-            current[channel] = plan;
-            model_new[channel] = 1'b1;
-            model_new_event[channel] = plan;
+            open_event(lane, channel, plan);
             if (int'(period) - last_report[channel] <= 2) quick_reopens++;
             // Draw the partner's open near this one
             if (!directed && $urandom_range(99) < partner_percent) begin
@@ -398,12 +403,7 @@ module tb;
           plan = planned[channel].pop_front();
           if (plan.open_period == int'(period) && int'(period) > last_report[channel]) begin
             lane_status[lane].schmitt_open = 1'b1;
-            lane_status[lane].event_open = 1'b1;
-            lane_status[lane].event_saturated = plan_saturated(plan, int'(period));
-            pending[channel] = 1'b1;
-            current[channel] = plan;
-            model_new[channel] = 1'b1;
-            model_new_event[channel] = plan;
+            open_event(lane, channel, plan);
           end
         end
 
