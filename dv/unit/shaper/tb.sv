@@ -38,13 +38,28 @@ module tb;
   int errors = 0;
   int checks = 0;
 
-  function automatic void set_shape(int channel, int value[ShapeFields]);
+  // One channel's six shape settings from a file, false when some are missing
+  function automatic bit read_shape(int file, int channel);
+    int value[ShapeFields];
+    if ($fscanf(
+            file,
+            "%d %d %d %d %d %d",
+            value[0],
+            value[1],
+            value[2],
+            value[3],
+            value[4],
+            value[5]
+        ) != ShapeFields) begin
+      return 1'b0;
+    end
     cfg.ch[channel].rise = RISE_WIDTH'(value[0]);
     cfg.ch[channel].flat = FLAT_WIDTH'(value[1]);
     cfg.ch[channel].pz_m = PZ_M_WIDTH'(value[2]);
     cfg.ch[channel].pz_shift = PZ_SHIFT_WIDTH'(value[3]);
     cfg.ch[channel].fast_shift = 2'(value[4]);
     cfg.ch[channel].mode = trigger_mode_e'(value[5]);
+    return 1'b1;
   endfunction
 
   // Valid, slot, index and saturated come out Latency cycles after they went
@@ -95,7 +110,6 @@ module tb;
     int stimulus_file;
     int log_file;
     int cycles;
-    int value[ShapeFields];
     int fields[9];
 
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
@@ -108,19 +122,9 @@ module tb;
 
     cfg = '{ch: '{default: CH_CFG_RESET}, sys: SYS_CFG_RESET};
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      if ($fscanf(
-              config_file,
-              "%d %d %d %d %d %d",
-              value[0],
-              value[1],
-              value[2],
-              value[3],
-              value[4],
-              value[5]
-          ) != ShapeFields) begin
+      if (!read_shape(config_file, channel)) begin
         $fatal(1, "config.txt: line %0d unreadable", channel + 1);
       end
-      set_shape(channel, value);
     end
     if ($fscanf(stimulus_file, "%d", cycles) != 1) $fatal(1, "stimulus.txt: no cycle count");
 
@@ -155,19 +159,9 @@ module tb;
         end
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           if (fields[8][slot]) begin
-            if ($fscanf(
-                    stimulus_file,
-                    "%d %d %d %d %d %d",
-                    value[0],
-                    value[1],
-                    value[2],
-                    value[3],
-                    value[4],
-                    value[5]
-                ) != ShapeFields) begin
+            if (!read_shape(stimulus_file, Lane * NUM_SLOTS + slot)) begin
               $fatal(1, "stimulus.txt: settings of cycle %0d unreadable", cycle);
             end
-            set_shape(Lane * NUM_SLOTS + slot, value);
           end
         end
         rst_n = !fields[0];
