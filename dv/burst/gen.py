@@ -129,9 +129,14 @@ class Plan:
         drawn = [item for item in self.rows if not isinstance(item, tuple)]
         drawn = np.concatenate(drawn) if drawn else np.zeros((0, 6), dtype=np.int64)
         placed = np.concatenate(placed) if placed else np.zeros((0, 6), dtype=np.int64)
+
+        def key(rows):
+            return (rows[:, 0] * bm.NUM_INSTANCES + rows[:, 1]) * bm.NUM_LANES + rows[:, 2]
+
+        # Two backgrounds can overlap in time (burst_reset_alone draws one on each side of its
+        # reset), so we keep the first entry drawn for each lane and cycle.
+        drawn = drawn[bm.first_of_each(key(drawn))]
         if len(placed) and len(drawn):
-            def key(rows):
-                return (rows[:, 0] * bm.NUM_INSTANCES + rows[:, 1]) * bm.NUM_LANES + rows[:, 2]
             drawn = drawn[~np.isin(key(drawn), key(placed))]
         rows = np.concatenate([drawn, placed])
         if not self.held:
