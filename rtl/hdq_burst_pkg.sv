@@ -39,20 +39,20 @@ package hdq_burst_pkg;
 
   // Active settings
   typedef struct packed {
-    logic [BIN_CYCLES_WIDTH-1:0]                       bin_cycles;
-    logic [BAND_EDGES-1:0][SPEC_BIN_WIDTH-1:0]         edges;
-    logic [NUM_INSTANCES-1:0][NUM_CHANNELS-1:0]        ch_mask;
-    logic                                              exclude_veto;
-    logic [TAU_WIDTH-1:0]                              tau;
-    logic [LATCH_WIDTH-1:0]                            latch;
-    logic [BURST_LEVELS-1:0]                           level_en;
-    logic [BURST_RANGES-1:0]                           range_en;
-    logic [NUM_INSTANCES-1:0]                          inst_en;
-    logic [DETECTOR_WIDTH-1:0]                         min_detectors;
-    logic [BURST_RANGES-1:0][BURST_BANDS-1:0]          ranges;
-    logic [EXCESS_WIDTH-1:0]                           min_excess;
-    logic [HOLDOFF_WIDTH-1:0]                          holdoff;
-    logic [BURST_LEVELS-1:0][K2_WIDTH-1:0]             k2;
+    logic [BIN_CYCLES_WIDTH-1:0]                bin_cycles;
+    logic [BAND_EDGES-1:0][SPEC_BIN_WIDTH-1:0]  edges;
+    logic [NUM_INSTANCES-1:0][NUM_CHANNELS-1:0] ch_mask;
+    logic                                       exclude_veto;
+    logic [TAU_WIDTH-1:0]                       tau;
+    logic [LATCH_WIDTH-1:0]                     latch;
+    logic [BURST_LEVELS-1:0]                    level_en;
+    logic [BURST_RANGES-1:0]                    range_en;
+    logic [NUM_INSTANCES-1:0]                   inst_en;
+    logic [DETECTOR_WIDTH-1:0]                  min_detectors;
+    logic [BURST_RANGES-1:0][BURST_BANDS-1:0]   ranges;
+    logic [EXCESS_WIDTH-1:0]                    min_excess;
+    logic [HOLDOFF_WIDTH-1:0]                   holdoff;
+    logic [BURST_LEVELS-1:0][K2_WIDTH-1:0]      k2;
   } hdq_burst_cfg_t;
 
   localparam hdq_burst_cfg_t BURST_CFG_RESET = '{
@@ -75,29 +75,29 @@ package hdq_burst_pkg;
   // Counts of one bin from the count unit to the engine, valid for one cycle
   // COUNT_LATENCY cycles after the boundary cycle that ends the bin
   typedef struct packed {
-    logic                                                              valid;
-    logic [BIN_NUMBER_WIDTH-1:0]                                       number;
-    logic [NUM_INSTANCES-1:0]                                          live_lost;
-    logic                                                              history_restart;
-    logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0]                         saturated;
-    logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0][BIN_COUNT_WIDTH-1:0]    counts;
+    logic                                                           valid;
+    logic [BIN_NUMBER_WIDTH-1:0]                                    number;
+    logic [NUM_INSTANCES-1:0]                                       live_lost;
+    logic                                                           history_restart;
+    logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0]                      saturated;
+    logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0][BIN_COUNT_WIDTH-1:0] counts;
   } hdq_burst_bin_t;
 
   // Results of one pass, valid for one cycle RESULT_LATENCY - 1 cycles after the
   // boundary cycle, so that the registers loaded from them show in the result cycle
   typedef struct packed {
-    logic                                           valid;
-    logic [BIN_NUMBER_WIDTH-1:0]                    number;
-    logic                                           fire;
-    hdq_burst_trigger_t                             trigger;
-    logic [NUM_INSTANCES-1:0][SUM_WIDTH-1:0]        signal;
-    logic [NUM_INSTANCES-1:0][SUM_WIDTH-1:0]        background;
-    logic [NUM_INSTANCES-1:0]                       ready;
-    logic [NUM_INSTANCES-1:0]                       warming;
-    logic [NUM_INSTANCES-1:0]                       restart_pending;
-    logic                                           frozen;
-    logic                                           holdoff;
-    logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0]      saturated;
+    logic                                      valid;
+    logic [BIN_NUMBER_WIDTH-1:0]               number;
+    logic                                      fire;
+    hdq_burst_trigger_t                        trigger;
+    logic [NUM_INSTANCES-1:0][SUM_WIDTH-1:0]   signal;
+    logic [NUM_INSTANCES-1:0][SUM_WIDTH-1:0]   background;
+    logic [NUM_INSTANCES-1:0]                  ready;
+    logic [NUM_INSTANCES-1:0]                  warming;
+    logic [NUM_INSTANCES-1:0]                  restart_pending;
+    logic                                      frozen;
+    logic                                      holdoff;
+    logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0] saturated;
   } hdq_burst_result_t;
 
   // Register map
