@@ -672,6 +672,39 @@ module hdq_burst_background
           history_expected
       );
   end
+
+  // Tracking writes lie between the old average A and the count c << 16, which is what lets
+  // the write drop the carry out of the high half. A and c are carried beside the pipeline to
+  // the write, and the bounds are compared one bit wider than the average.
+  localparam int unsigned ReadToWrite = 4;
+  localparam int unsigned BoundWidth = AVERAGE_WIDTH + 1;
+
+  logic [ReadToWrite-1:0][BIN_COUNT_WIDTH-1:0] bound_count;
+  logic [AVERAGE_WIDTH-1:0] bound_average;
+  logic [BoundWidth-1:0] bound_old;
+  logic [BoundWidth-1:0] bound_target;
+  logic [BoundWidth-1:0] bound_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_count   <= '0;
+      bound_average <= '0;
+    end else begin
+      bound_count   <= {bound_count[ReadToWrite-2:0], read_count};
+      bound_average <= step_average;
+    end
+  end
+
+  assign bound_old = BoundWidth'(bound_average);
+  assign bound_target = BoundWidth'(bound_count[ReadToWrite-1]) << AVERAGE_FRACTION;
+  assign bound_new = BoundWidth'(average_next);
+
+  a_track_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      average_write && write_mode == AVERAGE_TRACK |->
+      (bound_old <= bound_target ? bound_new >= bound_old && bound_new <= bound_target :
+      bound_new >= bound_target && bound_new <= bound_old))
+  else $error("hdq_burst_background: tracking average %0h out of bounds", $sampled(bound_new));
 `endif
 
   if (IssueCycles + TimerOffset >= PASS_BOUND) begin : g_pass_check
