@@ -23,7 +23,7 @@ module hdq_burst_windows
     output logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0][WINDOW_WIDTH-1:0] window
 );
 
-  localparam int unsigned LowWidth = 13;
+  localparam int unsigned LowWidth = (WINDOW_WIDTH + 1) / 2;
   localparam int unsigned HighWidth = WINDOW_WIDTH - LowWidth;
 
   typedef logic [NUM_INSTANCES-1:0][BURST_BANDS-1:0][WINDOW_WIDTH-1:0] window_set_t;
