@@ -60,25 +60,25 @@ module hdq_burst_ctrl_config
   /* verilator coverage_on */
 
   // Word index of each shadowed register
-  localparam int unsigned WBinCycles = setting_index(BREG_BIN_CYCLES);
-  localparam int unsigned WBands = setting_index(BREG_BANDS);
-  localparam int unsigned WChMask = setting_index(BREG_CH_MASK_BASE);
+  localparam int unsigned BinCyclesWord = setting_index(BREG_BIN_CYCLES);
+  localparam int unsigned BandsWord = setting_index(BREG_BANDS);
+  localparam int unsigned ChMaskWord = setting_index(BREG_CH_MASK_BASE);
   localparam int unsigned ChMaskWords = NUM_INSTANCES / 2;
-  localparam int unsigned WCounting = setting_index(BREG_COUNTING);
-  localparam int unsigned WAverage = setting_index(BREG_AVERAGE);
-  localparam int unsigned WTests = setting_index(BREG_TESTS);
-  localparam int unsigned WRanges = setting_index(BREG_RANGES);
-  localparam int unsigned WMinExcess = setting_index(BREG_MIN_EXCESS);
-  localparam int unsigned WHoldoff = setting_index(BREG_HOLDOFF);
-  localparam int unsigned WK2 = setting_index(BREG_K2_BASE);
+  localparam int unsigned CountingWord = setting_index(BREG_COUNTING);
+  localparam int unsigned AverageWord = setting_index(BREG_AVERAGE);
+  localparam int unsigned TestsWord = setting_index(BREG_TESTS);
+  localparam int unsigned RangesWord = setting_index(BREG_RANGES);
+  localparam int unsigned MinExcessWord = setting_index(BREG_MIN_EXCESS);
+  localparam int unsigned HoldoffWord = setting_index(BREG_HOLDOFF);
+  localparam int unsigned K2Word = setting_index(BREG_K2_BASE);
 
   // The history settings are the first words, up to AVERAGE
-  localparam int unsigned HistoryWords = WAverage + 1;
+  localparam int unsigned HistoryWords = AverageWord + 1;
 
   // Shadow word places with no register, which scrub the other triplicated flops
-  localparam int unsigned PlaceEnable = WHoldoff + 1;
-  localparam int unsigned PlaceIrqMask = WHoldoff + 2;
-  localparam int unsigned PlacePending = WHoldoff + 3;
+  localparam int unsigned PlaceEnable = HoldoffWord + 1;
+  localparam int unsigned PlaceIrqMask = HoldoffWord + 2;
+  localparam int unsigned PlacePending = HoldoffWord + 3;
 
   // Register layouts
   typedef struct packed {
@@ -114,11 +114,11 @@ module hdq_burst_ctrl_config
   function automatic word_t setting_mask(input int unsigned index);
     word_t mask;
     case (index)
-      WBinCycles: mask = word_t'({BIN_CYCLES_WIDTH{1'b1}});
-      WBands: mask = bands_reg_t'{edge1: '1, edge2: '1, edge3: '1, default: '0};
-      WCounting: mask = word_t'(1'b1);
-      WAverage: mask = average_reg_t'{latch: '1, tau: '1, default: '0};
-      WTests:
+      BinCyclesWord: mask = word_t'({BIN_CYCLES_WIDTH{1'b1}});
+      BandsWord: mask = bands_reg_t'{edge1: '1, edge2: '1, edge3: '1, default: '0};
+      CountingWord: mask = word_t'(1'b1);
+      AverageWord: mask = average_reg_t'{latch: '1, tau: '1, default: '0};
+      TestsWord:
       mask = tests_reg_t'{
           min_detectors: '1,
           inst_en: '1,
@@ -126,13 +126,13 @@ module hdq_burst_ctrl_config
           level_en: '1,
           default: '0
       };
-      WRanges: mask = word_t'({BURST_RANGES * BURST_BANDS{1'b1}});
-      WMinExcess: mask = word_t'({EXCESS_WIDTH{1'b1}});
-      WHoldoff: mask = word_t'({HOLDOFF_WIDTH{1'b1}});
+      RangesWord: mask = word_t'({BURST_RANGES * BURST_BANDS{1'b1}});
+      MinExcessWord: mask = word_t'({EXCESS_WIDTH{1'b1}});
+      HoldoffWord: mask = word_t'({HOLDOFF_WIDTH{1'b1}});
       default: begin
-        if (index >= WChMask && index < WChMask + ChMaskWords) begin
+        if (index >= ChMaskWord && index < ChMaskWord + ChMaskWords) begin
           mask = '1;
-        end else if (index >= WK2 && index < WK2 + BURST_LEVELS) begin
+        end else if (index >= K2Word && index < K2Word + BURST_LEVELS) begin
           mask = word_t'({K2_WIDTH{1'b1}});
         end else begin
           mask = '0;
@@ -146,22 +146,22 @@ module hdq_burst_ctrl_config
   function automatic word_t setting_reset(input int unsigned index);
     word_t value;
     case (index)
-      WBinCycles: value = word_t'(BURST_CFG_RESET.bin_cycles);
-      WBands:
+      BinCyclesWord: value = word_t'(BURST_CFG_RESET.bin_cycles);
+      BandsWord:
       value = bands_reg_t'{
           edge1: BURST_CFG_RESET.edges[0],
           edge2: BURST_CFG_RESET.edges[1],
           edge3: BURST_CFG_RESET.edges[2],
           default: '0
       };
-      WCounting: value = word_t'(BURST_CFG_RESET.exclude_veto);
-      WAverage:
+      CountingWord: value = word_t'(BURST_CFG_RESET.exclude_veto);
+      AverageWord:
       value = average_reg_t'{
           latch: BURST_CFG_RESET.latch,
           tau: BURST_CFG_RESET.tau,
           default: '0
       };
-      WTests:
+      TestsWord:
       value = tests_reg_t'{
           min_detectors: BURST_CFG_RESET.min_detectors,
           inst_en: BURST_CFG_RESET.inst_en,
@@ -169,14 +169,14 @@ module hdq_burst_ctrl_config
           level_en: BURST_CFG_RESET.level_en,
           default: '0
       };
-      WRanges: value = word_t'(BURST_CFG_RESET.ranges);
-      WMinExcess: value = word_t'(BURST_CFG_RESET.min_excess);
-      WHoldoff: value = word_t'(BURST_CFG_RESET.holdoff);
+      RangesWord: value = word_t'(BURST_CFG_RESET.ranges);
+      MinExcessWord: value = word_t'(BURST_CFG_RESET.min_excess);
+      HoldoffWord: value = word_t'(BURST_CFG_RESET.holdoff);
       default: begin
-        if (index >= WChMask && index < WChMask + ChMaskWords) begin
-          value = BURST_CFG_RESET.ch_mask[2*(index-WChMask)+:2];
-        end else if (index >= WK2 && index < WK2 + BURST_LEVELS) begin
-          value = word_t'(BURST_CFG_RESET.k2[index-WK2]);
+        if (index >= ChMaskWord && index < ChMaskWord + ChMaskWords) begin
+          value = BURST_CFG_RESET.ch_mask[2*(index-ChMaskWord)+:2];
+        end else if (index >= K2Word && index < K2Word + BURST_LEVELS) begin
+          value = word_t'(BURST_CFG_RESET.k2[index-K2Word]);
         end else begin
           value = '0;
         end
@@ -193,12 +193,12 @@ module hdq_burst_ctrl_config
     average = average_reg_t'(value);
     tests   = tests_reg_t'(value);
     case (index)
-      WBinCycles:
+      BinCyclesWord:
       legal = value[BIN_CYCLES_WIDTH-1:0] >= BIN_CYCLES_WIDTH'(BIN_CYCLES_MIN) &&
           value[BIN_CYCLES_WIDTH-1:0] <= BIN_CYCLES_WIDTH'(BIN_CYCLES_MAX);
-      WAverage:
+      AverageWord:
       legal = average.tau <= TAU_WIDTH'(TAU_MAX) && average.latch <= LATCH_WIDTH'(LATCH_MAX);
-      WTests:
+      TestsWord:
       legal = tests.min_detectors != '0 && tests.min_detectors <= DETECTOR_WIDTH'(NUM_INSTANCES);
       default: legal = 1'b1;
     endcase
@@ -211,27 +211,27 @@ module hdq_burst_ctrl_config
     bands_reg_t     bands;
     average_reg_t   average;
     tests_reg_t     tests;
-    bands               = bands_reg_t'(words[WBands]);
-    average             = average_reg_t'(words[WAverage]);
-    tests               = tests_reg_t'(words[WTests]);
+    bands               = bands_reg_t'(words[BandsWord]);
+    average             = average_reg_t'(words[AverageWord]);
+    tests               = tests_reg_t'(words[TestsWord]);
 
-    settings.bin_cycles = words[WBinCycles][BIN_CYCLES_WIDTH-1:0];
+    settings.bin_cycles = words[BinCyclesWord][BIN_CYCLES_WIDTH-1:0];
     settings.edges      = {bands.edge3, bands.edge2, bands.edge1};
     for (int word = 0; word < ChMaskWords; word++) begin
-      settings.ch_mask[2*word+:2] = words[WChMask+word];
+      settings.ch_mask[2*word+:2] = words[ChMaskWord+word];
     end
-    settings.exclude_veto  = words[WCounting][0];
+    settings.exclude_veto  = words[CountingWord][0];
     settings.tau           = average.tau;
     settings.latch         = average.latch;
     settings.level_en      = tests.level_en;
     settings.range_en      = tests.range_en;
     settings.inst_en       = tests.inst_en;
     settings.min_detectors = tests.min_detectors;
-    settings.ranges        = words[WRanges][BURST_RANGES*BURST_BANDS-1:0];
-    settings.min_excess    = words[WMinExcess][EXCESS_WIDTH-1:0];
-    settings.holdoff       = words[WHoldoff][HOLDOFF_WIDTH-1:0];
+    settings.ranges        = words[RangesWord][BURST_RANGES*BURST_BANDS-1:0];
+    settings.min_excess    = words[MinExcessWord][EXCESS_WIDTH-1:0];
+    settings.holdoff       = words[HoldoffWord][HOLDOFF_WIDTH-1:0];
     for (int level = 0; level < BURST_LEVELS; level++) begin
-      settings.k2[level] = words[WK2+level][K2_WIDTH-1:0];
+      settings.k2[level] = words[K2Word+level][K2_WIDTH-1:0];
     end
     return settings;
   endfunction
@@ -259,18 +259,20 @@ module hdq_burst_ctrl_config
   // The checked words are judged on their own and picked afterwards, which keeps the
   // range compares beside the address decode
   assign bin_cycles_ok = setting_legal(
-      WBinCycles, merge_bytes(shadow[WBinCycles], lookup_wdata, lookup_strb)
+      BinCyclesWord, merge_bytes(shadow[BinCyclesWord], lookup_wdata, lookup_strb)
   );
   assign average_ok = setting_legal(
-      WAverage, merge_bytes(shadow[WAverage], lookup_wdata, lookup_strb)
+      AverageWord, merge_bytes(shadow[AverageWord], lookup_wdata, lookup_strb)
   );
-  assign tests_ok = setting_legal(WTests, merge_bytes(shadow[WTests], lookup_wdata, lookup_strb));
+  assign tests_ok = setting_legal(
+      TestsWord, merge_bytes(shadow[TestsWord], lookup_wdata, lookup_strb)
+  );
 
   always_comb begin
     case (int'(lookup_index))
-      WBinCycles: lookup_legal = bin_cycles_ok;
-      WAverage: lookup_legal = average_ok;
-      WTests: lookup_legal = tests_ok;
+      BinCyclesWord: lookup_legal = bin_cycles_ok;
+      AverageWord: lookup_legal = average_ok;
+      TestsWord: lookup_legal = tests_ok;
       default: lookup_legal = 1'b1;
     endcase
   end
@@ -282,8 +284,8 @@ module hdq_burst_ctrl_config
   tests_reg_t   shadow_tests;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign shadow_average = average_reg_t'(shadow[WAverage]);
-  assign shadow_tests   = tests_reg_t'(shadow[WTests]);
+  assign shadow_average = average_reg_t'(shadow[AverageWord]);
+  assign shadow_tests   = tests_reg_t'(shadow[TestsWord]);
 
   always_comb begin
     commit_legal = 1'b1;
