@@ -84,7 +84,7 @@ module hdq_ctrl_apb
       rsp_error     <= 1'b0;
       rsp_data      <= '0;
     end else begin
-      case (state)
+      unique case (state)
         APB_IDLE: begin
           // A master that entered its access phase during reset is taken here as well,
           // one cycle late, so it still completes after reset.
@@ -117,6 +117,7 @@ module hdq_ctrl_apb
           rsp_error     <= 1'b0;
           rsp_data      <= '0;
         end
+        default: state <= APB_IDLE;
       endcase
     end
   end
