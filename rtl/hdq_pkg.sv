@@ -100,6 +100,8 @@ package hdq_pkg;
   localparam int unsigned EVENT_PACKET_WORDS = EVENT_WIDTH / 32;
   localparam int unsigned ECC_WIDTH = 8;
   localparam int unsigned TIME_FIFO_DEPTH = 32;
+  // Words of a PPS, UTC or burst packet, where a carry packet is its header alone
+  localparam int unsigned TIME_PACKET_WORDS = 3;
   // Time packets dropped in one cycle: carry, PPS, UTC and burst
   localparam int unsigned TIME_DROP_WIDTH = 3;
   // Corrected words in one cycle: data and link of a dequeue, or a free word
@@ -455,6 +457,22 @@ package hdq_pkg;
     logic [BURST_LEVEL_WIDTH-1:0]  level;
     logic [BURST_NUMBER_WIDTH-1:0] number;
   } hdq_burst_word_t;
+
+  // Header word of the time packets, and the second word of the PPS, UTC and burst packets
+  typedef struct packed {
+    logic                         is_event;
+    logic [INSTANCE_ID_WIDTH-1:0] instance_id;
+    packet_type_e                 packet_type;
+    logic                         load;
+    logic                         reserved;
+    logic [HALF_TIME_WIDTH-1:0]   stime;
+  } hdq_time_header_t;
+
+  typedef struct packed {
+    logic [3:0]                 reserved;
+    logic [HALF_TIME_WIDTH-1:0] ptime;
+    logic [FRACTION_WIDTH-1:0]  fraction;
+  } hdq_time_ptime_t;
 
   // Packet word streams into the serializer
   typedef struct packed {

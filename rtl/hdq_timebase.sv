@@ -354,16 +354,21 @@ module hdq_timebase
   end
 
   // Time packet FIFO
-  time_packet_t                     fifo_mem   [TIME_FIFO_DEPTH];
-  logic         [FifoAddrWidth-1:0] carry_slot;
-  logic         [FifoAddrWidth-1:0] pps_slot;
-  logic         [FifoAddrWidth-1:0] utc_slot;
-  logic         [FifoAddrWidth-1:0] burst_slot;
-  logic                             fifo_empty;
-  logic                             fifo_pop;
-  logic         [              1:0] word_index;
-  time_packet_t                     head;
-  logic                             head_last;
+  localparam int unsigned WordIndexWidth = $clog2(TIME_PACKET_WORDS);
+  localparam logic [WordIndexWidth-1:0] HeaderWord = '0;
+  localparam logic [WordIndexWidth-1:0] PtimeWord = WordIndexWidth'(1);
+  localparam logic [WordIndexWidth-1:0] LastWord = WordIndexWidth'(TIME_PACKET_WORDS - 1);
+
+  time_packet_t                      fifo_mem   [TIME_FIFO_DEPTH];
+  logic         [ FifoAddrWidth-1:0] carry_slot;
+  logic         [ FifoAddrWidth-1:0] pps_slot;
+  logic         [ FifoAddrWidth-1:0] utc_slot;
+  logic         [ FifoAddrWidth-1:0] burst_slot;
+  logic                              fifo_empty;
+  logic                              fifo_pop;
+  logic         [WordIndexWidth-1:0] word_index;
+  time_packet_t                      head;
+  logic                              head_last;
 
   assign carry_slot = fifo_write_ptr[FifoAddrWidth-1:0];
   assign pps_slot   = carry_slot + pps_offset[FifoAddrWidth-1:0];
@@ -371,7 +376,7 @@ module hdq_timebase
   assign burst_slot = carry_slot + burst_offset[FifoAddrWidth-1:0];
   assign fifo_empty = fifo_write_ptr == fifo_read_ptr;
   assign head       = fifo_mem[fifo_read_ptr[FifoAddrWidth-1:0]];
-  assign head_last  = head.type_code == PACKET_CARRY || word_index == 2'd2;
+  assign head_last  = head.type_code == PACKET_CARRY || word_index == LastWord;
   assign fifo_pop   = !fifo_empty && time_ready && head_last;
 
   always_ff @(posedge clk) begin
@@ -406,17 +411,25 @@ module hdq_timebase
   end
 
   // Packet words
+  hdq_time_header_t head_header;
+  hdq_time_ptime_t  head_ptime;
+
+  always_comb begin
+    head_header             = '0;
+    head_header.packet_type = head.type_code;
+    head_header.load        = head.load;
+    head_header.stime       = head.stime;
+    head_ptime              = '0;
+    head_ptime.ptime        = head.ptime;
+    head_ptime.fraction     = head.fraction;
+  end
+
   always_comb begin
     time_word.valid = !fifo_empty;
     time_word.last  = head_last;
-    time_word.data  = '0;
     unique case (word_index)
-      2'd0: begin
-        time_word.data[28:26] = head.type_code;
-        time_word.data[25]    = head.load;
-        time_word.data[23:0]  = head.stime;
-      end
-      2'd1: time_word.data = {4'd0, head.ptime, head.fraction};
+      HeaderWord: time_word.data = head_header;
+      PtimeWord: time_word.data = head_ptime;
       default: time_word.data = head.extra;
     endcase
   end
