@@ -269,7 +269,15 @@ figures above.
   word goes out. A bank bit flip that lands while its own packet is being read
   out may therefore be found or not, and the model takes the readout's reads
   from the testbench's log of the RAM port. The other bank accesses have their
-  cycles specified, and the model predicts them.
+  cycles specified, and the model predicts them. The model's check of those
+  logged reads is looser than the specification, since it asks only that each
+  read falls after the bank closes and by the packet's last word, not before
+  the bin's own word.
+- With spectra on, four cases that the specification decides have no test: a
+  TIME_SET (later integrations change their start time, never their length),
+  a REALIGN onto a moved sample grid (the last old period lasts 1 to 4 cycles
+  and still counts in the length), ACQ_EN cleared during an open integration,
+  and a FLUSH during an integration.
 - The spectra corner tests time their bit flips from the RAM port and the
   holding registers of the spectra unit, so they run on the RTL only, as the
   other upset tests do.
