@@ -42,8 +42,8 @@ CLEAR_WRITE_DELAY = 3
 COUNT_BITS = 32
 CHECK_BITS = 6
 CODE_LAST_POSITION = COUNT_BITS + CHECK_BITS
-# SPEC_OVERRUNS has no stated delay after the swap cycle, so a read this
-# close to a deferred boundary may show it either way.
+# SPEC_OVERRUNS counts a deferred swap within 16 cycles of its boundary, so a
+# read this close to one may show it either way.
 OVERRUN_DOUBT = 16
 
 
