@@ -1,10 +1,9 @@
-// Significance tests, coincidence, hold-off and freeze, and the result of each pass.
-// The sequencer issues one test slot a cycle. A slot forms S and B of one instance for one
-// level and range, and E = S - B goes through one pipelined squarer while K2(t) x B goes
-// through one pipelined multiplier. Both are cut into 9-bit digits (6-bit for K2), and every
-// add wider than about 20 bits runs in halves with the carry registered, as a ripple add of
-// 32 bits already fills the cycle. The four slots of a level and range arrive back to back,
-// so the coincidence closes on the last one, and the first group that fires writes the record.
+// This unit runs the significance test of one slot a cycle and decides the coincidence,
+// hold-off, freeze and result of each pass. A slot forms S and B of one instance for one level
+// and range, and E = S - B and K2(t) x B go through one pipelined squarer and multiplier, cut
+// into 9-bit digits (6-bit for K2) so that no add in a stage is much wider than 20 bits. The
+// one wider add, at the top of E^2, only takes a carry above its low 11 bits. The four slots of
+// a level and range arrive back to back, so the coincidence closes on the last one.
 module hdq_burst_test
   import hdq_pkg::*;
   import hdq_burst_pkg::*;
