@@ -1422,7 +1422,12 @@ Assertions check the boundary spacing against BIN_CYCLES, that every counted
 entry lands in exactly one counter of the bin of its port cycle, that no
 counter wraps, that the result comes 1,021 cycles after the counts, that the
 trigger pulse lasts one cycle, that no trigger falls in a hold-off and that
-no restart happens in a frozen pass.
+no restart happens in a frozen pass. In ``hdq_burst_test`` a count of the
+reference verdicts kept beside the datapath checks that the first group of a
+pass outside a hold-off to reach MIN_DETECTORS fires, that no other group
+does and that the trigger names the passing instances. The bin numbers of the
+triggers check that a trigger freezes when, and only when, none came in the
+``2^TAU`` bins before it.
 
 Implementation
 --------------

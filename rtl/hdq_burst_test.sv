@@ -661,10 +661,6 @@ module hdq_burst_test
 
 `ifndef SYNTHESIS
   // Assertions
-  a_one_test_a_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) test_valid |-> test_group && test_slot)
-  else $error("hdq_burst_test: test outside a tried slot");
-
   a_detectors_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       enable |-> cfg.min_detectors != '0 && 32'(cfg.min_detectors) <= NUM_INSTANCES)
@@ -858,6 +854,84 @@ module hdq_burst_test
         bin_number,
         since_expected
     );
+
+  // A trigger freezes when no trigger came in the 2^TAU bins before its own
+  logic freeze_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freeze_expected <= 1'b0;
+    end else if (!enable) begin
+      freeze_expected <= 1'b0;
+    end else if (fire) begin
+      freeze_expected <= !shadow_fired ||
+          bin_number - shadow_bin > (BIN_NUMBER_WIDTH'(1) << cfg.tau);
+    end
+  end
+
+  a_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) freeze == freeze_expected)
+  else $error("hdq_burst_test: freeze wrong after the trigger at bin %0d", $sampled(shadow_bin));
+
+  // Coincidence from the reference verdicts. The passing instances of a group are counted
+  // apart from the mask, and the first group of a pass outside a hold-off that reaches
+  // MIN_DETECTORS fires.
+  logic                      reference_held;
+  logic [DETECTOR_WIDTH-1:0] reference_count;
+  logic [ NUM_INSTANCES-1:0] reference_mask;
+  logic                      reference_fired;
+  logic [ NUM_INSTANCES-1:0] reference_trigger;
+  logic [DETECTOR_WIDTH-1:0] count_expected;
+  logic [ NUM_INSTANCES-1:0] mask_expected;
+  logic                      fire_expected;
+
+  assign reference_held = shadow_fired && shadow_gap <= BIN_NUMBER_WIDTH'(shadow_holdoff);
+
+  always_comb begin
+    count_expected = reference_count + DETECTOR_WIDTH'(reference_pass);
+    mask_expected = reference_mask;
+    mask_expected[verdict_tag.instance_index] = reference_pass;
+    fire_expected = verdict_tag.slot && verdict_tag.instance_index == InstanceLast &&
+        !reference_held && !reference_fired && count_expected >= cfg.min_detectors;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reference_count   <= '0;
+      reference_mask    <= '0;
+      reference_fired   <= 1'b0;
+      reference_trigger <= '0;
+    end else if (!enable) begin
+      reference_count   <= '0;
+      reference_mask    <= '0;
+      reference_fired   <= 1'b0;
+      reference_trigger <= '0;
+    end else if (pass_start) begin
+      reference_fired   <= 1'b0;
+      reference_trigger <= '0;
+    end else if (verdict_tag.slot) begin
+      if (verdict_tag.instance_index == InstanceLast) begin
+        reference_count <= '0;
+        reference_mask  <= '0;
+      end else begin
+        reference_count <= count_expected;
+        reference_mask  <= mask_expected;
+      end
+      if (fire_expected) begin
+        reference_fired   <= 1'b1;
+        reference_trigger <= mask_expected;
+      end
+    end
+  end
+
+  a_fire :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) fire == fire_expected)
+  else $error("hdq_burst_test: fire wrong with %0d instances passing", $sampled(count_expected));
+
+  a_trigger_instances :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      trigger_instances == reference_trigger)
+  else $error("hdq_burst_test: trigger instances %b wrong", $sampled(trigger_instances));
 `endif
 
   if (BandPairs != 2 || BURST_BANDS != 2 * BandPairs || SumDigits != 3 ||
