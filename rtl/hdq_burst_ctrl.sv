@@ -2,8 +2,9 @@
 // An access is registered in its setup phase, decoded in the first access cycle and
 // answered from flops in the second, so every access takes one wait state. The record,
 // state registers and counters load from the engine's result of each pass, and the
-// settings with their commit live in hdq_burst_ctrl_config. CTRL.ENABLE and IRQ_MASK are
-// held in three copies, which that module's scrubber visits with the settings.
+// settings with their commit live in hdq_burst_ctrl_config. CTRL.ENABLE and IRQ_MASK (in
+// hdq_ctrl_irq) are held in three copies, which that module's scrubber visits with the
+// settings.
 module hdq_burst_ctrl
   import hdq_pkg::*;
   import hdq_burst_pkg::*;
@@ -268,25 +269,20 @@ module hdq_burst_ctrl
 
   // Writes at the end of the access phase
   ctrl_reg_t ctrl_merged;
-  word_t     mask_merged;
-  word_t     clear_merged;
-  irq_bits_t irq_clear;
   irq_bits_t irq_set;
   irq_bits_t irq_status_next;
   irq_bits_t irq_mask_next;
 
   logic      enable_load;
-  logic      irq_mask_load;
+  logic      irq_status_write;
+  logic      irq_mask_write;
 
   assign commit = do_write && access_addr == BREG_COMMIT && commit_request;
   assign ctrl_merged = ctrl_reg_t'(merge_bytes(word_t'(enable), access_wdata, access_strb));
   assign enable_load = do_write && access_addr == BREG_CTRL;
   assign enable_next = enable_load ? ctrl_merged.enable : enable;
-  assign mask_merged = merge_bytes(word_t'(irq_mask), access_wdata, access_strb);
-  assign clear_merged = (do_write && access_addr == BREG_IRQ_STATUS) ? merge_bytes(
-      '0, access_wdata, access_strb
-  ) : '0;
-  assign irq_clear = irq_bits_t'(clear_merged[$bits(irq_bits_t)-1:0]);
+  assign irq_status_write = do_write && access_addr == BREG_IRQ_STATUS;
+  assign irq_mask_write = do_write && access_addr == BREG_IRQ_MASK;
 
   // Results, taken while enabled
   logic result_load;
@@ -302,23 +298,36 @@ module hdq_burst_ctrl
     irq_set.config_upset = config_corrected;
   end
 
-  // An event in the clearing cycle stays set, so none is lost. The interrupt follows
-  // IRQ_STATUS and IRQ_MASK in the same cycle.
-  assign irq_status_next = (irq_status & ~irq_clear) | irq_set;
-  assign irq_mask_load = do_write && access_addr == BREG_IRQ_MASK;
-  assign irq_mask_next = irq_mask_load ? irq_bits_t'(mask_merged[$bits(irq_bits_t)-1:0]) : irq_mask;
+  // IRQ_STATUS and IRQ_MASK
+  hdq_ctrl_irq #(
+      .WIDTH($bits(irq_bits_t))
+  ) u_irq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .status_write  (irq_status_write),
+      .mask_write    (irq_mask_write),
+      .write_data    (access_wdata),
+      .write_strb    (access_strb),
+      .set           (irq_set),
+      .mask_scrub    (scrub_irq_mask),
+      .status        (irq_status),
+      .status_next   (irq_status_next),
+      .mask          (irq_mask),
+      .mask_next     (irq_mask_next),
+      .mask_corrected(irq_mask_corrected)
+  );
 
+  // The interrupt follows IRQ_STATUS and IRQ_MASK in the same cycle, so it is registered
+  // from their next values
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_status <= '0;
-      irq        <= 1'b0;
+      irq <= 1'b0;
     end else begin
-      irq_status <= irq_status_next;
-      irq        <= (irq_status_next & irq_mask_next) != '0;
+      irq <= (irq_status_next & irq_mask_next) != '0;
     end
   end
 
-  // CTRL.ENABLE and IRQ_MASK in three copies
+  // CTRL.ENABLE in three copies
   hdq_ctrl_tmr #(
       .WIDTH(1)
   ) u_enable (
@@ -329,18 +338,6 @@ module hdq_burst_ctrl
       .scrub     (scrub_enable),
       .value     (enable),
       .corrected (enable_corrected)
-  );
-
-  hdq_ctrl_tmr #(
-      .WIDTH($bits(irq_bits_t))
-  ) u_irq_mask (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .load      (irq_mask_load),
-      .load_value(mask_merged[$bits(irq_bits_t)-1:0]),
-      .scrub     (scrub_irq_mask),
-      .value     (irq_mask),
-      .corrected (irq_mask_corrected)
   );
 
   // Record of the last trigger
@@ -454,11 +451,8 @@ module hdq_burst_ctrl
     access_pwrite,
     decode,
     ctrl_merged.reserved,
-    mask_merged[APB_DATA_WIDTH-1:$bits(
-      irq_bits_t
-  )], clear_merged[APB_DATA_WIDTH-1:$bits(
-      irq_bits_t
-  )], result.trigger.valid};
+    result.trigger.valid
+  };
 
 `ifndef SYNTHESIS
   a_counters_saturate :

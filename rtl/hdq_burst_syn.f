@@ -3,6 +3,7 @@ rtl/hdq_pkg.sv
 rtl/hdq_burst_pkg.sv
 rtl/hdq_rst_sync.sv
 rtl/hdq_ctrl_tmr.sv
+rtl/hdq_ctrl_irq.sv
 rtl/hdq_ctrl_scrub.sv
 rtl/hdq_ctrl_apb.sv
 rtl/hdq_burst_count.sv

@@ -3,7 +3,8 @@
 // the first access cycle, and the answer comes from flops one cycle later, so a register
 // access takes one wait state. Counter reads are recognized in the setup phase and passed
 // to the rates unit at once. The shadowed settings and the commit live in hdq_ctrl_config.
-// IRQ_MASK is held in three copies, which that module's scrubber visits with the settings.
+// IRQ_STATUS and IRQ_MASK live in hdq_ctrl_irq, and that module's scrubber visits the three
+// copies of IRQ_MASK with the settings.
 module hdq_ctrl
   import hdq_pkg::*;
 #(
@@ -333,11 +334,11 @@ module hdq_ctrl
   // Writes at the end of the access phase
   cmd_reg_t  cmd_write;
   ctrl_reg_t ctrl_next;
-  irq_bits_t irq_clear;
   irq_bits_t irq_set;
-  word_t     mask_merged;
-  word_t     clear_merged;
-  logic      irq_mask_load;
+  irq_bits_t irq_status_next;
+  irq_bits_t irq_mask_next;
+  logic      irq_status_write;
+  logic      irq_mask_write;
 
   assign commit = do_write && access_addr == REG_COMMIT && access_strb[0] && access_wdata[0];
   assign cmd_write = cmd_reg_t'((do_write && access_addr == REG_CMD && access_strb[0]) ?
@@ -345,12 +346,8 @@ module hdq_ctrl
   assign ctrl_next = (do_write && access_addr == REG_CTRL) ? ctrl_reg_t'(merge_bytes(
       ctrl_reg, access_wdata, access_strb
   )) : ctrl_reg;
-  assign mask_merged = merge_bytes(word_t'(irq_mask), access_wdata, access_strb);
-  assign irq_mask_load = do_write && access_addr == REG_IRQ_MASK;
-  assign clear_merged = (do_write && access_addr == REG_IRQ_STATUS) ? merge_bytes(
-      '0, access_wdata, access_strb
-  ) : '0;
-  assign irq_clear = irq_bits_t'(clear_merged[$bits(irq_bits_t)-1:0]);
+  assign irq_status_write = do_write && access_addr == REG_IRQ_STATUS;
+  assign irq_mask_write = do_write && access_addr == REG_IRQ_MASK;
 
   always_comb begin
     irq_set                = '0;
@@ -372,11 +369,9 @@ module hdq_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_reg         <= '0;
-      irq_status       <= '0;
       time_load_hi     <= '0;
       time_load_lo     <= '0;
       align_error_seen <= '0;
-      irq              <= 1'b0;
     end else begin
       ctrl_reg <= '{
           burst_enable: ctrl_next.burst_enable,
@@ -385,10 +380,7 @@ module hdq_ctrl
           default: '0
       };
 
-      // An event in the clearing cycle stays set, so none is lost
-      irq_status <= (irq_status & ~irq_clear) | irq_set;
       align_error_seen <= status.align_error;
-      irq <= (irq_status & irq_mask) != '0;
 
       if (do_write && access_addr == REG_TIME_LOAD_HI) begin
         time_load_hi <=
@@ -401,18 +393,33 @@ module hdq_ctrl
     end
   end
 
-  // IRQ_MASK in three copies
-  hdq_ctrl_tmr #(
+  // IRQ_STATUS and IRQ_MASK
+  hdq_ctrl_irq #(
       .WIDTH($bits(irq_bits_t))
-  ) u_irq_mask (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .load      (irq_mask_load),
-      .load_value(mask_merged[$bits(irq_bits_t)-1:0]),
-      .scrub     (scrub_irq_mask),
-      .value     (irq_mask),
-      .corrected (irq_mask_corrected)
+  ) u_irq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .status_write  (irq_status_write),
+      .mask_write    (irq_mask_write),
+      .write_data    (access_wdata),
+      .write_strb    (access_strb),
+      .set           (irq_set),
+      .mask_scrub    (scrub_irq_mask),
+      .status        (irq_status),
+      .status_next   (irq_status_next),
+      .mask          (irq_mask),
+      .mask_next     (irq_mask_next),
+      .mask_corrected(irq_mask_corrected)
   );
+
+  // Interrupt, a cycle behind IRQ_STATUS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= (irq_status & irq_mask) != '0;
+    end
+  end
 
   // Commands
   always_ff @(posedge clk or negedge rst_n) begin
@@ -537,11 +544,9 @@ module hdq_ctrl
     cmd_write.reserved,
     ctrl_next.reserved_high,
     ctrl_next.reserved_low,
-    mask_merged[APB_DATA_WIDTH-1:$bits(
-      irq_bits_t
-  )], clear_merged[APB_DATA_WIDTH-1:$bits(
-      irq_bits_t
-  )]};
+    irq_status_next,
+    irq_mask_next
+  };
 
 `ifndef SYNTHESIS
   a_counter_answered :

@@ -196,7 +196,7 @@ task automatic flip_config_copy(input int word, input int copy, input int bit_in
     UpsetActiveChannel9:
     u_dut.u_ctrl.u_config.g_active_channel[9].u_word.copies[copy][bit_index] ^= 1'b1;
     UpsetActiveSystem: u_dut.u_ctrl.u_config.u_active_system.copies[copy][bit_index] ^= 1'b1;
-    default: u_dut.u_ctrl.u_irq_mask.copies[copy][bit_index] ^= 1'b1;
+    default: u_dut.u_ctrl.u_irq.u_mask.copies[copy][bit_index] ^= 1'b1;
   endcase
 `endif
   $fdisplay(inputs_log, "%0d UPSET %0d %0d %0d", cycle, word, copy, bit_index);
