@@ -109,10 +109,10 @@ Block diagram
    * - ``hdq_ctrl``, ``hdq_ctrl_config``
      - 1
      - APB4 register file, commands, status, interrupt, shadow and commit
-   * - ``hdq_ctrl_apb``, ``hdq_ctrl_scrub``, ``hdq_ctrl_tmr``
-     - 1, 1, 234
-     - APB access sequence, scrub order and triplicated words, which the
-       burst trigger block uses too
+   * - ``hdq_ctrl_apb``, ``hdq_ctrl_irq``, ``hdq_ctrl_scrub``, ``hdq_ctrl_tmr``
+     - 1, 1, 1, 234
+     - APB access sequence, IRQ_STATUS and IRQ_MASK, scrub order and
+       triplicated words, which the burst trigger block uses too
    * - ``hdq_spectra``, ``hdq_spectra_readout``
      - 1
      - energy spectra: integrations, bank contexts, spectrum packets
@@ -1146,7 +1146,7 @@ correction when they differed. Because the copies are equal from reset,
 synthesis would merge them back into one flop, so the word's ``always_ff``
 block carries ``(* keep *)``. Putting the attribute on the variable instead
 also kept unused configuration bits. The copies add about 14,000 flops.
-IRQ_MASK (``u_irq_mask`` in ``hdq_ctrl``) is an ``hdq_ctrl_tmr`` word too,
+IRQ_MASK (``u_irq.u_mask`` in ``hdq_ctrl``) is an ``hdq_ctrl_tmr`` word too,
 scrubbed in the shadow place 0x0D8, which holds no register, so the round
 stays at 233 cycles. The scrub index, the correction counter, IRQ_STATUS, the
 per-channel pending flags and the commit time-out timer are single copies,
@@ -1163,6 +1163,43 @@ no report at admission). Command bits (REALIGN, FLUSH, TIME_SET) are one-cycle
 pulses in the cycle after the write. Each ``IRQ_STATUS`` bit is set by its
 event a cycle later, and ``irq`` follows one cycle after that. An event in the
 clearing cycle wins.
+
+The interrupt registers sit in ``hdq_ctrl_irq``, which the burst trigger
+block uses too, with its three sources against the 13 here (``WIDTH``). It
+holds IRQ_STATUS, merges a clearing write with the events of the same cycle,
+and keeps IRQ_MASK as an ``hdq_ctrl_tmr`` word (``u_mask``) that the owner's
+scrubber visits. The ``irq`` flop stays in each control, because the two
+timings differ. ``hdq_ctrl`` registers it from IRQ_STATUS and IRQ_MASK, a
+cycle behind them, and ``hdq_burst_ctrl`` registers it from their next
+values, so it changes with them.
+
+.. list-table:: ``hdq_ctrl_irq`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``status_write``, ``mask_write``
+     - in
+     - write of IRQ_STATUS or IRQ_MASK at the end of the access
+   * - ``write_data``, ``write_strb``
+     - in
+     - data and byte strobes of that access
+   * - ``set``
+     - in
+     - one pulse a source, ``WIDTH`` bits
+   * - ``mask_scrub``
+     - in
+     - the scrubber's visit of the IRQ_MASK place
+   * - ``status``, ``mask``
+     - out
+     - IRQ_STATUS and the vote of IRQ_MASK
+   * - ``status_next``, ``mask_next``
+     - out
+     - the values both take at the next edge
+   * - ``mask_corrected``
+     - out
+     - the visit found the copies of IRQ_MASK different
 
 Rates and the engineering packet (``hdq_rates``)
 ------------------------------------------------
@@ -1404,7 +1441,7 @@ answered from flops in the second, and no read is deferred.
 places each, every word in three ``hdq_ctrl_tmr`` copies, and an
 ``hdq_ctrl_scrub`` index that visits one word place a cycle, the shadow set
 first (96 cycles a round). CTRL.ENABLE and IRQ_MASK (``u_enable`` and
-``u_irq_mask`` in ``hdq_burst_ctrl``) and the commit-pending flag
+``u_irq.u_mask`` in ``hdq_burst_ctrl``) and the commit-pending flag
 (``u_commit_pending`` in ``hdq_burst_ctrl_config``) are ``hdq_ctrl_tmr`` words
 too. They are scrubbed in the shadow places 0x0A8, 0x0AC and 0x0B0, which hold
 no register, so the round stays at 96 cycles. Their votes sit in front of the
