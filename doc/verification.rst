@@ -1960,6 +1960,8 @@ pragma without its partner, fails the run. These are the spans today:
        own, which is never entered
    * - ``hdq_frame_align.sv``
      - the four lock states fill the 2-bit code, so no value reaches the arm
+   * - ``hdq_ctrl_apb.sv``
+     - the four states fill the 2-bit code, so no value reaches this arm
    * - ``hdq_burst_ctrl_config.sv``
      - only the word index parameters call this function, so it never runs
        in simulation

@@ -117,7 +117,11 @@ module hdq_ctrl_apb
           rsp_error     <= 1'b0;
           rsp_data      <= '0;
         end
+
+        // The four states fill the 2-bit code, so no value reaches this arm
+        /* verilator coverage_off */
         default: state <= APB_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end
