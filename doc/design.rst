@@ -91,9 +91,10 @@ Block diagram
    * - ``hdq_pairveto``, ``hdq_pair``
      - 1
      - dual-gain pairing, anticoincidence veto, fixed report delay
-   * - ``hdq_timebase``
-     - 1
-     - 48-bit sample counter, PPS, UTC, burst packets, time packet FIFO
+   * - ``hdq_timebase``, ``hdq_delay``
+     - 1, 2
+     - 48-bit sample counter, PPS, UTC, burst packets, time packet FIFO, and
+       the UTC and burst delays
    * - ``hdq_feed``
      - 1
      - burst trigger feed and its ``live`` bit
@@ -770,7 +771,9 @@ the count and ``4 * phase`` as fraction. The PPS period counter counts cycles be
 the first edge after reset. A burst trigger is ANDed with ``BURST_EN`` at the
 port and then runs down the same three-cycle delay as a UTC strobe, its
 fields beside it, so a burst packet is stamped exactly as a UTC packet of the
-same port cycle would be.
+same port cycle would be. Both delays are ``hdq_delay`` instances, in which
+each stage loads its data only when the stage before it holds a strobe, and
+every flop is cleared in reset.
 
 Each cycle's carry, PPS, UTC and burst packets are registered together and
 written into the 32-entry FIFO in the next cycle, carry first, then PPS, UTC

@@ -29,14 +29,15 @@ cover: smtbmc yices
 cover_drops: smtbmc yices
 
 [script]
-prove: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 hdq_pkg.sv hdq_sync.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
-utc_any: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 -G CHECK_ORDER=0 -G FILL_ONLY=1 hdq_pkg.sv hdq_sync.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
-cover: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 hdq_pkg.sv hdq_sync.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
-cover_drops: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 -G CHECK_ORDER=0 -G FILL_ONLY=1 hdq_pkg.sv hdq_sync.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
+prove: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 hdq_pkg.sv hdq_sync.sv hdq_delay.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
+utc_any: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 -G CHECK_ORDER=0 -G FILL_ONLY=1 hdq_pkg.sv hdq_sync.sv hdq_delay.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
+cover: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 hdq_pkg.sv hdq_sync.sv hdq_delay.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
+cover_drops: read_slang -D FORMAL -D SYNTHESIS -G UTC_SPACING=1 -G CHECK_ORDER=0 -G FILL_ONLY=1 hdq_pkg.sv hdq_sync.sv hdq_delay.sv hdq_timebase.sv hdq_timebase_formal.sv --top hdq_timebase_formal
 prep -top hdq_timebase_formal
 
 [files]
 ../rtl/hdq_pkg.sv
 ../rtl/hdq_sync.sv
+../rtl/hdq_delay.sv
 ../rtl/hdq_timebase.sv
 hdq_timebase_formal.sv

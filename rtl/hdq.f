@@ -2,6 +2,7 @@
 rtl/hdq_pkg.sv
 rtl/hdq_ram_sp.sv
 rtl/hdq_sync.sv
+rtl/hdq_delay.sv
 rtl/hdq_rst_sync.sv
 rtl/hdq_lane_in.sv
 rtl/hdq_frame_align.sv

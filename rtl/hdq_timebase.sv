@@ -40,6 +40,8 @@ module hdq_timebase
   localparam int unsigned PpsDelay = PORT_LATENCY - PpsSyncLatency;
   localparam int unsigned UtcDelay = PORT_LATENCY + 1;
   localparam int unsigned BurstDelay = UtcDelay;
+  localparam int unsigned FractionPadWidth = FRACTION_WIDTH - SLOT_WIDTH;
+  localparam logic [FractionPadWidth-1:0] FractionPad = '0;
 
   typedef struct packed {
     packet_type_e               type_code;
@@ -137,16 +139,8 @@ module hdq_timebase
   // The edge, the strobe and the trigger are delayed until the lane input stage shows
   // their port cycle
   logic [PpsDelay:0] pps_pipe;
-  logic [UtcDelay:0] utc_pipe;
-  logic [UTC_WIDTH-1:0] utc_word_pipe[UtcDelay+1];
-  logic [BurstDelay:0] burst_pipe;
-  hdq_burst_trigger_t burst_fields_pipe[BurstDelay+1];
 
-  assign pps_pipe[0]          = pps_edge;
-  assign utc_pipe[0]          = utc_valid;
-  assign utc_word_pipe[0]     = utc_word;
-  assign burst_pipe[0]        = burst_trigger.valid && burst_enable;
-  assign burst_fields_pipe[0] = burst_trigger;
+  assign pps_pipe[0] = pps_edge;
 
   for (genvar stage = 0; stage < PpsDelay; stage++) begin : g_pps_pipe
     always_ff @(posedge clk or negedge rst_n) begin
@@ -158,33 +152,37 @@ module hdq_timebase
     end
   end
 
-  for (genvar stage = 0; stage < UtcDelay; stage++) begin : g_utc_pipe
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        utc_pipe[stage+1]      <= 1'b0;
-        utc_word_pipe[stage+1] <= '0;
-      end else begin
-        utc_pipe[stage+1] <= utc_pipe[stage];
-        if (utc_pipe[stage]) begin
-          utc_word_pipe[stage+1] <= utc_word_pipe[stage];
-        end
-      end
-    end
-  end
+  logic                               utc_arrival;
+  logic               [UTC_WIDTH-1:0] utc_arrival_word;
+  logic                               burst_request;
+  logic                               burst_arrival;
+  hdq_burst_trigger_t                 burst_fields;
 
-  for (genvar stage = 0; stage < BurstDelay; stage++) begin : g_burst_pipe
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        burst_pipe[stage+1]        <= 1'b0;
-        burst_fields_pipe[stage+1] <= '0;
-      end else begin
-        burst_pipe[stage+1] <= burst_pipe[stage];
-        if (burst_pipe[stage]) begin
-          burst_fields_pipe[stage+1] <= burst_fields_pipe[stage];
-        end
-      end
-    end
-  end
+  assign burst_request = burst_trigger.valid && burst_enable;
+
+  hdq_delay #(
+      .DEPTH (UtcDelay),
+      .data_t(logic [UTC_WIDTH-1:0])
+  ) u_utc_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (utc_valid),
+      .in_data  (utc_word),
+      .out_valid(utc_arrival),
+      .out_data (utc_arrival_word)
+  );
+
+  hdq_delay #(
+      .DEPTH (BurstDelay),
+      .data_t(hdq_burst_trigger_t)
+  ) u_burst_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (burst_request),
+      .in_data  (burst_trigger),
+      .out_valid(burst_arrival),
+      .out_data (burst_fields)
+  );
 
   // PPS period
   //
@@ -227,23 +225,17 @@ module hdq_timebase
   end
 
   // Packets of one cycle
-  logic               pps_arrival;
-  logic               utc_arrival;
-  logic               burst_arrival;
-  hdq_burst_trigger_t burst_fields;
-  logic               carry_staged;
-  logic               pps_staged;
-  logic               utc_staged;
-  logic               burst_staged;
-  time_packet_t       carry_packet;
-  time_packet_t       pps_packet;
-  time_packet_t       utc_packet;
-  time_packet_t       burst_packet;
+  logic         pps_arrival;
+  logic         carry_staged;
+  logic         pps_staged;
+  logic         utc_staged;
+  logic         burst_staged;
+  time_packet_t carry_packet;
+  time_packet_t pps_packet;
+  time_packet_t utc_packet;
+  time_packet_t burst_packet;
 
-  assign pps_arrival   = pps_pipe[PpsDelay];
-  assign utc_arrival   = utc_pipe[UtcDelay];
-  assign burst_arrival = burst_pipe[BurstDelay];
-  assign burst_fields  = burst_fields_pipe[BurstDelay];
+  assign pps_arrival = pps_pipe[PpsDelay];
 
   logic unused_burst_valid;
   assign unused_burst_valid = burst_fields.valid;
@@ -276,7 +268,7 @@ module hdq_timebase
         pps_packet.type_code <= PACKET_PPS;
         pps_packet.stime     <= sample_count[TIME_WIDTH-1:HALF_TIME_WIDTH];
         pps_packet.ptime     <= sample_count[HALF_TIME_WIDTH-1:0];
-        pps_packet.fraction  <= {frame_phase, 2'b00};
+        pps_packet.fraction  <= {frame_phase, FractionPad};
         pps_packet.extra     <= pps_period_pipe[PpsDelay-1];
       end
 
@@ -285,8 +277,8 @@ module hdq_timebase
         utc_packet.type_code <= PACKET_UTC;
         utc_packet.stime     <= sample_count[TIME_WIDTH-1:HALF_TIME_WIDTH];
         utc_packet.ptime     <= sample_count[HALF_TIME_WIDTH-1:0];
-        utc_packet.fraction  <= {frame_phase, 2'b00};
-        utc_packet.extra     <= utc_word_pipe[UtcDelay];
+        utc_packet.fraction  <= {frame_phase, FractionPad};
+        utc_packet.extra     <= utc_arrival_word;
       end
 
       if (burst_arrival) begin
@@ -294,7 +286,7 @@ module hdq_timebase
         burst_packet.type_code <= PACKET_BURST;
         burst_packet.stime <= sample_count[TIME_WIDTH-1:HALF_TIME_WIDTH];
         burst_packet.ptime <= sample_count[HALF_TIME_WIDTH-1:0];
-        burst_packet.fraction <= {frame_phase, 2'b00};
+        burst_packet.fraction <= {frame_phase, FractionPad};
         burst_packet.extra <= hdq_burst_word_t'{
             instances: burst_fields.instances,
             range_index: burst_fields.range_index,
