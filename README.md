@@ -151,13 +151,13 @@ target named in its row.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Area of the instance, cells plus macros | at most 0.2 mm² | 0.1291 mm² (69,970 µm² logic, 59,165 µm² macros, 437,867 cells) | `make synth` |
-| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +54 ps by the layout estimate, +86 ps with ideal clocks | `make synth` |
-| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations; setup +279.1 ps (WC) and +835.1 ps (BC), hold +37.8 ps (WC) and +14.4 ps (BC); 499,052 standard cells after repair (fill cells not counted) on a 440 µm square die, 70.4 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 20 macros compared at their pins | `make pnr` |
+| Area of the instance, cells plus macros | at most 0.2 mm² | 0.1291 mm² (69,940 µm² logic, 59,165 µm² macros, 435,953 cells) | `make synth` |
+| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +4 ps by the layout estimate, +33 ps with ideal clocks | `make synth` |
+| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations; setup +290.4 ps (WC) and +823.7 ps (BC), hold +35.6 ps (WC) and +13.4 ps (BC); 493,983 standard cells after repair (fill cells not counted) on a 440 µm square die, 70.4 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 20 macros compared at their pins | `make pnr` |
 | Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | passes bit-exact with the model, tvalid, tlast, pready, pslverr, irq and the burst feed's live and lane valid bits known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
-| Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,457 µm² logic, no macros, 43,236 cells) | `make synth TOP=hdq_burst` |
-| Clock of the burst trigger block, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +126 ps by the layout estimate, +29 ps with ideal clocks | `make synth TOP=hdq_burst` |
-| Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets, 0 router DRC violations; setup +649.7 ps (WC) and +1,025.5 ps (BC), hold +50.1 ps (WC) and +18.0 ps (BC); 50,848 standard cells after repair on a 116 µm square die, 63.9 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free | `make pnr TOP=hdq_burst` |
+| Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,520 µm² logic, no macros, 43,886 cells) | `make synth TOP=hdq_burst` |
+| Clock of the burst trigger block, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +17 ps by the layout estimate, +132 ps with ideal clocks | `make synth TOP=hdq_burst` |
+| Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets, 0 router DRC violations; setup +737.7 ps (WC) and +1,029.8 ps (BC), hold +52.6 ps (WC) and +21.3 ps (BC); 51,475 standard cells after repair (fill cells not counted) on a 116 µm square die, 64.2 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free | `make pnr TOP=hdq_burst` |
 | Burst trigger block's synthesized netlist from unknown values | one burst test passes, control outputs known after reset | burst_short passes bit-exact with the model (one trigger over 129 bins), trigger valid, pready, pslverr and irq known on all 533,441 edges after reset | `make test GATE=1 TOP=hdq_burst TEST=burst_short SEED=1` |
 | Burst at ADC level, two of four instances | every stream's burst packet and events bit-exact with the models | the block fires on the burst, and all four streams, feeds and the block's record match the instance and block models | `make test TEST=quad_burst SEED=1` |
 | Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,937 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
@@ -231,13 +231,18 @@ figures above.
   trim. The specification states this timing.
 - The scrub index, the correction counter and IRQ_STATUS of the instance's
   triplicated configuration are single copies.
-- Hold slack at the fast corner is +14.4 ps after layout of the instance and
-  +18.0 ps for the burst trigger block, thin margins. The instance's closes
+- Hold slack at the fast corner is +13.4 ps after layout of the instance and
+  +21.3 ps for the burst trigger block, thin margins. The instance's closes
   only with the hold buffers that repair puts on the paths from the inputs,
   whose minimum delay is 100 ps.
-- The burst trigger block's setup slack after synthesis with ideal clocks is
-  +29 ps, on the digit products of its squarer. Layout leaves +649.7 ps at
-  WC.
+- Setup slack after synthesis by the layout estimate is thin: +4 ps for the
+  instance (a 32-bit subtract of the spectra unit's live time) and +17 ps for
+  the burst trigger block (the band select of the background latches). The
+  synthesis spends any slack it finds on area, so an RTL change on one path
+  moves the figure to the next. With ideal clocks the two are at +33 ps and
+  +132 ps, and layout leaves +290.4 ps and +737.7 ps at WC. Giving the
+  synthesis a tighter aim than the clock was tried on the burst block outside
+  the flow (+114 ps by the estimate, 2 µm² more) but not adopted.
 - The burst proofs leave free the test verdicts, the averages, the latches
   and the record, and prove the windows at levels 0 to 3 only. They rest on
   assumptions about when settings change (at a boundary or while disabled)
