@@ -1153,9 +1153,11 @@ probe.
      - random settings, rates, bursts, live gaps, commits (some refused),
        interrupt writes, reads, a disable, and accesses to read-only, absent
        and unaligned addresses, byte writes range checked on the merged
-       value, reserved bits and random ``pprot``, 550 bins
-     - the checks above
-     - 13 to 15
+       value, reserved bits and random ``pprot``, 550 bins, with restarts
+       spaced (see below) and a third of the bursts where histories are in
+       tests
+     - the checks above, at least three pulses
+     - 11 to 15
    * - ``burst_level_sweep``
      - TAU 6 and LATCH 9, K2 and MIN_EXCESS 0, HOLDOFF 0, rates doubled at
        bin 900; one level enabled at a time from 9 down to 0, each firing at
@@ -1207,6 +1209,23 @@ each. The rows of ``burst_config_upset``, ``burst_saturated_count`` and
 ``burst_longest_bin`` come from the simulation step in ``result.json`` of
 ``make test TEST=name SEED=1``. Their whole runs, with ``gen.py`` and
 ``check.py``, took 10.5, 20.7 and 19.7 s.
+
+An instance of ``burst_random`` enters tests only once its history has the
+starting mean and two latches, which takes up to 272 bins at LATCH 7 (the top
+level enabled is 1 to 6, and LATCH is that level or one above). So ``gen.py``
+spaces the restarts of the histories (a commit that changes TAU or BIN_CYCLES,
+the disable and enable, and a live gap) by the warm-up of TAU 4, two latches,
+and then one more latch period or 24 bins of tests, whichever is longer. At
+LATCH 7 that is 404 bins, so the disable comes at 85 % of the run, and after
+it, since no history could be ready again before the end, restarts may come at
+any time. A third of the bursts are drawn in the stretches where histories are
+in tests, each at least as long as the window of the lowest level enabled. Run
+on the planned transfers of seeds 1 to 400, the model predicts 4 to 39 pulses
+a run, against the goal of three. Seeds 1 to 40 and 48, 53, 55, 56, 60, 63,
+65, 67, 69, 74, 77, 78 and 79 pass (``make test TEST=burst_random SEED=n``),
+24 of them with a top level of 5 or 6, with 7 to 34 pulses and 6 to 14 s of
+simulation CPU time. Each seed runs as many cycles as before. The row of
+``burst_random`` also comes from ``result.json``.
 
 What these tests leave out: TRIGGERS and SATURATED_BINS are 32-bit counters
 that only reset clears, so their top values need 2^32 triggers or saturated

@@ -625,8 +625,48 @@ def burst_random(seed):
     registers = [bm.STATUS, bm.BIN_NUMBER, bm.INST_STATE, bm.IRQ_STATUS, bm.TRIGGERS, bm.REC_BIN, bm.REC_INFO,
                  bm.rec_s(0), bm.rec_b(1), bm.rec_s(2), bm.rec_b(3), bm.SATURATED_BINS, bm.TESTS, bm.CTRL,
                  bm.CONFIG_CORRECTIONS, 0x038, 0x0E8, 0x041]
+    # Restarts of every history (history commits, the disable and enable, live gaps) are spaced so that
+    # each history gets through the warm-up of the largest TAU and two latches, and then runs tests for
+    # a latch period or 24 bins. At LATCH 7 that is 404 bins, so the disable comes late in the run. Once
+    # a history could not be ready before the end, restarts may come at any time.
+    latch_bins = 1 << settings.latch
+    warm_up = (1 << 4) + 2 * latch_bins + 4
+    spacing = warm_up + max(latch_bins, 24)
+    bin_length = bin_cycles
+    restarted_at = start
+    # (cycle, bin length) of each restart
+    restarts = [(start, bin_cycles)]
     toggled = False
+    toggle_from = start + bins * bin_cycles // 2 if 2 * spacing <= bins else start + bins * bin_cycles * 85 // 100
+    gaps = 0
+
+    def may_restart(cycle, length):
+        """Whether a restart in this cycle, with bins of the given length after it, keeps the spacing."""
+        late = restarted_at + warm_up * bin_length >= accesses_end
+        if cycle < restarted_at + spacing * bin_length and not late:
+            return False
+        return toggled or cycle + bin_length + spacing * length <= toggle_from
+
+    def restart(at, length):
+        nonlocal restarted_at, bin_length
+        restarted_at, bin_length = at, length
+        restarts.append((at, length))
+
+    def add_gap(first):
+        nonlocal gaps
+        gaps += 1
+        plan.gap(int(rng.integers(0, 4)), first, first + int(rng.integers(1, 5000)))
+
     while cycle < accesses_end:
+        if not toggled and cycle >= toggle_from and cycle >= restarted_at + spacing * bin_length:
+            toggled = True
+            script.append((cycle, "W", bm.CTRL, 0, 0xF))
+            cycle += int(rng.integers(8, 3000))
+            script.append((cycle, "W", bm.CTRL, 1, 0xF))
+            restart(cycle, bin_length)
+            cycle += 8
+            if gaps < 4 and rng.random() < 0.5:
+                add_gap(cycle + int(rng.integers(0, bin_length)))
         choice = rng.random()
         if choice < 0.6:
             script.append((cycle, "R", int(rng.choice(registers)), 0, 0))
@@ -634,11 +674,18 @@ def burst_random(seed):
             # new thresholds, and now and then a history setting, committed
             change = thresholds()
             roll = rng.random()
-            if roll < 0.08:
+            if roll < 0.15:
                 change["tau"] = int(rng.integers(0, 5))
-            elif roll < 0.16:
+            elif roll < 0.3:
                 change["bin_cycles"] = int(rng.integers(4096, 6000))
             new = bm.Settings(**{**settings.__dict__, **change})
+            if new.history() != settings.history():
+                if may_restart(cycle, new.bin_cycles):
+                    restart(cycle + bin_length + 2, new.bin_cycles)
+                    if gaps < 4 and rng.random() < 0.5:
+                        add_gap(restarted_at + int(rng.integers(0, bin_length)))
+                else:
+                    new = with_fields(new, tau=settings.tau, bin_cycles=settings.bin_cycles)
             for address, value in sorted(new.images().items()):
                 if value != settings.images()[address] or rng.random() < 0.05:
                     script.append((cycle, "W", address, value, 0xF))
@@ -680,33 +727,43 @@ def burst_random(seed):
             script.append((cycle, "W", bm.IRQ_STATUS, int(rng.integers(0, 8)), 0xF))
             cycle += 8
             script.append((cycle, "W", bm.IRQ_MASK, int(rng.integers(0, 8)), int(rng.integers(0, 16))))
-        elif not toggled and cycle > start + bins * bin_cycles // 2:
-            toggled = True
-            script.append((cycle, "W", bm.CTRL, 0, 0xF))
-            cycle += int(rng.integers(8, 3000))
-            script.append((cycle, "W", bm.CTRL, 1, 0xF))
+        elif gaps < 4 and may_restart(cycle, bin_length):
+            # a live gap of one instance, spaced as a restart of all
+            add_gap(cycle)
+            restart(cycle + 5000 + bin_length, bin_length)
         cycle += int(rng.integers(8, 3 * bin_cycles))
     plan.script = script
     end = accesses_end + 8000
     plan.end = end
     plan.params.update({"end": end, "cycle_budget": end + 200_000, "enable_at": ENABLE_AT, "scripted": 1})
-    # background at random rates per instance and band, with bursts of random shape
+    # Background at random rates per instance and band, with bursts of random shape. A third of the
+    # bursts fall where the histories can be in tests.
     per_bin = 4096
     count = (end - start) // per_bin + 1
     rates = flat_rates(count, per_band=tuple(rng.integers(5, 40, 4)), spread=0.3, rng=rng)
-    for _ in range(30):
-        first = int(rng.integers(50, count - 40))
-        length = int(rng.integers(1, 30))
+    stretches = []
+    for (at, length), (following, _) in zip(restarts, restarts[1:] + [(end, 0)]):
+        first = (at + warm_up * length - start) // per_bin
+        last = min((following - start) // per_bin, count - 40)
+        if last > first:
+            stretches.append((first, last))
+    spans = np.array([last - first for first, last in stretches], dtype=float)
+    # the lowest level enabled tests once every 2^(t - 1) bins over a window of 2^t
+    lowest = 1 << ((level_en & -level_en).bit_length() - 1)
+    for index in range(30):
+        if index % 3 == 0 and stretches:
+            first, last = stretches[int(rng.choice(len(stretches), p=spans / spans.sum()))]
+            first = int(rng.integers(first, last))
+            length = min(int(rng.integers(lowest, lowest + 30)), count - first)
+        else:
+            first = int(rng.integers(50, count - 40))
+            length = int(rng.integers(1, 30))
         amplitude = float(rng.uniform(0.3, 3.0))
         instances = rng.random(4) < 0.6
         bands = rng.random(4) < 0.6
         shape = np.sin(np.linspace(0, np.pi, length + 2)[1:-1]) * amplitude
         rates[first:first + length] *= 1.0 + shape[:, None, None] * np.outer(instances, bands)[None]
     plan.background(*grid(start, count, per_bin), rates, edges=settings.edges, veto=0.1)
-    for _ in range(4):
-        instance = int(rng.integers(0, 4))
-        first = int(rng.integers(start, end - 10_000))
-        plan.gap(instance, first, first + int(rng.integers(1, 5000)))
     return plan
 
 
