@@ -1944,8 +1944,10 @@ the bin of the cycle in which the port samples it, so a report sampled in a
 boundary cycle counts in the new bin. The bin number is ``n`` modulo 2^32 and
 gives every phase below. Clearing ``ENABLE`` stops the block from the cycle
 after the write: a pass in progress ends with no trigger, and every history,
-count, half sum, average, latch, hold-off and freeze is dropped. Setting it
-again starts at bin 0 with new histories for all instances.
+count, half sum, average, latch, hold-off and freeze is dropped. Such a pass
+gives none of its results, so its saturated counts add nothing to
+``SATURATED_BINS`` and leave ``IRQ_STATUS.SATURATED`` as it was. Setting
+``ENABLE`` again starts at bin 0 with new histories for all instances.
 
 Counting. Each instance ``i`` and band ``b`` (0 to 3) has a 16-bit count.
 A valid entry of lane ``L`` with slot ``s``, VETO flag ``v`` and bin ``x``
@@ -2289,6 +2291,6 @@ Where requests meet
    * - A trigger and a live gap of an instance in one bin
      - The instance restarts in that pass and is not in its tests.
    * - A write to ENABLE and a pass in progress
-     - Clearing it ends the pass with no trigger.
+     - Clearing it ends the pass with none of its results.
    * - A trigger pulse and an instance in reset
      - The instance ignores it.

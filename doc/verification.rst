@@ -980,8 +980,8 @@ edges out of order, coincidence and the firing order, hold-off, freeze and
 retrigger, a restart deferred by a freeze, an entry in a boundary cycle,
 COMMITs two and one cycles before a boundary with and without a set pending,
 saturation at 65,535, the register and PSLVERR rules, disables one and two
-cycles before a result cycle, a reset with a pass in progress, and the feed
-file's round trip.
+cycles before a result cycle, a saturated bin whose pass a disable drops, a
+reset with a pass in progress, and the feed file's round trip.
 
 Testbench
 ~~~~~~~~~
@@ -1198,6 +1198,14 @@ probe.
      - SATURATED_BINS 0 before the boundary and 1 after it, ``irq`` low in
        the cycle before the result cycle and high after it
      - 18
+   * - ``burst_disable_saturated``
+     - 20,000-cycle bins and seven enables, each with two counts flooded
+       past 65,535 in bin 2 and a pass that fires, and a disable that acts 0,
+       1, 500, 1,021, 1,022, 1,023 or 1,024 cycles after the boundary that
+       ends bin 2
+     - SATURATED_BINS, SATURATED and the pulse only for the disable in the
+       result cycle (1,024), no pass at all for the one in the boundary cycle
+     - 5
 
 The CPU times were measured with ``/usr/bin/time`` on the simulation step of
 each test, run from its folder with a warm build cache, on a shared 8-core
@@ -1224,8 +1232,9 @@ on the planned transfers of seeds 1 to 400, the model predicts 4 to 39 pulses
 a run, against the goal of three. Seeds 1 to 40 and 48, 53, 55, 56, 60, 63,
 65, 67, 69, 74, 77, 78 and 79 pass (``make test TEST=burst_random SEED=n``),
 24 of them with a top level of 5 or 6, with 7 to 34 pulses and 6 to 14 s of
-simulation CPU time. Each seed runs as many cycles as before. The row of
-``burst_random`` also comes from ``result.json``.
+simulation CPU time. Each seed runs as many cycles as before. The rows of
+``burst_random`` and ``burst_disable_saturated`` also come from
+``result.json``.
 
 What these tests leave out: TRIGGERS and SATURATED_BINS are 32-bit counters
 that only reset clears, so their top values need 2^32 triggers or saturated

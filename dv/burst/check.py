@@ -466,6 +466,33 @@ def point_longest_bin(out, params, run, failures):
         failures.error("the model's first bin does not end at the longest length with a saturated count")
 
 
+def point_disable_saturated(out, params, run, failures):
+    enables = set(out.enables)
+    for step in range(params["steps"]):
+        prefix = f"step{step}_"
+        boundary, distance = params[prefix + "boundary"], params[prefix + "distance"]
+        if (boundary + distance, 0) not in enables:
+            failures.error(f"step {step}: ENABLE is not cleared in cycle {boundary + distance}")
+        given = [p for _, p in out.passes if p.boundary == boundary]
+        dropped = [p for p in out.dropped if p.boundary == boundary]
+        if distance == 0:
+            if given or dropped:
+                failures.error(f"step {step}: a pass starts in the cycle the disable acts")
+            continue
+        passes = given if params[prefix + "kept"] else dropped
+        if len(passes) != 1 or len(given) + len(dropped) != 1:
+            failures.error(f"step {step}: the model does not {'give' if params[prefix + 'kept'] else 'drop'} the "
+                           f"pass of the boundary in cycle {boundary}, {distance} cycles before the disable acts")
+            continue
+        saturated = sum(sum(row) for row in passes[0].saturated)
+        if saturated != 2 or passes[0].fire is None:
+            failures.error(f"step {step}: the pass has {saturated} saturated counts and "
+                           f"{'a' if passes[0].fire else 'no'} trigger, expected 2 and one")
+    reads = [e.data for e in out.accesses if not e.access.write and e.access.address == bm.SATURATED_BINS]
+    if not reads or reads[-1] != params[f"step{params['steps'] - 1}_saturated"]:
+        failures.error(f"the model's reads of SATURATED_BINS {reads}")
+
+
 POINTS = {
     "burst_quiet": point_quiet,
     "burst_short": point_short,
@@ -484,6 +511,7 @@ POINTS = {
     "burst_config_upset": point_config_upset,
     "burst_saturated_count": point_saturated_count,
     "burst_longest_bin": point_longest_bin,
+    "burst_disable_saturated": point_disable_saturated,
 }
 
 

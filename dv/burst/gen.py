@@ -976,6 +976,42 @@ def burst_longest_bin(seed):
     return plan
 
 
+# cycles after the boundary in which each disable acts: 0 stops the block before the pass, 1 to 1,023
+# drop the pass in progress, and 1,024 is its result cycle, which keeps it
+DISABLE_DISTANCES = (500, 1, 1021, 1024, 1022, 1023, 0)
+SATURATING_BIN = 20_000
+
+
+def burst_disable_saturated(seed):
+    settings = bm.Settings(bin_cycles=SATURATING_BIN, tau=0, latch=0, level_en=0x1, range_en=0x1, min_detectors=1,
+                           holdoff=4)
+    plan = Plan(seed, 0)
+    plan.settings(settings)
+    # Each step enables the block, floods band 1 of instance 0 and band 3 of instance 2 on all four lanes
+    # for 16,400 cycles of bin 2, which saturates both counts and fires at level 0, and disables it at
+    # the distance of the step from the boundary that ends bin 2.
+    enable_done = ENABLE_AT
+    kept = 0
+    for step, distance in enumerate(DISABLE_DISTANCES):
+        start = enable_done + 1
+        boundary = start + 3 * SATURATING_BIN
+        flood = start + 2 * SATURATING_BIN + 500
+        plan.hold([(flood, instance, lane, lane, 0, spectrum_bin) for instance, spectrum_bin in ((0, 20), (2, 300))
+                   for lane in range(bm.NUM_LANES)], 16_400)
+        rates = flat_rates(3, per_band=(10, 10, 10, 10), rng=plan.rng)
+        plan.background(*grid(start, 3, SATURATING_BIN), rates)
+        kept += 2 * int(distance >= bm.RESULT_LATENCY)
+        prefix = f"step{step}_"
+        plan.set(**{prefix + "enable_at": enable_done, prefix + "boundary": boundary,
+                    prefix + "distance": distance, prefix + "disable_at": boundary + distance - 1,
+                    prefix + "read_at": boundary + bm.RESULT_LATENCY + 200, prefix + "saturated": kept,
+                    prefix + "kept": int(distance >= bm.RESULT_LATENCY)})
+        enable_done = boundary + bm.RESULT_LATENCY + 2000
+    plan.end = enable_done
+    plan.set(steps=len(DISABLE_DISTANCES), end=plan.end, cycle_budget=plan.end + 200_000)
+    return plan
+
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

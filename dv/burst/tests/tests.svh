@@ -17,6 +17,7 @@
 `include "burst_config_upset.svh"
 `include "burst_saturated_count.svh"
 `include "burst_longest_bin.svh"
+`include "burst_disable_saturated.svh"
 
 // Each test runs in its own process, so that every procedure stays a
 // separate function in a compiled model of the testbench.
@@ -50,6 +51,7 @@ bit test_claimed;
 `BURST_TEST(burst_config_upset)
 `BURST_TEST(burst_saturated_count)
 `BURST_TEST(burst_longest_bin)
+`BURST_TEST(burst_disable_saturated)
 
 `undef BURST_TEST
 

@@ -464,6 +464,24 @@ def test_disable_gives_results_out_by_the_cycle_after_the_write():
         assert len(out.dropped) == (0 if given else 1)
 
 
+def test_dropped_pass_adds_no_saturated_count():
+    start = 101
+    bin_cycles = 20_000
+    rows = [(start + c, 0, lane, 0, 0, 0) for c in range(16_384) for lane in range(4)]
+    feed = b.make_feed(rows, [(0, i, 1) for i in range(4)])
+    result_cycle = start + bin_cycles + 1024
+    for done, given in ((result_cycle - 1, True), (result_cycle - 2, False), (start + bin_cycles, False)):
+        accesses = setup_accesses(bin_cycles=bin_cycles) + [write(200, b.IRQ_MASK, 0x2), write(done, b.CTRL, 0),
+                                                             read(result_cycle + 100, b.SATURATED_BINS),
+                                                             read(result_cycle + 110, b.IRQ_STATUS)]
+        out = b.run_block(feed, accesses)
+        passes = [p for _, p in out.passes] if given else out.dropped
+        assert len(passes) == 1 and len(out.passes) + len(out.dropped) == 1
+        assert passes[0].saturated[0][0]
+        assert [e.data for e in out.accesses[-2:]] == ([1, b.IRQ_SATURATED] if given else [0, 0])
+        assert len(out.irq) == (2 if given else 1)
+
+
 def test_result_in_the_disable_cycle_leaves_state_fields_at_zero():
     start = 101
     result_cycle = start + 4096 + 1024
