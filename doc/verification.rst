@@ -1206,6 +1206,13 @@ probe.
      - SATURATED_BINS, SATURATED and the pulse only for the disable in the
        result cycle (1,024), no pass at all for the one in the boundary cycle
      - 5
+   * - ``burst_retrigger_distance``
+     - TAU 1, 2 and 3 with HOLDOFF 2^TAU - 1, LATCH 0 and spikes on two
+       instances that fire exactly 2^TAU and 2^TAU + 1 bins after the
+       trigger before, after a trigger that froze and after one that did not
+     - a pulse at every spike, FROZEN after the 2^TAU + 1 ones and not after
+       the 2^TAU ones, HOLDOFF clear in the bin before each spike
+     - 5
 
 The CPU times were measured with ``/usr/bin/time`` on the simulation step of
 each test, run from its folder with a warm build cache, on a shared 8-core
@@ -1233,8 +1240,8 @@ a run, against the goal of three. Seeds 1 to 40 and 48, 53, 55, 56, 60, 63,
 65, 67, 69, 74, 77, 78 and 79 pass (``make test TEST=burst_random SEED=n``),
 24 of them with a top level of 5 or 6, with 7 to 34 pulses and 6 to 14 s of
 simulation CPU time. Each seed runs as many cycles as before. The rows of
-``burst_random`` and ``burst_disable_saturated`` also come from
-``result.json``.
+``burst_random``, ``burst_disable_saturated`` and ``burst_retrigger_distance``
+also come from ``result.json``.
 
 What these tests leave out: TRIGGERS and SATURATED_BINS are 32-bit counters
 that only reset clears, so their top values need 2^32 triggers or saturated

@@ -493,6 +493,37 @@ def point_disable_saturated(out, params, run, failures):
         failures.error(f"the model's reads of SATURATED_BINS {reads}")
 
 
+def point_retrigger_distance(out, params, run, failures):
+    planned = {}
+    for phase in range(params["phases"]):
+        for index in range(params[f"phase{phase}_spikes"]):
+            key = f"phase{phase}_spike{index}_"
+            planned[params[key + "bin"]] = (phase, not params[key + "frozen"])
+    fired = [(t.bin_number, t.retrigger) for t in out.triggers]
+    if [number for number, _ in fired] != sorted(planned):
+        failures.error(f"the model's triggers at bins {[number for number, _ in fired]}, planned {sorted(planned)}")
+        return
+    reached = set()
+    for (previous, _), (number, retrigger) in zip(fired, fired[1:]):
+        phase, planned_retrigger = planned[number]
+        span = 1 << params[f"phase{phase}_tau"]
+        if retrigger != planned_retrigger:
+            failures.error(f"the model's trigger at bin {number}, {number - previous} bins after the one before, "
+                           f"is {'' if retrigger else 'not '}a retrigger")
+        if number - previous in (span, span + 1) and retrigger == (number - previous == span):
+            reached.add((params[f"phase{phase}_tau"], number - previous - span))
+    for phase in range(params["phases"]):
+        tau = params[f"phase{phase}_tau"]
+        for extra in (0, 1):
+            if (tau, extra) not in reached:
+                failures.error(f"TAU {tau}: no trigger {(1 << tau) + extra} bins after the one before")
+    frozen = {p.number for p in passes_of(out) if p.frozen}
+    freezes = {n for number, retrigger in fired if not retrigger
+               for n in range(number + 1, number + (1 << params[f"phase{planned[number][0]}_tau"]))}
+    if frozen != freezes:
+        failures.error(f"frozen passes {sorted(frozen)}, expected {sorted(freezes)}")
+
+
 POINTS = {
     "burst_quiet": point_quiet,
     "burst_short": point_short,
@@ -512,6 +543,7 @@ POINTS = {
     "burst_saturated_count": point_saturated_count,
     "burst_longest_bin": point_longest_bin,
     "burst_disable_saturated": point_disable_saturated,
+    "burst_retrigger_distance": point_retrigger_distance,
 }
 
 

@@ -1012,6 +1012,59 @@ def burst_disable_saturated(seed):
     return plan
 
 
+RETRIGGER_TAUS = (1, 2, 3)
+
+
+def retrigger_spikes(first, span):
+    """Spike bins: a trigger, one exactly span bins after it, one span + 1 bins after that, one more
+    span + 1 bins on, and one exactly span bins after the last."""
+    bins = [first, first + span, first + 2 * span + 1, first + 3 * span + 2, first + 4 * span + 2]
+    return bins, [False, True, False, False, True]
+
+
+def burst_retrigger_distance(seed):
+    start = ENABLE_AT + 1
+    boundary = lambda n: start + n * SHORT_BIN  # noqa: E731
+    base = bm.Settings(bin_cycles=SHORT_BIN, latch=0, level_en=0x1, range_en=0x1, min_detectors=2, min_excess=40,
+                       k2=(16,) * 10)
+    plan = Plan(seed, 0)
+    # Each phase commits its TAU with HOLDOFF 2^TAU - 1, so that a retrigger exactly 2^TAU bins after a
+    # trigger is the first bin out of its hold-off. The TAU commit restarts every history, which is ready
+    # again 2^TAU + 2 bins later with LATCH 0.
+    spikes = []
+    number = 10
+    previous = None
+    for phase, tau in enumerate(RETRIGGER_TAUS):
+        span = 1 << tau
+        settings = with_fields(base, tau=tau, holdoff=span - 1)
+        prefix = f"phase{phase}_"
+        if previous is None:
+            plan.settings(settings)
+            first = number
+        else:
+            plan.params.update(changed_params(previous, settings, prefix))
+            plan.set(**{prefix + "commit_at": boundary(number) + 300})
+            first = number + span + 6
+        bins, retriggers = retrigger_spikes(first, span)
+        for index, (spike, retrigger) in enumerate(zip(bins, retriggers)):
+            key = f"{prefix}spike{index}_"
+            plan.set(**{key + "bin": spike, key + "result": boundary(spike + 1) + bm.RESULT_LATENCY,
+                        key + "frozen": int(not retrigger)})
+        spikes += bins
+        plan.set(**{prefix + "tau": tau, prefix + "spikes": len(bins)})
+        previous = settings
+        number = bins[-1] + span + 8
+    plan.set(phases=len(RETRIGGER_TAUS), enable_at=ENABLE_AT)
+    plan.end = boundary(number) + bm.RESULT_LATENCY + 1500
+    plan.set(end=plan.end, cycle_budget=plan.end + 200_000)
+    rates = flat_rates(number, per_band=(20, 20, 20, 10), rng=plan.rng)
+    for spike in spikes:
+        rates[spike, 0, 1] += 300
+        rates[spike, 2, 1] += 300
+    plan.background(*grid(start, number), rates)
+    return plan
+
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

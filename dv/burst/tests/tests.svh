@@ -18,6 +18,7 @@
 `include "burst_saturated_count.svh"
 `include "burst_longest_bin.svh"
 `include "burst_disable_saturated.svh"
+`include "burst_retrigger_distance.svh"
 
 // Each test runs in its own process, so that every procedure stays a
 // separate function in a compiled model of the testbench.
@@ -52,6 +53,7 @@ bit test_claimed;
 `BURST_TEST(burst_saturated_count)
 `BURST_TEST(burst_longest_bin)
 `BURST_TEST(burst_disable_saturated)
+`BURST_TEST(burst_retrigger_distance)
 
 `undef BURST_TEST
 
