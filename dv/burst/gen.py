@@ -625,8 +625,48 @@ def burst_random(seed):
     registers = [bm.STATUS, bm.BIN_NUMBER, bm.INST_STATE, bm.IRQ_STATUS, bm.TRIGGERS, bm.REC_BIN, bm.REC_INFO,
                  bm.rec_s(0), bm.rec_b(1), bm.rec_s(2), bm.rec_b(3), bm.SATURATED_BINS, bm.TESTS, bm.CTRL,
                  bm.CONFIG_CORRECTIONS, 0x038, 0x0E8, 0x041]
+    # Restarts of every history (history commits, the disable and enable, live gaps) are spaced so that
+    # each history gets through the warm-up of the largest TAU and two latches, and then runs tests for
+    # a latch period or 24 bins. At LATCH 7 that is 404 bins, so the disable comes late in the run. Once
+    # a history could not be ready before the end, restarts may come at any time.
+    latch_bins = 1 << settings.latch
+    warm_up = (1 << 4) + 2 * latch_bins + 4
+    spacing = warm_up + max(latch_bins, 24)
+    bin_length = bin_cycles
+    restarted_at = start
+    # (cycle, bin length) of each restart
+    restarts = [(start, bin_cycles)]
     toggled = False
+    toggle_from = start + bins * bin_cycles // 2 if 2 * spacing <= bins else start + bins * bin_cycles * 85 // 100
+    gaps = 0
+
+    def may_restart(cycle, length):
+        """Whether a restart in this cycle, with bins of the given length after it, keeps the spacing."""
+        late = restarted_at + warm_up * bin_length >= accesses_end
+        if cycle < restarted_at + spacing * bin_length and not late:
+            return False
+        return toggled or cycle + bin_length + spacing * length <= toggle_from
+
+    def restart(at, length):
+        nonlocal restarted_at, bin_length
+        restarted_at, bin_length = at, length
+        restarts.append((at, length))
+
+    def add_gap(first):
+        nonlocal gaps
+        gaps += 1
+        plan.gap(int(rng.integers(0, 4)), first, first + int(rng.integers(1, 5000)))
+
     while cycle < accesses_end:
+        if not toggled and cycle >= toggle_from and cycle >= restarted_at + spacing * bin_length:
+            toggled = True
+            script.append((cycle, "W", bm.CTRL, 0, 0xF))
+            cycle += int(rng.integers(8, 3000))
+            script.append((cycle, "W", bm.CTRL, 1, 0xF))
+            restart(cycle, bin_length)
+            cycle += 8
+            if gaps < 4 and rng.random() < 0.5:
+                add_gap(cycle + int(rng.integers(0, bin_length)))
         choice = rng.random()
         if choice < 0.6:
             script.append((cycle, "R", int(rng.choice(registers)), 0, 0))
@@ -634,11 +674,18 @@ def burst_random(seed):
             # new thresholds, and now and then a history setting, committed
             change = thresholds()
             roll = rng.random()
-            if roll < 0.08:
+            if roll < 0.15:
                 change["tau"] = int(rng.integers(0, 5))
-            elif roll < 0.16:
+            elif roll < 0.3:
                 change["bin_cycles"] = int(rng.integers(4096, 6000))
             new = bm.Settings(**{**settings.__dict__, **change})
+            if new.history() != settings.history():
+                if may_restart(cycle, new.bin_cycles):
+                    restart(cycle + bin_length + 2, new.bin_cycles)
+                    if gaps < 4 and rng.random() < 0.5:
+                        add_gap(restarted_at + int(rng.integers(0, bin_length)))
+                else:
+                    new = with_fields(new, tau=settings.tau, bin_cycles=settings.bin_cycles)
             for address, value in sorted(new.images().items()):
                 if value != settings.images()[address] or rng.random() < 0.05:
                     script.append((cycle, "W", address, value, 0xF))
@@ -680,33 +727,43 @@ def burst_random(seed):
             script.append((cycle, "W", bm.IRQ_STATUS, int(rng.integers(0, 8)), 0xF))
             cycle += 8
             script.append((cycle, "W", bm.IRQ_MASK, int(rng.integers(0, 8)), int(rng.integers(0, 16))))
-        elif not toggled and cycle > start + bins * bin_cycles // 2:
-            toggled = True
-            script.append((cycle, "W", bm.CTRL, 0, 0xF))
-            cycle += int(rng.integers(8, 3000))
-            script.append((cycle, "W", bm.CTRL, 1, 0xF))
+        elif gaps < 4 and may_restart(cycle, bin_length):
+            # a live gap of one instance, spaced as a restart of all
+            add_gap(cycle)
+            restart(cycle + 5000 + bin_length, bin_length)
         cycle += int(rng.integers(8, 3 * bin_cycles))
     plan.script = script
     end = accesses_end + 8000
     plan.end = end
     plan.params.update({"end": end, "cycle_budget": end + 200_000, "enable_at": ENABLE_AT, "scripted": 1})
-    # background at random rates per instance and band, with bursts of random shape
+    # Background at random rates per instance and band, with bursts of random shape. A third of the
+    # bursts fall where the histories can be in tests.
     per_bin = 4096
     count = (end - start) // per_bin + 1
     rates = flat_rates(count, per_band=tuple(rng.integers(5, 40, 4)), spread=0.3, rng=rng)
-    for _ in range(30):
-        first = int(rng.integers(50, count - 40))
-        length = int(rng.integers(1, 30))
+    stretches = []
+    for (at, length), (following, _) in zip(restarts, restarts[1:] + [(end, 0)]):
+        first = (at + warm_up * length - start) // per_bin
+        last = min((following - start) // per_bin, count - 40)
+        if last > first:
+            stretches.append((first, last))
+    spans = np.array([last - first for first, last in stretches], dtype=float)
+    # the lowest level enabled tests once every 2^(t - 1) bins over a window of 2^t
+    lowest = 1 << ((level_en & -level_en).bit_length() - 1)
+    for index in range(30):
+        if index % 3 == 0 and stretches:
+            first, last = stretches[int(rng.choice(len(stretches), p=spans / spans.sum()))]
+            first = int(rng.integers(first, last))
+            length = min(int(rng.integers(lowest, lowest + 30)), count - first)
+        else:
+            first = int(rng.integers(50, count - 40))
+            length = int(rng.integers(1, 30))
         amplitude = float(rng.uniform(0.3, 3.0))
         instances = rng.random(4) < 0.6
         bands = rng.random(4) < 0.6
         shape = np.sin(np.linspace(0, np.pi, length + 2)[1:-1]) * amplitude
         rates[first:first + length] *= 1.0 + shape[:, None, None] * np.outer(instances, bands)[None]
     plan.background(*grid(start, count, per_bin), rates, edges=settings.edges, veto=0.1)
-    for _ in range(4):
-        instance = int(rng.integers(0, 4))
-        first = int(rng.integers(start, end - 10_000))
-        plan.gap(instance, first, first + int(rng.integers(1, 5000)))
     return plan
 
 
@@ -916,6 +973,95 @@ def burst_longest_bin(seed):
     rates[0, 1, 2] = 0
     plan.background(*grid(start, 1, longest), rates)
     plan.set(enable_at=ENABLE_AT, boundary=start + longest, result=start + longest + bm.RESULT_LATENCY)
+    return plan
+
+
+# cycles after the boundary in which each disable acts: 0 stops the block before the pass, 1 to 1,023
+# drop the pass in progress, and 1,024 is its result cycle, which keeps it
+DISABLE_DISTANCES = (500, 1, 1021, 1024, 1022, 1023, 0)
+SATURATING_BIN = 20_000
+
+
+def burst_disable_saturated(seed):
+    settings = bm.Settings(bin_cycles=SATURATING_BIN, tau=0, latch=0, level_en=0x1, range_en=0x1, min_detectors=1,
+                           holdoff=4)
+    plan = Plan(seed, 0)
+    plan.settings(settings)
+    # Each step enables the block, floods band 1 of instance 0 and band 3 of instance 2 on all four lanes
+    # for 16,400 cycles of bin 2, which saturates both counts and fires at level 0, and disables it at
+    # the distance of the step from the boundary that ends bin 2.
+    enable_done = ENABLE_AT
+    kept = 0
+    for step, distance in enumerate(DISABLE_DISTANCES):
+        start = enable_done + 1
+        boundary = start + 3 * SATURATING_BIN
+        flood = start + 2 * SATURATING_BIN + 500
+        plan.hold([(flood, instance, lane, lane, 0, spectrum_bin) for instance, spectrum_bin in ((0, 20), (2, 300))
+                   for lane in range(bm.NUM_LANES)], 16_400)
+        rates = flat_rates(3, per_band=(10, 10, 10, 10), rng=plan.rng)
+        plan.background(*grid(start, 3, SATURATING_BIN), rates)
+        kept += 2 * int(distance >= bm.RESULT_LATENCY)
+        prefix = f"step{step}_"
+        plan.set(**{prefix + "enable_at": enable_done, prefix + "boundary": boundary,
+                    prefix + "distance": distance, prefix + "disable_at": boundary + distance - 1,
+                    prefix + "read_at": boundary + bm.RESULT_LATENCY + 200, prefix + "saturated": kept,
+                    prefix + "kept": int(distance >= bm.RESULT_LATENCY)})
+        enable_done = boundary + bm.RESULT_LATENCY + 2000
+    plan.end = enable_done
+    plan.set(steps=len(DISABLE_DISTANCES), end=plan.end, cycle_budget=plan.end + 200_000)
+    return plan
+
+
+RETRIGGER_TAUS = (1, 2, 3)
+
+
+def retrigger_spikes(first, span):
+    """Spike bins: a trigger, one exactly span bins after it, one span + 1 bins after that, one more
+    span + 1 bins on, and one exactly span bins after the last."""
+    bins = [first, first + span, first + 2 * span + 1, first + 3 * span + 2, first + 4 * span + 2]
+    return bins, [False, True, False, False, True]
+
+
+def burst_retrigger_distance(seed):
+    start = ENABLE_AT + 1
+    boundary = lambda n: start + n * SHORT_BIN  # noqa: E731
+    base = bm.Settings(bin_cycles=SHORT_BIN, latch=0, level_en=0x1, range_en=0x1, min_detectors=2, min_excess=40,
+                       k2=(16,) * 10)
+    plan = Plan(seed, 0)
+    # Each phase commits its TAU with HOLDOFF 2^TAU - 1, so that a retrigger exactly 2^TAU bins after a
+    # trigger is the first bin out of its hold-off. The TAU commit restarts every history, which is ready
+    # again 2^TAU + 2 bins later with LATCH 0.
+    spikes = []
+    number = 10
+    previous = None
+    for phase, tau in enumerate(RETRIGGER_TAUS):
+        span = 1 << tau
+        settings = with_fields(base, tau=tau, holdoff=span - 1)
+        prefix = f"phase{phase}_"
+        if previous is None:
+            plan.settings(settings)
+            first = number
+        else:
+            plan.params.update(changed_params(previous, settings, prefix))
+            plan.set(**{prefix + "commit_at": boundary(number) + 300})
+            first = number + span + 6
+        bins, retriggers = retrigger_spikes(first, span)
+        for index, (spike, retrigger) in enumerate(zip(bins, retriggers)):
+            key = f"{prefix}spike{index}_"
+            plan.set(**{key + "bin": spike, key + "result": boundary(spike + 1) + bm.RESULT_LATENCY,
+                        key + "frozen": int(not retrigger)})
+        spikes += bins
+        plan.set(**{prefix + "tau": tau, prefix + "spikes": len(bins)})
+        previous = settings
+        number = bins[-1] + span + 8
+    plan.set(phases=len(RETRIGGER_TAUS), enable_at=ENABLE_AT)
+    plan.end = boundary(number) + bm.RESULT_LATENCY + 1500
+    plan.set(end=plan.end, cycle_budget=plan.end + 200_000)
+    rates = flat_rates(number, per_band=(20, 20, 20, 10), rng=plan.rng)
+    for spike in spikes:
+        rates[spike, 0, 1] += 300
+        rates[spike, 2, 1] += 300
+    plan.background(*grid(start, number), rates)
     return plan
 
 
