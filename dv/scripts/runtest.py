@@ -27,6 +27,9 @@ BENCHES = ("burst", "quad")
 SIM_FAILED = 1
 SIM_NO_BUILD = 2
 
+# Verilator builds whose test coroutines are compiled apart, see verilator_command
+UNGROUPED_BUILDS = ("burst",)
+
 # Verilator builds that failed or timed out in this run, with the reason
 FAILED_BUILDS = {}
 
@@ -330,6 +333,13 @@ class Test:
             # processor minutes at -Og against more than 17 at -O1.
             "-MAKEFLAGS", "OPT_FAST=-Og",
         ]
+        if self.build_key in UNGROUPED_BUILDS:
+            # Each burst test becomes one coroutine of up to 130,000 lines, and at -Og gcc's
+            # early inliner spends most of their compile time on SSA updates. The added make
+            # file compiles the files that hold only coroutines without it, so the files are
+            # left ungrouped. The top-level build took longer that way, from its many files.
+            build += ["--output-groups", "0",
+                      "-MAKEFLAGS", "-f " + shlex.quote(str(ROOT / "dv" / "scripts" / "verilator_coroutines.mk"))]
         if self.options.coverage:
             build += ["--coverage-line", "--coverage-user"]
         # Tests of one build wait for each other here, so it is made once. The build has a
