@@ -1928,9 +1928,48 @@ coroutines, and its coverage build took 14 processor minutes at ``-Og`` with
 three compile jobs (13.4 with eight, in the measured run below), where the
 same build at ``-O1`` with eight jobs had spent more than 17 processor minutes
 before its time-out stopped it. Both builds ran on a shared machine under
-heavy load. We did not measure how much slower the runs are at ``-Og``. The first test of each testbench starts ahead of
-the other tests, so the unit, proof and burst builds run beside the top
-level's. A build has a time-out of its own (``COVERAGE_TIMEOUT`` in
+heavy load. We did not measure how much slower the runs are at ``-Og``.
+
+In the burst testbench each test becomes one coroutine of up to 130,000
+lines, and at ``-Og`` gcc's early inliner spends most of their compile time
+on SSA updates (95 of the 152 processor seconds of the largest file). The
+runner therefore leaves that build's files ungrouped, and
+``dv/scripts/verilator_coroutines.mk`` compiles the files that hold nothing
+but coroutines without early inlining. The table compares the settings, each
+measured with ``make test TEST=burst_short SEED=1 SIM=verilator COVERAGE=1``
+with two compile jobs (``dv/scripts/runtest.py --build-jobs 2``) on a shared
+machine under load.
+
+.. list-table:: Burst coverage build and ``burst_short`` run
+   :header-rows: 1
+
+   * - Fast-path code
+     - Build (processor s)
+     - Run (s)
+   * - ``-Og``, files grouped
+     - 523
+     - 42
+   * - ``-Og``, coroutine files without early inlining
+     - 347 and 361
+     - 47 and 62
+   * - ``-Og -fno-early-inlining`` throughout
+     - 302
+     - 172
+
+The run times follow the load more than the setting. Run side by side, the
+binaries of the first two rows took 46 and 44 s, and in a second pair 59 and
+56 s. With the model's make at ``-O0`` for the fast path and the run-time
+library, the compile alone took 178 processor seconds, but the run took 210 s.
+
+The top-level testbench's build got slower with ungrouped files and its
+coroutine files compiled without early inlining, 468 processor seconds
+against 376 (``make test TEST=normal_each_channel SEED=1 SIM=verilator
+COVERAGE=1`` with one compile job), so it keeps Verilator's grouped files.
+Its 376 s with all files in one group are far below the 14 minutes above,
+and we did not look into why.
+
+The first test of each testbench starts ahead of the other tests, so the
+unit, proof and burst builds run beside the top level's. A build has a time-out of its own (``COVERAGE_TIMEOUT`` in
 ``make coverage``), and neither the build nor the wait for it counts against
 a test's time-out, so the test that makes the build keeps its whole time for
 its own steps. A build that failed or timed out fails every test of that
