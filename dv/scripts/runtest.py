@@ -329,8 +329,8 @@ class Test:
             "-j", str(self.options.build_jobs), "-Mdir", str(build_dir / "obj"),
             "-f", str(build_dir / "files.f"),
             # -Og rather than Verilator's -Os for the fast-path code. The top-level testbench's
-            # procedures become large coroutines, and its coverage build takes gcc about 14
-            # processor minutes at -Og against more than 17 at -O1.
+            # procedures become large coroutines, and its coverage build took gcc about 14
+            # processor minutes at -Og in eight jobs against more than 17 at -O1.
             "-MAKEFLAGS", "OPT_FAST=-Og",
         ]
         if self.build_key in UNGROUPED_BUILDS:
@@ -468,7 +468,10 @@ def main():
     parser.add_argument("--sim", choices=("team", "verilator"), default="team")
     parser.add_argument("--sim-run", default=os.environ.get("SIM_RUN", ""))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--build-jobs", type=int, default=os.cpu_count() or 1)
+    # Verilator splits a build into one group of files a job, and every group parses the
+    # headers again: the top-level coverage build took 6.3 processor minutes in one job and
+    # about 13 in eight. Two jobs keep most of that saving and halve the wall time.
+    parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds per test")
     parser.add_argument("--no-random-init", dest="random_init", action="store_false")
     parser.add_argument("--coverage", action="store_true")
