@@ -2001,9 +2001,10 @@ coroutine files compiled without early inlining, 468 processor seconds
 against 376 (``make test TEST=normal_each_channel SEED=1 SIM=verilator
 COVERAGE=1`` with one compile job), so it keeps Verilator's grouped files.
 Its 376 s with all files in one group are far below the 14 minutes above.
-Verilator makes one group of files a compile job, and each group parses the
-headers again, so the runner now builds every Verilator model in two jobs
-(``--build-jobs 2``) whatever the number of cores. That setting was not timed
+Verilator makes one group of files a compile job by default, and each group
+compiles the model's headers again, which we take to be the cause without
+having checked it. The runner therefore builds every Verilator model in two
+jobs (``--build-jobs 2``) whatever the number of cores. That setting was not timed
 alone. The coverage step of the CI run below includes it.
 
 The first test of each testbench starts ahead of the other tests, so the

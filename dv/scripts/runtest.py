@@ -468,9 +468,9 @@ def main():
     parser.add_argument("--sim", choices=("team", "verilator"), default="team")
     parser.add_argument("--sim-run", default=os.environ.get("SIM_RUN", ""))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    # Verilator splits a build into one group of files a job, and every group parses the
-    # headers again: the top-level coverage build took 6.3 processor minutes in one job and
-    # about 13 in eight. Two jobs keep most of that saving and halve the wall time.
+    # Verilator splits a build into one group of files a job, and each group compiles the
+    # headers again. The top-level coverage build took 6.3 processor minutes in one job and
+    # about 13 in eight, so builds take two jobs whatever the number of cores.
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds per test")
     parser.add_argument("--no-random-init", dest="random_init", action="store_false")
