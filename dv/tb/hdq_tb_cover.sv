@@ -74,7 +74,7 @@ module hdq_tb_cover
     AccessMissingError
   } access_e;
 
-  localparam int NumIrqSources = 12;
+  localparam int NumIrqSources = IrqBurst + 1;
   localparam int CarryLoadBit = 25;
 
   // Register map regions
