@@ -1239,7 +1239,11 @@ on the planned transfers of seeds 1 to 400, the model predicts 4 to 39 pulses
 a run, against the goal of three. Seeds 1 to 40 and 48, 53, 55, 56, 60, 63,
 65, 67, 69, 74, 77, 78 and 79 pass (``make test TEST=burst_random SEED=n``),
 24 of them with a top level of 5 or 6, with 7 to 34 pulses and 6 to 14 s of
-simulation CPU time. Each seed runs as many cycles as before. The rows of
+simulation CPU time. Each seed runs as many cycles as before. The spacing
+costs restarts: a run now has 1 to 8 history restarts at low LATCH, where it
+had 6 to 17, 0 to 4 live gaps where it always had 4, and at LATCH 7 no
+history commit before the disable. Restarts are still tested directly by
+``burst_commit``, ``burst_restart_in_holdoff`` and ``burst_reset_alone``. The rows of
 ``burst_random``, ``burst_disable_saturated`` and ``burst_retrigger_distance``
 also come from ``result.json``.
 
