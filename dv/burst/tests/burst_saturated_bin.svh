@@ -5,6 +5,8 @@ task automatic test_burst_saturated_bin();
 
   power_on();
   configure(IrqSaturated);
+  apb_read(ID, value);
+  apb_read(VERSION, value);
   enable_at(param("enable_at"));
 
   run_until(param("before_read_at"));
