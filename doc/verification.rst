@@ -2066,77 +2066,52 @@ therefore remove an impossible combination in a coverpoint of the combined
 fields, where both simulators honour ``ignore_bins``, and only use the bins of
 the data. The simulator compiles and samples the same covergroups.
 
-We measured the coverage step with ``make coverage NPROC=8`` on the coverage
-list as it stood before ``coverage_select.py`` wrote it, 49 runs, on the
-8-core machine shared with other work (a load average of 20 to 70, so the
-processor times carry the cost of shared cores). All 49 runs passed. The step
-took 47.6 minutes of wall time and 118.8 processor minutes (user plus system,
-from ``/usr/bin/time``). Of these, 32.2 minutes went to the eleven Verilator
-builds (13.4 for the top-level testbench, 9.7 for the burst testbench, 9.1 for
-the nine unit and proof benches) and 86 minutes to the runs, the six spectra
-runs of the top level taking 51 of them.
+The coverage list is the CI list less ``dv/tests/coverage_skip.list``. Its
+choice was made in two parts. For the top-level, unit and proof benches,
+``coverage_select.py`` ran over the per-test data of ``make coverage NPROC=8``
+on 49 runs (the coverage list of that time) and chose 31 of them. For the
+burst block's testbench, whose RTL no other testbench builds, it ran again
+over ``make test SIM=verilator COVERAGE=1`` on the testbench's 22 runs and
+its two proof twins, after the burst tests were last changed, and chose five
+runs (``burst_level_sweep``, ``burst_saturated_count``, ``burst_random`` 2,
+``burst_config_upset``, ``burst_saturated_bin``) that reach every line,
+branch and cover point that the 22 reach, for 22.5 of their 65.1 processor
+minutes. The burst runs left out name the chosen runs that reach what they
+reach. The top-level runs of the first part were chosen on the RTL before the
+changes of the latest release work (the shared interrupt and delay modules,
+the baseline's early decision, the squarer's digit copies), and have not
+been chosen again since.
 
-``coverage_select.py`` then chose 31 of the 49 runs. ``coverage.py`` over
-those 31 runs of the same data gives the figures below. The measured
-processor times of those 31 runs and their nine builds add up to 89.9
-minutes. That step has not been timed on its own.
+The coverage step of the CI run below (32 runs, on an otherwise idle machine
+of 8 cores) took 23.0 minutes of wall time and 101.3 processor minutes, its
+Verilator builds included. All 32 runs passed, and ``coverage.py`` gave
+these figures.
 
-The coverage list now holds 34 runs. The other three are
-``burst_config_upset``, ``burst_saturated_count`` and ``burst_longest_bin``,
-which were added after the measured run, so its data does not hold them and
-``coverage_select.py`` leaves them in the list. They came with changes of the
-RTL, among them the APB front end that both blocks share, the burst block's
-triplicated control flops, the instance's triplicated IRQ_MASK and new
-assertions in the burst units. Neither the three tests nor those changes
-have been through a coverage run yet, so the figures below are those of the
-RTL before them.
-
-.. list-table:: Coverage of the coverage list (31 runs)
+.. list-table:: Coverage of the coverage list (32 runs)
    :header-rows: 1
 
    * - Figure
      - Result
    * - Lines of ``rtl/``
-     - 99.6 % (4,665 of 4,683), the same as all 49 runs
+     - 99.7 % (4,725 of 4,740)
    * - Branches of ``rtl/``
-     - 98.7 % (1,509 of 1,529), one fewer than all 49 runs
-   * - Lines and branches of the spectra unit
-     - 407 of 407 lines, 161 of 162 branches (the arm of ``hdq_spectra.sv``
-       that turns the spectra off at the boundary after arming, which only
-       ``spectra_enable_toggle`` reaches, at 11 processor minutes)
+     - 98.9 % (1,531 of 1,548)
+   * - Lines and branches of the burst block (``rtl/hdq_burst*.sv``)
+     - 99.4 % of lines (1,124 of 1,131), 98.2 % of branches (322 of 328)
    * - Cover properties and bins reached
-     - 304 of 304 (83 cover properties, 221 bins), none listed as
-       unreachable
+     - 308 of 308, none listed as unreachable
 
-The CI list holds the tests of the burst trigger's testbench, so
-``make coverage`` also builds that testbench and counts the block's files of
-``rtl/`` and the cover points of ``dv/burst/hdq_burst_cover.sv``. In the
-measured run, and over the 31 runs, the block's files gave these figures.
-
-.. list-table:: Coverage of the burst trigger block
-   :header-rows: 1
-
-   * - Figure
-     - Result
-   * - Lines of ``rtl/hdq_burst*.sv``
-     - 99.1 % (1,068 of 1,078)
-   * - Branches of ``rtl/hdq_burst*.sv``
-     - 97.1 % (305 of 314)
-
-In that run these lines and branches were not reached. Neither default arm
-of the two state machines is reached without an upset, since the pass
-sequencer's seven states and the APB sequence's three leave one code and one
-code unused. The APB sequence has since moved into ``hdq_ctrl_apb.sv``, which
-both blocks share. ``SATURATED_BINS`` never carried into its upper 24 bits,
-which takes 256 saturated counts (16 bins with all 16 counts saturated, where
-``burst_saturated_bin`` gives 6), and ``CONFIG_CORRECTIONS`` never counted,
-because no burst test then flipped a bit of a settings copy.
-``burst_saturated_count`` and ``burst_config_upset``, added since, reach
-both, but have not been run with coverage. The default arm of
-``setting_legal`` in ``hdq_burst_ctrl_config`` is never called, as its
-callers pass only the three checked words, and the refusal of the checker's
-``latch_rule`` and the checker bin counter's arm past 2^23 cycles would only
-run on a design fault.
+Every file of ``rtl/`` is at 90 % of lines or more. The one file below 90 %
+of branches is ``hdq_feed.sv`` (12 of 16), whose four missed arms are in its
+simulation-only bin check. Among the lines not reached are the default arm
+of the burst pass sequencer (its seven states leave one code unused), the
+read of the burst block's VERSION register, which no burst test made at the
+time (only some seeds of ``burst_random`` draw it, and none of the CI list's
+three), the default arm of ``setting_legal`` in ``hdq_burst_ctrl_config``,
+which its callers never reach, and its refusal of the LATCH rule on the
+checker's side, which only a design fault would run. ``burst_saturated_bin``
+now reads ID and VERSION after its settings, against their reset values,
+which the run above predates.
 
 Cover points
 ~~~~~~~~~~~~
@@ -2404,8 +2379,8 @@ CI time
 starts first, and the other steps follow one another beside it. At the end
 it prints each step's wall time and processor time (user plus system of the
 step and all its children, from the shell's ``times``), and the totals. The
-table gives the last run, on a clean clone of this release with ``HOME``
-unset, on a machine of 8 cores (``env -u HOME CI=true bash .ci/run``).
+table gives the run on a clean clone of this release with ``HOME`` unset, on
+an otherwise idle machine of 8 cores (``env -u HOME CI=true bash .ci/run``).
 
 .. list-table::
    :header-rows: 1
@@ -2414,39 +2389,44 @@ unset, on a machine of 8 cores (``env -u HOME CI=true bash .ci/run``).
      - Wall (min)
      - Processor (min)
    * - readme
-     - 0.1
-     - 0.3
+     - 0.2
+     - 0.2
    * - lint
+     - 0.5
      - 0.4
-     - 0.4
-   * - test (126 runs)
-     - 15.7
-     - 80.7
+   * - test (132 runs)
+     - 6.5
+     - 40.9
    * - elab
      - 0.0
      - 0.0
-   * - coverage (its two Verilator builds of the testbenches included)
-     - 40.6
-     - 109.1
-   * - formal
-     - 3.6
-     - 18.4
-   * - mutants
-     - 1.2
-     - 5.9
+   * - coverage (32 runs, their Verilator builds included)
+     - 23.0
+     - 101.3
+   * - formal (25 tasks)
+     - 2.6
+     - 10.8
+   * - mutants (51 rows)
+     - 1.1
+     - 2.7
    * - all steps
-     - 40.6
-     - 214.9
+     - 23.0
+     - 156.4
 
 The elaboration check's processor time reads 0.0 because the shell's
-``times`` did not count it. Release 1.1 took 60 and 64 minutes on the same
-kind of machine. The aims are about 30 minutes on 8 cores and under 100
-minutes on 2 cores, and both are missed: the coverage run's builds set the
-wall time, and 214.9 processor minutes need at least 107 minutes on 2 cores
-(see the README's known issues). In that run the coverage step failed on two
-burst tests and one cover bin, which the following commits mend (the burst
-testbench's reset check at power-on in Verilator, and ``deadtime_pileup``
-back in the coverage list). Those three runs were repeated in the same
-coverage build, and ``dv/scripts/coverage.py`` over the whole coverage list
-then passed (99.6 % of lines, 98.8 % of branches, 304 of 304 cover points),
-but not in a whole ``.ci/run``.
+``times`` did not count it. The coverage run sets the wall time, and the
+other steps end within 11 minutes beside it. Release 1.1 took 60 and 64
+minutes on the same kind of machine, and an earlier run of this release's
+work, on a loaded machine and before the changes below, took 40.6 minutes and
+214.9 processor minutes. The aims are about 30 minutes on 8 cores and under
+100 minutes on 2 cores. The processor time of 156.4 minutes needs at least 78
+minutes on 2 cores.
+
+The time came down from the coverage list chosen by a set cover
+(``coverage_select.py``), each planted fault on the shortest test seen to kill
+it with the test step's passes as its baseline, the simulator's builds on one
+thread, Verilator's builds in two jobs at ``-Og`` with the burst testbench's
+coroutine files compiled without early inlining, the longest runs started
+first, and the processor times of an idle machine. The processor times of a
+loaded machine are far higher: the test step took 88 processor minutes at a
+load average of 20 to 50.

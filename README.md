@@ -160,41 +160,25 @@ target named in its row.
 | Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets, 0 router DRC violations; setup +737.7 ps (WC) and +1,029.8 ps (BC), hold +52.6 ps (WC) and +21.3 ps (BC); 51,475 standard cells after repair (fill cells not counted) on a 116 µm square die, 64.2 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free | `make pnr TOP=hdq_burst` |
 | Burst trigger block's synthesized netlist from unknown values | one burst test passes, control outputs known after reset | burst_short passes bit-exact with the model (one trigger over 129 bins), trigger valid, pready, pslverr and irq known on all 533,441 edges after reset | `make test GATE=1 TOP=hdq_burst TEST=burst_short SEED=1` |
 | Burst at ADC level, two of four instances | every stream's burst packet and events bit-exact with the models | the block fires on the burst, and all four streams, feeds and the block's record match the instance and block models | `make test TEST=quad_burst SEED=1` |
-| Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,937 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
+| Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,938 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
 | Throughput with spectra on (1 ms integrations) | as above, and every spectrum equal to its FLUX increase | 32,367 events and 64 spectrum packets bit-exact with the model, every one of 31,118 pulses started in live time sent, every LIVE read within 0.1 %, spectrum totals equal to FLUX on every channel | `make test TEST=flare_200k_spectra SEED=101` |
 | Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
 | Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel | `make test TEST=fairness_quarter SEED=28` |
 | Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, three readouts inside them, no time packet dropped, no deferred swap, every integration sent whole | `make test TEST=fairness_quarter_spectra SEED=99` |
 | Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release 1.0 work; the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on this release | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
-| Tests of the CI list, 130 runs (85 top-level, 19 of the burst trigger block, 4 of four instances, 14 unit, 8 proof harness) | all pass | 120 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
+| Tests of the CI list, 132 runs (85 top-level, 21 of the burst trigger block, 4 of four instances, 14 unit, 8 proof harness) | all pass | 126 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
 | Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound) | all pass, unbounded where the block has it | 25 passed. Unbounded: event buffer at 4 and 8 entries, pairing stage, scheduler, time base, classifier hold-off, spectra unit (one lane, 2 slots with 4 and 8 bins, 4 slots with 4 bins, by induction), the burst block's counting, its windows at levels 0 to 3, its hold-off and its pass bound (full size, by induction). Bounded at depth 44: one time-base task on UTC strobes | `make formal` |
-| Planted faults, 51 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 51 killed, 1 proved equivalent (m027), 1 waived (m025). The eleven rows m048 to m059 (m051 left the table when its line moved into the package) lie on lines of the burst trigger block and the instance's feed and burst packet, five of them control | `make mutants` |
-| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.6 % of lines (4,665 of 4,683) and 98.8 % of branches (1,510 of 1,529) in Verilator over the coverage list (51 runs of the CI list, the others left out with their reasons), 7 exclusions each with its reason. 304 of 304 cover points reached, none listed as unreachable. The burst block's files are at 97.0 % lines or more and 93.2 % branches or more; `hdq_feed.sv` is at 75 % of branches, all four missed arms in its simulation-only bin check | `make coverage` |
+| Planted faults, 51 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 49 killed, 1 proved equivalent (m027), 1 waived (m025). The eleven rows m048 to m059 (m051 left the table when its line moved into the package) lie on lines of the burst trigger block and the instance's feed and burst packet, five of them control | `make mutants` |
+| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.7 % of lines (4,725 of 4,740) and 98.9 % of branches (1,531 of 1,548) in Verilator over the coverage list (32 runs of the CI list, the others left out with their reasons), 8 exclusions each with its reason. 308 of 308 cover points and bins reached, none listed as unreachable. The burst block's files are at 97.7 % of lines or more and 95.0 % of branches or more. `hdq_feed.sv` is at 75 % of branches, all four missed arms in its simulation-only bin check | `make coverage` |
 
 `.ci/run` on a clean clone of this release with HOME unset ran every step
-(readme, lint, test, elab, coverage, formal, mutants) in 40.6 minutes on 8
-cores, with 214.9 minutes of processor time, both over the aims (see Known
-issues). Its step table is in `doc/verification.rst`. In that run the
-coverage step failed on two burst tests and one cover bin, which later
-commits mend. Those three runs were repeated in the same coverage build, and
-the coverage report over the whole coverage list then passed with the
-figures above.
+(readme, lint, test, elab, coverage, formal, mutants) in 23.0 minutes on 8
+cores, with 156.4 minutes of processor time. Its step table is in
+`doc/verification.rst`.
 
 ## Known issues
 
-- `.ci/run` takes 40.6 minutes on 8 cores and 214.9 minutes of processor
-  time, against the aims of about 30 minutes and of under 100 minutes on 2
-  cores, which that processor time cannot meet (at least 107 minutes).
-  Release 1.1 took 60 and 64 minutes on 8 cores. The changes made were a
-  coverage list of its own, chosen from per-test coverage data by a set cover
-  weighted by processor time (every run left out is listed with its reason),
-  each planted fault on the shortest test seen to kill it, one build thread
-  for the simulator and a lighter optimization (`-Og`) for Verilator's
-  builds, the longest runs started first, and every step on all cores beside
-  the coverage run. The two Verilator
-  builds of the coverage run, of the top-level and the burst testbenches, set
-  the wall time. The 2-core figure was not measured by a whole run.
 - The timing target of 1/16 sample is missed on the smallest pulses. Each
   failing run has one event over 0.0625 sample, on a pulse of 204 to 274
   counts, while the stream matches the model bit for bit and every event above
