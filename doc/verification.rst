@@ -1730,6 +1730,9 @@ the wall times are high. The 25 tasks took 19.5 minutes of processor time in
 all (sby's own count), and 20.0 minutes with the runner, and every one
 passed. The run of the 26 tasks before the changes of the time-base and
 classifier tasks, in CI with ``NPROC=8``, took 22.7 minutes by sby's count.
+In the CI run at the end of this chapter, on an idle machine, all 25 passed
+in 2.6 minutes of wall time and 10.8 minutes of processor time with the
+runner, the longest being ``burst_engine`` ``windows`` at 152 s.
 
 The classifier harness found a report sent before its flat-top sample when a
 forced apply met an event awaiting its report. Such a report now carries
@@ -1888,8 +1891,9 @@ output, among them a dropped restart on the fast filter's even pair sums
 Results
 ~~~~~~~
 
-The last full run of ``make mutants`` ended as below, on the 53 rows of the
-table with the line numbers traced as above.
+The last full run of ``make mutants``, in the CI run at the end of this
+chapter, ended as below, on the 51 rows of the table with the line numbers
+traced as above.
 
 .. list-table::
    :header-rows: 1
@@ -1899,7 +1903,7 @@ table with the line numbers traced as above.
      - Rows
      - Which and why
    * - killed
-     - 51
+     - 49
      - every row except the two below
    * - equivalent
      - 1
@@ -1916,7 +1920,9 @@ With three jobs (``NPROC=3``), on 8 cores shared with other work (a load
 average of about 45), ``make mutants`` took 6.5 minutes and 7.8 minutes of
 processor time, its own baseline runs included. With the baseline taken from
 a ``make test`` of the same tree (``MUTANT_BASELINE``), as in CI, it took
-3.4 minutes and 4.7 minutes of processor time, with the same result. m055 empties the sum of
+3.4 minutes and 4.7 minutes of processor time, with the same result. In the
+CI run on an idle machine with eight jobs it took 1.1 minutes and 2.7 minutes
+of processor time. m055 empties the sum of
 saturated counts that ``SATURATED_BINS`` adds, and it first survived
 ``burst_commit``, its unit's test, in which no count saturates. Its row
 therefore names ``burst_saturated_bin``, which kills it.
