@@ -1730,7 +1730,7 @@ the wall times are high. The 25 tasks took 19.5 minutes of processor time in
 all (sby's own count), and 20.0 minutes with the runner, and every one
 passed. The run of the 26 tasks before the changes of the time-base and
 classifier tasks, in CI with ``NPROC=8``, took 22.7 minutes by sby's count.
-In the CI run at the end of this chapter, on an idle machine, all 25 passed
+In the CI run given under CI time, on an idle machine, all 25 passed
 in 2.6 minutes of wall time and 10.8 minutes of processor time with the
 runner, the longest being ``burst_engine`` ``windows`` at 152 s.
 
@@ -1891,8 +1891,8 @@ output, among them a dropped restart on the fast filter's even pair sums
 Results
 ~~~~~~~
 
-The last full run of ``make mutants``, in the CI run at the end of this
-chapter, ended as below, on the 51 rows of the table with the line numbers
+The last full run of ``make mutants``, in the CI run given under CI time,
+ended as below, on the 51 rows of the table with the line numbers
 traced as above.
 
 .. list-table::
