@@ -1132,7 +1132,7 @@ probe.
      - 70,000-cycle bins: four flooded bands, counts ending at 65,535 and at
        65,534, and one more flooded band later
      - SATURATED_BINS 5 then 6, ``irq`` on the SATURATED mask, the record
-       of a 65,534 and of four saturated counts
+       of a 65,534 and of four saturated counts, ID and VERSION
      - 6
    * - ``burst_commit``
      - commits of thresholds, of the same history values, of TAU and of
