@@ -1216,14 +1216,16 @@ probe.
 
 The CPU times were measured with ``/usr/bin/time`` on the simulation step of
 each test, run from its folder with a warm build cache, on a shared 8-core
-machine. ``burst_quiet`` needs 3,000 bins of at least 4,096 cycles, about
-12.6 million cycles, and takes 37 s, over the 20 s that each test aims at.
-``burst_level_sweep`` runs 1,290 bins, because level 9 is tested only once
-two latches of 512 bins have been taken. The other tests take 4 to 15 s, and ``gen.py`` and ``check.py`` about 1 to 2 s
-each. The rows of ``burst_config_upset``, ``burst_saturated_count`` and
-``burst_longest_bin`` come from the simulation step in ``result.json`` of
-``make test TEST=name SEED=1``. Their whole runs, with ``gen.py`` and
-``check.py``, took 10.5, 20.7 and 19.7 s.
+machine. The rows of ``burst_config_upset``, ``burst_saturated_count`` and
+``burst_longest_bin`` come instead from the simulation step in
+``result.json`` of ``make test TEST=name SEED=1``, and those of
+``burst_random``, ``burst_disable_saturated`` and
+``burst_retrigger_distance`` also from ``result.json``. The whole runs of
+the first three, with ``gen.py`` and ``check.py``, took 10.5, 20.7 and
+19.7 s. ``gen.py`` and ``check.py`` take about 1 to 2 s each. ``burst_quiet`` needs 3,000 bins of at
+least 4,096 cycles, about 12.6 million cycles, and takes 37 s, over the 20 s
+that each test aims at. ``burst_level_sweep`` runs 1,290 bins, because level
+9 is tested only once two latches of 512 bins have been taken.
 
 An instance of ``burst_random`` enters tests only once its history has the
 starting mean and two latches, which takes up to 272 bins at LATCH 7 (the top
@@ -1240,12 +1242,10 @@ a run, against the goal of three. Seeds 1 to 40 and 48, 53, 55, 56, 60, 63,
 65, 67, 69, 74, 77, 78 and 79 pass (``make test TEST=burst_random SEED=n``),
 24 of them with a top level of 5 or 6, with 7 to 34 pulses and 6 to 14 s of
 simulation CPU time. Each seed runs as many cycles as before. The spacing
-costs restarts: a run now has 1 to 8 history restarts at low LATCH, where it
+costs restarts. A run now has 1 to 8 history restarts at low LATCH, where it
 had 6 to 17, 0 to 4 live gaps where it always had 4, and at LATCH 7 no
 history commit before the disable. Restarts are still tested directly by
-``burst_commit``, ``burst_restart_in_holdoff`` and ``burst_reset_alone``. The rows of
-``burst_random``, ``burst_disable_saturated`` and ``burst_retrigger_distance``
-also come from ``result.json``.
+``burst_commit``, ``burst_restart_in_holdoff`` and ``burst_reset_alone``.
 
 What these tests leave out: TRIGGERS and SATURATED_BINS are 32-bit counters
 that only reset clears, so their top values need 2^32 triggers or saturated
@@ -1590,9 +1590,9 @@ The times of the ``spectra`` rows are from a run of that file alone with two
 jobs, those of the ``burst_count`` and ``burst_engine`` rows from a run of
 those two files alone with two jobs under a load average of about 30 (the
 ``windows`` task took 213 s of processor time), those of ``trigger``
-``prove`` and ``forced`` and of ``timebase`` ``utc_any`` from the last full
-run below, and the others from an earlier ``make formal`` with ``NPROC=8`` on
-a shared machine.
+``prove`` and ``forced`` and of ``timebase`` ``utc_any`` from the run with
+``NPROC=3`` below, and the others from an earlier ``make formal`` with
+``NPROC=8`` on a shared machine.
 
 The classifier's two induction tasks run on bitwuzla, which took 23 s and
 22 s of processor time where yices took 62 s and 52 s. Bitwuzla stays on the
@@ -1724,15 +1724,15 @@ example a flush, a full buffer or a tie).
    * - ``NPROC=3``
      - 12.5 min
      - ``burst_engine`` ``windows``, 390 s
+   * - ``NPROC=8``, in the CI run given under CI time
+     - 2.6 min
+     - ``burst_engine`` ``windows``, 152 s
 
-The run shared the 8 cores with other work (a load average of about 50), so
-the wall times are high. The 25 tasks took 19.5 minutes of processor time in
-all (sby's own count), and 20.0 minutes with the runner, and every one
-passed. The run of the 26 tasks before the changes of the time-base and
-classifier tasks, in CI with ``NPROC=8``, took 22.7 minutes by sby's count.
-In the CI run given under CI time, on an idle machine, all 25 passed
-in 2.6 minutes of wall time and 10.8 minutes of processor time with the
-runner, the longest being ``burst_engine`` ``windows`` at 152 s.
+The run with ``NPROC=3`` shared the 8 cores with other work (a load average
+of about 50), so its wall times are high. Its 25 tasks took 19.5 minutes of
+processor time in all (sby's own count), and 20.0 minutes with the runner,
+and every one passed. In the CI run, on an otherwise idle machine, all 25
+passed in 10.8 minutes of processor time with the runner.
 
 The classifier harness found a report sent before its flat-top sample when a
 forced apply met an event awaiting its report. Such a report now carries
@@ -1916,13 +1916,14 @@ traced as above.
        equivalent by reading. A proof of it settled every partition but the
        bank's 188-word shift register, which no engine finished in 7 minutes.
 
-With three jobs (``NPROC=3``), on 8 cores shared with other work (a load
-average of about 45), ``make mutants`` took 6.5 minutes and 7.8 minutes of
-processor time, its own baseline runs included. With the baseline taken from
-a ``make test`` of the same tree (``MUTANT_BASELINE``), as in CI, it took
-3.4 minutes and 4.7 minutes of processor time, with the same result. In the
-CI run on an idle machine with eight jobs it took 1.1 minutes and 2.7 minutes
-of processor time. m055 empties the sum of
+On the 53 rows that the table held before m011 and m051 left it, with three
+jobs (``NPROC=3``) on 8 cores shared with other work (a load average of
+about 45), ``make mutants`` took 6.5 minutes and 7.8 minutes of processor
+time, its own baseline runs included. With the baseline taken from a
+``make test`` of the same tree (``MUTANT_BASELINE``), as in CI, it took 3.4
+minutes and 4.7 minutes of processor time. Both runs killed every row but
+m025 and m027. In the CI run, on an otherwise idle machine with eight jobs,
+it took 1.1 minutes and 2.7 minutes of processor time. m055 empties the sum of
 saturated counts that ``SATURATED_BINS`` adds, and it first survived
 ``burst_commit``, its unit's test, in which no count saturates. Its row
 therefore names ``burst_saturated_bin``, which kills it.
@@ -1970,7 +1971,8 @@ the whole CI list (``make coverage COVERAGE_SKIP=/dev/null``) and
 The Verilator builds compile the fast-path code at ``-Og`` rather than
 Verilator's ``-Os``. The top-level testbench's procedures become large
 coroutines, and its coverage build took 14 processor minutes at ``-Og`` with
-three compile jobs (13.4 with eight, in the measured run below), where the
+three compile jobs (13.4 with eight, in the 49-run coverage step from which
+the top-level part of the coverage list was chosen), where the
 same build at ``-O1`` with eight jobs had spent more than 17 processor minutes
 before its time-out stopped it. Both builds ran on a shared machine under
 heavy load. We did not measure how much slower the runs are at ``-Og``.
@@ -2018,8 +2020,8 @@ jobs (``--build-jobs 2``) whatever the number of cores. That setting was not tim
 alone. The coverage step of the CI run below includes it.
 
 The first test of each testbench starts ahead of the other tests, so the
-unit, proof and burst builds run beside the top level's. A build has a time-out of its own (``COVERAGE_TIMEOUT`` in
-``make coverage``), and neither the build nor the wait for it counts against
+unit, proof and burst builds run beside the top level's. A build has a
+time-out of its own (``COVERAGE_TIMEOUT`` in ``make coverage``), and neither the build nor the wait for it counts against
 a test's time-out, so the test that makes the build keeps its whole time for
 its own steps. A build that failed or timed out fails every test of that
 testbench without being tried again.
@@ -2073,15 +2075,16 @@ fields, where both simulators honour ``ignore_bins``, and only use the bins of
 the data. The simulator compiles and samples the same covergroups.
 
 The coverage list is the CI list less ``dv/tests/coverage_skip.list``. Its
-choice was made in two parts. For the top-level, unit and proof benches,
-``coverage_select.py`` ran over the per-test data of ``make coverage NPROC=8``
-on 49 runs (the coverage list of that time) and chose 31 of them. For the
-burst block's testbench, whose RTL no other testbench builds, it ran again
-over ``make test SIM=verilator COVERAGE=1`` on the testbench's 22 runs and
-its two proof twins, after the burst tests were last changed, and chose five
-runs (``burst_level_sweep``, ``burst_saturated_count``, ``burst_random`` 2,
+choice was made in two parts. ``coverage_select.py`` first ran over the
+per-test data of ``make coverage NPROC=8`` on 49 runs (the coverage list of
+that time) and chose 31 of them, and the 27 of those that are top-level,
+unit and proof runs stay in the list. For the burst block's testbench, whose
+RTL no other testbench builds, it ran again over
+``make test SIM=verilator COVERAGE=1`` on the testbench's 21 runs and its two
+proof twins, after the burst tests were last changed, and chose five runs
+(``burst_level_sweep``, ``burst_saturated_count``, ``burst_random`` 2,
 ``burst_config_upset``, ``burst_saturated_bin``) that reach every line,
-branch and cover point that the 22 reach, for 22.5 of their 65.1 processor
+branch and cover point that all 23 reach, for 22.5 of their 65.1 processor
 minutes. The burst runs left out name the chosen runs that reach what they
 reach. The top-level runs of the first part were chosen on the RTL before the
 changes of the latest release work (the shared interrupt and delay modules,
@@ -2309,7 +2312,11 @@ The cover points of the burst trigger block are in
 ``dv/burst/hdq_burst_cover.sv``, bound into ``hdq_burst``. They read the
 block's ports and the signals between its units at the top of the block, and
 they are left out of a gate-level build. The last column gives the tests
-that reached each point in the measurement above.
+that reached each point in an earlier coverage run of the burst tests, and
+for the last two rows, which that run did not count, the test of the
+coverage list that reaches them. In the coverage step of the CI run, whose
+figures are given above, the five burst runs of the coverage list reached
+every point.
 
 .. list-table:: Burst trigger cover points
    :header-rows: 1
@@ -2362,12 +2369,10 @@ that reached each point in the measurement above.
      - ``burst_level_sweep``
    * - ``c_burst_saturated_bins_past_byte``
      - a read of SATURATED_BINS above 255
-     - not yet counted in a coverage run (the Verilator build did not
-       finish on a loaded machine); ``burst_saturated_count`` reads 271
+     - ``burst_saturated_count``, which reads 271
    * - ``c_burst_config_corrected``, ``c_burst_config_corrections_saturated``
      - a read of CONFIG_CORRECTIONS above 0, and one at 65,535
-     - not yet counted in a coverage run; ``burst_config_upset`` reads
-       values above 0 and then 65,535
+     - ``burst_config_upset``, which reads values above 0 and then 65,535
 
 Results
 -------
@@ -2426,7 +2431,7 @@ minutes on the same kind of machine, and an earlier run of this release's
 work, on a loaded machine and before the changes below, took 40.6 minutes and
 214.9 processor minutes. The aims are about 30 minutes on 8 cores and under
 100 minutes on 2 cores. The processor time of 156.4 minutes needs at least 78
-minutes on 2 cores.
+minutes on 2 cores, and no whole run on 2 cores was timed.
 
 The time came down from the coverage list chosen by a set cover
 (``coverage_select.py``), each planted fault on the shortest test seen to kill
@@ -2434,5 +2439,5 @@ it with the test step's passes as its baseline, the simulator's builds on one
 thread, Verilator's builds in two jobs at ``-Og`` with the burst testbench's
 coroutine files compiled without early inlining, the longest runs started
 first, and the processor times of an idle machine. The processor times of a
-loaded machine are far higher: the test step took 88 processor minutes at a
+loaded machine are far higher. The test step took 88 processor minutes at a
 load average of 20 to 50.

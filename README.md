@@ -55,15 +55,15 @@ make test TEST=normal_each_channel SEED=1
 
 | Target | What it does |
 |---|---|
-| `make test TEST=name SEED=n` | one test on the simulator (`unit_<unit>` for a unit testbench); `SIM=verilator` runs it in Verilator, and `GATE=1` on the netlist of the last `make synth` |
+| `make test TEST=name SEED=n` | one test on the simulator (`unit_<unit>` for a unit testbench). `SIM=verilator` runs it in Verilator, and `GATE=1` on the netlist of the last `make synth` |
 | `make test` | the CI list in `dv/tests/ci.list`, in parallel, ending with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make coverage` | the CI list less the runs of `dv/tests/coverage_skip.list` (each with its reason), in Verilator with line, branch and functional coverage, with the exclusions and their reasons |
 | `make mutants` | the planted faults of `dv/mutants/mutants.csv` against their tests |
-| `make synth` | synthesis of `hdq_top` at the slow corner, with area and slack; `TOP=hdq_burst` synthesizes the burst trigger block |
-| `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check; `TOP=hdq_burst` for the burst trigger block |
+| `make synth` | synthesis of `hdq_top` at the slow corner, with area and slack. `TOP=hdq_burst` synthesizes the burst trigger block |
+| `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check. `TOP=hdq_burst` does the same for the burst trigger block |
 
 `.ci/run` installs what the flow needs, starts the coverage run on every
 core and, alongside it, runs the test command above, lint, elab, the tests,
@@ -147,17 +147,17 @@ verification names. The runs that do not pass are listed under Known issues.
 ## Measured results
 
 Every figure below was measured on the RTL of this release, with the make
-target named in its row.
+target named in its row, except the timing sweep, whose row says when it ran.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Area of the instance, cells plus macros | at most 0.2 mm² | 0.1291 mm² (69,940 µm² logic, 59,165 µm² macros, 435,953 cells) | `make synth` |
 | Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +4 ps by the layout estimate, +33 ps with ideal clocks | `make synth` |
-| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets, 0 router DRC violations; setup +290.4 ps (WC) and +823.7 ps (BC), hold +35.6 ps (WC) and +13.4 ps (BC); 493,983 standard cells after repair (fill cells not counted) on a 440 µm square die, 70.4 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 20 macros compared at their pins | `make pnr` |
+| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets and 0 router DRC violations. Setup +290.4 ps (WC) and +823.7 ps (BC), hold +35.6 ps (WC) and +13.4 ps (BC). 493,983 standard cells after repair (fill cells not counted) on a 440 µm square die, 70.4 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 20 macros compared at their pins | `make pnr` |
 | Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | passes bit-exact with the model, tvalid, tlast, pready, pslverr, irq and the burst feed's live and lane valid bits known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
 | Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,520 µm² logic, no macros, 43,886 cells) | `make synth TOP=hdq_burst` |
 | Clock of the burst trigger block, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +17 ps by the layout estimate, +132 ps with ideal clocks | `make synth TOP=hdq_burst` |
-| Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets, 0 router DRC violations; setup +737.7 ps (WC) and +1,029.8 ps (BC), hold +52.6 ps (WC) and +21.3 ps (BC); 51,475 standard cells after repair (fill cells not counted) on a 116 µm square die, 64.2 % of the core; routed netlist proved equivalent to the RTL, with the RTL's open values left free | `make pnr TOP=hdq_burst` |
+| Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets and 0 router DRC violations. Setup +737.7 ps (WC) and +1,029.8 ps (BC), hold +52.6 ps (WC) and +21.3 ps (BC). 51,475 standard cells after repair (fill cells not counted) on a 116 µm square die, 64.2 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free | `make pnr TOP=hdq_burst` |
 | Burst trigger block's synthesized netlist from unknown values | one burst test passes, control outputs known after reset | burst_short passes bit-exact with the model (one trigger over 129 bins), trigger valid, pready, pslverr and irq known on all 533,441 edges after reset | `make test GATE=1 TOP=hdq_burst TEST=burst_short SEED=1` |
 | Burst at ADC level, two of four instances | every stream's burst packet and events bit-exact with the models | the block fires on the burst, and all four streams, feeds and the block's record match the instance and block models | `make test TEST=quad_burst SEED=1` |
 | Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,938 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
@@ -165,7 +165,7 @@ target named in its row.
 | Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
 | Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel | `make test TEST=fairness_quarter SEED=28` |
 | Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, three readouts inside them, no time packet dropped, no deferred swap, every integration sent whole | `make test TEST=fairness_quarter_spectra SEED=99` |
-| Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release 1.0 work; the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on this release | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
+| Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release 1.0 work, and the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on this release | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
 | Tests of the CI list, 132 runs (85 top-level, 21 of the burst trigger block, 4 of four instances, 14 unit, 8 proof harness) | all pass | 126 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
 | Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound) | all pass, unbounded where the block has it | 25 passed. Unbounded: event buffer at 4 and 8 entries, pairing stage, scheduler, time base, classifier hold-off, spectra unit (one lane, 2 slots with 4 and 8 bins, 4 slots with 4 bins, by induction), the burst block's counting, its windows at levels 0 to 3, its hold-off and its pass bound (full size, by induction). Bounded at depth 44: one time-base task on UTC strobes | `make formal` |
@@ -219,7 +219,7 @@ cores, with 156.4 minutes of processor time. Its step table is in
   +21.3 ps for the burst trigger block, thin margins. The instance's closes
   only with the hold buffers that repair puts on the paths from the inputs,
   whose minimum delay is 100 ps.
-- Setup slack after synthesis by the layout estimate is thin: +4 ps for the
+- Setup slack after synthesis by the layout estimate is thin, +4 ps for the
   instance (a 32-bit subtract of the spectra unit's live time) and +17 ps for
   the burst trigger block (the band select of the background latches). The
   synthesis spends any slack it finds on area, so an RTL change on one path
