@@ -2084,9 +2084,10 @@ RTL no other testbench builds, it ran again over
 proof twins, after the burst tests were last changed, and chose five runs
 (``burst_level_sweep``, ``burst_saturated_count``, ``burst_random`` 2,
 ``burst_config_upset``, ``burst_saturated_bin``) that reach every line,
-branch and cover point that all 23 reach, for 22.5 of their 65.1 processor
-minutes. The burst runs left out name the chosen runs that reach what they
-reach. The top-level runs of the first part were chosen on the RTL before the
+branch and cover point that the 22 runs with data reach, for 22.5 of their
+65.1 processor minutes. The run of ``burst_quiet`` was stopped after 27
+processor minutes without data, so it keeps the reason it had before. The
+burst runs left out name the chosen runs that reach what they reach. The top-level runs of the first part were chosen on the RTL before the
 changes of the latest release work (the shared interrupt and delay modules,
 the baseline's early decision, the squarer's digit copies), and have not
 been chosen again since.
