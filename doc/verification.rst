@@ -2432,7 +2432,17 @@ minutes on the same kind of machine, and an earlier run of this release's
 work, on a loaded machine and before the changes below, took 40.6 minutes and
 214.9 processor minutes. The aims are about 30 minutes on 8 cores and under
 100 minutes on 2 cores. The processor time of 156.4 minutes needs at least 78
-minutes on 2 cores, and no whole run on 2 cores was timed.
+minutes on 2 cores.
+
+A second run on the same commit was held to two cores of the idle machine
+(``taskset -c 0,1`` around the same command, so ``nproc`` gave 2) and stopped
+by hand after 70 minutes, so it has no step table. By then the test step had
+passed (126 passed, 6 known issues, 59.0 processor minutes against 40.9 on 8
+cores), the proofs had passed 15 of their 25 tasks, and the coverage run had
+passed 10 of its 32 runs. Counted in the processor minutes of the 8-core run,
+that is about 90 of the 156.4, so the whole run would take about 120 minutes
+on 2 cores, over the aim. Most of the excess is the coverage run, whose 101.3
+processor minutes are two thirds of the total (see the README's known issues).
 
 The time came down from the coverage list chosen by a set cover
 (``coverage_select.py``), each planted fault on the shortest test seen to kill

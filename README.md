@@ -174,11 +174,23 @@ target named in its row, except the timing sweep, whose row says when it ran.
 
 `.ci/run` on a clean clone of this release with HOME unset ran every step
 (readme, lint, test, elab, coverage, formal, mutants) in 23.0 minutes on 8
-cores, with 156.4 minutes of processor time. Its step table is in
-`doc/verification.rst`.
+cores, with 156.4 minutes of processor time. That run predates the ID and
+VERSION reads added to `burst_saturated_bin` and the documents' last edits,
+and the RTL has not changed since. Its step table is in `doc/verification.rst`.
 
 ## Known issues
 
+- `.ci/run` misses the aim of under 100 minutes on 2 cores. Held to two cores
+  of an idle machine, a run on the same commit as the 8-core run was stopped
+  after 70 minutes with the test step done, 15 of the 25 proofs and 10 of the
+  32 coverage runs passed, which puts the whole run at about 120 minutes. Its
+  processor time, 156.4 minutes on 8 cores, is two thirds coverage (101.3
+  minutes), mostly the spectra and burst runs that the cover points need, in
+  Verilator builds that run 10 to 30 times slower than the simulator. The aim
+  of about 30 minutes on 8 cores is met (23.0 minutes). Two attempts were
+  made: the cuts listed in the verification plan's CI time section, then a
+  coverage list chosen again for the burst testbench and Verilator builds in
+  two jobs. Release 1.1 took 60 and 64 minutes on 8 cores.
 - The timing target of 1/16 sample is missed on the smallest pulses. Each
   failing run has one event over 0.0625 sample, on a pulse of 204 to 274
   counts, while the stream matches the model bit for bit and every event above
