@@ -185,8 +185,8 @@ and the RTL has not changed since. Its step table is in `doc/verification.rst`.
   after 70 minutes with the test step done, 15 of the 25 proofs and 10 of the
   32 coverage runs passed, which puts the whole run at about 120 minutes. Its
   processor time, 156.4 minutes on 8 cores, is two thirds coverage (101.3
-  minutes), mostly the spectra and burst runs that the cover points need, in
-  Verilator builds that run 10 to 30 times slower than the simulator. The aim
+  minutes), mostly the spectra and burst runs that the cover points need,
+  which take 10 to 40 times the simulator's processor time in Verilator. The aim
   of about 30 minutes on 8 cores is met (23.0 minutes). Two attempts were
   made: the cuts listed in the verification plan's CI time section, then a
   coverage list chosen again for the burst testbench and Verilator builds in
