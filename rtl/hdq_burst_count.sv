@@ -49,12 +49,6 @@ module hdq_burst_count
     return index;
   endfunction
 
-  function automatic count_t saturating_add(input count_t count, input increment_t addend);
-    logic [BIN_COUNT_WIDTH:0] sum;
-    sum = {1'b0, count} + (BIN_COUNT_WIDTH + 1)'(addend);
-    return sum[BIN_COUNT_WIDTH] ? '1 : sum[BIN_COUNT_WIDTH-1:0];
-  endfunction
-
   // Bin timer
   logic [PositionWidth-1:0] position;
   logic                     boundary_soon;
@@ -183,7 +177,7 @@ module hdq_burst_count
     end else begin
       for (int instance_index = 0; instance_index < NUM_INSTANCES; instance_index++) begin
         for (int band_index = 0; band_index < BURST_BANDS; band_index++) begin
-          counts[instance_index][band_index] <= saturating_add(
+          counts[instance_index][band_index] <= saturating#(BIN_COUNT_WIDTH, IncrementWidth)::add(
               stage2_boundary ? '0 : counts[instance_index][band_index],
               increment_q[instance_index][band_index]
           );

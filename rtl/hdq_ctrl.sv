@@ -471,12 +471,7 @@ module hdq_ctrl
   logic [SPEC_ERROR_COUNT_WIDTH-1:0] spec_corrected_q;
   logic [SPEC_ERROR_COUNT_WIDTH-1:0] spec_uncorrectable_q;
 
-  function automatic logic [SpecCountWidth-1:0] saturating_add(
-      input logic [SpecCountWidth-1:0] count, input logic [SPEC_ERROR_COUNT_WIDTH-1:0] increment);
-    logic [SpecCountWidth:0] sum;
-    sum = {1'b0, count} + (SpecCountWidth + 1)'(increment);
-    return sum[SpecCountWidth] ? '1 : sum[SpecCountWidth-1:0];
-  endfunction
+  typedef saturating#(SpecCountWidth, SPEC_ERROR_COUNT_WIDTH) spec_counter;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -490,9 +485,9 @@ module hdq_ctrl
       spec_overrun_q <= status.spec.overrun;
       spec_corrected_q <= status.spec.corrected;
       spec_uncorrectable_q <= status.spec.uncorrectable;
-      spec_overruns <= saturating_add(spec_overruns, SPEC_ERROR_COUNT_WIDTH'(spec_overrun_q));
-      spec_corrected <= saturating_add(spec_corrected, spec_corrected_q);
-      spec_uncorrectable <= saturating_add(spec_uncorrectable, spec_uncorrectable_q);
+      spec_overruns <= spec_counter::add(spec_overruns, SPEC_ERROR_COUNT_WIDTH'(spec_overrun_q));
+      spec_corrected <= spec_counter::add(spec_corrected, spec_corrected_q);
+      spec_uncorrectable <= spec_counter::add(spec_uncorrectable, spec_uncorrectable_q);
     end
   end
 

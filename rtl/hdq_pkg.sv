@@ -743,4 +743,21 @@ package hdq_pkg;
     return (coarse > 16'd1023) ? 10'd1023 : coarse[DURATION_FIELD_WIDTH-1:0];
   endfunction
 
+  // Counter helpers
+  //
+  // A package function cannot take parameters, so each helper is a static function of a
+  // class that carries the widths, called as saturating#(8, 3)::add(count, addend).
+  virtual class saturating #(
+      parameter int unsigned WIDTH        = 1,
+      parameter int unsigned ADDEND_WIDTH = 1
+  );
+    // Sum that holds at all ones
+    static function automatic logic [WIDTH-1:0] add(
+        input logic [WIDTH-1:0] count, input logic [ADDEND_WIDTH-1:0] addend);
+      logic [WIDTH:0] sum;
+      sum = {1'b0, count} + (WIDTH + 1)'(addend);
+      return sum[WIDTH] ? '1 : sum[WIDTH-1:0];
+    endfunction
+  endclass
+
 endpackage

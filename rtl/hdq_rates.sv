@@ -116,13 +116,6 @@ module hdq_rates
     return (increment && count != '1) ? count + 1'b1 : count;
   endfunction
 
-  function automatic logic [ErrorCountWidth-1:0] saturating_add(
-      input logic [ErrorCountWidth-1:0] count, input logic [TIME_DROP_WIDTH-1:0] increment);
-    logic [ErrorCountWidth:0] sum;
-    sum = {1'b0, count} + (ErrorCountWidth + 1)'(increment);
-    return sum[ErrorCountWidth] ? '1 : sum[ErrorCountWidth-1:0];
-  endfunction
-
   function automatic logic is_counter_word(input int unsigned index);
     return index >= BankCounterBase && index < BankBaselineBase;
   endfunction
@@ -321,11 +314,13 @@ module hdq_rates
   error_counts_t error_counts;
   error_counts_t error_counts_next;
 
+  typedef saturating#(ErrorCountWidth, TIME_DROP_WIDTH) error_counter;
+
   always_comb begin
     error_counts_next.single_error =
-        saturating_add(error_counts.single_error, TIME_DROP_WIDTH'(status.single_errors));
+        error_counter::add(error_counts.single_error, TIME_DROP_WIDTH'(status.single_errors));
     error_counts_next.double_error = saturating_inc(error_counts.double_error, status.double_error);
-    error_counts_next.time_drops = saturating_add(error_counts.time_drops, status.time_fifo_drops);
+    error_counts_next.time_drops = error_counter::add(error_counts.time_drops, status.time_fifo_drops);
     error_counts_next.eng_merged = saturating_inc(error_counts.eng_merged, merge_now);
   end
 

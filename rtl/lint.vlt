@@ -11,3 +11,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/hdq_rst_sync.sv"
 // with the instance. The instance build does not use these two.
 lint_off -rule UNUSEDPARAM -file "*rtl/hdq_pkg.sv" -match "*'INSTANCE_WIDTH'"
 lint_off -rule UNUSEDPARAM -file "*rtl/hdq_pkg.sv" -match "*'BURST_LEVELS'"
+
+// The package's width-generic helpers are classes inside it, and Verilator
+// asks for a class's name to match its file as if it stood alone.
+lint_off -rule DECLFILENAME -file "*rtl/hdq_pkg.sv" -match "*CLASS name*"
