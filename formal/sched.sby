@@ -20,12 +20,13 @@ depth 12
 smtbmc yices
 
 [script]
-prove4: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=4 hdq_sched_poll.sv hdq_sched_formal.sv --top hdq_sched_formal
-prove8: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=8 hdq_sched_poll.sv hdq_sched_formal.sv --top hdq_sched_formal
-prove16: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=16 hdq_sched_poll.sv hdq_sched_formal.sv --top hdq_sched_formal
-cover4: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=4 hdq_sched_poll.sv hdq_sched_formal.sv --top hdq_sched_formal
+prove4: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=4 hdq_pkg.sv hdq_sched_poll.sv hdq_sched_formal.sv --top hdq_sched_formal
+prove8: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=8 hdq_pkg.sv hdq_sched_poll.sv hdq_sched_formal.sv --top hdq_sched_formal
+prove16: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=16 hdq_pkg.sv hdq_sched_poll.sv hdq_sched_formal.sv --top hdq_sched_formal
+cover4: read_slang -D FORMAL -D SYNTHESIS -G CHANNELS=4 hdq_pkg.sv hdq_sched_poll.sv hdq_sched_formal.sv --top hdq_sched_formal
 prep -top hdq_sched_formal
 
 [files]
+../rtl/hdq_pkg.sv
 ../rtl/hdq_sched_poll.sv
 hdq_sched_formal.sv

@@ -743,7 +743,7 @@ package hdq_pkg;
     return (coarse > 16'd1023) ? 10'd1023 : coarse[DURATION_FIELD_WIDTH-1:0];
   endfunction
 
-  // Counter helpers
+  // Counter and selection helpers
   //
   // A package function cannot take parameters, so each helper is a static function of a
   // class that carries the widths, called as saturating#(8, 3)::add(count, addend).
@@ -757,6 +757,22 @@ package hdq_pkg;
       logic [WIDTH:0] sum;
       sum = {1'b0, count} + (WIDTH + 1)'(addend);
       return sum[WIDTH] ? '1 : sum[WIDTH-1:0];
+    endfunction
+  endclass
+
+  virtual class lowest_set #(
+      parameter int unsigned WIDTH = 2
+  );
+    // Index of the lowest set bit, zero when none is set
+    static function automatic logic [$clog2(WIDTH)-1:0] index(input logic [WIDTH-1:0] bits);
+      logic [$clog2(WIDTH)-1:0] found;
+      found = '0;
+      for (int position = WIDTH - 1; position >= 0; position--) begin
+        if (bits[position]) begin
+          found = $clog2(WIDTH)'(position);
+        end
+      end
+      return found;
     endfunction
   endclass
 

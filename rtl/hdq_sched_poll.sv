@@ -17,24 +17,11 @@ module hdq_sched_poll #(
   function automatic logic [ChannelWidth-1:0] choose(input logic [CHANNELS-1:0] candidates,
                                                      input logic [ChannelWidth-1:0] last);
     logic [CHANNELS-1:0] upper;
-    logic [ChannelWidth-1:0] chosen;
     for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
       upper[channel] = candidates[channel] && channel > 32'(last);
     end
-    chosen = '0;
-    for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
-      if (candidates[channel]) begin
-        chosen = ChannelWidth'(channel);
-      end
-    end
-    if (upper != '0) begin
-      for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
-        if (upper[channel]) begin
-          chosen = ChannelWidth'(channel);
-        end
-      end
-    end
-    return chosen;
+    return (upper != '0) ? hdq_pkg::lowest_set#(CHANNELS)::index(upper)
+                         : hdq_pkg::lowest_set#(CHANNELS)::index(candidates);
   endfunction
 
   logic [ChannelWidth-1:0] last_served;

@@ -71,17 +71,6 @@ module hdq_spectra_readout
     logic                    last;
   } stage_t;
 
-  function automatic logic [ChannelWidth-1:0] lowest_channel(input logic [Channels-1:0] channels);
-    logic [ChannelWidth-1:0] found;
-    found = '0;
-    for (int index = Channels - 1; index >= 0; index--) begin
-      if (channels[index]) begin
-        found = ChannelWidth'(index);
-      end
-    end
-    return found;
-  endfunction
-
   // Issue
   logic                            issuing;
   logic                            bank_q;
@@ -98,8 +87,8 @@ module hdq_spectra_readout
 
   assign issue = issuing && 32'(reserved) < FifoDepth;
   assign packet_end = 32'(word) == PacketWords - 1;
-  assign next_channel = lowest_channel(rest);
-  assign first_channel = lowest_channel(mask);
+  assign next_channel = lowest_set#(Channels)::index(rest);
+  assign first_channel = lowest_set#(Channels)::index(mask);
 
   always_comb begin
     if (32'(word) < SPEC_HEAD_WORDS) begin

@@ -1,3 +1,4 @@
+rtl/hdq_pkg.sv
 rtl/hdq_sched_poll.sv
 formal/hdq_sched_formal.sv
 formal/sim/hdq_sched_formal_tb.sv
