@@ -153,6 +153,34 @@ between the count and that index (``hdq_trigger`` does this for the open
 sample). Assertions in ``hdq_lane_in`` and ``hdq_baseline`` check the slot
 against the phase and the index against the count.
 
+Shared helpers
+--------------
+
+Logic that several units need is written once in ``hdq_pkg``. Besides
+``merge_bytes`` of the register writes and the payload functions of the pulse
+stage, two counting helpers live there. Their widths differ from one user to
+the next, and a package function takes no parameters, so each is a static
+function of a parameterized class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Helper
+     - Result
+     - Used by
+   * - ``saturating#(WIDTH, ADDEND_WIDTH)::add``
+     - ``count + addend``, held at all ones
+     - ``hdq_ctrl`` (spectrum overrun and bank error counts), ``hdq_rates``
+       (single-error and time-drop counts), ``hdq_burst_count`` (band
+       counters)
+   * - ``lowest_set#(WIDTH)::index``
+     - index of the lowest set bit, 0 when no bit is set
+     - ``hdq_sched_poll`` (round robin), ``hdq_spectra_readout`` (next
+       channel of the mask)
+
+For example, ``lowest_set#(16)::index(16'h0090)`` is 4, and
+``saturating#(8, 3)::add(8'd250, 3'd7)`` is 255.
+
 Lane data path
 --------------
 
