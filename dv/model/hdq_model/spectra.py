@@ -77,6 +77,8 @@ class Integration:
     # cycle the last word of its readout was accepted, and the cycle its bank is free from
     last_cycle: int = NEVER
     free_cycle: int = NEVER
+    # per channel: the first and last handshake cycles of its packet on the stream
+    sent: dict = field(default_factory=dict)
     # per channel: the admission cycles of the counted reports, by bin
     reports: dict = field(default_factory=dict)
     # per (channel, bin): the count its packet carries, for the bins with a bit flip
@@ -156,7 +158,7 @@ def _windows(timeline, scale, system_changes, departures, run_end, samples_per_m
     """
     spectra = Spectra()
     rises = _enable_edges(system_changes, True)
-    sent = sorted(packet.last_cycle for packet in departures if packet.kind == "spectrum")
+    sent = sorted((packet.last_cycle, packet.first_cycle) for packet in departures if packet.kind == "spectrum")
     taken = 0
     current = None
     previous = None
@@ -188,8 +190,10 @@ def _windows(timeline, scale, system_changes, departures, run_end, samples_per_m
             if count == 0:
                 current.last_cycle, current.free_cycle = swap, swap + BANK_FREE_DELAY
             elif taken + count <= len(sent):
+                for channel, (last, first) in zip(current.channels(), sent[taken : taken + count]):
+                    current.sent[channel] = (first, last)
                 taken += count
-                current.last_cycle = sent[taken - 1]
+                current.last_cycle = sent[taken - 1][0]
                 current.free_cycle = current.last_cycle + BANK_FREE_DELAY
             spectra.clears.append(Clear(current.bank, current.last_cycle, current.free_cycle))
             previous, current = current, None
@@ -356,6 +360,37 @@ def _bank_flips(spectra: Spectra, flips, reads, origin: int, notes: list) -> Non
         _play_word(spectra, key, flipped.get(key, []), seen.get(key, set()), origin, notes)
 
 
+def _last_increment_write(integration: Integration, lane: int, origin: int) -> int:
+    """Cycle of the last increment write into the integration's bank of one lane, or its swap cycle."""
+    last = integration.close_cycle
+    for slot in range(NUM_SLOTS):
+        for cycles in integration.reports.get(NUM_SLOTS * lane + slot, {}).values():
+            for admitted in cycles:
+                last = max(last, accumulation_read(admitted, slot, origin) + ACCUMULATION_WRITE_DELAY)
+    return last
+
+
+def _readout_window(integration: Integration, lane: int, channel: int, where: int, origin: int):
+    """Cycles (low, high, late) of the readout read of one bin.
+
+    The read must come after the last increment write of the bank, so from
+    `low` on, and before the bin's word is presented on the stream. Within a
+    packet the stream moves a word at every handshake, so that word is
+    presented in the cycle after the handshake of the word before it. The
+    log gives the first and last handshake of each packet only, so the read
+    is certainly early enough up to `high` and certainly late from `late` on,
+    and the two meet when the packet ran without a stall.
+    """
+    low = _last_increment_write(integration, lane, origin) + 1
+    if channel not in integration.sent:
+        return low, NEVER, NEVER
+    first, last = integration.sent[channel]
+    word = packets.SPEC_HEAD_WORDS + where
+    high = first + word - 1
+    late = last - (packets.SPEC_WORDS - word) + 1
+    return low, high, late
+
+
 def _play_word(spectra: Spectra, key, flips, seen: set, origin: int, notes: list) -> None:
     lane, bank, address = key
     slot, where = divmod(address, BINS)
@@ -382,12 +417,31 @@ def _play_word(spectra: Spectra, key, flips, seen: set, origin: int, notes: list
     for clear in spectra.clears:
         if clear.bank == bank:
             events.append((clear.start + CLEAR_WRITE_DELAY + address, 1, "clear", None))
+    windows = {}
     for cycle in sorted(seen - increments):
         holder = next((item for item in spectra.integrations if item.bank == bank and item.closed and item.mask >> channel & 1 and item.close_cycle < cycle <= item.last_cycle), None)
         if holder is None:
             spectra.misplaced.append((cycle, f"read of flipped {name}, which is neither an increment nor a readout read"))
             continue
+        if id(holder) in windows:
+            spectra.misplaced.append((cycle, f"second readout read of flipped {name} for sequence {holder.sequence}"))
+            continue
+        low, high, late = windows[id(holder)] = _readout_window(holder, lane, channel, where, origin)
+        if cycle < low:
+            spectra.misplaced.append((cycle, f"readout read of flipped {name} before the last increment write of its bank (cycle {low - 1})"))
+        elif cycle >= late:
+            spectra.misplaced.append((cycle, f"readout read of flipped {name} after its word was presented on the stream (by cycle {late})"))
+        elif cycle > high:
+            spectra.misplaced.append((cycle, f"readout read of flipped {name} in cycles {high + 1} to {late - 1}, where a stall inside the packet hides whether its word was presented"))
         events.append((cycle, 1, "readout", holder))
+    # A flip that is still unwritten when the readout may first read its word
+    # must be found by that read, so the read must be logged.
+    for integration in spectra.integrations:
+        if integration.bank == bank and integration.closed and integration.mask >> channel & 1 and id(integration) not in windows and channel in integration.sent:
+            windows[id(integration)] = None
+            low, _, _ = _readout_window(integration, lane, channel, where, origin)
+            events.append((low, 3, "window", integration))
+    # a window opening goes after the accesses of its cycle
     events.sort(key=lambda event: (event[0], event[1]))
 
     count = None
@@ -404,6 +458,9 @@ def _play_word(spectra: Spectra, key, flips, seen: set, origin: int, notes: list
                 if clear.bank == bank and clear.start <= cycle < clear.end:
                     written = clear.start + CLEAR_WRITE_DELAY + address
                     spectra.cases.add("a flip in a clear pass before its word" if cycle <= written else "a flip in a clear pass after its word")
+        elif kind == "window":
+            if flips_since_write and count is not None:
+                spectra.misplaced.append((cycle, f"flipped {name} not read by the readout of sequence {item.sequence}, which may read it from cycle {cycle} on"))
         elif kind in ("clear", "write"):
             if kind == "write" and flips_since_write > flips_at_read:
                 spectra.cases.add("a flip between an increment's read and write")

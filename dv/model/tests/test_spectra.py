@@ -321,7 +321,7 @@ def test_double_error_read_by_the_readout_sends_zero():
     reports = [report(swap(1) + 100, energy=1000)]
     flips = [(swap(1) + 200, LANE, 0, TWO_BITS, _address(8))]
     reads = [(swap(2) + 300, LANE, 0, _address(8))]
-    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 600, swap(3) + 600), flips=flips, reads=reads)
+    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 900, swap(3) + 600), flips=flips, reads=reads)
     assert notes == [] and result.misplaced == []
     first, second = result.packets[:2]
     assert first.words[4 + 8] == 0 and first.words[516] & 0b010
@@ -332,7 +332,7 @@ def test_single_error_only_counts():
     reports = [report(swap(1) + 100, energy=1000)]
     flips = [(swap(1) + 200, LANE, 0, ONE_BIT, _address(8)), (swap(1) + 50, LANE, 0, ONE_BIT, _address(9))]
     reads = [(swap(2) + 300, LANE, 0, _address(8)), (swap(2) + 301, LANE, 0, _address(9))]
-    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 600,), flips=flips, reads=reads)
+    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 900,), flips=flips, reads=reads)
     assert notes == [] and result.misplaced == []
     assert result.packets[0].words[4 + 8] == 1 and not result.packets[0].words[516] & 0b010
     assert sorted(bits for _, bits in result.errors) == [1, 1]
@@ -350,7 +350,7 @@ def test_flip_in_a_clear_pass_is_erased_only_before_its_word(after, found):
     written = 100 + spectra.CLEAR_WRITE_DELAY + _address(8)
     flips = [(written + after, LANE, 0, TWO_BITS, _address(8))]
     reads = [(swap(2) + 300, LANE, 0, _address(8))] if found else []
-    result, notes = predict(enabled_at(100), sent=(swap(2) + 600,), flips=flips, reads=reads)
+    result, notes = predict(enabled_at(100), sent=(swap(2) + 900,), flips=flips, reads=reads)
     assert notes == [] and result.misplaced == []
     assert bool(result.packets[0].words[516] & 0b010) == found
     assert result.errors == ([(swap(2) + 300, 2)] if found else [])
@@ -383,7 +383,7 @@ def test_late_increment_after_the_swap(flip_at, restarted):
     reads = [(read, LANE, 0, _address(8))] if restarted else []
     if flip_at == "after the write":
         reads = [(swap(2) + 300, LANE, 0, _address(8))]
-    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 600, swap(3) + 600), flips=flips, reads=reads)
+    result, notes = predict(enabled_at(100), reports, sent=(swap(2) + 900, swap(3) + 600), flips=flips, reads=reads)
     assert notes == [] and result.misplaced == []
     first, second = result.packets[:2]
     assert first.integration.sequence == 0 and not second.words[516] & 0b010
@@ -432,6 +432,74 @@ def test_reads_off_the_specification_timing_are_mismatches():
         (_increment_read(admitted), f"increment read of flipped lane {LANE} bank 0 word {_address(8)}"),
     ]
 
+
+
+# The one packet of integration 0 ends at swap(2) + 900, so bin 8 (word 12) is
+# presented in cycle swap(2) + 900 - 516 + 12 and must be read before it.
+READOUT_END = 900
+BIN_WORD_PRESENTED = READOUT_END - (packets.SPEC_WORDS - 1) + packets.SPEC_HEAD_WORDS + 8
+
+
+def _readout_case(read_offsets, others=(), first=None):
+    reports = [report(swap(1) + 100, energy=1000)] + list(others)
+    flips = [(swap(1) + 200, LANE, 0, ONE_BIT, _address(8))]
+    reads = [(swap(2) + offset, LANE, 0, _address(8)) for offset in read_offsets]
+    # channel 5's packet ends at swap(2) + READOUT_END, after channel 4's when it has one
+    mask = MASK | (1 << (CHANNEL - SLOT) if others else 0)
+    ends = [swap(2) + READOUT_END - packets.SPEC_WORDS] if others else []
+    sent = departures(*ends, swap(2) + READOUT_END, swap(3) + 600)
+    if first is not None:
+        sent[-2] = packets.Packet("spectrum", (), 0, {}, swap(2) + first, swap(2) + READOUT_END)
+    results = channel_results()
+    sums = [np.concatenate([[0], np.cumsum(result.live, dtype=np.int64)]) for result in results]
+    notes = []
+    changes = system_changes((100, dict(spec_enable=True, spec_mask=mask)))
+    result = spectra.predict(reports, results, sums, TIMELINE, model.TimeScale(), changes, sent, flips, reads, swap(10), 1, notes, samples_per_ms=MS)
+    return result, notes
+
+
+def test_readout_read_just_before_its_word_is_presented():
+    result, notes = _readout_case([BIN_WORD_PRESENTED - 1])
+    assert notes == [] and result.misplaced == []
+    assert result.packets[0].words[4 + 8] == 1
+
+
+@pytest.mark.parametrize("offset", [BIN_WORD_PRESENTED, BIN_WORD_PRESENTED + 1, READOUT_END - 1])
+def test_readout_read_once_its_word_is_presented_is_a_mismatch(offset):
+    result, _ = _readout_case([offset])
+    assert [what.split(" (")[0] for _, what in result.misplaced] == [f"readout read of flipped lane {LANE} bank 0 word {_address(8)} after its word was presented on the stream"]
+
+
+def test_readout_read_before_the_last_increment_write_is_a_mismatch():
+    # A report of the lane's slot 0, admitted two cycles before the swap, writes
+    # the bank after it, and the readout of slot 1 must wait for that write too.
+    admitted = swap(2) - 2
+    write = _increment_read(admitted) - 2 * SLOT + spectra.ACCUMULATION_WRITE_DELAY
+    late = report(admitted, energy=1000, channel=CHANNEL - SLOT)
+    for read, misplaced in ((write, True), (write + 1, False)):
+        result, _ = _readout_case([read - swap(2)], others=[late])
+        assert bool(result.misplaced) == misplaced, read - write
+        if misplaced:
+            assert "before the last increment write of its bank" in result.misplaced[0][1]
+
+
+def test_second_readout_read_is_a_mismatch():
+    result, _ = _readout_case([100, 101])
+    assert [cycle for cycle, _ in result.misplaced] == [swap(2) + 101]
+    assert "second readout read" in result.misplaced[0][1]
+
+
+def test_flip_the_readout_must_read_is_a_mismatch_when_unread():
+    result, _ = _readout_case([])
+    assert len(result.misplaced) == 1 and "not read by the readout" in result.misplaced[0][1]
+
+
+def test_readout_read_hidden_by_a_stall_is_undecided():
+    # the packet started 100 cycles before it could have without a stall
+    result, _ = _readout_case([BIN_WORD_PRESENTED - 50], first=READOUT_END - (packets.SPEC_WORDS - 1) - 100)
+    assert len(result.misplaced) == 1 and "a stall inside the packet" in result.misplaced[0][1]
+    result, notes = _readout_case([BIN_WORD_PRESENTED - 101], first=READOUT_END - (packets.SPEC_WORDS - 1) - 100)
+    assert notes == [] and result.misplaced == []
 
 # comparison
 
