@@ -709,6 +709,107 @@ def check_spectra_cases(expected, failures, target):
     print(f"spectra cases reached: {'; '.join(sorted(reached))}")
 
 
+def _spectra_epoch(expected, failures):
+    """The model's last epoch and its closed integrations, or None when there is no prediction."""
+    if expected is None:
+        failures.error("no model prediction, so the spectra cases the run reached are unknown")
+        return None, []
+    epoch = last_epoch(expected)
+    return epoch, [integration for integration in epoch.spectra.integrations if integration.closed]
+
+
+def check_spectra_time_set(expected, failures):
+    """One load strictly inside an integration and one on the opening sample of the next."""
+    epoch, closed = _spectra_epoch(expected, failures)
+    if epoch is None:
+        return
+    inside = on_opening = 0
+    for sample, value in epoch.scale.loads:
+        for integration in closed:
+            if integration.open_sample < sample < integration.close_sample:
+                inside += 1
+            if sample == integration.open_sample:
+                on_opening += 1
+                if integration.start != value:
+                    failures.mismatch(-1, f"start {value:012x} of the integration opened at the load", f"{integration.start:012x}")
+    print(f"time set: {len(epoch.scale.loads)} loads, {inside} inside an integration, {on_opening} on an opening sample")
+    if not inside:
+        failures.error("no TIME_SET load lands inside an integration")
+    if not on_opening:
+        failures.error("no TIME_SET load lands on the opening sample of an integration")
+
+
+def check_spectra_realign(expected, failures):
+    """A relock inside an integration onto a later grid (last old period of one
+    cycle) and one onto an earlier grid (three cycles)."""
+    epoch, closed = _spectra_epoch(expected, failures)
+    if epoch is None:
+        return
+    timeline = epoch.timeline
+    durations = set()
+    for start, edge in timeline.segments[1:]:
+        last_old = edge - int(timeline.edge_of(start - 1))
+        inside = any(integration.open_sample < start < integration.close_sample for integration in closed)
+        print(f"realign: new grid from sample {start} at edge {edge}, last old period {last_old} cycles, "
+              f"{'inside' if inside else 'outside'} an integration")
+        if inside:
+            durations.add(last_old)
+    for cycles in (1, 3):
+        if cycles not in durations:
+            failures.error(f"no relock inside an integration with a last old period of {cycles} cycles")
+
+
+def check_spectra_acq_disable(run, expected, failures):
+    """ACQ_EN cleared inside an integration, and an event open at the clear
+    counted in the next integration."""
+    epoch, closed = _spectra_epoch(expected, failures)
+    if epoch is None:
+        return
+    clears = [cycle + 1 for cycle, address, data in run.register_writes()
+              if address == CTRL_ADDRESS and not data & 1 and cycle >= run.last_release]
+    crossing = 0
+    for clear in clears:
+        holder = [integration for integration in closed if integration.open_cycle < clear < integration.close_cycle]
+        if not holder:
+            continue
+        for report in epoch.reports:
+            if report.absorbed or report.discarded:
+                continue
+            opened = int(epoch.timeline.edge_of(report.event.open))
+            if opened < clear and any(integration.open_cycle > clear and integration.open_cycle <= report.cycle < integration.close_cycle
+                                      and integration.mask >> report.channel & 1 for integration in closed):
+                crossing += 1
+    print(f"acquisition off: {len(clears)} clears, {crossing} events open at a clear counted in a later integration")
+    if not any(any(integration.open_cycle < clear < integration.close_cycle for integration in closed) for clear in clears):
+        failures.error("ACQ_EN is never cleared inside an integration")
+    if not crossing:
+        failures.error("no event open at the clear is counted in the integration after it")
+
+
+def check_spectra_flush(expected, failures, run):
+    """A FLUSH inside an integration that removes counted events, reports that
+    reach admission during it, and a FLUSH while a spectrum packet is on the stream."""
+    epoch, closed = _spectra_epoch(expected, failures)
+    if epoch is None:
+        return
+    counted = [(integration, report) for integration in closed for report in epoch.reports
+               if not report.absorbed and not report.discarded and integration.mask >> report.channel & 1
+               and integration.open_cycle <= report.cycle < integration.close_cycle]
+    flushed = sum(1 for _, report in counted if report.flushed)
+    during = sum(1 for _, report in counted if not report.admitted
+                 and any(flush.act <= report.cycle < flush.end_low for flush in epoch.flushes))
+    spectra = [packet for packet in run.decoded() if packet.kind == "spectrum"]
+    held = sum(1 for flush in epoch.flushes if any(packet.first_cycle < flush.act <= packet.last_cycle for packet in spectra))
+    print(f"flush: {len(epoch.flushes)} flushes, {flushed} counted events removed, {during} counted reports "
+          f"dropped while a flush ran, {held} flushes with a spectrum packet on the stream")
+    if not flushed:
+        failures.error("no flush removes an event that a spectrum counts")
+    if not during:
+        failures.error("no report that a spectrum counts reaches admission while a flush runs")
+    if not held:
+        failures.error("no flush comes while a spectrum packet is on the stream")
+
+
 TARGETS = {
     "flare_200k": ("loss", "live"),
     "flare_200k_short": ("loss", "live"),
@@ -722,6 +823,10 @@ TARGETS = {
     "spectra_live_boundary": ("live_boundary",),
     "spectra_enable_toggle": ("enable_toggle",),
     "spectra_ecc_corners": ("ecc_corners",),
+    "spectra_time_set": ("spec_time_set",),
+    "spectra_realign_moved_grid": ("spec_realign",),
+    "spectra_acq_disable": ("spec_acq_disable",),
+    "spectra_flush": ("spec_flush",),
     "time_set_block_start": ("baseline",),
     "cfd_subsample": ("cfd_figures",),
     "cfd_subsample_tuned": ("cfd_figures",),
@@ -776,6 +881,14 @@ def main(argv=None):
         check_live_after_stop(run, expected, failures)
     if "live_boundary" in targets:
         check_live_boundary(run, expected, failures)
+    if "spec_time_set" in targets:
+        check_spectra_time_set(expected, failures)
+    if "spec_realign" in targets:
+        check_spectra_realign(expected, failures)
+    if "spec_acq_disable" in targets:
+        check_spectra_acq_disable(run, expected, failures)
+    if "spec_flush" in targets:
+        check_spectra_flush(expected, failures, run)
 
     events = len(run.events())
     if failures.count:

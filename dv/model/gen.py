@@ -1258,6 +1258,94 @@ def spectra_reset_mid_readout(seed):
     return plan
 
 
+def _spectra_quiet(pulses, spans):
+    """The pulses whose reports stay clear of the given (start, end) stimulus spans."""
+    return [pulse for pulse in pulses
+            if not any(start - SWAP_REPORT_DELAY - 100 <= pulse[1] < end for start, end in spans)]
+
+
+def spectra_time_set(seed):
+    # Integrations 0 to 2 open at boundaries 1 to 3. Acquisition stops for a
+    # load in the middle of integration 0, and again for a load that lands on
+    # the sample of boundary 3.
+    end = 4 * SAMPLES_PER_MS
+    first_stop = SAMPLES_PER_MS + 40_000
+    last_stop = 3 * SAMPLES_PER_MS - 3000
+    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 1500, _line_amplitude, range(5))
+    plan = Plan(end + 6000, pulses=pulses)
+    plan.params.update({"first_stop": first_stop, "last_stop": last_stop,
+                        "first_load_hi": 0x00ABCD, "first_load_lo": 0xFF0000,
+                        "last_load_hi": 0x000012, "last_load_lo": 0x345678})
+    return plan
+
+
+# Lane 3 moves to a skew of one cycle in integration 0, which moves the sample
+# grid one cycle later, and back in integration 1, which moves it one cycle
+# earlier. REALIGN follows each move, and the pulses keep clear of both.
+REALIGN_DELAY = 200
+REALIGN_QUIET = 3000
+
+
+def spectra_realign_moved_grid(seed):
+    end = 3 * SAMPLES_PER_MS
+    moves = (SAMPLES_PER_MS + 40_000, 2 * SAMPLES_PER_MS + 40_000)
+    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 1500, _line_amplitude, range(4))
+    pulses = _spectra_quiet(pulses, [(move, move + REALIGN_DELAY + REALIGN_QUIET) for move in moves])
+    plan = Plan(end + 6000, pulses=pulses)
+    for index, move in enumerate(moves):
+        plan.params[f"move_{index}"] = move
+    plan.params["realign_delay"] = REALIGN_DELAY
+    return plan
+
+
+# ACQ_EN is cleared 20 samples before boundary 2, while the pulses on the
+# late channels are open, and set again 50,000 samples into integration 1.
+# Those events report after the boundary. The pulses on the blocked channels
+# start after the clear and open nothing.
+ACQ_LATE_CHANNELS = (2, 7, 8, 13)
+ACQ_BLOCKED_CHANNELS = (0, 5, 10, 15)
+
+
+def spectra_acq_disable(seed):
+    end = 3 * SAMPLES_PER_MS
+    late_start = 2 * SAMPLES_PER_MS + LOCK_GUESS - 30
+    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 1500, _line_amplitude, range(4))
+    plan = Plan(end + 6000, pulses=pulses)
+    for channel in ACQ_LATE_CHANNELS:
+        _square(plan, channel, late_start, 20, level=2000)
+    for channel in ACQ_BLOCKED_CHANNELS:
+        _square(plan, channel, late_start + 20, 20, level=2000)
+    plan.params.update({"late_start": late_start, "clear_at": late_start + 10,
+                        "resume": 2 * SAMPLES_PER_MS + 50_000})
+    for channel in ACQ_LATE_CHANNELS:
+        plan.params[f"late_{channel}"] = 1
+    for channel in ACQ_BLOCKED_CHANNELS:
+        plan.params[f"blocked_{channel}"] = 1
+    return plan
+
+
+def spectra_flush(seed):
+    # The sink stalls 30,000 samples into integration 0 and a FLUSH follows
+    # with events resident. Pulses on every channel report while the flush
+    # and rebuild run. A second FLUSH comes during the readout of integration
+    # 0, with a spectrum packet held on the stalled stream and the events of
+    # a pulse on every channel resident behind it.
+    end = 3 * SAMPLES_PER_MS
+    stall = SAMPLES_PER_MS + 30_000
+    flush = stall + 2000
+    readout_pulses = 2 * SAMPLES_PER_MS + LOCK_GUESS + 100
+    readout_stall = 2 * SAMPLES_PER_MS + 600
+    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 1500, _line_amplitude, range(4))
+    pulses += [(channel, flush + 20 + 37 * channel + 0.5, _line_amplitude(channel))
+               for channel in range(NUM_CHANNELS)]
+    pulses += [(channel, readout_pulses + 20 * channel + 0.5, _line_amplitude(channel))
+               for channel in range(NUM_CHANNELS)]
+    plan = Plan(end + 6000, pulses=pulses)
+    plan.params.update({"stall": stall, "flush": flush, "readout_stall": readout_stall,
+                        "readout_flush": readout_stall + 200})
+    return plan
+
+
 def _with_spectra(plan, period_ms, budget=None):
     """Spectra at the given period, with a quiet tail long enough for the last
     integration to close and be sent after the traffic."""

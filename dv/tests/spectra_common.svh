@@ -31,6 +31,18 @@ function automatic void check_integration(input int number, input int first, inp
                                           input channel_counts_t flux_open,
                                           input channel_counts_t flux_close,
                                           input bit extended, input logic [15:0] settings);
+  check_integration_at(number, longint'(first) * SpecSamplesPerMs,
+                       longint'(last - first) * SpecSamplesPerMs, mask, maps, flux_open,
+                       flux_close, extended, settings);
+endfunction
+
+// The same with the start time and length given, for runs with a TIME_SET
+function automatic void check_integration_at(input int number, input longint unsigned start,
+                                             input longint unsigned length,
+                                             input logic [15:0] mask, input bin_maps_t maps,
+                                             input channel_counts_t flux_open,
+                                             input channel_counts_t flux_close,
+                                             input bit extended, input logic [15:0] settings);
   spectrum_t spectrum;
   spec_counts_t expected;
   string what;
@@ -38,8 +50,8 @@ function automatic void check_integration(input int number, input int first, inp
   for (int channel = 0; channel < NumChannels; channel++) begin
     if (!mask[channel] || !spectrum_of(channel, number, spectrum)) continue;
     what = $sformatf("integration %0d channel %0d", number, channel);
-    expect_count({what, " start"}, spectrum.start, longint'(first) * SpecSamplesPerMs);
-    expect_count({what, " length"}, spectrum.length, longint'(last - first) * SpecSamplesPerMs);
+    expect_count({what, " start"}, spectrum.start, start);
+    expect_count({what, " length"}, spectrum.length, length);
     expect_count({what, " total against the FLUX increase"}, spectrum_total(spectrum),
                  flux_close[channel] - flux_open[channel]);
     expect_flag({what, " EXTENDED"}, spectrum.extended, extended);

@@ -75,6 +75,10 @@ localparam longint SamplesPerMs = 112_500;
 `include "spectra_ecc_corners.svh"
 `include "spectra_reset_mid_readout.svh"
 `include "spectra_live_boundary.svh"
+`include "spectra_time_set.svh"
+`include "spectra_realign_moved_grid.svh"
+`include "spectra_acq_disable.svh"
+`include "spectra_flush.svh"
 `include "burst_packet_fifo_full.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
@@ -167,6 +171,10 @@ bit test_claimed;
 `HDQ_TEST(spectra_ecc_corners, spectra_ecc_corners)
 `HDQ_TEST(spectra_reset_mid_readout, spectra_reset_mid_readout)
 `HDQ_TEST(spectra_live_boundary, spectra_live_boundary)
+`HDQ_TEST(spectra_time_set, spectra_time_set)
+`HDQ_TEST(spectra_realign_moved_grid, spectra_realign_moved_grid)
+`HDQ_TEST(spectra_acq_disable, spectra_acq_disable)
+`HDQ_TEST(spectra_flush, spectra_flush)
 `HDQ_TEST(fairness_quarter_spectra, fairness_quarter)
 `HDQ_TEST(flare_200k_spectra, flare_200k)
 `HDQ_TEST(flare_200k_spectra_short, flare_200k)
