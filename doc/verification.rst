@@ -293,6 +293,41 @@ gate level.
        gives, and the run must be one that a LIVE split one sample early or
        late would change on every slot
      - live time split at the boundary
+   * - ``spectra_time_set``
+     - acquisition stopped for a TIME_SET in the middle of integration 0,
+       and again for one whose load lands on the first sample of boundary 3
+     - integration 0 keeps its start and holds events of both counts,
+       integration 1 starts from the first load and integration 2 at exactly
+       the second, every length 112,500, spectra against the model and the
+       stream. The check fails unless one load falls inside an integration
+       and one on an opening sample
+     - TIME_SET with spectra on
+   * - ``spectra_realign_moved_grid``
+     - lane 3 moved to a skew of one cycle and REALIGN in integration 0, back
+       to none and REALIGN in integration 1, so the grid moves one cycle
+       later and then one cycle earlier
+     - start and length of both integrations, spectra against the model and
+       the stream. The check fails unless the last old period of one relock
+       lasts 1 cycle and of the other 3 cycles, both inside an integration.
+       This test fails on the first relock and is a known issue
+     - REALIGN onto a moved grid, the short last period in the length
+   * - ``spectra_acq_disable``
+     - ACQ_EN cleared 20 samples before boundary 2 while pulses on four
+       channels are open, pulses on four others just after the clear, ACQ_EN
+       set again 50,000 samples into integration 1
+     - the open events sent and counted in integration 1, since they report
+       after the boundary, nothing opened while acquisition was off,
+       integration 1 closed and sent with fewer live samples, SPEC_ACTIVE
+       with acquisition off
+     - ACQ_EN cleared in an open integration
+   * - ``spectra_flush``
+     - FLUSH with events resident behind a stalled sink in integration 0,
+       with pulses that report during the flush, and a second FLUSH while a
+       spectrum packet of its readout is held on the stalled stream
+     - every spectrum against the model, totals equal to FLUX, each bin at
+       least the events on the stream and the difference equal to the LOST
+       increase, the held spectrum packet and the whole readout sent
+     - FLUSH with spectra on
    * - ``budget_zero_mid_packet``
      - the event counter left with one packet's credits, then LINK_BUDGET 0
      - the paid event completes, PPS packets behind it go out, no stop inside
@@ -888,6 +923,23 @@ a pulse of 204 to 274 counts, where rounding to integer codes moves the
 crossing. In those six runs the worst deviation above 2,000 counts is
 within 0.037 sample. The walk stays within 0.0054 sample on every run. The
 failing seeds are in the CI list and in the known issues.
+
+Spectrum bank reads in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification places every bank access but the readout's read of a bin,
+which it bounds: after the last increment write of the bank and before the
+bin's word is presented on the stream, once. The testbench logs every read
+of a word that was flipped since its last write, and the model plays each
+such word through its increments, clears and logged readout reads. A logged
+readout read must fall after the last increment write into the lane's bank
+of that integration and before the word is presented, which is the cycle
+after the handshake of the word before it. The packet log gives only the
+first and last handshake of a packet, so a read that a stall inside the
+packet leaves on either side is reported as undecided rather than passed.
+A second readout read of the word in one readout is a mismatch, and so is a
+flip still unwritten when the readout may first read the word that no logged
+read finds. The model's self-tests cover each of these edges.
 
 Pairing in the model
 ~~~~~~~~~~~~~~~~~~~~

@@ -270,15 +270,21 @@ and the RTL has not changed since. Its step table is in `doc/verification.rst`.
   word goes out. A bank bit flip that lands while its own packet is being read
   out may therefore be found or not, and the model takes the readout's reads
   from the testbench's log of the RAM port. The other bank accesses have their
-  cycles specified, and the model predicts them. The model's check of those
-  logged reads is looser than the specification, since it asks only that each
-  read falls after the bank closes and by the packet's last word, not before
-  the bin's own word.
-- With spectra on, four cases that the specification decides have no test: a
-  TIME_SET (later integrations change their start time, never their length),
-  a REALIGN onto a moved sample grid (the last old period lasts 1 to 4 cycles
-  and still counts in the length), ACQ_EN cleared during an open integration,
-  and a FLUSH during an integration.
+  cycles specified, and the model predicts them. The model checks each logged
+  read against the specified span, after the bank's last increment write and
+  before the bin's word is presented. A read that a stall inside its packet
+  hides on either side of that word cannot be placed from the packet log and
+  fails as undecided.
+- `spectra_realign_moved_grid` (seed 106) fails. After a REALIGN onto a grid
+  one cycle later, whose last old period lasts 1 cycle, integration 1 starts
+  at 225001 instead of the 225000 of its boundary, and its readout comes one
+  sample period later than the model's swap, while its length reads 112,500.
+  The 1-cycle period is therefore left out of the millisecond grid and the
+  length, which the specification counts in both. The 3-cycle period of the
+  relock onto an earlier grid is counted. The live words of every channel
+  differ from the model by 1 or 2 as well. The events match the model bit for
+  bit. The test stays in `dv/tests/ci.list` and is listed in
+  `dv/tests/known_issues.list`.
 - The spectra corner tests time their bit flips from the RAM port and the
   holding registers of the spectra unit, so they run on the RTL only, as the
   other upset tests do.
