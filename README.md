@@ -281,10 +281,10 @@ and the RTL has not changed since. Its step table is in `doc/verification.rst`.
   sample period later than the model's swap, while its length reads 112,500.
   The 1-cycle period is therefore left out of the millisecond grid and the
   length, which the specification counts in both. The 3-cycle period of the
-  relock onto an earlier grid is counted. The live words differ from the
-  model by 1 or 2 as well, on slots 0 and 1 in integration 0 and on every
-  channel in integration 1. The events match the model bit for bit. The test stays in `dv/tests/ci.list` and is listed in
-  `dv/tests/known_issues.list`.
+  relock onto an earlier grid is counted. The live words differ from the model
+  by 1 or 2 as well, on slots 0 and 1 in integration 0 and on every channel in
+  integration 1. The events match the model bit for bit. The test stays in
+  `dv/tests/ci.list` and is listed in `dv/tests/known_issues.list`.
 - The spectra corner tests time their bit flips from the RAM port and the
   holding registers of the spectra unit, so they run on the RTL only, as the
   other upset tests do.
