@@ -11,6 +11,8 @@ import subprocess
 import sys
 import time
 
+import slots
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 
@@ -47,12 +49,21 @@ def properties(workdir):
     return flavors.count("assert"), flavors.count("cover")
 
 
-def run(job, task, build, timeout):
+def run(job, task, build, timeout, pool=None, order=0):
+    """Runs one task, in a slot of the pool if there is one. The task's solvers share the
+    slot's core, and the time-out starts once it has the slot."""
+    with slots.held(pool, 1, order) as cpus:
+        return run_task(job, task, build, timeout, cpus)
+
+
+def run_task(job, task, build, timeout, cpus):
     name = job.stem + (f"_{task}" if task else "")
     workdir = build / name
     mode, depth, engine = settings(job, task)
     start = time.monotonic()
     command = ["sby", "-f", "-d", str(workdir), str(job)] + ([task] if task else [])
+    if cpus:
+        command = ["taskset", "--cpu-list", ",".join(map(str, cpus))] + command
     with open(build / f"{name}.log", "w") as log:
         process = subprocess.Popen(command, cwd=job.parent, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
@@ -114,8 +125,10 @@ def main():
         return 1
 
     passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for status, line in pool.map(lambda item: run(item[0], item[1], options.build, options.timeout), work):
+    pool = slots.Pool.from_environment()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as threads:
+        for status, line in threads.map(lambda item: run(item[1][0], item[1][1], options.build, options.timeout,
+                                                         pool, item[0]), enumerate(work)):
             print(line, flush=True)
             if status == "PASS":
                 passed += 1

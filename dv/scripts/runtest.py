@@ -13,8 +13,11 @@ import shutil
 import signal
 import subprocess
 import sys
+import tempfile
 import threading
 import time
+
+import slots
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 PYTHON = sys.executable or "python3"
@@ -86,12 +89,15 @@ def expand_file_list(path, relative_to, output, seen, replace=None):
             output.append(str(source))
 
 
-def run_logged(command, cwd, log, timeout, usage=None):
-    """Runs a command into a log; on a time-out its whole process group is killed.
+def run_logged(command, cwd, log, timeout, usage=None, cpus=None):
+    """Runs a command into a log, on the given processors if any; on a time-out its whole
+    process group is killed.
 
     The processor seconds (user plus system) of the command and the children it waited
     for are added to usage["cpu"].
     """
+    if cpus:
+        command = ["taskset", "--cpu-list", ",".join(map(str, cpus))] + list(command)
     with open(log, "ab") as handle:
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
@@ -144,6 +150,8 @@ class Test:
         self.random_init = []
         self.missing = None
         self.top = "tb"
+        # Place in the list, which puts the longest runs first; it orders the waiters of the pool
+        self.order = 0
         # Wall and processor seconds of each step, the simulator's build as a step of its own
         self.times = {}
         if name.startswith("unit_"):
@@ -270,13 +278,17 @@ class Test:
             command = self.sim_command(log)
             if isinstance(command, tuple):
                 return command
-        remaining = self.deadline - time.monotonic()
-        if remaining <= 0:
-            return ("timeout", step, f"no time left for {step}")
-        try:
-            returncode = self.timed(step, command, self.dir, log, remaining)
-        except subprocess.TimeoutExpired:
-            return ("timeout", step, f"wall-clock limit of {self.options.timeout:g} s")
+        # The time spent waiting for a core does not count against the test
+        waiting = time.monotonic()
+        with slots.held(self.options.pool, 1, self.order) as cpus:
+            self.deadline += time.monotonic() - waiting
+            remaining = self.deadline - time.monotonic()
+            if remaining <= 0:
+                return ("timeout", step, f"no time left for {step}")
+            try:
+                returncode = self.timed(step, command, self.dir, log, remaining, cpus)
+            except subprocess.TimeoutExpired:
+                return ("timeout", step, f"wall-clock limit of {self.options.timeout:g} s")
         if step == "sim" and returncode == SIM_NO_BUILD:
             return ("build", step, "the testbench or design did not compile")
         if returncode != 0:
@@ -285,11 +297,11 @@ class Test:
             return ("fail", step, f"no TEST PASSED line in {log.name}")
         return None
 
-    def timed(self, step, command, cwd, log, timeout):
+    def timed(self, step, command, cwd, log, timeout, cpus=None):
         usage = self.times.setdefault(step, {"wall": 0.0, "cpu": 0.0})
         start = time.monotonic()
         try:
-            return run_logged(command, cwd, log, timeout, usage)
+            return run_logged(command, cwd, log, timeout, usage, cpus)
         finally:
             usage["wall"] += time.monotonic() - start
 
@@ -351,8 +363,13 @@ class Test:
             if build_dir in FAILED_BUILDS:
                 return ("build", "sim", FAILED_BUILDS[build_dir])
             write_file_list(self.files, build_dir / "files.f")
+            # The build goes ahead of every run in the pool, and compiles in as many jobs as
+            # it got cores, up to --build-jobs, rather than hold a free core idle for the next
             try:
-                returncode = self.timed("build", build, build_dir, log, self.options.timeout)
+                with slots.held(self.options.pool, self.options.build_jobs, -1, 1) as cpus:
+                    if cpus:
+                        build[build.index("-j") + 1] = str(len(cpus))
+                    returncode = self.timed("build", build, build_dir, log, self.options.timeout, cpus)
             except subprocess.TimeoutExpired:
                 FAILED_BUILDS[build_dir] = f"the build of {self.name} seed {self.seed} ran past its time-out"
                 return ("timeout", "sim", "wall-clock limit reached in the build")
@@ -422,8 +439,9 @@ def run_list(options):
         print("0 passed, 1 failed")
         return 1
 
-    # The reference model of each check gets its share of the cores, not a worker a core
-    os.environ.setdefault("HDQ_MODEL_WORKERS", str(max(1, (os.cpu_count() or 1) // options.jobs)))
+    # The reference model of each check gets its share of the cores, not a worker a core.
+    # os.cpu_count() would count the processors that taskset leaves out.
+    os.environ.setdefault("HDQ_MODEL_WORKERS", str(max(1, len(slots.allowed_cpus()) // options.jobs)))
 
     # Verilator builds first. The first test of each build starts ahead of the rest, so
     # the small builds run beside the top level's instead of after it, while the other
@@ -433,6 +451,8 @@ def run_list(options):
         for test in tests:
             firsts.setdefault(getattr(test, "build_key", test.name), test)
         tests = list(firsts.values()) + [test for test in tests if test not in firsts.values()]
+    for order, test in enumerate(tests):
+        test.order = order
 
     records = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
@@ -467,12 +487,14 @@ def main():
     parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build")
     parser.add_argument("--sim", choices=("team", "verilator"), default="team")
     parser.add_argument("--sim-run", default=os.environ.get("SIM_RUN", ""))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=len(slots.allowed_cpus()))
     # Verilator splits a build into one group of files a job, and each group compiles the
     # headers again. The top-level coverage build took 6.3 processor minutes in one job and
     # about 13 in eight, so builds take two jobs whatever the number of cores.
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds per test")
+    parser.add_argument("--pin", action="store_true",
+                        help="hold each step of a test to one processor, from a pool of --jobs slots")
     parser.add_argument("--no-random-init", dest="random_init", action="store_false")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--netlist", type=pathlib.Path, help="gate netlist in place of the --netlist-for list")
@@ -491,6 +513,12 @@ def main():
         options.sim_run = str(pathlib.Path(options.sim_run).resolve())
     if options.sim == "team" and not options.sim_run:
         parser.error("--sim-run (or SIM_RUN) must name the simulator wrapper")
+    # Runs in a pool are pinned, so a check's model runs in one process
+    options.pool = slots.Pool.from_environment()
+    if options.pin and not options.pool:
+        options.pool = slots.Pool(slots.create(tempfile.mkdtemp(prefix="slots.", dir=options.build), options.jobs))
+    if options.pool:
+        os.environ["HDQ_MODEL_WORKERS"] = "1"
     if options.test:
         return run_one(options)
     return run_list(options)
