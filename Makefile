@@ -84,6 +84,9 @@ COVERAGE_TIMEOUT ?= 2400
 RANDOM_INIT ?= 1
 COVERAGE ?= 0
 GATE ?= 0
+# PIN=1 holds each job of make test to a core of its own, the first NPROC of those the run
+# may use, so it is meant for a machine that runs nothing else
+PIN ?= 0
 # Mutant ids of make mutants, every row of the table unless given
 MUTANTS ?=
 # Build folder of a make test of this same tree, whose passes make mutants takes as its
@@ -122,20 +125,21 @@ PNR_CORNERS := $(shell sed -n 's/^export CORNERS *= *//p' $(PNR_CONFIG))
 
 include tools/tools.mk
 
-RUNTEST = $(PYTHON) dv/scripts/runtest.py --build $(BUILD) --timeout $(TEST_TIMEOUT) --jobs $(NPROC) \
+RUNTEST = $(PYTHON) dv/scripts/runtest.py --build $(BUILD) --timeout $(TEST_TIMEOUT) --jobs $(NPROC) $(if $(filter 1,$(PIN)),--pin) \
 	$(if $(TEST_LIST),--list $(TEST_LIST)) \
 	$(if $(filter verilator,$(SIM)),--sim verilator,--sim-run $(SIM_RUN)) \
 	$(if $(filter 0,$(RANDOM_INIT)),--no-random-init) $(if $(filter 1,$(COVERAGE)),--coverage) \
 	$(if $(filter 1,$(GATE)),--netlist $(PNR_NETLIST) --netlist-for $(SIM_LIST) \
 	  --cell-models "$(GATE_PACKAGES) $(CELL_MODELS) $(GATE_MODELS) $(GATE_CHECKS)")
 
-.PHONY: help lint lint-top check-lists elab elab-top test coverage formal synth pnr mutants versions clean
+.PHONY: help lint lint-top check-lists elab elab-top test model-test coverage formal synth pnr mutants versions clean
 
 help:
 	@echo "make lint                     Verilator and slang on the simulation and synthesis builds of $(LINT_TOPS)"
 	@echo "make elab                     synthesis elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "make test                     the CI test list (dv/tests/ci.list), in parallel"
-	@echo "make test TEST=name SEED=n    one test; SIM=verilator, COVERAGE=1, RANDOM_INIT=0, GATE=1"
+	@echo "make test TEST=name SEED=n    one test; SIM=verilator, COVERAGE=1, RANDOM_INIT=0, GATE=1, PIN=1"
+	@echo "make model-test               the reference model's own tests (pytest in dv/model)"
 	@echo "make coverage                 the CI test list less coverage_skip.list in Verilator, line and branch coverage of rtl/"
 	@echo "make formal                   every proof in formal/"
 	@echo "make synth                    synthesis of $(TOP) at the slow corner, area and slack"
@@ -185,6 +189,11 @@ elab-top:
 test:
 	@mkdir -p $(BUILD)
 	@$(RUNTEST) $(if $(TEST),--test $(TEST) --seed $(SEED))
+
+# pytest exits 5 when it collected no test, which fails the target as any other nonzero exit
+model-test:
+	@$(PYTHON) -c 'import pytest' 2> /dev/null || { echo "pytest is not installed"; exit 1; }
+	@cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider
 
 # The CI list in Verilator with coverage, in a build folder of its own, less
 # the runs named in dv/tests/coverage_skip.list (COVERAGE_SKIP=/dev/null runs
