@@ -56,7 +56,8 @@ make test TEST=normal_each_channel SEED=1
 | Target | What it does |
 |---|---|
 | `make test TEST=name SEED=n` | one test on the simulator (`unit_<unit>` for a unit testbench). `SIM=verilator` runs it in Verilator, and `GATE=1` on the netlist of the last `make synth` |
-| `make test` | the CI list in `dv/tests/ci.list`, in parallel, ending with `N passed, N failed` |
+| `make test` | the CI list in `dv/tests/ci.list`, in parallel, ending with `N passed, N failed`. `PIN=1` holds each job to a core of its own, on a machine that runs nothing else |
+| `make model-test` | the reference model's own tests (pytest in `dv/model`), which fail if pytest is missing or collects no test |
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make formal` | the SymbiYosys proofs in `formal/` |
@@ -65,10 +66,13 @@ make test TEST=normal_each_channel SEED=1
 | `make synth` | synthesis of `hdq_top` at the slow corner, with area and slack. `TOP=hdq_burst` synthesizes the burst trigger block |
 | `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check. `TOP=hdq_burst` does the same for the burst trigger block |
 
-`.ci/run` installs what the flow needs, starts the coverage run on every
-core and, alongside it, runs the test command above, lint, elab, the tests,
-the proofs and the mutants one after another, also on every core. The README
-of `tools/` names the tool that runs each step, with its version.
+`.ci/run` installs what the flow needs (pytest among it) and starts the test
+command above, lint, elab, the model's tests, the tests, the coverage run and
+the proofs together, then the mutants once the tests and the coverage run
+are over. Every step draws from one pool of core slots, one slot a core, so
+the steps never run more jobs than there are cores. The verification plan's
+CI time section describes the pool. The README of `tools/` names the tool
+that runs each step, with its version.
 
 ## Features
 
