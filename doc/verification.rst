@@ -712,7 +712,7 @@ with the LFSR drop, the accounting, the time and engineering packets, the
 energy spectra, and the burst feed and burst packets. Admission takes the
 departure cycle of each packet from the sink's log, so it predicts each drop
 for a given seed. The model's own tests
-(``python3 -m pytest`` in ``dv/model``) check the trapezoid against SciPy's
+(``make model-test``, pytest in ``dv/model``, run by CI) check the trapezoid against SciPy's
 ``lfilter`` bit for bit, and against an ideal real-valued pole-zero within the
 rounding bound of the specification.
 
@@ -2387,12 +2387,66 @@ The measured figures are in the README, produced by ``make test``,
 CI time
 -------
 
-``.ci/run`` runs every step on all cores. The coverage run in Verilator
-starts first, and the other steps follow one another beside it. At the end
-it prints each step's wall time and processor time (user plus system of the
-step and all its children, from the shell's ``times``), and the totals. The
-table gives the run on a clean clone of this release with ``HOME`` unset, on
-an otherwise idle machine of 8 cores (``env -u HOME CI=true bash .ci/run``).
+``.ci/run`` starts the README's test command, lint, elab, the model's
+tests, the tests, the coverage run and the proofs together, and the mutants
+once the tests and the coverage run are over (the mutants take the test
+step's passes as their baseline). The steps share one pool of core slots,
+one slot for each core that ``nproc`` gives, so they never run more jobs
+than there are cores. ``dv/scripts/slots.py`` keeps the pool as a folder of
+lock files, and a slot comes free when its holder ends, however it ends.
+
+Each command of a test (the generator, the simulation, the check), each
+coverage run, each proof task and each planted fault's test takes one slot
+and is held to that slot's core with ``taskset``. A Verilator build takes two
+slots, or one if only one is free, and compiles in as many jobs as it got.
+Lint, elab and the model's tests take one slot each. When a slot comes free,
+the waiting run of the lowest rank gets it, and within a rank the earliest
+in its list. The ranks are, in order:
+
+#. the README's test command, lint, elab and the model's tests
+#. the Verilator builds, then the coverage runs
+#. the tests, the proof tasks and the planted faults
+
+Each list already puts its longest runs first. The coverage runs come ahead
+of the tests because on 8 cores their builds and their longest runs set the
+wall time. On 2 cores the order only shapes the tail, and the short fault
+runs come last. They wait for the coverage run to end so that no fault's
+test waits behind a long coverage run past the time-out of ``make mutants``.
+A test's time-out counts only the time it holds its core, so a time-out
+means the same on 2 cores as on 8, and it is a failure as always. CI keeps
+twice the usual time-outs (``TEST_TIMEOUT=1800``, ``COVERAGE_TIMEOUT=4800``)
+for a slower machine.
+
+Holding a run to one core saves processor time as well as contention. The
+simulator runs a test in two threads, and when the kernel may place them on
+two cores they cost about a third more. ``normal_each_channel`` seed 1 took
+10.4 to 10.8 processor seconds in the simulator held to one core, and 14.6
+to 16.3 s on two or eight cores, in runs one after another on a loaded
+machine. ``spectra_flare`` seed 92 took 76.4 s for the whole test held to
+one core and 95.2 s without. Outside CI, ``make test PIN=1`` pins the same
+way, to the first ``NPROC`` cores that the run may use, so it suits only a
+machine that runs nothing else.
+
+The runner gave each check's reference model ``cores / jobs`` worker
+processes, and under ``taskset -c 0,1`` Python's ``os.cpu_count()`` still
+counts 8 cores, so on 2 cores every check ran four workers where it ran one
+on 8. The check of ``flare_200k`` seed 26 took 98.9 processor seconds with
+four workers and 87.6 s with one. The runner now counts the cores it may
+use, and a pinned check runs one worker. These two effects explain part of
+the test step's 59.0 processor minutes on 2 cores against 40.9 on 8. The
+rest was not measured.
+
+``make model-test`` runs the model's own tests (pytest in ``dv/model``). It
+fails if pytest is missing, and pytest itself fails when it collects no
+test. ``.ci/run`` installs pytest with NumPy and SciPy. All 286 tests pass,
+in about 37 processor seconds.
+
+``.ci/run`` prints each step's wall time and processor time (user plus
+system of the step and all its children, from the shell's ``times``), and the
+totals. The table gives the last full run before the pool, when the coverage
+run started first and the other steps ran one after another beside it, each
+on every core. It ran on a clean clone of this release with ``HOME`` unset,
+on an otherwise idle machine of 8 cores (``env -u HOME CI=true bash .ci/run``).
 
 .. list-table::
    :header-rows: 1
