@@ -2422,8 +2422,9 @@ simulator runs a test in two threads, and when the kernel may place them on
 two cores they cost about a third more. ``normal_each_channel`` seed 1 took
 10.4 to 10.8 processor seconds in the simulator held to one core, and 14.6
 to 16.3 s on two or eight cores, in runs one after another on a loaded
-machine. ``spectra_flare`` seed 92 took 76.4 s for the whole test held to
-one core and 95.2 s without. Outside CI, ``make test PIN=1`` pins the same
+machine. Whole tests saved about a fifth: ``spectra_flare`` seed 92 took
+76.4 s held to one core and 95.2 s without, and ``cfd_settings_commit`` seed
+64 took 52.1 and 66.2 s held, 68.0 and 83.4 s without. Outside CI, ``make test PIN=1`` pins the same
 way, to the first ``NPROC`` cores that the run may use, so it suits only a
 machine that runs nothing else.
 
