@@ -2418,15 +2418,16 @@ twice the usual time-outs (``TEST_TIMEOUT=1800``, ``COVERAGE_TIMEOUT=4800``)
 for a slower machine.
 
 Holding a run to one core saves processor time as well as contention. The
-simulator runs a test in two threads, and when the kernel may place them on
-two cores they cost about a third more. ``normal_each_channel`` seed 1 took
-10.4 to 10.8 processor seconds in the simulator held to one core, and 14.6
-to 16.3 s on two or eight cores, in runs one after another on a loaded
-machine. Whole tests saved about a fifth: ``spectra_flare`` seed 92 took
-76.4 s held to one core and 95.2 s without, and ``cfd_settings_commit`` seed
-64 took 52.1 and 66.2 s held, 68.0 and 83.4 s without. Outside CI, ``make test PIN=1`` pins the same
-way, to the first ``NPROC`` cores that the run may use, so it suits only a
-machine that runs nothing else.
+simulator runs a test in two threads, and they cost more when the kernel
+may place them on two cores. In runs one after another on a loaded machine,
+the simulation of ``normal_each_channel`` seed 1 took 9.1 to 10.8 processor
+seconds held to one core (7 runs), 10.0 to 16.0 s on two cores (7 runs) and
+13.6 to 16.3 s on eight (4 runs). Whole tests saved about a fifth.
+``spectra_flare`` seed 92 took 76.4 s held to one core and 95.2 s without,
+and ``cfd_settings_commit`` seed 64 took 52.1 and 66.2 s held, 68.0 and
+83.4 s without. Outside CI, ``make test PIN=1`` pins the same way, to the
+first ``NPROC`` cores that the run may use, so it suits only a machine that
+runs nothing else.
 
 The runner gave each check's reference model ``cores / jobs`` worker
 processes, and under ``taskset -c 0,1`` Python's ``os.cpu_count()`` still
