@@ -122,9 +122,7 @@ def held(pool, count=1, order=0, least=None):
 
 
 def pinned(cpus):
-    """A preexec_fn that keeps a child, and every thread it starts, on the given processors.
-    The simulator's two threads ran about a third slower, in processor time too, when the
-    kernel could spread them over two cores."""
+    """A preexec_fn that keeps a child, and every thread it starts, on the given processors."""
     if not cpus:
         return None
     return lambda: os.sched_setaffinity(0, cpus)
