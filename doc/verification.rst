@@ -2422,12 +2422,35 @@ simulator runs a test in two threads, and they cost more when the kernel
 may place them on two cores. In runs one after another on a loaded machine,
 the simulation of ``normal_each_channel`` seed 1 took 9.1 to 10.8 processor
 seconds held to one core (7 runs), 10.0 to 16.0 s on two cores (7 runs) and
-13.6 to 16.3 s on eight (4 runs). Whole tests saved about a fifth.
-``spectra_flare`` seed 92 took 76.4 s held to one core and 95.2 s without,
-and ``cfd_settings_commit`` seed 64 took 52.1 and 66.2 s held, 68.0 and
-83.4 s without. Outside CI, ``make test PIN=1`` pins the same way, to the
-first ``NPROC`` cores that the run may use, so it suits only a machine that
-runs nothing else.
+13.6 to 16.3 s on eight (4 runs). On a list of eight runs of the CI list
+(``sink_stall_eng_period`` 23, ``cfd_settings_commit`` 64, ``spectra_line``
+91, ``spectra_swap_boundary`` 93, ``fairness_quarter_short`` 22,
+``quad_instance_reset`` 3, ``cfd_subsample_tuned`` 62 and
+``reset_mid_traffic`` 9), ``make test NPROC=2`` took the figures below, one
+run after the other at a load average of about 20.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Wall (s)
+     - Tests (processor min)
+     - Simulation (min)
+     - Check (min)
+   * - pinned (``PIN=1``, one model worker)
+     - 339
+     - 7.6
+     - 6.4
+     - 1.0
+   * - as before (four model workers)
+     - 433
+     - 11.5
+     - 10.1
+     - 1.2
+
+Outside CI, ``make test PIN=1`` pins the same way, to the first ``NPROC``
+cores that the run may use, so it suits only a machine that runs nothing
+else.
 
 The runner gave each check's reference model ``cores / jobs`` worker
 processes, and under ``taskset -c 0,1`` Python's ``os.cpu_count()`` still
