@@ -2388,9 +2388,10 @@ CI time
 -------
 
 ``.ci/run`` starts the README's test command, lint, elab, the model's
-tests, the tests, the coverage run and the proofs together, and the mutants
-once the tests and the coverage run are over (the mutants take the test
-step's passes as their baseline). The steps share one pool of core slots,
+tests, the coverage run and the proofs together. The tests follow once the
+README's test is over, because it is also on the CI list and writes the same
+folder. The mutants start once the tests and the coverage run are over (they
+take the test step's passes as their baseline). The steps share one pool of core slots,
 one slot for each core that ``nproc`` gives, so they never run more jobs
 than there are cores. ``dv/scripts/slots.py`` keeps the pool as a folder of
 lock files, and a slot comes free when its holder ends, however it ends.

@@ -67,9 +67,9 @@ make test TEST=normal_each_channel SEED=1
 | `make pnr` | layout to GDS from the synthesized netlist, then the equivalence check. `TOP=hdq_burst` does the same for the burst trigger block |
 
 `.ci/run` installs what the flow needs (pytest among it) and starts the test
-command above, lint, elab, the model's tests, the tests, the coverage run and
-the proofs together, then the mutants once the tests and the coverage run
-are over. Every step draws from one pool of core slots, one slot a core, so
+command above, lint, elab, the model's tests, the coverage run and the proofs
+together, the tests once the test command above is over, and the mutants
+once the tests and the coverage run are over. Every step draws from one pool of core slots, one slot a core, so
 the steps never run more jobs than there are cores. The verification plan's
 CI time section describes the pool. The README of `tools/` names the tool
 that runs each step, with its version.
