@@ -12,11 +12,15 @@ function automatic bit setting_word(input int word);
   return word inside {[0 : 9], [16 : 25]};
 endfunction
 
+// A nonblocking flip keeps the readers of the copies out of Verilator's active region. A
+// blocking write from a test process has it evaluate them again at every edge and delay.
+`define BURST_FLIP_BIT(STORE) STORE.copies[copy][bit_index] <= !STORE.copies[copy][bit_index];
+
 `define BURST_FLIP(WORD) \
   case (settings_set) \
-    ShadowSet: u_dut.u_ctrl.u_config.g_word[WORD].g_stored.u_shadow.copies[copy][bit_index] ^= 1'b1; \
-    PendingSet: u_dut.u_ctrl.u_config.g_word[WORD].g_stored.u_pending.copies[copy][bit_index] ^= 1'b1; \
-    default: u_dut.u_ctrl.u_config.g_word[WORD].g_stored.u_active.copies[copy][bit_index] ^= 1'b1; \
+    ShadowSet: `BURST_FLIP_BIT(u_dut.u_ctrl.u_config.g_word[WORD].g_stored.u_shadow) \
+    PendingSet: `BURST_FLIP_BIT(u_dut.u_ctrl.u_config.g_word[WORD].g_stored.u_pending) \
+    default: `BURST_FLIP_BIT(u_dut.u_ctrl.u_config.g_word[WORD].g_stored.u_active) \
   endcase
 
 // Flip one bit of one copy now, which the next edge names. A gate netlist keeps none of the RTL
@@ -59,6 +63,7 @@ function automatic void flip_copy_now(input int settings_set, input int word, in
 endfunction
 
 `undef BURST_FLIP
+`undef BURST_FLIP_BIT
 
 // Flip one bit of one copy half a cycle before an edge, as an upset of its flop.
 task automatic flip_config_copy(input int settings_set, input int word, input int copy, input int bit_index);

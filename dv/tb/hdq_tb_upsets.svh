@@ -176,7 +176,11 @@ string upset_names[8] = '{
     "IRQ_MASK"
 };
 
-// Flip one bit of one copy, half a cycle before an edge, as an upset of its flop.
+// Flip one bit of one copy, half a cycle before an edge, as an upset of its flop. The write is
+// nonblocking, which keeps the readers of the copies out of Verilator's active region. A blocking
+// write from a test process has it evaluate them again at every edge and delay.
+`define FLIP_COPY_BIT(STORE) STORE.copies[copy][bit_index] <= !STORE.copies[copy][bit_index];
+
 task automatic flip_config_copy(input int word, input int copy, input int bit_index);
   @(negedge clk);
 `ifdef HDQ_GATE_LEVEL
@@ -184,24 +188,26 @@ task automatic flip_config_copy(input int word, input int copy, input int bit_in
 `else
   case (word)
     UpsetShadowDeadtime:
-    u_dut.u_ctrl.u_config.g_shadow_global[0].u_word.copies[copy][bit_index] ^= 1'b1;
+    `FLIP_COPY_BIT(u_dut.u_ctrl.u_config.g_shadow_global[0].u_word)
     UpsetShadowShare:
-    u_dut.u_ctrl.u_config.g_shadow_global[13].u_word.copies[copy][bit_index] ^= 1'b1;
+    `FLIP_COPY_BIT(u_dut.u_ctrl.u_config.g_shadow_global[13].u_word)
     UpsetShadowThreshold9:
-    u_dut.u_ctrl.u_config.g_shadow_channel[9].g_word[0].u_word.copies[copy][bit_index] ^= 1'b1;
+    `FLIP_COPY_BIT(u_dut.u_ctrl.u_config.g_shadow_channel[9].g_word[0].u_word)
     UpsetPendingDeadtime:
-    u_dut.u_ctrl.u_config.g_pending_lane[0].u_word.copies[copy][bit_index] ^= 1'b1;
+    `FLIP_COPY_BIT(u_dut.u_ctrl.u_config.g_pending_lane[0].u_word)
     UpsetPendingThreshold9:
-    u_dut.u_ctrl.u_config.g_pending_channel[9].g_word[0].u_word.copies[copy][bit_index] ^= 1'b1;
+    `FLIP_COPY_BIT(u_dut.u_ctrl.u_config.g_pending_channel[9].g_word[0].u_word)
     UpsetActiveChannel9:
-    u_dut.u_ctrl.u_config.g_active_channel[9].u_word.copies[copy][bit_index] ^= 1'b1;
-    UpsetActiveSystem: u_dut.u_ctrl.u_config.u_active_system.copies[copy][bit_index] ^= 1'b1;
-    default: u_dut.u_ctrl.u_irq.u_mask.copies[copy][bit_index] ^= 1'b1;
+    `FLIP_COPY_BIT(u_dut.u_ctrl.u_config.g_active_channel[9].u_word)
+    UpsetActiveSystem: `FLIP_COPY_BIT(u_dut.u_ctrl.u_config.u_active_system)
+    default: `FLIP_COPY_BIT(u_dut.u_ctrl.u_irq.u_mask)
   endcase
 `endif
   $fdisplay(inputs_log, "%0d UPSET %0d %0d %0d", cycle, word, copy, bit_index);
   note($sformatf("upset of copy %0d bit %0d of the %s word", copy, bit_index, upset_names[word]));
 endtask
+
+`undef FLIP_COPY_BIT
 
 // Spectrum bank words. A flipped word counts as consumed once it is written again, and every
 // read of it before that is logged.
