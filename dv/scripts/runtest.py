@@ -341,6 +341,11 @@ class Test:
             build += ["--output-groups", "0",
                       "-MAKEFLAGS", "-f " + shlex.quote(str(ROOT / "dv" / "scripts" / "verilator_coroutines.mk"))]
         if self.options.coverage:
+            # Lines and branches are counted in rtl/ only, so the testbench files get no line
+            # points. Their cover properties and covergroups stay. The rule must come before
+            # the sources it names, and it names them by absolute path.
+            sources = build.index("-f")
+            build[sources:sources] = [str(build_dir / "coverage.vlt")]
             build += ["--coverage-line", "--coverage-user"]
         # Tests of one build wait for each other here, so it is made once. The build has a
         # time-out of its own, and neither it nor the wait counts against the test's time,
@@ -351,6 +356,9 @@ class Test:
             if build_dir in FAILED_BUILDS:
                 return ("build", "sim", FAILED_BUILDS[build_dir])
             write_file_list(self.files, build_dir / "files.f")
+            if self.options.coverage:
+                (build_dir / "coverage.vlt").write_text("`verilator_config\n" + "".join(
+                    f'coverage_off -file "{ROOT / folder}/*"\n' for folder in ("dv", "formal")))
             try:
                 returncode = self.timed("build", build, build_dir, log, self.options.timeout)
             except subprocess.TimeoutExpired:
