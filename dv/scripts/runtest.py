@@ -334,10 +334,9 @@ class Test:
             "-MAKEFLAGS", "OPT_FAST=-Og",
         ]
         if self.build_key in UNGROUPED_BUILDS:
-            # Each burst test becomes one coroutine of up to 130,000 lines, and at -Og gcc's
-            # early inliner spends most of their compile time on SSA updates. The added make
-            # file compiles the files that hold only coroutines without it, so the files are
-            # left ungrouped. The top-level build took longer that way, from its many files.
+            # Each burst test becomes one coroutine of up to 130,000 lines, which the added make
+            # file compiles at -O0 in files that hold only coroutines, so the files are left
+            # ungrouped. The top-level build took longer that way, from its many files.
             build += ["--output-groups", "0",
                       "-MAKEFLAGS", "-f " + shlex.quote(str(ROOT / "dv" / "scripts" / "verilator_coroutines.mk"))]
         if self.options.coverage:
