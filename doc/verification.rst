@@ -1982,7 +1982,8 @@ lines, and at ``-Og`` gcc's early inliner spends most of their compile time
 on SSA updates (95 of the 152 processor seconds of the largest file). The
 runner therefore leaves that build's files ungrouped, and
 ``dv/scripts/verilator_coroutines.mk`` compiles the files that hold nothing
-but coroutines without early inlining. The table compares the settings, each
+but coroutines apart, first without early inlining and now at ``-O0`` (see CI
+time). The table compares the earlier settings, each
 measured with ``make test TEST=burst_short SEED=1 SIM=verilator COVERAGE=1``
 with two compile jobs (``dv/scripts/runtest.py --build-jobs 2``) on a shared
 machine under load.
@@ -2452,3 +2453,25 @@ coroutine files compiled without early inlining, the longest runs started
 first, and the processor times of an idle machine. The processor times of a
 loaded machine are far higher. The test step took 88 processor minutes at a
 load average of 20 to 50.
+
+After that run we made the coverage step cheaper with the same 32 runs. A
+profile of the Verilator models showed that the upset tests, which flipped the
+settings copies with blocking writes from their test procedures, made
+Verilator evaluate every reader of the copies again at each clock edge and
+each delay of every test. That took 46 % of the burst testbench's run time and
+22 % of the top level's. The flips are now nonblocking and land in the same
+half cycle. Line coverage is also turned off in the files below ``dv/`` and
+``formal/``, whose points ``coverage.py`` never counted, and the burst
+testbench's coroutine files compile at ``-O0``. On this machine under load
+from other work (a load average of 15 to 35), the run of ``burst_random``
+took 145 processor seconds with the first change against 367 before, and that
+of ``spectra_sink_stall`` 946 against 1,371 (``make test TEST=burst_random
+SEED=2 SIM=verilator COVERAGE=1`` and the same for ``spectra_sink_stall`` seed
+95). With all three changes, ``make coverage NPROC=4`` at the same load passed
+all 32 runs in 41.8 minutes and 109.8 processor minutes, of which 28.3 are
+builds (the burst build 462 processor seconds against 729 before, the
+top-level build 804 against 911). The three longest runs,
+``spectra_sink_stall``, ``sink_stall_eng_period`` and
+``fairness_quarter_spectra``, each took over 10 processor minutes. The step's processor time on an idle machine has not been
+measured since. That run reached 99.7 % of lines (4,728 of 4,740), 99.0 % of
+branches (1,532 of 1,548) and 308 of 308 cover points and bins.
