@@ -346,13 +346,17 @@ class Test:
             "-MAKEFLAGS", "OPT_FAST=-Og",
         ]
         if self.build_key in UNGROUPED_BUILDS:
-            # Each burst test becomes one coroutine of up to 130,000 lines, and at -Og gcc's
-            # early inliner spends most of their compile time on SSA updates. The added make
-            # file compiles the files that hold only coroutines without it, so the files are
-            # left ungrouped. The top-level build took longer that way, from its many files.
+            # Each burst test becomes one coroutine of up to 130,000 lines, which the added make
+            # file compiles at -O0 in files that hold only coroutines, so the files are left
+            # ungrouped. The top-level build took longer that way, from its many files.
             build += ["--output-groups", "0",
                       "-MAKEFLAGS", "-f " + shlex.quote(str(ROOT / "dv" / "scripts" / "verilator_coroutines.mk"))]
         if self.options.coverage:
+            # Lines and branches are counted in rtl/ only, so the testbench files get no line
+            # points. Their cover properties and covergroups stay. The rule must come before
+            # the sources it names, and it names them by absolute path.
+            sources = build.index("-f")
+            build[sources:sources] = [str(build_dir / "coverage.vlt")]
             build += ["--coverage-line", "--coverage-user"]
         # Tests of one build wait for each other here, so it is made once. The build has a
         # time-out of its own, and neither it nor the wait counts against the test's time,
@@ -363,6 +367,9 @@ class Test:
             if build_dir in FAILED_BUILDS:
                 return ("build", "sim", FAILED_BUILDS[build_dir])
             write_file_list(self.files, build_dir / "files.f")
+            if self.options.coverage:
+                (build_dir / "coverage.vlt").write_text("`verilator_config\n" + "".join(
+                    f'coverage_off -file "{ROOT / folder}/*"\n' for folder in ("dv", "formal")))
             # The build goes ahead of every run in the pool, and compiles in as many jobs as
             # it got cores, up to --build-jobs, rather than hold a free core idle for the next
             try:
