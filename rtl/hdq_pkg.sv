@@ -130,6 +130,42 @@ package hdq_pkg;
   // Cycles from an admission cycle to the report's feed entry at the port
   localparam int unsigned BURST_FEED_LATENCY = 2;
 
+  // Waveform snapshots: four capture channels, each owning 512 words of the ring, two
+  // consecutive samples a word
+  localparam int unsigned SNAP_CHANNELS = 4;
+  localparam int unsigned SNAP_CHANNEL_WIDTH = $clog2(SNAP_CHANNELS);
+  localparam int unsigned SNAP_SAMPLE_WIDTH = 16;
+  localparam int unsigned SNAP_PAIR_WIDTH = 2 * SNAP_SAMPLE_WIDTH;
+  localparam int unsigned SNAP_CODE_WIDTH = 39;
+  localparam int unsigned SNAP_REGION_SAMPLES = 1024;
+  localparam int unsigned SNAP_REGION_WORDS = SNAP_REGION_SAMPLES / 2;
+  localparam int unsigned SNAP_RING_WORDS = SNAP_CHANNELS * SNAP_REGION_WORDS;
+  localparam int unsigned SNAP_RING_ADDR_WIDTH = $clog2(SNAP_RING_WORDS);
+  // Register fields are wider than their legal ranges, so that a COMMIT can refuse them
+  localparam int unsigned SNAP_PRE_WIDTH = 10;
+  localparam int unsigned SNAP_LENGTH_WIDTH = 11;
+  localparam int unsigned SNAP_PRE_MAX = 512;
+  localparam int unsigned SNAP_LENGTH_MIN = 2;
+  localparam int unsigned SNAP_LENGTH_MAX = SNAP_REGION_SAMPLES;
+  localparam int unsigned SNAP_PRESCALE_WIDTH = 16;
+  localparam int unsigned SNAP_SEQUENCE_WIDTH = 16;
+  // Tap latency from the lane's port cycle of a sample to its tap entry: RAW and
+  // BASELINE_SUB leave after one more sample period than the input stage, FAST and SHAPED
+  // after three
+  localparam int unsigned SNAP_TAP_EARLY_PERIODS = 1;
+  localparam int unsigned SNAP_TAP_LATE_PERIODS = 3;
+  localparam int unsigned SNAP_TAP_EARLY_CYCLES = 2 + CYCLES_PER_SAMPLE * SNAP_TAP_EARLY_PERIODS;
+  localparam int unsigned SNAP_TAP_LATE_CYCLES = 2 + CYCLES_PER_SAMPLE * SNAP_TAP_LATE_PERIODS;
+  // Sample periods from the qualifying sample of an open to its decision
+  localparam int unsigned SNAP_OPEN_DECISION = 6;
+  // Candidates of one decision: a FORCE, a burst trigger pulse and an open a channel
+  localparam int unsigned SNAP_MISS_WIDTH = $clog2(2 + NUM_CHANNELS + 1);
+  // Header, two time words, PRE and LENGTH, then LENGTH/2 sample words and the status word
+  localparam int unsigned WAVE_HEAD_WORDS = 4;
+  localparam int unsigned WAVE_PACKET_WORDS_MAX = WAVE_HEAD_WORDS + SNAP_LENGTH_MAX / 2 + 1;
+  localparam int unsigned WAVE_WORDS_WIDTH = $clog2(WAVE_PACKET_WORDS_MAX + 1);
+  localparam int unsigned WAVE_BURST_MIN = WAVE_PACKET_WORDS_MAX;
+
   // Control
   localparam int unsigned APB_ADDR_WIDTH = 12;
   localparam int unsigned APB_DATA_WIDTH = 32;
@@ -187,8 +223,30 @@ package hdq_pkg;
     PACKET_UTC   = 3'd2,
     PACKET_ENG   = 3'd3,
     PACKET_SPEC  = 3'd4,
-    PACKET_BURST = 3'd5
+    PACKET_BURST = 3'd5,
+    PACKET_WAVE  = 3'd6
   } packet_type_e;
+
+  // Snapshot mode, tap and candidate source. Mode 3 is refused at COMMIT.
+  typedef enum logic [1:0] {
+    SNAP_OFF        = 2'd0,
+    SNAP_SINGLE     = 2'd1,
+    SNAP_CONTINUOUS = 2'd2,
+    SNAP_RESERVED   = 2'd3
+  } snap_mode_e;
+
+  typedef enum logic [1:0] {
+    TAP_RAW          = 2'd0,
+    TAP_BASELINE_SUB = 2'd1,
+    TAP_FAST         = 2'd2,
+    TAP_SHAPED       = 2'd3
+  } snap_tap_e;
+
+  typedef enum logic [1:0] {
+    SOURCE_OPEN  = 2'd0,
+    SOURCE_FORCE = 2'd1,
+    SOURCE_BURST = 2'd2
+  } snap_source_e;
 
   // Per-channel configuration, including each channel's copy of the lane-wide settings
   typedef struct packed {
@@ -242,6 +300,27 @@ package hdq_pkg;
     hdq_spec_bin_cfg_t [NUM_CHANNELS-1:0] bin_map;
   } hdq_spec_cfg_t;
 
+  // One capture channel of the snapshot unit
+  typedef struct packed {
+    logic                     enable;
+    logic [CHANNEL_WIDTH-1:0] channel;
+  } hdq_snap_capture_cfg_t;
+
+  // Snapshot settings. The unit takes all but the budget and burst when it arms, and the
+  // scheduler takes those two at a packet boundary.
+  typedef struct packed {
+    snap_mode_e                                 mode;
+    snap_tap_e                                  tap;
+    logic                                       burst_source;
+    logic [NUM_CHANNELS-1:0]                    trig_mask;
+    logic [SNAP_PRESCALE_WIDTH-1:0]             prescale;
+    logic [SNAP_PRE_WIDTH-1:0]                  pre;
+    logic [SNAP_LENGTH_WIDTH-1:0]               length;
+    hdq_snap_capture_cfg_t [SNAP_CHANNELS-1:0]  capture;
+    logic [BUDGET_WIDTH-1:0]                    budget;
+    logic [BUDGET_WIDTH-1:0]                    burst;
+  } hdq_snap_cfg_t;
+
   // Settings outside the lanes
   typedef struct packed {
     logic [NUM_CHANNELS-1:0]       cpd_mask;
@@ -256,6 +335,7 @@ package hdq_pkg;
     logic [LFSR_WIDTH-1:0]         lfsr_seed;
     logic [ENG_PERIOD_WIDTH-1:0]   eng_period_ms;
     hdq_spec_cfg_t                 spec;
+    hdq_snap_cfg_t                 snap;
   } hdq_sys_cfg_t;
 
   // The one configuration struct
@@ -481,6 +561,51 @@ package hdq_pkg;
     logic [STREAM_WIDTH-1:0] data;
   } hdq_word_t;
 
+  // Waveform packet words into the scheduler. Words is the length of the packet, steady
+  // from its header to its last word, so the scheduler can take every credit at the header.
+  typedef struct packed {
+    logic                        valid;
+    logic                        last;
+    logic [WAVE_WORDS_WIDTH-1:0] words;
+    logic [STREAM_WIDTH-1:0]     data;
+  } hdq_wave_word_t;
+
+  // One tap entry a lane and cycle, registered at the lane's edge. Value is the sample
+  // word as the waveform packet carries it, and 0 for an invalid sample.
+  typedef struct packed {
+    logic                         valid;
+    logic [SLOT_WIDTH-1:0]        slot;
+    snap_tap_e                    tap;
+    logic [SNAP_SAMPLE_WIDTH-1:0] value;
+  } hdq_snap_tap_t;
+
+  // A Schmitt open of one lane, one cycle after the trigger status of its qualifying
+  // sample q. Lag is q minus the open sample, RISE_QUAL - 1 of the set in force at q.
+  typedef struct packed {
+    logic                   valid;
+    logic [SLOT_WIDTH-1:0]  slot;
+    logic [QUAL_WIDTH-1:0]  lag;
+  } hdq_snap_open_t;
+
+  // Snapshot commands from control, one-cycle pulses in the cycle after the CMD write
+  typedef struct packed {
+    logic arm;
+    logic force_record;
+    logic abort_record;
+  } hdq_snap_cmd_t;
+
+  // Snapshot state and counter increments into control
+  typedef struct packed {
+    logic                       armed;
+    logic                       filling;
+    logic                       sending;
+    logic                       ready;
+    logic                       captured;
+    logic [SNAP_MISS_WIDTH-1:0] missed;
+    logic                       corrected;
+    logic                       uncorrectable;
+  } hdq_snap_status_t;
+
   // Per-channel counter increments into the rates unit
   typedef struct packed {
     logic       flux;
@@ -611,6 +736,9 @@ package hdq_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_OVERRUNS = 12'h058;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SPEC_ERRORS = 12'h05C;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_BURST_COUNT = 12'h060;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SNAP_CAPTURES = 12'h064;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SNAP_MISSED = 12'h068;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SNAP_ERRORS = 12'h06C;
 
   localparam logic [APB_ADDR_WIDTH-1:0] REG_NORMAL_DEADTIME = 12'h080;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SAT_HOLDOFF = 12'h084;
@@ -644,6 +772,15 @@ package hdq_pkg;
   localparam int unsigned CH_SHAPE_OFFSET = 'h0C;
   localparam int unsigned CH_PZ_OFFSET = 'h10;
   localparam int unsigned CH_SPEC_OFFSET = 'h14;
+
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SNAP_CAPTURE_BASE = 12'h300;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SNAP_CTRL = 12'h310;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SNAP_TRIG_MASK = 12'h314;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SNAP_PRESCALE = 12'h318;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SNAP_PRE = 12'h31C;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_SNAP_LENGTH = 12'h320;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_WAVE_BUDGET = 12'h324;
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_WAVE_BURST = 12'h328;
 
   localparam logic [APB_ADDR_WIDTH-1:0] REG_COUNTER_BASE = 12'h400;
   localparam int unsigned COUNTER_STRIDE = 'h40;
@@ -696,6 +833,24 @@ package hdq_pkg;
 
   localparam hdq_spec_bin_cfg_t SPEC_BIN_CFG_RESET = '{offset: '0, shift: 4'd7};
 
+  localparam hdq_snap_cfg_t SNAP_CFG_RESET = '{
+      mode: SNAP_OFF,
+      tap: TAP_RAW,
+      burst_source: 1'b0,
+      trig_mask: '0,
+      prescale: 16'd1,
+      pre: 10'd256,
+      length: 11'd1024,
+      capture: '{
+          '{enable: 1'b0, channel: 4'd3},
+          '{enable: 1'b0, channel: 4'd2},
+          '{enable: 1'b0, channel: 4'd1},
+          '{enable: 1'b0, channel: 4'd0}
+      },
+      budget: 16'd4500,
+      burst: 16'd1024
+  };
+
   localparam hdq_sys_cfg_t SYS_CFG_RESET = '{
       cpd_mask: '0,
       veto_discard: 1'b0,
@@ -715,7 +870,8 @@ package hdq_pkg;
           budget: 16'd4500,
           burst: 16'd1024,
           bin_map: {NUM_CHANNELS{SPEC_BIN_CFG_RESET}}
-      }
+      },
+      snap: SNAP_CFG_RESET
   };
 
   // Event payload helpers

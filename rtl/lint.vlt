@@ -11,3 +11,11 @@ lint_off -rule SYNCASYNCNET -file "*rtl/hdq_rst_sync.sv"
 // with the instance. The instance build does not use these two.
 lint_off -rule UNUSEDPARAM -file "*rtl/hdq_pkg.sv" -match "*'INSTANCE_WIDTH'"
 lint_off -rule UNUSEDPARAM -file "*rtl/hdq_pkg.sv" -match "*'BURST_LEVELS'"
+
+// The snapshot definitions are shared by the lanes, the snapshot unit, control, the
+// scheduler and the testbench. Limits and latencies that only assertions and tests
+// read are kept here too, so that every side uses one definition.
+lint_off -rule UNUSEDPARAM -file "*rtl/hdq_pkg.sv" -match "*'SNAP_*'"
+lint_off -rule UNUSEDPARAM -file "*rtl/hdq_pkg.sv" -match "*'WAVE_*'"
+lint_off -rule UNUSEDPARAM -file "*rtl/hdq_pkg.sv" -match "*'REG_SNAP_*'"
+lint_off -rule UNUSEDPARAM -file "*rtl/hdq_pkg.sv" -match "*'REG_WAVE_*'"

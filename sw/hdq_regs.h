@@ -11,6 +11,7 @@ extern "C" {
 #define HDQ_NUM_LANES    4u
 #define HDQ_NUM_CHANNELS 16u
 #define HDQ_NUM_PAIRS    8u
+#define HDQ_NUM_CAPTURE_CHANNELS 4u
 
 /* Field helpers: HDQ_FIELD(HDQ_QUAL_RISE_QUAL, 12) places a value, HDQ_GET reads it back */
 #define HDQ_FIELD(field, value) ((((uint32_t)(value)) << field##_SHIFT) & field##_MASK)
@@ -38,9 +39,12 @@ extern "C" {
 #define HDQ_SPEC_OVERRUNS        0x058u
 #define HDQ_SPEC_ERRORS          0x05Cu
 #define HDQ_BURST_COUNT          0x060u
+#define HDQ_SNAP_CAPTURES        0x064u
+#define HDQ_SNAP_MISSED          0x068u
+#define HDQ_SNAP_ERRORS          0x06Cu
 
 #define HDQ_ID_VALUE      0x48445141u
-#define HDQ_VERSION_VALUE 0x00010200u
+#define HDQ_VERSION_VALUE 0x00010300u
 
 /* CTRL */
 #define HDQ_CTRL_ACQ_EN_SHIFT       0u
@@ -58,6 +62,9 @@ extern "C" {
 #define HDQ_CMD_REALIGN  0x00000001u
 #define HDQ_CMD_FLUSH    0x00000002u
 #define HDQ_CMD_TIME_SET 0x00000004u
+#define HDQ_CMD_SNAP_ARM   0x00000008u
+#define HDQ_CMD_SNAP_FORCE 0x00000010u
+#define HDQ_CMD_SNAP_ABORT 0x00000020u
 
 /* STATUS */
 #define HDQ_STATUS_LOCKED       0x00000001u
@@ -67,6 +74,9 @@ extern "C" {
 #define HDQ_STATUS_COMMIT_BUSY  0x00000010u
 #define HDQ_STATUS_SPEC_ACTIVE  0x00000020u
 #define HDQ_STATUS_SPEC_BUSY    0x00000040u
+#define HDQ_STATUS_SNAP_ARMED   0x00000080u
+#define HDQ_STATUS_SNAP_FILLING 0x00000100u
+#define HDQ_STATUS_SNAP_SENDING 0x00000200u
 
 /* COMMIT_PENDING, one bit a channel */
 #define HDQ_COMMIT_PENDING_MASK 0x0000FFFFu
@@ -85,7 +95,8 @@ extern "C" {
 #define HDQ_IRQ_SPEC_SINGLE    0x00000400u
 #define HDQ_IRQ_SPEC_DOUBLE    0x00000800u
 #define HDQ_IRQ_BURST          0x00001000u
-#define HDQ_IRQ_ALL            0x00001FFFu
+#define HDQ_IRQ_SNAP_READY     0x00002000u
+#define HDQ_IRQ_ALL            0x00003FFFu
 #define HDQ_IRQ_STATUS_RESET   0x00000000u
 #define HDQ_IRQ_MASK_RESET     0x00000000u
 
@@ -130,6 +141,12 @@ extern "C" {
 /* BURST_COUNT, burst triggers received with or without BURST_EN, saturating */
 #define HDQ_BURST_COUNT_SHIFT 0u
 #define HDQ_BURST_COUNT_MASK  0x0000FFFFu
+
+/* SNAP_CAPTURES and SNAP_MISSED are 32-bit wrapping counts of snapshot candidates */
+#define HDQ_SNAP_ERRORS_CORRECTED_SHIFT     0u
+#define HDQ_SNAP_ERRORS_CORRECTED_MASK      0x0000FFFFu
+#define HDQ_SNAP_ERRORS_UNCORRECTABLE_SHIFT 16u
+#define HDQ_SNAP_ERRORS_UNCORRECTABLE_MASK  0xFFFF0000u
 
 /*
  * Shadowed settings. A write lands in the shadow set and acts only after a
@@ -303,6 +320,69 @@ extern "C" {
 /* A PAIR write is refused (PSLVERR) when it leaves an enabled pair with
    HI_GAIN == LO_GAIN, or a channel named by two enabled pairs of the shadow set. */
 
+/*
+ * Snapshot settings, shadowed. The snapshot unit takes every SNAP_ register when it
+ * arms, and the scheduler takes WAVE_BUDGET and WAVE_BURST at its next packet boundary.
+ * A COMMIT is refused (PSLVERR, nothing changes) when SNAP_LENGTH is odd or outside 2 to
+ * 1024, SNAP_PRE is above 512 or above SNAP_LENGTH, SNAP_CTRL.MODE is 3, or MODE is not
+ * OFF while no SNAP_CAPTURE is enabled.
+ */
+#define HDQ_SNAP_CAPTURE(capture) (0x300u + 4u * (uint32_t)(capture))
+#define HDQ_SNAP_CTRL             0x310u
+#define HDQ_SNAP_TRIG_MASK        0x314u
+#define HDQ_SNAP_PRESCALE         0x318u
+#define HDQ_SNAP_PRE              0x31Cu
+#define HDQ_SNAP_LENGTH           0x320u
+#define HDQ_WAVE_BUDGET           0x324u
+#define HDQ_WAVE_BURST            0x328u
+
+#define HDQ_SNAP_CAPTURE_CHANNEL_SHIFT 0u
+#define HDQ_SNAP_CAPTURE_CHANNEL_MASK  0x0000000Fu
+#define HDQ_SNAP_CAPTURE_ENABLE_SHIFT  8u
+#define HDQ_SNAP_CAPTURE_ENABLE_MASK   0x00000100u
+/* Reset value of SNAP_CAPTURE(c) is channel c, disabled */
+#define HDQ_SNAP_CAPTURE_RESET(capture) ((uint32_t)(capture))
+
+#define HDQ_SNAP_CTRL_MODE_SHIFT       0u
+#define HDQ_SNAP_CTRL_MODE_MASK        0x00000003u
+#define HDQ_SNAP_MODE_OFF              0u
+#define HDQ_SNAP_MODE_SINGLE           1u
+#define HDQ_SNAP_MODE_CONTINUOUS       2u
+#define HDQ_SNAP_CTRL_TAP_SHIFT        4u
+#define HDQ_SNAP_CTRL_TAP_MASK         0x00000030u
+#define HDQ_SNAP_TAP_RAW               0u
+#define HDQ_SNAP_TAP_BASELINE_SUB      1u
+#define HDQ_SNAP_TAP_FAST              2u
+#define HDQ_SNAP_TAP_SHAPED            3u
+#define HDQ_SNAP_CTRL_BURST_SHIFT      8u
+#define HDQ_SNAP_CTRL_BURST_MASK       0x00000100u
+#define HDQ_SNAP_CTRL_RESET            0x00000000u
+
+#define HDQ_SNAP_TRIG_MASK_SHIFT 0u
+#define HDQ_SNAP_TRIG_MASK_MASK  0x0000FFFFu
+#define HDQ_SNAP_TRIG_MASK_RESET 0x00000000u
+#define HDQ_SNAP_PRESCALE_SHIFT  0u
+#define HDQ_SNAP_PRESCALE_MASK   0x0000FFFFu
+#define HDQ_SNAP_PRESCALE_MIN    1u
+#define HDQ_SNAP_PRESCALE_RESET  1u
+#define HDQ_SNAP_PRE_SHIFT       0u
+#define HDQ_SNAP_PRE_MASK        0x000003FFu
+#define HDQ_SNAP_PRE_MAX         512u
+#define HDQ_SNAP_PRE_RESET       256u
+#define HDQ_SNAP_LENGTH_SHIFT    0u
+#define HDQ_SNAP_LENGTH_MASK     0x000007FFu
+#define HDQ_SNAP_LENGTH_MIN      2u
+#define HDQ_SNAP_LENGTH_MAX      1024u
+#define HDQ_SNAP_LENGTH_RESET    1024u
+#define HDQ_WAVE_BUDGET_SHIFT    0u
+#define HDQ_WAVE_BUDGET_MASK     0x0000FFFFu
+#define HDQ_WAVE_BUDGET_MAX      4500u
+#define HDQ_WAVE_BUDGET_RESET    4500u
+#define HDQ_WAVE_BURST_SHIFT     0u
+#define HDQ_WAVE_BURST_MASK      0x0000FFFFu
+#define HDQ_WAVE_BURST_MIN       517u
+#define HDQ_WAVE_BURST_RESET     1024u
+
 /* Channel registers, all shadowed. CH_SPEC acts like the settings outside the lanes. */
 #define HDQ_CHANNEL_BASE   0x100u
 #define HDQ_CHANNEL_STRIDE 0x020u
@@ -426,6 +506,17 @@ static inline uint32_t hdq_qual(uint32_t rise_qual, uint32_t fall_qual)
 static inline uint32_t hdq_ch_spec(uint32_t offset, uint32_t shift)
 {
   return HDQ_FIELD(HDQ_CH_SPEC_OFFSET, offset) | HDQ_FIELD(HDQ_CH_SPEC_SHIFT, shift);
+}
+
+static inline uint32_t hdq_snap_capture(uint32_t channel, uint32_t enable)
+{
+  return HDQ_FIELD(HDQ_SNAP_CAPTURE_CHANNEL, channel) | HDQ_FIELD(HDQ_SNAP_CAPTURE_ENABLE, enable);
+}
+
+static inline uint32_t hdq_snap_ctrl(uint32_t mode, uint32_t tap, uint32_t burst)
+{
+  return HDQ_FIELD(HDQ_SNAP_CTRL_MODE, mode) | HDQ_FIELD(HDQ_SNAP_CTRL_TAP, tap) |
+         HDQ_FIELD(HDQ_SNAP_CTRL_BURST, burst);
 }
 
 static inline uint32_t hdq_pair(uint32_t hi_gain, uint32_t lo_gain, uint32_t enable)
