@@ -169,7 +169,9 @@ It does not clear RAM contents. After reset:
   reaches admission is dropped and counted in LOST;
 * every channel restarts its baseline and shaping (see Restart).
 * spectra are off, and the spectrum banks keep their contents until spectra
-  are enabled (see Energy spectra).
+  are enabled (see Energy spectra);
+* the snapshot unit is idle with ``SNAP_CTRL.MODE`` OFF, and the snapshot
+  ring keeps its contents (see Waveform snapshots).
 
 An APB access may start in the first cycle after the internal reset ends and
 completes normally.
@@ -692,33 +694,38 @@ Scheduler and stream
 
 Packets are never interleaved. At each packet boundary the scheduler sends the
 oldest waiting time packet, else a pending engineering packet, else a waiting
-spectrum packet if the spectrum counter can pay it, else an event of the next
+spectrum packet if the spectrum counter can pay it, else a waiting waveform
+packet if the waveform counter can pay it, else an event of the next
 channel with a resident event in round-robin order after the last channel
-served, if the event counter can pay it. A spectrum packet that waits for
-credits does not hold events back. Once no time or engineering packet waits, a channel with a
+served, if the event counter can pay it. A spectrum or waveform packet that
+waits for credits does not hold back the sources after it. Once no time or engineering packet waits, a channel with a
 resident event is granted a dequeue within 16 event grants. Up to three events
 are dequeued ahead of the stream, so at most 18 event packets of other
 channels leave before its own.
 
-Budget. Event and spectrum packets are paid from two credit counters, the
-event counter set by ``LINK_BUDGET`` and ``BUDGET_BURST`` and the spectrum
-counter by ``SPEC_BUDGET`` and ``SPEC_BURST``. Every cycle the budget (0 to
+Budget. Event, spectrum and waveform packets are paid from three credit
+counters, the event counter set by ``LINK_BUDGET`` and ``BUDGET_BURST``, the
+spectrum counter by ``SPEC_BUDGET`` and ``SPEC_BURST`` and the waveform
+counter by ``WAVE_BUDGET`` and ``WAVE_BURST``. Every cycle the budget (0 to
 4,500) is added to the counter's accumulator, and each time the accumulator
 reaches 4,500 it gives up 4,500 for one credit, up to the counter's cap. The
-cap is ``max(BUDGET_BURST, 2)`` for events and ``SPEC_BURST`` (517 or more)
-for spectra, so either counter can always pay a whole packet. Both counters
-are 0 after reset. A packet paid from a budget starts only when its counter
-holds credits for all its words (2 for an event, 517 for a spectrum), and all
-of them are taken from the counter in the cycle its first word is presented.
-It then runs at one word a cycle whenever ``tready`` is high, whatever the
-budget does meanwhile, so a budget lowered to 0 never stalls a packet that
-has started. A budget of 4,500 gives a credit every cycle, which lets event
-and spectrum packets follow back to back. Time and engineering packets are
-outside the budgets.
+cap is ``max(BUDGET_BURST, 2)`` for events, ``SPEC_BURST`` (517 or more) for
+spectra and ``WAVE_BURST`` (517 or more) for waveforms, so every counter can
+always pay a whole packet of its kind. The counters are 0 after reset. A
+packet paid from a budget starts only when its counter holds credits for all
+its words (2 for an event, 517 for a spectrum, ``5 + LENGTH / 2`` for a
+waveform), and all of them are taken from the counter in the cycle its first
+word is presented. It then runs at one word a cycle whenever ``tready`` is
+high, whatever the budget does meanwhile, so a budget lowered to 0 never
+stalls a packet that has started. A budget of 4,500 gives a credit every
+cycle, which lets budgeted packets follow back to back. Time and engineering
+packets are outside the budgets, so a time packet waits behind at most one
+packet of 517 words.
 
 Stream. ``tvalid`` once raised stays high with the same ``tdata`` and
 ``tlast`` until the handshake. With the budgets unlimited and ``tready`` high,
-event, spectrum and time packets follow back to back at one word a cycle. An
+event, spectrum, waveform and time packets follow back to back at one word a
+cycle. An
 engineering packet starts only after the stream has been idle for two cycles,
 so that its snapshot counts the packet before it, and its first word follows
 a few cycles later. ``SENT(ch)`` counts at the
@@ -1003,7 +1010,8 @@ Spectra and the budget
 
 Spectrum packets are paid from a credit counter of their own (see Scheduler
 and stream), so spectra never take the event budget. The link carries
-``LINK_BUDGET`` plus ``SPEC_BUDGET`` plus the time and engineering packets.
+``LINK_BUDGET`` plus ``SPEC_BUDGET`` plus ``WAVE_BUDGET`` plus the time and
+engineering packets.
 
 Burst feed and trigger
 ----------------------
@@ -1121,12 +1129,387 @@ the first lock the packet carries time 0, like a UTC packet.
      - 4
      - the instances that passed the firing test
 
+Waveform snapshots
+------------------
+
+The snapshot unit records short stretches of the waveforms of up to four
+channels, at one of four points of the lane pipeline, around a trigger open,
+a FORCE command or a burst trigger pulse, and sends each record as waveform
+packets on the stream (see Waveform packet). Events, spectra and the burst
+feed run on unchanged, whatever the unit does. The unit is idle after reset.
+
+A record is ``LENGTH`` consecutive samples of each enabled capture channel.
+The unit keeps the latest 1,024 samples of every capture channel in a ring.
+When a candidate is accepted, the unit lets the ring fill until the record's
+last sample is in it, then stops writing (the ring freezes), sends one packet
+per enabled capture channel and, in CONTINUOUS mode, arms again.
+
+Taps
+~~~~
+
+``SNAP_CTRL.TAP`` chooses one point of the lane pipeline for every capture
+channel. Each sample becomes one 16-bit sample word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - TAP
+     - Sample word
+     - Latency ``L`` (cycles)
+   * - RAW (0)
+     - bit 15 the sample's saturation flag, bits 14:0 the trimmed sample
+       ``x`` clipped to -16,384 to 16,383
+     - 6
+   * - BASELINE_SUB (1)
+     - ``y``, the baseline-subtracted sample that the shaper takes
+     - 6
+   * - FAST (2)
+     - ``f``, the fast filter of the trigger (on ``x`` in FIXED mode, on
+       ``y`` in BASELINE_SUB mode)
+     - 14
+   * - SHAPED (3)
+     - ``clamp(T >>> ENERGY_SHIFT, -32,768, 32,767)``, the trapezoid shifted
+       by the channel's energy shift and saturated to 16 signed bits
+     - 14
+
+``x``, ``y``, ``f`` and ``T`` are those of Channel datapath, including the
+zero history after a restart. An invalid sample (its lane not locked, its
+``adc_valid`` low, or its lane in test-pattern mode) has the sample word 0 on
+every tap. The SHAPED tap of sample ``n`` uses the ``ENERGY_SHIFT`` of the
+channel's active set at that sample: a take at sample ``m`` (a forced apply at
+``a`` counts as a take at ``a - 1``) acts on the SHAPED words from sample
+``m + 2`` on.
+
+The slot-``s`` sample of sample period ``n`` leaves its lane's tap in port
+cycle ``M(n) + s + L``, one sample period (RAW, BASELINE_SUB) or three (FAST,
+SHAPED) after the input stage. The unit takes that latency off, so every
+sample of a record is labelled with the sample period ``n`` in which it
+entered the lane, whatever the tap. A step on the ADC input at sample ``n``
+therefore shows at sample ``n`` of a RAW record and no earlier than sample
+``n`` of a FAST record, and the reference sample of an open is the open
+sample ``o`` on every tap.
+
+Ring count
+~~~~~~~~~~
+
+The unit counts sample periods on a count of its own, the ring count ``P``.
+It is 0 at sample index 0 after reset and advances by one every sample period,
+also across a relock, so it equals the sample index that the sample counter
+would show without TIME_SET loads. A TIME_SET never moves the ring count.
+Capture channel ``c`` owns ring words ``512c`` to ``512c + 511``, and its
+sample ``n`` is held in word ``512c + (P(n) >> 1) mod 512``, in bits 15:0
+when ``P(n)`` is even and in bits 31:16 when it is odd. A ring word holds the
+two sample words and 7 SECDED bits (see Errors of Waveform snapshots).
+
+Capture channels
+~~~~~~~~~~~~~~~~
+
+``SNAP_CAPTURE(c)`` names the channel of capture channel ``c`` (0 to 3) and
+enables it. Any channel can be named, two capture channels may name the same
+channel, and two capture channels on the same slot of different lanes take
+their samples in the same cycle. A record holds every capture channel, and
+one packet is sent for each enabled capture channel, in increasing ``c``.
+
+Arming
+~~~~~~
+
+The unit arms in an arming cycle ``X`` and takes then the active ``SNAP_``
+settings (``SNAP_CTRL``, ``SNAP_TRIG_MASK``, ``SNAP_PRESCALE``, ``SNAP_PRE``,
+``SNAP_LENGTH`` and every ``SNAP_CAPTURE``), which it keeps until it arms
+again. A COMMIT whose access completes in cycle ``C`` makes new settings
+active from cycle ``C + 1``, so an arming in cycle ``C`` or before takes the
+old ones. If the settings taken have MODE OFF, the unit becomes idle
+instead of armed. The arming cycle is:
+
+* ``w + 1`` for a SNAP_ARM or SNAP_ABORT whose write completes in cycle
+  ``w``, if no packet of the unit is on the stream in cycle ``w + 1``;
+* otherwise, the cycle after the last word of that packet is accepted;
+* in CONTINUOUS mode, the cycle after the last word of a record's last packet
+  is accepted.
+
+A packet is on the stream from the cycle its header is presented (``tvalid``
+high with it) to the cycle its last word is accepted. In SINGLE mode the unit
+becomes idle after the last word of the record's last packet.
+
+Arming starts a fresh fill. The fill start ``a`` is the first sample period
+with ``M(a) >= X + 1``, and the unit writes the ring with samples ``a`` on.
+From period ``a`` on the unit is armed, and the prescale count restarts at 0.
+Until period ``a`` it keeps the state it had before the arming, so a
+candidate decided in an earlier period sees that state. A record accepted in
+such a period is dropped at ``a`` like any other held record.
+
+Candidates
+~~~~~~~~~~
+
+A candidate has a reference sample ``r`` and a decision period ``D``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - When
+     - Reference ``r``
+     - Decision period ``D``
+   * - open (0)
+     - a Schmitt open, event or not, of a channel in the armed
+       ``SNAP_TRIG_MASK``, whose rise qualifies at sample ``q``
+     - ``q - (RISE_QUAL - 1)``, with the ``RISE_QUAL`` in force at ``q``,
+       which is the open sample ``o`` while the lane stays valid
+     - ``q + 6``
+   * - FORCE (1)
+     - a SNAP_FORCE whose write completes in cycle ``w``
+     - the first sample period ``r`` with ``M(r) >= w + 2``
+     - ``r``
+   * - burst (2)
+     - a cycle ``P`` with ``burst_trigger.valid`` high, while the armed
+       ``SNAP_CTRL.BURST`` is 1
+     - the sample period of cycle ``P``
+     - ``r + 1``
+
+An open candidate is therefore decided ``RISE_QUAL + 5`` samples after its
+open sample, at most 260. Candidates are decided one at a time, in order of
+their decision period, and within one period in this order: FORCE, burst,
+then opens by slot and, within a slot, by lane. While the unit is idle every
+candidate, FORCE included, is ignored and counted nowhere.
+
+Prescale. ``SNAP_PRESCALE`` (N) keeps one open candidate in N. The open
+candidates decided from period ``a`` on are numbered 1, 2 and so on, in the
+order above and whatever the state of the unit until it is idle or arms
+again, and those whose number is a multiple of N are kept.
+The others are dropped by the prescale and counted nowhere. FORCE and burst
+candidates are always kept.
+
+Ready rule and even start. A record always starts on an even ring count. For
+a kept candidate, the PRE used is ``PRE`` when ``P(r) - PRE`` is even and
+``PRE + 1`` when it is odd. The record's first sample is ``f = r - PRE used``
+and its last sample is ``l = f + LENGTH - 1``, so it fills ``LENGTH / 2``
+whole ring words of each capture channel, at most 512. A kept candidate is
+accepted when the unit is armed (no candidate has been accepted since the
+fill start) and ``f >= a``, that is, when at least ``PRE used`` samples have
+been written since arming. It then counts in ``SNAP_CAPTURES`` and the unit
+is filling. Every other kept candidate, one that finds the unit armed with
+``f < a``, filling, frozen or sending, counts in ``SNAP_MISSED``.
+
+Freeze. After an accepted candidate the unit writes on until sample ``l`` of
+every capture channel is in the ring, and then writes no more (the record is
+frozen). When ``l`` is already in the ring at the decision, the record
+freezes at the decision. The freeze comes in a port cycle from
+``M(l) + L + 1`` to ``M(l) + L + 16``, or from ``M(D) + 4`` to ``M(D) + 16``
+if that is later, and sets ``IRQ_STATUS.SNAP_READY``. The PRE
+limit (512), the even start and the decision delay (at most 260 samples)
+keep ``f`` within the last 1,024 samples of the ring until the freeze, so
+every record is complete.
+
+Reference time. The packet carries the 48-bit time code of the reference
+sample: the sample counter of period ``r`` for FORCE and burst candidates,
+and the sample counter of period ``q`` less ``RISE_QUAL - 1`` (modulo 2^48)
+for an open, which is the time code of ``o`` unless a TIME_SET load falls
+between them. A burst record's reference time equals the time of the burst
+packet of the same pulse, without its fraction.
+
+Readout
+~~~~~~~
+
+A frozen record is sent as one packet per enabled capture channel of the
+armed settings, in increasing capture channel, each paid from the waveform
+credit counter (see Scheduler and stream). Sample word ``i`` of a packet
+(word ``4 + i``) holds record samples ``2i`` and ``2i + 1``, which are samples
+``f + 2i`` and ``f + 2i + 1`` of the capture channel. The ring is never
+written while the record is frozen, so every word is read exactly as it was
+written, apart from upsets.
+
+Status word. Each packet's status word flags what happened to its capture
+channel during the record, whose port cycles run from ``M(f)`` to
+``M(l) + 3``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - CORRECTED
+     - a sample word of this packet was read with a correctable error
+   * - 1
+     - UNCORRECTABLE
+     - a ring word of this packet was read with an uncorrectable error. Both
+       of its samples are sent as 0.
+   * - 2
+     - INVALID
+     - a sample of the record on this capture channel was invalid (its word
+       is 0)
+   * - 3
+     - TEST_PATTERN
+     - the ``CTRL.TEST_PATTERN`` bit of the channel's lane was set in a port
+       cycle of the record
+   * - 4
+     - REALIGN
+     - a REALIGN acted in a port cycle of the record
+   * - 5
+     - SETTINGS
+     - the channel took a pending set that changes any of its lane settings
+       (any field of 0x080 to 0x09C or of its channel registers +0x00 to
+       +0x10) at a sample ``m`` with ``f - 5 <= m <= l - 1``, which are the
+       takes that act on a sample of the record. A forced apply at ``a``
+       counts as a take at ``a - 1``.
+   * - 6
+     - TIME_SET
+     - a TIME_SET load took effect at a sample period ``p`` with
+       ``f < p <= max(l, t)``, where ``t`` is ``q`` for an open and ``r``
+       otherwise, so the samples or the reference time mix two time scales
+
+In a record flagged REALIGN, the sample words from the period in which the
+REALIGN acts to the fourth period of the new grid are not specified, because
+samples in flight change their period across the relock. Every other word
+is.
+
+Commands
+~~~~~~~~
+
+``CMD.SNAP_ARM``, ``CMD.SNAP_FORCE`` and ``CMD.SNAP_ABORT`` act in the cycle
+after the write, ``w + 1``. SNAP_ARM and SNAP_ABORT have the same effect in
+every state: every packet of a held record that is not on the stream in cycle
+``w + 1`` is dropped and never sent, a packet that is on the stream completes,
+and the unit arms (see Arming). So a record that is filling or frozen is
+dropped, and a SINGLE record that has been sent is followed by a new fill. When
+several bits are written together, SNAP_ARM and SNAP_ABORT act first, then
+SNAP_FORCE, so with ``PRE`` 0 and an even ``P(r)`` a FORCE in the same write
+as an ARM is accepted. A write that also holds a refused TIME_SET acts on
+none of its bits.
+
+State and counters
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``STATUS`` bits
+     - From
+     - To
+   * - idle
+     - none
+     - reset, an arming with MODE OFF, the end of a SINGLE record
+     - an arming with MODE SINGLE or CONTINUOUS
+   * - armed
+     - SNAP_ARMED
+     - the fill start ``a``
+     - the decision period of an accepted candidate
+   * - filling
+     - SNAP_FILLING
+     - an accepted candidate
+     - the freeze
+   * - sending
+     - SNAP_SENDING
+     - the freeze, or an ARM or ABORT that waits for a packet
+     - the last word of the last packet, or of the packet waited for
+
+``STATUS`` shows a change of state within 8 cycles. ``SNAP_CAPTURES`` and
+``SNAP_MISSED`` show the candidates of decision period ``D`` to reads whose
+access phase starts in cycle ``M(D) + 12`` or later, and to none that start
+before ``M(D) + 4``. An idle unit, a commit of snapshot settings and a refused
+COMMIT move neither.
+
+Errors of Waveform snapshots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ring words use the code of the spectrum banks (see Errors of Energy spectra):
+bits 31:0 hold the two sample words, bits 37:32 the check bits and bit 38 the
+parity. The readout reads each ring word of a packet once, after the freeze
+and before the word is presented on the stream. A word with a correctable
+error is sent corrected, sets CORRECTED of its packet and adds one to
+``SNAP_ERRORS.CORRECTED``. An uncorrectable word is sent as 0, sets
+UNCORRECTABLE and adds one to ``SNAP_ERRORS.UNCORRECTABLE``. The counters
+show a finding within 16 cycles. An upset of a ring word between the freeze
+and the start of the record's first packet is therefore always found, and one
+while its packet is being sent may or may not be.
+
+Reset, commands and commits during a record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Record filling
+     - Record frozen, no packet on the stream
+     - Packet on the stream
+   * - Reset of the instance
+     - dropped, the unit is idle with MODE OFF and the ring keeps its
+       contents
+     - dropped
+     - the packet is cut, since ``tvalid`` is low during reset, and the rest
+       is dropped. An APB access in the first cycle after reset completes
+       normally.
+   * - REALIGN
+     - the fill goes on, flagged REALIGN (see Status word)
+     - no effect
+     - no effect
+   * - ``CTRL.ACQ_EN``
+     - no effect. Opens are candidates whether ACQ_EN is set or not.
+     - no effect
+     - no effect
+   * - TIME_SET
+     - the fill goes on on the ring count, flagged TIME_SET
+     - no effect
+     - no effect
+   * - FLUSH
+     - no effect
+     - no effect
+     - no effect
+   * - COMMIT
+     - snapshot settings wait for the next arming, lane settings that a
+       channel takes set SETTINGS
+     - no effect, except ``WAVE_BUDGET`` and ``WAVE_BURST`` at the next packet
+       boundary
+     - the packet completes, and the budget settings act after it
+   * - SNAP_ARM, SNAP_ABORT
+     - dropped, rearm
+     - dropped, rearm
+     - the packet completes, the rest is dropped, rearm after it
+   * - SNAP_FORCE, burst trigger pulse
+     - missed
+     - missed
+     - missed
+
+A refused COMMIT changes nothing in any state. While the unit is armed the
+requests above act on the fill the same way, and a REALIGN, a TIME_SET or a
+take flags a later record only through the rules of the status word.
+
+Example
+~~~~~~~
+
+Capture channel 0 names channel 5 (lane 1, slot 1) and is the only one
+enabled. The settings are TAP RAW, MODE SINGLE, ``SNAP_TRIG_MASK`` 0x0020,
+``SNAP_PRESCALE`` 1, ``SNAP_PRE`` 100 and ``SNAP_LENGTH`` 400, no TIME_SET has
+been made, so ``P(n) = n``, and ``RISE_QUAL`` is 12. An ARM completes in
+cycle ``w`` and the fill starts at ``a`` = 9,000.
+
+A pulse on channel 5 crosses ``THR_HI`` at sample 10,007 and stays above it,
+so the rise qualifies at ``q`` = 10,018 and the candidate is decided in period
+10,024 with ``r`` = 10,007. ``r - PRE`` = 9,907 is odd, so the PRE used is
+101, ``f`` = 9,906 and ``l`` = 10,305. ``f >= a``, so the candidate is
+accepted and ``SNAP_CAPTURES`` goes up by one. Sample 10,305 of slot 1 leaves
+the RAW tap in cycle ``M(10,305) + 7``, and the record freezes and sets
+``IRQ_STATUS.SNAP_READY`` between cycles ``M(10,305) + 7`` and
+``M(10,305) + 22``.
+
+The packet has 205 words. Word 3 is ``0x0190_0065`` (LENGTH 400, PRE used
+101), word 4 holds samples 9,906 and 9,907, and the reference sample 10,007
+is record sample 101, in bits 31:16 of word 54. Words 1 and 2 hold the time
+code 10,007, and bits 19:16 of word 1 hold channel 5. The status word is 0
+unless something of the table above happened between cycles ``M(9,906)`` and
+``M(10,305) + 3``. A FORCE with the same settings acting at sample 9,050
+would have been missed, because ``f`` = 8,950 lies before the fill start.
+
 Packets
 -------
 
 Every packet starts with a header word. Bit 31 is 1 for an event packet and 0
 for the others, and bits 30:29 hold ``instance_id``. Other headers carry their
-type in bits 28:26.
+type in bits 28:26: 0 carry, 1 PPS, 2 UTC, 3 engineering, 4 spectrum, 5
+burst and 6 waveform.
 
 Event packet (2 words)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1313,6 +1696,46 @@ The start time is the sample counter of the opening boundary's sample period,
 ``{STime, PTime}``. The status word comes last because an uncorrectable error
 can be found while the bins go out.
 
+Waveform packet (5 + LENGTH / 2 words)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One packet carries the samples of one capture channel in one record (see
+Waveform snapshots), so a record of ``LENGTH`` 1,024 gives packets of 517
+words, like a spectrum packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header, type 6, bits 25:24 source (0 open, 1 FORCE, 2 burst trigger),
+       bits 23:22 tap (0 RAW, 1 BASELINE_SUB, 2 FAST, 3 SHAPED), bits 21:20
+       capture channel, bits 19:16 channel, bits 15:0 sequence number of the
+       record
+   * - 1
+     - bits 27:20 the burst trigger's NUMBER (burst source, else 0), bits
+       19:16 the channel that opened (open source, else 0), bits 15:0
+       reference time bits 47:32
+   * - 2
+     - reference time bits 31:0
+   * - 3
+     - bits 26:16 ``LENGTH``, bits 9:0 the PRE used (``PRE`` or ``PRE + 1``)
+   * - 4 + i, for i = 0 to ``LENGTH / 2 - 1``
+     - record samples ``2i`` in bits 15:0 and ``2i + 1`` in bits 31:16
+   * - 4 + ``LENGTH / 2``
+     - status: bit 0 CORRECTED, bit 1 UNCORRECTABLE, bit 2 INVALID, bit 3
+       TEST_PATTERN, bit 4 REALIGN, bit 5 SETTINGS, bit 6 TIME_SET, the other
+       bits 0
+
+The sequence number is the number of records accepted since reset before this
+one, modulo 2^16, so every packet of one record carries the same number and
+an aborted record leaves a gap. Record sample 0 is the first sample of the
+record, and the reference sample is record sample ``PRE used``. The sample
+words, the reference time and the status bits are defined under Waveform
+snapshots. The status word comes last because an uncorrectable error can be
+found while the samples go out.
+
 Accounting
 ----------
 
@@ -1388,9 +1811,12 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   admission settings (MIN_RESERVE, SHARE, RAMP, LFSR_SEED) one cycle later.
   A channel whose idle status falls in cycle ``C + 1`` takes its set in the
   same cycle in which these settings change. LINK_BUDGET,
-  BUDGET_BURST, SPEC_BUDGET and SPEC_BURST act at the next packet boundary.
+  BUDGET_BURST, SPEC_BUDGET, SPEC_BURST, WAVE_BUDGET and WAVE_BURST act at
+  the next packet boundary.
   The spectrum settings act like the settings outside the lanes, and the
-  spectra unit takes them at a swap (see Energy spectra).
+  spectra unit takes them at a swap (see Energy spectra). The snapshot
+  settings act like them too, and the snapshot unit takes them when it arms
+  (see Waveform snapshots).
 * A channel that has found no idle sample 131,072 sample periods (524,288
   cycles) after the COMMIT takes the pending set by force: an open event is closed with FORCED,
   the trigger is CLOSED, dead time and hold-off end, and the channel restarts.
@@ -1451,10 +1877,11 @@ their vote. After reset it starts at the shadow word of 0x080. It takes the
 included, then the six shadow words of each channel 0 to 15 (+0x00 to +0x14),
 then the pending words in the same order (0x080 to 0x09C, then +0x00 to +0x10
 of each channel, since ``CH_SPEC`` has no pending copy), then the active
-settings of channel 0 to 15 and last the system settings, which hold the
-spectrum settings and every bin map as one word. That is
-32 + 96 + 8 + 80 + 16 + 1 = 233 words, so every word is visited once every
-233 cycles. ``IRQ_MASK`` is scrubbed in the shadow place of 0x0D8, which
+settings of channel 0 to 15, then the system settings, which hold the
+spectrum and snapshot settings and every bin map as one word, and last the
+eleven snapshot shadow words of 0x300 to 0x328 in address order. That is
+32 + 96 + 8 + 80 + 16 + 1 + 11 = 244 words, so every word is visited once
+every 244 cycles. ``IRQ_MASK`` is scrubbed in the shadow place of 0x0D8, which
 holds no register. A word whose copies differed is counted in ``CONFIG_CORRECTIONS``
 and sets ``IRQ_STATUS.CONFIG_UPSET`` two cycles after its scrub cycle. When a
 register write, a COMMIT or a channel's take loads a word in its scrub cycle,
@@ -1472,6 +1899,8 @@ Commands
 
 * REALIGN restarts frame lock on every lane (see Frame lock).
 * FLUSH empties the buffer (see Flush).
+* SNAP_ARM, SNAP_FORCE and SNAP_ABORT drive the snapshot unit (see Commands
+  of Waveform snapshots).
 * TIME_SET loads ``{TIME_LOAD_HI, TIME_LOAD_LO}`` into the sample counter at
   the first sample period that starts after the cycle following the write,
   and queues a carry packet with LOAD = 1. It is
@@ -1501,7 +1930,10 @@ for:
 * a write whose resulting field value is outside the legal range given below;
 * a write to ``PAIR(p)`` that leaves two enabled pairs naming one channel, or
   an enabled pair with ``HI_GAIN = LO_GAIN`` (see Pairing);
-* a TIME_SET while the block is not stopped.
+* a TIME_SET while the block is not stopped;
+* a COMMIT whose shadow snapshot settings break a rule of Snapshot settings.
+  The whole COMMIT is refused: no setting of any unit is copied, no channel
+  is marked pending and ``IRQ_STATUS.COMMIT_DONE`` is not set.
 
 Reads of write-only registers return 0.
 
@@ -1509,7 +1941,7 @@ Reserved bits, the bits of a register that its field list below does not
 name, read as 0 and ignore writes. A write that sets them changes nothing in
 them and is not refused for them, and the range checks look at the named
 fields only. For example, writing ``0xFFFF_FFFF`` to ``IRQ_MASK`` sets bits
-12:0 and reads back ``0x0000_1FFF``, and ``CH_TRIM`` reads its 14-bit field
+13:0 and reads back ``0x0000_3FFF``, and ``CH_TRIM`` reads its 14-bit field
 with bits 31:14 zero, not sign-extended. The rule covers every register of the
 map. ``BASELINE`` has no reserved bits, because its field is sign-extended to
 32 bits.
@@ -1540,7 +1972,7 @@ Global registers
    * - 0x004
      - VERSION
      - RO
-     - 0x00010200
+     - 0x00010300
    * - 0x008
      - CTRL
      - RW
@@ -1552,13 +1984,15 @@ Global registers
    * - 0x010
      - CMD
      - WO
-     - 0 REALIGN, 1 FLUSH, 2 TIME_SET
+     - 0 REALIGN, 1 FLUSH, 2 TIME_SET, 3 SNAP_ARM, 4 SNAP_FORCE,
+       5 SNAP_ABORT
    * - 0x014
      - STATUS
      - RO
      - 0 LOCKED (all lanes), 1 STOPPED, 2 BUFFER_READY, 3 FLUSH_BUSY,
        4 COMMIT_BUSY, 5 SPEC_ACTIVE (an integration is open), 6 SPEC_BUSY (a
-       spectrum bank is being read out or cleared)
+       spectrum bank is being read out or cleared), 7 SNAP_ARMED, 8
+       SNAP_FILLING, 9 SNAP_SENDING (see Waveform snapshots)
    * - 0x018
      - COMMIT_PENDING
      - RO
@@ -1569,11 +2003,11 @@ Global registers
      - 0 ALIGN_ERROR, 1 PATTERN_ERROR, 2 TIME_FIFO_DROP, 3 SINGLE_ERROR,
        4 DOUBLE_ERROR, 5 COMMIT_DONE, 6 COMMIT_FORCED, 7 ENG_MERGED,
        8 CONFIG_UPSET, 9 SPEC_OVERRUN, 10 SPEC_SINGLE, 11 SPEC_DOUBLE,
-       12 BURST (all 0)
+       12 BURST, 13 SNAP_READY (all 0)
    * - 0x020
      - IRQ_MASK
      - RW
-     - 12:0 (0)
+     - 13:0 (0)
    * - 0x024
      - TIME_LOAD_HI
      - RW
@@ -1625,6 +2059,19 @@ Global registers
      - BURST_COUNT
      - RO
      - 15:0 burst triggers received, saturating (0)
+   * - 0x064
+     - SNAP_CAPTURES
+     - RO
+     - 31:0 snapshot candidates accepted, wrapping (0)
+   * - 0x068
+     - SNAP_MISSED
+     - RO
+     - 31:0 snapshot candidates missed, wrapping (0)
+   * - 0x06C
+     - SNAP_ERRORS
+     - RO
+     - 15:0 CORRECTED, 31:16 UNCORRECTABLE snapshot ring words read out, each
+       saturating (0)
 
 Shadowed settings
 ~~~~~~~~~~~~~~~~~
@@ -1742,6 +2189,57 @@ Channel ``ch`` has its registers at ``0x100 + 0x20 * ch``. All are shadowed.
      - 15:0 OFFSET (0), 19:16 SHIFT (7), the spectrum bin map (see Energy
        spectra), which acts like the settings outside the lanes
 
+Snapshot settings
+~~~~~~~~~~~~~~~~~
+
+All are shadowed and act like the settings outside the lanes. The snapshot
+unit takes the ``SNAP_`` registers only when it arms, and the scheduler takes
+``WAVE_BUDGET`` and ``WAVE_BURST`` at its next packet boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields (reset value, legal range)
+   * - 0x300 + 4c
+     - SNAP_CAPTURE(c), c = 0 to 3
+     - 3:0 CHANNEL (c), 8 ENABLE (0)
+   * - 0x310
+     - SNAP_CTRL
+     - 1:0 MODE (0 OFF, 1 SINGLE, 2 CONTINUOUS), 5:4 TAP (0 RAW, 1
+       BASELINE_SUB, 2 FAST, 3 SHAPED), 8 BURST (0)
+   * - 0x314
+     - SNAP_TRIG_MASK
+     - 15:0 channels whose opens are candidates (0)
+   * - 0x318
+     - SNAP_PRESCALE
+     - 15:0 one open candidate kept in N (1, 1 to 65535)
+   * - 0x31C
+     - SNAP_PRE
+     - 9:0 samples before the reference (256)
+   * - 0x320
+     - SNAP_LENGTH
+     - 10:0 samples in a record (1024)
+   * - 0x324
+     - WAVE_BUDGET
+     - 15:0 waveform words per 10 us (4500, 0 to 4500)
+   * - 0x328
+     - WAVE_BURST
+     - 15:0 credits (1024, 517 to 65535)
+
+A write takes any value of ``SNAP_CTRL``, ``SNAP_PRE`` and ``SNAP_LENGTH`` into
+the shadow. The rules between them are checked by COMMIT, which is refused
+with PSLVERR, and changes nothing, when the shadow holds any of:
+
+* ``SNAP_LENGTH`` odd, below 2 or above 1,024;
+* ``SNAP_PRE`` above 512 or above ``SNAP_LENGTH``;
+* ``SNAP_CTRL.MODE`` of 3;
+* ``SNAP_CTRL.MODE`` other than OFF while no ``SNAP_CAPTURE(c).ENABLE`` is set.
+
+So the active snapshot settings always obey these rules. Two capture channels
+may name the same channel.
+
 Counters
 ~~~~~~~~
 
@@ -1839,6 +2337,34 @@ Where requests meet
    * - A burst trigger in the cycle that completes a write of ``CTRL``
      - The trigger takes ``BURST_EN`` as it stood before the write, which acts
        from the next cycle.
+   * - A FORCE, a burst trigger pulse and opens decided in one period
+     - They are decided in the order FORCE, burst, opens by slot and then
+       lane. The first that finds the unit armed and ready is accepted, and
+       the kept ones after it are missed.
+   * - SNAP_ARM and SNAP_FORCE in one write
+     - The unit arms first, and the FORCE is decided in the fill start
+       period, so it is accepted only when its PRE used is 0.
+   * - SNAP_ARM or SNAP_ABORT while a waveform packet is on the stream
+     - The packet completes, the record's other packets are dropped, and the
+       unit arms in the cycle after the packet's last word is accepted.
+       Candidates decided meanwhile are missed.
+   * - An arming and a COMMIT
+     - The arming takes the settings active in its cycle, so a COMMIT
+       completing in cycle ``C`` is taken by an arming in ``C + 1`` or later.
+   * - A COMMIT refused for the snapshot rules
+     - PSLVERR, and no setting of any unit changes.
+   * - A take of lane settings during a record
+     - The record goes on and its packets flag SETTINGS.
+   * - A TIME_SET during a record
+     - The ring count does not move, the record goes on and flags TIME_SET.
+   * - A waveform packet and an event packet both ready
+     - The waveform packet goes first if its counter can pay it, else the
+       event goes if its counter can pay it.
+   * - A spectrum packet and a waveform packet both ready
+     - The spectrum packet goes first if its counter can pay it, else the
+       waveform packet if its counter can pay it.
+   * - ``WAVE_BUDGET`` lowered to 0 while a waveform packet is on the stream
+     - The packet completes at one word a cycle while ``tready`` allows.
    * - A COMMIT of a new ``CH_SPEC`` and a report at admission
      - A report admitted in the cycle after the access or later takes the new
        map on the burst feed. Its entry shows in the cycle in which ``live``
