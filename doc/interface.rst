@@ -1159,18 +1159,18 @@ channel. Each sample becomes one 16-bit sample word:
    * - RAW (0)
      - bit 15 the sample's saturation flag, bits 14:0 the trimmed sample
        ``x`` clipped to -16,384 to 16,383
-     - 6
+     - 7
    * - BASELINE_SUB (1)
      - ``y``, the baseline-subtracted sample that the shaper takes
-     - 6
+     - 7
    * - FAST (2)
      - ``f``, the fast filter of the trigger (on ``x`` in FIXED mode, on
        ``y`` in BASELINE_SUB mode)
-     - 14
+     - 15
    * - SHAPED (3)
      - ``clamp(T >>> ENERGY_SHIFT, -32,768, 32,767)``, the trapezoid shifted
        by the channel's energy shift and saturated to 16 signed bits
-     - 14
+     - 15
 
 ``x``, ``y``, ``f`` and ``T`` are those of Channel datapath, including the
 zero history after a restart. An invalid sample (its lane not locked, its
@@ -1182,7 +1182,8 @@ channel's active set at that sample: a take at sample ``m`` (a forced apply at
 
 The slot-``s`` sample of sample period ``n`` leaves its lane's tap in port
 cycle ``M(n) + s + L``, one sample period (RAW, BASELINE_SUB) or three (FAST,
-SHAPED) after the input stage. The unit takes that latency off, so every
+SHAPED) after the input stage, whose output shows it in cycle
+``M(n) + s + 3``. The unit takes that latency off, so every
 sample of a record is labelled with the sample period ``n`` in which it
 entered the lane, whatever the tap. A step on the ADC input at sample ``n``
 therefore shows at sample ``n`` of a RAW record and no earlier than sample
@@ -1269,7 +1270,7 @@ A candidate has a reference sample ``r`` and a decision period ``D``:
 An open candidate is therefore decided ``RISE_QUAL + 5`` samples after its
 open sample, at most 260. Candidates are decided one at a time, in order of
 their decision period, and within one period in this order: FORCE, burst,
-then opens by slot and, within a slot, by lane. While the unit is idle every
+then opens in increasing channel number. While the unit is idle every
 candidate, FORCE included, is ignored and counted nowhere.
 
 Prescale. ``SNAP_PRESCALE`` (N) keeps one open candidate in N. The open
@@ -1291,21 +1292,22 @@ is filling. Every other kept candidate, one that finds the unit armed with
 ``f < a``, filling, frozen or sending, counts in ``SNAP_MISSED``.
 
 Freeze. After an accepted candidate the unit writes on until sample ``l`` of
-every capture channel is in the ring, and then writes no more (the record is
-frozen). When ``l`` is already in the ring at the decision, the record
-freezes at the decision. The freeze comes in a port cycle from
-``M(l) + L + 1`` to ``M(l) + L + 16``, or from ``M(D) + 4`` to ``M(D) + 16``
-if that is later, and sets ``IRQ_STATUS.SNAP_READY``. The PRE
-limit (512), the even start and the decision delay (at most 260 samples)
-keep ``f`` within the last 1,024 samples of the ring until the freeze, so
-every record is complete.
+every capture channel is in the ring, and then writes no more (the ring is
+frozen). When ``l`` is already in the ring at the decision, the ring freezes
+at the decision. The PRE limit (512), the even start and the decision delay
+(at most 260 samples) keep ``f`` within the last 1,024 samples of the ring
+until the freeze, so every record is complete. The record's flags (see
+Status word) cover the samples from ``f`` to ``e = max(l, D)``. Once the ring
+is frozen and the flags are final, the record is ready: in a port cycle from
+``M(e) + 20`` to ``M(e) + 40`` the unit sets ``IRQ_STATUS.SNAP_READY`` and
+offers its first packet.
 
 Reference time. The packet carries the 48-bit time code of the reference
-sample: the sample counter of period ``r`` for FORCE and burst candidates,
-and the sample counter of period ``q`` less ``RISE_QUAL - 1`` (modulo 2^48)
-for an open, which is the time code of ``o`` unless a TIME_SET load falls
-between them. A burst record's reference time equals the time of the burst
-packet of the same pulse, without its fraction.
+sample, computed as the sample counter of the decision period ``D`` less
+``D - r`` (modulo 2^48). It is the sample counter of period ``r`` unless a
+TIME_SET load takes effect in a period from ``r + 1`` to ``D``, which also
+sets the record's TIME_SET flag. A burst record's reference time is then the
+time of the burst packet of the same pulse, without its fraction.
 
 Readout
 ~~~~~~~
@@ -1319,8 +1321,9 @@ written while the record is frozen, so every word is read exactly as it was
 written, apart from upsets.
 
 Status word. Each packet's status word flags what happened to its capture
-channel during the record, whose port cycles run from ``M(f)`` to
-``M(l) + 3``:
+channel from sample ``f`` to sample ``e = max(l, D)``, whose port cycles run
+from ``M(f)`` to ``M(e) + 3``. When the decision comes after the record's
+last sample, an event after ``l`` and up to ``D`` is therefore flagged too.
 
 .. list-table::
    :header-rows: 1
@@ -1337,27 +1340,27 @@ channel during the record, whose port cycles run from ``M(f)`` to
        of its samples are sent as 0.
    * - 2
      - INVALID
-     - a sample of the record on this capture channel was invalid (its word
-       is 0)
+     - a sample from ``f`` to ``e`` of this capture channel was invalid (the
+       word of such a sample is 0)
    * - 3
      - TEST_PATTERN
      - the ``CTRL.TEST_PATTERN`` bit of the channel's lane was set in a port
-       cycle of the record
+       cycle from ``M(f)`` to ``M(e) + 3``
    * - 4
      - REALIGN
-     - a REALIGN acted in a port cycle of the record
+     - a REALIGN acted in a port cycle from ``M(f)`` to ``M(e) + 3``
    * - 5
      - SETTINGS
      - the channel took a pending set that changes any of its lane settings
        (any field of 0x080 to 0x09C or of its channel registers +0x00 to
-       +0x10) at a sample ``m`` with ``f - 5 <= m <= l - 1``, which are the
-       takes that act on a sample of the record. A forced apply at ``a``
+       +0x10) at a sample ``m`` with ``f - 5 <= m <= e - 1``, which takes in
+       every set that acts on a sample of the record. A forced apply at ``a``
        counts as a take at ``a - 1``.
    * - 6
      - TIME_SET
      - a TIME_SET load took effect at a sample period ``p`` with
-       ``f < p <= max(l, t)``, where ``t`` is ``q`` for an open and ``r``
-       otherwise, so the samples or the reference time mix two time scales
+       ``f < p <= e``, so the samples or the reference time mix two time
+       scales
 
 In a record flagged REALIGN, the sample words from the period in which the
 REALIGN acts to the fourth period of the new grid are not specified, because
@@ -1399,10 +1402,10 @@ State and counters
    * - filling
      - SNAP_FILLING
      - an accepted candidate
-     - the freeze
+     - the record is ready
    * - sending
      - SNAP_SENDING
-     - the freeze, or an ARM or ABORT that waits for a packet
+     - the record is ready, or an ARM or ABORT waits for a packet
      - the last word of the last packet, or of the packet waited for
 
 ``STATUS`` shows a change of state within 8 cycles. ``SNAP_CAPTURES`` and
@@ -1416,12 +1419,14 @@ Errors of Waveform snapshots
 
 Ring words use the code of the spectrum banks (see Errors of Energy spectra):
 bits 31:0 hold the two sample words, bits 37:32 the check bits and bit 38 the
-parity. The readout reads each ring word of a packet once, after the freeze
-and before the word is presented on the stream. A word with a correctable
-error is sent corrected, sets CORRECTED of its packet and adds one to
-``SNAP_ERRORS.CORRECTED``. An uncorrectable word is sent as 0, sets
-UNCORRECTABLE and adds one to ``SNAP_ERRORS.UNCORRECTABLE``. The counters
-show a finding within 16 cycles. An upset of a ring word between the freeze
+parity, with the earlier sample of the pair in bits 15:0. The readout reads
+each ring word of a packet once, after the freeze and before the word is
+presented on the stream. A word with a correctable error is sent corrected
+and sets CORRECTED of its packet, and an uncorrectable word is sent as 0 and
+sets UNCORRECTABLE. Each such word adds one to ``SNAP_ERRORS.CORRECTED`` or
+``SNAP_ERRORS.UNCORRECTABLE`` when the scheduler takes it, so the words of
+packets dropped by an ARM or ABORT are never counted. The counters show a
+word within 16 cycles of its presentation. An upset of a ring word between the freeze
 and the start of the record's first packet is therefore always found, and one
 while its packet is being sent may or may not be.
 
@@ -1491,9 +1496,9 @@ so the rise qualifies at ``q`` = 10,018 and the candidate is decided in period
 10,024 with ``r`` = 10,007. ``r - PRE`` = 9,907 is odd, so the PRE used is
 101, ``f`` = 9,906 and ``l`` = 10,305. ``f >= a``, so the candidate is
 accepted and ``SNAP_CAPTURES`` goes up by one. Sample 10,305 of slot 1 leaves
-the RAW tap in cycle ``M(10,305) + 7``, and the record freezes and sets
-``IRQ_STATUS.SNAP_READY`` between cycles ``M(10,305) + 7`` and
-``M(10,305) + 22``.
+the RAW tap in cycle ``M(10,305) + 8``. Here ``e`` = ``l``, so the record is
+ready, and sets ``IRQ_STATUS.SNAP_READY``, between cycles ``M(10,305) + 20``
+and ``M(10,305) + 40``.
 
 The packet has 205 words. Word 3 is ``0x0190_0065`` (LENGTH 400, PRE used
 101), word 4 holds samples 9,906 and 9,907, and the reference sample 10,007
@@ -2338,9 +2343,9 @@ Where requests meet
      - The trigger takes ``BURST_EN`` as it stood before the write, which acts
        from the next cycle.
    * - A FORCE, a burst trigger pulse and opens decided in one period
-     - They are decided in the order FORCE, burst, opens by slot and then
-       lane. The first that finds the unit armed and ready is accepted, and
-       the kept ones after it are missed.
+     - They are decided in the order FORCE, burst, opens by channel number.
+       The first that finds the unit armed and ready is accepted, and the
+       kept ones after it are missed.
    * - SNAP_ARM and SNAP_FORCE in one write
      - The unit arms first, and the FORCE is decided in the fill start
        period, so it is accepted only when its PRE used is 0.

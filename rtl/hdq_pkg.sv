@@ -149,13 +149,14 @@ package hdq_pkg;
   localparam int unsigned SNAP_LENGTH_MAX = SNAP_REGION_SAMPLES;
   localparam int unsigned SNAP_PRESCALE_WIDTH = 16;
   localparam int unsigned SNAP_SEQUENCE_WIDTH = 16;
-  // Tap latency from the lane's port cycle of a sample to its tap entry: RAW and
-  // BASELINE_SUB leave after one more sample period than the input stage, FAST and SHAPED
-  // after three
+  // Tap latency from the port cycle of a sample to its tap entry at the lane's edge. The
+  // input stage shows a sample three cycles after its port cycle, RAW and BASELINE_SUB leave
+  // one sample period after that and FAST and SHAPED three, so every tap entry of slot s
+  // comes in a cycle of common phase s.
   localparam int unsigned SNAP_TAP_EARLY_PERIODS = 1;
   localparam int unsigned SNAP_TAP_LATE_PERIODS = 3;
-  localparam int unsigned SNAP_TAP_EARLY_CYCLES = 2 + CYCLES_PER_SAMPLE * SNAP_TAP_EARLY_PERIODS;
-  localparam int unsigned SNAP_TAP_LATE_CYCLES = 2 + CYCLES_PER_SAMPLE * SNAP_TAP_LATE_PERIODS;
+  localparam int unsigned SNAP_TAP_EARLY_CYCLES = 3 + CYCLES_PER_SAMPLE * SNAP_TAP_EARLY_PERIODS;
+  localparam int unsigned SNAP_TAP_LATE_CYCLES = 3 + CYCLES_PER_SAMPLE * SNAP_TAP_LATE_PERIODS;
   // Sample periods from the qualifying sample of an open to its decision
   localparam int unsigned SNAP_OPEN_DECISION = 6;
   // Candidates of one decision: a FORCE, a burst trigger pulse and an open a channel
