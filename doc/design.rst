@@ -7,8 +7,8 @@ four channels of a lane through it in turn, one channel a cycle, so there are
 four filters, four triggers and four classifiers rather than sixteen. Each
 lane turns ADC words into event reports. The reports of all four lanes pass
 one pairing and veto stage, are admitted into a shared SRAM buffer by the loss policy,
-and leave on a 32-bit AXI4-Stream behind the time, engineering and spectrum
-packets.
+and leave on a 32-bit AXI4-Stream behind the time, engineering, spectrum and
+waveform packets.
 Control holds the one configuration struct (``hdq_cfg_t`` in ``hdq_pkg``)
 that all units read.
 
@@ -1061,6 +1061,149 @@ the packets sent, and after the last the bank moves to ``BANK_RELEASE``.
 
 The scheduler treats the FIFO's head as a packet waiting whenever it is
 valid at a packet boundary, and pays it from its own credit counter.
+
+Waveform snapshots (``hdq_snap``)
+---------------------------------
+
+The snapshot unit records up to four channels at one lane tap into a ring and
+sends each record as waveform packets. It is split in four modules:
+``hdq_snap`` holds the ring RAM and wires the others, ``hdq_snap_capture``
+selects the capture channels from the tap buses, packs pairs, encodes and
+writes them, ``hdq_snap_record`` arms, takes the candidates, applies the
+prescale and the ready rule, places the record window and freezes the ring,
+and ``hdq_snap_readout`` sends the packets. The ring is one
+fakeram7_2048x39 behind ``hdq_ram_sp``, with the region of capture channel
+``c`` at addresses ``512c`` to ``512c + 511``.
+
+Ports between the units
+~~~~~~~~~~~~~~~~~~~~~~~
+
+All types are in ``hdq_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Type
+     - Content
+   * - ``tap_select``
+     - ``hdq_snap``
+     - every ``hdq_lane``
+     - ``snap_tap_e``
+     - the tap of the armed settings
+   * - ``tap[L]``
+     - ``hdq_lane``
+     - ``hdq_snap``
+     - ``hdq_snap_tap_t``
+     - one tap entry a cycle: valid, slot, the tap it was taken from and the
+       16-bit sample word
+   * - ``open_candidate[L]``, ``open[L]`` at the unit
+     - ``hdq_lane``
+     - ``hdq_snap``
+     - ``hdq_snap_open_t``
+     - a Schmitt open, registered one cycle after the trigger status of its
+       qualifying sample, with its slot and ``RISE_QUAL - 1``
+   * - ``cfg.sys.snap``
+     - ``hdq_ctrl``
+     - ``hdq_snap``, ``hdq_sched``
+     - ``hdq_snap_cfg_t``
+     - active snapshot settings, budget and burst
+   * - ``snap_cmd``
+     - ``hdq_ctrl``
+     - ``hdq_snap``
+     - ``hdq_snap_cmd_t``
+     - ARM, FORCE and ABORT pulses in the cycle after the CMD write
+   * - ``snap_status``
+     - ``hdq_snap``
+     - ``hdq_ctrl``
+     - ``hdq_snap_status_t``
+     - STATUS bits, the ready pulse for the interrupt, and the increments of
+       SNAP_CAPTURES, SNAP_MISSED and SNAP_ERRORS
+   * - ``wave_word``
+     - ``hdq_snap``
+     - ``hdq_sched``
+     - ``hdq_wave_word_t``
+     - the head of the prefetch FIFO, with the packet's word count
+   * - ``wave_ready``, ``wave_sent``
+     - ``hdq_sched``
+     - ``hdq_snap``
+     - ``logic``
+     - a word taken, and the last word of a packet accepted on the stream
+
+The unit also takes ``time_code``, ``settings_take`` (the take pulses that
+the spectra use for SETTINGS), the REALIGN and TIME_SET pulses and the
+TEST_PATTERN bits of ``hdq_command_t``, and the port's ``burst_trigger``.
+
+Taps in the lane
+~~~~~~~~~~~~~~~~
+
+``hdq_lane_tap`` sits beside the lane pipeline and reads two points of it.
+The early point is ``bl_sample``, which holds ``x``, ``y`` and the saturation
+flag of a sample in cycle ``M(n) + s + 5``. We form the RAW or BASELINE_SUB
+word there (the saturation flag over ``x`` clipped to 15 bits, or ``y``),
+zero it for an invalid sample and register it once. The late point is the
+shaper's output in cycle ``M(n) + s + 14``. For FAST we take the fast filter
+as it is, and for SHAPED we shift the trapezoid by the energy shift of the
+sample's channel and saturate it to 16 bits. The shift and saturation fit in
+the one stage before the tap register, since they are a 5-level shifter and a
+compare of the 25 bits above the result, well short of the 40-bit add of the
+shaper. The tap register takes the early word in cycle ``M(n) + s + 7`` or
+the late word in ``M(n) + s + 15``, both a whole number of sample periods
+after the input stage, so the entry's slot equals the common phase of its
+cycle and the unit labels it with the time base's sample count less one or
+three.
+
+``tap_select`` changes only when the unit arms. The tap register switches path
+in the cycle it changes, so around an arming the labels of the entries jump
+forward (late to early) or repeat (early to late), but every entry of a
+sample from the fill start on was taken from the new tap. The unit labels each
+entry by the tap it carries, so it never needs a settling gap.
+
+Ring schedule
+~~~~~~~~~~~~~
+
+``hdq_snap_capture`` takes each capture channel's sample in its channel's
+slot cycle, holds the even sample of the ring count and packs it with the odd
+one that follows. At the start of the sample period after the odd sample,
+the four capture channels' words are encoded with the spectrum banks' SECDED
+code and written in four consecutive cycles, capture channel 0 first. That
+is four writes every eight cycles, half of the port. Writes stop when the
+record control freezes the ring, and the port is then free for the readout.
+
+Record control
+~~~~~~~~~~~~~~
+
+``hdq_snap_record`` counts samples on the tap bus with its own count, which
+starts at the first sample period after reset and never follows a TIME_SET.
+Opens arrive over the four cycles of a period and wait in a short shift
+register until their decision period ``q + 6``. In each decision the FORCE,
+the burst pulse and the opens are taken one a cycle over the four cycles of
+the period, in the order of the specification, with the prescale count and
+the ready rule applied to each. An accepted candidate fixes the first word of
+the window (the reference less the PRE used, halved) and the last sample, and
+the capture side writes until the pair that holds the last sample is in the
+ring. Each flag of the status word keeps the ring count of its latest event
+per capture channel, so at the decision it is known whether an event lies at
+or after the record's first sample, and events up to ``e`` are added as they
+come. The REALIGN, TIME_SET and TEST_PATTERN flags come from the command
+pulses and bits, INVALID from the tap entries' valid bits and SETTINGS from
+``settings_take``.
+
+Readout
+~~~~~~~
+
+``hdq_snap_readout`` works as the spectrum readout does: it issues one word a
+cycle while an 8-entry prefetch FIFO has room for every word in flight, and
+every word, header to status, passes an ``hdq_spectra_decode`` of its own
+(read, raw code, SECDED decode), whose tag carries the word kind and the
+capture channel. Once the scheduler takes a packet's header, the FIFO never
+runs dry, whatever ``tready`` does. The scheduler's waveform source sits after
+spectra and before events, with a credit counter of its own that takes all
+``5 + LENGTH / 2`` credits at the header. An ARM or ABORT lets the packet on
+the stream finish, empties the FIFO of the rest, and the unit arms after
+``wave_sent``.
 
 Control (``hdq_ctrl``, ``hdq_ctrl_config``)
 -------------------------------------------

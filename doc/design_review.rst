@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases came from a later reading
-of the plan and the requirements. The energy spectra and the burst trigger each had a
-review of their own. Each row below is a failing case that held
+of the plan and the requirements. The energy spectra, the burst trigger and
+the waveform snapshots each had a review of their own. Each row below is a failing case that held
 for the plan, with the fix that the design carries and the test or run that
 covers it. Every test runs with ``make test TEST=name``. Tests named
 ``unit_*`` run a unit testbench, ``proof_*`` the simulation twin of a proof
@@ -263,6 +263,50 @@ counts per band and bin on every instance.
      - A restart that falls in a frozen pass waits for the first pass that
        is not frozen, and the instance stays out of tests meanwhile.
      - ``burst_restart_in_holdoff``, ``quad_instance_reset``
+
+Review of the waveform snapshots
+--------------------------------
+
+The snapshot unit and what it touches were reviewed the same way before the
+RTL, from the requirements and the plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 12 30 23
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PRE 0, LENGTH 1,024 and a FORCE on odd sample F: the record covers
+       the words of (F - 1, F) to (F + 1023, F + 1024), 513 words in a
+       512-word region. The write of sample F + 1023 lands on the word of
+       (F - 1, F), so the packet's first sample is one from 9.1 us later,
+       with a clean SECDED check and no flag. About half of all full-length
+       records.
+     - data corruption
+     - Every record starts on an even ring count. When the reference minus
+       PRE is odd the record takes one more sample before the reference and
+       one fewer after, and the packet carries the PRE used.
+     - ``snap_open_each_tap``
+   * - Packet 0 of a 1,024-sample record is at word 40 when the sink stalls
+       for 100 us and software writes ABORT. Rearming at once rewrites region
+       0, so the rest of packet 0 goes out from the new fill under the old
+       time code. Without a stall the readout still runs into the write
+       pointer.
+     - data corruption
+     - ABORT and ARM drop the packets not yet on the stream but arm only
+       after the packet on the stream has ended. The ring is never written
+       while a record is frozen.
+     - ``snap_abort_during_readout``
+   * - CONTINUOUS with no capture channel enabled: a FORCE is accepted, the
+       ring freezes, the record has no packet to send, so the unit never
+       rearms and every later candidate is missed until ABORT or reset.
+     - hang of the unit
+     - A COMMIT of a mode other than OFF with no capture channel enabled is
+       refused with PSLVERR and changes nothing, as are odd or out-of-range
+       LENGTH and PRE above 512 or above LENGTH.
+     - ``snap_refused_commits``
 
 Cases found during design and in reviews of the RTL
 ---------------------------------------------------
