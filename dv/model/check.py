@@ -60,7 +60,8 @@ def read_packets(path):
 def read_inputs(path):
     """Testbench inputs as (cycle, kind, fields) in log order."""
     known = {"INSTANCE", "SKEW", "GAP", "RESET_ASSERT", "RESET_RELEASE", "APBW", "APBR", "PPS",
-             "UTC", "SINK", "STREAM", "ECC", "ECC_READ", "UPSET", "SPEC_ECC", "SPEC_ECC_READ", "BURST"}
+             "UTC", "SINK", "STREAM", "ECC", "ECC_READ", "UPSET", "SPEC_ECC", "SPEC_ECC_READ", "BURST",
+             "SNAP_ECC"}
     inputs = []
     for number, fields in logs.rows(path):
         if len(fields) < 2 or fields[1] not in known:

@@ -81,6 +81,10 @@ class ChannelResult:
     open_event: ChannelEvent | None = None
     # samples of the rising crossings that the pile-up rule counts
     crossings: np.ndarray | None = None
+    # trimmed sample, its saturation flag and the fast filter, for the snapshot taps
+    x: np.ndarray | None = None
+    sat: np.ndarray | None = None
+    fast: np.ndarray | None = None
 
 
 def _spans_mask(length: int, spans) -> np.ndarray:
@@ -959,6 +963,9 @@ class ChannelModel:
             qualified=np.array(self.open_qualified, dtype=np.int64),
             open_event=self._open_event(),
             crossings=crossings,
+            x=self.x,
+            sat=self.sat,
+            fast=self.f,
         )
 
     def _open_event(self) -> ChannelEvent | None:

@@ -10,6 +10,17 @@ NUM_PAIRS = 8
 MODE_BASELINE_SUB = 0
 MODE_FIXED = 1
 
+NUM_CAPTURES = 4
+SNAP_OFF = 0
+SNAP_SINGLE = 1
+SNAP_CONTINUOUS = 2
+TAP_RAW = 0
+TAP_BASELINE_SUB = 1
+TAP_FAST = 2
+TAP_SHAPED = 3
+SNAP_LENGTH_MAX = 1024
+SNAP_PRE_MAX = 512
+
 
 @dataclass(frozen=True)
 class ChannelConfig:
@@ -48,6 +59,25 @@ class ChannelConfig:
 
 
 @dataclass(frozen=True)
+class SnapConfig:
+    """The SNAP_ registers that the snapshot unit takes when it arms."""
+
+    # (channel, enable) of every capture channel
+    captures: tuple[tuple[int, bool], ...] = tuple((capture, False) for capture in range(NUM_CAPTURES))
+    mode: int = SNAP_OFF
+    tap: int = 0
+    burst: bool = False
+    trig_mask: int = 0
+    prescale: int = 1
+    pre: int = 256
+    length: int = 1024
+
+    def enabled(self) -> list[tuple[int, int]]:
+        """(capture channel, channel) of every enabled capture channel, in order."""
+        return [(capture, channel) for capture, (channel, enable) in enumerate(self.captures) if enable]
+
+
+@dataclass(frozen=True)
 class SystemConfig:
     cpd_mask: int = 0
     veto_discard: bool = False
@@ -67,6 +97,9 @@ class SystemConfig:
     spec_burst: int = 1024
     # (OFFSET, SHIFT) of CH_SPEC for every channel
     spec_bins: tuple[tuple[int, int], ...] = ((0, 7),) * NUM_CHANNELS
+    snap: SnapConfig = SnapConfig()
+    wave_budget: int = 4500
+    wave_burst: int = 1024
 
 
 @dataclass(frozen=True)
@@ -108,6 +141,17 @@ REG_SPEC_BUDGET = 0x0D0
 REG_SPEC_BURST = 0x0D4
 REG_SPEC_OVERRUNS = 0x058
 REG_SPEC_ERRORS = 0x05C
+REG_SNAP_CAPTURES = 0x064
+REG_SNAP_MISSED = 0x068
+REG_SNAP_ERRORS = 0x06C
+REG_SNAP_CAPTURE_BASE = 0x300
+REG_SNAP_CTRL = 0x310
+REG_SNAP_TRIG_MASK = 0x314
+REG_SNAP_PRESCALE = 0x318
+REG_SNAP_PRE = 0x31C
+REG_SNAP_LENGTH = 0x320
+REG_WAVE_BUDGET = 0x324
+REG_WAVE_BURST = 0x328
 REG_PAIR_BASE = 0x0E0
 REG_CHANNEL_BASE = 0x100
 CHANNEL_STRIDE = 0x20
@@ -118,8 +162,15 @@ COUNTER_STRIDE = 0x40
 CMD_REALIGN = 1 << 0
 CMD_FLUSH = 1 << 1
 CMD_TIME_SET = 1 << 2
+CMD_SNAP_ARM = 1 << 3
+CMD_SNAP_FORCE = 1 << 4
+CMD_SNAP_ABORT = 1 << 5
 
 STATUS_FLUSH_BUSY = 3
+STATUS_SNAP_ARMED = 7
+STATUS_SNAP_FILLING = 8
+STATUS_SNAP_SENDING = 9
+IRQ_SNAP_READY = 13
 
 
 def _field(value: int, msb: int, lsb: int) -> int:
@@ -154,6 +205,19 @@ class RegisterFile:
     def settings(self) -> SettingSet:
         return decode_settings(self.words)
 
+    def commit_refusal(self) -> str | None:
+        """Why a COMMIT of the shadow set returns PSLVERR, or None when it is taken."""
+        snap = self.settings().system.snap
+        if snap.length % 2 or not 2 <= snap.length <= SNAP_LENGTH_MAX:
+            return f"SNAP_LENGTH {snap.length}"
+        if snap.pre > SNAP_PRE_MAX or snap.pre > snap.length:
+            return f"SNAP_PRE {snap.pre} with SNAP_LENGTH {snap.length}"
+        if snap.mode == 3:
+            return "SNAP_CTRL.MODE 3"
+        if snap.mode != SNAP_OFF and not snap.enabled():
+            return f"SNAP_CTRL.MODE {snap.mode} with no capture channel enabled"
+        return None
+
     def refusal(self, address: int, data: int, strobe: int = 0xF) -> str | None:
         """Why a write to PAIR(p), PAIR_WINDOW or a ranged spectrum setting returns PSLVERR, or None when it is taken."""
         value = merge_bytes(self.words.get(address, 0), data, strobe)
@@ -183,6 +247,9 @@ SPEC_RANGES = {
     REG_SPEC_PERIOD: ("SPEC_PERIOD", 9, 1, 1000),
     REG_SPEC_BUDGET: ("SPEC_BUDGET", 15, 0, 4500),
     REG_SPEC_BURST: ("SPEC_BURST", 15, 517, 65535),
+    REG_SNAP_PRESCALE: ("SNAP_PRESCALE", 15, 1, 65535),
+    REG_WAVE_BUDGET: ("WAVE_BUDGET", 15, 0, 4500),
+    REG_WAVE_BURST: ("WAVE_BURST", 15, 517, 65535),
 }
 
 
@@ -222,7 +289,16 @@ def encode_settings(settings: SettingSet) -> dict[int, int]:
         REG_SPEC_MASK: system.spec_mask,
         REG_SPEC_BUDGET: system.spec_budget,
         REG_SPEC_BURST: system.spec_burst,
+        REG_SNAP_CTRL: system.snap.mode | system.snap.tap << 4 | int(system.snap.burst) << 8,
+        REG_SNAP_TRIG_MASK: system.snap.trig_mask,
+        REG_SNAP_PRESCALE: system.snap.prescale,
+        REG_SNAP_PRE: system.snap.pre,
+        REG_SNAP_LENGTH: system.snap.length,
+        REG_WAVE_BUDGET: system.wave_budget,
+        REG_WAVE_BURST: system.wave_burst,
     }
+    for capture, (channel, enable) in enumerate(system.snap.captures):
+        words[REG_SNAP_CAPTURE_BASE + 4 * capture] = channel | int(enable) << 8
     for pair, (enable, hi, lo) in enumerate(system.pairs):
         words[REG_PAIR_BASE + 4 * pair] = hi | lo << 4 | int(enable) << 8
     for channel, cfg in enumerate(settings.channels):
@@ -303,6 +379,18 @@ def decode_settings(words: dict[int, int]) -> SettingSet:
         spec_budget=_field(words[REG_SPEC_BUDGET], 15, 0),
         spec_burst=_field(words[REG_SPEC_BURST], 15, 0),
         spec_bins=tuple((_field(word, 15, 0), _field(word, 19, 16)) for word in spec_words),
+        snap=SnapConfig(
+            captures=tuple((_field(words[REG_SNAP_CAPTURE_BASE + 4 * capture], 3, 0), bool(_field(words[REG_SNAP_CAPTURE_BASE + 4 * capture], 8, 8))) for capture in range(NUM_CAPTURES)),
+            mode=_field(words[REG_SNAP_CTRL], 1, 0),
+            tap=_field(words[REG_SNAP_CTRL], 5, 4),
+            burst=bool(_field(words[REG_SNAP_CTRL], 8, 8)),
+            trig_mask=_field(words[REG_SNAP_TRIG_MASK], 15, 0),
+            prescale=_field(words[REG_SNAP_PRESCALE], 15, 0),
+            pre=_field(words[REG_SNAP_PRE], 9, 0),
+            length=_field(words[REG_SNAP_LENGTH], 10, 0),
+        ),
+        wave_budget=_field(words[REG_WAVE_BUDGET], 15, 0),
+        wave_burst=_field(words[REG_WAVE_BURST], 15, 0),
     )
     return SettingSet(channels=tuple(channels), system=system)
 

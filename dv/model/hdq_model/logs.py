@@ -34,6 +34,8 @@ class RunInputs:
     upsets: list = field(default_factory=list)
     spec_ecc: list = field(default_factory=list)
     spec_ecc_reads: list = field(default_factory=list)
+    # (cycle, ring address, flipped bits) of every upset of a snapshot ring word
+    snap_ecc: list = field(default_factory=list)
     # (cycle, number, level, range, instances) of each burst trigger sampled at the port
     bursts: list = field(default_factory=list)
 
@@ -117,6 +119,12 @@ def read_inputs(path: str | Path) -> RunInputs:
                 inputs.spec_ecc.append((cycle, int(rest[0]), int(rest[1]), pattern, int(rest[3])))
             elif kind == "SPEC_ECC_READ":
                 inputs.spec_ecc_reads.append((cycle, int(rest[0]), int(rest[1]), int(rest[2])))
+            elif kind == "SNAP_ECC":
+                # number of bits flipped, ring address and the flipped bits of the 39-bit word
+                pattern = int(rest[2], 16)
+                if bin(pattern).count("1") != int(rest[0]) or pattern >> 39:
+                    raise ValueError(f"flipped bits {rest[2]} of a {rest[0]}-bit flip")
+                inputs.snap_ecc.append((cycle, int(rest[1]), pattern))
             elif kind == "BURST":
                 number, level, range_index, instances = (int(value, 16) for value in rest[:4])
                 inputs.bursts.append((cycle, number, level, range_index, instances))

@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import adc, config, feed, logs, packets, pairing, spectra
+from . import adc, config, feed, logs, packets, pairing, snapshots, spectra
 from .channel import NEVER, ChannelModel, ChannelResult, Commit, UnsupportedCase
 
 NUM_CHANNELS = 16
@@ -122,6 +122,7 @@ class Expected:
     live_on: list = field(default_factory=list)
     apb_errors: list = field(default_factory=list)
     spectra: spectra.Spectra = field(default_factory=spectra.Spectra)
+    snapshots: snapshots.Snapshots = field(default_factory=snapshots.Snapshots)
 
 
 @dataclass(frozen=True)
@@ -283,10 +284,12 @@ class TimeScale:
         return value & ((1 << 48) - 1)
 
 
-def _run_channel(arguments) -> ChannelResult:
+def _run_channel(job) -> ChannelResult:
+    arguments, taps = job
     result = ChannelModel(*arguments).run()
     # keep what the checks use, so that the workers return little
-    result.y = result.trap = None
+    if not taps:
+        result.y = result.trap = result.x = result.sat = result.fast = None
     result.baseline = ((result.baseline + 8) >> 4).astype(np.int16)
     return result
 
@@ -342,6 +345,13 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> A
             if refusal is None:
                 registers.write(access.address, access.data, access.strobe)
             continue
+        if access.write and access.address == config.REG_COMMIT and access.data & access.strobe & 1:
+            # a COMMIT that breaks a snapshot rule is refused whole
+            refusal = registers.commit_refusal()
+            if (refusal is not None) != access.error:
+                errors.append((access.cycle, access.address, refusal or "no PSLVERR", access.error))
+            if refusal is not None:
+                continue
         if not access.write or access.error:
             continue
         if access.address == config.REG_COMMIT:
@@ -456,6 +466,7 @@ def _epoch_inputs(inputs: logs.RunInputs, release: int, stop: int) -> logs.RunIn
     part.ecc_reads = [entry for entry in inputs.ecc_reads if inside(entry[0])]
     part.spec_ecc = [entry for entry in inputs.spec_ecc if inside(entry[0])]
     part.spec_ecc_reads = [entry for entry in inputs.spec_ecc_reads if inside(entry[0])]
+    part.snap_ecc = [entry for entry in inputs.snap_ecc if inside(entry[0])]
     # the trigger port is ignored until the logic leaves reset, like PPS and UTC
     part.bursts = [entry for entry in inputs.bursts if release + LOCK_START_DELAY <= entry[0] < stop]
     earlier = [mode for mode in inputs.sink if mode[0] < release]
@@ -684,20 +695,27 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     ecc_counts = _ecc_actions(inputs, departures, flushes, notes)
 
     initial = config.SettingSet()
+    # the channels that a capture channel may record keep their taps
+    tapped = set()
+    for _, settings in effects.commit_sets:
+        tapped |= {channel for _, channel in settings.system.snap.enabled()}
     loads = [(sample, scale.count(sample)) for sample, _ in scale.loads]
     lane_codes, lane_over = _remap_lanes(codes, over_range, file_periods[:available], locked_skew[:, :available], skew)
     jobs = [
         (
-            channel,
-            lane_codes[channel],
-            lane_over[channel],
-            valid[channel],
-            effects.acq,
-            initial.channels[channel],
-            effects.channel_commits[channel],
-            pad,
-            loads,
-            relocks,
+            (
+                channel,
+                lane_codes[channel],
+                lane_over[channel],
+                valid[channel],
+                effects.acq,
+                initial.channels[channel],
+                effects.channel_commits[channel],
+                pad,
+                loads,
+                relocks,
+            ),
+            channel in tapped,
         )
         for channel in range(NUM_CHANNELS)
     ]
@@ -764,6 +782,24 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         release=release,
     )
     expected.spectra.word_cycles = _sink_word_cycles(inputs, min(system.spec_budget for _, system in system_changes))
+    expected.snapshots = snapshots.predict(
+        results,
+        timeline,
+        scale,
+        system_changes,
+        effects.commands,
+        inputs.bursts,
+        departures,
+        inputs.stream,
+        effects.pattern,
+        realigns,
+        inputs.snap_ecc,
+        inputs.instance_id,
+        samples,
+        notes,
+    )
+    expected.snapshots.word_cycles = _sink_word_cycles(inputs, min(system.wave_budget for _, system in system_changes))
+    expected.snapshots.wave_changes = [(cycle, system.wave_budget, system.wave_burst) for cycle, system in system_changes]
     expected.bursts = inputs.bursts
     expected.feed = feed.entries(decisions, lambda cycle: _system_at(system_changes, cycle), stop)
     changes = feed.change_cycles(results, timeline, effects.commit_sets)
@@ -1473,6 +1509,142 @@ def _check_burst_reads(expected: Expected, mismatches, test, seed):
                 mismatches.append(Mismatch(test, seed, access.cycle, "read of ERROR_COUNTS.TIME_DROPS", (low, high), value))
 
 
+def _check_waveforms(expected: Expected, observed, mismatches, test, seed, end: int):
+    """Waveform packets in stream order, word by word, none before its record is ready."""
+    result = expected.snapshots
+    for cycle, what, want, seen in result.mismatches:
+        mismatches.append(Mismatch(test, seed, cycle, what, want, seen))
+    for packet in result.extra:
+        fields = packet.fields
+        mismatches.append(Mismatch(test, seed, packet.last_cycle, "extra waveform packet", None, f"capture {fields['capture']} channel {fields['channel']} sequence {fields['sequence']}"))
+    for packet in result.packets:
+        record = packet.record
+        name = f"waveform packet of record {record.sequence} capture {packet.capture} (channel {packet.channel})"
+        seen = packet.observed
+        if seen is None:
+            drain = snapshots.READY_LAST + DRAIN_MARGIN * 8 + 2 * sum(len(item.words) for item in record.packets) * result.word_cycles
+            if record.ready_high + drain < end and result.word_cycles != float("inf"):
+                mismatches.append(Mismatch(test, seed, record.ready_high, f"{name} missing", "a packet", None))
+            continue
+        if len(seen.words) != len(packet.words):
+            mismatches.append(Mismatch(test, seed, seen.last_cycle, f"{name} length", len(packet.words), len(seen.words)))
+            continue
+        for word, (want, got) in enumerate(zip(packet.words, seen.words)):
+            if word not in packet.open_words and want != got:
+                mismatches.append(Mismatch(test, seed, seen.last_cycle, f"{name} word {word}", f"{want:08x}", f"{got:08x}"))
+        if seen.first_cycle < record.ready_low:
+            mismatches.append(Mismatch(test, seed, seen.first_cycle, f"{name} left before its record was ready", record.ready_low, seen.first_cycle))
+
+
+def _wave_budget_spans(expected: Expected, observed):
+    """(from cycle, budget, cap) that bound the waveform counter from above.
+
+    A new WAVE_BUDGET or WAVE_BURST acts at the next packet boundary. A raise
+    is taken from the cycle after the COMMIT and a cut from the end of the
+    first packet that ends after it, so the counter can only be overstated.
+    """
+    ends = sorted(packet.last_cycle for packet in observed)
+    spans = []
+    old_budget, old_cap = 4500, 1024
+    for cycle, budget, cap in expected.snapshots.wave_changes:
+        if cycle < 0:
+            old_budget, old_cap = budget, cap
+            spans.append((expected.start, budget, cap))
+            continue
+        if (budget, cap) == (old_budget, old_cap):
+            continue
+        boundary = next((last + 1 for last in ends if last >= cycle), cycle)
+        spans.append((cycle, max(budget, old_budget), max(cap, old_cap)))
+        spans.append((boundary, budget, cap))
+        old_budget, old_cap = budget, cap
+    return sorted(spans, key=lambda span: span[0])
+
+
+def _check_waveform_credits(expected: Expected, observed, mismatches, test, seed):
+    """No waveform packet starts before its counter could hold credits for all its words.
+
+    The counter is followed in 1/4,500 credits from 0 at the reset release,
+    and each packet is paid at the earliest cycle it could have been
+    presented, which overstates the credits in hand at every later cycle.
+    """
+    spans = _wave_budget_spans(expected, observed)
+    stream = sorted(observed, key=lambda packet: packet.first_cycle)
+    waves = [packet for packet in stream if packet.kind == "waveform"]
+    if not waves or not spans:
+        return
+    ready = {id(packet.observed): packet.record.ready_low for packet in expected.snapshots.packets if packet.observed is not None}
+
+    def advance(at, credits, to):
+        for index, (start, budget, cap) in enumerate(spans):
+            stop = spans[index + 1][0] if index + 1 < len(spans) else NEVER
+            low, high = max(at, start), min(to, stop)
+            if high > low:
+                credits = min(cap * 4500, credits + budget * (high - low))
+        return credits
+
+    at, credits = spans[0][0], 0
+    for packet in waves:
+        earlier = [other.last_cycle for other in stream if other.last_cycle < packet.first_cycle]
+        presented = max(earlier[-1] + 1 if earlier else at, ready.get(id(packet), at), at)
+        held = advance(at, credits, presented)
+        need = len(packet.words) * 4500
+        if advance(presented, held, packet.first_cycle) < need:
+            mismatches.append(Mismatch(test, seed, packet.first_cycle, "waveform packet started without credits for all its words", len(packet.words), advance(presented, held, packet.first_cycle) / 4500))
+        at, credits = presented, held - need
+
+
+def _check_snapshot_reads(expected: Expected, observed, mismatches, test, seed):
+    """SNAP_CAPTURES, SNAP_MISSED, SNAP_ERRORS and IRQ_STATUS.SNAP_READY reads.
+
+    A register read takes its value in the first cycle of its access phase,
+    one cycle before it completes.
+    """
+    result = expected.snapshots
+    counts = {config.REG_SNAP_CAPTURES: "captured", config.REG_SNAP_MISSED: "missed"}
+    errors = []
+    for packet in result.packets:
+        seen = packet.observed
+        if seen is None:
+            continue
+        size = len(seen.words)
+        for position, kind in packet.errors:
+            low = packet.record.ready_low if position == 0 else seen.first_cycle + position
+            errors.append((low, seen.last_cycle - (size - 1 - position), kind))
+    readies = []
+    for record in result.records:
+        if record.dropped <= record.ready_low:
+            continue
+        readies.append((record.ready_low, record.ready_high if record.dropped > record.ready_high else NEVER))
+    cleared = expected.start
+    for access in expected.apb_accesses:
+        if access.error:
+            continue
+        if access.write:
+            if access.address == config.REG_IRQ_STATUS and access.strobe >> 1 & 1 and access.data >> config.IRQ_SNAP_READY & 1:
+                cleared = access.cycle
+            continue
+        taken = access.cycle - 1
+        if access.address in counts:
+            kind = counts[access.address]
+            low = sum(1 for _, cycle, what in result.counts if what == kind and cycle + snapshots.COUNT_SEEN <= taken)
+            high = sum(1 for _, cycle, what in result.counts if what == kind and cycle + snapshots.COUNT_HIDDEN <= taken)
+            if not low <= access.data <= high:
+                mismatches.append(Mismatch(test, seed, access.cycle, f"read of SNAP_{kind.upper() if kind == 'missed' else 'CAPTURES'}", (low, high), access.data))
+        elif access.address == config.REG_SNAP_ERRORS:
+            for name, shift, kind in (("CORRECTED", 0, 1), ("UNCORRECTABLE", 16, 2)):
+                low = min(sum(1 for first, last, found in errors if found == kind and last + snapshots.ERROR_SHOW <= taken), snapshots.COUNTER_MAX)
+                high = min(sum(1 for first, last, found in errors if found == kind and first <= taken), snapshots.COUNTER_MAX)
+                value = access.data >> shift & 0xFFFF
+                if not low <= value <= high:
+                    mismatches.append(Mismatch(test, seed, access.cycle, f"read of SNAP_ERRORS.{name}", (low, high), value))
+        elif access.address == config.REG_IRQ_STATUS:
+            must = any(low >= cleared and high + 1 <= taken for low, high in readies)
+            may = any(high >= cleared and low <= taken for low, high in readies)
+            bit = access.data >> config.IRQ_SNAP_READY & 1
+            if (must and not bit) or (bit and not may):
+                mismatches.append(Mismatch(test, seed, access.cycle, "read of IRQ_STATUS.SNAP_READY", int(must), bit))
+
+
 def compare_feed(expected: Expected, log: logs.FeedLog, test: str = "", seed: int = 0) -> list[Mismatch]:
     """The burst feed at the port against the model: every entry, the live bit, and zero in reset.
 
@@ -1581,9 +1753,10 @@ def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str
         for report in queue[next_event[channel] :]:
             ahead = sum(1 for other in expected.reports if other.admitted and other.cycle <= report.cycle)
             drain = DRAIN_MARGIN + 2 * ahead * expected.word_cycles
-            # spectrum packets go ahead of events while their counter can pay them
+            # spectrum and waveform packets go ahead of events while their counters can pay them
             spectra_after = sum(1 for packet in observed if packet.kind == "spectrum" and packet.first_cycle >= report.cycle)
             drain += spectra_after * packets.SPEC_WORDS * expected.word_cycles
+            drain += sum(len(packet.words) for packet in observed if packet.kind == "waveform" and packet.first_cycle >= report.cycle) * expected.word_cycles
             if report.cycle + drain < end:
                 mismatches.append(Mismatch(test, seed, report.cycle, f"event missing on channel {channel}", report.packet, None))
             break
@@ -1599,6 +1772,9 @@ def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str
     _check_spectra(expected, observed, mismatches, test, seed, end)
     _check_spectrum_reads(expected, mismatches, test, seed)
     _check_burst_reads(expected, mismatches, test, seed)
+    _check_waveforms(expected, observed, mismatches, test, seed, end)
+    _check_waveform_credits(expected, observed, mismatches, test, seed)
+    _check_snapshot_reads(expected, observed, mismatches, test, seed)
     for cycle, address, refusal, seen in expected.apb_errors:
         mismatches.append(Mismatch(test, seed, cycle, f"PSLVERR of the write to {address:03x}", refusal, "PSLVERR" if seen else "no PSLVERR"))
     return mismatches

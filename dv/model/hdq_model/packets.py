@@ -30,6 +30,7 @@ TYPE_UTC = 2
 TYPE_ENG = 3
 TYPE_SPEC = 4
 TYPE_BURST = 5
+TYPE_WAVE = 6
 TIME_TYPES = (TYPE_CARRY, TYPE_PPS, TYPE_UTC, TYPE_BURST)
 # kinds of the packets that pass the time packet FIFO
 TIME_KINDS = ("carry", "pps", "utc", "burst")
@@ -44,6 +45,11 @@ SPEC_BINS = 512
 SPEC_HEAD_WORDS = 4
 SPEC_WORDS = SPEC_HEAD_WORDS + SPEC_BINS + 1
 SPEC_STATUS_BITS = {"extended": 2, "uncorrectable": 1, "settings": 0}
+
+WAVE_HEAD_WORDS = 4
+WAVE_MAX_WORDS = WAVE_HEAD_WORDS + 512 + 1
+WAVE_STATUS_BITS = {"corrected": 0, "uncorrectable": 1, "invalid": 2, "test_pattern": 3, "realign": 4, "settings": 5, "time_set": 6}
+WAVE_SOURCES = ("open", "force", "burst")
 
 FLAG_BITS = {"piled_up": 22, "paired": 21, "gain_low": 20, "veto": 19, "no_cfd": 18, "forced": 17}
 MASK24 = (1 << 24) - 1
@@ -191,6 +197,34 @@ def encode_spectrum(
     return tuple(words)
 
 
+def waveform_words(length: int) -> int:
+    return WAVE_HEAD_WORDS + length // 2 + 1
+
+
+def encode_waveform(
+    source: int,
+    tap: int,
+    capture: int,
+    channel: int,
+    sequence: int,
+    number: int,
+    opener: int,
+    reference: int,
+    length: int,
+    pre_used: int,
+    samples,
+    status: int,
+    instance_id: int,
+) -> tuple[int, ...]:
+    """Header, reference time, LENGTH and PRE used, two 16-bit sample words a word, status."""
+    header = _header(TYPE_WAVE, instance_id, (source & 3) << 24 | (tap & 3) << 22 | (capture & 3) << 20 | (channel & 0xF) << 16 | sequence & 0xFFFF)
+    words = [header, (number & 0xFF) << 20 | (opener & 0xF) << 16 | (reference >> 32) & 0xFFFF, reference & MASK32, (length & 0x7FF) << 16 | pre_used & 0x3FF]
+    for index in range(0, len(samples), 2):
+        words.append((samples[index] & 0xFFFF) | (samples[index + 1] & 0xFFFF) << 16)
+    words.append(status)
+    return tuple(words)
+
+
 def _signed16(value: int) -> int:
     return value - 0x10000 if value & 0x8000 else value
 
@@ -234,6 +268,8 @@ def decode_packet(words: tuple[int, ...] | list[int], first_cycle: int = -1, las
         return Packet("event", words, instance_id, fields, first_cycle, last_cycle)
 
     packet_type = _bits(head, 28, 26)
+    if packet_type == TYPE_WAVE:
+        return _decode_waveform(words, instance_id, first_cycle, last_cycle)
     expected_length = {TYPE_CARRY: 1, TYPE_PPS: 3, TYPE_UTC: 3, TYPE_BURST: 3, TYPE_ENG: ENG_WORDS, TYPE_SPEC: SPEC_WORDS}.get(packet_type)
     if expected_length is None:
         raise DecodeError(f"packet type {packet_type}")
@@ -289,6 +325,35 @@ def decode_packet(words: tuple[int, ...] | list[int], first_cycle: int = -1, las
         "error_counts": words[ENG_ERROR_WORD],
     }
     return Packet("eng", words, instance_id, fields, first_cycle, last_cycle)
+
+
+def _decode_waveform(words, instance_id, first_cycle, last_cycle) -> Packet:
+    if len(words) < WAVE_HEAD_WORDS + 2:
+        raise DecodeError(f"waveform packet of {len(words)} words")
+    head = words[0]
+    length = _bits(words[3], 26, 16)
+    if len(words) != waveform_words(length):
+        raise DecodeError(f"waveform packet of {len(words)} words with LENGTH {length}")
+    samples = []
+    for word in words[WAVE_HEAD_WORDS:-1]:
+        samples += [word & 0xFFFF, word >> 16]
+    status = words[-1]
+    fields = {
+        "source": _bits(head, 25, 24),
+        "tap": _bits(head, 23, 22),
+        "capture": _bits(head, 21, 20),
+        "channel": _bits(head, 19, 16),
+        "sequence": _bits(head, 15, 0),
+        "number": _bits(words[1], 27, 20),
+        "opener": _bits(words[1], 19, 16),
+        "reference": _bits(words[1], 15, 0) << 32 | words[2],
+        "length": length,
+        "pre_used": _bits(words[3], 9, 0),
+        "samples": samples,
+        "status": status,
+    }
+    fields.update({name: bool(status >> bit & 1) for name, bit in WAVE_STATUS_BITS.items()})
+    return Packet("waveform", words, instance_id, fields, first_cycle, last_cycle)
 
 
 def read_packet_log(path) -> list[Packet]:
