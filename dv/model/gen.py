@@ -1289,6 +1289,142 @@ def flare_200k_spectra(seed):
 def flare_200k_spectra_short(seed):
     return _with_spectra(_flare(2.5), 1)
 
+# Waveform snapshots. Square steps open the trigger on a known sample, so a
+# test can place references on odd and even ring counts.
+
+
+def snap_force_raw(seed):
+    # noise only; the test times its FORCE writes against the sample grid
+    plan = Plan(FIRST_PULSE + 6000)
+    plan.params.update({"force_at": FIRST_PULSE, "pre": 100, "length": 256})
+    return plan
+
+
+SNAP_TAP_RECORDS = ((0, 2), (1, 2), (511, 1024), (512, 1024))
+SNAP_TRIGGER = 6
+
+
+def snap_open_each_tap(seed):
+    # Per tap, each (PRE, LENGTH) twice, with pulses an even number of
+    # samples apart and the second one sample later, so that one of the two
+    # records starts on an odd reference. A record is armed long enough before
+    # its pulse to be ready, and after the readout of the one before.
+    plan = Plan(1)
+    index = 0
+    pulse = FIRST_PULSE + 1000
+    previous = 2
+    for tap in range(4):
+        for pre, length in SNAP_TAP_RECORDS:
+            for odd in (0, 1):
+                lead = 250 if length == 2 else 600
+                pulse += (60 if previous == 2 else 700) + lead
+                _square(plan, SNAP_TRIGGER, pulse + odd, 40)
+                plan.params.update({f"tap_{index}": tap, f"pre_{index}": pre, f"length_{index}": length,
+                                    f"pulse_{index}": pulse + odd, f"arm_{index}": pulse - lead})
+                previous = length
+                index += 1
+    plan.config = replace(plan.config, samples=pulse + 3000)
+    plan.params.update({"records": index, "trigger": SNAP_TRIGGER})
+    return plan
+
+
+def snap_rise_qual_255(seed):
+    # two square pulses longer than RISE_QUAL 255, one sample apart on the
+    # record grid, so one record starts on an odd reference
+    first, spacing = FIRST_PULSE + 1500, 3000
+    plan = Plan(first + 2 * spacing + 2000)
+    _square(plan, 3, first, 600)
+    _square(plan, 3, first + spacing + 1, 600)
+    plan.params.update({"first": first, "spacing": spacing, "trigger": 3})
+    return plan
+
+
+def snap_continuous_flare(seed):
+    # 200 kcps from the first pulse to just past the second millisecond
+    # boundary, so that the first integration is read out while snapshots
+    # run; spectra on four channels keep that readout short
+    samples = 2 * SAMPLES_PER_MS + 3000
+    plan = Plan(samples + 4000, channels=rate_channels(200_000))
+    plan.params.update({"traffic_end": samples, "end": samples + 3000, "prescale": 7})
+    return plan
+
+
+def snap_abort_during_readout(seed):
+    # pulses on the captured channels, and a stall of 100 us in packet 0
+    first = FIRST_PULSE + 1000
+    pulses = [(channel, first + 40 * channel + 0.5, 2500.0) for channel in (2, 9, 12)]
+    pulses += [(channel, first + 20000 + 40 * channel + 0.5, 2500.0) for channel in (2, 9, 12)]
+    plan = Plan(first + 26000, pulses=pulses)
+    plan.params.update({"force_at": first - 300, "second_force_at": first + 20000 - 300,
+                        "stall_cycles": 45_000, "stall_word": 40})
+    return plan
+
+
+def snap_refused_commits(seed):
+    # one pulse on channel 4 between 64 and 200 counts over the baseline,
+    # which a refused THR_HI of 200 would not see
+    first = FIRST_PULSE + 2000
+    plan = Plan(first + 4000, pulses=[(4, first + 0.5, 150.0)])
+    plan.params["first"] = first
+    return plan
+
+
+def snap_commit_mid_record(seed):
+    # A record of channel 8 on the SHAPED tap takes a new ENERGY_SHIFT and
+    # threshold while it fills, and the commit of new snapshot settings
+    # waits for the next arming. Pulses give the shaped words some height.
+    first = FIRST_PULSE + 1000
+    pulses = [(8, first + offset + 0.5, 3000.0) for offset in (200, 700, 3200, 3700, 6200, 6700)]
+    plan = Plan(first + 9000, pulses=pulses)
+    plan.params.update({"first": first, "spacing": 3000})
+    return plan
+
+
+def snap_time_set_realign(seed):
+    # a square on channel 0 opens each record on a known sample, and a pulse
+    # on channel 13 gives the second capture channel a shape
+    first, spacing, square_at = FIRST_PULSE + 1000, 3000, 300
+    plan = Plan(first + 3 * spacing + 2000, pulses=[(13, first + k * spacing + 320.5, 2000.0) for k in range(3)])
+    for k in range(3):
+        _square(plan, 0, first + k * spacing + square_at, 60)
+    plan.params.update({"first": first, "spacing": spacing, "square_at": square_at})
+    return plan
+
+
+def snap_budget_zero_mid_packet(seed):
+    first = FIRST_PULSE + 1000
+    plan = Plan(first + 24000, pulses=[(channel, first + 500 + 0.5, 2000.0) for channel in (1, 6)])
+    plan.params.update({"first": first})
+    return plan
+
+
+def snap_ecc(seed):
+    first = FIRST_PULSE + 1000
+    plan = Plan(first + 8000, pulses=[(channel, first + 100 + 0.5, 1500.0) for channel in (3, 7, 11)])
+    plan.params.update({"first": first})
+    return plan
+
+
+def snap_reset_mid_readout(seed):
+    # a pulse on the captured channels before the reset and one after it
+    first = FIRST_PULSE + 1000
+    reset_at = first + 1500
+    pulses = [(channel, first + 100 + 0.5, 2000.0) for channel in (0, 5, 10, 15)]
+    pulses += [(channel, reset_at + 4500 + 0.5, 2000.0) for channel in (0, 5, 10, 15)]
+    plan = Plan(reset_at + 9000, pulses=pulses)
+    plan.params.update({"first": first, "reset_at": reset_at})
+    return plan
+
+
+def fairness_quarter_snapshots(seed):
+    # The fairness run of fairness_quarter_spectra, with continuous snapshots
+    # of four channels on their own budget instead of spectra
+    plan = _fairness(4.55, first_edge_ms=0.5)
+    plan.config = replace(plan.config, samples=plan.config.samples + SAMPLES_PER_MS // 4)
+    plan.params.update({"wave_budget": 300, "snap_length": 256, "snap_pre": 64})
+    return plan
+
+
 TESTS = {
     name: func
     for name, func in list(globals().items())

@@ -31,9 +31,12 @@ package hdq_regs_pkg;
   localparam addr_t SPEC_OVERRUNS = 12'h058;
   localparam addr_t SPEC_ERRORS = 12'h05C;
   localparam addr_t BURST_COUNT = 12'h060;
+  localparam addr_t SNAP_CAPTURES = 12'h064;
+  localparam addr_t SNAP_MISSED = 12'h068;
+  localparam addr_t SNAP_ERRORS = 12'h06C;
 
   localparam logic [31:0] ID_VALUE = 32'h4844_5141;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
 
   // CTRL, CMD and STATUS bits
   localparam logic [31:0] ACQ_EN = 32'h1;
@@ -42,6 +45,9 @@ package hdq_regs_pkg;
   localparam logic [31:0] REALIGN = 32'h1;
   localparam logic [31:0] FLUSH = 32'h2;
   localparam logic [31:0] TIME_SET = 32'h4;
+  localparam logic [31:0] SNAP_ARM = 32'h8;
+  localparam logic [31:0] SNAP_FORCE = 32'h10;
+  localparam logic [31:0] SNAP_ABORT = 32'h20;
   localparam int StatusLocked = 0;
   localparam int StatusStopped = 1;
   localparam int StatusBufferReady = 2;
@@ -49,6 +55,9 @@ package hdq_regs_pkg;
   localparam int StatusCommitBusy = 4;
   localparam int StatusSpecActive = 5;
   localparam int StatusSpecBusy = 6;
+  localparam int StatusSnapArmed = 7;
+  localparam int StatusSnapFilling = 8;
+  localparam int StatusSnapSending = 9;
 
   // IRQ_STATUS bits
   localparam int IrqAlignError = 0;
@@ -64,7 +73,8 @@ package hdq_regs_pkg;
   localparam int IrqSpecSingle = 10;
   localparam int IrqSpecDouble = 11;
   localparam int IrqBurst = 12;
-  localparam logic [31:0] IrqAll = 32'h1FFF;
+  localparam int IrqSnapReady = 13;
+  localparam logic [31:0] IrqAll = 32'h3FFF;
 
   // shadowed settings
   localparam addr_t NORMAL_DEADTIME = 12'h080;
@@ -91,6 +101,37 @@ package hdq_regs_pkg;
   localparam addr_t SPEC_BURST = 12'h0D4;
 
   localparam logic [31:0] SPEC_ENABLE = 32'h1;
+
+  // snapshot settings
+  function automatic addr_t SNAP_CAPTURE(input int unsigned capture);
+    return addr_t'(12'h300 + 4 * capture);
+  endfunction
+
+  localparam addr_t SNAP_CTRL = 12'h310;
+  localparam addr_t SNAP_TRIG_MASK = 12'h314;
+  localparam addr_t SNAP_PRESCALE = 12'h318;
+  localparam addr_t SNAP_PRE = 12'h31C;
+  localparam addr_t SNAP_LENGTH = 12'h320;
+  localparam addr_t WAVE_BUDGET = 12'h324;
+  localparam addr_t WAVE_BURST = 12'h328;
+  localparam int NumCaptures = 4;
+
+  localparam int SnapOff = 0;
+  localparam int SnapSingle = 1;
+  localparam int SnapContinuous = 2;
+  localparam int TapRaw = 0;
+  localparam int TapBaselineSub = 1;
+  localparam int TapFast = 2;
+  localparam int TapShaped = 3;
+
+  function automatic logic [31:0] snap_capture(input int unsigned channel, input bit enable);
+    return {23'h0, enable, 4'h0, 4'(channel)};
+  endfunction
+
+  function automatic logic [31:0] snap_ctrl(input int unsigned mode, input int unsigned tap,
+                                            input bit burst);
+    return {23'h0, burst, 2'h0, 2'(tap), 2'h0, 2'(mode)};
+  endfunction
 
   function automatic addr_t PAIR(input int unsigned index);
     return addr_t'(12'h0E0 + 4 * index);
@@ -205,6 +246,14 @@ package hdq_regs_pkg;
       SPEC_MASK: return 32'hFFFF;
       SPEC_BUDGET: return 4500;
       SPEC_BURST: return 1024;
+      SNAP_CAPTURE(1): return 1;
+      SNAP_CAPTURE(2): return 2;
+      SNAP_CAPTURE(3): return 3;
+      SNAP_PRESCALE: return 1;
+      SNAP_PRE: return 256;
+      SNAP_LENGTH: return 1024;
+      WAVE_BUDGET: return 4500;
+      WAVE_BURST: return 1024;
       default: return 32'h0;
     endcase
   endfunction
@@ -214,6 +263,7 @@ package hdq_regs_pkg;
     if (addr >= 12'h080 && addr <= 12'h0D4) return 1;
     if (addr >= 12'h0E0 && addr < 12'h100) return 1;
     if (addr >= 12'h100 && addr < 12'h300) return addr[4:0] <= 5'h14;
+    if (addr >= 12'h300 && addr <= 12'h328) return 1;
     return 0;
   endfunction
 
@@ -295,6 +345,16 @@ package hdq_regs_pkg;
       SPEC_OVERRUNS: return "SPEC_OVERRUNS";
       SPEC_ERRORS: return "SPEC_ERRORS";
       BURST_COUNT: return "BURST_COUNT";
+      SNAP_CAPTURES: return "SNAP_CAPTURES";
+      SNAP_MISSED: return "SNAP_MISSED";
+      SNAP_ERRORS: return "SNAP_ERRORS";
+      SNAP_CTRL: return "SNAP_CTRL";
+      SNAP_TRIG_MASK: return "SNAP_TRIG_MASK";
+      SNAP_PRESCALE: return "SNAP_PRESCALE";
+      SNAP_PRE: return "SNAP_PRE";
+      SNAP_LENGTH: return "SNAP_LENGTH";
+      WAVE_BUDGET: return "WAVE_BUDGET";
+      WAVE_BURST: return "WAVE_BURST";
       NORMAL_DEADTIME: return "NORMAL_DEADTIME";
       SAT_HOLDOFF: return "SAT_HOLDOFF";
       MAX_DURATION: return "MAX_DURATION";
@@ -319,6 +379,7 @@ package hdq_regs_pkg;
       SPEC_BURST: return "SPEC_BURST";
       default: ;
     endcase
+    if (addr >= 12'h300 && addr < 12'h310) return $sformatf("SNAP_CAPTURE(%0d)", addr[3:2]);
     if (addr >= 12'h100 && addr < 12'h300 && addr[4:0] == 5'h14) begin
       return $sformatf("CH_SPEC(%0d)", (addr - 12'h100) / 12'h20);
     end
@@ -342,6 +403,7 @@ package hdq_regs_pkg;
   localparam logic [2:0] PACKET_ENG = 3'd3;
   localparam logic [2:0] PACKET_SPEC = 3'd4;
   localparam logic [2:0] PACKET_BURST = 3'd5;
+  localparam logic [2:0] PACKET_WAVE = 3'd6;
 
   localparam int EngWords = 189;
   localparam int EventWords = 2;
@@ -349,6 +411,8 @@ package hdq_regs_pkg;
   localparam int SpecBins = 512;
   localparam int SpecFirstBin = 4;
   localparam int SpecStatusWord = 516;
+  localparam int WaveHeadWords = 4;
+  localparam int WaveMaxWords = 517;
 
   // spectrum bins outside the energy map
   localparam int SpecBinUnderflow = 0;
@@ -384,8 +448,12 @@ package hdq_regs_pkg;
     return !header[31] && packet_type(header) == PACKET_SPEC;
   endfunction
 
+  function automatic bit is_wave_packet(input logic [31:0] header);
+    return !header[31] && packet_type(header) == PACKET_WAVE;
+  endfunction
+
   function automatic bit packet_type_known(input logic [31:0] header);
-    return header[31] || packet_type(header) <= PACKET_BURST;
+    return header[31] || packet_type(header) <= PACKET_WAVE;
   endfunction
 
   function automatic logic [1:0] packet_instance(input logic [31:0] header);
@@ -405,6 +473,45 @@ package hdq_regs_pkg;
       PACKET_BURST: return 3;
       default: return -1;
     endcase
+  endfunction
+
+  // A waveform packet's length follows from LENGTH in its word 3.
+  function automatic int wave_words(input logic [31:0] word3);
+    return WaveHeadWords + int'(word3[26:16]) / 2 + 1;
+  endfunction
+
+  // waveform packet fields
+  function automatic int wave_source(input logic [31:0] header);
+    return int'(header[25:24]);
+  endfunction
+
+  function automatic int wave_tap(input logic [31:0] header);
+    return int'(header[23:22]);
+  endfunction
+
+  function automatic int wave_capture(input logic [31:0] header);
+    return int'(header[21:20]);
+  endfunction
+
+  function automatic int wave_channel(input logic [31:0] header);
+    return int'(header[19:16]);
+  endfunction
+
+  function automatic logic [15:0] wave_sequence(input logic [31:0] header);
+    return header[15:0];
+  endfunction
+
+  function automatic logic [47:0] wave_reference(input logic [31:0] word1,
+                                                 input logic [31:0] word2);
+    return {word1[15:0], word2};
+  endfunction
+
+  function automatic int wave_length(input logic [31:0] word3);
+    return int'(word3[26:16]);
+  endfunction
+
+  function automatic int wave_pre_used(input logic [31:0] word3);
+    return int'(word3[9:0]);
   endfunction
 
   // event word 0

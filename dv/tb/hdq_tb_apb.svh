@@ -5,8 +5,8 @@ logic apb_last_slverr;
 longint unsigned apb_setup_cycle;
 longint unsigned apb_last_cycle;
 apb_master_t apb;
-// edge at which the last FLUSH written acts
-longint unsigned flush_act_edge = 0;
+// edge at which the last FLUSH, SNAP_ARM or SNAP_ABORT written acts
+longint unsigned command_act_edge = 0;
 
 function automatic void kick();
   last_progress = cycle;
@@ -26,8 +26,8 @@ task automatic apb_transfer(input bit write, input logic [11:0] addr, input logi
   end
   if (write) begin
     if (!slverr) track_write(addr, wdata, strb);
-    if (!slverr && addr == CMD && strb[0] && (wdata & FLUSH) != 0)
-      flush_act_edge = apb_last_cycle + 1;
+    if (!slverr && addr == CMD && strb[0] && (wdata & (FLUSH | SNAP_ARM | SNAP_ABORT)) != 0)
+      command_act_edge = apb_last_cycle + 1;
     $fdisplay(inputs_log, "%0d APBW %03h %08h %1h %1h %0d", apb_last_cycle, addr, wdata, strb,
               prot, slverr);
   end else begin

@@ -18,7 +18,10 @@ longint unsigned time_packets;
 longint unsigned eng_packets;
 longint unsigned eng_sequence;
 longint unsigned spec_packets;
+longint unsigned wave_packets;
 int last_spec_channel;
+int last_wave_capture;
+int last_wave_sequence;
 int last_spec_sequence;
 
 function automatic logic [31:0] shadow_value(input addr_t addr);
@@ -69,8 +72,11 @@ initial begin
   eng_packets = 0;
   eng_sequence = 0;
   spec_packets = 0;
+  wave_packets = 0;
   last_spec_channel = -1;
   last_spec_sequence = -1;
+  last_wave_capture = -1;
+  last_wave_sequence = -1;
 end
 
 function automatic void reset_stream_state();
@@ -83,6 +89,8 @@ function automatic void reset_stream_state();
   eng_sequence = 0;
   last_spec_channel = -1;
   last_spec_sequence = -1;
+  last_wave_capture = -1;
+  last_wave_sequence = -1;
 endfunction
 
 function automatic bit any_pair_enabled();
@@ -228,6 +236,41 @@ function automatic void check_spec_packet(input int index);
   last_spec_sequence = number;
 endfunction
 
+// The packets of one record follow in increasing capture channel under one
+// sequence number, and a later record has a later number.
+function automatic void check_wave_packet(input int index);
+  logic [31:0] words[$];
+  logic [31:0] status;
+  int capture;
+  int number;
+  string where;
+  words = u_sink.received[index].words;
+  capture = wave_capture(words[0]);
+  number = int'(wave_sequence(words[0]));
+  status = words[words.size()-1];
+  where = $sformatf("waveform packet of capture channel %0d ending at cycle %0d", capture,
+                    u_sink.received[index].last_cycle);
+  if (wave_source(words[0]) > 2) fail($sformatf("%s: source %0d", where, wave_source(words[0])));
+  if (words[1][31:28] != 0 || words[3][31:27] != 0 || words[3][15:10] != 0) begin
+    fail($sformatf("%s: unnamed bits set in %08h or %08h", where, words[1], words[3]));
+  end
+  if (wave_pre_used(words[3]) > wave_length(words[3])) begin
+    fail($sformatf("%s: PRE used %0d above LENGTH %0d", where, wave_pre_used(words[3]),
+                   wave_length(words[3])));
+  end
+  if (status[31:7] != 0) fail($sformatf("%s: status word %08h has unnamed bits set", where, status));
+  if (last_wave_sequence >= 0 && number == last_wave_sequence) begin
+    if (capture <= last_wave_capture) begin
+      fail($sformatf("%s: follows capture channel %0d of the same record", where,
+                     last_wave_capture));
+    end
+  end else if (last_wave_sequence >= 0 && 16'(number - last_wave_sequence) > 16'h7fff) begin
+    fail($sformatf("%s: sequence %0d after %0d", where, number, last_wave_sequence));
+  end
+  last_wave_capture  = capture;
+  last_wave_sequence = number;
+endfunction
+
 function automatic void check_packet(input int index);
   logic [31:0] header;
   int words;
@@ -249,6 +292,16 @@ function automatic void check_packet(input int index);
          ),
          instance_id
          ));
+  end
+  if (is_wave_packet(header)) begin
+    if (words < WaveHeadWords + 1 || words != wave_words(u_sink.received[index].words[3])) begin
+      fail($sformatf("waveform packet ending at cycle %0d has %0d words", u_sink.received[index]
+                     .last_cycle, words));
+      return;
+    end
+    wave_packets++;
+    check_wave_packet(index);
+    return;
   end
   if (words != packet_words(header)) begin
     fail($sformatf(
@@ -293,11 +346,11 @@ always @(posedge clk) begin
   end
 end
 
-// The model needs the packet in progress when a FLUSH acts. Half a cycle
-// before that edge the sink holds the words accepted so far and TDATA the
-// word presented at it.
+// The model needs the packet in progress when a FLUSH, a SNAP_ARM or a
+// SNAP_ABORT acts. Half a cycle before that edge the sink holds the words
+// accepted so far and TDATA the word presented at it.
 always @(negedge clk) begin
-  if (flush_act_edge != 0 && cycle == flush_act_edge) begin
+  if (command_act_edge != 0 && cycle == command_act_edge) begin
     if (u_sink.words.size() > 0) $fdisplay(inputs_log, "%0d STREAM 1 %08h", cycle, u_sink.words[0]);
     else if (tvalid === 1'b1) $fdisplay(inputs_log, "%0d STREAM 1 %08h", cycle, tdata);
     else $fdisplay(inputs_log, "%0d STREAM 0 00000000", cycle);
@@ -380,8 +433,9 @@ task automatic finish_test();
   repeat (2) @(posedge clk);
   u_burst.end_log();
   total = errors + u_sink.errors + u_adc.errors + u_burst.errors;
-  $display("tb: %0d packets (%0d event, %0d time, %0d engineering, %0d spectrum), %0d cycles",
-           u_sink.packets, event_packets, time_packets, eng_packets, spec_packets, cycle);
+  $display(
+      "tb: %0d packets (%0d event, %0d time, %0d engineering, %0d spectrum, %0d waveform), %0d cycles",
+      u_sink.packets, event_packets, time_packets, eng_packets, spec_packets, wave_packets, cycle);
   $fclose(inputs_log);
   $fclose(packets_log);
   $fclose(reads_log);

@@ -154,6 +154,7 @@ module tb;
   `include "hdq_tb_ops.svh"
   `include "hdq_tb_upsets.svh"
   `include "hdq_tb_spectra.svh"
+  `include "hdq_tb_snap.svh"
   `include "tests.svh"
 
   // watchdog

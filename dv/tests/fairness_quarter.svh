@@ -2,7 +2,8 @@
 // others, and a PPS every millisecond. The per-window shares are checked
 // after the run from the group reads at each window edge. With spectra on,
 // they may be disabled during the traffic (spec_stop), so that the last
-// readout falls inside the windows.
+// readout falls inside the windows. With wave_budget given, continuous
+// snapshots of four channels run on their own budget beside the events.
 
 localparam longint CyclesPerCredit = 4500;
 
@@ -15,6 +16,7 @@ task automatic test_fairness_quarter();
   int pps_sent;
   int pps[$];
   bit spectra_on;
+  bit snapshots_on;
 
   window = param("window");
   traffic_end = param("traffic_end");
@@ -23,7 +25,17 @@ task automatic test_fairness_quarter();
   apb_write(LINK_BUDGET, 32'(param("link_budget")));
   apb_write(BUDGET_BURST, 64);
   if (params.exists("spec_period")) apb_write(SPEC_BUDGET, 32'(param("spec_budget")));
+  snapshots_on = params.exists("wave_budget");
+  if (snapshots_on) begin
+    for (int capture = 0; capture < NumCaptures; capture++) begin
+      snap_capture_set(capture, 3 * capture + 3, 1'b1);
+    end
+    snap_configure(SnapContinuous, TapRaw, 16'hFFFF, 1, int'(param("snap_pre")),
+                   int'(param("snap_length")));
+    apb_write(WAVE_BUDGET, 32'(param("wave_budget")));
+  end
   commit_and_wait();
+  if (snapshots_on) snap_arm();
   spectra_on = params.exists("spec_period");
   if (spectra_on) spectra_enable(int'(param("spec_period")), 16'hFFFF);
   start_acquisition();
@@ -47,6 +59,11 @@ task automatic test_fairness_quarter();
   end
   wait_sample(traffic_end);
   stop_acquisition();
+  if (snapshots_on) begin
+    apb_write(SNAP_CTRL, snap_ctrl(SnapOff, TapRaw, 1'b0));
+    apb_write(COMMIT, 1);
+    snap_abort();
+  end
 
   // Drain with the budget lifted, then nothing may be left. The new budget
   // acts at the next packet boundary, which can be a credit away at the old
@@ -63,6 +80,11 @@ task automatic test_fairness_quarter();
   expect_count("time packets dropped", counts[23:16], 0);
   packets_of_type(PACKET_PPS, pps);
   expect_count("PPS packets on the stream", pps.size(), pps_sent);
+
+  if (snapshots_on) begin
+    wait_snap_quiet(100_000);
+    if (records_seen() < 4) fail($sformatf("only %0d snapshot records in the run", records_seen()));
+  end
 
   // With spectra on, every integration went out on its own budget in time.
   if (params.exists("spec_period")) begin

@@ -76,6 +76,18 @@ localparam longint SamplesPerMs = 112_500;
 `include "spectra_reset_mid_readout.svh"
 `include "spectra_live_boundary.svh"
 `include "burst_packet_fifo_full.svh"
+`include "snap_common.svh"
+`include "snap_force_raw.svh"
+`include "snap_open_each_tap.svh"
+`include "snap_rise_qual_255.svh"
+`include "snap_continuous_flare.svh"
+`include "snap_abort_during_readout.svh"
+`include "snap_refused_commits.svh"
+`include "snap_commit_mid_record.svh"
+`include "snap_time_set_realign.svh"
+`include "snap_budget_zero_mid_packet.svh"
+`include "snap_ecc.svh"
+`include "snap_reset_mid_readout.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -171,6 +183,18 @@ bit test_claimed;
 `HDQ_TEST(flare_200k_spectra, flare_200k)
 `HDQ_TEST(flare_200k_spectra_short, flare_200k)
 `HDQ_TEST(burst_packet_fifo_full, burst_packet_fifo_full)
+`HDQ_TEST(snap_force_raw, snap_force_raw)
+`HDQ_TEST(snap_open_each_tap, snap_open_each_tap)
+`HDQ_TEST(snap_rise_qual_255, snap_rise_qual_255)
+`HDQ_TEST(snap_continuous_flare, snap_continuous_flare)
+`HDQ_TEST(snap_abort_during_readout, snap_abort_during_readout)
+`HDQ_TEST(snap_refused_commits, snap_refused_commits)
+`HDQ_TEST(snap_commit_mid_record, snap_commit_mid_record)
+`HDQ_TEST(snap_time_set_realign, snap_time_set_realign)
+`HDQ_TEST(snap_budget_zero_mid_packet, snap_budget_zero_mid_packet)
+`HDQ_TEST(snap_ecc, snap_ecc)
+`HDQ_TEST(snap_reset_mid_readout, snap_reset_mid_readout)
+`HDQ_TEST(fairness_quarter_snapshots, fairness_quarter)
 
 `undef HDQ_TEST
 

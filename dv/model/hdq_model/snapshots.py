@@ -220,6 +220,8 @@ class _Unit:
         self.observed = [packet for packet in context.departures if packet.kind == "waveform"]
         self.next_observed = 0
         self.extra = []
+        # the packet of the unit that the stream took last
+        self.last_matched = None
 
     def note(self, text: str) -> None:
         self.context.notes.append(text)
@@ -241,6 +243,7 @@ class _Unit:
                 continue
             packet = waiting[0]
             packet.observed = seen
+            self.last_matched = packet
             self.result.packets.append(packet)
             if packet is record.packets[-1]:
                 record.done = seen.last_cycle
@@ -268,14 +271,19 @@ class _Unit:
     def _arm(self, cycle: int) -> None:
         settings = _settings_at(self.context.system_changes, cycle).snap
         fill_start = self.context.timeline.first_starting_at(cycle + 1)
-        self.pending = [(fill_start, settings)]
+        self.pending.append((fill_start, settings))
 
     def take_armings(self, period: int) -> None:
-        if self.pending and self.pending[0][0] <= period:
+        while self.pending and self.pending[0][0] <= period:
             fill_start, settings = self.pending.pop(0)
             self.settings = settings
             self.opens_numbered = 0
-            self.held = None
+            if self.held is not None:
+                # accepted before the fill start of an arming that was under way
+                self.held.dropped = self.context.timeline.edge_of(fill_start)
+                self.held.packets = [packet for packet in self.held.packets if packet.observed is not None]
+                self.result.cases.add("a record dropped at the fill start")
+                self.held = None
             if settings.mode == config.SNAP_OFF:
                 self.state = "idle"
                 self.fill_start = NEVER
@@ -285,33 +293,38 @@ class _Unit:
             self._state(self.context.timeline.edge_of(fill_start))
 
     def command(self, cycle: int) -> None:
-        """SNAP_ARM or SNAP_ABORT written in `cycle`: drop what is not on the stream, then arm."""
+        """SNAP_ARM or SNAP_ABORT written in `cycle`: drop what is not on the stream, then arm.
+
+        A packet of the unit that is on the stream in the acting cycle
+        completes, and the arming waits for its last word, whichever record
+        it belongs to.
+        """
         act = cycle + COMMAND_ACT
         self.advance(act)
         record = self.held
-        if record is None:
-            self._arm(act)
-            return
-        matched = [packet for packet in record.packets if packet.observed is not None]
-        waited = matched[-1] if matched and matched[-1].observed.last_cycle >= act else None
-        if waited is None:
+        waited = self.last_matched if self.last_matched is not None and self.last_matched.observed.last_cycle >= act else None
+        if waited is None and record is not None:
             line = _stream_at(self.context.stream, act)
             if line is None:
                 self.note(f"no STREAM line for the snapshot command acting at cycle {act}")
             elif line[0] and _is_wave(line[1]):
-                # presented in cycle act and accepted later
+                # presented in the acting cycle and accepted later
+                before = self.last_matched
                 self._match_until(act, include_next=True)
-                matched = [packet for packet in record.packets if packet.observed is not None]
-                waited = matched[-1] if matched else None
-        if len(matched) < len(record.packets):
-            self.result.cases.add("a command drops packets of a held record")
-        record.packets = matched
-        record.dropped = act
-        self.held = None
+                if self.last_matched is not before:
+                    waited = self.last_matched
+        if record is not None:
+            matched = [packet for packet in record.packets if packet.observed is not None]
+            if len(matched) < len(record.packets):
+                self.result.cases.add("a command drops packets of a held record")
+            record.packets = matched
+            record.dropped = act
+            if waited is not None and waited.record is record:
+                record.done = waited.observed.last_cycle
+            self.held = None
         if waited is not None:
             self.result.cases.add("a command while a waveform packet is on the stream")
-            record.done = waited.observed.last_cycle
-            self._arm(record.done + 1)
+            self._arm(waited.observed.last_cycle + 1)
         else:
             self._arm(act)
 

@@ -1,0 +1,278 @@
+"""Waveform snapshots: candidates, records, commands, ring upsets and the packet words."""
+
+from dataclasses import replace
+from types import SimpleNamespace
+
+import numpy as np
+import pytest
+
+from hdq_model import config, packets, snapshots, spectra
+from hdq_model.channel import NEVER
+from hdq_model.config import ChannelConfig, SnapConfig, SystemConfig
+from hdq_model.model import Timeline, TimeScale
+
+SAMPLES = 40_000
+
+
+def channel(number, qualified=(), applied=None, x=None, trap=None):
+    """A channel result with a ramp on every tap, so each sample word names its sample."""
+    index = np.arange(SAMPLES, dtype=np.int64)
+    return SimpleNamespace(
+        channel=number,
+        qualified=np.array(qualified, dtype=np.int64),
+        applied=applied or [(0, ChannelConfig(), True, False)],
+        valid=np.ones(SAMPLES, dtype=bool),
+        x=index % 20000 - 1000 if x is None else x,
+        sat=np.zeros(SAMPLES, dtype=bool),
+        y=index % 3000,
+        fast=index % 5000 - 2500,
+        trap=(index << 6) if trap is None else trap,
+    )
+
+
+def settings(**changes):
+    snap = replace(SnapConfig(), **changes)
+    return SystemConfig(snap=snap)
+
+
+def run(results, changes, commands=(), bursts=(), departures=(), stream=(), flips=(), loads=(), realigns=(), pattern=()):
+    timeline = Timeline(0)
+    scale = TimeScale()
+    scale.loads = list(loads)
+    notes = []
+    result = snapshots.predict(results, timeline, scale, list(changes), list(commands), list(bursts), list(departures), list(stream), list(pattern), list(realigns), list(flips), 0, SAMPLES, notes)
+    return result, notes
+
+
+def example_channels():
+    # the specification's example: channel 5 qualifies at 10,018 with RISE_QUAL 12
+    return [channel(number, qualified=(10_018,) if number == 5 else ()) for number in range(16)]
+
+
+EXAMPLE = settings(captures=((5, True), (1, False), (2, False), (3, False)), mode=config.SNAP_SINGLE, trig_mask=0x20, pre=100, length=400)
+# an ARM written in 35,997 acts in 35,998, and the fill starts at 9,000 (M(9,000) = 36,000)
+ARM_AT_9000 = 35_997
+
+
+def sent(packet, first):
+    """The stream's view of a predicted packet, first word accepted in `first`."""
+    return packets.decode_packet(packet.words, first, first + len(packet.words) - 1)
+
+
+def test_pre_used_gives_an_even_start():
+    assert snapshots.pre_used(10_007, 100) == 101
+    assert snapshots.pre_used(10_008, 100) == 100
+    assert snapshots.pre_used(10_007, 0) == 1
+    assert (10_007 - snapshots.pre_used(10_007, 511)) % 2 == 0
+
+
+def test_example_of_the_specification():
+    result, notes = run(example_channels(), [(-1, EXAMPLE)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})])
+    assert not notes
+    [record] = result.records
+    assert (record.first, record.last, record.pre_used, record.candidate.reference, record.candidate.decision) == (9906, 10_305, 101, 10_007, 10_024)
+    [packet] = record.packets
+    assert len(packet.words) == 205
+    assert packet.words[3] == 0x0190_0065
+    assert packet.words[1] == 5 << 16 and packet.words[2] == 10_007
+    assert packet.words[0] >> 26 & 7 == packets.TYPE_WAVE and packet.words[0] >> 16 & 0xF == 5
+    # RAW words: bit 15 the saturation flag, bits 14:0 x, sample 9,906 in bits 15:0 of word 4
+    x = (9906 % 20000 - 1000) & 0x7FFF
+    assert packet.words[4] & 0xFFFF == x and packet.words[54] >> 16 == (10_007 % 20000 - 1000) & 0x7FFF
+    assert packet.words[-1] == 0
+    assert [what for _, _, what in result.counts] == ["captured"]
+    assert record.ready_low == 4 * 10_305 + 20 and record.ready_high == 4 * 10_305 + 40
+
+
+def test_force_before_the_fill_has_pre_samples_is_missed():
+    # a FORCE acting at 9,050 needs samples from 8,950, before the fill start
+    commands = [(ARM_AT_9000, config.CMD_SNAP_ARM, {}), (4 * 9050 - 2, config.CMD_SNAP_FORCE, {})]
+    result, _ = run(example_channels(), [(-1, EXAMPLE)], commands=commands)
+    assert [what for _, _, what in result.counts] == ["missed", "captured"]
+    assert result.records[0].candidate.source == snapshots.SOURCE_OPEN
+
+
+def test_arm_and_force_in_one_write_needs_pre_zero():
+    commands = [(ARM_AT_9000, config.CMD_SNAP_ARM | config.CMD_SNAP_FORCE, {})]
+    even = settings(captures=((5, True),) + ((0, False),) * 3, mode=config.SNAP_SINGLE, pre=0, length=64)
+    result, _ = run(example_channels(), [(-1, even)], commands=commands)
+    assert [record.first for record in result.records] == [9000]
+    result, _ = run(example_channels(), [(-1, replace(even, snap=replace(even.snap, pre=2)))], commands=commands)
+    assert not result.records and [what for _, _, what in result.counts] == ["missed"]
+
+
+def test_an_idle_unit_ignores_every_candidate():
+    result, _ = run(example_channels(), [(-1, EXAMPLE)], commands=[(4 * 9050 - 2, config.CMD_SNAP_FORCE, {})])
+    assert not result.records and not result.counts
+
+
+def test_prescale_keeps_every_nth_open():
+    qualified = tuple(12_000 + 1500 * index for index in range(7))
+    results = [channel(number, qualified=qualified if number == 2 else ()) for number in range(16)]
+    system = settings(captures=((2, True),) + ((0, False),) * 3, mode=config.SNAP_CONTINUOUS, trig_mask=0x4, prescale=3, pre=10, length=32)
+    result, _ = run(results, [(-1, system)], commands=[(4000, config.CMD_SNAP_ARM, {})])
+    # kept: the 3rd and 6th; the second record needs the first one's readout to end
+    assert [record.candidate.decision for record in result.records] == [qualified[2] + 6]
+    assert [what for _, _, what in result.counts] == ["captured", "missed"]
+
+
+def test_continuous_rearms_after_the_last_word():
+    qualified = (12_000, 14_000)
+    results = [channel(number, qualified=qualified if number == 2 else ()) for number in range(16)]
+    system = settings(captures=((2, True), (2, True), (0, False), (0, False)), mode=config.SNAP_CONTINUOUS, trig_mask=0x4, pre=10, length=32)
+    first, _ = run(results, [(-1, system)], commands=[(4000, config.CMD_SNAP_ARM, {})])
+    record = first.records[0]
+    stream = [sent(record.packets[0], record.ready_high + 5), sent(record.packets[1], record.ready_high + 30)]
+    result, notes = run(results, [(-1, system)], commands=[(4000, config.CMD_SNAP_ARM, {})], departures=stream)
+    assert not notes
+    assert [packet.observed is not None for packet in result.packets] == [True, True, False, False]
+    assert len(result.records) == 2 and result.records[1].sequence == 1
+    assert [what for _, _, what in result.counts] == ["captured", "captured"]
+
+
+def test_abort_while_a_packet_is_on_the_stream_waits_for_it():
+    qualified = (12_000, 12_060)
+    results = [channel(number, qualified=qualified if number == 2 else ()) for number in range(16)]
+    system = settings(captures=((2, True), (3, True), (0, False), (0, False)), mode=config.SNAP_SINGLE, trig_mask=0x4, pre=10, length=1024)
+    first, _ = run(results, [(-1, system)], commands=[(4000, config.CMD_SNAP_ARM, {})])
+    record = first.records[0]
+    start = record.ready_high + 2
+    # packet 0 stalls for 40,000 cycles and an ABORT and an ARM come meanwhile
+    packet = packets.decode_packet(record.packets[0].words, start, start + 40_000)
+    commands = [(4000, config.CMD_SNAP_ARM, {}), (start + 100, config.CMD_SNAP_ABORT, {}), (start + 200, config.CMD_SNAP_ARM, {})]
+    result, notes = run(results, [(-1, system)], commands=commands, departures=[packet])
+    assert not notes and not result.extra
+    assert [item.capture for item in result.packets] == [0]
+    assert result.records[0].dropped == start + 101
+    # the open at 12,060 is decided while the unit waits and is missed
+    assert [what for _, _, what in result.counts] == ["captured", "missed"]
+
+
+def test_arm_drops_a_frozen_record_with_no_packet_out():
+    results = [channel(number, qualified=(12_000,) if number == 2 else ()) for number in range(16)]
+    system = settings(captures=((2, True), (0, False), (0, False), (0, False)), mode=config.SNAP_SINGLE, trig_mask=0x4, pre=10, length=64)
+    commands = [(4000, config.CMD_SNAP_ARM, {}), (4 * 12_100, config.CMD_SNAP_ARM, {})]
+    result, notes = run(results, [(-1, system)], commands=commands, stream=[(4 * 12_100 + 1, False, 0)])
+    assert not notes
+    assert result.records[0].dropped == 4 * 12_100 + 1 and not result.packets
+
+
+def test_sample_words_of_each_tap():
+    result = channel(0)
+    result.valid[105] = False
+    result.sat[101] = True
+    result.x[102] = 20_000
+    shifts = np.full(SAMPLES, 6, dtype=np.int64)
+    shifts[103:] = 4
+    raw = snapshots.sample_words(result, config.TAP_RAW, 100, 105, shifts)
+    assert raw[1] >> 15 == 1 and raw[2] == 16383 and raw[5] == 0
+    assert snapshots.sample_words(result, config.TAP_BASELINE_SUB, 100, 101, shifts) == [100, 101]
+    assert snapshots.sample_words(result, config.TAP_FAST, 100, 100, shifts) == [(100 - 2500) & 0xFFFF]
+    shaped = snapshots.sample_words(result, config.TAP_SHAPED, 102, 104, shifts)
+    assert shaped == [102, 103 << 2, 104 << 2]
+    result.trap[110] = 1 << 30
+    assert snapshots.sample_words(result, config.TAP_SHAPED, 110, 110, shifts) == [0x7FFF]
+
+
+def test_energy_shift_of_a_take_acts_two_samples_later():
+    applied = [(0, ChannelConfig(), True, False), (500, ChannelConfig(energy_shift=3), False, False)]
+    shifts = snapshots.energy_shifts(SimpleNamespace(applied=applied), 1000)
+    assert shifts[501] == 6 and shifts[502] == 3
+
+
+def test_status_flags_cover_the_record_to_the_decision():
+    applied = [(0, ChannelConfig(), True, False), (9901, ChannelConfig(thr_hi=80), False, False)]
+    results = example_channels()
+    results[5].applied = applied
+    results[5].valid[10_320] = False
+    result, _ = run(results, [(-1, EXAMPLE)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})], loads=[(10_100, 1 << 30)], realigns=[(4 * 10_300, 10_400)], pattern=[(1, 0, 4 * 9906)])
+    status = result.records[0].packets[0].words[-1]
+    bits = packets.WAVE_STATUS_BITS
+    # the take at 9,901 is f - 5, the invalid sample lies after l, the pattern ends at M(f)
+    assert status >> bits["settings"] & 1 and status >> bits["time_set"] & 1 and status >> bits["realign"] & 1
+    assert not status >> bits["invalid"] & 1 and not status >> bits["test_pattern"] & 1
+    # words from the REALIGN's period to the fourth of the new grid are left open
+    assert min(result.records[0].packets[0].open_words) == 4 + (10_300 - 9906) // 2
+
+
+def test_reference_time_across_a_load_between_reference_and_decision():
+    result, _ = run(example_channels(), [(-1, EXAMPLE)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})], loads=[(10_010, 5000)])
+    # count(D) = 5000 + 14, less D - r = 17
+    assert result.records[0].reference_time == 4997
+
+
+def test_ring_upsets_found_before_the_first_packet():
+    results = example_channels()
+    system = replace(EXAMPLE, snap=replace(EXAMPLE.snap, captures=((5, True), (5, True), (0, False), (0, False))))
+    first, _ = run(results, [(-1, system)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})])
+    record = first.records[0]
+    start = record.ready_high + 500
+    # a PPS packet holds the stream until the record's first packet
+    ahead = packets.decode_packet(packets.encode_pps(0, 0, 0, 0, 0), start - 3, start - 1)
+    stream = [ahead, sent(record.packets[0], start), sent(record.packets[1], start + 300)]
+    word = (record.first >> 1) + 3
+    flips = [(record.ready_high + 10, word % 512, 0x8), (record.ready_high + 10, 512 + (word + 1) % 512, 0x3), (record.ready_high + 10, 512 + 300, 0x3)]
+    result, notes = run(results, [(-1, system)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})], departures=stream, flips=flips)
+    assert not notes
+    zero, one = result.records[0].packets
+    assert zero.words[-1] == 1 and one.words[-1] == 2
+    assert zero.words[7] == first.records[0].packets[0].words[7]
+    assert one.words[8] == 0 and one.errors == [(8, 2)]
+
+
+def test_ring_upset_before_the_freeze_is_left_open():
+    results = example_channels()
+    first, _ = run(results, [(-1, EXAMPLE)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})])
+    record = first.records[0]
+    stream = [sent(record.packets[0], record.ready_high + 500)]
+    flips = [(record.ready_low, ((record.first >> 1) + 3) % 512, 0x8)]
+    _, notes = run(results, [(-1, EXAMPLE)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})], departures=stream, flips=flips)
+    assert notes and "surely frozen" in notes[0]
+
+
+def test_secded_of_a_ring_word():
+    word = 0x1234_ABCD
+    assert spectra.decode(spectra.encode(word) ^ 0x8) == (word, 1)
+    assert spectra.decode(spectra.encode(word) ^ (1 << 38)) == (word, 1)
+    assert spectra.decode(spectra.encode(word) ^ 0x3)[1] == 2
+
+
+@pytest.mark.parametrize(
+    "changes, refused",
+    [
+        ({}, False),
+        ({config.REG_SNAP_LENGTH: 63}, True),
+        ({config.REG_SNAP_LENGTH: 0}, True),
+        ({config.REG_SNAP_LENGTH: 1026}, True),
+        ({config.REG_SNAP_LENGTH: 1024, config.REG_SNAP_PRE: 513}, True),
+        ({config.REG_SNAP_LENGTH: 64, config.REG_SNAP_PRE: 66}, True),
+        ({config.REG_SNAP_LENGTH: 64, config.REG_SNAP_PRE: 64}, False),
+        ({config.REG_SNAP_CTRL: 3}, True),
+        ({config.REG_SNAP_CTRL: config.SNAP_CONTINUOUS}, True),
+        ({config.REG_SNAP_CTRL: config.SNAP_CONTINUOUS, config.REG_SNAP_CAPTURE_BASE + 8: 0x105}, False),
+    ],
+)
+def test_refused_commits(changes, refused):
+    registers = config.RegisterFile()
+    for address, value in changes.items():
+        registers.write(address, value)
+    assert (registers.commit_refusal() is not None) == refused
+
+
+def test_write_ranges_of_the_snapshot_settings():
+    registers = config.RegisterFile()
+    assert registers.refusal(config.REG_SNAP_PRESCALE, 0) and not registers.refusal(config.REG_SNAP_PRESCALE, 1)
+    assert registers.refusal(config.REG_WAVE_BUDGET, 4501) and not registers.refusal(config.REG_WAVE_BUDGET, 4500)
+    assert registers.refusal(config.REG_WAVE_BURST, 516) and not registers.refusal(config.REG_WAVE_BURST, 517)
+
+
+def test_waveform_packet_round_trip():
+    words = packets.encode_waveform(2, 3, 1, 9, 0x1234, 0xAB, 0, (0x123 << 32) | 0x456, 4, 1, [1, 2, 3, 0xFFFF], 0x41, 2)
+    packet = packets.decode_packet(words)
+    assert packet.kind == "waveform" and len(words) == 7
+    fields = packet.fields
+    assert (fields["source"], fields["tap"], fields["capture"], fields["channel"], fields["sequence"]) == (2, 3, 1, 9, 0x1234)
+    assert (fields["number"], fields["reference"], fields["length"], fields["pre_used"]) == (0xAB, (0x123 << 32) | 0x456, 4, 1)
+    assert fields["samples"] == [1, 2, 3, 0xFFFF] and fields["corrected"] and fields["time_set"]
+    with pytest.raises(packets.DecodeError):
+        packets.decode_packet(words[:-1])
