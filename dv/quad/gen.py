@@ -215,7 +215,24 @@ def quad_instance_reset(seed):
     return plan
 
 
-TESTS = {"quad_burst": quad_burst, "quad_commit_thresholds": quad_commit_thresholds, "quad_instance_reset": quad_instance_reset}
+def quad_snap_burst(seed):
+    # The burst of quad_burst, with every instance armed for a snapshot on the
+    # burst trigger pulse, each on another tap. The run goes on for the four
+    # records' packets.
+    plan = quad_burst(seed)
+    plan.run_end += 6000
+    plan.samples = plan.run_end // CYCLES_PER_SAMPLE + 200
+    plan.params.update({"run_end": plan.run_end, "cycle_budget": plan.run_end + TAIL_CYCLES + 100_000,
+                        "snap_pre": 256, "snap_length": 512, "snap_arm_at": ENABLE_AT + 400})
+    return plan
+
+
+TESTS = {
+    "quad_burst": quad_burst,
+    "quad_commit_thresholds": quad_commit_thresholds,
+    "quad_instance_reset": quad_instance_reset,
+    "quad_snap_burst": quad_snap_burst,
+}
 
 
 def main(argv=None):

@@ -3,6 +3,7 @@
 `include "quad_burst.svh"
 `include "quad_commit_thresholds.svh"
 `include "quad_instance_reset.svh"
+`include "quad_snap_burst.svh"
 
 bit test_started;
 bit test_claimed;
@@ -20,6 +21,7 @@ bit test_claimed;
 `HDQ_QUAD_TEST(quad_burst)
 `HDQ_QUAD_TEST(quad_commit_thresholds)
 `HDQ_QUAD_TEST(quad_instance_reset)
+`HDQ_QUAD_TEST(quad_snap_burst)
 
 `undef HDQ_QUAD_TEST
 

@@ -68,12 +68,16 @@ task automatic test_register_access();
       '{CONFIG_CORRECTIONS, 32'h0},
       '{SPEC_OVERRUNS, 32'h0},
       '{SPEC_ERRORS, 32'h0},
-      '{BURST_COUNT, 32'h0}
+      '{BURST_COUNT, 32'h0},
+      '{SNAP_CAPTURES, 32'h0},
+      '{SNAP_MISSED, 32'h0},
+      '{SNAP_ERRORS, 32'h0}
   };
   for (int lane = 0; lane < 4; lane++) resets.push_back('{PATTERN_ERRORS(lane), 32'h0});
   for (addr_t addr = 12'h080; addr <= 12'h0D4; addr += 4)
     resets.push_back('{addr, reset_value(addr)});
   for (int index = 0; index < NumPairs; index++) resets.push_back('{PAIR(index), 32'h0});
+  for (addr_t addr = 12'h300; addr <= 12'h328; addr += 4) resets.push_back('{addr, reset_value(addr)});
   for (int channel = 0; channel < NumChannels; channel++) begin
     resets.push_back('{CH_THR(channel), thr(40, 64)});
     resets.push_back('{CH_MODE(channel), 32'h4});
@@ -103,6 +107,9 @@ task automatic test_register_access();
       SPEC_OVERRUNS,
       SPEC_ERRORS,
       BURST_COUNT,
+      SNAP_CAPTURES,
+      SNAP_MISSED,
+      SNAP_ERRORS,
       FLUX(3),
       BASELINE(15)
   };
@@ -170,7 +177,12 @@ task automatic test_register_access();
       '{SPEC_BUDGET, 32'd0, 32'd4501},
       '{SPEC_BUDGET, 32'd4500, 32'd65535},
       '{SPEC_BURST, 32'd517, 32'd516},
-      '{SPEC_BURST, 32'd65535, 32'd0}
+      '{SPEC_BURST, 32'd65535, 32'd0},
+      '{SNAP_PRESCALE, 32'd1, 32'd0},
+      '{WAVE_BUDGET, 32'd0, 32'd4501},
+      '{WAVE_BUDGET, 32'd4500, 32'd65535},
+      '{WAVE_BURST, 32'd517, 32'd516},
+      '{WAVE_BURST, 32'd65535, 32'd0}
   };
   foreach (ranges[index]) begin
     apb_write(ranges[index].addr, ranges[index].legal);
@@ -201,12 +213,24 @@ task automatic test_register_access();
       '{SPEC_MASK, 32'habcd_1234, 32'h1234},
       '{SPEC_BUDGET, 32'hffff_0010, 32'h10},
       '{SPEC_BURST, 32'hffff_0400, 32'h400},
-      '{CH_SPEC(2), 32'hfff5_0010, spec_bins(16, 5)}
+      '{CH_SPEC(2), 32'hfff5_0010, spec_bins(16, 5)},
+      '{SNAP_CAPTURE(1), 32'hffff_fefd, 32'h0000_000d},
+      '{SNAP_CTRL, 32'hffff_ffdd, 32'h0000_0111},
+      '{SNAP_TRIG_MASK, 32'habcd_1234, 32'h0000_1234},
+      '{SNAP_PRESCALE, 32'hffff_0007, 32'h0000_0007},
+      '{SNAP_PRE, 32'hffff_fc05, 32'h0000_0005},
+      '{SNAP_LENGTH, 32'hffff_f802, 32'h0000_0002},
+      '{WAVE_BUDGET, 32'hffff_0010, 32'h0000_0010},
+      '{WAVE_BURST, 32'hffff_0400, 32'h0000_0400}
   };
   foreach (reserved[index]) begin
     apb_write(reserved[index].addr, reserved[index].written);
     expect_read(reserved[index].addr, reserved[index].value);
   end
+  // snapshot settings that the COMMIT below accepts
+  apb_write(SNAP_CTRL, 32'h0);
+  apb_write(SNAP_PRE, 32'd256);
+  apb_write(SNAP_LENGTH, 32'd1024);
 
   // A pair may not name one channel twice, nor a channel of another enabled
   // pair. A refused write leaves the pair as it was.
@@ -238,14 +262,14 @@ task automatic test_register_access();
       12'h001,
       12'h082,
       12'h050,
-      12'h064,
+      12'h070,
       12'h07C,
       12'h0D8,
       12'h0DC,
       12'h118,
       12'h11C,
       12'h2F8,
-      12'h300,
+      12'h32C,
       12'h3FC,
       12'h430,
       12'h7FC,
@@ -283,6 +307,7 @@ task automatic test_register_access();
   apb_read(STATUS, value);
   expect_flag("STATUS.SPEC_ACTIVE with spectra off", value[StatusSpecActive], 1'b0);
   expect_flag("STATUS.SPEC_BUSY with spectra off", value[StatusSpecBusy], 1'b0);
+  expect_count("STATUS snapshot bits with the unit idle", value[StatusSnapSending:StatusSnapArmed], 0);
   apb_read(IRQ_STATUS, value);
   expect_flag("IRQ_STATUS.CONFIG_UPSET", value[IrqConfigUpset], 1'b0);
 endtask
