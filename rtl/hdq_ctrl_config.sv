@@ -495,6 +495,8 @@ module hdq_ctrl_config
     result.spec.mask      = words[GSpecMask][NUM_CHANNELS-1:0];
     result.spec.budget    = words[GSpecBudget][15:0];
     result.spec.burst     = words[GSpecBurst][15:0];
+    // Snapshot settings have no registers in this control yet and keep their reset values
+    result.snap           = SYS_CFG_RESET.snap;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       bin = spec_bin_reg_t'(channel_words[channel][CSpec]);
       result.spec.bin_map[channel].offset = bin.offset;
