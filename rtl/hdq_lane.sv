@@ -34,7 +34,12 @@ module hdq_lane
     // Results
     output hdq_report_t                                      report,
     output hdq_ch_status_t                                   status,
-    output logic           [NUM_SLOTS-1:0][SAMPLE_WIDTH-1:0] baseline
+    output logic           [NUM_SLOTS-1:0][SAMPLE_WIDTH-1:0] baseline,
+
+    // Snapshot tap and opens
+    input  snap_tap_e      tap_select,
+    output hdq_snap_tap_t  tap,
+    output hdq_snap_open_t open_candidate
 );
 
   hdq_sample_t    sample;
@@ -126,6 +131,21 @@ module hdq_lane
       .report(report)
   );
 
+  hdq_lane_tap #(
+      .LANE(LANE)
+  ) u_tap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .bl_sample     (bl_sample),
+      .shaped        (shaped),
+      .status        (status),
+      .time_code     (time_code),
+      .tap_select    (tap_select),
+      .tap           (tap),
+      .open_candidate(open_candidate)
+  );
+
 `ifndef SYNTHESIS
   // Report point
   //
@@ -200,6 +220,47 @@ module hdq_lane
   assert property (@(posedge clk) disable iff (!rst_n)
     checked_report |-> 32'(open_age[trig.slot]) + rise_qual >= cfd_window + 2)
   else $error("hdq_lane: slot %0d reported before its timing window ended", trig.slot);
+
+  // Tap latency against the input stage: one sample period for the early taps, three for
+  // the late ones
+  localparam int unsigned EarlyTapLag = CYCLES_PER_SAMPLE * SNAP_TAP_EARLY_PERIODS;
+  localparam int unsigned LateTapLag = CYCLES_PER_SAMPLE * SNAP_TAP_LATE_PERIODS;
+
+  logic [       LateTapLag-1:0]                        input_valid_last;
+  logic [       LateTapLag-1:0][      INDEX_WIDTH-1:0] input_index_last;
+  logic [SNAP_SAMPLE_WIDTH-1:0]                        input_raw_word;
+  logic [       LateTapLag-1:0][SNAP_SAMPLE_WIDTH-1:0] input_raw_last;
+
+  assign input_raw_word = {
+    sample.saturated,
+    sample.x > 16'sd16383 ? 15'h3FFF : (sample.x < -16'sd16384 ? 15'h4000 : sample.x[14:0])
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_valid_last <= '0;
+      input_index_last <= '0;
+      input_raw_last   <= '0;
+    end else begin
+      input_valid_last <= {input_valid_last[LateTapLag-2:0], sample.valid};
+      input_index_last <= {input_index_last[LateTapLag-2:0], sample.index};
+      input_raw_last   <= {input_raw_last[LateTapLag-2:0], input_raw_word};
+    end
+  end
+
+  a_tap_raw_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tap.valid && tap.tap == TAP_RAW |->
+      input_valid_last[EarlyTapLag-1] && tap.value == input_raw_last[EarlyTapLag-1])
+  else $error("hdq_lane: RAW tap entry %04h off its input sample", tap.value);
+
+  a_tap_late_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tap.valid && (tap.tap == TAP_FAST || tap.tap == TAP_SHAPED) |->
+      input_valid_last[LateTapLag-1] && $past(
+      shaped.index
+  ) == input_index_last[LateTapLag-1])
+  else $error("hdq_lane: late tap entry off its input sample");
 
   // Reports leave on the common phase of their slot, which the veto delay relies on
   a_report_on_slot :

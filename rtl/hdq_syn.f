@@ -14,6 +14,7 @@ rtl/hdq_trigger.sv
 rtl/hdq_cfd_divide.sv
 rtl/hdq_cfd.sv
 rtl/hdq_pulse.sv
+rtl/hdq_lane_tap.sv
 rtl/hdq_lane.sv
 rtl/hdq_pair.sv
 rtl/hdq_pairveto.sv

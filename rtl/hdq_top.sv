@@ -96,6 +96,9 @@ module hdq_top
   logic                                                         spec_ready;
   logic                                                         spec_sent;
   logic                                                         feed_change;
+  snap_tap_e                                                    snap_tap_select;
+  hdq_snap_tap_t    [         NUM_LANES-1:0]                    snap_tap;
+  hdq_snap_open_t   [         NUM_LANES-1:0]                    snap_open;
 
   logic             [        TIME_WIDTH-1:0]                    time_now;
   logic             [  PPS_PERIOD_WIDTH-1:0]                    pps_period;
@@ -155,27 +158,36 @@ module hdq_top
     hdq_lane #(
         .LANE(lane)
     ) u_lane (
-        .clk          (clk),
-        .rst_n        (rst_n_sync),
-        .adc_data     (adc_data[lane]),
-        .adc_ovr      (adc_ovr[lane]),
-        .adc_frame    (adc_frame[lane]),
-        .adc_valid    (adc_valid[lane]),
-        .frame_seen   (frame_seen[lane]),
-        .lane_delay   (lane_delay[lane]),
-        .lane_locked  (lane_locked[lane]),
-        .pattern_error(pattern_error[lane]),
-        .cfg          (cfg),
-        .acq_enable   (command.acq_enable),
-        .test_pattern (command.test_pattern[lane]),
-        .ch_restart   (ch_restart[lane*NUM_SLOTS+:NUM_SLOTS]),
-        .force_apply  (force_apply[lane*NUM_SLOTS+:NUM_SLOTS]),
-        .time_code    (time_code),
-        .report       (lane_report[lane]),
-        .status       (lane_status[lane]),
-        .baseline     (baseline[lane*NUM_SLOTS+:NUM_SLOTS])
+        .clk           (clk),
+        .rst_n         (rst_n_sync),
+        .adc_data      (adc_data[lane]),
+        .adc_ovr       (adc_ovr[lane]),
+        .adc_frame     (adc_frame[lane]),
+        .adc_valid     (adc_valid[lane]),
+        .frame_seen    (frame_seen[lane]),
+        .lane_delay    (lane_delay[lane]),
+        .lane_locked   (lane_locked[lane]),
+        .pattern_error (pattern_error[lane]),
+        .cfg           (cfg),
+        .acq_enable    (command.acq_enable),
+        .test_pattern  (command.test_pattern[lane]),
+        .ch_restart    (ch_restart[lane*NUM_SLOTS+:NUM_SLOTS]),
+        .force_apply   (force_apply[lane*NUM_SLOTS+:NUM_SLOTS]),
+        .time_code     (time_code),
+        .report        (lane_report[lane]),
+        .status        (lane_status[lane]),
+        .baseline      (baseline[lane*NUM_SLOTS+:NUM_SLOTS]),
+        .tap_select    (snap_tap_select),
+        .tap           (snap_tap[lane]),
+        .open_candidate(snap_open[lane])
     );
   end
+
+  // The lanes export their snapshot taps and opens, which no unit takes yet
+  logic unused_snap;
+
+  assign snap_tap_select = TAP_RAW;
+  assign unused_snap = ^{snap_tap, snap_open};
 
   // Pairing and veto
   hdq_pairveto u_pairveto (
