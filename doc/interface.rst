@@ -1420,15 +1420,19 @@ Errors of Waveform snapshots
 Ring words use the code of the spectrum banks (see Errors of Energy spectra):
 bits 31:0 hold the two sample words, bits 37:32 the check bits and bit 38 the
 parity, with the earlier sample of the pair in bits 15:0. The readout reads
-each ring word of a packet once, after the freeze and before the word is
-presented on the stream. A word with a correctable error is sent corrected
+each ring word of a packet once. Counting every word of the record's packets
+in order, headers and status words included, the read of a word comes after
+the record is ready, before the word is presented, and not before the word
+eight places earlier has been presented. An upset of a sample word while the
+sink holds the record's first header on the stream is therefore found when
+the word is at least nine places after that header, and an upset made while
+a word is between its read and its presentation is not found. A word with a
+correctable error is sent corrected
 and sets CORRECTED of its packet, and an uncorrectable word is sent as 0 and
 sets UNCORRECTABLE. Each such word adds one to ``SNAP_ERRORS.CORRECTED`` or
 ``SNAP_ERRORS.UNCORRECTABLE`` when the scheduler takes it, so the words of
 packets dropped by an ARM or ABORT are never counted. The counters show a
-word within 16 cycles of its presentation. An upset of a ring word between the freeze
-and the start of the record's first packet is therefore always found, and one
-while its packet is being sent may or may not be.
+word within 16 cycles of its presentation.
 
 Reset, commands and commits during a record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
