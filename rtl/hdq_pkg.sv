@@ -310,16 +310,16 @@ package hdq_pkg;
   // Snapshot settings. The unit takes all but the budget and burst when it arms, and the
   // scheduler takes those two at a packet boundary.
   typedef struct packed {
-    snap_mode_e                                 mode;
-    snap_tap_e                                  tap;
-    logic                                       burst_source;
-    logic [NUM_CHANNELS-1:0]                    trig_mask;
-    logic [SNAP_PRESCALE_WIDTH-1:0]             prescale;
-    logic [SNAP_PRE_WIDTH-1:0]                  pre;
-    logic [SNAP_LENGTH_WIDTH-1:0]               length;
-    hdq_snap_capture_cfg_t [SNAP_CHANNELS-1:0]  capture;
-    logic [BUDGET_WIDTH-1:0]                    budget;
-    logic [BUDGET_WIDTH-1:0]                    burst;
+    snap_mode_e                                mode;
+    snap_tap_e                                 tap;
+    logic                                      burst_source;
+    logic [NUM_CHANNELS-1:0]                   trig_mask;
+    logic [SNAP_PRESCALE_WIDTH-1:0]            prescale;
+    logic [SNAP_PRE_WIDTH-1:0]                 pre;
+    logic [SNAP_LENGTH_WIDTH-1:0]              length;
+    hdq_snap_capture_cfg_t [SNAP_CHANNELS-1:0] capture;
+    logic [BUDGET_WIDTH-1:0]                   budget;
+    logic [BUDGET_WIDTH-1:0]                   burst;
   } hdq_snap_cfg_t;
 
   // Settings outside the lanes
@@ -583,9 +583,9 @@ package hdq_pkg;
   // A Schmitt open of one lane, one cycle after the trigger status of its qualifying
   // sample q. Lag is q minus the open sample, RISE_QUAL - 1 of the set in force at q.
   typedef struct packed {
-    logic                   valid;
-    logic [SLOT_WIDTH-1:0]  slot;
-    logic [QUAL_WIDTH-1:0]  lag;
+    logic                  valid;
+    logic [SLOT_WIDTH-1:0] slot;
+    logic [QUAL_WIDTH-1:0] lag;
   } hdq_snap_open_t;
 
   // Snapshot commands from control, one-cycle pulses in the cycle after the CMD write
@@ -800,7 +800,7 @@ package hdq_pkg;
   localparam int unsigned COUNTERS_PER_CHANNEL = 12;
 
   localparam logic [31:0] ID_VALUE = 32'h4844_5141;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
 
   // Reset values of the configuration
   localparam hdq_ch_cfg_t CH_CFG_RESET = '{
