@@ -1220,7 +1220,8 @@ settings (``SNAP_CTRL``, ``SNAP_TRIG_MASK``, ``SNAP_PRESCALE``, ``SNAP_PRE``,
 again. A COMMIT whose access completes in cycle ``C`` makes new settings
 active from cycle ``C + 1``, so an arming in cycle ``C`` or before takes the
 old ones. If the settings taken have MODE OFF, the unit becomes idle
-instead of armed. The arming cycle is:
+instead of armed. A COMMIT never arms the unit by itself, so after reset, and
+whenever it is idle, software arms it with SNAP_ARM. The arming cycle is:
 
 * ``w + 1`` for a SNAP_ARM or SNAP_ABORT whose write completes in cycle
   ``w``, if no packet of the unit is on the stream in cycle ``w + 1``;
@@ -1263,7 +1264,7 @@ A candidate has a reference sample ``r`` and a decision period ``D``:
      - ``r``
    * - burst (2)
      - a cycle ``P`` with ``burst_trigger.valid`` high, while the armed
-       ``SNAP_CTRL.BURST`` is 1
+       ``SNAP_CTRL.BURST`` is 1, whatever ``CTRL.BURST_EN``
      - the sample period of cycle ``P``
      - ``r + 1``
 
