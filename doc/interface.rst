@@ -1269,7 +1269,8 @@ A candidate has a reference sample ``r`` and a decision period ``D``:
      - ``r + 1``
 
 An open candidate is therefore decided ``RISE_QUAL + 5`` samples after its
-open sample, at most 260. Candidates are decided one at a time, in order of
+open sample, at most 260. SNAP_FORCE writes whose references fall in the same
+sample period make one FORCE candidate. Candidates are decided one at a time, in order of
 their decision period, and within one period in this order: FORCE, burst,
 then opens in increasing channel number. While the unit is idle every
 candidate, FORCE included, is ignored and counted nowhere.
@@ -1885,12 +1886,12 @@ value. A scrubber visits one word a cycle and rewrites its three copies with
 their vote. After reset it starts at the shadow word of 0x080. It takes the
 32 shadow words of 0x080 to 0x0FC in address order, the unused addresses
 included, then the six shadow words of each channel 0 to 15 (+0x00 to +0x14),
+then the eleven snapshot shadow words of 0x300 to 0x328 in address order,
 then the pending words in the same order (0x080 to 0x09C, then +0x00 to +0x10
 of each channel, since ``CH_SPEC`` has no pending copy), then the active
-settings of channel 0 to 15, then the system settings, which hold the
-spectrum and snapshot settings and every bin map as one word, and last the
-eleven snapshot shadow words of 0x300 to 0x328 in address order. That is
-32 + 96 + 8 + 80 + 16 + 1 + 11 = 244 words, so every word is visited once
+settings of channel 0 to 15 and last the system settings, which hold the
+spectrum and snapshot settings and every bin map as one word. That is
+32 + 96 + 11 + 8 + 80 + 16 + 1 = 244 words, so every word is visited once
 every 244 cycles. ``IRQ_MASK`` is scrubbed in the shadow place of 0x0D8, which
 holds no register. A word whose copies differed is counted in ``CONFIG_CORRECTIONS``
 and sets ``IRQ_STATUS.CONFIG_UPSET`` two cycles after its scrub cycle. When a
