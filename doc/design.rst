@@ -1133,8 +1133,10 @@ All types are in ``hdq_pkg``.
      - a word taken, and the last word of a packet accepted on the stream
 
 The unit also takes ``time_code``, ``settings_take`` (the take pulses that
-the spectra use for SETTINGS), the REALIGN and TIME_SET pulses and the
-TEST_PATTERN bits of ``hdq_command_t``, and the port's ``burst_trigger``.
+the spectra use for SETTINGS, in cycle ``M(m) + s + 18`` for a take at sample
+``m``), the REALIGN pulse and the TEST_PATTERN bits of ``hdq_command_t``, and
+the port's ``burst_trigger``. It finds TIME_SET loads in ``time_code``, as a
+sample count that is not one more than the one before.
 
 Taps in the lane
 ~~~~~~~~~~~~~~~~
