@@ -1220,7 +1220,8 @@ settings (``SNAP_CTRL``, ``SNAP_TRIG_MASK``, ``SNAP_PRESCALE``, ``SNAP_PRE``,
 again. A COMMIT whose access completes in cycle ``C`` makes new settings
 active from cycle ``C + 1``, so an arming in cycle ``C`` or before takes the
 old ones. If the settings taken have MODE OFF, the unit becomes idle
-instead of armed. The arming cycle is:
+instead of armed. A COMMIT never arms the unit by itself, so after reset, and
+whenever it is idle, software arms it with SNAP_ARM. The arming cycle is:
 
 * ``w + 1`` for a SNAP_ARM or SNAP_ABORT whose write completes in cycle
   ``w``, if no packet of the unit is on the stream in cycle ``w + 1``;
@@ -1263,12 +1264,13 @@ A candidate has a reference sample ``r`` and a decision period ``D``:
      - ``r``
    * - burst (2)
      - a cycle ``P`` with ``burst_trigger.valid`` high, while the armed
-       ``SNAP_CTRL.BURST`` is 1
+       ``SNAP_CTRL.BURST`` is 1, whatever ``CTRL.BURST_EN``
      - the sample period of cycle ``P``
      - ``r + 1``
 
 An open candidate is therefore decided ``RISE_QUAL + 5`` samples after its
-open sample, at most 260. Candidates are decided one at a time, in order of
+open sample, at most 260. SNAP_FORCE writes whose references fall in the same
+sample period make one FORCE candidate. Candidates are decided one at a time, in order of
 their decision period, and within one period in this order: FORCE, burst,
 then opens in increasing channel number. While the unit is idle every
 candidate, FORCE included, is ignored and counted nowhere.
@@ -1420,15 +1422,19 @@ Errors of Waveform snapshots
 Ring words use the code of the spectrum banks (see Errors of Energy spectra):
 bits 31:0 hold the two sample words, bits 37:32 the check bits and bit 38 the
 parity, with the earlier sample of the pair in bits 15:0. The readout reads
-each ring word of a packet once, after the freeze and before the word is
-presented on the stream. A word with a correctable error is sent corrected
+each ring word of a packet once. Counting every word of the record's packets
+in order, headers and status words included, the read of a word comes after
+the record is ready, before the word is presented, and not before the word
+eight places earlier has been presented. An upset of a sample word while the
+sink holds the record's first header on the stream is therefore found when
+the word is at least nine places after that header, and an upset made while
+a word is between its read and its presentation is not found. A word with a
+correctable error is sent corrected
 and sets CORRECTED of its packet, and an uncorrectable word is sent as 0 and
 sets UNCORRECTABLE. Each such word adds one to ``SNAP_ERRORS.CORRECTED`` or
 ``SNAP_ERRORS.UNCORRECTABLE`` when the scheduler takes it, so the words of
 packets dropped by an ARM or ABORT are never counted. The counters show a
-word within 16 cycles of its presentation. An upset of a ring word between the freeze
-and the start of the record's first packet is therefore always found, and one
-while its packet is being sent may or may not be.
+word within 16 cycles of its presentation.
 
 Reset, commands and commits during a record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1880,12 +1886,12 @@ value. A scrubber visits one word a cycle and rewrites its three copies with
 their vote. After reset it starts at the shadow word of 0x080. It takes the
 32 shadow words of 0x080 to 0x0FC in address order, the unused addresses
 included, then the six shadow words of each channel 0 to 15 (+0x00 to +0x14),
+then the eleven snapshot shadow words of 0x300 to 0x328 in address order,
 then the pending words in the same order (0x080 to 0x09C, then +0x00 to +0x10
 of each channel, since ``CH_SPEC`` has no pending copy), then the active
-settings of channel 0 to 15, then the system settings, which hold the
-spectrum and snapshot settings and every bin map as one word, and last the
-eleven snapshot shadow words of 0x300 to 0x328 in address order. That is
-32 + 96 + 8 + 80 + 16 + 1 + 11 = 244 words, so every word is visited once
+settings of channel 0 to 15 and last the system settings, which hold the
+spectrum and snapshot settings and every bin map as one word. That is
+32 + 96 + 11 + 8 + 80 + 16 + 1 = 244 words, so every word is visited once
 every 244 cycles. ``IRQ_MASK`` is scrubbed in the shadow place of 0x0D8, which
 holds no register. A word whose copies differed is counted in ``CONFIG_CORRECTIONS``
 and sets ``IRQ_STATUS.CONFIG_UPSET`` two cycles after its scrub cycle. When a
