@@ -34,8 +34,10 @@ task automatic test_snap_ecc();
   wait_cycles(64);
 
   // capture 0: one bit; capture 1: two bits; capture 2: one and two bits in
-  // two words; capture 3 (disabled) and a word past the record: never read
-  flip_ring_word(0, ring_word_of(0, first_sample, 6) % RingRegionWords, ring_flip_pattern(1));
+  // two words; capture 3 (disabled) and a word past the record: never read.
+  // The first eight words of the record may be read as soon as it is ready,
+  // so the upset of capture 0 lies further in.
+  flip_ring_word(0, ring_word_of(0, first_sample, 20) % RingRegionWords, ring_flip_pattern(1));
   flip_ring_word(1, ring_word_of(1, first_sample, 10) % RingRegionWords, ring_flip_pattern(2));
   flip_ring_word(2, ring_word_of(2, first_sample, 0) % RingRegionWords, 39'h40_0000_0000);
   flip_ring_word(2, ring_word_of(2, first_sample, 62) % RingRegionWords, 39'h00_0001_0001);

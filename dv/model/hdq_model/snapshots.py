@@ -171,10 +171,14 @@ def candidates(results, timeline, commands, bursts, samples: int) -> list[Candid
             decision = qualified + OPEN_DECISION
             if decision < samples:
                 found.append(Candidate(SOURCE_OPEN, decision, reference, channel=result.channel))
+    forced = set()
     for cycle, data, _ in commands:
         if data & config.CMD_SNAP_FORCE:
+            # FORCE writes whose references fall in one period make one candidate
             reference = timeline.first_starting_at(cycle + FORCE_DELAY)
-            found.append(Candidate(SOURCE_FORCE, reference, reference, cycle=cycle))
+            if reference not in forced:
+                forced.add(reference)
+                found.append(Candidate(SOURCE_FORCE, reference, reference, cycle=cycle))
     for cycle, number, *_ in bursts:
         if cycle < timeline.first_edge:
             continue
@@ -465,45 +469,67 @@ class Context:
         return status
 
 
+# a ring word is read no earlier than the presentation of the word this many
+# places before it, counting every word of the record's packets in order
+READ_AHEAD = 8
+
+
+def _presentation_bounds(record: Record, departures) -> list:
+    """(place, earliest and latest presentation cycle) of every word of the record's sent packets."""
+    ends = sorted(packet.last_cycle for packet in departures)
+    bounds = []
+    for packet in record.packets:
+        seen = packet.observed
+        if seen is None:
+            break
+        before = [end for end in ends if end < seen.first_cycle]
+        size = len(seen.words)
+        for index in range(size):
+            low = max(record.ready_low, before[-1] + 1 if before else 0) if index == 0 else seen.first_cycle + index
+            bounds.append((packet, index, low, seen.last_cycle - (size - 1 - index)))
+    return bounds
+
+
 def _apply_flips(result: Snapshots, flips, departures, timeline, notes: list) -> None:
     """Upsets of ring words that the readout of a sent packet finds.
 
-    A flip made before the fill writes its word is written over. The ring is
-    frozen by the ready point at the latest, and the readout reads each word
-    once before it is presented, so a flip that lands after M(e) + 40 and
-    before the record's first packet can start is found. In between, and
-    while the record goes out, the specification leaves it open, and the
-    model takes no side.
+    A flip made before the fill writes its word is written over, and the
+    ring is frozen by the ready point at the latest. The read of a word comes
+    after the record is ready, before the word is presented and not before
+    the word eight places earlier has been presented, so a flip that lands
+    after M(e) + 40 and no later than the earliest presentation of that
+    earlier word is found, and one after the word's own presentation is not.
+    Anything in between the specification leaves open, and the model takes
+    no side.
     """
-    ends = sorted(packet.last_cycle for packet in departures)
     flipped = {}
+    placed = {}
     for cycle, address, pattern in flips:
         capture, word = divmod(address, RING_REGION)
         for record in result.records:
-            sent = [packet for packet in record.packets if packet.observed is not None]
-            packet = next((item for item in sent if item.capture == capture), None)
-            if packet is None:
-                continue
-            index = (word - (record.first >> 1)) % RING_REGION
-            if index >= record.settings.length // 2:
-                continue
-            if cycle <= timeline.edge_of(record.first + 2 * index):
-                continue
-            before = [end for end in ends if end < sent[0].observed.first_cycle]
-            start = max(record.ready_low, before[-1] + 1 if before else 0)
-            position = packets.WAVE_HEAD_WORDS + index
-            if cycle <= record.ready_high:
-                notes.append(f"ring word {address} flipped at cycle {cycle}, before record {record.sequence} is surely frozen")
-            elif cycle > start and cycle <= packet.observed.last_cycle:
-                notes.append(f"ring word {address} flipped at cycle {cycle}, after record {record.sequence} may have started to go out")
-            elif cycle > start:
-                continue
-            elif position in packet.open_words:
-                notes.append(f"ring word {address} flipped at cycle {cycle} holds samples the specification leaves open")
-            else:
-                key = (id(packet), position)
-                flipped[key] = (packet, position, flipped.get(key, (None, None, 0))[2] ^ pattern)
-                result.cases.add("a ring word flipped before its packet")
+            if id(record) not in placed:
+                placed[id(record)] = _presentation_bounds(record, departures)
+            bounds = placed[id(record)]
+            for place, (packet, position, low, high) in enumerate(bounds):
+                index = position - packets.WAVE_HEAD_WORDS
+                if packet.capture != capture or not 0 <= index < record.settings.length // 2:
+                    continue
+                if (word - (record.first >> 1)) % RING_REGION != index:
+                    continue
+                if cycle <= timeline.edge_of(record.first + 2 * index):
+                    continue
+                if cycle > high:
+                    continue
+                if cycle <= record.ready_high:
+                    notes.append(f"ring word {address} flipped at cycle {cycle}, before record {record.sequence} is surely frozen")
+                elif place < READ_AHEAD or cycle > bounds[place - READ_AHEAD][2]:
+                    notes.append(f"ring word {address} flipped at cycle {cycle}, which record {record.sequence} may have read before")
+                elif position in packet.open_words:
+                    notes.append(f"ring word {address} flipped at cycle {cycle} holds samples the specification leaves open")
+                else:
+                    key = (id(packet), position)
+                    flipped[key] = (packet, position, flipped.get(key, (None, None, 0))[2] ^ pattern)
+                    result.cases.add("a ring word flipped before its read")
     for packet, position, pattern in flipped.values():
         value, kind = spectra.decode(spectra.encode(packet.words[position]) ^ pattern)
         if kind == 0:

@@ -210,14 +210,18 @@ def test_ring_upsets_found_before_the_first_packet():
     # a PPS packet holds the stream until the record's first packet
     ahead = packets.decode_packet(packets.encode_pps(0, 0, 0, 0, 0), start - 3, start - 1)
     stream = [ahead, sent(record.packets[0], start), sent(record.packets[1], start + 300)]
-    word = (record.first >> 1) + 3
+    word = (record.first >> 1) + 6
     flips = [(record.ready_high + 10, word % 512, 0x8), (record.ready_high + 10, 512 + (word + 1) % 512, 0x3), (record.ready_high + 10, 512 + 300, 0x3)]
     result, notes = run(results, [(-1, system)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})], departures=stream, flips=flips)
     assert not notes
     zero, one = result.records[0].packets
     assert zero.words[-1] == 1 and one.words[-1] == 2
-    assert zero.words[7] == first.records[0].packets[0].words[7]
-    assert one.words[8] == 0 and one.errors == [(8, 2)]
+    assert zero.words[10] == first.records[0].packets[0].words[10]
+    assert one.words[11] == 0 and one.errors == [(11, 2)]
+    # the first words of the record may be read as soon as it is ready
+    flips = [(record.ready_high + 10, ((record.first >> 1) + 3) % 512, 0x8)]
+    _, notes = run(results, [(-1, system)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})], departures=stream, flips=flips)
+    assert notes and "may have read" in notes[0]
 
 
 def test_ring_upset_before_the_freeze_is_left_open():
