@@ -1645,6 +1645,76 @@ def _check_snapshot_reads(expected: Expected, observed, mismatches, test, seed):
                 mismatches.append(Mismatch(test, seed, access.cycle, "read of IRQ_STATUS.SNAP_READY", int(must), bit))
 
 
+SNAP_STATE_BITS = {"idle": 0, "armed": 1, "busy": 2, "filling": 2, "sending": 4}
+
+
+def _check_snapshot_status(expected: Expected, mismatches, test, seed):
+    """STATUS.SNAP_ARMED, SNAP_FILLING and SNAP_SENDING against the state changes.
+
+    STATUS shows a change within 8 cycles of it, and some changes have a
+    window of their own (the ready point, the decision's cycle in its
+    period), so a read may show any state from the last change surely shown
+    to the last change that may have begun.
+    """
+    changes = [(expected.start, expected.start, "idle")] + expected.snapshots.states
+    for access in expected.apb_reads:
+        if access.error or access.address != config.REG_STATUS:
+            continue
+        taken = access.cycle - 1
+        shown = [index for index, (_, high, _) in enumerate(changes) if high + snapshots.STATE_SHOW <= taken]
+        begun = [index for index, (low, _, _) in enumerate(changes) if low <= taken]
+        first = shown[-1] if shown else 0
+        last = begun[-1] if begun else 0
+        allowed = {SNAP_STATE_BITS[changes[index][2]] for index in range(first, max(first, last) + 1)}
+        bits = access.data >> config.STATUS_SNAP_ARMED & 7
+        if bits not in allowed:
+            mismatches.append(Mismatch(test, seed, access.cycle, "read of STATUS snapshot bits 9:7", sorted(allowed), bits))
+
+
+# Cycles between a scheduler's boundary and the presentation it decides
+PRIORITY_SLACK = 4
+
+
+def _check_waveform_priority(expected: Expected, observed, mismatches, test, seed):
+    """No event packet starts while a record's first packet is offered and its counter can pay it.
+
+    The counter is bounded from below: it is empty at the presentation of
+    the waveform packet before (at the latest its first handshake), fills at
+    the lowest WAVE_BUDGET that may be in force, and stops at the lowest cap.
+    """
+    result = expected.snapshots
+    stream = sorted(observed, key=lambda packet: packet.first_cycle)
+    waves = [packet for packet in stream if packet.kind == "waveform"]
+    changes = expected.snapshots.wave_changes
+
+    def lowest(low, high):
+        budget, cap = 4500, 1024
+        for cycle, value, burst in changes:
+            if cycle <= high:
+                budget, cap = (value, burst) if cycle <= low else (min(budget, value), min(cap, burst))
+        return budget, cap
+
+    for record in result.records:
+        if not record.packets or record.packets[0].observed is None:
+            continue
+        first = record.packets[0].observed
+        earlier = [packet.first_cycle for packet in waves if packet.first_cycle < first.first_cycle]
+        paid_from = earlier[-1] if earlier else expected.start
+        need = len(first.words)
+        for index, packet in enumerate(stream):
+            if packet.kind != "event" or packet.first_cycle >= first.first_cycle:
+                continue
+            before = stream[index - 1].last_cycle + 1 if index else expected.start
+            boundary = before - PRIORITY_SLACK
+            if boundary <= record.ready_high or boundary <= paid_from:
+                continue
+            budget, cap = lowest(paid_from, boundary)
+            credits = min(cap, (boundary - paid_from) * budget // 4500)
+            if credits >= need:
+                mismatches.append(Mismatch(test, seed, packet.first_cycle, f"event packet ahead of the offered waveform packet of record {record.sequence}", f"waveform packet first ({credits} credits for {need} words)", "event packet"))
+                break
+
+
 def compare_feed(expected: Expected, log: logs.FeedLog, test: str = "", seed: int = 0) -> list[Mismatch]:
     """The burst feed at the port against the model: every entry, the live bit, and zero in reset.
 
@@ -1775,6 +1845,8 @@ def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str
     _check_waveforms(expected, observed, mismatches, test, seed, end)
     _check_waveform_credits(expected, observed, mismatches, test, seed)
     _check_snapshot_reads(expected, observed, mismatches, test, seed)
+    _check_snapshot_status(expected, mismatches, test, seed)
+    _check_waveform_priority(expected, observed, mismatches, test, seed)
     for cycle, address, refusal, seen in expected.apb_errors:
         mismatches.append(Mismatch(test, seed, cycle, f"PSLVERR of the write to {address:03x}", refusal, "PSLVERR" if seen else "no PSLVERR"))
     return mismatches

@@ -96,7 +96,7 @@ class Snapshots:
     counts: list = field(default_factory=list)
     # (first possible, last possible cycle) of every SECDED finding, and its kind
     errors: list = field(default_factory=list)
-    # state spans for the STATUS reads: (from cycle, to cycle, bits), with the doubt of each edge
+    # changes of the state that STATUS shows: (earliest cycle, latest cycle, state)
     states: list = field(default_factory=list)
     mismatches: list = field(default_factory=list)
     # corner cases the run reached, by name
@@ -219,7 +219,7 @@ class _Unit:
         self.opens_numbered = 0
         self.held = None
         self.sequence = 0
-        # armings not yet in force, as (fill start, settings taken)
+        # armings not yet in force, as (fill start, settings taken, arming cycle)
         self.pending = []
         self.observed = [packet for packet in context.departures if packet.kind == "waveform"]
         self.next_observed = 0
@@ -263,7 +263,7 @@ class _Unit:
         else:
             self.state = "idle"
             self.fill_start = NEVER
-        self._state(record.done + 1)
+        self._state(record.done + 1, record.done + 1)
 
     def advance(self, cycle: int) -> None:
         self._match_until(cycle)
@@ -275,11 +275,11 @@ class _Unit:
     def _arm(self, cycle: int) -> None:
         settings = _settings_at(self.context.system_changes, cycle).snap
         fill_start = self.context.timeline.first_starting_at(cycle + 1)
-        self.pending.append((fill_start, settings))
+        self.pending.append((fill_start, settings, cycle))
 
     def take_armings(self, period: int) -> None:
         while self.pending and self.pending[0][0] <= period:
-            fill_start, settings = self.pending.pop(0)
+            fill_start, settings, arming = self.pending.pop(0)
             self.settings = settings
             self.opens_numbered = 0
             if self.held is not None:
@@ -294,7 +294,8 @@ class _Unit:
             else:
                 self.state = "armed"
                 self.fill_start = fill_start
-            self._state(self.context.timeline.edge_of(fill_start))
+            # STATUS may show the new state from the arming cycle on
+            self._state(arming, self.context.timeline.edge_of(fill_start))
 
     def command(self, cycle: int) -> None:
         """SNAP_ARM or SNAP_ABORT written in `cycle`: drop what is not on the stream, then arm.
@@ -390,12 +391,13 @@ class _Unit:
         self.result.cases.add(f"a record on tap {settings.tap}")
         self.state = "busy"
         self.held = record
-        self._state(cycle)
+        self._state(cycle, cycle + NUM_SLOTS - 1, "filling")
         for capture, channel in settings.enabled():
             record.packets.append(context.packet(record, capture, channel))
 
-    def _state(self, cycle: int) -> None:
-        self.result.states.append((cycle, self.state))
+    def _state(self, low: int, high: int, shown: str | None = None) -> None:
+        """A change of the STATUS bits in a cycle from `low` to `high`."""
+        self.result.states.append((low, high, shown or self.state))
 
 
 @dataclass
@@ -571,6 +573,11 @@ def predict(results, timeline, scale, system_changes, commands, bursts, departur
     unit.advance(NEVER)
     result = unit.result
     result.extra = unit.extra
+    # a record that was not dropped before it was ready shows as sending from then
+    for record in result.records:
+        if record.dropped > record.ready_low:
+            result.states.append((record.ready_low, min(record.ready_high, record.dropped), "sending"))
+    result.states.sort(key=lambda change: (change[0], change[1]))
     # the held record's packets that the run did not show
     for record in result.records:
         if record.dropped == NEVER:
