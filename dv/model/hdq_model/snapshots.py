@@ -340,9 +340,9 @@ class _Unit:
         cycle = self.context.timeline.edge_of(period)
         self.advance(cycle)
         self.take_armings(period)
+        # a SINGLE record whose last word leaves inside the period may find the unit idle or busy
         record = self.held
-        if record is not None and record.done != NEVER and record.done + 1 <= cycle + NUM_SLOTS - 1:
-            self.note(f"the snapshot readout ends at cycle {record.done} inside decision period {period}")
+        doubt = record is not None and record.settings.mode == config.SNAP_SINGLE and record.done != NEVER and record.done + 1 <= cycle + NUM_SLOTS - 1
         if self.state == "idle":
             return
         settings = self.settings
@@ -355,6 +355,8 @@ class _Unit:
                 return
         elif candidate.source == SOURCE_BURST and not settings.burst:
             return
+        if doubt:
+            self.note(f"the snapshot readout ends at cycle {record.done} inside decision period {period}")
         used = pre_used(candidate.reference, settings.pre)
         first = candidate.reference - used
         if self.state == "armed" and first >= self.fill_start:
