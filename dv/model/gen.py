@@ -1384,8 +1384,8 @@ def snap_time_set_realign(seed):
     # a square on channel 0 opens each record on a known sample, and a pulse
     # on channel 13 gives the second capture channel a shape
     first, spacing, square_at = FIRST_PULSE + 1000, 3000, 300
-    plan = Plan(first + 3 * spacing + 2000, pulses=[(13, first + k * spacing + 320.5, 2000.0) for k in range(3)])
-    for k in range(3):
+    plan = Plan(first + 4 * spacing + 2000, pulses=[(13, first + k * spacing + 320.5, 2000.0) for k in range(4)])
+    for k in range(4):
         _square(plan, 0, first + k * spacing + square_at, 60)
     plan.params.update({"first": first, "spacing": spacing, "square_at": square_at})
     return plan

@@ -28,6 +28,7 @@ module hdq_tb_cover
     KindUtc,
     KindEng,
     KindSpec,
+    KindWave,
     KindUnknown
   } packet_kind_e;
 
@@ -70,11 +71,12 @@ module hdq_tb_cover
     AccessRefusedRange,
     AccessRefusedPair,
     AccessRefusedTimeSet,
+    AccessRefusedCommit,
     AccessWrongError,
     AccessMissingError
   } access_e;
 
-  localparam int NumIrqSources = IrqBurst + 1;
+  localparam int NumIrqSources = IrqSnapReady + 1;
   localparam int CarryLoadBit = 25;
 
   // Register map regions
@@ -87,7 +89,12 @@ module hdq_tb_cover
       offset = 6'(addr[5:0]);
       return offset <= 6'h2C ? RegionCounter : RegionUnmapped;
     end
-    if (addr >= 12'h300) return RegionUnmapped;
+    if (addr >= 12'h300) begin
+      case (addr)
+        SNAP_PRESCALE, WAVE_BUDGET, WAVE_BURST: return RegionRanged;
+        default: return addr <= WAVE_BURST ? RegionPlain : RegionUnmapped;
+      endcase
+    end
     if (addr >= 12'h100) begin
       case (addr[4:0])
         5'h0C: return RegionRanged;
@@ -98,8 +105,8 @@ module hdq_tb_cover
     if (addr >= 12'h0E0) return RegionPair;
     case (addr)
       ID, VERSION, STATUS, COMMIT_PENDING, TIME_NOW_HI, TIME_NOW_LO, PPS_PERIOD, ERROR_COUNTS,
-          LANE_STATUS, CONFIG_CORRECTIONS, SPEC_OVERRUNS, SPEC_ERRORS, 12'h040, 12'h044, 12'h048,
-          12'h04C:
+          LANE_STATUS, CONFIG_CORRECTIONS, SPEC_OVERRUNS, SPEC_ERRORS, BURST_COUNT, SNAP_CAPTURES,
+          SNAP_MISSED, SNAP_ERRORS, 12'h040, 12'h044, 12'h048, 12'h04C:
       return RegionReadOnly;
       COMMIT: return RegionWriteOnly;
       CMD: return RegionCommand;
@@ -145,6 +152,7 @@ module hdq_tb_cover
         return strobe[0] && (data & TIME_SET) != 0 ? AccessTimeSet : AccessCommand;
       end
       default: begin
+        if (error && addr == COMMIT) return AccessRefusedCommit;
         if (error) return AccessWrongError;
         if (region == RegionClear) return AccessClear;
         return strobe == 4'hf ? AccessWrite : AccessWritePartial;
@@ -168,6 +176,7 @@ module hdq_tb_cover
       PACKET_UTC: return KindUtc;
       PACKET_ENG: return KindEng;
       PACKET_SPEC: return KindSpec;
+      PACKET_WAVE: return KindWave;
       default: return KindUnknown;
     endcase
   endfunction
@@ -197,6 +206,9 @@ module hdq_tb_cover
       bins spec_first = {{KindSpec, WordFirst}};
       bins spec_body = {{KindSpec, WordBody}};
       bins spec_last = {{KindSpec, WordLast}};
+      bins wave_first = {{KindWave, WordFirst}};
+      bins wave_body = {{KindWave, WordBody}};
+      bins wave_last = {{KindWave, WordLast}};
       // An event packet has two words and a carry packet one, so neither has a body word
       ignore_bins event_body = {{KindEvent, WordBody}};
       ignore_bins carry_later = {{KindCarry, WordBody}, {KindCarry, WordLast}};
@@ -222,6 +234,25 @@ module hdq_tb_cover
     cp_settings: coverpoint flags[StatusSettings] {bins clear = {0}; bins set = {1};}
     cp_uncorrectable: coverpoint flags[StatusUncorrectable] {bins clear = {0}; bins set = {1};}
     cp_extended: coverpoint flags[StatusExtended] {bins clear = {0}; bins set = {1};}
+  endgroup
+
+  // Waveform packets: the header's source, tap and capture channel, and the status word
+
+  covergroup cg_wave_packet with function sample (logic [31:0] header, logic [6:0] status);
+    cp_source: coverpoint header[25:24] {
+      bins open = {2'd0}; bins force_command = {2'd1}; bins burst = {2'd2};
+      ignore_bins reserved = {2'd3};
+    }
+    cp_tap: coverpoint header[23:22] {bins tap[] = {[0 : 3]};}
+    cp_capture: coverpoint header[21:20] {bins capture[] = {[0 : 3]};}
+    cp_corrected: coverpoint status[0] {bins set = {1};}
+    cp_uncorrectable: coverpoint status[1] {bins set = {1};}
+    cp_invalid: coverpoint status[2] {bins set = {1};}
+    cp_test_pattern: coverpoint status[3] {bins set = {1};}
+    cp_realign: coverpoint status[4] {bins set = {1};}
+    cp_settings: coverpoint status[5] {bins set = {1};}
+    cp_time_set: coverpoint status[6] {bins set = {1};}
+    x_source_tap: cross cp_source, cp_tap;
   endgroup
 
   // Event packets
@@ -309,6 +340,7 @@ module hdq_tb_cover
       bins refused_range = {AccessRefusedRange};
       bins refused_pair = {AccessRefusedPair};
       bins refused_time_set = {AccessRefusedTimeSet};
+      bins refused_commit = {AccessRefusedCommit};
       // PSLVERR comes only from the cases of the register map, and every one of them gives it
       ignore_bins wrong_error = {AccessWrongError};
       ignore_bins missing_error = {AccessMissingError};
@@ -332,6 +364,7 @@ module hdq_tb_cover
       bins spec_single = {IrqSpecSingle};
       bins spec_double = {IrqSpecDouble};
       bins burst = {IrqBurst};
+      bins snap_ready = {IrqSnapReady};
     }
   endgroup
 
@@ -342,6 +375,7 @@ module hdq_tb_cover
   cg_stream_stall stream_stall = new();
   cg_time_packet time_packet = new();
   cg_spec_packet spec_packet = new();
+  cg_wave_packet wave_packet = new();
   cg_event event_packet = new();
   cg_apb apb_access = new();
   cg_irq_source irq_source = new();
@@ -360,6 +394,7 @@ module hdq_tb_cover
         if (tlast && beat_kind == KindEvent) event_packet.sample(event_fields(beat_header, tdata));
         else if (tlast && beat_kind == KindSpec)
           spec_packet.sample(beat_header[SpecChannelLsb+:4], tdata[2:0]);
+        else if (tlast && beat_kind == KindWave) wave_packet.sample(beat_header, tdata[6:0]);
         else if (tlast)
           time_packet.sample(beat_kind, beat_kind == KindCarry && beat_header[CarryLoadBit]);
       end

@@ -1,6 +1,6 @@
 // TIME_SET inside a record, once after its decision and once between its
-// reference and its decision, and REALIGN inside a third record, with the
-// status flags
+// reference and its decision, REALIGN inside a third record and test-pattern
+// mode on one lane inside a fourth, with the status flags
 
 task automatic snap_time_set(input logic [47:0] load);
   apb_write(TIME_LOAD_HI, 32'(load[47:24]));
@@ -49,9 +49,19 @@ task automatic test_snap_time_set_realign();
   wait_status(StatusLocked, 1'b1, 2_000);
   wait_waveforms(6, 20_000, "record 2");
 
+  // record 3: lane 3, which carries channel 13, in test-pattern mode for a while
+  snap_arm();
+  wait_sample(first + 3 * spacing + param("square_at") + 200);
+  apb_write(CTRL, 32'h1 << (TestPatternLsb + 3));
+  wait_cycles(400);
+  apb_write(CTRL, 32'h0);
+  wait_waveforms(8, 20_000, "record 3");
+
   waveforms_of(waves);
-  expect_count("waveform packets", waves.size(), 6);
-  if (waves.size() == 6) begin
+  expect_count("waveform packets", waves.size(), 8);
+  if (waves.size() == 8) begin
+    expect_status_bits("record 3 packet 0", waves[6], 7'h0, 7'h7f);
+    expect_status_bits("record 3 packet 1", waves[7], WaveTestPattern | WaveInvalid, 7'h7f);
     for (int index = 0; index < 2; index++) begin
       expect_status_bits($sformatf("record 0 packet %0d", index), waves[index], WaveTimeSet,
                          WaveTimeSet | WaveRealign);
