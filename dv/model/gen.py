@@ -1317,7 +1317,7 @@ def snap_open_each_tap(seed):
         for pre, length in SNAP_TAP_RECORDS:
             for odd in (0, 1):
                 lead = 250 if length == 2 else 600
-                pulse += (60 if previous == 2 else 700) + lead
+                pulse += (100 if previous == 2 else 700) + lead
                 _square(plan, SNAP_TRIGGER, pulse + odd, 40)
                 plan.params.update({f"tap_{index}": tap, f"pre_{index}": pre, f"length_{index}": length,
                                     f"pulse_{index}": pulse + odd, f"arm_{index}": pulse - lead})

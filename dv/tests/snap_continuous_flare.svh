@@ -1,6 +1,6 @@
 // Continuous snapshots of four channels at 200 kcps on every channel, one open
-// in seven kept, beside events and spectra. The first integration is read out
-// through the shared read stage while records go out.
+// in seven kept, beside events and spectra. The first integration (1 to 2 ms)
+// is read out through the shared read stage while records go out.
 
 task automatic test_snap_continuous_flare();
   localparam logic [15:0] SpectrumMask = 16'h8421;
@@ -28,14 +28,14 @@ task automatic test_snap_continuous_flare();
   end
   wait_sample(param("traffic_end"));
   stop_acquisition();
-  spectra_disable();
 
-  // Snapshots stop with the next arming, which takes MODE OFF.
+  // Snapshots stop with the next arming, which takes MODE OFF. The second
+  // integration is left open, and only the first is read out.
   apb_write(SNAP_CTRL, snap_ctrl(SnapOff, TapBaselineSub, 1'b0));
   apb_write(COMMIT, 1);
   snap_abort();
   wait_snap_quiet(20_000);
-  wait_spectra_stopped(4 * SamplesPerMs);
+  wait_spectra(4, 40_000);
   wait_stream_idle(256, 100_000);
   wait_status(StatusStopped, 1'b1, 4 * 8_000 + 100_000);
 
