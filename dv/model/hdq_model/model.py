@@ -800,6 +800,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     )
     expected.snapshots.word_cycles = _sink_word_cycles(inputs, min(system.wave_budget for _, system in system_changes))
     expected.snapshots.wave_changes = [(cycle, system.wave_budget, system.wave_burst) for cycle, system in system_changes]
+    expected.snapshots.sink = list(inputs.sink)
     expected.bursts = inputs.bursts
     expected.feed = feed.entries(decisions, lambda cycle: _system_at(system_changes, cycle), stop)
     changes = feed.change_cycles(results, timeline, effects.commit_sets)
@@ -1534,6 +1535,18 @@ def _check_waveforms(expected: Expected, observed, mismatches, test, seed, end: 
                 mismatches.append(Mismatch(test, seed, seen.last_cycle, f"{name} word {word}", f"{want:08x}", f"{got:08x}"))
         if seen.first_cycle < record.ready_low:
             mismatches.append(Mismatch(test, seed, seen.first_cycle, f"{name} left before its record was ready", record.ready_low, seen.first_cycle))
+    # A command drops only packets that have not started. One that the stream
+    # had time for before the command, with the sink never held, is missing.
+    for record in result.records:
+        if not record.unsent:
+            continue
+        before = [fields[0] for cycle, fields in result.sink if cycle < record.ready_low][-1:]
+        during = [fields[0] for cycle, fields in result.sink if record.ready_low <= cycle <= record.dropped]
+        held = any(mode in ("never", "packets") for mode in before + during)
+        words = sum(len(packet.words) for packet in record.packets + record.unsent)
+        if not held and record.ready_high + DRAIN_MARGIN * 8 + 2 * words * result.word_cycles < record.dropped:
+            packet = record.unsent[0]
+            mismatches.append(Mismatch(test, seed, record.dropped, f"waveform packet of record {record.sequence} capture {packet.capture} (channel {packet.channel}) not sent before the command that dropped it", "a packet", None))
 
 
 def _wave_budget_spans(expected: Expected, observed):

@@ -72,6 +72,8 @@ class Record:
     dropped: int = NEVER
     # last word of its last packet, NEVER while the readout runs
     done: int = NEVER
+    # packets a command dropped before they started
+    unsent: list = field(default_factory=list)
 
 
 @dataclass
@@ -106,6 +108,8 @@ class Snapshots:
     extra: list = field(default_factory=list)
     # (active cycle, WAVE_BUDGET, WAVE_BURST) of every system setting change
     wave_changes: list = field(default_factory=list)
+    # (cycle, mode words) of the sink's modes, for the packets a command dropped
+    sink: list = field(default_factory=list)
 
 
 def pre_used(reference: int, pre: int) -> int:
@@ -322,6 +326,7 @@ class _Unit:
             matched = [packet for packet in record.packets if packet.observed is not None]
             if len(matched) < len(record.packets):
                 self.result.cases.add("a command drops packets of a held record")
+            record.unsent = [packet for packet in record.packets if packet.observed is None]
             record.packets = matched
             record.dropped = act
             if waited is not None and waited.record is record:
