@@ -308,6 +308,89 @@ gate level.
        to FLUX, and the fairness runs measure the number of windows they are
        meant to
      - fairness and throughput with spectra
+   * - ``snap_force_raw``
+     - FORCE on four capture channels (channels 1, 5, 10 and 15, so 1 and 5
+       share slot 1 of lanes 0 and 1), RAW tap, noise only, PRE 100 and
+       LENGTH 256, the second FORCE an odd number of sample periods after
+       the first
+     - every waveform packet against the model, one record on an odd and
+       one on an even reference
+     - FORCE source, RAW tap, two capture channels in one cycle
+   * - ``snap_open_each_tap``
+     - square pulses on a trigger channel, each tap with PRE 0 and 1 at
+       LENGTH 2 and PRE 511 and 512 at LENGTH 1,024, each twice with the
+       second pulse one sample later, SINGLE and an ARM a record
+     - every record's words against the model, the opening channel, and
+       both parities of the reference for each tap and PRE (review 25)
+     - every tap, PRE and LENGTH at their limits, odd start
+   * - ``snap_rise_qual_255``
+     - RISE_QUAL 255, PRE 512, LENGTH 1,024, CONTINUOUS, two 600-sample
+       squares one sample apart on the record grid
+     - both records whole against the model, the step at the reference
+       sample and the pedestal at record sample 0
+     - the longest decision delay
+   * - ``snap_continuous_flare``
+     - 200 kcps on every channel for 2 ms, CONTINUOUS on four channels with
+       one open in seven kept, spectra of four channels read out at the
+       2 ms boundary while records go out
+     - events, spectra and waveform packets against the model, no LOST,
+       missed candidates counted
+     - snapshots beside events and spectra, shared read stage, prescale
+   * - ``snap_abort_during_readout``
+     - a 1,024-sample record of four capture channels, the sink stalled for
+       100 us at word 40 of packet 0, an ABORT and an ARM during the stall
+     - packet 0 whole, packets 1 to 3 never sent, the next record whole
+       with the next sequence number (review 26)
+     - ABORT and ARM during readout
+   * - ``snap_refused_commits``
+     - odd LENGTH, LENGTH 0 and 1,026, PRE 513, PRE above LENGTH, MODE 3 and
+       CONTINUOUS with no capture channel, each COMMIT with a THR_HI change
+     - PSLVERR on each, COMMIT_PENDING and COMMIT_DONE untouched, the unit
+       arms with MODE OFF, THR_HI unchanged in the events, then the same
+       settings made legal are taken (review 27)
+     - refused commits
+   * - ``snap_commit_mid_record``
+     - a SHAPED record of channels 8 and 9 with new CH_THR, CH_PZ and
+       ENERGY_SHIFT and new snapshot settings committed while it fills, and
+       WAVE_BUDGET and PRE while it is sent
+     - the record on its armed settings with SETTINGS, the next record on
+       the new ones, both against the model
+     - commit during a record
+   * - ``snap_time_set_realign``
+     - with acquisition off, TIME_SET after a record's decision and between
+       another's reference and decision, REALIGN inside a third record and
+       test-pattern mode on lane 3 inside a fourth
+     - TIME_SET, REALIGN, INVALID and TEST_PATTERN on the packets they
+       concern, the reference time across the load, the words against the
+       model
+     - status flags
+   * - ``snap_budget_zero_mid_packet``
+     - WAVE_BUDGET 450, a four-packet record, WAVE_BUDGET 0 committed in
+       packet 0
+     - packet 0 at one word a cycle, packet 1 on the credits in hand, 2 and
+       3 held whole, a PPS packet past them, the rest after the budget is
+       restored
+     - review 17 for waveform packets
+   * - ``snap_ecc``
+     - a PPS packet held on the stalled sink while a record is taken, then
+       single and double flips of ring words past the first eight of the
+       record, one in a disabled capture channel's region and one outside
+       the record
+     - CORRECTED and UNCORRECTABLE on their packets, the uncorrectable word
+       sent as 0, SNAP_ERRORS 2 and 2, a clean record afterwards
+     - ring SECDED
+   * - ``snap_reset_mid_readout``
+     - an instance reset while packet 0 of a record is on the stream, a
+       write in the first cycle after it, a new record after the lock
+     - snapshot registers and counters at their reset values, the write
+       taken, the new record whole with sequence 0
+     - reset in mid-operation
+   * - ``fairness_quarter_snapshots``
+     - the fairness procedure for 4.55 ms with CONTINUOUS snapshots of four
+       channels (LENGTH 256) on WAVE_BUDGET 300
+     - the fairness target over four windows with waveform packets going
+       out, every packet against the model
+     - fairness with snapshots
    * - ``normal_each_channel``
      - thresholds and BASELINE_SUB on all channels, commit, one pulse a
        channel
@@ -715,6 +798,27 @@ for a given seed. The model's own tests
 (``python3 -m pytest`` in ``dv/model``) check the trapezoid against SciPy's
 ``lfilter`` bit for bit, and against an ideal real-valued pole-zero within the
 rounding bound of the specification.
+
+Waveform snapshots in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model runs the snapshot unit event by event: the candidates at their
+decision periods, the SNAP_ARM and SNAP_ABORT writes, and the end of each
+waveform packet as the sink logged it. So a CONTINUOUS rearm, and the packet
+that an ARM or ABORT waits for, follow the stream. Whether a packet was on
+the stream when a command acted comes from a ``STREAM`` line that the
+testbench logs for such writes. Each packet is compared word by word, except
+the words of a REALIGN-flagged record that the specification leaves open.
+Beside the words the model checks that no packet leaves before its record is
+ready, that none starts without credits for all its words (the waveform
+counter taken as an upper bound), that no event packet overtakes a record's
+first packet that its counter could pay, and the reads of SNAP_CAPTURES,
+SNAP_MISSED, SNAP_ERRORS, the snapshot STATUS bits and SNAP_READY. Ring
+upsets are made in the ring's array and logged, and the model applies one
+only where the specification says the read finds it. Where the
+specification leaves an outcome open (a SINGLE readout ending inside a
+decision period, an upset inside the read window) the model reports the run
+as undecided.
 
 Burst feed and packets in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
