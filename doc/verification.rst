@@ -202,10 +202,10 @@ cell models and the macro models of ``dv/gate``, in place of the RTL and
 starts it from unknown values. ``dv/gate/hdq_gate_known.sv`` is bound into it
 and fails the run if ``tvalid``, ``tlast``, ``pready``, ``pslverr``, ``irq``
 or the burst feed's ``live`` and lane valid bits are unknown on any edge
-after reset is released. The four upset tests
+after reset is released. The five upset tests
 (``ecc_errors_under_traffic``, ``config_upset_under_traffic``,
-``spectra_ecc`` and ``spectra_ecc_corners``) flip bits inside the RTL
-hierarchy, which the netlist does not keep, so they stop with an error at
+``spectra_ecc``, ``spectra_ecc_corners`` and ``snap_ecc``) flip bits inside
+the RTL hierarchy, which the netlist does not keep, so they stop with an error at
 gate level.
 
 .. list-table:: Top-level tests
