@@ -712,6 +712,8 @@ reaches 4,500 it gives up 4,500 for one credit, up to the counter's cap. The
 cap is ``max(BUDGET_BURST, 2)`` for events, ``SPEC_BURST`` (517 or more) for
 spectra and ``WAVE_BURST`` (517 or more) for waveforms, so every counter can
 always pay a whole packet of its kind. The counters are 0 after reset. A
+counter that holds more credits than a lowered cap is cut to the cap when
+the cap takes effect at a packet boundary. A
 packet paid from a budget starts only when its counter holds credits for all
 its words (2 for an event, 517 for a spectrum, ``5 + LENGTH / 2`` for a
 waveform), and all of them are taken from the counter in the cycle its first
@@ -1231,7 +1233,14 @@ whenever it is idle, software arms it with SNAP_ARM. The arming cycle is:
 
 A packet is on the stream from the cycle its header is presented (``tvalid``
 high with it) to the cycle its last word is accepted. In SINGLE mode the unit
-becomes idle after the last word of the record's last packet.
+becomes idle in the cycle after the last word of the record's last packet is
+accepted.
+
+Every change of state in a cycle ``X`` (an arming, a drop by SNAP_ARM or
+SNAP_ABORT, the end of a SINGLE record) is seen by the candidates of the
+decision periods ``D`` with ``M(D) >= X + 1``. Candidates of earlier periods
+see the state before it, so a candidate of the period in which a SINGLE
+record ends is missed, not ignored.
 
 Arming starts a fresh fill. The fill start ``a`` is the first sample period
 with ``M(a) >= X + 1``, and the unit writes the ring with samples ``a`` on.
@@ -1270,7 +1279,8 @@ A candidate has a reference sample ``r`` and a decision period ``D``:
 
 An open candidate is therefore decided ``RISE_QUAL + 5`` samples after its
 open sample, at most 260. SNAP_FORCE writes whose references fall in the same
-sample period make one FORCE candidate. Candidates are decided one at a time, in order of
+sample period make one FORCE candidate, and burst pulses of one sample period
+are decided in the order of their cycles. Candidates are decided one at a time, in order of
 their decision period, and within one period in this order: FORCE, burst,
 then opens in increasing channel number. While the unit is idle every
 candidate, FORCE included, is ignored and counted nowhere.
@@ -1299,7 +1309,8 @@ frozen). When ``l`` is already in the ring at the decision, the ring freezes
 at the decision. The PRE limit (512), the even start and the decision delay
 (at most 260 samples) keep ``f`` within the last 1,024 samples of the ring
 until the freeze, so every record is complete. The record's flags (see
-Status word) cover the samples from ``f`` to ``e = max(l, D)``. Once the ring
+Status word) cover the samples from ``f`` to ``e = max(l, D)``, and REALIGN
+a few periods around them. Once the ring
 is frozen and the flags are final, the record is ready: in a port cycle from
 ``M(e) + 20`` to ``M(e) + 40`` the unit sets ``IRQ_STATUS.SNAP_READY`` and
 offers its first packet.
@@ -1350,7 +1361,7 @@ last sample, an event after ``l`` and up to ``D`` is therefore flagged too.
        cycle from ``M(f)`` to ``M(e) + 3``
    * - 4
      - REALIGN
-     - a REALIGN acted in a port cycle from ``M(f)`` to ``M(e) + 3``
+     - a REALIGN acted in a sample period from ``f - 5`` to ``e + 4``
    * - 5
      - SETTINGS
      - the channel took a pending set that changes any of its lane settings
@@ -1364,10 +1375,12 @@ last sample, an event after ``l`` and up to ``D`` is therefore flagged too.
        ``f < p <= e``, so the samples or the reference time mix two time
        scales
 
-In a record flagged REALIGN, the sample words from the period in which the
-REALIGN acts to the fourth period of the new grid are not specified, because
-samples in flight change their period across the relock. Every other word
-is.
+Across a relock, samples that are in flight in the lanes when the new grid
+starts can be written one period off. So in a record flagged REALIGN, the
+words of the samples from five periods before to five periods after the
+period in which a REALIGN acts are not specified, whenever the new grid
+starts. Every other word is, and the words of the samples while a lane is
+unlocked are 0 as for any invalid sample.
 
 Commands
 ~~~~~~~~
