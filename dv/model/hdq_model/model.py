@@ -792,7 +792,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         departures,
         inputs.stream,
         effects.pattern,
-        realigns,
+        [cycle + 1 for cycle, data, _ in effects.commands if data & config.CMD_REALIGN],
         inputs.snap_ecc,
         inputs.instance_id,
         samples,

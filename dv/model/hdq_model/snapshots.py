@@ -28,7 +28,7 @@ READY_FIRST = 20  # the record is ready from M(e) + 20
 READY_LAST = 40  # and no later than M(e) + 40
 SETTINGS_BEFORE = 5  # a take at m >= f - 5 acts on a sample of the record
 SHIFT_DELAY = 2  # a take at m acts on the SHAPED words from m + 2
-REALIGN_TAIL = 3  # words up to the fourth period of the new grid are left open
+REALIGN_SPAN = 5  # samples this many periods either side of a REALIGN's period are left open
 COUNT_SEEN = 12  # candidates of period D show to reads from M(D) + 12
 COUNT_HIDDEN = 4  # and to none that start before M(D) + 4
 ERROR_SHOW = 16  # SNAP_ERRORS shows a word within 16 cycles of its presentation
@@ -257,9 +257,13 @@ class _Unit:
                 record.done = seen.last_cycle
 
     def _finish(self, cycle: int) -> None:
-        """End the held record once its last packet has ended before `cycle`."""
+        """End the held record for the candidates of a period that starts at `cycle`.
+
+        The record ends in the cycle after its last word, and a change of
+        state in cycle X is seen from the periods with M(D) >= X + 1.
+        """
         record = self.held
-        if record is None or record.done == NEVER or record.done >= cycle:
+        if record is None or record.done == NEVER or record.done + 1 >= cycle:
             return
         self.held = None
         if record.settings.mode == config.SNAP_CONTINUOUS:
@@ -345,9 +349,6 @@ class _Unit:
         cycle = self.context.timeline.edge_of(period)
         self.advance(cycle)
         self.take_armings(period)
-        # a SINGLE record whose last word leaves inside the period may find the unit idle or busy
-        record = self.held
-        doubt = record is not None and record.settings.mode == config.SNAP_SINGLE and record.done != NEVER and record.done + 1 <= cycle + NUM_SLOTS - 1
         if self.state == "idle":
             return
         settings = self.settings
@@ -360,8 +361,6 @@ class _Unit:
                 return
         elif candidate.source == SOURCE_BURST and not settings.burst:
             return
-        if doubt:
-            self.note(f"the snapshot readout ends at cycle {record.done} inside decision period {period}")
         used = pre_used(candidate.reference, settings.pre)
         first = candidate.reference - used
         if self.state == "armed" and first >= self.fill_start:
@@ -443,13 +442,13 @@ class Context:
             instance_id=self.instance_id,
         )
         packet = WavePacket(record, capture, channel, list(words))
-        if status >> packets.WAVE_STATUS_BITS["realign"] & 1:
-            for act, restart in self.realigns:
-                start = self.timeline.sample_at(act)
-                if start <= record.end and restart + REALIGN_TAIL >= record.first:
-                    low = max(start, record.first) - record.first
-                    high = min(restart + REALIGN_TAIL, record.last) - record.first
-                    packet.open_words |= {packets.WAVE_HEAD_WORDS + index // 2 for index in range(low, high + 1)}
+        for act in self.realigns:
+            period = self.timeline.sample_at(act)
+            if not record.first - REALIGN_SPAN <= period <= record.end + REALIGN_SPAN - 1:
+                continue
+            low = max(period - REALIGN_SPAN, record.first) - record.first
+            high = min(period + REALIGN_SPAN, record.last) - record.first
+            packet.open_words |= {packets.WAVE_HEAD_WORDS + index // 2 for index in range(low, high + 1)}
         return packet
 
     def status(self, record: Record, channel: int) -> int:
@@ -466,8 +465,8 @@ class Context:
         for pattern_lane, start, stop in self.pattern:
             if pattern_lane == lane and start <= high and stop > low:
                 status |= 1 << bits["test_pattern"]
-        for act, _ in self.realigns:
-            if low <= act <= high:
+        for act in self.realigns:
+            if first - REALIGN_SPAN <= timeline.sample_at(act) <= end + REALIGN_SPAN - 1:
                 status |= 1 << bits["realign"]
         for (_, before, _, _), (sample, after, _, _) in zip(result.applied, result.applied[1:]):
             if after != before and first - SETTINGS_BEFORE <= sample <= end - 1:

@@ -116,6 +116,18 @@ def test_prescale_keeps_every_nth_open():
     assert [what for _, _, what in result.counts] == ["captured", "missed"]
 
 
+def test_a_single_record_ending_in_a_period_makes_its_candidates_missed():
+    results = [channel(number, qualified=(12_000, 12_600) if number == 2 else ()) for number in range(16)]
+    system = settings(captures=((2, True), (0, False), (0, False), (0, False)), mode=config.SNAP_SINGLE, trig_mask=0x4, pre=10, length=32)
+    first, _ = run(results, [(-1, system)], commands=[(4000, config.CMD_SNAP_ARM, {})])
+    packet = first.records[0].packets[0]
+    decision = 4 * (12_600 + 6)
+    for done, counted in ((decision - 2, []), (decision - 1, ["missed"]), (decision + 3, ["missed"])):
+        stream = [packets.decode_packet(packet.words, done - len(packet.words) + 1, done)]
+        result, notes = run(results, [(-1, system)], commands=[(4000, config.CMD_SNAP_ARM, {})], departures=stream)
+        assert not notes and [what for _, _, what in result.counts][1:] == counted, done
+
+
 def test_continuous_rearms_after_the_last_word():
     qualified = (12_000, 14_000)
     results = [channel(number, qualified=qualified if number == 2 else ()) for number in range(16)]
@@ -185,14 +197,17 @@ def test_status_flags_cover_the_record_to_the_decision():
     results = example_channels()
     results[5].applied = applied
     results[5].valid[10_320] = False
-    result, _ = run(results, [(-1, EXAMPLE)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})], loads=[(10_100, 1 << 30)], realigns=[(4 * 10_300, 10_400)], pattern=[(1, 0, 4 * 9906)])
+    result, _ = run(results, [(-1, EXAMPLE)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})], loads=[(10_100, 1 << 30)], realigns=[4 * 10_300], pattern=[(1, 0, 4 * 9906)])
     status = result.records[0].packets[0].words[-1]
     bits = packets.WAVE_STATUS_BITS
     # the take at 9,901 is f - 5, the invalid sample lies after l, the pattern ends at M(f)
     assert status >> bits["settings"] & 1 and status >> bits["time_set"] & 1 and status >> bits["realign"] & 1
     assert not status >> bits["invalid"] & 1 and not status >> bits["test_pattern"] & 1
-    # words from the REALIGN's period to the fourth of the new grid are left open
-    assert min(result.records[0].packets[0].open_words) == 4 + (10_300 - 9906) // 2
+    # the words of the samples five periods either side of the REALIGN's period are left open
+    assert sorted(result.records[0].packets[0].open_words) == list(range(4 + (10_295 - 9906) // 2, 4 + (10_305 - 9906) // 2 + 1))
+    # a REALIGN in period e + 5 flags nothing and leaves every word specified
+    result, _ = run(results, [(-1, EXAMPLE)], commands=[(ARM_AT_9000, config.CMD_SNAP_ARM, {})], realigns=[4 * 10_310])
+    assert not result.records[0].packets[0].words[-1] >> bits["realign"] & 1 and not result.records[0].packets[0].open_words
 
 
 def test_reference_time_across_a_load_between_reference_and_decision():
