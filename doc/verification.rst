@@ -1835,7 +1835,8 @@ the sample. It holds 51 rows.
    * - m046, m047
      - two lines of the scheduler's credit counters (``--count 2 --files
        hdq_sched.sv --match 'credit|budget|burst|pay\b|take|gain|cap\b|Need'``),
-       one of them a control line
+       one of them a control line. Both lines now stand in ``hdq_sched_credit.sv``,
+       since the counter became a module of its own, and their rows follow them
    * - m048 to m055
      - eight lines of the burst trigger block (``--count 8 --files
        hdq_burst.sv hdq_burst_count.sv hdq_burst_windows.sv

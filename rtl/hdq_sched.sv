@@ -69,8 +69,6 @@ module hdq_sched
   localparam int unsigned AheadDepth = 3;
   localparam int unsigned AheadCountWidth = $clog2(AheadDepth + 1);
   localparam int unsigned BudgetWidth = $bits(cfg.sys.link_budget);
-  localparam int unsigned AccumWidth = BudgetWidth + 1;
-  localparam logic [AccumWidth-1:0] Window = AccumWidth'(CYCLES_PER_WINDOW);
   localparam int unsigned HeaderTypeBit = 31;
   localparam int unsigned InstanceLsb = 29;
 
@@ -335,104 +333,28 @@ module hdq_sched
   for (genvar counter = 0; counter < Counters; counter++) begin : g_credit
     localparam int unsigned Words =
         counter == EventCounter ? EVENT_PACKET_WORDS : SPEC_PACKET_WORDS;
-    localparam logic [BudgetWidth-1:0] Need = BudgetWidth'(Words);
-    localparam logic [BudgetWidth-1:0] BudgetReset =
-        counter == EventCounter ? SYS_CFG_RESET.link_budget : SYS_CFG_RESET.spec.budget;
-    localparam logic [BudgetWidth-1:0] BurstReset =
-        counter == EventCounter ? SYS_CFG_RESET.budget_burst : SYS_CFG_RESET.spec.burst;
-    localparam logic [BudgetWidth-1:0] CapReset = BurstReset < Need ? Need : BurstReset;
 
-    logic [BudgetWidth-1:0] budget;
-    logic [BudgetWidth-1:0] cap;
-    logic [BudgetWidth-1:0] cap_setting;
-    logic [BudgetWidth-1:0] cap_taken;
-    logic [AccumWidth-1:0] accumulator;
-    logic [AccumWidth-1:0] accumulated;
-    logic gain;
-    logic [BudgetWidth-1:0] count;
-    logic [BudgetWidth-1:0] count_next;
-    logic [BudgetWidth-1:0] count_up;
-    logic [BudgetWidth-1:0] count_taken;
-    logic [BudgetWidth-1:0] count_taken_up;
-    logic at_cap;
-    logic over_cap;
-    logic can_pay;
-    logic can_pay_with_gain;
-
-    // The cap never drops below one packet, so the counter can always pay a whole one
-    assign cap_setting = burst_setting[counter] < Need ? Need : burst_setting[counter];
-
-    assign accumulated = accumulator + AccumWidth'(budget);
-
-    // Every candidate is worked out from registers, and the late gain and take only select.
-    // A lowered cap can leave the count above it for a cycle, so the count is read as if
-    // clamped, and a gain that arrives at the cap is lost even when a packet takes credits.
-    assign count_up = count + BudgetWidth'(1);
-    assign count_taken = count - Need;
-    assign count_taken_up = count - Need + BudgetWidth'(1);
-    assign cap_taken = cap - Need;
-    assign at_cap = count >= cap;
-    assign over_cap = count > cap;
-
-    always_comb begin
-      unique case ({
-        gain, take[counter]
-      })
-        2'b10:   count_next = at_cap ? cap : count_up;
-        2'b01:   count_next = over_cap ? cap_taken : count_taken;
-        2'b11:   count_next = at_cap ? cap_taken : count_taken_up;
-        default: count_next = over_cap ? cap : count;
-      endcase
-    end
-
-    // A credit earned in one cycle can be spent from the next
-    assign can_pay = count >= Need;
-    assign can_pay_with_gain = count >= Need - BudgetWidth'(1);
-    assign pay[counter] = can_pay || (gain && can_pay_with_gain);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        budget      <= BudgetReset;
-        cap         <= CapReset;
-        accumulator <= '0;
-        gain        <= 1'b0;
-        count       <= '0;
-      end else begin
-        if (settings_take) begin
-          budget <= budget_setting[counter];
-          cap    <= cap_setting;
-        end
-        gain <= accumulated >= Window;
-        accumulator <= (accumulated >= Window) ? accumulated - Window : accumulated;
-        count <= count_next;
-      end
-    end
-
-    assign credit_gain[counter] = gain;
-    assign credits[counter] = count;
-    assign credit_cap[counter] = cap;
-
-`ifndef SYNTHESIS
-    logic [BudgetWidth-1:0] held;
-    assign held = over_cap ? cap : count;
-
-    a_full_credit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        take[counter] |-> 32'(held) + 32'(gain && !at_cap) >= Words)
-    else $error("hdq_sched: counter %0d started a packet with %0d credits", counter, held);
-    a_within_cap :
-    assert property (@(posedge clk) disable iff (!rst_n) count_next <= cap)
-    else $error("hdq_sched: counter %0d above its cap", counter);
-    a_cap_whole_packet :
-    assert property (@(posedge clk) disable iff (!rst_n) cap >= Need)
-    else $error("hdq_sched: counter %0d cap below one packet", counter);
-    // The clamped count moves by exactly the gain less the take, up to the cap
-    a_count_moves :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        count_next == cap || 32'(count_next) == 32'(held) + 32'(gain && !at_cap) -
-        (take[counter] ? Words : 0))
-    else $error("hdq_sched: counter %0d moved from %0d to %0d", counter, count, count_next);
-`endif
+    hdq_sched_credit #(
+        .WIDTH       (BudgetWidth),
+        .MAX_WORDS   (Words),
+        .BUDGET_RESET(counter == EventCounter ? SYS_CFG_RESET.link_budget :
+                                                SYS_CFG_RESET.spec.budget),
+        .BURST_RESET (counter == EventCounter ? SYS_CFG_RESET.budget_burst :
+                                                SYS_CFG_RESET.spec.burst),
+        .WINDOW      (CYCLES_PER_WINDOW)
+    ) u_credit (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .settings_take (settings_take),
+        .budget_setting(budget_setting[counter]),
+        .burst_setting (burst_setting[counter]),
+        .need          (BudgetWidth'(Words)),
+        .take          (take[counter]),
+        .pay           (pay[counter]),
+        .credits       (credits[counter]),
+        .cap           (credit_cap[counter]),
+        .gain          (credit_gain[counter])
+    );
   end
 
   // Serializer

@@ -24,6 +24,7 @@ rtl/hdq_sched.sv
 rtl/hdq_sched_admit.sv
 rtl/hdq_sched_fifo.sv
 rtl/hdq_sched_poll.sv
+rtl/hdq_sched_credit.sv
 rtl/hdq_ctrl.sv
 rtl/hdq_ctrl_config.sv
 rtl/hdq_ctrl_tmr.sv

@@ -391,9 +391,9 @@ module hdq_tb_cover
   logic spec_waits_event_goes;
 
   assign event_on_exact_credit = tb.u_dut.u_sched.load_event_high &&
-      32'(tb.u_dut.u_sched.g_credit[EventCounter].held) +
-      32'(tb.u_dut.u_sched.g_credit[EventCounter].gain &&
-          !tb.u_dut.u_sched.g_credit[EventCounter].at_cap) == EventWords;
+      32'(tb.u_dut.u_sched.g_credit[EventCounter].u_credit.held) +
+      32'(tb.u_dut.u_sched.g_credit[EventCounter].u_credit.gain &&
+          !tb.u_dut.u_sched.g_credit[EventCounter].u_credit.at_cap) == EventWords;
   assign spec_waits_event_goes = tb.u_dut.u_sched.load_event_high &&
       tb.u_dut.u_sched.spec_word.valid;
 
