@@ -2,8 +2,8 @@
 // Admitted events wait in per-lane staging FIFOs for an enqueue slot. Up to three events are
 // dequeued ahead, round robin over the channels with resident events, so event packets run
 // back to back. At each packet boundary a time packet goes first, then a pending engineering
-// packet, then a spectrum packet and then an event, each of the last two only once its own
-// credit counter holds every word of the packet.
+// packet, then a spectrum packet, a waveform packet and an event, each of the last three only
+// once its own credit counter holds every word of the packet.
 module hdq_sched
   import hdq_pkg::*;
 #(
@@ -45,6 +45,9 @@ module hdq_sched
     input  hdq_word_t spec_word,
     output logic      spec_ready,
     output logic      spec_sent,
+    input  hdq_wave_word_t wave_word,
+    output logic           wave_ready,
+    output logic           wave_sent,
 
     output logic idle,
     output logic flush_busy,
@@ -73,15 +76,17 @@ module hdq_sched
   localparam int unsigned InstanceLsb = 29;
 
   // Credit counters
-  localparam int unsigned Counters = 2;
+  localparam int unsigned Counters = 3;
   localparam int unsigned EventCounter = 0;
   localparam int unsigned SpecCounter = 1;
+  localparam int unsigned WaveCounter = 2;
 
   typedef enum logic [2:0] {
     SEND_NONE,
     SEND_TIME,
     SEND_ENG,
     SEND_SPEC,
+    SEND_WAVE,
     SEND_EVENT
   } send_e;
 
@@ -125,6 +130,7 @@ module hdq_sched
   logic settings_take;
   logic [Counters-1:0][BudgetWidth-1:0] budget_setting;
   logic [Counters-1:0][BudgetWidth-1:0] burst_setting;
+  logic [Counters-1:0][BudgetWidth-1:0] need;
   logic [Counters-1:0] take;
   logic [Counters-1:0] pay;
   logic [Counters-1:0] credit_gain;
@@ -136,6 +142,7 @@ module hdq_sched
   send_e out_source;
   logic out_event;
   logic out_spec;
+  logic out_wave;
   logic [ChannelWidth-1:0] event_channel;
   logic [STREAM_WIDTH-1:0] event_low;
   logic event_active;
@@ -149,6 +156,8 @@ module hdq_sched
   logic load_eng;
   logic load_spec_head;
   logic load_spec;
+  logic load_wave_head;
+  logic load_wave;
   logic load_event_high;
   logic load_event_low;
   logic start_eng;
@@ -327,20 +336,33 @@ module hdq_sched
   assign burst_setting[EventCounter] = cfg.sys.budget_burst;
   assign budget_setting[SpecCounter] = cfg.sys.spec.budget;
   assign burst_setting[SpecCounter] = cfg.sys.spec.burst;
+  assign budget_setting[WaveCounter] = cfg.sys.snap.budget;
+  assign burst_setting[WaveCounter] = cfg.sys.snap.burst;
+  assign need[EventCounter] = BudgetWidth'(EVENT_PACKET_WORDS);
+  assign need[SpecCounter] = BudgetWidth'(SPEC_PACKET_WORDS);
+  assign need[WaveCounter] = BudgetWidth'(wave_word.words);
   assign take[EventCounter] = load_event_high;
   assign take[SpecCounter] = load_spec_head;
+  assign take[WaveCounter] = load_wave_head;
 
+  // A waveform packet's length varies, so its counter is paid the word count that the
+  // header carries beside it
   for (genvar counter = 0; counter < Counters; counter++) begin : g_credit
-    localparam int unsigned Words =
-        counter == EventCounter ? EVENT_PACKET_WORDS : SPEC_PACKET_WORDS;
+    localparam int unsigned MaxWords =
+        counter == EventCounter ? EVENT_PACKET_WORDS :
+        counter == SpecCounter ? SPEC_PACKET_WORDS : WAVE_PACKET_WORDS_MAX;
+    localparam logic [BudgetWidth-1:0] BudgetReset =
+        counter == EventCounter ? SYS_CFG_RESET.link_budget :
+        counter == SpecCounter ? SYS_CFG_RESET.spec.budget : SYS_CFG_RESET.snap.budget;
+    localparam logic [BudgetWidth-1:0] BurstReset =
+        counter == EventCounter ? SYS_CFG_RESET.budget_burst :
+        counter == SpecCounter ? SYS_CFG_RESET.spec.burst : SYS_CFG_RESET.snap.burst;
 
     hdq_sched_credit #(
         .WIDTH       (BudgetWidth),
-        .MAX_WORDS   (Words),
-        .BUDGET_RESET(counter == EventCounter ? SYS_CFG_RESET.link_budget :
-                                                SYS_CFG_RESET.spec.budget),
-        .BURST_RESET (counter == EventCounter ? SYS_CFG_RESET.budget_burst :
-                                                SYS_CFG_RESET.spec.burst),
+        .MAX_WORDS   (MaxWords),
+        .BUDGET_RESET(BudgetReset),
+        .BURST_RESET (BurstReset),
         .WINDOW      (CYCLES_PER_WINDOW)
     ) u_credit (
         .clk           (clk),
@@ -348,7 +370,7 @@ module hdq_sched
         .settings_take (settings_take),
         .budget_setting(budget_setting[counter]),
         .burst_setting (burst_setting[counter]),
-        .need          (BudgetWidth'(Words)),
+        .need          (need[counter]),
         .take          (take[counter]),
         .pay           (pay[counter]),
         .credits       (credits[counter]),
@@ -363,24 +385,30 @@ module hdq_sched
   assign boundary = packet == SEND_NONE;
   assign out_event = out_source == SEND_EVENT;
   assign out_spec = out_source == SEND_SPEC;
+  assign out_wave = out_source == SEND_WAVE;
   assign sent_valid = handshake && tlast && out_event;
   assign spec_sent = handshake && tlast && out_spec;
+  assign wave_sent = handshake && tlast && out_wave;
 
-  // A spectrum packet that cannot pay yet lets an event go ahead of it
+  // A spectrum or waveform packet that cannot pay yet lets the sources below it go ahead
   assign load_time = can_load && time_word.valid && (packet == SEND_TIME || boundary);
   assign start_eng = boundary && !time_word.valid && eng_pending && stream_quiet && !tvalid;
   assign load_eng = can_load && eng_word.valid && packet == SEND_ENG;
   assign load_spec_head = can_load && boundary && !time_word.valid && !eng_pending &&
       spec_word.valid && pay[SpecCounter];
   assign load_spec = load_spec_head || (can_load && spec_word.valid && packet == SEND_SPEC);
+  assign load_wave_head = can_load && boundary && !time_word.valid && !eng_pending &&
+      !load_spec_head && wave_word.valid && pay[WaveCounter];
+  assign load_wave = load_wave_head || (can_load && wave_word.valid && packet == SEND_WAVE);
   assign load_event_high = can_load && boundary && !time_word.valid && !eng_pending &&
-      !load_spec_head && !ahead_empty && pay[EventCounter] && !purge;
+      !load_spec_head && !load_wave_head && !ahead_empty && pay[EventCounter] && !purge;
   assign load_event_low = can_load && packet == SEND_EVENT;
 
   assign time_ready = load_time;
   assign eng_ready = load_eng;
   assign eng_grant = start_eng;
   assign spec_ready = load_spec;
+  assign wave_ready = load_wave;
   assign ahead_pop = load_event_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -432,6 +460,15 @@ module hdq_sched
         if (load_spec_head) begin
           tdata[InstanceLsb+:INSTANCE_ID_WIDTH] <= instance_id;
         end
+      end else if (load_wave) begin
+        tvalid     <= 1'b1;
+        tdata      <= wave_word.data;
+        tlast      <= wave_word.last;
+        out_source <= SEND_WAVE;
+        packet     <= wave_word.last ? SEND_NONE : SEND_WAVE;
+        if (load_wave_head) begin
+          tdata[InstanceLsb+:INSTANCE_ID_WIDTH] <= instance_id;
+        end
       end else if (load_event_high) begin
         tvalid                                <= 1'b1;
         tdata                                 <= ahead_head[EVENT_WIDTH-1-:STREAM_WIDTH];
@@ -477,6 +514,14 @@ module hdq_sched
     cfg.sys.spec.period_ms,
     cfg.sys.spec.mask,
     cfg.sys.spec.bin_map,
+    cfg.sys.snap.mode,
+    cfg.sys.snap.tap,
+    cfg.sys.snap.burst_source,
+    cfg.sys.snap.trig_mask,
+    cfg.sys.snap.prescale,
+    cfg.sys.snap.pre,
+    cfg.sys.snap.length,
+    cfg.sys.snap.capture,
     credit_gain,
     credits,
     credit_cap,
@@ -499,6 +544,39 @@ module hdq_sched
   a_spec_word_ready :
   assert property (@(posedge clk) disable iff (!rst_n) packet == SEND_SPEC |-> spec_word.valid)
   else $error("hdq_sched: spectrum word missing inside a spectrum packet");
+  a_wave_word_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) packet == SEND_WAVE |-> wave_word.valid)
+  else $error("hdq_sched: waveform word missing inside a waveform packet");
+
+  // A started waveform packet goes out at one word a cycle while tready is high, and ends
+  // on the word count that its header was paid for
+  logic [WAVE_WORDS_WIDTH-1:0] wave_paid;
+  logic [WAVE_WORDS_WIDTH-1:0] wave_left;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wave_paid <= '0;
+      wave_left <= '0;
+    end else if (load_wave_head) begin
+      wave_paid <= wave_word.words;
+      wave_left <= wave_word.words - 1'b1;
+    end else if (load_wave) begin
+      wave_left <= wave_left - 1'b1;
+    end
+  end
+
+  a_wave_runs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_wave && handshake && !tlast |=> tvalid && out_wave)
+  else $error("hdq_sched: waveform packet paused on the stream");
+  a_wave_length_paid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_wave && tvalid |-> tlast == (wave_left == '0))
+  else $error("hdq_sched: waveform packet did not end on the %0d words it was paid for",
+              wave_paid);
+  a_wave_words_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet == SEND_WAVE |-> wave_word.words == wave_paid)
+  else $error("hdq_sched: waveform word count changed inside its packet");
 
   // Every word of a packet comes from the source of its first word
   send_e packet_source;

@@ -120,6 +120,10 @@ module hdq_sched_credit #(
   a_cap_whole_packet :
   assert property (@(posedge clk) disable iff (!rst_n) cap >= Floor)
   else $error("hdq_sched_credit: cap below the largest packet");
+  // Control refuses a budget above one window, which keeps the accumulator below it
+  a_budget_within_window :
+  assert property (@(posedge clk) disable iff (!rst_n) AccumWidth'(budget) <= Window)
+  else $error("hdq_sched_credit: budget %0d above one window", budget);
   a_accumulator_below_window :
   assert property (@(posedge clk) disable iff (!rst_n) accumulator < Window)
   else $error("hdq_sched_credit: accumulator at or past a window");

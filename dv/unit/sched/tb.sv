@@ -1,5 +1,5 @@
 // Unit testbench of the scheduler with the event buffer behind it. An admission model
-// written from the specification predicts every drop, a credit model predicts both budget
+// written from the specification predicts every drop, a credit model predicts the three budget
 // counters, and a stream monitor checks packet order, priority, instance ID, budget and fairness.
 module tb;
   import hdq_pkg::*;
@@ -12,6 +12,10 @@ module tb;
   localparam int unsigned EngWords = 24;
   localparam int unsigned SpecWords = SPEC_PACKET_WORDS;
   localparam int unsigned EventWords = EVENT_PACKET_WORDS;
+  // A waveform packet is its four head words, one to 512 sample words and the status word
+  localparam int unsigned WaveWordsMin = 6;
+  localparam int unsigned WaveWordsMax = 517;
+  localparam int unsigned Counters = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -43,6 +47,9 @@ module tb;
   hdq_word_t spec_word;
   logic spec_ready;
   logic spec_sent;
+  hdq_wave_word_t wave_word;
+  logic wave_ready;
+  logic wave_sent;
   logic idle;
   logic [STREAM_WIDTH-1:0] tdata;
   logic tvalid;
@@ -105,6 +112,9 @@ module tb;
       .spec_word   (spec_word),
       .spec_ready  (spec_ready),
       .spec_sent   (spec_sent),
+      .wave_word   (wave_word),
+      .wave_ready  (wave_ready),
+      .wave_sent   (wave_sent),
       .idle        (idle),
       .tdata       (tdata),
       .tvalid      (tvalid),
@@ -127,6 +137,7 @@ module tb;
   int time_percent = 0;
   int eng_period = 0;
   int spec_period = 0;
+  int wave_period = 0;
 
   // Model of admission, from the specification
   int model_resident[Channels];
@@ -178,15 +189,36 @@ module tb;
   int spec_queued = 0;
   int spec_index = 0;
 
-  // Credit models of the two counters, 0 events and 1 spectra
-  int credit_words[2] = '{EventWords, SpecWords};
-  int model_credits[2];
-  int model_accumulator[2];
-  int model_budget[2];
-  int model_cap[2];
-  bit model_cross[2];
+  // Waveform source: packets still to send, the next word of the current one and its length,
+  // and the length of the packet whose header the scheduler took last
+  int wave_queued = 0;
+  int wave_index = 0;
+  int wave_length = 0;
+  int wave_head_length = 0;
+  int wave_fixed_length = 0;
+
+  // Credit models of the three counters, 0 events, 1 spectra and 2 waveforms. A waveform
+  // packet pays its own length.
+  int credit_words[Counters] = '{EventWords, SpecWords, WaveWordsMax};
+  int cap_floor[Counters] = '{EventWords, SpecWords, WaveWordsMax};
+  int model_credits[Counters];
+  int model_accumulator[Counters];
+  int model_budget[Counters];
+  int model_cap[Counters];
+  bit model_cross[Counters];
   bit open_packet = 1'b0;
   bit spec_payable_before = 1'b0;
+  bit wave_payable_before = 1'b0;
+
+  // Waveform monitor
+  bit in_wave = 1'b0;
+  int wave_packet_words = 0;
+  int wave_packets = 0;
+  int wave_sent_pulses = 0;
+  int wave_words_sent = 0;
+  int wave_full_packets = 0;
+  int wave_short_packets = 0;
+  int spec_over_wave = 0;
 
   // Spectrum monitor
   bit in_spec = 1'b0;
@@ -215,8 +247,10 @@ module tb;
     model_cap[0] = int'(settings.budget_burst);
     model_budget[1] = int'(settings.spec.budget);
     model_cap[1] = int'(settings.spec.burst);
-    for (int counter = 0; counter < 2; counter++) begin
-      if (model_cap[counter] < credit_words[counter]) model_cap[counter] = credit_words[counter];
+    model_budget[2] = int'(settings.snap.budget);
+    model_cap[2] = int'(settings.snap.burst);
+    for (int counter = 0; counter < Counters; counter++) begin
+      if (model_cap[counter] < cap_floor[counter]) model_cap[counter] = cap_floor[counter];
     end
   endfunction
 
@@ -260,7 +294,13 @@ module tb;
     word_owed = 1'b0;
     open_packet = 1'b0;
     spec_payable_before = 1'b0;
-    for (int counter = 0; counter < 2; counter++) begin
+    wave_payable_before = 1'b0;
+    wave_queued = 0;
+    wave_index = 0;
+    wave_head_length = 0;
+    in_wave = 1'b0;
+    wave_packet_words = 0;
+    for (int counter = 0; counter < Counters; counter++) begin
       model_credits[counter] = 0;
       model_accumulator[counter] = 0;
       model_cross[counter] = 1'b0;
@@ -314,6 +354,7 @@ module tb;
       eng_word <= '0;
       eng_pending <= 1'b0;
       spec_word <= '0;
+      wave_word <= '0;
       tready <= 1'b0;
     end else begin
       bit open;
@@ -405,8 +446,10 @@ module tb;
         if (tvalid && expect_header && !header_seen) begin
           if (tdata[31]) paid = 0;
           else if (tdata[28:26] == PACKET_SPEC) paid = 1;
+          else if (tdata[28:26] == PACKET_WAVE) paid = 2;
         end
-        for (int counter = 0; counter < 2; counter++) begin
+        credit_words[2] = wave_head_length;
+        for (int counter = 0; counter < Counters; counter++) begin
           if (paid == counter) begin
             if (model_credits[counter] < credit_words[counter]) begin
               $error("cycle %0d: counter %0d paid a packet with %0d credits", cycle, counter,
@@ -436,6 +479,13 @@ module tb;
       end
 
       // Stream monitor
+      if (wave_sent) wave_sent_pulses++;
+      if (wave_sent !== (handshake && tlast && (expect_header ? (!tdata[31] &&
+          tdata[28:26] == PACKET_WAVE) : in_wave))) begin
+        $error("cycle %0d: wave_sent %b on a handshake %b with tlast %b", cycle, wave_sent,
+               handshake, tlast);
+        errors++;
+      end
       if (spec_sent) spec_sent_pulses++;
       if (spec_sent !== (handshake && tlast && (expect_header ? (!tdata[31] &&
           tdata[28:26] == PACKET_SPEC) : in_spec))) begin
@@ -448,7 +498,8 @@ module tb;
         errors++;
       end
       word_owed = handshake && !tlast && (expect_header ? (tdata[31] ||
-          tdata[28:26] == PACKET_SPEC) : (in_event || in_spec));
+          tdata[28:26] == PACKET_SPEC || tdata[28:26] == PACKET_WAVE) :
+          (in_event || in_spec || in_wave));
       if (tvalid && expect_header && !header_seen) begin
         header_seen = 1'b1;
         if (tdata[31] && (time_before || eng_before)) begin
@@ -458,6 +509,17 @@ module tb;
         end
         if (tdata[31] && spec_payable_before) begin
           $error("cycle %0d: event packet started ahead of a spectrum packet it could pay", cycle);
+          errors++;
+        end
+        if (!tdata[31] && tdata[28:26] == PACKET_SPEC && wave_payable_before) spec_over_wave++;
+        if (tdata[31] && wave_payable_before) begin
+          $error("cycle %0d: event packet started ahead of a waveform packet it could pay", cycle);
+          errors++;
+        end
+        if (!tdata[31] && tdata[28:26] == PACKET_WAVE && (time_before || eng_before ||
+            spec_payable_before)) begin
+          $error("cycle %0d: waveform packet started with a time, engineering or payable %s",
+                 cycle, "spectrum packet waiting");
           errors++;
         end
         if (!tdata[31] && tdata[28:26] == PACKET_SPEC && (time_before || eng_before)) begin
@@ -479,6 +541,7 @@ module tb;
         if (expect_header) begin
           in_event   = tdata[31];
           in_spec    = !tdata[31] && tdata[28:26] == PACKET_SPEC;
+          in_wave    = !tdata[31] && tdata[28:26] == PACKET_WAVE;
           event_high = tdata;
           if (!tdata[31]) begin
             logic [31:0] word;
@@ -490,8 +553,10 @@ module tb;
             end
             if (tdata[28:26] == PACKET_ENG) eng_packets++;
             else if (in_spec) spec_packet_words = 1;
+            else if (in_wave) wave_packet_words = 1;
             else time_packets++;
             if (in_spec) spec_words_sent++;
+            if (in_wave) wave_words_sent++;
           end else begin
             event_words++;
             if (tlast) begin
@@ -537,6 +602,20 @@ module tb;
             end
             if (tlast) spec_packets++;
           end
+          if (in_wave) begin
+            wave_packet_words++;
+            wave_words_sent++;
+            if (tlast != (wave_packet_words == wave_head_length)) begin
+              $error("cycle %0d: tlast %b on word %0d of a %0d-word waveform packet", cycle,
+                     tlast, wave_packet_words, wave_head_length);
+              errors++;
+            end
+            if (tlast) begin
+              wave_packets++;
+              if (wave_packet_words == WaveWordsMax) wave_full_packets++;
+              if (wave_packet_words == WaveWordsMin) wave_short_packets++;
+            end
+          end
         end
         expect_header = tlast;
         header_seen   = 1'b0;
@@ -544,6 +623,7 @@ module tb;
       time_before = time_word.valid;
       eng_before = eng_pending;
       spec_payable_before = spec_word.valid && model_credits[1] >= SpecWords;
+      wave_payable_before = wave_word.valid && model_credits[2] >= int'(wave_word.words);
 
       // A flush leaves only the packet already on the stream
       if (list_reset) list_resets++;
@@ -654,6 +734,44 @@ module tb;
       end
       if (spec_period != 0 && cycle % spec_period == 0) spec_queued++;
 
+      // Waveform packet source, each packet of its own length, held steady over the packet
+      if (wave_ready) begin
+        if (!wave_word.valid) begin
+          $error("cycle %0d: waveform word taken while not valid", cycle);
+          errors++;
+        end
+        priority_words.push_back(wave_word.data);
+        if (wave_index == 0) wave_head_length = int'(wave_word.words);
+        wave_index++;
+        if (wave_word.last) begin
+          wave_index = 0;
+          wave_queued--;
+        end
+      end
+      if (wave_ready || !wave_word.valid) begin
+        if (wave_queued != 0 && (wave_index != 0 || $urandom_range(0, 3) != 0)) begin
+          logic [31:0] word;
+          word = $urandom;
+          if (wave_index == 0) begin
+            case ($urandom_range(0, 5))
+              0: wave_length = WaveWordsMin;
+              1: wave_length = WaveWordsMax;
+              default: wave_length = $urandom_range(WaveWordsMin, WaveWordsMax);
+            endcase
+            if (wave_fixed_length != 0) wave_length = wave_fixed_length;
+            word[31:26] = {3'b000, PACKET_WAVE};
+          end
+          wave_word.valid <= 1'b1;
+          wave_word.data  <= word;
+          wave_word.words <= WAVE_WORDS_WIDTH'(wave_length);
+          wave_word.last  <= wave_index == wave_length - 1;
+        end else begin
+          wave_word.valid <= 1'b0;
+          wave_word.words <= WAVE_WORDS_WIDTH'($urandom);
+        end
+      end
+      if (wave_period != 0 && cycle % wave_period == 0) wave_queued++;
+
       // Reports, each channel at least min_gap cycles apart
       for (int lane = 0; lane < Lanes; lane++) begin
         report[lane] <= '0;
@@ -714,7 +832,7 @@ module tb;
     waited = 0;
     wait_cycles(4);
     while (!idle || tvalid || eng_pending || time_word.valid || eng_left != 0 || spec_queued != 0 ||
-           spec_word.valid) begin
+           spec_word.valid || wave_queued != 0 || wave_word.valid) begin
       @(posedge clk);
       if (++waited > 200_000) begin
         $error("stream did not drain");
@@ -818,8 +936,10 @@ module tb;
     time_percent = 20;
     eng_period = 3_000;
     spec_period = 2_500;
+    wave_period = 1_700;
     wait_cycles(20_000);
     spec_period = 0;
+    wave_period = 0;
 
     // Heavy random drop: small share and ramp, slow sink
     cfg.sys.share = 12'd6;
@@ -882,6 +1002,7 @@ module tb;
     cfg.sys.share = 12'd2048;
     ready_percent = 100;
     spec_period = 4_000;
+    wave_period = 3_000;
     wait_cycles(30_000);
     for (int window = 0; window < 4; window++) begin
       int total;
@@ -910,6 +1031,7 @@ module tb;
     end
     heavy_channel = -1;
     spec_period = 0;
+    wave_period = 0;
     cfg.sys.link_budget = 16'd4500;
     cfg.sys.share = SYS_CFG_RESET.share;
     drain_stream();
@@ -1072,6 +1194,91 @@ module tb;
     cfg.sys.spec.burst = SYS_CFG_RESET.spec.burst;
     drain_stream();
 
+    // Waveform words paced by WAVE_BUDGET, with the cap at the largest packet
+    cfg.sys.snap.budget = 16'd4500;
+    cfg.sys.snap.burst  = 16'd3000;
+    wait_cycles(3_500);
+    cfg.sys.snap.budget = 16'd2250;
+    cfg.sys.snap.burst  = 16'd100;
+    wait_cycles(10);
+    if (model_credits[2] != WaveWordsMax) begin
+      $error("waveform counter %0d after lowering the burst below a packet", model_credits[2]);
+      errors++;
+    end
+    @(negedge clk);
+    wave_queued = 1_000;
+    wait_cycles(3_000);
+    start_words = wave_words_sent;
+    wait_cycles(20_000);
+    expected_words = 2250 * 20_000 / CYCLES_PER_WINDOW;
+    $display("waveform budget 2250: %0d waveform words in 20000 cycles, expected %0d",
+             wave_words_sent - start_words, expected_words);
+    if (wave_words_sent - start_words > expected_words + WaveWordsMax ||
+        wave_words_sent - start_words < expected_words - WaveWordsMax) begin
+      $error("waveform budget 2250: %0d words, expected %0d", wave_words_sent - start_words,
+             expected_words);
+      errors++;
+    end
+
+    // WAVE_BUDGET lowered to 0 while a full-length packet is on the stream: it runs to its end
+    wave_fixed_length = WaveWordsMax;
+    while (!(in_wave && !expect_header && wave_head_length == WaveWordsMax)) @(posedge clk);
+    cfg.sys.snap.budget = 16'd0;
+    spec_before = wave_packets;
+    waited = 0;
+    while (wave_packets == spec_before && waited < 1_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("WAVE_BUDGET 0 in mid-packet: packet ended %0d cycles later", waited);
+    if (wave_packets != spec_before + 1) begin
+      $error("waveform packet stalled after WAVE_BUDGET fell to 0");
+      errors++;
+    end
+    wave_fixed_length = 0;
+
+    // A waveform packet short of credits lets events pass, and then goes ahead of them
+    @(negedge clk);
+    wave_queued = wave_index != 0 || wave_word.valid ? 2 : 1;
+    report_percent = 50;
+    min_gap = 64;
+    wait_cycles(3_000);
+    if (model_credits[2] >= int'(wave_word.words) || !wave_word.valid) begin
+      $error("no waveform packet waits for credits: %0d credits, valid %b", model_credits[2],
+             wave_word.valid);
+      errors++;
+    end
+    start_words = event_words;
+    spec_before = wave_packets;
+    wait_cycles(5_000);
+    $display("waveform waiting for credits: %0d event words in 5000 cycles",
+             event_words - start_words);
+    if (event_words - start_words < 1_000 || wave_packets != spec_before) begin
+      $error("waveform waiting for credits: %0d event words, %0d waveform packets",
+             event_words - start_words, wave_packets - spec_before);
+      errors++;
+    end
+    cfg.sys.snap.budget = 16'd4500;
+    wait_cycles(2_000);
+    if (wave_packets == spec_before) begin
+      $error("waveform packet not sent once its counter could pay");
+      errors++;
+    end
+    cfg.sys.snap.burst = SYS_CFG_RESET.snap.burst;
+    drain_stream();
+
+    // Spectrum and waveform packets both waiting with full counters: the monitor checks that
+    // the spectrum goes first
+    wait_cycles(3_000);
+    @(negedge clk);
+    spec_queued = 4;
+    wave_queued = 4;
+    drain_stream();
+    if (spec_over_wave == 0) begin
+      $error("no spectrum packet started while a waveform packet could pay");
+      errors++;
+    end
+
     // LINK_BUDGET 0 with exactly one credit and events waiting: no event word may go, and a
     // time packet behind them must
     cfg.sys.link_budget = 16'd0;
@@ -1137,6 +1344,7 @@ module tb;
     time_percent = 20;
     eng_period = 2_000;
     spec_period = 1_500;
+    wave_period = 1_300;
     wait_cycles(6_000);
     apply_reset();
     report_percent = 40;
@@ -1145,6 +1353,7 @@ module tb;
     time_percent = 0;
     eng_period   = 0;
     spec_period  = 0;
+    wave_period  = 0;
     drain_stream();
 
     $display("decisions %0d, random drops %0d, data drops %0d, list resets %0d", decisions, drops,
@@ -1154,6 +1363,17 @@ module tb;
     if (time_packets < 20 || eng_packets < 5 || spec_packets < 40) begin
       $error("too few priority packets: %0d time, %0d engineering, %0d spectrum", time_packets,
              eng_packets, spec_packets);
+      errors++;
+    end
+    $display("waveform packets %0d, %0d of the longest and %0d of the shortest length",
+             wave_packets, wave_full_packets, wave_short_packets);
+    if (wave_packets < 40 || wave_full_packets == 0 || wave_short_packets == 0) begin
+      $error("too few waveform packets: %0d, %0d longest, %0d shortest", wave_packets,
+             wave_full_packets, wave_short_packets);
+      errors++;
+    end
+    if (wave_sent_pulses != wave_packets) begin
+      $error("%0d wave_sent pulses for %0d waveform packets", wave_sent_pulses, wave_packets);
       errors++;
     end
     if (spec_sent_pulses != spec_packets) begin
