@@ -4,7 +4,8 @@
 // access takes one wait state. Counter reads are recognized in the setup phase and passed
 // to the rates unit at once. The shadowed settings and the commit live in hdq_ctrl_config.
 // IRQ_STATUS and IRQ_MASK live in hdq_ctrl_irq, and that module's scrubber visits the three
-// copies of IRQ_MASK with the settings.
+// copies of IRQ_MASK with the settings. The snapshot commands go to the unit as pulses, and
+// its status comes back as levels for STATUS and pulses for its counters and interrupt.
 module hdq_ctrl
   import hdq_pkg::*;
 #(
@@ -23,12 +24,14 @@ module hdq_ctrl
     input hdq_ch_status_t [       NUM_LANES-1:0] lane_status,
     input logic           [      TIME_WIDTH-1:0] time_now,
     input logic           [PPS_PERIOD_WIDTH-1:0] pps_period,
+    input hdq_snap_status_t                      snap_status,
 
     output cnt_req_t cnt_req,
     input  cnt_rsp_t cnt_rsp,
 
     output hdq_cfg_t                        cfg,
     output hdq_command_t                    command,
+    output hdq_snap_cmd_t                   snap_cmd,
     output logic         [NUM_CHANNELS-1:0] ch_restart,
     output logic         [NUM_CHANNELS-1:0] force_apply,
     output logic         [NUM_CHANNELS-1:0] settings_take,
@@ -40,6 +43,7 @@ module hdq_ctrl
   localparam int unsigned PatternCountWidth = 16;
   localparam int unsigned CorrectionWidth = 16;
   localparam int unsigned SpecCountWidth = 16;
+  localparam int unsigned SnapErrorWidth = 16;
   localparam int unsigned StoppedHoldCycles = 64;
   localparam int unsigned StoppedCountWidth = $clog2(StoppedHoldCycles + 1);
   localparam int unsigned CounterRegionWidth = 2;
@@ -58,14 +62,20 @@ module hdq_ctrl
   } ctrl_reg_t;
 
   typedef struct packed {
-    logic [28:0] reserved;
+    logic [25:0] reserved;
+    logic        snap_abort;
+    logic        snap_force;
+    logic        snap_arm;
     logic        time_set;
     logic        flush;
     logic        realign;
   } cmd_reg_t;
 
   typedef struct packed {
-    logic [24:0] reserved;
+    logic [21:0] reserved;
+    logic        snap_sending;
+    logic        snap_filling;
+    logic        snap_armed;
     logic        spec_busy;
     logic        spec_active;
     logic        commit_busy;
@@ -76,6 +86,7 @@ module hdq_ctrl
   } status_reg_t;
 
   typedef struct packed {
+    logic snap_ready;
     logic burst;
     logic spec_double;
     logic spec_single;
@@ -104,6 +115,10 @@ module hdq_ctrl
   logic      [   SpecCountWidth-1:0]                        spec_corrected;
   logic      [   SpecCountWidth-1:0]                        spec_uncorrectable;
   logic      [BURST_COUNT_WIDTH-1:0]                        burst_count;
+  logic      [    COUNTER_WIDTH-1:0]                        snap_captures;
+  logic      [    COUNTER_WIDTH-1:0]                        snap_missed;
+  logic      [   SnapErrorWidth-1:0]                        snap_corrected;
+  logic      [   SnapErrorWidth-1:0]                        snap_uncorrectable;
 
   // Access in flight
   logic                                                     access_pwrite;
@@ -131,6 +146,8 @@ module hdq_ctrl
   logic                                                     scrub_irq_mask;
   logic                                                     irq_mask_corrected;
   logic                                                     burst_received;
+  logic                                                     commit_legal;
+  hdq_snap_status_t                                         snap_seen;
 
   hdq_ctrl_config u_config (
       .clk               (clk),
@@ -146,6 +163,7 @@ module hdq_ctrl
       .write_data        (access_wdata),
       .write_strb        (access_strb),
       .commit            (commit),
+      .commit_legal      (commit_legal),
       .lane_status       (lane_status),
       .cfg               (cfg),
       .pending           (pending),
@@ -192,6 +210,9 @@ module hdq_ctrl
     status_word.commit_busy  = pending != '0;
     status_word.spec_active  = status.spec.integrating;
     status_word.spec_busy    = status.spec.readout_busy;
+    status_word.snap_armed   = snap_status.armed;
+    status_word.snap_filling = snap_status.filling;
+    status_word.snap_sending = snap_status.sending;
   end
 
   always_comb begin
@@ -274,6 +295,18 @@ module hdq_ctrl
           kind        = KIND_READ_ONLY;
           local_rdata = word_t'(burst_count);
         end
+        REG_SNAP_CAPTURES: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = snap_captures;
+        end
+        REG_SNAP_MISSED: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = snap_missed;
+        end
+        REG_SNAP_ERRORS: begin
+          kind        = KIND_READ_ONLY;
+          local_rdata = {snap_uncorrectable, snap_corrected};
+        end
         REG_LANE_STATUS: begin
           kind        = KIND_READ_ONLY;
           local_rdata = word_t'({status.align_error, status.lane_locked});
@@ -287,7 +320,9 @@ module hdq_ctrl
     end
   end
 
-  assign command_refused = addr == REG_CMD && cmd_request.time_set && !stopped;
+  // A COMMIT is refused whole when its snapshot settings break the record rules
+  assign command_refused = (addr == REG_CMD && cmd_request.time_set && !stopped) ||
+      (addr == REG_COMMIT && access_strb[0] && access_wdata[0] && !commit_legal);
 
   // Access sequence
   hdq_ctrl_apb #(
@@ -364,6 +399,7 @@ module hdq_ctrl
     irq_set.spec_single    = status.spec.corrected != '0;
     irq_set.spec_double    = status.spec.uncorrectable != '0;
     irq_set.burst          = burst_received;
+    irq_set.snap_ready     = snap_seen.ready;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -424,13 +460,19 @@ module hdq_ctrl
   // Commands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      command.realign  <= 1'b0;
-      command.flush    <= 1'b0;
-      command.time_set <= 1'b0;
+      command.realign        <= 1'b0;
+      command.flush          <= 1'b0;
+      command.time_set       <= 1'b0;
+      snap_cmd.arm           <= 1'b0;
+      snap_cmd.force_record  <= 1'b0;
+      snap_cmd.abort_record  <= 1'b0;
     end else begin
-      command.realign  <= cmd_write.realign;
-      command.flush    <= cmd_write.flush;
-      command.time_set <= cmd_write.time_set;
+      command.realign        <= cmd_write.realign;
+      command.flush          <= cmd_write.flush;
+      command.time_set       <= cmd_write.time_set;
+      snap_cmd.arm           <= cmd_write.snap_arm;
+      snap_cmd.force_record  <= cmd_write.snap_force;
+      snap_cmd.abort_record  <= cmd_write.snap_abort;
     end
   end
 
@@ -511,6 +553,31 @@ module hdq_ctrl
     end
   end
 
+  // Snapshot counts
+  //
+  // The unit's status is registered first, as the spectrum counts are, so each add and the
+  // interrupt have a cycle of their own.
+  function automatic logic [SnapErrorWidth-1:0] saturating_step(
+      input logic [SnapErrorWidth-1:0] count, input logic step);
+    return (step && count != '1) ? count + 1'b1 : count;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_seen          <= '0;
+      snap_captures      <= '0;
+      snap_missed        <= '0;
+      snap_corrected     <= '0;
+      snap_uncorrectable <= '0;
+    end else begin
+      snap_seen          <= snap_status;
+      snap_captures      <= snap_captures + COUNTER_WIDTH'(snap_seen.captured);
+      snap_missed        <= snap_missed + COUNTER_WIDTH'(snap_seen.missed);
+      snap_corrected     <= saturating_step(snap_corrected, snap_seen.corrected);
+      snap_uncorrectable <= saturating_step(snap_uncorrectable, snap_seen.uncorrectable);
+    end
+  end
+
   // Stopped: the conditions held in each of the last 64 cycles
   logic stopped_now;
 
@@ -541,11 +608,17 @@ module hdq_ctrl
     cmd_request.reserved,
     cmd_request.flush,
     cmd_request.realign,
+    cmd_request.snap_arm,
+    cmd_request.snap_force,
+    cmd_request.snap_abort,
     cmd_write.reserved,
     ctrl_next.reserved_high,
     ctrl_next.reserved_low,
     irq_status_next,
-    irq_mask_next
+    irq_mask_next,
+    snap_seen.armed,
+    snap_seen.filling,
+    snap_seen.sending
   };
 
 `ifndef SYNTHESIS
@@ -566,8 +639,10 @@ module hdq_ctrl
   ))
   else $error("hdq_ctrl: TIME_SET while not stopped");
 
+  // A reset of one cycle leaves the count of the cycle before it in $past, so these checks
+  // take the sampled rst_n as well
   a_spec_counts_saturate :
-  assert property (@(posedge clk) disable iff (!rst_n) spec_overruns >= $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> spec_overruns >= $past(
       spec_overruns
   ) && spec_corrected >= $past(
       spec_corrected
@@ -577,7 +652,7 @@ module hdq_ctrl
   else $error("hdq_ctrl: a spectrum count went down or wrapped");
 
   a_burst_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $changed(
       burst_count
   ) |-> $past(
       burst_received && burst_count != '1
@@ -596,6 +671,16 @@ module hdq_ctrl
       command.flush || command.realign || command.time_set |=>
       !command.flush && !command.realign && !command.time_set)
   else $error("hdq_ctrl: command longer than one cycle");
+
+  a_snap_command_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_cmd != '0 |=> snap_cmd == '0)
+  else $error("hdq_ctrl: snapshot command longer than one cycle");
+
+  a_snap_errors_saturate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> snap_corrected >= $past(snap_corrected) &&
+      snap_uncorrectable >= $past(snap_uncorrectable))
+  else $error("hdq_ctrl: a snapshot error count went down or wrapped");
 `endif
 
 endmodule

@@ -5,7 +5,8 @@
 // word of the three sets is held in three copies and used through their vote, and a
 // scrubber rewrites one word a cycle with its vote and reports the words it corrected.
 // The unused shadow place 0x0D8 scrubs IRQ_MASK, which the register file holds in three
-// copies.
+// copies. The snapshot settings are committed with the system settings, and the unit takes
+// them when it arms. A COMMIT whose snapshot settings break the record rules is refused.
 module hdq_ctrl_config
   import hdq_pkg::*;
 #(
@@ -28,6 +29,7 @@ module hdq_ctrl_config
     input logic [  APB_DATA_WIDTH-1:0] write_data,
     input logic [APB_DATA_WIDTH/8-1:0] write_strb,
     input logic                        commit,
+    output logic                        commit_legal,
 
     input hdq_ch_status_t [NUM_LANES-1:0] lane_status,
 
@@ -55,12 +57,19 @@ module hdq_ctrl_config
 
   typedef logic [APB_DATA_WIDTH-1:0] word_t;
 
-  // Only the word index parameters below call this, so it never runs in simulation
+  // Only the word index parameters below call these, so they never run in simulation
   /* verilator coverage_off */
   function automatic int unsigned global_index(input logic [APB_ADDR_WIDTH-1:0] addr);
     return (int'(addr) - int'(REG_NORMAL_DEADTIME)) >> 2;
   endfunction
+
+  function automatic int unsigned snap_index(input logic [APB_ADDR_WIDTH-1:0] addr);
+    return (int'(addr) - int'(REG_SNAP_CAPTURE_BASE)) >> 2;
+  endfunction
   /* verilator coverage_on */
+
+  localparam int unsigned SnapWords = snap_index(REG_WAVE_BURST) + 1;
+  localparam int unsigned SnapIndexWidth = $clog2(SnapWords);
 
   // Word index of each shadowed global register
   localparam int unsigned GNormalDeadtime = global_index(REG_NORMAL_DEADTIME);
@@ -86,6 +95,16 @@ module hdq_ctrl_config
   localparam int unsigned GSpecBudget = global_index(REG_SPEC_BUDGET);
   localparam int unsigned GSpecBurst = global_index(REG_SPEC_BURST);
   localparam int unsigned GPair = global_index(REG_PAIR_BASE);
+
+  // Word index of each snapshot register
+  localparam int unsigned SCapture = snap_index(REG_SNAP_CAPTURE_BASE);
+  localparam int unsigned SCtrl = snap_index(REG_SNAP_CTRL);
+  localparam int unsigned STrigMask = snap_index(REG_SNAP_TRIG_MASK);
+  localparam int unsigned SPrescale = snap_index(REG_SNAP_PRESCALE);
+  localparam int unsigned SPre = snap_index(REG_SNAP_PRE);
+  localparam int unsigned SLength = snap_index(REG_SNAP_LENGTH);
+  localparam int unsigned SWaveBudget = snap_index(REG_WAVE_BUDGET);
+  localparam int unsigned SWaveBurst = snap_index(REG_WAVE_BURST);
 
   // Shadow place with no register, which scrubs IRQ_MASK
   localparam int unsigned PlaceIrqMask = GSpecBurst + 1;
@@ -115,6 +134,8 @@ module hdq_ctrl_config
   localparam int unsigned MaxEngPeriodMs = 1000;
   localparam int unsigned MaxSpecPeriodMs = 1000;
   localparam int unsigned MaxSpecBudget = CYCLES_PER_WINDOW;
+  localparam int unsigned MinSnapPrescale = 1;
+  localparam int unsigned MaxWaveBudget = CYCLES_PER_WINDOW;
 
   // Register layouts
   typedef struct packed {
@@ -185,6 +206,22 @@ module hdq_ctrl_config
     logic [SPEC_SHIFT_WIDTH-1:0]  shift;
     logic [SPEC_OFFSET_WIDTH-1:0] offset;
   } spec_bin_reg_t;
+
+  typedef struct packed {
+    logic [22:0]              reserved_high;
+    logic                     enable;
+    logic [3:0]               reserved_low;
+    logic [CHANNEL_WIDTH-1:0] channel;
+  } snap_capture_reg_t;
+
+  typedef struct packed {
+    logic [22:0] reserved_high;
+    logic        burst_source;
+    logic [1:0]  reserved_middle;
+    snap_tap_e   tap;
+    logic [1:0]  reserved_low;
+    snap_mode_e  mode;
+  } snap_ctrl_reg_t;
 
   // The register layouts carry reserved bits that no setting reads, so the decoding
   // functions below leave bits of their locals unused.
@@ -350,6 +387,89 @@ module hdq_ctrl_config
     return value;
   endfunction
 
+  // Snapshot registers: writable bits, reset values and the checks of a single write
+  function automatic word_t snap_mask(input int unsigned index);
+    word_t mask;
+    case (index)
+      SCtrl: mask = snap_ctrl_reg_t'{burst_source: 1'b1, tap: snap_tap_e'('1), mode: snap_mode_e'('1),
+                                     default: '0};
+      STrigMask, SPrescale, SWaveBudget, SWaveBurst: mask = word_t'(16'hFFFF);
+      SPre: mask = word_t'({SNAP_PRE_WIDTH{1'b1}});
+      SLength: mask = word_t'({SNAP_LENGTH_WIDTH{1'b1}});
+      default: begin
+        if (index < SNAP_CHANNELS) begin
+          mask = snap_capture_reg_t'{enable: 1'b1, channel: '1, default: '0};
+        end else begin
+          mask = '0;
+        end
+      end
+    endcase
+    return mask;
+  endfunction
+
+  function automatic word_t snap_reset(input int unsigned index);
+    word_t value;
+    case (index)
+      SCtrl:
+      value = snap_ctrl_reg_t'{
+          burst_source: SNAP_CFG_RESET.burst_source,
+          tap: SNAP_CFG_RESET.tap,
+          mode: SNAP_CFG_RESET.mode,
+          default: '0
+      };
+      STrigMask: value = word_t'(SNAP_CFG_RESET.trig_mask);
+      SPrescale: value = word_t'(SNAP_CFG_RESET.prescale);
+      SPre: value = word_t'(SNAP_CFG_RESET.pre);
+      SLength: value = word_t'(SNAP_CFG_RESET.length);
+      SWaveBudget: value = word_t'(SNAP_CFG_RESET.budget);
+      SWaveBurst: value = word_t'(SNAP_CFG_RESET.burst);
+      default: begin
+        if (index < SNAP_CHANNELS) begin
+          value = snap_capture_reg_t'{
+              enable: SNAP_CFG_RESET.capture[index].enable,
+              channel: SNAP_CFG_RESET.capture[index].channel,
+              default: '0
+          };
+        end else begin
+          value = '0;
+        end
+      end
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic snap_legal(input int unsigned index, input word_t value);
+    logic legal;
+    case (index)
+      SPrescale: legal = value[15:0] >= 16'(MinSnapPrescale);
+      SWaveBudget: legal = value[15:0] <= 16'(MaxWaveBudget);
+      SWaveBurst: legal = value[15:0] >= 16'(WAVE_BURST_MIN);
+      default: legal = 1'b1;
+    endcase
+    return legal;
+  endfunction
+
+  // Record rules that a COMMIT checks on the whole snapshot shadow set
+  function automatic logic snap_commit_legal(input word_t [SnapWords-1:0] words);
+    snap_ctrl_reg_t                 control;
+    snap_capture_reg_t              capture;
+    logic [SNAP_LENGTH_WIDTH-1:0]   length;
+    logic [SNAP_PRE_WIDTH-1:0]      pre;
+    logic                           any_capture;
+    control = snap_ctrl_reg_t'(words[SCtrl]);
+    length = words[SLength][SNAP_LENGTH_WIDTH-1:0];
+    pre = words[SPre][SNAP_PRE_WIDTH-1:0];
+    any_capture = 1'b0;
+    for (int index = 0; index < SNAP_CHANNELS; index++) begin
+      capture = snap_capture_reg_t'(words[SCapture+index]);
+      any_capture |= capture.enable;
+    end
+    return !length[0] && length >= SNAP_LENGTH_WIDTH'(SNAP_LENGTH_MIN) &&
+        length <= SNAP_LENGTH_WIDTH'(SNAP_LENGTH_MAX) &&
+        pre <= SNAP_PRE_WIDTH'(SNAP_PRE_MAX) && SNAP_LENGTH_WIDTH'(pre) <= length &&
+        control.mode != SNAP_RESERVED && (control.mode == SNAP_OFF || any_capture);
+  endfunction
+
   // Legal field values of a whole register word
   function automatic logic global_legal(input int unsigned index, input word_t value);
     qual_reg_t   qual;
@@ -468,11 +588,14 @@ module hdq_ctrl_config
 
   function automatic hdq_sys_cfg_t compose_system(
       input word_t [GlobalWords-1:0] words,
-      input word_t [NUM_CHANNELS-1:0][ChannelWords-1:0] channel_words);
-    hdq_sys_cfg_t  result;
-    veto_reg_t     veto;
-    pair_reg_t     pair;
-    spec_bin_reg_t bin;
+      input word_t [NUM_CHANNELS-1:0][ChannelWords-1:0] channel_words,
+      input word_t [SnapWords-1:0] snap_words);
+    hdq_sys_cfg_t      result;
+    veto_reg_t         veto;
+    pair_reg_t         pair;
+    spec_bin_reg_t     bin;
+    snap_ctrl_reg_t    control;
+    snap_capture_reg_t capture;
     veto                = veto_reg_t'(words[GVeto]);
     result.cpd_mask     = words[GCpdMask][NUM_CHANNELS-1:0];
     result.veto_discard = veto.action;
@@ -499,6 +622,21 @@ module hdq_ctrl_config
       bin = spec_bin_reg_t'(channel_words[channel][CSpec]);
       result.spec.bin_map[channel].offset = bin.offset;
       result.spec.bin_map[channel].shift = bin.shift;
+    end
+    control                  = snap_ctrl_reg_t'(snap_words[SCtrl]);
+    result.snap.mode         = control.mode;
+    result.snap.tap          = control.tap;
+    result.snap.burst_source = control.burst_source;
+    result.snap.trig_mask    = snap_words[STrigMask][NUM_CHANNELS-1:0];
+    result.snap.prescale     = snap_words[SPrescale][SNAP_PRESCALE_WIDTH-1:0];
+    result.snap.pre          = snap_words[SPre][SNAP_PRE_WIDTH-1:0];
+    result.snap.length       = snap_words[SLength][SNAP_LENGTH_WIDTH-1:0];
+    result.snap.budget       = snap_words[SWaveBudget][BUDGET_WIDTH-1:0];
+    result.snap.burst        = snap_words[SWaveBurst][BUDGET_WIDTH-1:0];
+    for (int index = 0; index < SNAP_CHANNELS; index++) begin
+      capture                       = snap_capture_reg_t'(snap_words[SCapture+index]);
+      result.snap.capture[index].enable = capture.enable;
+      result.snap.capture[index].channel = capture.channel;
     end
     return result;
   endfunction
@@ -527,6 +665,7 @@ module hdq_ctrl_config
   // Voted words of the three sets
   word_t        [      GlobalWords-1:0]                       shadow_global;
   word_t        [     NUM_CHANNELS-1:0][    ChannelWords-1:0] shadow_channel;
+  word_t        [        SnapWords-1:0]                       shadow_snap;
   word_t        [        LaneWords-1:0]                       pending_lane;
   word_t        [     NUM_CHANNELS-1:0][LaneChannelWords-1:0] pending_channel;
   hdq_ch_cfg_t  [     NUM_CHANNELS-1:0]                       active_channel;
@@ -541,6 +680,9 @@ module hdq_ctrl_config
   logic         [ChannelIndexWidth-1:0]                       lookup_channel_index;
   logic         [      GlobalWords-1:0]                       global_ok;
   logic         [     NUM_CHANNELS-1:0]                       shape_ok;
+  logic                                                       lookup_snap;
+  logic         [   SnapIndexWidth-1:0]                       lookup_snap_index;
+  logic         [        SnapWords-1:0]                       snap_ok;
 
   assign lookup_global = lookup_addr >= REG_NORMAL_DEADTIME && lookup_addr < REG_CHANNEL_BASE;
   assign lookup_channel_region = lookup_addr >= REG_CHANNEL_BASE &&
@@ -548,6 +690,8 @@ module hdq_ctrl_config
   assign lookup_global_index = lookup_addr[2+:GlobalIndexWidth];
   assign lookup_channel = channel_of(lookup_addr);
   assign lookup_channel_index = lookup_addr[2+:ChannelIndexWidth];
+  assign lookup_snap = lookup_addr >= REG_SNAP_CAPTURE_BASE && lookup_addr <= REG_WAVE_BURST;
+  assign lookup_snap_index = SnapIndexWidth'((lookup_addr - REG_SNAP_CAPTURE_BASE) >> 2);
 
   // Each register's merged value is checked on its own, so the checks run beside the
   // address decode rather than after it.
@@ -565,7 +709,13 @@ module hdq_ctrl_config
       shape_ok[channel] =
           shape_legal(merge_bytes(shadow_channel[channel][CShape], lookup_wdata, lookup_strb));
     end
+    for (int index = 0; index < SnapWords; index++) begin
+      snap_ok[index] = snap_legal(
+          index, merge_bytes(shadow_snap[index], lookup_wdata, lookup_strb) & snap_mask(index));
+    end
   end
+
+  assign commit_legal = snap_commit_legal(shadow_snap);
 
   always_comb begin
     lookup_hit   = 1'b0;
@@ -585,17 +735,22 @@ module hdq_ctrl_config
       if (lookup_channel_index == ChannelIndexWidth'(CShape)) begin
         lookup_legal = shape_ok[lookup_channel];
       end
+    end else if (lookup_snap) begin
+      lookup_hit   = 1'b1;
+      lookup_rdata = shadow_snap[lookup_snap_index];
+      lookup_legal = snap_ok[lookup_snap_index];
     end
   end
 
-  // Scrub order: shadow, pending, then active
+  // Scrub order: shadow, pending, active, then the snapshot shadow words, which came last
   localparam int unsigned ScrubShadowChannel = GlobalWords;
   localparam int unsigned ScrubPendingLane = ScrubShadowChannel + NUM_CHANNELS * ChannelWords;
   localparam int unsigned ScrubPendingChannel = ScrubPendingLane + LaneWords;
   localparam int unsigned ScrubActiveChannel = ScrubPendingChannel +
       NUM_CHANNELS * LaneChannelWords;
   localparam int unsigned ScrubActiveSystem = ScrubActiveChannel + NUM_CHANNELS;
-  localparam int unsigned ScrubWords = ScrubActiveSystem + 1;
+  localparam int unsigned ScrubShadowSnap = ScrubActiveSystem + 1;
+  localparam int unsigned ScrubWords = ScrubShadowSnap + SnapWords;
 
   logic [ScrubWords-1:0] scrub_select;
   logic [ScrubWords-1:0] scrub_corrected;
@@ -624,6 +779,8 @@ module hdq_ctrl_config
   logic [ GlobalIndexWidth-1:0] write_global_index;
   logic [    CHANNEL_WIDTH-1:0] write_channel;
   logic [ChannelIndexWidth-1:0] write_channel_index;
+  logic                         write_snap;
+  logic [   SnapIndexWidth-1:0] write_snap_index;
 
   assign write_global = write_valid && write_addr >= REG_NORMAL_DEADTIME &&
       write_addr < REG_CHANNEL_BASE;
@@ -632,6 +789,9 @@ module hdq_ctrl_config
   assign write_global_index = write_addr[2+:GlobalIndexWidth];
   assign write_channel = channel_of(write_addr);
   assign write_channel_index = write_addr[2+:ChannelIndexWidth];
+  assign write_snap = write_valid && write_addr >= REG_SNAP_CAPTURE_BASE &&
+      write_addr <= REG_WAVE_BURST;
+  assign write_snap_index = SnapIndexWidth'((write_addr - REG_SNAP_CAPTURE_BASE) >> 2);
 
   for (genvar index = 0; index < GlobalWords; index++) begin : g_shadow_global
     hdq_ctrl_tmr #(
@@ -672,6 +832,22 @@ module hdq_ctrl_config
           .corrected (scrub_corrected[Word])
       );
     end
+  end
+
+  for (genvar index = 0; index < SnapWords; index++) begin : g_shadow_snap
+    hdq_ctrl_tmr #(
+        .WIDTH      (APB_DATA_WIDTH),
+        .MASK       (snap_mask(index)),
+        .RESET_VALUE(snap_reset(index))
+    ) u_word (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .load      (write_snap && write_snap_index == SnapIndexWidth'(index)),
+        .load_value(merge_bytes(shadow_snap[index], write_data, write_strb)),
+        .scrub     (scrub_select[ScrubShadowSnap+index]),
+        .value     (shadow_snap[index]),
+        .corrected (scrub_corrected[ScrubShadowSnap+index])
+    );
   end
 
   // Pending set, loaded from the voted shadow by COMMIT
@@ -778,7 +954,7 @@ module hdq_ctrl_config
       .clk       (clk),
       .rst_n     (rst_n),
       .load      (commit),
-      .load_value(compose_system(shadow_global, shadow_channel)),
+      .load_value(compose_system(shadow_global, shadow_channel, shadow_snap)),
       .scrub     (scrub_select[ScrubActiveSystem]),
       .value     (active_system),
       .corrected (scrub_corrected[ScrubActiveSystem])
@@ -818,8 +994,8 @@ module hdq_ctrl_config
     if (!rst_n) begin
       feed_change <= 1'b0;
     end else begin
-      feed_change <= commit &&
-          feed_settings_differ(compose_system(shadow_global, shadow_channel), active_system);
+      feed_change <= commit && feed_settings_differ(
+          compose_system(shadow_global, shadow_channel, shadow_snap), active_system);
     end
   end
 
@@ -863,11 +1039,15 @@ module hdq_ctrl_config
   initial begin
     word_t [ GlobalWords-1:0] reset_global;
     word_t [ChannelWords-1:0] reset_channel;
+    word_t [   SnapWords-1:0] reset_snap;
     for (int index = 0; index < GlobalWords; index++) begin
       reset_global[index] = global_reset(index);
     end
     for (int index = 0; index < ChannelWords; index++) begin
       reset_channel[index] = channel_reset(index);
+    end
+    for (int index = 0; index < SnapWords; index++) begin
+      reset_snap[index] = snap_reset(index);
     end
     a_channel_reset_words :
     assert (compose_channel(
@@ -875,7 +1055,9 @@ module hdq_ctrl_config
     ) == CH_CFG_RESET)
     else $error("hdq_ctrl_config: channel reset words do not match CH_CFG_RESET");
     a_system_reset_words :
-    assert (compose_system(reset_global, {NUM_CHANNELS{reset_channel}}) == SYS_CFG_RESET)
+    assert (compose_system(
+        reset_global, {NUM_CHANNELS{reset_channel}}, reset_snap
+    ) == SYS_CFG_RESET)
     else $error("hdq_ctrl_config: system reset words do not match SYS_CFG_RESET");
 
     // The scrub place of IRQ_MASK holds no setting
@@ -910,6 +1092,11 @@ module hdq_ctrl_config
     assert property (@(posedge clk) disable iff (!rst_n) force_apply[channel] |-> ch_restart[channel])
     else $error("hdq_ctrl_config: forced apply without restart on channel %0d", channel);
   end
+
+  // The reset set passes the record rules, and so does every set a COMMIT made active
+  a_snap_commit_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> commit_legal)
+  else $error("hdq_ctrl_config: COMMIT taken with snapshot settings that break the record rules");
 
   a_system_changes_on_commit :
   assert property (@(posedge clk) disable iff (!rst_n) !commit |=> $stable(active_system))

@@ -799,7 +799,7 @@ package hdq_pkg;
   localparam int unsigned COUNTERS_PER_CHANNEL = 12;
 
   localparam logic [31:0] ID_VALUE = 32'h4844_5141;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
 
   // Reset values of the configuration
   localparam hdq_ch_cfg_t CH_CFG_RESET = '{

@@ -16,6 +16,8 @@ module tb;
   hdq_ch_status_t [   NUM_LANES-1:0] lane_status;
   logic           [  TIME_WIDTH-1:0] time_now;
   logic           [            31:0] pps_period;
+  hdq_snap_status_t                  snap_status;
+  hdq_snap_cmd_t                     snap_cmd;
   hdq_cnt_req_t                      cnt_req;
   hdq_cnt_rsp_t                      cnt_rsp;
   hdq_cfg_t                          cfg;
@@ -38,10 +40,12 @@ module tb;
       .lane_status  (lane_status),
       .time_now     (time_now),
       .pps_period   (pps_period),
+      .snap_status  (snap_status),
       .cnt_req      (cnt_req),
       .cnt_rsp      (cnt_rsp),
       .cfg          (cfg),
       .command      (command),
+      .snap_cmd     (snap_cmd),
       .ch_restart   (ch_restart),
       .force_apply  (force_apply),
       .settings_take(settings_take),
@@ -79,15 +83,20 @@ module tb;
     return addr >= 'h100 && addr < 'h300 && (addr & 'h1F) <= 'h14 && addr % 4 == 0;
   endfunction
 
+  function automatic bit is_snap_reg(input int unsigned addr);
+    return addr >= 'h300 && addr <= 'h328 && addr % 4 == 0;
+  endfunction
+
   function automatic kind_e kind_of(input int unsigned addr);
     if (addr % 4 != 0 || addr > 'hFFF) return K_NONE;
     if (addr >= 'h400 && addr < 'h800) return ((addr & 'h3F) <= 'h2C) ? K_REMOTE : K_NONE;
-    if (is_channel_reg(addr)) return K_SHADOW;
+    if (is_channel_reg(addr) || is_snap_reg(addr)) return K_SHADOW;
     if (addr >= 'h080 && addr <= 'h0D4) return K_SHADOW;
     if (addr >= 'h0E0 && addr <= 'h0FC) return K_SHADOW;
     if (addr >= 'h040 && addr <= 'h04C) return K_RO;
     case (addr)
-      'h000, 'h004, 'h014, 'h018, 'h02C, 'h030, 'h034, 'h03C, 'h054, 'h058, 'h05C, 'h060:
+      'h000, 'h004, 'h014, 'h018, 'h02C, 'h030, 'h034, 'h03C, 'h054, 'h058, 'h05C, 'h060,
+          'h064, 'h068, 'h06C:
       return K_RO;
       'h008, 'h020, 'h024, 'h028: return K_RW;
       'h00C, 'h010: return K_WO;
@@ -109,9 +118,14 @@ module tb;
       endcase
     end
     if (addr >= 'h0E0 && addr <= 'h0FC) return 32'h1FF;
+    if (addr >= 'h300 && addr <= 'h30C) return 32'h10F;
     case (addr)
       'h008: return 32'h1F1;
-      'h01C, 'h020: return 32'h1FFF;
+      'h01C, 'h020: return 32'h3FFF;
+      'h310: return 32'h133;
+      'h314, 'h318, 'h324, 'h328: return 32'hFFFF;
+      'h31C: return 32'h3FF;
+      'h320: return 32'h7FF;
       'h024, 'h028: return 32'hFF_FFFF;
       'h080, 'h084, 'h088, 'h08C: return 32'hFFFF;
       'h090: return 32'hFFFF_0073;
@@ -140,7 +154,13 @@ module tb;
         default: return 32'h0;
       endcase
     end
+    if (addr >= 'h300 && addr <= 'h30C) return (addr - 'h300) / 4;
     case (addr)
+      'h318:   return 1;
+      'h31C:   return 256;
+      'h320:   return 1024;
+      'h324:   return 4500;
+      'h328:   return 1024;
       'h080:   return 450;
       'h084:   return 7875;
       'h088:   return 15750;
@@ -182,6 +202,9 @@ module tb;
       'h0D0: return value[15:0] <= 4500;
       'h0D4: return value[15:0] >= 517;
       'h0A4: return value[7:0] <= 15;
+      'h318: return value[15:0] >= 1;
+      'h324: return value[15:0] <= 4500;
+      'h328: return value[15:0] >= 517;
       default: return addr < 'h0E0 || addr >= 'h100 || pair_legal(addr, value);
     endcase
   endfunction
@@ -208,7 +231,7 @@ module tb;
   bit m_acq;
   bit [3:0] m_test_pattern;
   bit m_burst_enable;
-  bit [12:0] m_irq_status, m_irq_mask;
+  bit [13:0] m_irq_status, m_irq_mask;
   bit m_irq;
   bit [23:0] m_load_hi, m_load_lo, m_now_hi;
   bit [15:0] m_pattern[NUM_LANES];
@@ -220,6 +243,10 @@ module tb;
   bit [15:0] m_burst_count;
   bit m_burst_seen;
   bit m_feed_change;
+  bit m_snap_arm, m_snap_force, m_snap_abort;
+  bit [31:0] m_snap_captures, m_snap_missed;
+  bit [15:0] m_snap_corrected, m_snap_uncorrectable;
+  hdq_snap_status_t m_snap_seen;
 
   // An enabled pair names two channels that no other enabled pair of the shadow set names
   function automatic bit pair_legal(input int unsigned addr, input bit [31:0] value);
@@ -237,8 +264,8 @@ module tb;
     return 1'b1;
   endfunction
 
-  // Triplicated words in the scrubber's order: shadow, pending, active. CH_SPEC has a
-  // shadow word only.
+  // Triplicated words in the scrubber's order: shadow, pending, active, then the snapshot
+  // shadow words. CH_SPEC has a shadow word only.
   localparam int unsigned ChannelWords = 6;
   localparam int unsigned PendingChannelWords = 5;
   localparam int unsigned LaneWords = 8;
@@ -248,8 +275,10 @@ module tb;
   localparam int unsigned WordActiveChannel = WordPendingChannel +
       NUM_CHANNELS * PendingChannelWords;
   localparam int unsigned WordActiveSystem = WordActiveChannel + NUM_CHANNELS;
-  localparam int unsigned ScrubWords = WordActiveSystem + 1;
-  localparam int unsigned ScrubPeriod = 233;
+  localparam int unsigned WordShadowSnap = WordActiveSystem + 1;
+  localparam int unsigned SnapWords = 11;
+  localparam int unsigned ScrubWords = WordShadowSnap + SnapWords;
+  localparam int unsigned ScrubPeriod = 244;
 
   bit [ScrubWords-1:0] m_upset;
   int unsigned m_scrub;
@@ -290,6 +319,8 @@ module tb;
   int unsigned n_take_changed, n_take_same, n_force_changed, n_force_same, n_take_after_commit;
   int unsigned n_spec_overrun, n_spec_errors, n_spec_saturated;
   int unsigned n_burst, n_burst_saturated, n_feed_change, n_feed_same;
+  int unsigned n_snap_refused, n_snap_commit, n_snap_cmd, n_snap_ready, n_snap_saturated;
+  int unsigned n_snap_wrap;
 
   function automatic hdq_ch_cfg_t compose_channel(input int unsigned channel);
     hdq_ch_cfg_t c;
@@ -361,7 +392,31 @@ module tb;
       s.spec.bin_map[ch].offset = m_shadow[('h114+'h20*ch)/4][15:0];
       s.spec.bin_map[ch].shift  = m_shadow[('h114+'h20*ch)/4][19:16];
     end
+    s.snap.mode = snap_mode_e'(m_shadow['h310/4][1:0]);
+    s.snap.tap = snap_tap_e'(m_shadow['h310/4][5:4]);
+    s.snap.burst_source = m_shadow['h310/4][8];
+    s.snap.trig_mask = m_shadow['h314/4][15:0];
+    s.snap.prescale = m_shadow['h318/4][15:0];
+    s.snap.pre = m_shadow['h31C/4][9:0];
+    s.snap.length = m_shadow['h320/4][10:0];
+    s.snap.budget = m_shadow['h324/4][15:0];
+    s.snap.burst = m_shadow['h328/4][15:0];
+    for (int c = 0; c < SNAP_CHANNELS; c++) begin
+      s.snap.capture[c].channel = m_shadow['h300/4+c][3:0];
+      s.snap.capture[c].enable  = m_shadow['h300/4+c][8];
+    end
     return s;
+  endfunction
+
+  // The record rules that a COMMIT checks on the snapshot shadow set
+  function automatic bit snap_commit_legal();
+    int unsigned length = m_shadow['h320/4][10:0];
+    int unsigned pre = m_shadow['h31C/4][9:0];
+    int unsigned mode = m_shadow['h310/4][1:0];
+    bit any_capture = 0;
+    for (int c = 0; c < SNAP_CHANNELS; c++) any_capture |= m_shadow['h300/4+c][8];
+    return length % 2 == 0 && length >= 2 && length <= 1024 && pre <= 512 && pre <= length &&
+        mode != 3 && (mode == 0 || any_capture);
   endfunction
 
   function automatic bit front_end_differs(input hdq_ch_cfg_t a, input hdq_ch_cfg_t b);
@@ -407,6 +462,14 @@ module tb;
     m_burst_count = '0;
     m_burst_seen = 0;
     m_feed_change = 0;
+    m_snap_arm = 0;
+    m_snap_force = 0;
+    m_snap_abort = 0;
+    m_snap_captures = '0;
+    m_snap_missed = '0;
+    m_snap_corrected = '0;
+    m_snap_uncorrectable = '0;
+    m_snap_seen = '0;
     m_access = '{default: 0};
     m_upset = '0;
     m_scrub = 0;
@@ -433,11 +496,14 @@ module tb;
     if (addr >= 'h040 && addr <= 'h04C) return 32'(m_pattern[(addr-'h040)/4]);
     case (addr)
       'h000: return 32'h4844_5141;
-      'h004: return 32'h0001_0200;
+      'h004: return 32'h0001_0300;
       'h008: return {23'd0, m_burst_enable, m_test_pattern, 3'd0, m_acq};
       'h014:
       return {
-        25'd0,
+        22'd0,
+        snap_status.sending,
+        snap_status.filling,
+        snap_status.armed,
         status.spec.readout_busy,
         status.spec.integrating,
         m_pending != 0,
@@ -459,6 +525,9 @@ module tb;
       'h058: return 32'(m_spec_overruns);
       'h05C: return {m_spec_uncorrectable, m_spec_corrected};
       'h060: return 32'(m_burst_count);
+      'h064: return m_snap_captures;
+      'h068: return m_snap_missed;
+      'h06C: return {m_snap_uncorrectable, m_snap_corrected};
       default: return 32'h0;
     endcase
   endfunction
@@ -467,7 +536,7 @@ module tb;
   task automatic model_step();
     bit [NUM_CHANNELS-1:0] idle_seen, slot_seen, apply_idle, apply_force, take_expected;
     bit commit_now, timed_out, first_timed_out;
-    bit [12:0] irq_set, irq_clear;
+    bit [13:0] irq_set, irq_clear;
     bit [ScrubWords-1:0] loaded;
     bit [31:0] clear_bits;
     bit [3:0] test_pattern_next;
@@ -522,6 +591,11 @@ module tb;
            m_time_set
            ));
     end
+    if (snap_cmd.arm !== m_snap_arm || snap_cmd.force_record !== m_snap_force ||
+        snap_cmd.abort_record !== m_snap_abort) begin
+      fail($sformatf("snapshot command %b, expected arm %0d force %0d abort %0d", snap_cmd,
+                     m_snap_arm, m_snap_force, m_snap_abort));
+    end
     if (irq !== m_irq) fail($sformatf("irq %0d, expected %0d", irq, m_irq));
     if (feed_change !== m_feed_change) begin
       fail($sformatf("feed_change %0d, expected %0d", feed_change, m_feed_change));
@@ -537,6 +611,9 @@ module tb;
     m_realign = 0;
     m_flush = 0;
     m_time_set = 0;
+    m_snap_arm = 0;
+    m_snap_force = 0;
+    m_snap_abort = 0;
 
     if (apb_rsp.pready === 1'b1) begin
       if (!m_access.busy) begin
@@ -591,7 +668,7 @@ module tb;
                   m_acq = v[0];
                   m_burst_enable = v[8];
                 end
-                'h020:   m_irq_mask = v[12:0];
+                'h020:   m_irq_mask = v[13:0];
                 'h024:   m_load_hi = v[23:0];
                 'h028:   m_load_lo = v[23:0];
                 default: ;
@@ -599,7 +676,7 @@ module tb;
             end
             K_W1C: begin
               clear_bits = merge(0, d, s);
-              irq_clear  = clear_bits[12:0];
+              irq_clear  = clear_bits[13:0];
             end
             K_WO: begin
               if (a == 'h00C && s[0] && d[0]) commit_now = 1;
@@ -607,6 +684,10 @@ module tb;
                 m_realign = d[0];
                 m_flush = d[1];
                 m_time_set = d[2];
+                m_snap_arm = d[3];
+                m_snap_force = d[4];
+                m_snap_abort = d[5];
+                if (d[5:3] != 0) n_snap_cmd++;
               end
             end
             default: ;
@@ -633,6 +714,9 @@ module tb;
           m_access.error = !model_stopped();
           if (m_access.error) n_time_set_error++;
           else n_time_set_ok++;
+        end else if (a == 'h00C && m_access.strb[0] && m_access.wdata[0]) begin
+          m_access.error = !snap_commit_legal();
+          if (m_access.error) n_snap_refused++;
         end
         if (m_access.strb != 4'hF && m_access.strb != 0) n_strobe_partial++;
       end else if (k != K_WO) begin
@@ -718,6 +802,7 @@ module tb;
     irq_set[10] = status.spec.corrected != 0;
     irq_set[11] = status.spec.uncorrectable != 0;
     irq_set[12] = m_burst_seen;
+    irq_set[13] = m_snap_seen.ready;
     m_align_prev = status.align_error;
 
     m_done_pulse = m_pending != 0 && (apply_idle | apply_force) != 0 &&
@@ -735,6 +820,7 @@ module tb;
       m_feed_change = feed_settings_differ(compose_system(), m_active_sys);
       if (m_feed_change) n_feed_change++;
       else n_feed_same++;
+      if (compose_system().snap != m_active_sys.snap) n_snap_commit++;
       m_active_sys = compose_system();
       m_pending = '1;
       m_commit_cycle = cycle;
@@ -746,7 +832,7 @@ module tb;
     m_corrected_pulse = m_upset[m_scrub] && !loaded[m_scrub];
     if (m_corrected_pulse) n_corrected++;
     if (m_upset[m_scrub] && loaded[m_scrub]) begin
-      if (m_scrub < WordPendingLane) n_race_write++;
+      if (m_scrub < WordPendingLane || m_scrub >= WordShadowSnap) n_race_write++;
       else if (m_scrub >= WordActiveChannel && m_scrub < WordActiveSystem) n_race_take++;
       else n_race_commit++;
     end
@@ -774,6 +860,18 @@ module tb;
     end
     m_burst_seen = status.burst_trigger;
     if (status.burst_trigger) n_burst++;
+
+    // Snapshot counts reach their registers two cycles after the status, as the others do.
+    // The two candidate counts wrap and the error counts saturate.
+    m_snap_captures += 32'(m_snap_seen.captured);
+    m_snap_missed += 32'(m_snap_seen.missed);
+    if (m_snap_seen.corrected) begin
+      if (m_snap_corrected == 16'hFFFF) n_snap_saturated++;
+      else m_snap_corrected++;
+    end
+    if (m_snap_seen.uncorrectable && m_snap_uncorrectable != 16'hFFFF) m_snap_uncorrectable++;
+    if (m_snap_seen.ready) n_snap_ready++;
+    m_snap_seen = snap_status;
 
     m_irq = irq_next;
     if ((irq_clear & m_irq_status) != 0) n_clear++;
@@ -805,12 +903,14 @@ module tb;
   // ---------------------------------------------------------------------------
   function automatic int unsigned shadow_word(input int unsigned addr);
     if (addr < 'h100) return (addr - 'h080) / 4;
+    if (addr >= 'h300) return WordShadowSnap + (addr - 'h300) / 4;
     return WordShadowChannel + (addr - 'h100) / 'h20 * ChannelWords + (addr & 'h1F) / 4;
   endfunction
 
   // Register behind a shadow or pending word
   function automatic int unsigned word_address(input int unsigned word);
     int unsigned index;
+    if (word >= WordShadowSnap) return 'h300 + 4 * (word - WordShadowSnap);
     if (word < WordShadowChannel) return 'h080 + 4 * word;
     if (word < WordPendingLane) begin
       index = word - WordShadowChannel;
@@ -822,7 +922,7 @@ module tb;
   endfunction
 
   function automatic int unsigned word_width(input int unsigned word);
-    if (word < WordActiveChannel) return 32;
+    if (word < WordActiveChannel || word >= WordShadowSnap) return 32;
     if (word < WordActiveSystem) return $bits(hdq_ch_cfg_t);
     return $bits(hdq_sys_cfg_t);
   endfunction
@@ -830,7 +930,7 @@ module tb;
   // The active set keeps every bit of its structs, the others only their fields
   function automatic bit stored_bit(input int unsigned word, input int unsigned bit_index);
     bit [31:0] mask;
-    if (word >= WordActiveChannel) return bit_index < word_width(word);
+    if (word >= WordActiveChannel && word < WordShadowSnap) return bit_index < word_width(word);
     mask = field_mask(word_address(word));
     return mask[bit_index];
   endfunction
@@ -903,6 +1003,10 @@ module tb;
     `TB_TMR_WORD(dut.u_config.u_active_system, WordActiveSystem, $bits(hdq_sys_cfg_t))
   end
 
+  for (genvar index = 0; index < SnapWords; index++) begin : g_shadow_snap
+    `TB_TMR_WORD(dut.u_config.g_shadow_snap[index].u_word, WordShadowSnap + index, 32)
+  end
+
   // Upsets are placed just after a rising edge, so the model sees them in the same cycle
   task automatic inject(input int unsigned word, input int unsigned copy,
                         input int unsigned bit_index);
@@ -915,7 +1019,7 @@ module tb;
     ->inject_event;
     #0;
     m_upset[word] = 1;
-    if (word < WordPendingLane) n_upset_shadow++;
+    if (word < WordPendingLane || word >= WordShadowSnap) n_upset_shadow++;
     else if (word < WordActiveChannel) n_upset_pending++;
     else n_upset_active++;
   endtask
@@ -923,7 +1027,7 @@ module tb;
   task automatic random_upset();
     for (int attempt = 0; attempt < 20; attempt++) begin
       automatic int unsigned word = $urandom_range(ScrubWords - 1);
-      if (!m_upset[word] && (word >= WordActiveChannel || field_mask(
+      if (!m_upset[word] && ((word >= WordActiveChannel && word < WordShadowSnap) || field_mask(
               word_address(word)
           ) != 0)) begin
         inject(word, $urandom_range(2), random_stored_bit(word));
@@ -995,9 +1099,13 @@ module tb;
   int unsigned pulse_percent = 2;
   bit [NUM_CHANNELS-1:0] src_event_active = '0;
   bit [1:0] phase = 0;
+  bit phase_slip = 0;
 
+  // A slip moves the slot phase against the scrub order, whose 244 words are a whole number
+  // of sample periods
   always @(posedge clk) begin
-    phase <= phase + 1;
+    phase <= phase + 1 + 2'(phase_slip);
+    phase_slip = 0;
     time_now <= time_now + 1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       automatic int unsigned ch = lane * NUM_SLOTS + phase;
@@ -1051,6 +1159,18 @@ module tb;
     if ($urandom_range(999) < 4) status.spec.integrating <= $urandom_range(1);
     if ($urandom_range(999) < 4) status.spec.readout_busy <= $urandom_range(1);
     if ($urandom_range(9999) < 3) pps_period <= $urandom;
+
+    // Snapshot unit: state levels, and pulses of records, candidates and ring errors
+    if ($urandom_range(999) < 4) snap_status.armed <= $urandom_range(1);
+    if ($urandom_range(999) < 4) snap_status.filling <= $urandom_range(1);
+    if ($urandom_range(999) < 4) snap_status.sending <= $urandom_range(1);
+    snap_status.ready <= !spec_quiet && (spec_flood || $urandom_range(999) < pulse_percent);
+    snap_status.captured <= !spec_quiet && (spec_flood || $urandom_range(999) < pulse_percent);
+    snap_status.missed <= spec_quiet ? '0 : spec_flood ? SNAP_MISS_WIDTH'(19) :
+        ($urandom_range(999) < pulse_percent) ? SNAP_MISS_WIDTH'($urandom_range(19, 1)) : '0;
+    snap_status.corrected <= !spec_quiet && (spec_flood || $urandom_range(999) < pulse_percent);
+    snap_status.uncorrectable <= !spec_quiet &&
+        (spec_flood || $urandom_range(999) < pulse_percent);
   end
 
   // ---------------------------------------------------------------------------
@@ -1120,8 +1240,16 @@ module tb;
       'h0D0: v[15:0] = $urandom_range(4500, 0);
       'h0D4: v[15:0] = $urandom_range(65535, 517);
       'h0A4: v[7:0] = $urandom_range(15, 0);
+      'h318: v[15:0] = $urandom_range(65535, 1);
+      'h324: v[15:0] = $urandom_range(4500, 0);
+      'h328: v[15:0] = $urandom_range(65535, 517);
+      // Mostly settings that a COMMIT takes, with the capture channels mostly enabled
+      'h310: v[1:0] = $urandom_range(2, 0);
+      'h31C: v[9:0] = $urandom_range(3) == 0 ? $urandom_range(512, 0) : $urandom_range(2, 0);
+      'h320: v[10:0] = 11'(2 * $urandom_range(512, 1));
       default: ;
     endcase
+    if (addr >= 'h300 && addr < 'h310) v[8] = $urandom_range(3) != 0;
     if (addr >= 'h0E0 && addr < 'h100) begin
       v[3:0] = $urandom_range(15, 0);
       v[7:4] = $urandom_range(15, 0);
@@ -1159,9 +1287,25 @@ module tb;
     bit [31:0] rdata;
     bit slverr;
     if (addr == 'h00C) data[0] = $urandom_range(3) != 0;
-    if (addr == 'h010) data = 32'($urandom_range(7));
+    if (addr == 'h010) data = 32'($urandom_range(63));
     apb_transfer(write, addr, data, strb, rdata, slverr);
     idle_cycles($urandom_range(3));
+  endtask
+
+  // One COMMIT case of the snapshot record rules
+  typedef struct {
+    bit [31:0] control;
+    bit [31:0] pre;
+    bit [31:0] length;
+    bit [31:0] capture;
+  } snap_case_t;
+
+  // Snapshot shadow settings that a COMMIT takes, after random writes
+  task automatic snap_settings_legal();
+    write_reg('h310, 32'h0);
+    write_reg('h320, 32'd1024);
+    write_reg('h31C, 32'd256);
+    if (!snap_commit_legal()) fail("snapshot shadow settings still refused");
   endtask
 
   task automatic wait_stopped();
@@ -1244,6 +1388,7 @@ module tb;
   initial begin
     apb_req = '0;
     status = '0;
+    snap_status = '0;
     status.lane_locked = '1;
     status.buffer_ready = 1'b1;
     lane_status = '0;
@@ -1543,7 +1688,129 @@ module tb;
         if (!value[12]) fail($sformatf("IRQ_STATUS %h after a burst trigger", value));
       end
       write_reg('h008, 32'h0);
+
+      // Snapshot counts and the record-ready interrupt, each pulse seen once
+      read_reg('h064, overruns_before);
+      read_reg('h068, errors_before);
+      @(posedge clk);
+      #0.2;
+      snap_status.captured = 1'b1;
+      snap_status.missed = SNAP_MISS_WIDTH'(19);
+      snap_status.ready = 1'b1;
+      snap_status.corrected = 1'b1;
+      snap_status.uncorrectable = 1'b1;
+      @(posedge clk);
+      #0.2;
+      snap_status.captured = 1'b0;
+      snap_status.missed = '0;
+      snap_status.ready = 1'b0;
+      snap_status.corrected = 1'b0;
+      snap_status.uncorrectable = 1'b0;
+      read_reg('h064, overruns_after);
+      read_reg('h068, errors_after);
+      if (overruns_after != overruns_before + 1 || errors_after != errors_before + 19) begin
+        fail($sformatf("SNAP_CAPTURES %h to %h, SNAP_MISSED %h to %h", overruns_before,
+                       overruns_after, errors_before, errors_after));
+      end
+      read_reg('h06C, value);
+      read_reg('h01C, value);
+      if (!value[13]) fail($sformatf("IRQ_STATUS %h after a record ready", value));
+      write_reg('h01C, 32'h0000_2000);
+      read_reg('h01C, value);
+      if (value[13]) fail($sformatf("IRQ_STATUS %h after clearing SNAP_READY", value));
+
+      // The candidate counts wrap
+      @(posedge clk);
+      #0.2;
+      force dut.snap_captures = 32'hFFFF_FFFF;
+      force dut.snap_missed = 32'hFFFF_FFF0;
+      release dut.snap_captures;
+      release dut.snap_missed;
+      m_snap_captures = 32'hFFFF_FFFF;
+      m_snap_missed = 32'hFFFF_FFF0;
+      snap_status.captured = 1'b1;
+      snap_status.missed = SNAP_MISS_WIDTH'(17);
+      @(posedge clk);
+      #0.2;
+      snap_status.captured = 1'b0;
+      snap_status.missed = '0;
+      read_reg('h064, value);
+      if (value != 0) fail($sformatf("SNAP_CAPTURES %h after wrapping", value));
+      read_reg('h068, value);
+      if (value != 1) fail($sformatf("SNAP_MISSED %h after wrapping", value));
+      n_snap_wrap++;
       spec_quiet = 0;
+    end
+
+    // Snapshot commands, alone, together and in a refused TIME_SET write
+    write_reg('h010, 32'h08);
+    write_reg('h010, 32'h10);
+    write_reg('h010, 32'h20);
+    write_reg('h010, 32'h38);
+    write_reg('h010, 32'h3F, 4'h2);
+    write_reg('h008, 32'h1);
+    write_reg('h010, 32'h3C);
+    write_reg('h008, 32'h0);
+
+    // Snapshot settings checked at the write, then the record rules at COMMIT. Every refused
+    // COMMIT holds a lane setting too, which must not be taken.
+    write_reg('h318, 0);
+    write_reg('h318, 1);
+    write_reg('h324, 4501);
+    write_reg('h324, 4500);
+    write_reg('h328, 516);
+    write_reg('h328, 517);
+    write_reg('h328, 32'h0000_0100, 4'b0010);
+    write_reg('h320, 32'h7FF);
+    write_reg('h31C, 32'h3FF);
+    write_reg('h310, 32'hFFFF_FFFF);
+    read_reg('h310, value);
+    if (value != 32'h133) fail($sformatf("SNAP_CTRL reads %h", value));
+    begin
+      automatic hdq_sys_cfg_t settings_before;
+      automatic bit expect_refused;
+      automatic snap_case_t cases[$] = '{
+          '{32'h001, 0, 1023, 32'h105},
+          '{32'h001, 0, 0, 32'h105},
+          '{32'h001, 0, 1, 32'h105},
+          '{32'h001, 0, 1026, 32'h105},
+          '{32'h001, 0, 2046, 32'h105},
+          '{32'h001, 513, 1024, 32'h105},
+          '{32'h002, 302, 300, 32'h105},
+          '{32'h003, 0, 1024, 32'h105},
+          '{32'h001, 0, 1024, 32'h005},
+          '{32'h002, 0, 1024, 32'h005},
+          '{32'h001, 2, 2, 32'h105},
+          '{32'h002, 512, 1024, 32'h10F},
+          '{32'h131, 0, 2, 32'h100},
+          '{32'h000, 1000, 1000, 32'h000},
+          '{32'h000, 7, 1000, 32'h000}
+      };
+      foreach (cases[i]) begin
+        write_reg('h310, cases[i].control);
+        write_reg('h31C, cases[i].pre);
+        write_reg('h320, cases[i].length);
+        write_reg('h300 + 4 * (i % 4), cases[i].capture);
+        for (int c = 0; c < 4; c++) begin
+          if (c != i % 4) write_reg('h300 + 4 * c, 32'(c));
+        end
+        write_reg('h100 + 'h20 * (i % 16), {16'(200 + i), 16'(20 + i)});
+        expect_refused = !snap_commit_legal();
+        settings_before = cfg.sys;
+        apb_transfer(1, 'h00C, 1, 4'hF, value, slverr);
+        if (slverr != expect_refused) begin
+          fail($sformatf("snapshot case %0d: COMMIT PSLVERR %0d, expected %0d", i, slverr,
+                         expect_refused));
+        end
+        idle_cycles(2);
+        if (expect_refused && (cfg.sys !== settings_before || m_pending != 0)) begin
+          fail($sformatf("snapshot case %0d: a refused COMMIT changed the settings", i));
+        end
+        if (!expect_refused && cfg.sys.snap.length !== cases[i].length[10:0]) begin
+          fail($sformatf("snapshot case %0d: LENGTH %0d after COMMIT", i, cfg.sys.snap.length));
+        end
+        wait (m_pending == 0);
+      end
     end
 
     // Random traffic with idle samples, status events and upsets
@@ -1558,6 +1825,7 @@ module tb;
       if (i % 500 == 300) quiet = 0;
       random_access();
     end
+    snap_settings_legal();
 
     // Reset in the middle of traffic, each time followed by an access
     for (int i = 0; i < 12; i++) begin
@@ -1575,6 +1843,7 @@ module tb;
       join
       random_access();
     end
+    snap_settings_legal();
 
     // Upsets in every set of channel 9, each alone
     upset_per_mille = 0;
@@ -1651,7 +1920,10 @@ module tb;
       write_reg('h104 + 'h20 * 9, 32'h4 | 32'($urandom_range(3)));
       write_reg('h00C, 1);
       wait (m_pending == 16'h0200);
-      do wait_scrub(word - 1); while (phase != 2'd1);
+      do begin
+        wait_scrub(word - 1);
+        if (phase != 2'd1) phase_slip = 1;
+      end while (phase != 2'd1);
       inject(word, $urandom_range(2), random_stored_bit(word));
       idle_percent = 100;
       idle_allowed[9] = 1;
@@ -1694,6 +1966,8 @@ module tb;
     if (value != 32'hFFFF_FFFF) fail($sformatf("SPEC_ERRORS %h after the flood", value));
     read_reg('h060, value);
     if (value != 32'hFFFF) fail($sformatf("BURST_COUNT %h after the flood", value));
+    read_reg('h06C, value);
+    if (value != 32'hFFFF_FFFF) fail($sformatf("SNAP_ERRORS %h after the flood", value));
     spec_quiet = 0;
     for (int lane = 0; lane < NUM_LANES; lane++) read_reg('h040 + 4 * lane, value);
     if (value != 32'hFFFF) fail($sformatf("PATTERN_ERRORS(3) %h after the flood", value));
@@ -1756,7 +2030,8 @@ module tb;
         n_take_changed == 0 || n_take_same == 0 || n_force_changed == 0 || n_force_same == 0 ||
         n_take_after_commit == 0 || n_spec_overrun == 0 || n_spec_errors == 0 ||
         n_spec_saturated == 0 || n_burst == 0 || n_burst_saturated == 0 || n_feed_change == 0 ||
-        n_feed_same == 0) begin
+        n_feed_same == 0 || n_snap_refused < 8 || n_snap_commit < 5 || n_snap_cmd < 5 ||
+        n_snap_ready == 0 || n_snap_saturated == 0 || n_snap_wrap == 0) begin
       fail("a scenario was not reached");
     end
     $display("applies %0d (restart %0d, none %0d), forced %0d, commits %0d (again %0d)",
@@ -1777,6 +2052,10 @@ module tb;
              n_take_after_commit, n_spec_overrun, n_spec_errors);
     $display("burst triggers %0d (at the top %0d), commits changing the feed %0d, not %0d",
              n_burst, n_burst_saturated, n_feed_change, n_feed_same);
+    $display("snapshot: refused commits %0d, commits of new settings %0d, command writes %0d",
+             n_snap_refused, n_snap_commit, n_snap_cmd);
+    $display("snapshot: records ready %0d, saturated error cycles %0d, counter wraps %0d",
+             n_snap_ready, n_snap_saturated, n_snap_wrap);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
