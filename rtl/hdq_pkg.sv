@@ -149,13 +149,14 @@ package hdq_pkg;
   localparam int unsigned SNAP_LENGTH_MAX = SNAP_REGION_SAMPLES;
   localparam int unsigned SNAP_PRESCALE_WIDTH = 16;
   localparam int unsigned SNAP_SEQUENCE_WIDTH = 16;
-  // Tap latency from the lane's port cycle of a sample to its tap entry: RAW and
-  // BASELINE_SUB leave after one more sample period than the input stage, FAST and SHAPED
-  // after three
+  // Tap latency from the port cycle of a sample to its tap entry at the lane's edge. The
+  // input stage shows a sample three cycles after its port cycle, RAW and BASELINE_SUB leave
+  // one sample period after that and FAST and SHAPED three, so every tap entry of slot s
+  // comes in a cycle of common phase s.
   localparam int unsigned SNAP_TAP_EARLY_PERIODS = 1;
   localparam int unsigned SNAP_TAP_LATE_PERIODS = 3;
-  localparam int unsigned SNAP_TAP_EARLY_CYCLES = 2 + CYCLES_PER_SAMPLE * SNAP_TAP_EARLY_PERIODS;
-  localparam int unsigned SNAP_TAP_LATE_CYCLES = 2 + CYCLES_PER_SAMPLE * SNAP_TAP_LATE_PERIODS;
+  localparam int unsigned SNAP_TAP_EARLY_CYCLES = 3 + CYCLES_PER_SAMPLE * SNAP_TAP_EARLY_PERIODS;
+  localparam int unsigned SNAP_TAP_LATE_CYCLES = 3 + CYCLES_PER_SAMPLE * SNAP_TAP_LATE_PERIODS;
   // Sample periods from the qualifying sample of an open to its decision
   localparam int unsigned SNAP_OPEN_DECISION = 6;
   // Candidates of one decision: a FORCE, a burst trigger pulse and an open a channel
@@ -309,16 +310,16 @@ package hdq_pkg;
   // Snapshot settings. The unit takes all but the budget and burst when it arms, and the
   // scheduler takes those two at a packet boundary.
   typedef struct packed {
-    snap_mode_e                                 mode;
-    snap_tap_e                                  tap;
-    logic                                       burst_source;
-    logic [NUM_CHANNELS-1:0]                    trig_mask;
-    logic [SNAP_PRESCALE_WIDTH-1:0]             prescale;
-    logic [SNAP_PRE_WIDTH-1:0]                  pre;
-    logic [SNAP_LENGTH_WIDTH-1:0]               length;
-    hdq_snap_capture_cfg_t [SNAP_CHANNELS-1:0]  capture;
-    logic [BUDGET_WIDTH-1:0]                    budget;
-    logic [BUDGET_WIDTH-1:0]                    burst;
+    snap_mode_e                                mode;
+    snap_tap_e                                 tap;
+    logic                                      burst_source;
+    logic [NUM_CHANNELS-1:0]                   trig_mask;
+    logic [SNAP_PRESCALE_WIDTH-1:0]            prescale;
+    logic [SNAP_PRE_WIDTH-1:0]                 pre;
+    logic [SNAP_LENGTH_WIDTH-1:0]              length;
+    hdq_snap_capture_cfg_t [SNAP_CHANNELS-1:0] capture;
+    logic [BUDGET_WIDTH-1:0]                   budget;
+    logic [BUDGET_WIDTH-1:0]                   burst;
   } hdq_snap_cfg_t;
 
   // Settings outside the lanes
@@ -582,9 +583,9 @@ package hdq_pkg;
   // A Schmitt open of one lane, one cycle after the trigger status of its qualifying
   // sample q. Lag is q minus the open sample, RISE_QUAL - 1 of the set in force at q.
   typedef struct packed {
-    logic                   valid;
-    logic [SLOT_WIDTH-1:0]  slot;
-    logic [QUAL_WIDTH-1:0]  lag;
+    logic                  valid;
+    logic [SLOT_WIDTH-1:0] slot;
+    logic [QUAL_WIDTH-1:0] lag;
   } hdq_snap_open_t;
 
   // Snapshot commands from control, one-cycle pulses in the cycle after the CMD write
