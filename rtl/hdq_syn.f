@@ -37,5 +37,9 @@ rtl/hdq_spectra_decode.sv
 rtl/hdq_spectra_lane.sv
 rtl/hdq_spectra_readout.sv
 rtl/hdq_spectra.sv
+rtl/hdq_snap_capture.sv
+rtl/hdq_snap_record.sv
+rtl/hdq_snap_readout.sv
+rtl/hdq_snap.sv
 rtl/hdq_feed.sv
 rtl/hdq_top.sv
