@@ -21,9 +21,10 @@ module hdq_snap
     input  hdq_snap_open_t [LANES-1:0] open,
     output snap_tap_e                  tap_select,
 
-    // Record flags and the burst trigger
+    // Record flag sources and the burst trigger
     input logic [LANES*NUM_SLOTS-1:0] settings_take,
-    input logic                       time_load,
+    input logic [          LANES-1:0] test_pattern,
+    input logic                       realign,
     input hdq_burst_trigger_t         burst_trigger,
 
     // Scheduler
@@ -61,14 +62,12 @@ module hdq_snap
   end
 
   // Capture and ring writes
-  logic                                     restart;
   logic [1:0]                               tap_periods;
   logic [Captures-1:0]                      capture_enable;
   logic [Captures-1:0][CHANNEL_WIDTH-1:0]   capture_channel;
   logic [SampleCountWidth-1:0]              count;
   logic                                     pair_done;
   logic [PairWidth-1:0]                     pair_index;
-  logic                                     pair_clean;
   logic [Captures-1:0]                      pair_invalid;
   logic                                     pair_write;
   logic                                     write_enable;
@@ -87,14 +86,12 @@ module hdq_snap
       .tap_start   (time_code.sample_start),
       .tap_valid   (tap_valid),
       .tap_value   (tap_value),
-      .restart     (restart),
       .tap_periods (tap_periods),
       .enable      (capture_enable),
       .channel     (capture_channel),
       .count       (count),
       .pair_done   (pair_done),
       .pair_index  (pair_index),
-      .pair_clean  (pair_clean),
       .pair_invalid(pair_invalid),
       .pair_write  (pair_write),
       .write_enable(write_enable),
@@ -110,6 +107,7 @@ module hdq_snap
   logic [Captures-1:0][WAVE_HEAD_WORDS-1:0][STREAM_WIDTH-1:0]  head;
   logic [Captures-1:0][STREAM_WIDTH-1:0]                       status;
   logic                                                        cut;
+  logic                                                        on_stream;
   logic                                                        readout_busy;
   logic                                                        readout_done;
   hdq_snap_status_t                                            record_status;
@@ -128,16 +126,15 @@ module hdq_snap
       .time_code      (time_code),
       .open           (open),
       .settings_take  (settings_take),
-      .time_load      (time_load),
+      .test_pattern   (test_pattern),
+      .realign        (realign),
       .tap_start      (time_code.sample_start),
       .count          (count),
       .pair_done      (pair_done),
       .pair_index     (pair_index),
-      .pair_clean     (pair_clean),
       .pair_invalid   (pair_invalid),
       .pair_write     (pair_write),
       .write_busy     (write_busy),
-      .restart        (restart),
       .tap            (tap_select),
       .tap_periods    (tap_periods),
       .capture_enable (capture_enable),
@@ -148,6 +145,7 @@ module hdq_snap
       .head           (head),
       .status         (status),
       .cut            (cut),
+      .on_stream      (on_stream),
       .readout_busy   (readout_busy),
       .readout_done   (readout_done),
       .snap_status    (record_status)
@@ -185,6 +183,7 @@ module hdq_snap
       .wave_words  (readout_words),
       .wave_ready  (wave_ready),
       .wave_sent   (wave_sent),
+      .on_stream   (on_stream),
       .busy        (readout_busy),
       .done        (readout_done),
       .error_single(error_single),

@@ -11,8 +11,6 @@ module hdq_snap_capture
     parameter  int unsigned CAPTURES     = 4,
     parameter  int unsigned REGION_WORDS = 512,
     parameter  int unsigned SAMPLE_COUNT_WIDTH  = 12,
-    // Cycles after a restart during which a sample is not counted as clean
-    parameter  int unsigned SETTLE       = 32,
     localparam int unsigned CaptureWidth = $clog2(CAPTURES),
     localparam int unsigned RegionWidth  = $clog2(REGION_WORDS),
     localparam int unsigned AddrWidth    = CaptureWidth + RegionWidth,
@@ -27,7 +25,6 @@ module hdq_snap_capture
     input logic [LANES-1:0][   SAMPLE_WIDTH-1:0] tap_value,
 
     // Settings taken at arming
-    input logic                                  restart,
     input logic [1:0]                            tap_periods,
     input logic [CAPTURES-1:0]                   enable,
     input logic [CAPTURES-1:0][CHANNEL_WIDTH-1:0] channel,
@@ -36,7 +33,6 @@ module hdq_snap_capture
     output logic [SAMPLE_COUNT_WIDTH-1:0] count,
     output logic                   pair_done,
     output logic [  PairWidth-1:0] pair_index,
-    output logic                   pair_clean,
     output logic [   CAPTURES-1:0] pair_invalid,
     input  logic                   pair_write,
 
@@ -47,7 +43,6 @@ module hdq_snap_capture
     output logic                       write_busy
 );
 
-  localparam int unsigned SettleWidth = $clog2(SETTLE + 1);
   localparam int unsigned StepWidth = CaptureWidth + 1;
 
   // Phase within the sample period on the tap buses
@@ -91,67 +86,37 @@ module hdq_snap_capture
     end
   end
 
-  // A sample is clean when no restart came while it was captured or during the settle time
-  // before it, so a pair taken partly under the old settings never counts for a record
-  logic [SettleWidth-1:0] settle;
-  logic                   period_dirty;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle       <= SettleWidth'(SETTLE);
-      period_dirty <= 1'b1;
-    end else begin
-      if (restart) begin
-        settle <= SettleWidth'(SETTLE);
-      end else if (settle != '0) begin
-        settle <= settle - 1'b1;
-      end
-      if (tap_start) begin
-        period_dirty <= restart || settle != '0;
-      end else if (restart || settle != '0) begin
-        period_dirty <= 1'b1;
-      end
-    end
-  end
-
   // Pair packing, in the tap_start cycle that follows a complete sample period on the bus. That
   // sample entered the lanes a tap's latency before the period that just ended. The earlier
   // sample of a pair sits in the low half of the word.
   logic [SAMPLE_COUNT_WIDTH-1:0]         completed;
   logic [CAPTURES-1:0][SAMPLE_WIDTH-1:0] low;
   logic [CAPTURES-1:0]                   low_valid;
-  logic                                  low_clean;
   logic [CAPTURES-1:0][STREAM_WIDTH-1:0] pair_data;
   logic                                  odd_done;
-  logic                                  clean_now;
 
   assign completed = count - SAMPLE_COUNT_WIDTH'(tap_periods);
   assign odd_done = tap_start && completed[0];
-  assign clean_now = !period_dirty && !restart;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       low          <= '0;
       low_valid    <= '0;
-      low_clean    <= 1'b0;
       pair_data    <= '0;
       pair_done    <= 1'b0;
       pair_index   <= '0;
-      pair_clean   <= 1'b0;
       pair_invalid <= '0;
     end else begin
       pair_done <= odd_done;
       if (tap_start && !completed[0]) begin
         low       <= captured;
         low_valid <= captured_valid;
-        low_clean <= clean_now;
       end
       if (odd_done) begin
         for (int capture = 0; capture < CAPTURES; capture++) begin
           pair_data[capture] <= {captured[capture], low[capture]};
         end
         pair_index   <= completed[SAMPLE_COUNT_WIDTH-1:1];
-        pair_clean   <= low_clean && clean_now;
         pair_invalid <= ~(captured_valid & low_valid);
       end
     end

@@ -2,7 +2,8 @@
 // We issue one word a cycle while the prefetch FIFO has room for everything in flight, and each
 // word goes through the spectra's read and decode stage, so a packet the scheduler has started
 // never runs dry. The status word follows the last sample word through the same stage and so
-// carries the SECDED findings of its packet. A cut lets a started packet finish and drops the rest.
+// carries the SECDED findings of its packet. A cut (ABORT or ARM) lets the packet on the stream
+// finish and drops the rest, and the FIFO drops what is still in flight behind it.
 module hdq_snap_readout
   import hdq_pkg::*;
 #(
@@ -39,6 +40,7 @@ module hdq_snap_readout
     input  logic                        wave_ready,
     input  logic                        wave_sent,
 
+    output logic on_stream,
     output logic busy,
     output logic done,
     output logic error_single,
@@ -83,6 +85,8 @@ module hdq_snap_readout
   logic       [   PacketWidth-1:0] status_index;
   logic       [   RegionWidth-1:0] pointer;
   logic       [      CAPTURES-1:0] rest;
+  logic       [FifoCountWidth-1:0] in_flight;
+  logic       [FifoCountWidth-1:0] fifo_count;
   logic       [FifoCountWidth-1:0] reserved;
   logic                            issue;
   logic                            packet_end;
@@ -96,9 +100,11 @@ module hdq_snap_readout
   logic                            discarding;
   logic       [     LeadWidth-1:0] lead;
   logic                            cut_now;
-  logic                            cut_keeps;
   logic                            issue_stops;
+  logic                            enter_discard;
+  logic                            taken_last;
 
+  assign reserved = in_flight + fifo_count;
   assign issue = issuing && 32'(reserved) < FifoDepth;
   assign packet_end = word == status_index;
   assign next_capture = lowest_capture(rest);
@@ -117,8 +123,8 @@ module hdq_snap_readout
   // A cut keeps the packet that has a word on the stream. The issue then runs to the end of
   // that packet if it is still inside it, and stops at once if it has moved on.
   assign cut_now = cut && active && !cutting;
-  assign cut_keeps = out_started;
-  assign issue_stops = cut_now && (!cut_keeps || lead != '0);
+  assign issue_stops = cut_now && (!out_started || lead != '0);
+  assign enter_discard = (cut_now && !out_started) || (cutting && !discarding && taken_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,7 +231,7 @@ module hdq_snap_readout
     if (!rst_n) begin
       packet_single <= 1'b0;
       packet_double <= 1'b0;
-    end else if (decode_valid && decode_item.kind == WORD_STATUS) begin
+    end else if (start || (decode_valid && decode_item.kind == WORD_STATUS)) begin
       packet_single <= 1'b0;
       packet_double <= 1'b0;
     end else begin
@@ -242,16 +248,13 @@ module hdq_snap_readout
   logic [     FifoDepth-1:0]                   fifo_double;
   logic [ FifoAddrWidth-1:0]                   write_pointer;
   logic [ FifoAddrWidth-1:0]                   read_pointer;
-  logic [FifoCountWidth-1:0]                   fifo_count;
   logic                                        push;
   logic                                        present;
   logic                                        take;
-  logic                                        pop;
 
-  assign push = decode_valid;
-  assign present = fifo_count != '0 && !discarding && !(cut_now && !cut_keeps);
+  assign push = decode_valid && !discarding;
+  assign present = fifo_count != '0 && !discarding && !(cut_now && !out_started);
   assign take = wave_ready && present;
-  assign pop = take || (discarding && fifo_count != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,7 +265,7 @@ module hdq_snap_readout
       write_pointer <= '0;
       read_pointer  <= '0;
       fifo_count    <= '0;
-      reserved      <= '0;
+      in_flight     <= '0;
     end else begin
       if (push) begin
         fifo_data[write_pointer]   <= assembled;
@@ -271,11 +274,16 @@ module hdq_snap_readout
         fifo_double[write_pointer] <= decode_double;
         write_pointer              <= write_pointer + 1'b1;
       end
-      if (pop) begin
-        read_pointer <= read_pointer + 1'b1;
+      if (enter_discard) begin
+        read_pointer <= write_pointer + FifoAddrWidth'(push);
+        fifo_count   <= '0;
+      end else begin
+        if (take) begin
+          read_pointer <= read_pointer + 1'b1;
+        end
+        fifo_count <= fifo_count + FifoCountWidth'(push) - FifoCountWidth'(take);
       end
-      fifo_count <= fifo_count + FifoCountWidth'(push) - FifoCountWidth'(pop);
-      reserved   <= reserved + FifoCountWidth'(issue) - FifoCountWidth'(pop);
+      in_flight <= in_flight + FifoCountWidth'(issue) - FifoCountWidth'(decode_valid);
     end
   end
 
@@ -290,10 +298,10 @@ module hdq_snap_readout
 
   // Packets between issue and stream. The lead counts packets whose status word was issued
   // but not yet taken, so it is 0 while the issue is inside the packet at the FIFO head.
-  logic taken_last;
   logic [1:0] unsent;
 
   assign taken_last = take && wave_word.last;
+  assign on_stream = out_started || unsent != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,7 +316,7 @@ module hdq_snap_readout
       if (start) begin
         active     <= 1'b1;
         wave_words <= PacketWidth'(HEAD_WORDS + 1) + sample_words;
-      end else if (done) begin
+      end else if (done || (cut_now && !on_stream)) begin
         active <= 1'b0;
       end
 
@@ -316,29 +324,39 @@ module hdq_snap_readout
         out_started <= !wave_word.last;
       end
 
-      lead   <= lead + LeadWidth'(issue && packet_end) - LeadWidth'(taken_last);
       unsent <= unsent + 2'(taken_last) - 2'(wave_sent);
 
+      if (start || enter_discard) begin
+        lead <= '0;
+      end else begin
+        lead <= lead + LeadWidth'(issue && packet_end) - LeadWidth'(taken_last);
+      end
+
       if (start || done) begin
-        cutting    <= 1'b0;
-        discarding <= 1'b0;
+        cutting <= 1'b0;
       end else if (cut_now) begin
-        cutting    <= 1'b1;
-        discarding <= !cut_keeps || taken_last;
-      end else if (cutting && taken_last) begin
+        cutting <= 1'b1;
+      end
+
+      // The drop ends once nothing is in flight behind it
+      if (enter_discard) begin
         discarding <= 1'b1;
+      end else if (discarding && !issuing && in_flight == '0) begin
+        discarding <= 1'b0;
       end
     end
   end
 
   assign busy = active;
-  assign done = active && !issuing && reserved == '0 && unsent == '0;
+  assign done = active && !issuing && unsent == '0 && !out_started &&
+      (discarding || (fifo_count == '0 && in_flight == '0));
 
 `ifndef SYNTHESIS
   // Assertions
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !active && enable != '0)
-  else $error("hdq_snap_readout: start while a readout runs or with no capture channel");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> !active && !discarding && enable != '0)
+  else $error("hdq_snap_readout: start while a readout runs or drops, or with no capture channel");
 
   a_words_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -347,7 +365,7 @@ module hdq_snap_readout
                REGION_WORDS);
 
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> 32'(fifo_count) < FifoDepth || pop)
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> 32'(fifo_count) < FifoDepth || take)
   else $error("hdq_snap_readout: prefetch FIFO overflows");
 
   a_reserved_bound :
@@ -379,6 +397,10 @@ module hdq_snap_readout
   a_no_word_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) !active |-> !wave_word.valid && !issuing)
   else $error("hdq_snap_readout: a word or a read without a readout");
+
+  a_wait_on_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) cutting && active |-> on_stream || done)
+  else $error("hdq_snap_readout: waiting for a packet that is not on the stream");
 `endif
 
   if (CAPTURES < 2 || (1 << CaptureWidth) != CAPTURES) begin : g_captures_check
