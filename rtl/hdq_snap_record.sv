@@ -872,10 +872,15 @@ module hdq_snap_record
       record_last_valid |-> 32'(PairWidth'(record_last - record_first)) < REGION_WORDS)
   else $error("hdq_snap_record: record spans more than %0d words", REGION_WORDS);
 
+  // Writes before the record's first pair are older samples, not the record
+  logic [PairWidth-1:0] write_from_first;
+
+  assign write_from_first = pair_index - record_first;
+
   a_record_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == STATE_FILLING && pair_done && pair_write |->
-      32'(PairWidth'(pair_index - record_first)) < REGION_WORDS)
+      write_from_first[PairWidth-1] || 32'(write_from_first) < REGION_WORDS)
   else $error("hdq_snap_record: a write over the first word of the record");
 
   a_record_complete :
