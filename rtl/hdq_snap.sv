@@ -42,6 +42,7 @@ module hdq_snap
   localparam int unsigned RegionWidth = $clog2(RegionWords);
   localparam int unsigned SampleCountWidth = RegionWidth + 3;
   localparam int unsigned PairWidth = SampleCountWidth - 1;
+  localparam int unsigned PacketWidth = $clog2(WAVE_HEAD_WORDS + RegionWords + 2);
   localparam int unsigned StatusCorrected = 0;
   localparam int unsigned StatusUncorrectable = 1;
 
@@ -156,7 +157,7 @@ module hdq_snap
   logic [RingAddrWidth-1:0]   read_addr;
   logic [SNAP_CODE_WIDTH-1:0] ring_rdata;
   hdq_word_t                  readout_word;
-  logic [WAVE_WORDS_WIDTH-1:0] readout_words;
+  logic [PacketWidth-1:0]      readout_words;
   logic                       error_single;
   logic                       error_double;
 
@@ -172,7 +173,7 @@ module hdq_snap
       .start       (readout_start),
       .enable      (capture_enable),
       .first_word  (first_word),
-      .sample_words(sample_words),
+      .sample_words(PacketWidth'(sample_words)),
       .head        (head),
       .status      (status),
       .cut         (cut),
@@ -193,7 +194,7 @@ module hdq_snap
   assign wave_word = '{
           valid: readout_word.valid,
           last: readout_word.last,
-          words: readout_words,
+          words: WAVE_WORDS_WIDTH'(readout_words),
           data: readout_word.data
       };
 

@@ -101,6 +101,7 @@ module hdq_snap_record
   logic       [      Channels-1:0]     trig_mask;
   logic       [ PrescaleWidth-1:0]     prescale;
   logic       [      PreWidth-1:0]     pre;
+  logic       [      PreWidth-1:0]     pre_plus_one;
   logic       [   LengthWidth-1:0]     length;
   logic                                command;
   logic                                cut_pending;
@@ -126,6 +127,7 @@ module hdq_snap_record
       trig_mask       <= '0;
       prescale        <= PrescaleWidth'(1);
       pre             <= '0;
+      pre_plus_one    <= PreWidth'(1);
       length          <= LengthWidth'(SNAP_LENGTH_MIN);
       capture_enable  <= '0;
       capture_channel <= '0;
@@ -141,6 +143,7 @@ module hdq_snap_record
         trig_mask    <= snap_cfg.trig_mask;
         prescale     <= snap_cfg.prescale;
         pre          <= snap_cfg.pre;
+        pre_plus_one <= snap_cfg.pre + 1'b1;
         length       <= snap_cfg.length;
         for (int capture = 0; capture < CAPTURES; capture++) begin
           capture_enable[capture]  <= snap_cfg.capture[capture].enable;
@@ -183,6 +186,13 @@ module hdq_snap_record
   function automatic logic from_fill(input logic [Width-1:0] sample);
     return fill_old || !negative(sample - fill_start);
   endfunction
+
+  // The same at a tap_start, which may be the fill start itself
+  logic [Width-1:0] fill_start_next;
+  logic             fill_old_next;
+
+  assign fill_start_next = fill_now ? fill_next : fill_start;
+  assign fill_old_next   = !fill_now && fill_old;
 
   // Time code of the periods before this one. At a tap_start the time base already shows
   // the new period, so a load shows up there as a count that did not move on by one.
@@ -250,6 +260,31 @@ module hdq_snap_record
     end
   end
 
+  // First pair of a record, from its reference less PRE, one sample earlier when that is odd
+  function automatic logic [PairWidth-1:0] start_pair(input logic [Width-1:0] sample,
+                                                      input logic [PreWidth-1:0] pre_samples);
+    logic [Width-1:0] difference;
+    difference = sample - Width'(pre_samples);
+    return PairWidth'(difference >> 1);
+  endfunction
+
+  // First pairs of the held opens, worked out ahead so that the load only has to compare
+  // them with the fill start. An arming takes its PRE at once.
+  logic [Channels-1:0][PairWidth-1:0] held_start;
+  logic [PreWidth-1:0]                pre_now;
+
+  assign pre_now = arm_now ? snap_cfg.pre : pre;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_start <= '0;
+    end else if (!tap_start) begin
+      for (int channel = 0; channel < Channels; channel++) begin
+        held_start[channel] <= start_pair(held.sample[channel], pre_now);
+      end
+    end
+  end
+
   // FORCE and burst. Both are decided two tap_starts after the one before them, the FORCE on
   // the sample of that period and the burst on the period before it.
   logic                          force_next;
@@ -287,13 +322,6 @@ module hdq_snap_record
     end
   end
 
-  // First pair of a record, from its reference less PRE, one sample earlier when that is odd
-  function automatic logic [PairWidth-1:0] start_pair(input logic [Width-1:0] sample,
-                                                      input logic [PreWidth-1:0] pre_samples);
-    logic [Width-1:0] difference;
-    difference = sample - Width'(pre_samples);
-    return PairWidth'(difference >> 1);
-  endfunction
 
   // Decision of period D = count + 1, taken at its tap_start
   logic                                     decide;
@@ -306,6 +334,7 @@ module hdq_snap_record
   logic [     PairWidth-1:0]                decide_burst_start;
   logic [      Channels-1:0]                decide_open;
   logic [      Channels-1:0][PairWidth-1:0] decide_start;
+  logic [      Channels-1:0]                decide_ready;
   logic [      Channels-1:0][QUAL_WIDTH-1:0] decide_lag;
   logic [      Channels-1:0]                decide_odd;
   logic [         Width-1:0]                decide_qualify;
@@ -326,6 +355,7 @@ module hdq_snap_record
       decide_burst_start  <= '0;
       decide_open         <= '0;
       decide_start        <= '0;
+      decide_ready        <= '0;
       decide_lag          <= '0;
       decide_odd          <= '0;
       decide_qualify      <= '0;
@@ -351,7 +381,9 @@ module hdq_snap_record
         decide_time_open    <= time_line[TimeHistory-1];
         decide_counting     <= fill_now ? mode != SNAP_OFF : state != STATE_IDLE && !go_idle;
         for (int channel = 0; channel < Channels; channel++) begin
-          decide_start[channel] <= start_pair(held.sample[channel], pre);
+          decide_start[channel] <= held_start[channel];
+          decide_ready[channel] <= fill_old_next ||
+              !negative({held_start[channel], 1'b0} - fill_start_next);
           decide_odd[channel]   <= held.sample[channel][0] ^ pre[0];
         end
       end else begin
@@ -376,6 +408,7 @@ module hdq_snap_record
   logic [StepCandidates-1:0][PairWidth-1:0]                step_start;
   logic [        LANES-1:0]                                step_open;
   logic [        LANES-1:0][PairWidth-1:0]                 step_open_start;
+  logic [        LANES-1:0]                                step_open_ready;
   logic [               2:0]                               opens_now;
   logic                                                    taken;
   logic                                                    free;
@@ -389,6 +422,7 @@ module hdq_snap_record
     for (int lane = 0; lane < LANES; lane++) begin
       step_open[lane]       = decide_open[lane*NUM_SLOTS+32'(decide_step)];
       step_open_start[lane] = decide_start[lane*NUM_SLOTS+32'(decide_step)];
+      step_open_ready[lane] = decide_ready[lane*NUM_SLOTS+32'(decide_step)];
     end
     step_valid    = '0;
     step_valid[0] = decide && counting && decide_step == '0 && decide_force;
@@ -402,20 +436,25 @@ module hdq_snap_record
     end
   end
 
+  // The j-th open of the step (from 1) is kept when left is at most j and j - left is a
+  // multiple of N. Both are small, so we compare left with constants and take no full add.
+  logic left_small;
+
+  assign left_small = left < PrescaleWidth'(8);
+
   always_comb begin
-    logic [PrescaleWidth-1:0] place;
+    logic [2:0] place;
     step_kept = step_valid;
     opens_now = '0;
     place     = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (step_valid[2+lane]) begin
-        // Opens past the next kept one, 0 for that one
-        place = PrescaleWidth'(opens_now) + 1'b1 - left;
-        step_kept[2+lane] = !place[PrescaleWidth-1] &&
-            (place == '0 || divisor == PrescaleWidth'(1) ||
-             (place == PrescaleWidth'(2) && divisor == PrescaleWidth'(2)) ||
-             (place == PrescaleWidth'(3) && divisor == PrescaleWidth'(3)));
         opens_now = opens_now + 1'b1;
+        place = opens_now - left[2:0];
+        step_kept[2+lane] = left_small && left[2:0] <= opens_now &&
+            (place == '0 || divisor == PrescaleWidth'(1) ||
+             (place == 3'd2 && divisor == PrescaleWidth'(2)) ||
+             (place == 3'd3 && divisor == PrescaleWidth'(3)));
       end
     end
   end
@@ -440,8 +479,12 @@ module hdq_snap_record
   always_comb begin
     logic free_here;
     free_here = free;
+    step_ready[0] = from_fill({step_start[0], 1'b0});
+    step_ready[1] = from_fill({step_start[1], 1'b0});
+    for (int lane = 0; lane < LANES; lane++) begin
+      step_ready[2+lane] = step_open_ready[lane];
+    end
     for (int index = 0; index < StepCandidates; index++) begin
-      step_ready[index]  = from_fill({step_start[index], 1'b0});
       step_accept[index] = free_here && step_kept[index] && step_ready[index];
       free_here          = free_here && !step_accept[index];
     end
@@ -538,16 +581,14 @@ module hdq_snap_record
       record_time       <= '0;
       record_decided    <= '0;
       record_sequence   <= '0;
-      sequence_next     <= '0;
       time_wait         <= 1'b0;
       time_low          <= '0;
     end else begin
       if (decide && accept) begin
         record_first      <= step_start[accept_index];
         record_last_valid <= 1'b0;
-        record_pre        <= pre + PreWidth'(accept_odd);
+        record_pre        <= accept_odd ? pre_plus_one : pre;
         record_sequence   <= sequence_next;
-        sequence_next     <= sequence_next + 1'b1;
         time_wait         <= 1'b1;
         unique case (accept_index)
           StepIndexWidth'(0): begin
@@ -587,6 +628,15 @@ module hdq_snap_record
               (HALF_TIME_WIDTH + 1)'(record_lag);
         end
       end
+    end
+  end
+
+  // Records accepted so far, counted once the accepted one has taken its number
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sequence_next <= '0;
+    end else if (time_wait) begin
+      sequence_next <= sequence_next + 1'b1;
     end
   end
 

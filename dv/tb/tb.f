@@ -16,4 +16,5 @@ dv/tb/hdq_tb_cover_veto.sv
 dv/tb/hdq_tb_cover_admit.sv
 dv/tb/hdq_tb_cover_trigger.sv
 dv/tb/hdq_tb_cover_spectra.sv
+dv/tb/hdq_tb_cover_snap.sv
 dv/tb/tb.sv

@@ -8,4 +8,5 @@ rtl/hdq_snap_flag.sv
 rtl/hdq_snap_record.sv
 rtl/hdq_snap_readout.sv
 rtl/hdq_snap.sv
+dv/tb/hdq_tb_cover_snap.sv
 dv/unit/snap/tb.sv
