@@ -124,7 +124,8 @@ module hdq_snap_readout
   // that packet if it is still inside it, and stops at once if it has moved on.
   assign cut_now = cut && active && !cutting;
   assign issue_stops = cut_now && (!out_started || lead != '0);
-  assign enter_discard = (cut_now && !out_started) || (cutting && !discarding && taken_last);
+  assign enter_discard = cut_now ? !out_started || taken_last :
+      cutting && !discarding && taken_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -653,10 +653,11 @@ module hdq_snap_record
   logic [PairWidth-1:0] written_past;
   logic                 record_in_ring;
   logic                 pair_in_fill;
+  logic                 written_any;
 
   assign past_last      = pair_index - record_last;
   assign written_past   = last_written - record_last;
-  assign record_in_ring = record_last_valid && !written_past[PairWidth-1];
+  assign record_in_ring = record_last_valid && written_any && !written_past[PairWidth-1];
   assign pair_in_fill   = from_fill({pair_index, 1'b1});
 
   always_comb begin
@@ -669,11 +670,16 @@ module hdq_snap_record
     endcase
   end
 
+  // The last pair written belongs to the fill under way, never to an earlier one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_written <= '0;
+      written_any  <= 1'b0;
+    end else if (fill_now) begin
+      written_any <= 1'b0;
     end else if (pair_done && pair_write) begin
       last_written <= pair_index;
+      written_any  <= 1'b1;
     end
   end
 
