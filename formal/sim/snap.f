@@ -1,0 +1,12 @@
+rtl/hdq_pkg.sv
+rtl/hdq_ram_sp.sv
+rtl/hdq_secded_enc.sv
+rtl/hdq_secded_dec.sv
+rtl/hdq_spectra_decode.sv
+rtl/hdq_snap_capture.sv
+rtl/hdq_snap_flag.sv
+rtl/hdq_snap_record.sv
+rtl/hdq_snap_readout.sv
+rtl/hdq_snap.sv
+formal/hdq_snap_formal.sv
+formal/sim/hdq_snap_formal_tb.sv
