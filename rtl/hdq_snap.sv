@@ -46,30 +46,25 @@ module hdq_snap
   localparam int unsigned StatusCorrected = 0;
   localparam int unsigned StatusUncorrectable = 1;
 
-  // Tap buses, registered once on their way across the block
+  // Tap buses, as registered at the lanes' edge
   logic [LANES-1:0]                        tap_valid;
   logic [LANES-1:0][SNAP_SAMPLE_WIDTH-1:0] tap_value;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_valid <= '0;
-      tap_value <= '0;
-    end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        tap_valid[lane] <= tap[lane].valid;
-        tap_value[lane] <= tap[lane].value;
-      end
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      tap_valid[lane] = tap[lane].valid;
+      tap_value[lane] = tap[lane].value;
     end
   end
 
   // Capture and ring writes
-  logic [1:0]                               tap_periods;
   logic [Captures-1:0]                      capture_enable;
   logic [Captures-1:0][CHANNEL_WIDTH-1:0]   capture_channel;
   logic [SampleCountWidth-1:0]              count;
   logic                                     pair_done;
   logic [PairWidth-1:0]                     pair_index;
-  logic [Captures-1:0]                      pair_invalid;
+  logic [Captures-1:0]                      pair_invalid_low;
+  logic [Captures-1:0]                      pair_invalid_high;
   logic                                     pair_write;
   logic                                     write_enable;
   logic [RingAddrWidth-1:0]                 write_addr;
@@ -85,15 +80,16 @@ module hdq_snap
       .clk         (clk),
       .rst_n       (rst_n),
       .tap_start   (time_code.sample_start),
+      .tap_kind    (tap[0].tap),
       .tap_valid   (tap_valid),
       .tap_value   (tap_value),
-      .tap_periods (tap_periods),
       .enable      (capture_enable),
       .channel     (capture_channel),
       .count       (count),
       .pair_done   (pair_done),
       .pair_index  (pair_index),
-      .pair_invalid(pair_invalid),
+      .pair_invalid_low (pair_invalid_low),
+      .pair_invalid_high(pair_invalid_high),
       .pair_write  (pair_write),
       .write_enable(write_enable),
       .write_addr  (write_addr),
@@ -133,11 +129,11 @@ module hdq_snap
       .count          (count),
       .pair_done      (pair_done),
       .pair_index     (pair_index),
-      .pair_invalid   (pair_invalid),
+      .pair_invalid_low (pair_invalid_low),
+      .pair_invalid_high(pair_invalid_high),
       .pair_write     (pair_write),
       .write_busy     (write_busy),
       .tap            (tap_select),
-      .tap_periods    (tap_periods),
       .capture_enable (capture_enable),
       .capture_channel(capture_channel),
       .readout_start  (readout_start),

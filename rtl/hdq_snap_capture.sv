@@ -19,13 +19,14 @@ module hdq_snap_capture
     input logic clk,
     input logic rst_n,
 
-    // Tap buses, slot 0 of a sample period in the cycle of tap_start
+    // Tap buses, slot 0 of a sample period in the cycle of tap_start, and the tap that slot 0
+    // was taken from
     input logic                                  tap_start,
+    input snap_tap_e                             tap_kind,
     input logic [LANES-1:0]                      tap_valid,
     input logic [LANES-1:0][   SAMPLE_WIDTH-1:0] tap_value,
 
     // Settings taken at arming
-    input logic [1:0]                            tap_periods,
     input logic [CAPTURES-1:0]                   enable,
     input logic [CAPTURES-1:0][CHANNEL_WIDTH-1:0] channel,
 
@@ -33,7 +34,8 @@ module hdq_snap_capture
     output logic [SAMPLE_COUNT_WIDTH-1:0] count,
     output logic                   pair_done,
     output logic [  PairWidth-1:0] pair_index,
-    output logic [   CAPTURES-1:0] pair_invalid,
+    output logic [   CAPTURES-1:0] pair_invalid_low,
+    output logic [   CAPTURES-1:0] pair_invalid_high,
     input  logic                   pair_write,
 
     // Ring port
@@ -87,15 +89,16 @@ module hdq_snap_capture
   end
 
   // Pair packing, in the tap_start cycle that follows a complete sample period on the bus. That
-  // sample entered the lanes a tap's latency before the period that just ended. The earlier
-  // sample of a pair sits in the low half of the word.
+  // sample entered the lanes a latency before the period that just ended, one or three periods
+  // as its slot-0 entry's tap says. The earlier sample of a pair sits in the low half.
+  logic [                   1:0]         period_lag;
   logic [SAMPLE_COUNT_WIDTH-1:0]         completed;
   logic [CAPTURES-1:0][SAMPLE_WIDTH-1:0] low;
   logic [CAPTURES-1:0]                   low_valid;
   logic [CAPTURES-1:0][STREAM_WIDTH-1:0] pair_data;
   logic                                  odd_done;
 
-  assign completed = count - SAMPLE_COUNT_WIDTH'(tap_periods);
+  assign completed = count - SAMPLE_COUNT_WIDTH'(period_lag);
   assign odd_done = tap_start && completed[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,9 +108,15 @@ module hdq_snap_capture
       pair_data    <= '0;
       pair_done    <= 1'b0;
       pair_index   <= '0;
-      pair_invalid <= '0;
+      pair_invalid_low  <= '0;
+      pair_invalid_high <= '0;
+      period_lag   <= 2'(SNAP_TAP_EARLY_PERIODS);
     end else begin
       pair_done <= odd_done;
+      if (tap_start) begin
+        period_lag <= (tap_kind inside {TAP_RAW, TAP_BASELINE_SUB}) ?
+            2'(SNAP_TAP_EARLY_PERIODS) : 2'(SNAP_TAP_LATE_PERIODS);
+      end
       if (tap_start && !completed[0]) begin
         low       <= captured;
         low_valid <= captured_valid;
@@ -117,7 +126,8 @@ module hdq_snap_capture
           pair_data[capture] <= {captured[capture], low[capture]};
         end
         pair_index   <= completed[SAMPLE_COUNT_WIDTH-1:1];
-        pair_invalid <= ~(captured_valid & low_valid);
+        pair_invalid_low  <= ~low_valid;
+        pair_invalid_high <= ~captured_valid;
       end
     end
   end

@@ -9,9 +9,10 @@ module hdq_snap_flag #(
     // A position no mark has reached yet, for the age of a run
     input logic [WIDTH-1:0] now,
 
-    // A marked position extends the latest run when it follows on from it
+    // A marked span extends the latest run when it follows on from it
     input logic             mark,
     input logic [WIDTH-1:0] position,
+    input logic [WIDTH-1:0] position_last,
 
     // Marks past the limit are not kept while it holds, so a closed window keeps its runs
     input logic             limit_valid,
@@ -51,7 +52,7 @@ module hdq_snap_flag #(
       end
       if (mark && !beyond) begin
         if (follows) begin
-          run_end[0] <= position;
+          run_end[0] <= position_last;
         end else begin
           for (int run = RUNS - 1; run > 0; run--) begin
             run_valid[run] <= run_valid[run-1];
@@ -60,7 +61,7 @@ module hdq_snap_flag #(
           end
           run_valid[0] <= 1'b1;
           run_start[0] <= position;
-          run_end[0]   <= position;
+          run_end[0]   <= position_last;
         end
       end
     end

@@ -1,8 +1,8 @@
 // Record control of the snapshot unit: arming, candidates, prescale, the ready rule, the record
 // window in the ring, the freeze and the record flags. Every candidate of decision period D is
 // known when D starts, so we work through them in the four cycles after its tap_start: FORCE and
-// burst first, then the opens of one slot a cycle, lanes in order. Sample numbers are the unit's
-// ring count, which TIME_SET never moves.
+// burst first, then the opens of one lane a cycle, which keeps them in channel order. Sample
+// numbers are the unit's ring count, which TIME_SET never moves.
 module hdq_snap_record
   import hdq_pkg::*;
 #(
@@ -40,11 +40,11 @@ module hdq_snap_record
     input  logic [ SAMPLE_COUNT_WIDTH-1:0]         count,
     input  logic                                   pair_done,
     input  logic [          PairWidth-1:0]         pair_index,
-    input  logic [           CAPTURES-1:0]         pair_invalid,
+    input  logic [           CAPTURES-1:0]         pair_invalid_low,
+    input  logic [           CAPTURES-1:0]         pair_invalid_high,
     output logic                                   pair_write,
     input  logic                                   write_busy,
     output snap_tap_e                              tap,
-    output logic [                    1:0]         tap_periods,
     output logic [           CAPTURES-1:0]         capture_enable,
     output logic [           CAPTURES-1:0][CHANNEL_WIDTH-1:0] capture_channel,
 
@@ -67,11 +67,11 @@ module hdq_snap_record
   localparam int unsigned LengthWidth = SNAP_LENGTH_WIDTH;
   localparam int unsigned PrescaleWidth = SNAP_PRESCALE_WIDTH;
   localparam int unsigned MissWidth = SNAP_MISS_WIDTH;
-  // Periods of the time code kept, back to the qualifying sample of an open being decided
-  localparam int unsigned TimeHistory = SNAP_OPEN_DECISION;
-  localparam int unsigned StepCandidates = 2 + LANES;
+  localparam int unsigned StepCandidates = 2 + NUM_SLOTS;
   localparam int unsigned StepIndexWidth = $clog2(StepCandidates);
-  localparam int unsigned LaneIndexWidth = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int unsigned DistanceWidth = QUAL_WIDTH + 1;
+  // The record is offered five periods after the end of its flag window, M(e) + 20
+  localparam int unsigned ReadyPeriods = 5;
 
   localparam int unsigned StatusInvalid = 2;
   localparam int unsigned StatusTestPattern = 3;
@@ -164,9 +164,6 @@ module hdq_snap_record
     end
   end
 
-  assign tap_periods = (tap inside {TAP_RAW, TAP_BASELINE_SUB}) ? 2'(SNAP_TAP_EARLY_PERIODS) :
-      2'(SNAP_TAP_LATE_PERIODS);
-
   // Periods since the fill start, saturating, so an old fill start never wraps around
   logic [Width-1:0] fill_age;
   logic             fill_old;
@@ -194,29 +191,21 @@ module hdq_snap_record
   assign fill_start_next = fill_now ? fill_next : fill_start;
   assign fill_old_next   = !fill_now && fill_old;
 
-  // Time code of the periods before this one. At a tap_start the time base already shows
-  // the new period, so a load shows up there as a count that did not move on by one.
-  logic [TimeHistory-1:0][TIME_WIDTH-1:0] time_line;
-  logic [     TIME_WIDTH-1:0]             time_expected;
-  logic                                   time_running;
-  logic                                   time_loaded;
+  // TIME_SET loads. At a tap_start the time base already shows the new period, so a load
+  // shows up there as a count that did not move on by one.
+  logic [TIME_WIDTH-1:0] time_expected;
+  logic                  time_running;
+  logic                  time_loaded;
 
   assign time_loaded = tap_start && time_running && time_code.sample_count != time_expected;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_line     <= '0;
       time_expected <= '0;
       time_running  <= 1'b0;
-    end else begin
-      time_expected <= (tap_start ? time_code.sample_count : time_line[0]) + 1'b1;
-      if (tap_start) begin
-        time_line[0] <= time_code.sample_count;
-        for (int period = 1; period < TimeHistory; period++) begin
-          time_line[period] <= time_line[period-1];
-        end
-        time_running <= 1'b1;
-      end
+    end else if (tap_start) begin
+      time_expected <= time_code.sample_count + 1'b1;
+      time_running  <= 1'b1;
     end
   end
 
@@ -226,7 +215,6 @@ module hdq_snap_record
     logic [Channels-1:0]                 valid;
     logic [Channels-1:0][QUAL_WIDTH-1:0] lag;
     logic [Channels-1:0][Width-1:0]      sample;
-    logic [Width-1:0]                    qualify;
   } open_set_t;
 
   logic      [Channels-1:0]                 collect_valid;
@@ -246,7 +234,6 @@ module hdq_snap_record
         collect_qualify <= count - Width'(3);
         held.valid      <= collect_valid;
         held.lag        <= collect_lag;
-        held.qualify    <= collect_qualify;
         for (int channel = 0; channel < Channels; channel++) begin
           held.sample[channel] <= collect_qualify - Width'(collect_lag[channel]);
         end
@@ -337,10 +324,7 @@ module hdq_snap_record
   logic [      Channels-1:0]                decide_ready;
   logic [      Channels-1:0][QUAL_WIDTH-1:0] decide_lag;
   logic [      Channels-1:0]                decide_odd;
-  logic [         Width-1:0]                decide_qualify;
   logic [    TIME_WIDTH-1:0]                decide_time;
-  logic [    TIME_WIDTH-1:0]                decide_time_burst;
-  logic [    TIME_WIDTH-1:0]                decide_time_open;
   logic                                     decide_counting;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -358,10 +342,7 @@ module hdq_snap_record
       decide_ready        <= '0;
       decide_lag          <= '0;
       decide_odd          <= '0;
-      decide_qualify      <= '0;
       decide_time         <= '0;
-      decide_time_burst   <= '0;
-      decide_time_open    <= '0;
       decide_counting     <= 1'b0;
     end else begin
       if (tap_start) begin
@@ -375,10 +356,7 @@ module hdq_snap_record
         decide_burst_start  <= start_pair(count, pre);
         decide_open         <= held.valid & trig_mask;
         decide_lag          <= held.lag;
-        decide_qualify      <= held.qualify;
         decide_time         <= time_code.sample_count;
-        decide_time_burst   <= time_line[0];
-        decide_time_open    <= time_line[TimeHistory-1];
         decide_counting     <= fill_now ? mode != SNAP_OFF : state != STATE_IDLE && !go_idle;
         for (int channel = 0; channel < Channels; channel++) begin
           decide_start[channel] <= held_start[channel];
@@ -406,9 +384,9 @@ module hdq_snap_record
   logic [StepCandidates-1:0]                               step_ready;
   logic [StepCandidates-1:0]                               step_accept;
   logic [StepCandidates-1:0][PairWidth-1:0]                step_start;
-  logic [        LANES-1:0]                                step_open;
-  logic [        LANES-1:0][PairWidth-1:0]                 step_open_start;
-  logic [        LANES-1:0]                                step_open_ready;
+  logic [    NUM_SLOTS-1:0]                                step_open;
+  logic [    NUM_SLOTS-1:0][PairWidth-1:0]                 step_open_start;
+  logic [    NUM_SLOTS-1:0]                                step_open_ready;
   logic [               2:0]                               opens_now;
   logic                                                    taken;
   logic                                                    free;
@@ -419,10 +397,10 @@ module hdq_snap_record
   assign free = state == STATE_ARMED && !taken;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      step_open[lane]       = decide_open[lane*NUM_SLOTS+32'(decide_step)];
-      step_open_start[lane] = decide_start[lane*NUM_SLOTS+32'(decide_step)];
-      step_open_ready[lane] = decide_ready[lane*NUM_SLOTS+32'(decide_step)];
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      step_open[slot]       = decide_open[32'(decide_step)*NUM_SLOTS+slot];
+      step_open_start[slot] = decide_start[32'(decide_step)*NUM_SLOTS+slot];
+      step_open_ready[slot] = decide_ready[32'(decide_step)*NUM_SLOTS+slot];
     end
     step_valid    = '0;
     step_valid[0] = decide && counting && decide_step == '0 && decide_force;
@@ -430,9 +408,9 @@ module hdq_snap_record
     step_start    = '0;
     step_start[0] = decide_period_start;
     step_start[1] = decide_burst_start;
-    for (int lane = 0; lane < LANES; lane++) begin
-      step_valid[2+lane] = decide && counting && step_open[lane];
-      step_start[2+lane] = step_open_start[lane];
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      step_valid[2+slot] = decide && counting && step_open[slot];
+      step_start[2+slot] = step_open_start[slot];
     end
   end
 
@@ -447,11 +425,11 @@ module hdq_snap_record
     step_kept = step_valid;
     opens_now = '0;
     place     = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (step_valid[2+lane]) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (step_valid[2+slot]) begin
         opens_now = opens_now + 1'b1;
         place = opens_now - left[2:0];
-        step_kept[2+lane] = left_small && left[2:0] <= opens_now &&
+        step_kept[2+slot] = left_small && left[2:0] <= opens_now &&
             (place == '0 || divisor == PrescaleWidth'(1) ||
              (place == 3'd2 && divisor == PrescaleWidth'(2)) ||
              (place == 3'd3 && divisor == PrescaleWidth'(3)));
@@ -481,8 +459,8 @@ module hdq_snap_record
     free_here = free;
     step_ready[0] = from_fill({step_start[0], 1'b0});
     step_ready[1] = from_fill({step_start[1], 1'b0});
-    for (int lane = 0; lane < LANES; lane++) begin
-      step_ready[2+lane] = step_open_ready[lane];
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      step_ready[2+slot] = step_open_ready[slot];
     end
     for (int index = 0; index < StepCandidates; index++) begin
       step_accept[index] = free_here && step_kept[index] && step_ready[index];
@@ -538,12 +516,10 @@ module hdq_snap_record
   end
 
   // The accepted candidate
-  logic [LaneIndexWidth-1:0] accept_lane;
-  logic [ CHANNEL_WIDTH-1:0] accept_channel;
-  logic                      accept_odd;
+  logic [CHANNEL_WIDTH-1:0] accept_channel;
+  logic                     accept_odd;
 
-  assign accept_lane = LaneIndexWidth'(accept_index - StepIndexWidth'(2));
-  assign accept_channel = CHANNEL_WIDTH'(32'(accept_lane) * NUM_SLOTS + 32'(decide_step));
+  assign accept_channel = {LANE_WIDTH'(decide_step), SLOT_WIDTH'(accept_index - StepIndexWidth'(2))};
 
   always_comb begin
     unique case (accept_index)
@@ -560,9 +536,9 @@ module hdq_snap_record
   logic         [         PairWidth-1:0]  record_last;
   logic                                   record_last_valid;
   logic         [          PreWidth-1:0]  record_pre;
-  logic         [        QUAL_WIDTH-1:0]  record_lag;
+  logic         [     DistanceWidth-1:0]  record_distance;
   logic         [        TIME_WIDTH-1:0]  record_time;
-  logic         [             Width-1:0]  record_decided;
+  logic         [             Width-1:0]  record_decision;
   logic         [SNAP_SEQUENCE_WIDTH-1:0] record_sequence;
   logic         [SNAP_SEQUENCE_WIDTH-1:0] sequence_next;
   logic                                   time_wait;
@@ -577,9 +553,9 @@ module hdq_snap_record
       record_last       <= '0;
       record_last_valid <= 1'b0;
       record_pre        <= '0;
-      record_lag        <= '0;
+      record_distance   <= '0;
       record_time       <= '0;
-      record_decided    <= '0;
+      record_decision   <= '0;
       record_sequence   <= '0;
       time_wait         <= 1'b0;
       time_low          <= '0;
@@ -589,31 +565,28 @@ module hdq_snap_record
         record_last_valid <= 1'b0;
         record_pre        <= accept_odd ? pre_plus_one : pre;
         record_sequence   <= sequence_next;
+        record_time       <= decide_time;
+        record_decision   <= decide_period;
         time_wait         <= 1'b1;
         unique case (accept_index)
           StepIndexWidth'(0): begin
-            record_source  <= SOURCE_FORCE;
-            record_trigger <= '0;
-            record_number  <= '0;
-            record_lag     <= '0;
-            record_time    <= decide_time;
-            record_decided <= decide_period;
+            record_source   <= SOURCE_FORCE;
+            record_trigger  <= '0;
+            record_number   <= '0;
+            record_distance <= '0;
           end
           StepIndexWidth'(1): begin
-            record_source  <= SOURCE_BURST;
-            record_trigger <= '0;
-            record_number  <= decide_number;
-            record_lag     <= '0;
-            record_time    <= decide_time_burst;
-            record_decided <= decide_period - 1'b1;
+            record_source   <= SOURCE_BURST;
+            record_trigger  <= '0;
+            record_number   <= decide_number;
+            record_distance <= DistanceWidth'(1);
           end
           default: begin
-            record_source  <= SOURCE_OPEN;
-            record_trigger <= accept_channel;
-            record_number  <= '0;
-            record_lag     <= decide_lag[accept_channel];
-            record_time    <= decide_time_open;
-            record_decided <= decide_qualify;
+            record_source   <= SOURCE_OPEN;
+            record_trigger  <= accept_channel;
+            record_number   <= '0;
+            record_distance <= DistanceWidth'(SNAP_OPEN_DECISION) +
+                DistanceWidth'(decide_lag[accept_channel]);
           end
         endcase
       end else begin
@@ -621,11 +594,12 @@ module hdq_snap_record
           record_last       <= record_first + PairWidth'(length >> 1) - 1'b1;
           record_last_valid <= 1'b1;
         end
-        // Reference time, the low half with its borrow, then the high half below
+        // Reference time, the decision's time less the distance back to the reference: the
+        // low half with its borrow here, the high half below
         time_wait <= 1'b0;
         if (time_wait) begin
           time_low <= {1'b0, record_time[HALF_TIME_WIDTH-1:0]} -
-              (HALF_TIME_WIDTH + 1)'(record_lag);
+              (HALF_TIME_WIDTH + 1)'(record_distance);
         end
       end
     end
@@ -721,34 +695,44 @@ module hdq_snap_record
     end
   end
 
-  assign readout_start = state == STATE_FROZEN && !write_busy && !arm_wait && !command;
-
-  // Record flags, each over its window of the record, from the last runs of each source
+  // Record flags, each over its window of the record, from the last runs of each source. The
+  // window ends at e = max(l, D), and the record is offered from M(e) + 20 on.
   logic             bounds_valid;
   logic [Width-1:0] first_sample;
   logic [Width-1:0] last_sample;
+  logic [Width-1:0] window_end;
   logic [Width-1:0] settings_low;
-  logic [Width-1:0] time_high;
+  logic [Width-1:0] ready_after;
   logic [Width-1:0] period_now;
   logic [Width-1:0] age_ahead;
+  logic [Width-1:0] ready_wait;
+  logic             ready_time;
 
   assign first_sample = {record_first, 1'b0};
   assign last_sample  = {record_last, 1'b1};
   assign period_now   = count + 1'b1;
   assign age_ahead    = count + Width'(4);
+  assign ready_wait   = count - ready_after;
+  assign ready_time   = bounds_valid && !negative(ready_wait);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bounds_valid <= 1'b0;
+      window_end   <= '0;
       settings_low <= '0;
-      time_high    <= '0;
+      ready_after  <= '0;
     end else begin
       bounds_valid <= record_last_valid && !arm_wait && !arm_now &&
           state inside {STATE_FILLING, STATE_FROZEN, STATE_SENDING};
+      window_end   <= negative(last_sample - record_decision) ? record_decision : last_sample;
       settings_low <= first_sample - Width'(5);
-      time_high    <= negative(last_sample - record_decided) ? record_decided : last_sample;
+      // The port period is count + 1, so count reaches e + 4 in period e + 5
+      ready_after  <= window_end + Width'(ReadyPeriods - 1);
     end
   end
+
+  assign readout_start = state == STATE_FROZEN && !write_busy && !arm_wait && !command &&
+      ready_time;
 
   logic [CAPTURES-1:0] flag_invalid;
   logic [CAPTURES-1:0] flag_pattern;
@@ -764,80 +748,89 @@ module hdq_snap_record
     assign slot = capture_channel[capture][SLOT_WIDTH-1:0];
 
     hdq_snap_flag #(
-        .WIDTH(PairWidth)
+        .WIDTH(Width)
     ) u_invalid (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .now        (age_ahead[Width-1:1]),
-        .mark       (pair_done && pair_invalid[capture]),
-        .position   (pair_index),
-        .limit_valid(bounds_valid),
-        .limit      (record_last),
-        .low        (record_first),
-        .high       (record_last),
-        .hit        (flag_invalid[capture])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .now          (age_ahead),
+        .mark         (pair_done && (pair_invalid_low[capture] || pair_invalid_high[capture])),
+        .position     ({pair_index, !pair_invalid_low[capture]}),
+        .position_last({pair_index, pair_invalid_high[capture]}),
+        .limit_valid  (bounds_valid),
+        .limit        (window_end),
+        .low          (first_sample),
+        .high         (window_end),
+        .hit          (flag_invalid[capture])
     );
 
     hdq_snap_flag #(
         .WIDTH(Width)
     ) u_pattern (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .now        (age_ahead),
-        .mark       (test_pattern[lane]),
-        .position   (period_now),
-        .limit_valid(bounds_valid),
-        .limit      (last_sample),
-        .low        (first_sample),
-        .high       (last_sample),
-        .hit        (flag_pattern[capture])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .now          (age_ahead),
+        .mark         (test_pattern[lane]),
+        .position     (period_now),
+        .position_last(period_now),
+        .limit_valid  (bounds_valid),
+        .limit        (window_end),
+        .low          (first_sample),
+        .high         (window_end),
+        .hit          (flag_pattern[capture])
     );
 
     // A take at sample m of slot s pulses in cycle M(m) + s + 18
+    logic [Width-1:0] take_sample;
+
+    assign take_sample = count - Width'(3) - Width'(slot[SLOT_WIDTH-1]);
+
     hdq_snap_flag #(
         .WIDTH(Width)
     ) u_settings (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .now        (age_ahead),
-        .mark       (settings_take[capture_channel[capture]]),
-        .position   (count - Width'(3) - Width'(slot[SLOT_WIDTH-1])),
-        .limit_valid(bounds_valid),
-        .limit      (last_sample - 1'b1),
-        .low        (settings_low),
-        .high       (last_sample - 1'b1),
-        .hit        (flag_settings[capture])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .now          (age_ahead),
+        .mark         (settings_take[capture_channel[capture]]),
+        .position     (take_sample),
+        .position_last(take_sample),
+        .limit_valid  (bounds_valid),
+        .limit        (window_end - 1'b1),
+        .low          (settings_low),
+        .high         (window_end - 1'b1),
+        .hit          (flag_settings[capture])
     );
   end
 
   hdq_snap_flag #(
       .WIDTH(Width)
   ) u_realign (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .now        (age_ahead),
-      .mark       (realign),
-      .position   (period_now),
-      .limit_valid(bounds_valid),
-      .limit      (last_sample),
-      .low        (first_sample),
-      .high       (last_sample),
-      .hit        (flag_realign)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (age_ahead),
+      .mark         (realign),
+      .position     (period_now),
+      .position_last(period_now),
+      .limit_valid  (bounds_valid),
+      .limit        (window_end),
+      .low          (first_sample),
+      .high         (window_end),
+      .hit          (flag_realign)
   );
 
   hdq_snap_flag #(
       .WIDTH(Width)
   ) u_time (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .now        (age_ahead),
-      .mark       (time_loaded),
-      .position   (period_now),
-      .limit_valid(bounds_valid),
-      .limit      (time_high),
-      .low        (first_sample + 1'b1),
-      .high       (time_high),
-      .hit        (flag_time)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (age_ahead),
+      .mark         (time_loaded),
+      .position     (period_now),
+      .position_last(period_now),
+      .limit_valid  (bounds_valid),
+      .limit        (window_end),
+      .low          (first_sample + 1'b1),
+      .high         (window_end),
+      .hit          (flag_time)
   );
 
   // Packet words of each capture channel. The flags are registered, and the status word
@@ -890,9 +883,9 @@ module hdq_snap_record
       snap_status <= '0;
     end else begin
       snap_status.armed         <= state == STATE_ARMED;
-      snap_status.filling       <= state == STATE_FILLING;
-      snap_status.sending       <= state inside {STATE_FROZEN, STATE_SENDING};
-      snap_status.ready         <= freeze_now;
+      snap_status.filling       <= state inside {STATE_FILLING, STATE_FROZEN};
+      snap_status.sending       <= state == STATE_SENDING;
+      snap_status.ready         <= readout_start;
       snap_status.captured      <= decision_end && (taken || accept);
       snap_status.missed        <= decision_end ? missed_sum + missed_step : '0;
       snap_status.corrected     <= 1'b0;

@@ -44,7 +44,8 @@ module tb;
     int                 number;
     longint             first;
     longint             last;
-    longint             decided;
+    longint             decision;
+    bit                 offered;
     int                 pre_used;
     logic [47:0]        reference_time;
     hdq_snap_cfg_t      cfg;
@@ -167,7 +168,7 @@ module tb;
   endfunction
 
   function automatic int tap_latency(snap_tap_e tap_used);
-    return (tap_used inside {TAP_RAW, TAP_BASELINE_SUB}) ? 6 : 14;
+    return (tap_used inside {TAP_RAW, TAP_BASELINE_SUB}) ? 7 : 15;
   endfunction
 
   snap_tap_e lane_tap = TAP_RAW;
@@ -295,6 +296,7 @@ module tb;
   int odd_starts = 0;
   int prescaled = 0;
   int flag_counts[7];
+  int ready_checks = 0;
 
   function automatic void model_reset();
     model_state = MODEL_IDLE;
@@ -325,14 +327,16 @@ module tb;
     int lane;
     longint low;
     longint high;
+    longint window_end;
     channel = int'(record.cfg.capture[capture].channel);
     lane = channel / Slots;
     status = '0;
-    for (longint n = record.first; n <= record.last; n++) begin
+    window_end = record.last > record.decision ? record.last : record.decision;
+    for (longint n = record.first; n <= window_end; n++) begin
       if (!sample_valid(lane, n)) status[2] = 1'b1;
     end
     low = port_of(record.first);
-    high = port_of(record.last) + 3;
+    high = port_of(window_end) + 3;
     if (!(pattern_to[lane] < low || pattern_from[lane] > high)) status[3] = 1'b1;
     foreach (realign_cycles[index]) begin
       if (realign_cycles[index] >= low && realign_cycles[index] <= high) status[4] = 1'b1;
@@ -342,13 +346,11 @@ module tb;
         longint take_sample;
         // A take at sample m of slot s pulses in cycle M(m) + s + 18
         take_sample = port_period(takes[index].cycle - (channel % Slots) - TakeDelay);
-        if (take_sample >= record.first - 5 && take_sample <= record.last - 1) status[5] = 1'b1;
+        if (take_sample >= record.first - 5 && take_sample <= window_end - 1) status[5] = 1'b1;
       end
     end
     foreach (loads[index]) begin
-      if (loads[index].period > record.first &&
-          loads[index].period <= (record.last > record.decided ? record.last : record.decided))
-        status[6] = 1'b1;
+      if (loads[index].period > record.first && loads[index].period <= window_end) status[6] = 1'b1;
     end
     return status;
   endfunction
@@ -406,13 +408,10 @@ module tb;
     record.trigger = trigger;
     record.number = number;
     record.cfg = armed_cfg;
-    if (source == SOURCE_OPEN) begin
-      record.reference_time = time_of(qualify) - 48'(lag);
-      record.decided = qualify;
-    end else begin
-      record.reference_time = time_of(reference);
-      record.decided = reference;
-    end
+    // The decision period's time less the distance back to the reference
+    record.decision = decision;
+    record.reference_time = time_of(decision) - 48'(decision - reference);
+    record.offered = 1'b0;
     sequence_next++;
     captured_expected[decision]++;
     accepted_by_source[int'(source)]++;
@@ -463,8 +462,8 @@ module tb;
         break;
       end
     end
-    for (int slot = 0; slot < Slots; slot++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int slot = 0; slot < Slots; slot++) begin
         foreach (opens[index]) begin
           if (opens[index].qualify + SNAP_OPEN_DECISION == decision &&
               opens[index].channel == lane * Slots + slot &&
@@ -558,6 +557,20 @@ module tb;
           packet_done();
           received.delete();
         end
+      end
+      // The first packet of a record is offered from M(e) + 20 to M(e) + 40
+      if (expected.size() != 0 && !records[expected[0].record_index].offered &&
+          wave_word.valid) begin
+        record_t record;
+        longint window_end;
+        record = records[expected[0].record_index];
+        window_end = record.last > record.decision ? record.last : record.decision;
+        records[expected[0].record_index].offered = 1'b1;
+        if (cycle < port_of(window_end) + 20 || cycle > port_of(window_end) + 40) begin
+          fail($sformatf("record %0d offered in cycle %0d, M(e) = %0d", expected[0].record_index,
+                         cycle, port_of(window_end)));
+        end
+        ready_checks++;
       end
       if (snap_status.corrected) corrected_seen++;
       if (snap_status.uncorrectable) uncorrectable_seen++;
@@ -979,6 +992,7 @@ module tb;
     if (odd_starts == 0) fail("no odd start");
     if (prescaled == 0) fail("no prescaled candidate");
     if (missed_total == 0) fail("no missed candidate");
+    if (ready_checks < 20) fail($sformatf("only %0d records offered", ready_checks));
     for (int bit_index = 0; bit_index < 7; bit_index++) begin
       if (flag_counts[bit_index] == 0) fail($sformatf("status bit %0d never set", bit_index));
     end
@@ -986,8 +1000,8 @@ module tb;
     $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
              records.size(), packets_received, captured_total, missed_total, prescaled,
              odd_starts);
-    $display("ring errors found: %0d corrected, %0d uncorrectable", corrected_seen,
-             uncorrectable_seen);
+    $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
+             corrected_seen, uncorrectable_seen, ready_checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
