@@ -618,8 +618,6 @@ module hdq_ctrl_config
     result.spec.mask      = words[GSpecMask][NUM_CHANNELS-1:0];
     result.spec.budget    = words[GSpecBudget][15:0];
     result.spec.burst     = words[GSpecBurst][15:0];
-    // Snapshot settings have no registers in this control yet and keep their reset values
-    result.snap           = SYS_CFG_RESET.snap;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       bin = spec_bin_reg_t'(channel_words[channel][CSpec]);
       result.spec.bin_map[channel].offset = bin.offset;
@@ -636,8 +634,8 @@ module hdq_ctrl_config
     result.snap.budget       = snap_words[SWaveBudget][BUDGET_WIDTH-1:0];
     result.snap.burst        = snap_words[SWaveBurst][BUDGET_WIDTH-1:0];
     for (int index = 0; index < SNAP_CHANNELS; index++) begin
-      capture                       = snap_capture_reg_t'(snap_words[SCapture+index]);
-      result.snap.capture[index].enable = capture.enable;
+      capture                            = snap_capture_reg_t'(snap_words[SCapture+index]);
+      result.snap.capture[index].enable  = capture.enable;
       result.snap.capture[index].channel = capture.channel;
     end
     return result;
@@ -738,21 +736,25 @@ module hdq_ctrl_config
         lookup_legal = shape_ok[lookup_channel];
       end
     end else if (lookup_snap) begin
-      lookup_hit   = 1'b1;
-      lookup_rdata = shadow_snap[lookup_snap_index];
-      lookup_legal = snap_ok[lookup_snap_index];
+      lookup_hit = 1'b1;
+      for (int index = 0; index < SnapWords; index++) begin
+        if (lookup_snap_index == SnapIndexWidth'(index)) begin
+          lookup_rdata = shadow_snap[index];
+          lookup_legal = snap_ok[index];
+        end
+      end
     end
   end
 
-  // Scrub order: shadow, pending, active, then the snapshot shadow words, which came last
+  // Scrub order: shadow, pending, then active
   localparam int unsigned ScrubShadowChannel = GlobalWords;
-  localparam int unsigned ScrubPendingLane = ScrubShadowChannel + NUM_CHANNELS * ChannelWords;
+  localparam int unsigned ScrubShadowSnap = ScrubShadowChannel + NUM_CHANNELS * ChannelWords;
+  localparam int unsigned ScrubPendingLane = ScrubShadowSnap + SnapWords;
   localparam int unsigned ScrubPendingChannel = ScrubPendingLane + LaneWords;
   localparam int unsigned ScrubActiveChannel = ScrubPendingChannel +
       NUM_CHANNELS * LaneChannelWords;
   localparam int unsigned ScrubActiveSystem = ScrubActiveChannel + NUM_CHANNELS;
-  localparam int unsigned ScrubShadowSnap = ScrubActiveSystem + 1;
-  localparam int unsigned ScrubWords = ScrubShadowSnap + SnapWords;
+  localparam int unsigned ScrubWords = ScrubActiveSystem + 1;
 
   logic [ScrubWords-1:0] scrub_select;
   logic [ScrubWords-1:0] scrub_corrected;

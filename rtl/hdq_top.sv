@@ -1,9 +1,10 @@
 // Hawkesbury-DAQ pulse processor and event aggregator, one instance of sixteen channels.
 // Four lanes turn ADC samples into event reports, the veto stage marks or discards
 // them, the scheduler admits them into the shared buffer and sends them
-// on the stream behind time and engineering packets. Control holds the one
-// configuration struct that every unit reads. The reports that count in FLUX also
-// leave on the burst feed, and a burst trigger comes back as a time packet.
+// on the stream behind time, engineering, spectrum and waveform packets. Control holds the
+// one configuration struct that every unit reads. The reports that count in FLUX also
+// leave on the burst feed, and a burst trigger comes back as a time packet and a snapshot
+// candidate.
 module hdq_top
   import hdq_pkg::*;
 (
@@ -99,6 +100,11 @@ module hdq_top
   snap_tap_e                                                    snap_tap_select;
   hdq_snap_tap_t    [         NUM_LANES-1:0]                    snap_tap;
   hdq_snap_open_t   [         NUM_LANES-1:0]                    snap_open;
+  hdq_snap_cmd_t                                                snap_cmd;
+  hdq_snap_status_t                                             snap_status;
+  hdq_wave_word_t                                               wave_word;
+  logic                                                         wave_ready;
+  logic                                                         wave_sent;
 
   logic             [        TIME_WIDTH-1:0]                    time_now;
   logic             [  PPS_PERIOD_WIDTH-1:0]                    pps_period;
@@ -182,12 +188,6 @@ module hdq_top
         .open_candidate(snap_open[lane])
     );
   end
-
-  // The lanes export their snapshot taps and opens, which no unit takes yet
-  logic unused_snap;
-
-  assign snap_tap_select = TAP_RAW;
-  assign unused_snap = ^{snap_tap, snap_open};
 
   // Pairing and veto
   hdq_pairveto u_pairveto (
@@ -304,9 +304,9 @@ module hdq_top
       .spec_word   (spec_word),
       .spec_ready  (spec_ready),
       .spec_sent   (spec_sent),
-      .wave_word   ('0),
-      .wave_ready  (),
-      .wave_sent   (),
+      .wave_word   (wave_word),
+      .wave_ready  (wave_ready),
+      .wave_sent   (wave_sent),
       .idle        (sched_idle),
       .flush_busy  (flush_busy),
       .tdata       (tdata),
@@ -329,6 +329,26 @@ module hdq_top
       .spec_ready   (spec_ready),
       .spec_sent    (spec_sent),
       .spec_status  (spec_status)
+  );
+
+  // Waveform snapshots from the lane taps
+  hdq_snap u_snap (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .snap_cfg     (cfg.sys.snap),
+      .snap_cmd     (snap_cmd),
+      .time_code    (time_code),
+      .tap          (snap_tap),
+      .open         (snap_open),
+      .tap_select   (snap_tap_select),
+      .settings_take(settings_take),
+      .test_pattern (command.test_pattern),
+      .realign      (command.realign),
+      .burst_trigger(burst_trigger),
+      .wave_word    (wave_word),
+      .wave_ready   (wave_ready),
+      .wave_sent    (wave_sent),
+      .snap_status  (snap_status)
   );
 
   // Burst trigger feed
@@ -386,10 +406,12 @@ module hdq_top
       .lane_status  (lane_status),
       .time_now     (time_now),
       .pps_period   (pps_period),
+      .snap_status  (snap_status),
       .cnt_req      (cnt_req),
       .cnt_rsp      (cnt_rsp),
       .cfg          (cfg),
       .command      (command),
+      .snap_cmd     (snap_cmd),
       .ch_restart   (commit_restart),
       .force_apply  (force_apply),
       .settings_take(settings_take),

@@ -264,20 +264,20 @@ module tb;
     return 1'b1;
   endfunction
 
-  // Triplicated words in the scrubber's order: shadow, pending, active, then the snapshot
-  // shadow words. CH_SPEC has a shadow word only.
+  // Triplicated words in the scrubber's order: shadow (the snapshot words after the
+  // channels), pending, active. CH_SPEC has a shadow word only.
   localparam int unsigned ChannelWords = 6;
   localparam int unsigned PendingChannelWords = 5;
   localparam int unsigned LaneWords = 8;
   localparam int unsigned WordShadowChannel = 32;
-  localparam int unsigned WordPendingLane = WordShadowChannel + NUM_CHANNELS * ChannelWords;
+  localparam int unsigned SnapWords = 11;
+  localparam int unsigned WordShadowSnap = WordShadowChannel + NUM_CHANNELS * ChannelWords;
+  localparam int unsigned WordPendingLane = WordShadowSnap + SnapWords;
   localparam int unsigned WordPendingChannel = WordPendingLane + LaneWords;
   localparam int unsigned WordActiveChannel = WordPendingChannel +
       NUM_CHANNELS * PendingChannelWords;
   localparam int unsigned WordActiveSystem = WordActiveChannel + NUM_CHANNELS;
-  localparam int unsigned WordShadowSnap = WordActiveSystem + 1;
-  localparam int unsigned SnapWords = 11;
-  localparam int unsigned ScrubWords = WordShadowSnap + SnapWords;
+  localparam int unsigned ScrubWords = WordActiveSystem + 1;
   localparam int unsigned ScrubPeriod = 244;
 
   bit [ScrubWords-1:0] m_upset;
@@ -832,7 +832,7 @@ module tb;
     m_corrected_pulse = m_upset[m_scrub] && !loaded[m_scrub];
     if (m_corrected_pulse) n_corrected++;
     if (m_upset[m_scrub] && loaded[m_scrub]) begin
-      if (m_scrub < WordPendingLane || m_scrub >= WordShadowSnap) n_race_write++;
+      if (m_scrub < WordPendingLane) n_race_write++;
       else if (m_scrub >= WordActiveChannel && m_scrub < WordActiveSystem) n_race_take++;
       else n_race_commit++;
     end
@@ -910,9 +910,9 @@ module tb;
   // Register behind a shadow or pending word
   function automatic int unsigned word_address(input int unsigned word);
     int unsigned index;
-    if (word >= WordShadowSnap) return 'h300 + 4 * (word - WordShadowSnap);
     if (word < WordShadowChannel) return 'h080 + 4 * word;
-    if (word < WordPendingLane) begin
+    if (word >= WordShadowSnap && word < WordPendingLane) return 'h300 + 4 * (word - WordShadowSnap);
+    if (word < WordShadowSnap) begin
       index = word - WordShadowChannel;
       return 'h100 + 'h20 * (index / ChannelWords) + 4 * (index % ChannelWords);
     end
@@ -922,7 +922,7 @@ module tb;
   endfunction
 
   function automatic int unsigned word_width(input int unsigned word);
-    if (word < WordActiveChannel || word >= WordShadowSnap) return 32;
+    if (word < WordActiveChannel) return 32;
     if (word < WordActiveSystem) return $bits(hdq_ch_cfg_t);
     return $bits(hdq_sys_cfg_t);
   endfunction
@@ -930,7 +930,7 @@ module tb;
   // The active set keeps every bit of its structs, the others only their fields
   function automatic bit stored_bit(input int unsigned word, input int unsigned bit_index);
     bit [31:0] mask;
-    if (word >= WordActiveChannel && word < WordShadowSnap) return bit_index < word_width(word);
+    if (word >= WordActiveChannel) return bit_index < word_width(word);
     mask = field_mask(word_address(word));
     return mask[bit_index];
   endfunction
@@ -1019,7 +1019,7 @@ module tb;
     ->inject_event;
     #0;
     m_upset[word] = 1;
-    if (word < WordPendingLane || word >= WordShadowSnap) n_upset_shadow++;
+    if (word < WordPendingLane) n_upset_shadow++;
     else if (word < WordActiveChannel) n_upset_pending++;
     else n_upset_active++;
   endtask
@@ -1027,7 +1027,7 @@ module tb;
   task automatic random_upset();
     for (int attempt = 0; attempt < 20; attempt++) begin
       automatic int unsigned word = $urandom_range(ScrubWords - 1);
-      if (!m_upset[word] && ((word >= WordActiveChannel && word < WordShadowSnap) || field_mask(
+      if (!m_upset[word] && (word >= WordActiveChannel || field_mask(
               word_address(word)
           ) != 0)) begin
         inject(word, $urandom_range(2), random_stored_bit(word));
