@@ -956,25 +956,37 @@ order:
 3. A spectrum packet, if the spectra unit's prefetch FIFO shows a word and
    the spectrum counter holds 517 credits. Its words then follow one a load,
    and the FIFO keeps one ready in every cycle of the packet.
-4. An event header, if an event is ahead and the event counter holds two
+4. A waveform packet, if the snapshot unit's prefetch FIFO shows a header and
+   the waveform counter holds the packet's word count, which comes beside
+   every word (``hdq_wave_word_t.words``, 6 to 517).
+5. An event header, if an event is ahead and the event counter holds two
    credits. The second word follows in the next load with no further check.
 
-Headers get bit 31 (events) and ``instance_id`` in bits 30:29 on the way out.
-An event counts as sent at the handshake of its last word, and ``spec_sent``
-tells the spectra unit the same of a spectrum packet.
+A spectrum or waveform packet that cannot pay yet does not hold back the
+sources after it. Headers get bit 31 (events) and ``instance_id`` in bits
+30:29 on the way out. An event counts as sent at the handshake of its last
+word, and ``spec_sent`` and ``wave_sent`` tell the spectra and snapshot units
+the same of their packets.
 
-The two credit counters are one generate loop over ``EventCounter`` and
-``SpecCounter``. Each has a 17-bit accumulator that adds its budget every
-cycle and gives one credit each time it reaches 4,500, with the credits (16
-bits) capped at ``max(BUDGET_BURST, 2)`` or ``max(SPEC_BURST, 517)``. A
-credit earned in one cycle is usable from the next. A packet takes all its
+The three credit counters are one generate loop of ``hdq_sched_credit`` over
+``EventCounter``, ``SpecCounter`` and ``WaveCounter``. The module takes the
+words of the waiting packet as an input (``need``), a constant 2 or 517 for
+the first two and the header's word count for waveforms, and a parameter for
+the largest packet, below which its cap never goes. Each has a 17-bit
+accumulator that adds its budget every cycle and gives one credit each time
+it reaches 4,500, with the credits (16 bits) capped at
+``max(BUDGET_BURST, 2)``, ``max(SPEC_BURST, 517)`` or
+``max(WAVE_BURST, 517)``. A credit earned in one cycle is usable from the
+next. A packet takes all its
 credits in the cycle its header is loaded, so a packet that has started never
 waits for the budget. That was not so before: an event header that went out
 on the last credit while ``LINK_BUDGET`` was 0 held its second word, and the
 packets behind it, for good. The next-count candidates and the "can pay"
 flags come from registers, and the gain and take of the cycle only select
 among them, to keep the compare off the ``tready`` path. Budgets and caps are
-copied from the configuration only at a packet boundary.
+copied from the configuration only at a packet boundary. The waveform word
+count is a register of the snapshot unit's FIFO head, so the compare against
+a count that varies costs one 16-bit subtract, as the fixed ones do.
 
 Energy spectra (``hdq_spectra``)
 --------------------------------
@@ -1244,7 +1256,8 @@ Shadow, pending and active
      - Contents
      - Written by
    * - shadow
-     - 32 global words from 0x080, 6 words for each of the 16 channels
+     - 32 global words from 0x080, 6 words for each of the 16 channels, the
+       11 snapshot words from 0x300
      - APB writes, masked to the writable bits
    * - pending
      - the 8 lane-setting words (NORMAL_DEADTIME to VETO) and the channel
@@ -1255,10 +1268,23 @@ Shadow, pending and active
      - apply (channels), COMMIT (system)
 
 COMMIT also writes the system settings (veto action, CPD mask, pairs,
-budget, reserve, share, ramp, seed, engineering period, and the spectrum
-settings with every channel's ``CH_SPEC``) straight into the active set, so
-they act in the next cycle. It marks all 16 channels pending
-and clears the time-out timer.
+budget, reserve, share, ramp, seed, engineering period, the spectrum
+settings with every channel's ``CH_SPEC``, and the snapshot settings) straight
+into the active set, so they act in the next cycle. It marks all 16 channels
+pending and clears the time-out timer. The snapshot unit copies its settings
+out of the active set only when it arms, and the scheduler takes WAVE_BUDGET
+and WAVE_BURST at a packet boundary, so a COMMIT never changes a record that
+is filling or being sent.
+
+``hdq_ctrl_config`` checks the record rules on the voted snapshot shadow words
+in every cycle (``commit_legal``): LENGTH even and from 2 to 1,024, PRE at
+most 512 and at most LENGTH, MODE not 3, and an enabled capture channel
+unless MODE is OFF. ``hdq_ctrl`` refuses a write of COMMIT while the flag is
+low, as it refuses TIME_SET while not stopped, so the front end answers
+PSLVERR and nothing is copied, marked or set. The shadow cannot change in the
+decode cycle, because a register write lands two cycles before the next
+access can be decoded. The write checks of SNAP_PRESCALE, WAVE_BUDGET and
+WAVE_BURST are the usual per-register ranges.
 
 A pending channel applies the set when its trigger status shows an idle
 sample. ``active_channel`` takes the composed struct at the next edge, and
@@ -1281,7 +1307,7 @@ status as an idle take. ``commit_done`` is raised when the last pending channel 
 ``commit_forced`` on each forced apply.
 
 Every word of the shadow, pending and active sets is an ``hdq_ctrl_tmr`` word
-of three copies with a bitwise majority on its output, 233 words in all. An
+of three copies with a bitwise majority on its output, 244 words in all. An
 active channel word holds the whole ``hdq_ch_cfg_t`` (234 bits), so a new
 field such as ``CFD_ARM`` widens words and leaves their count and the scrub
 order unchanged. The spectrum settings are system settings: their global
@@ -1295,8 +1321,12 @@ synthesis would merge them back into one flop, so the word's ``always_ff``
 block carries ``(* keep *)``. Putting the attribute on the variable instead
 also kept unused configuration bits. The copies add about 14,000 flops.
 IRQ_MASK (``u_irq.u_mask`` in ``hdq_ctrl``) is an ``hdq_ctrl_tmr`` word too,
-scrubbed in the shadow place 0x0D8, which holds no register, so the round
-stays at 233 cycles. The scrub index, the correction counter, IRQ_STATUS, the
+scrubbed in the shadow place 0x0D8, which holds no register. The eleven
+snapshot shadow words follow the channel shadow words in the scrub order, so
+the round is 244 cycles. That is a whole number of sample periods, so a word
+is scrubbed in the same slot phase every round. A load in the scrub cycle wins
+whatever the phase, so nothing depends on it, but the unit testbench has to
+slip its slot phase to put a channel's take on that channel's scrub cycle. The scrub index, the correction counter, IRQ_STATUS, the
 per-channel pending flags and the commit time-out timer are single copies,
 and the logic that feeds the three copies is shared. We leave the pending
 flags single because their vote would sit in front of the apply enables of
@@ -1307,13 +1337,19 @@ Status
 
 STOPPED is set after 64 cycles in which ``ACQ_EN`` is 0, no channel has an
 event open or awaiting its report, and the scheduler is idle (empty buffer and
-no report at admission). Command bits (REALIGN, FLUSH, TIME_SET) are one-cycle
-pulses in the cycle after the write. Each ``IRQ_STATUS`` bit is set by its
+no report at admission). Command bits (REALIGN, FLUSH, TIME_SET, SNAP_ARM,
+SNAP_FORCE, SNAP_ABORT) are one-cycle pulses in the cycle after the write,
+the snapshot ones in ``snap_cmd``. The snapshot unit's ``snap_status`` is
+registered once in ``hdq_ctrl`` (``snap_seen``). Its levels drive STATUS bits
+7 to 9 directly, and its pulses move SNAP_CAPTURES and SNAP_MISSED (32-bit,
+wrapping, the missed count adds up to 19 in one cycle), the two saturating
+halves of SNAP_ERRORS and IRQ_STATUS.SNAP_READY from the registered copy, as
+the spectrum counts do. Each ``IRQ_STATUS`` bit is set by its
 event a cycle later, and ``irq`` follows one cycle after that. An event in the
 clearing cycle wins.
 
 The interrupt registers sit in ``hdq_ctrl_irq``, which the burst trigger
-block uses too, with its three sources against the 13 here (``WIDTH``). It
+block uses too, with its three sources against the 14 here (``WIDTH``). It
 holds IRQ_STATUS, merges a clearing write with the events of the same cycle,
 and keeps IRQ_MASK as an ``hdq_ctrl_tmr`` word (``u_mask``) that the owner's
 scrubber visits. The ``irq`` flop stays in each control, because the two

@@ -139,11 +139,16 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        rebuild, heavy random drop, full rate, several budgets, fairness with
        one channel at ten times, a raised reserve with the buffer full, flush
        with a packet on the stream and the sink stalled, uncorrectable data
-       and link words, reset in mid-traffic
+       and link words, reset in mid-traffic. A waveform source offers packets
+       of 6 to 517 words (often the shortest and the longest) in the random,
+       fairness and reset phases, at ``WAVE_BUDGET`` 2,250, lowered to 0 under
+       a 517-word packet, short of credits with events waiting, and beside
+       spectrum packets with both counters full
      - each counter increment and stream word, priority, instance
        ID, budget rate, per-window shares
      - admission model written from the specification, stream monitor. The
-       spectrum class and both credit counters against a credit model, the
+       spectrum and waveform classes and the three credit counters against a
+       credit model that pays each waveform packet its own length, the
        priority order, and a one-credit event at ``LINK_BUDGET`` 0 with a time
        packet behind it
    * - ``unit_spectra``
@@ -164,7 +169,12 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        shadow, pending and active words (channel 9's threshold committed
        before its scrub), random upsets under traffic, and a scrub meeting a
        write, a COMMIT and a channel's take: the voted setting, the copies
-       after one scrub period, CONFIG_CORRECTIONS and CONFIG_UPSET
+       after one scrub period, CONFIG_CORRECTIONS and CONFIG_UPSET. The
+       snapshot registers: write checks, fifteen COMMIT cases of the record
+       rules (each refused one holding a lane setting that must not act),
+       the three commands alone, together and in a refused TIME_SET write,
+       the snapshot STATUS bits, SNAP_READY, SNAP_CAPTURES and SNAP_MISSED
+       across their wrap and SNAP_ERRORS into saturation
      - cycle model of the register map, the commit and the scrubber
    * - ``unit_ram_sp``
      - the behavioral ``hdq_ram_sp`` at 4,096 x 72, 4,096 x 18 and 256 x 128
@@ -1435,16 +1445,21 @@ statement, for a cover task).
    * - ``sched`` ``prove4``, ``prove8``, ``prove16``
      - A channel that keeps requesting is granted before ``CHANNELS`` grants
        go to others. Each pick has a request, and no requesting channel lies
-       between the last one served and the pick.
-     - 4, 8 and 16 channels
+       between the last one served and the pick. The waveform credit counter
+       starts a packet of 6 to 517 words only with credits for all of them,
+       never counts past its cap, never has a cap below 517 and moves by
+       exactly the credit gained less the packet taken, under any budget from
+       0 to 4,500, any WAVE_BURST and settings taken in any cycle.
+     - 4, 8 and 16 channels, the waveform counter at full size (16 bits)
      - smtbmc (yices), k-induction at depth 12, unbounded
-     - 2 s, 3 s, 6 s
+     - 7 s, 8 s, 20 s
      - ``proof_sched``
    * - ``sched`` ``cover4``
-     - every channel waits the longest, 3 other grants, then its own
+     - every channel waits the longest, 3 other grants, then its own, and a
+       waveform packet starts on the credit gained in the same cycle
      - 4 channels
      - smtbmc (yices), cover to depth 12
-     - 2 s
+     - 4 s
      - ``proof_sched``
    * - ``timebase`` ``prove``
      - The counter steps once a sample period or loads, every PTime wrap and
@@ -1630,7 +1645,14 @@ the committed tasks prove the properties by induction with the invariants.
 The service bound is proved on ``hdq_sched_poll`` alone, so it counts dequeue
 grants. The stream can show up to three more event packets of other channels
 that were dequeued ahead, 18 in all at 16 channels, as the specification
-states. The pairing proof draws unforced reports at least 16 samples after
+states. The scheduler proof also holds one ``hdq_sched_credit``, the counter
+of the waveform source, whose packet length varies. The event and spectrum
+counters are the same module with a fixed length. The priority between the
+sources, and a started packet running at one word a cycle, are checked by the
+assertions of ``hdq_sched`` and the stream monitor of ``unit_sched``, not by
+a proof. A waveform packet of 517 words needs 517 credits first, far past the
+cover depth, so the twin covers that case and a packet started over a
+lowered cap. The pairing proof draws unforced reports at least 16 samples after
 their open, as the report point (``q + 16`` or later) keeps them. The
 classifier's cover task shortens the trigger's partner reach to 2 samples (a
 parameter that only the harness sets), because a saturated report at the
@@ -1679,8 +1701,11 @@ also run in every unit and top-level test that contains them.
        to draining, dequeues of non-empty lists, rare flushes
    * - ``proof_sched``
      - ``hdq_sched_formal``
-     - 16 channels, 40,000 cycles of held backlogs and sparse requests, grants
-       with stalls. Every channel must reach its longest wait.
+     - 16 channels, 200,000 cycles of held backlogs and sparse requests, grants
+       with stalls, and waveform packets of random length under budgets and
+       bursts redrawn each phase, then four bursts lowered with the counter
+       full. Every channel must reach its longest wait, and a waveform packet
+       must start at 517 words, on a fresh credit and over a lowered cap.
    * - ``proof_timebase``
      - ``hdq_timebase_formal``
      - 40,000 cycles, PPS at any phase, UTC strobes alone and in runs, loads
