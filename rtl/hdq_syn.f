@@ -25,6 +25,7 @@ rtl/hdq_sched.sv
 rtl/hdq_sched_admit.sv
 rtl/hdq_sched_fifo.sv
 rtl/hdq_sched_poll.sv
+rtl/hdq_sched_credit.sv
 rtl/hdq_ctrl.sv
 rtl/hdq_ctrl_config.sv
 rtl/hdq_ctrl_tmr.sv
@@ -38,5 +39,10 @@ rtl/hdq_spectra_decode.sv
 rtl/hdq_spectra_lane.sv
 rtl/hdq_spectra_readout.sv
 rtl/hdq_spectra.sv
+rtl/hdq_snap_capture.sv
+rtl/hdq_snap_flag.sv
+rtl/hdq_snap_record.sv
+rtl/hdq_snap_readout.sv
+rtl/hdq_snap.sv
 rtl/hdq_feed.sv
 rtl/hdq_top.sv
