@@ -381,8 +381,37 @@ def check_time_in_reset(run, failures, index, asserted, released):
     print(f"quad_instance_reset: PPS edges at {edges}, UTC strobe at {strobes[0][0]}, instance {index} in reset from {asserted} to {released}")
 
 
+def check_quad_snap_burst(run, predictions, failures, bins):
+    """The checks of quad_burst, and one burst record in every instance at the burst packet's time.
+
+    The packets' words are compared with the model with the rest of the
+    stream. Here every instance must have taken the pulse as a candidate, and
+    its records must carry the trigger's number and, as reference time, the
+    time of its own burst packet without the fraction.
+    """
+    check_quad_burst(run, predictions, failures, bins)
+    for index, expected in enumerate(predictions):
+        if expected is None:
+            continue
+        records = [record for part in expected.epochs for record in part.snapshots.records]
+        waves = [packet for packet in run.packets[index] if packet.kind == "waveform"]
+        bursts = instance_bursts(run, index)
+        if len(records) != 1 or records[0].candidate.source != 2:
+            failures.differs(-1, f"instance {index}: one record from the burst pulse in the model", 1, [(record.candidate.source, record.first) for record in records])
+        if len(waves) != 2 or not bursts:
+            failures.differs(-1, f"instance {index}: two waveform packets and a burst packet", (2, 1), (len(waves), len(bursts)))
+            continue
+        burst = bursts[0].fields
+        for packet in waves:
+            fields = packet.fields
+            if fields["source"] != 2 or fields["number"] != burst["number"] or fields["reference"] != (burst["stime"] << 24 | burst["ptime"]):
+                failures.differs(packet.last_cycle, f"instance {index}: waveform packet's source, NUMBER and reference time", (2, burst["number"], burst["stime"] << 24 | burst["ptime"]), (fields["source"], fields["number"], fields["reference"]))
+        print(f"instance {index}: burst record from {records[0].first if records else '?'}, tap {waves[0].fields['tap']}, reference {waves[0].fields['reference']:#x}")
+
+
 GOALS = {
     "quad_burst": check_quad_burst,
+    "quad_snap_burst": check_quad_snap_burst,
     "quad_commit_thresholds": check_quad_commit_thresholds,
     "quad_instance_reset": check_quad_instance_reset,
 }
