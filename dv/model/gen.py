@@ -1354,7 +1354,7 @@ def snap_abort_during_readout(seed):
     first = FIRST_PULSE + 1000
     pulses = [(channel, first + 40 * channel + 0.5, 2500.0) for channel in (2, 9, 12)]
     pulses += [(channel, first + 20000 + 40 * channel + 0.5, 2500.0) for channel in (2, 9, 12)]
-    plan = Plan(first + 26000, pulses=pulses)
+    plan = Plan(first + 32000, pulses=pulses)
     plan.params.update({"force_at": first - 300, "second_force_at": first + 20000 - 300,
                         "stall_cycles": 45_000, "stall_word": 40})
     return plan

@@ -1,6 +1,8 @@
 // ABORT and then ARM while packet 0 of a 1,024-sample record is on the stream
 // and the sink stalls for 100 us. Packet 0 completes, the other three packets
-// never go out, and the unit rearms only after packet 0's last word.
+// never go out, and the unit rearms only after packet 0's last word. Then an
+// ABORT drops a record that fills and an ARM one that is ready with none of
+// its packets on the stream.
 
 task automatic test_snap_abort_during_readout();
   int captures[NumCaptures];
@@ -41,8 +43,28 @@ task automatic test_snap_abort_during_readout();
   wait_waveforms(5, 20_000, "record after the abort");
   wait_cycles(2000);
 
+  // an ABORT while record 2 fills, and an ARM while record 3 waits behind a
+  // PPS packet that the stalled sink holds
+  snap_arm();
+  wait_cycles(4 * 300);
+  snap_force();
+  wait_cycles(4 * 100);
+  snap_abort();
+  wait_cycles(4 * 300);
+  sink_never_ready();
+  pps_pulse(8);
+  wait_cycles(64);
+  snap_force();
+  wait_status(StatusSnapSending, 1'b1, 4 * 1200);
+  snap_arm();
+  wait_cycles(200);
+  sink_always_ready();
+  wait_cycles(4 * 1500);
+
   waveforms_of(waves);
   expect_count("waveform packets", waves.size(), 5);
+  apb_read(SNAP_CAPTURES, status);
+  expect_count("SNAP_CAPTURES", status, 4);
   if (waves.size() == 5) begin
     expect_count("sequence of the packet in flight", waves[0].number, 0);
     expect_count("capture channel of the packet in flight", waves[0].capture, 0);
