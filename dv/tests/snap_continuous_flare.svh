@@ -1,6 +1,7 @@
 // Continuous snapshots of four channels at 200 kcps on every channel, one open
-// in seven kept, beside events and spectra. The first integration (1 to 2 ms)
-// is read out through the shared read stage while records go out.
+// in seven kept, beside events and spectra, with the sink ready in three
+// cycles of four. The first integration (1 to 2 ms) is read out through the
+// shared read stage while records go out.
 
 task automatic test_snap_continuous_flare();
   localparam logic [15:0] SpectrumMask = 16'h8421;
@@ -20,6 +21,7 @@ task automatic test_snap_continuous_flare();
   spectra_enable(1, SpectrumMask);
   snap_arm();
   start_acquisition();
+  sink_random(75);
 
   // a group read of one channel every 100 us
   while (longint'(cycle) + 45_000 < 4 * param("traffic_end")) begin
