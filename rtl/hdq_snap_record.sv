@@ -180,8 +180,9 @@ module hdq_snap_record
     end
   end
 
-  function automatic logic from_fill(input logic [Width-1:0] sample);
-    return fill_old || !negative(sample - fill_start);
+  function automatic logic from_fill(input logic [Width-1:0] sample, input logic [Width-1:0] start,
+                                     input logic old);
+    return old || !negative(sample - start);
   endfunction
 
   // The same at a tap_start, which may be the fill start itself
@@ -457,8 +458,8 @@ module hdq_snap_record
   always_comb begin
     logic free_here;
     free_here = free;
-    step_ready[0] = from_fill({step_start[0], 1'b0});
-    step_ready[1] = from_fill({step_start[1], 1'b0});
+    step_ready[0] = from_fill({step_start[0], 1'b0}, fill_start, fill_old);
+    step_ready[1] = from_fill({step_start[1], 1'b0}, fill_start, fill_old);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       step_ready[2+slot] = step_open_ready[slot];
     end
@@ -518,6 +519,16 @@ module hdq_snap_record
   // The accepted candidate
   logic [CHANNEL_WIDTH-1:0] accept_channel;
   logic                     accept_odd;
+  logic [    PairWidth-1:0] accept_first;
+
+  always_comb begin
+    accept_first = '0;
+    for (int index = 0; index < StepCandidates; index++) begin
+      if (step_accept[index]) begin
+        accept_first = step_start[index];
+      end
+    end
+  end
 
   assign accept_channel = {LANE_WIDTH'(decide_step), SLOT_WIDTH'(accept_index - StepIndexWidth'(2))};
 
@@ -561,7 +572,7 @@ module hdq_snap_record
       time_low          <= '0;
     end else begin
       if (decide && accept) begin
-        record_first      <= step_start[accept_index];
+        record_first      <= accept_first;
         record_last_valid <= 1'b0;
         record_pre        <= accept_odd ? pre_plus_one : pre;
         record_sequence   <= sequence_next;
@@ -632,7 +643,7 @@ module hdq_snap_record
   assign past_last      = pair_index - record_last;
   assign written_past   = last_written - record_last;
   assign record_in_ring = record_last_valid && written_any && !written_past[PairWidth-1];
-  assign pair_in_fill   = from_fill({pair_index, 1'b1});
+  assign pair_in_fill   = from_fill({pair_index, 1'b1}, fill_start, fill_old);
 
   always_comb begin
     unique case (state)
@@ -912,8 +923,8 @@ module hdq_snap_record
   // as far from it as from the fill start
   a_accept_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decide && accept |-> state == STATE_ARMED && !taken && step_kept[accept_index] &&
-      longint'(Width'(decide_period - {step_start[accept_index], 1'b0})) <= armed_periods + 1)
+      decide && accept |-> state == STATE_ARMED && !taken && (step_accept & ~step_kept) == '0 &&
+      longint'(Width'(decide_period - {accept_first, 1'b0})) <= armed_periods + 1)
   else $error("hdq_snap_record: candidate accepted against the ready rule");
 
   a_record_span :
