@@ -193,20 +193,18 @@ module hdq_snap_record
   assign fill_old_next   = !fill_now && fill_old;
 
   // TIME_SET loads. At a tap_start the time base already shows the new period, so a load
-  // shows up there as a count that did not move on by one.
-  logic [TIME_WIDTH-1:0] time_expected;
+  // shows up there as a count that is not one more than the one taken at the last tap_start.
   logic                  time_running;
   logic                  time_loaded;
+  logic [TIME_WIDTH-1:0] time_last;
 
-  assign time_loaded = tap_start && time_running && time_code.sample_count != time_expected;
+  assign time_loaded = tap_start && time_running && time_code.sample_count != time_last + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_expected <= '0;
-      time_running  <= 1'b0;
+      time_running <= 1'b0;
     end else if (tap_start) begin
-      time_expected <= time_code.sample_count + 1'b1;
-      time_running  <= 1'b1;
+      time_running <= 1'b1;
     end
   end
 
@@ -326,6 +324,8 @@ module hdq_snap_record
   logic [      Channels-1:0][QUAL_WIDTH-1:0] decide_lag;
   logic [      Channels-1:0]                decide_odd;
   logic [    TIME_WIDTH-1:0]                decide_time;
+
+  assign time_last = decide_time;
   logic                                     decide_counting;
 
   always_ff @(posedge clk or negedge rst_n) begin
