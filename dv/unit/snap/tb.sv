@@ -469,7 +469,8 @@ module tb;
               opens[index].channel == lane * Slots + slot &&
               armed_cfg.trig_mask[opens[index].channel]) begin
             prescale_number++;
-            if (prescale_number % int'(armed_cfg.prescale) == 0) begin
+            if (prescale_number % (armed_cfg.prescale == 0 ? 1 : int'(armed_cfg.prescale)) == 0)
+            begin
               candidate(decision, SOURCE_OPEN, opens[index].channel, 0,
                         opens[index].qualify - opens[index].lag, opens[index].qualify,
                         opens[index].lag);
@@ -871,18 +872,20 @@ module tb;
     wait_cycles(4 * 40);
     wait_quiet(10_000);
 
-    // Prescale 2 and 5, one open a period
-    for (int divisor = 2; divisor <= 5; divisor += 3) begin
+    // Prescale 2, 3 and 5, and 0, which the unit takes as 1
+    for (int divisor = 0; divisor <= 5; divisor++) begin
+      if (divisor == 1 || divisor == 4) continue;
       cfg = base_cfg(SNAP_CONTINUOUS, TAP_BASELINE_SUB, 0, 2);
       cfg.trig_mask = 16'hffff;
       cfg.prescale = 16'(divisor);
       arm(cfg);
       wait_cycles(100);
       q = period_now() + 4;
-      // Up to four opens on one slot, so several reach the prescale count in one cycle
+      // Up to four opens of one lane in a period, so several reach the prescale count in one
+      // cycle of the decision
       for (int step = 0; step < 40; step++) begin
-        for (int lane = 0; lane <= step % 4; lane++) begin
-          add_open(q + 2 * step, (step + 4 * lane) % 16, step % 3);
+        for (int slot = 0; slot <= step % 4; slot++) begin
+          add_open(q + 2 * step, 4 * ((step / 4) % 4) + slot, step % 3);
         end
       end
       wait_cycles(4 * 100);
