@@ -1282,8 +1282,8 @@ most 512 and at most LENGTH, MODE not 3, and an enabled capture channel
 unless MODE is OFF. ``hdq_ctrl`` refuses a write of COMMIT while the flag is
 low, as it refuses TIME_SET while not stopped, so the front end answers
 PSLVERR and nothing is copied, marked or set. The shadow cannot change in the
-decode cycle, because a register write lands two cycles before the next
-access can be decoded. The write checks of SNAP_PRESCALE, WAVE_BUDGET and
+decode cycle, because a register write lands at least a cycle before the next
+access is decoded. The write checks of SNAP_PRESCALE, WAVE_BUDGET and
 WAVE_BURST are the usual per-register ranges.
 
 A pending channel applies the set when its trigger status shows an idle
