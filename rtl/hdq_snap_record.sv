@@ -117,6 +117,26 @@ module hdq_snap_record
   assign arm_now = (command && !(state == STATE_SENDING && on_stream)) ||
       (readout_done && (cut_pending || command || mode == SNAP_CONTINUOUS));
   assign go_idle = readout_done && !cut_pending && !command && mode != SNAP_CONTINUOUS;
+
+  // The end of a SINGLE record, like an arming, reaches the candidates from the decision of
+  // the period after the next one
+  logic             idle_wait;
+  logic [Width-1:0] idle_next;
+  logic             idle_now;
+
+  assign idle_now = idle_wait && tap_start && count + 1'b1 == idle_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_wait <= 1'b0;
+      idle_next <= '0;
+    end else if (go_idle) begin
+      idle_wait <= 1'b1;
+      idle_next <= count + Width'(2);
+    end else if (idle_now || fill_now) begin
+      idle_wait <= 1'b0;
+    end
+  end
   assign fill_now = arm_wait && tap_start && count + 1'b1 == fill_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,48 +292,52 @@ module hdq_snap_record
   end
 
   // FORCE and burst. Both are decided two tap_starts after the one before them, the FORCE on
-  // the sample of that period and the burst on the period before it.
+  // the sample of that period and the bursts on the period before it. Bursts of one period are
+  // candidates one after the other, and the record takes the number of the first.
+  localparam int unsigned BurstCountWidth = 3;
+
   logic                          force_next;
   logic                          force_due;
-  logic                          burst_next;
-  logic                          burst_due;
+  logic [   BurstCountWidth-1:0] bursts_next;
+  logic [   BurstCountWidth-1:0] bursts_due;
   logic [BURST_NUMBER_WIDTH-1:0] number_next;
   logic [BURST_NUMBER_WIDTH-1:0] number_due;
   logic                          burst_now;
+  logic [   BurstCountWidth-1:0] bursts_with_now;
 
   assign burst_now = burst_trigger.valid && burst_source;
+  assign bursts_with_now = bursts_next + BurstCountWidth'(burst_now && bursts_next != '1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       force_next  <= 1'b0;
       force_due   <= 1'b0;
-      burst_next  <= 1'b0;
-      burst_due   <= 1'b0;
+      bursts_next <= '0;
+      bursts_due  <= '0;
       number_next <= '0;
       number_due  <= '0;
     end else begin
       if (tap_start) begin
-        force_due  <= force_next || snap_cmd.force_record;
-        force_next <= 1'b0;
-        burst_due  <= burst_next || burst_now;
-        burst_next <= 1'b0;
-        number_due <= burst_now ? burst_trigger.number : number_next;
+        force_due   <= force_next || snap_cmd.force_record;
+        force_next  <= 1'b0;
+        bursts_due  <= bursts_with_now;
+        bursts_next <= '0;
+        number_due  <= (bursts_next == '0) ? burst_trigger.number : number_next;
       end else begin
-        force_next <= force_next || snap_cmd.force_record;
-        burst_next <= burst_next || burst_now;
-      end
-      if (burst_now) begin
-        number_next <= burst_trigger.number;
+        force_next  <= force_next || snap_cmd.force_record;
+        bursts_next <= bursts_with_now;
+        if (burst_now && bursts_next == '0) begin
+          number_next <= burst_trigger.number;
+        end
       end
     end
   end
-
 
   // Decision of period D = count + 1, taken at its tap_start
   logic                                     decide;
   logic [    SLOT_WIDTH-1:0]                decide_step;
   logic                                     decide_force;
-  logic                                     decide_burst;
+  logic [   BurstCountWidth-1:0]            decide_bursts;
   logic [BURST_NUMBER_WIDTH-1:0]            decide_number;
   logic [         Width-1:0]                decide_period;
   logic [     PairWidth-1:0]                decide_period_start;
@@ -333,7 +357,7 @@ module hdq_snap_record
       decide              <= 1'b0;
       decide_step         <= '0;
       decide_force        <= 1'b0;
-      decide_burst        <= 1'b0;
+      decide_bursts       <= '0;
       decide_number       <= '0;
       decide_period       <= '0;
       decide_period_start <= '0;
@@ -350,7 +374,7 @@ module hdq_snap_record
         decide              <= 1'b1;
         decide_step         <= '0;
         decide_force        <= force_due;
-        decide_burst        <= burst_due;
+        decide_bursts       <= bursts_due;
         decide_number       <= number_due;
         decide_period       <= count + 1'b1;
         decide_period_start <= start_pair(count + 1'b1, pre);
@@ -358,7 +382,7 @@ module hdq_snap_record
         decide_open         <= held.valid & trig_mask;
         decide_lag          <= held.lag;
         decide_time         <= time_code.sample_count;
-        decide_counting     <= fill_now ? mode != SNAP_OFF : state != STATE_IDLE && !go_idle;
+        decide_counting     <= fill_now ? mode != SNAP_OFF : state != STATE_IDLE && !idle_now;
         for (int channel = 0; channel < Channels; channel++) begin
           decide_start[channel] <= held_start[channel];
           decide_ready[channel] <= fill_old_next ||
@@ -405,7 +429,7 @@ module hdq_snap_record
     end
     step_valid    = '0;
     step_valid[0] = decide && counting && decide_step == '0 && decide_force;
-    step_valid[1] = decide && counting && decide_step == '0 && decide_burst;
+    step_valid[1] = decide && counting && decide_step == '0 && decide_bursts != '0;
     step_start    = '0;
     step_start[0] = decide_period_start;
     step_start[1] = decide_burst_start;
@@ -486,6 +510,10 @@ module hdq_snap_record
       if (step_kept[index] && !step_accept[index]) begin
         missed_step = missed_step + 1'b1;
       end
+    end
+    // Later bursts of the period share the first one's reference, so they are missed
+    if (step_valid[1]) begin
+      missed_step = missed_step + MissWidth'(decide_bursts - 1'b1);
     end
     for (int index = StepCandidates - 1; index >= 0; index--) begin
       if (step_accept[index]) begin
@@ -697,7 +725,7 @@ module hdq_snap_record
           end
         end
         STATE_SENDING: begin
-          if (go_idle) begin
+          if (idle_now) begin
             state <= STATE_IDLE;
           end
         end
@@ -709,10 +737,12 @@ module hdq_snap_record
   // Record flags, each over its window of the record, from the last runs of each source. The
   // window ends at e = max(l, D), and the record is offered from M(e) + 20 on.
   logic             bounds_valid;
+  logic             bounds_early;
   logic [Width-1:0] first_sample;
   logic [Width-1:0] last_sample;
   logic [Width-1:0] window_end;
   logic [Width-1:0] settings_low;
+  logic [Width-1:0] realign_high;
   logic [Width-1:0] ready_after;
   logic [Width-1:0] period_now;
   logic [Width-1:0] age_ahead;
@@ -729,14 +759,21 @@ module hdq_snap_record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bounds_valid <= 1'b0;
+      bounds_early <= 1'b0;
       window_end   <= '0;
       settings_low <= '0;
+      realign_high <= '0;
       ready_after  <= '0;
     end else begin
-      bounds_valid <= record_last_valid && !arm_wait && !arm_now &&
+      // The window end comes a cycle after the last sample, and what is worked out from it
+      // a cycle later
+      bounds_early <= record_last_valid && !arm_wait && !arm_now &&
+          state inside {STATE_FILLING, STATE_FROZEN, STATE_SENDING};
+      bounds_valid <= bounds_early && record_last_valid && !arm_wait && !arm_now &&
           state inside {STATE_FILLING, STATE_FROZEN, STATE_SENDING};
       window_end   <= negative(last_sample - record_decision) ? record_decision : last_sample;
       settings_low <= first_sample - Width'(5);
+      realign_high <= window_end + Width'(4);
       // The port period is count + 1, so count reaches e + 4 in period e + 5
       ready_after  <= window_end + Width'(ReadyPeriods - 1);
     end
@@ -822,9 +859,9 @@ module hdq_snap_record
       .position     (period_now),
       .position_last(period_now),
       .limit_valid  (bounds_valid),
-      .limit        (window_end),
-      .low          (first_sample),
-      .high         (window_end),
+      .limit        (realign_high),
+      .low          (settings_low),
+      .high         (realign_high),
       .hit          (flag_realign)
   );
 
@@ -895,7 +932,7 @@ module hdq_snap_record
     end else begin
       snap_status.armed         <= state == STATE_ARMED;
       snap_status.filling       <= state inside {STATE_FILLING, STATE_FROZEN};
-      snap_status.sending       <= state == STATE_SENDING;
+      snap_status.sending       <= state == STATE_SENDING && !idle_wait;
       snap_status.ready         <= readout_start;
       snap_status.captured      <= decision_end && (taken || accept);
       snap_status.missed        <= decision_end ? missed_sum + missed_step : '0;

@@ -273,6 +273,7 @@ module tb;
   hdq_snap_cfg_t cfg_next;
   longint fill_start;
   longint fill_pending_at;
+  longint idle_pending_at;
   longint arm_at;
   bit arm_after_packet;
   int prescale_number;
@@ -303,6 +304,7 @@ module tb;
     armed_cfg = SNAP_CFG_RESET;
     fill_start = 0;
     fill_pending_at = -1;
+    idle_pending_at = -1;
     arm_at = -1;
     arm_after_packet = 1'b0;
     prescale_number = 0;
@@ -339,7 +341,8 @@ module tb;
     high = port_of(window_end) + 3;
     if (!(pattern_to[lane] < low || pattern_from[lane] > high)) status[3] = 1'b1;
     foreach (realign_cycles[index]) begin
-      if (realign_cycles[index] >= low && realign_cycles[index] <= high) status[4] = 1'b1;
+      if (port_period(realign_cycles[index]) >= record.first - 5 &&
+          port_period(realign_cycles[index]) <= window_end + 4) status[4] = 1'b1;
     end
     foreach (takes[index]) begin
       if (takes[index].channel == channel) begin
@@ -442,6 +445,11 @@ module tb;
   function automatic void decide(longint decision);
     captured_expected[decision] = 0;
     missed_expected[decision] = 0;
+    // A change of state in cycle X reaches the decisions of the periods with M(D) >= X + 1
+    if (idle_pending_at >= 0 && decision >= idle_pending_at) begin
+      idle_pending_at = -1;
+      model_state = MODEL_IDLE;
+    end
     if (fill_pending_at >= 0 && decision >= fill_pending_at) begin
       fill_start = fill_pending_at;
       fill_pending_at = -1;
@@ -459,7 +467,6 @@ module tb;
     foreach (burst_periods[index]) begin
       if (burst_periods[index] + 1 == decision) begin
         candidate(decision, SOURCE_BURST, 0, burst_numbers[index], decision - 1, 0, 0);
-        break;
       end
     end
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -530,7 +537,8 @@ module tb;
       end else if (record.cfg.mode == SNAP_CONTINUOUS) begin
         arm_at = cycle + 1;
       end else begin
-        model_state = MODEL_IDLE;
+        // Idle from the cycle after the last word, for the decisions with M(D) >= that + 1
+        idle_pending_at = first_period_from(cycle + 2);
       end
     end else if (arm_after_packet) begin
       arm_after_packet = 1'b0;
@@ -676,8 +684,8 @@ module tb;
     longint start;
     start = cycle;
     while (period_now() <= last_decision + 3) @(negedge clk);
-    while (expected.size() != 0 || model_state == MODEL_BUSY || in_packet || out_valid ||
-           arm_at >= 0 || arm_after_packet) begin
+    while (expected.size() != 0 || (model_state == MODEL_BUSY && idle_pending_at < 0) ||
+           in_packet || out_valid || arm_at >= 0 || arm_after_packet) begin
       @(negedge clk);
       if (cycle - start > limit) begin
         fail($sformatf("still %0d packets to come after %0d cycles", expected.size(), limit));
@@ -914,6 +922,22 @@ module tb;
     arm(cfg);
     wait_cycles(800);
     burst_pulse(8'h5a);
+    wait_cycles(600);
+    // Two pulses in one sample period: the second is missed, and then a FORCE while filling
+    force_on(1'b0);
+    wait_quiet(20_000);
+    arm(cfg);
+    wait_cycles(800);
+    @(negedge clk);
+    while (cycle % 4 != 1) @(negedge clk);
+    burst_trigger = '{valid: 1'b1, number: 8'h11, default: '0};
+    note_decision(port_period(cycle) + 1);
+    @(negedge clk);
+    burst_trigger = '0;
+    @(negedge clk);
+    burst_trigger = '{valid: 1'b1, number: 8'h22, default: '0};
+    @(negedge clk);
+    burst_trigger = '0;
     wait_cycles(40);
     command(1'b0, 1'b1, 1'b0);
     wait_quiet(20_000);
