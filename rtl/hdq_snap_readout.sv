@@ -1,9 +1,9 @@
 // Waveform packets of a frozen record, one per enabled capture channel in capture-channel order.
 // We issue one word a cycle while the prefetch FIFO has room for everything in flight, and each
 // word goes through the spectra's read and decode stage, so a packet the scheduler has started
-// never runs dry. The status word follows the last sample word through the same stage and so
-// carries the SECDED findings of its packet. A cut (ABORT or ARM) lets the packet on the stream
-// finish and drops the rest, and the FIFO drops what is still in flight behind it.
+// never runs dry. The status word comes last through the same stage and so carries the SECDED
+// findings of its packet. A cut (ABORT or ARM) lets the packet on the stream finish and drops
+// everything behind it.
 module hdq_snap_readout
   import hdq_pkg::*;
 #(

@@ -137,6 +137,7 @@ module hdq_snap_record
       idle_wait <= 1'b0;
     end
   end
+
   assign fill_now = arm_wait && tap_start && count + 1'b1 == fill_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
