@@ -298,6 +298,7 @@ module tb;
   int prescaled = 0;
   int flag_counts[7];
   int ready_checks = 0;
+  int resets_in_packet = 0;
 
   function automatic void model_reset();
     model_state = MODEL_IDLE;
@@ -757,6 +758,33 @@ module tb;
     end
   endtask
 
+  // Reset in the middle of a packet: the packet is cut, everything of the unit restarts and
+  // the cycle count, and with it the time base, starts again
+  task automatic reset_unit();
+    @(negedge clk);
+    rst_n = 1'b0;
+    locked = 1'b0;
+    opens.delete();
+    takes.delete();
+    realign_cycles.delete();
+    loads.delete();
+    received.delete();
+    last_decision = 0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      invalid_from[lane] = -10;
+      invalid_to[lane] = -10;
+      pattern_from[lane] = -10;
+      pattern_to[lane] = -10;
+    end
+    model_reset();
+    captured_expected.delete();
+    missed_expected.delete();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    locked = 1'b1;
+    wait_cycles(40);
+  endtask
+
   task automatic wait_frozen(longint limit);
     longint start;
     start = cycle;
@@ -1007,7 +1035,22 @@ module tb;
     force_on(1'b0);
     wait_quiet(20_000);
 
+    // Reset while a packet is on the stream, then a record right after it
+    cfg = base_cfg(SNAP_SINGLE, TAP_RAW, 20, 600);
+    arm(cfg);
+    wait_cycles(400);
+    force_on(1'b0);
+    while (!in_packet) @(negedge clk);
+    wait_cycles(100);
+    resets_in_packet += int'(in_packet);
+    reset_unit();
+    arm(cfg);
+    wait_cycles(400);
+    force_on(1'b1);
+    wait_quiet(20_000);
+
     wait_cycles(200);
+    if (resets_in_packet == 0) fail("no reset while a packet was on the stream");
     if (seen_captured != captured_total) fail("captured count mismatch");
     if (seen_missed != missed_total) fail("missed count mismatch");
     if (corrected_seen != corrected_expected || uncorrectable_seen != uncorrectable_expected)
