@@ -1068,8 +1068,8 @@ module tb;
     end
 
     $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
-             records.size(), packets_received, captured_total, missed_total, prescaled,
-             odd_starts);
+             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
+             packets_received, captured_total, missed_total, prescaled, odd_starts);
     $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
              corrected_seen, uncorrectable_seen, ready_checks);
     if (errors == 0) $display("TEST PASSED");
