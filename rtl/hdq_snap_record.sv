@@ -70,14 +70,7 @@ module hdq_snap_record
   localparam int unsigned StepCandidates = 2 + NUM_SLOTS;
   localparam int unsigned StepIndexWidth = $clog2(StepCandidates);
   localparam int unsigned DistanceWidth = QUAL_WIDTH + 1;
-  // The record is offered five periods after the end of its flag window, M(e) + 20
-  localparam int unsigned ReadyPeriods = 5;
 
-  localparam int unsigned StatusInvalid = 2;
-  localparam int unsigned StatusTestPattern = 3;
-  localparam int unsigned StatusRealign = 4;
-  localparam int unsigned StatusSettings = 5;
-  localparam int unsigned StatusTimeSet = 6;
 
   typedef enum logic [2:0] {
     STATE_IDLE,
@@ -735,173 +728,40 @@ module hdq_snap_record
     end
   end
 
-  // Record flags, each over its window of the record, from the last runs of each source. The
-  // window ends at e = max(l, D), and the record is offered from M(e) + 20 on.
-  logic             bounds_valid;
-  logic             bounds_early;
-  logic [Width-1:0] first_sample;
-  logic [Width-1:0] last_sample;
-  logic [Width-1:0] window_end;
-  logic [Width-1:0] settings_low;
-  logic [Width-1:0] realign_high;
-  logic [Width-1:0] ready_after;
-  logic [Width-1:0] period_now;
-  logic [Width-1:0] age_ahead;
-  logic [Width-1:0] ready_wait;
-  logic             ready_time;
+  // Record flags and the ready point
+  logic window_open;
+  logic ready_time;
 
-  assign first_sample = {record_first, 1'b0};
-  assign last_sample  = {record_last, 1'b1};
-  assign period_now   = count + 1'b1;
-  assign age_ahead    = count + Width'(4);
-  assign ready_wait   = count - ready_after;
-  assign ready_time   = bounds_valid && !negative(ready_wait);
+  assign window_open = record_last_valid && !arm_wait && !arm_now &&
+      state inside {STATE_FILLING, STATE_FROZEN, STATE_SENDING};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bounds_valid <= 1'b0;
-      bounds_early <= 1'b0;
-      window_end   <= '0;
-      settings_low <= '0;
-      realign_high <= '0;
-      ready_after  <= '0;
-    end else begin
-      // The window end comes a cycle after the last sample, and what is worked out from it
-      // a cycle later
-      bounds_early <= record_last_valid && !arm_wait && !arm_now &&
-          state inside {STATE_FILLING, STATE_FROZEN, STATE_SENDING};
-      bounds_valid <= bounds_early && record_last_valid && !arm_wait && !arm_now &&
-          state inside {STATE_FILLING, STATE_FROZEN, STATE_SENDING};
-      window_end   <= negative(last_sample - record_decision) ? record_decision : last_sample;
-      settings_low <= first_sample - Width'(5);
-      realign_high <= window_end + Width'(4);
-      // The port period is count + 1, so count reaches e + 4 in period e + 5
-      ready_after  <= window_end + Width'(ReadyPeriods - 1);
-    end
-  end
+  hdq_snap_window #(
+      .LANES             (LANES),
+      .CAPTURES          (CAPTURES),
+      .SAMPLE_COUNT_WIDTH(SAMPLE_COUNT_WIDTH)
+  ) u_window (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .count            (count),
+      .pair_done        (pair_done),
+      .pair_index       (pair_index),
+      .pair_invalid_low (pair_invalid_low),
+      .pair_invalid_high(pair_invalid_high),
+      .capture_channel  (capture_channel),
+      .settings_take    (settings_take),
+      .test_pattern     (test_pattern),
+      .realign          (realign),
+      .time_loaded      (time_loaded),
+      .window_open      (window_open),
+      .record_first     (record_first),
+      .record_last      (record_last),
+      .record_decision  (record_decision),
+      .ready_time       (ready_time),
+      .status           (status)
+  );
 
   assign readout_start = state == STATE_FROZEN && !write_busy && !arm_wait && !command &&
       ready_time;
-
-  logic [CAPTURES-1:0] flag_invalid;
-  logic [CAPTURES-1:0] flag_pattern;
-  logic [CAPTURES-1:0] flag_settings;
-  logic                flag_realign;
-  logic                flag_time;
-
-  for (genvar capture = 0; capture < CAPTURES; capture++) begin : g_flags
-    logic [LANE_WIDTH-1:0] lane;
-    logic [SLOT_WIDTH-1:0] slot;
-
-    assign lane = capture_channel[capture][CHANNEL_WIDTH-1-:LANE_WIDTH];
-    assign slot = capture_channel[capture][SLOT_WIDTH-1:0];
-
-    hdq_snap_flag #(
-        .WIDTH(Width)
-    ) u_invalid (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .now          (age_ahead),
-        .mark         (pair_done && (pair_invalid_low[capture] || pair_invalid_high[capture])),
-        .position     ({pair_index, !pair_invalid_low[capture]}),
-        .position_last({pair_index, pair_invalid_high[capture]}),
-        .limit_valid  (bounds_valid),
-        .limit        (window_end),
-        .low          (first_sample),
-        .high         (window_end),
-        .hit          (flag_invalid[capture])
-    );
-
-    hdq_snap_flag #(
-        .WIDTH(Width)
-    ) u_pattern (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .now          (age_ahead),
-        .mark         (test_pattern[lane]),
-        .position     (period_now),
-        .position_last(period_now),
-        .limit_valid  (bounds_valid),
-        .limit        (window_end),
-        .low          (first_sample),
-        .high         (window_end),
-        .hit          (flag_pattern[capture])
-    );
-
-    // A take at sample m of slot s pulses in cycle M(m) + s + 18
-    logic [Width-1:0] take_sample;
-
-    assign take_sample = count - Width'(3) - Width'(slot[SLOT_WIDTH-1]);
-
-    hdq_snap_flag #(
-        .WIDTH(Width)
-    ) u_settings (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .now          (age_ahead),
-        .mark         (settings_take[capture_channel[capture]]),
-        .position     (take_sample),
-        .position_last(take_sample),
-        .limit_valid  (bounds_valid),
-        .limit        (window_end - 1'b1),
-        .low          (settings_low),
-        .high         (window_end - 1'b1),
-        .hit          (flag_settings[capture])
-    );
-  end
-
-  hdq_snap_flag #(
-      .WIDTH(Width)
-  ) u_realign (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (age_ahead),
-      .mark         (realign),
-      .position     (period_now),
-      .position_last(period_now),
-      .limit_valid  (bounds_valid),
-      .limit        (realign_high),
-      .low          (settings_low),
-      .high         (realign_high),
-      .hit          (flag_realign)
-  );
-
-  hdq_snap_flag #(
-      .WIDTH(Width)
-  ) u_time (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (age_ahead),
-      .mark         (time_loaded),
-      .position     (period_now),
-      .position_last(period_now),
-      .limit_valid  (bounds_valid),
-      .limit        (window_end),
-      .low          (first_sample + 1'b1),
-      .high         (window_end),
-      .hit          (flag_time)
-  );
-
-  // Packet words of each capture channel. The flags are registered, and the status word
-  // leaves at least five cycles after the readout starts.
-  logic [CAPTURES-1:0][STREAM_WIDTH-1:0] status_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      status_q <= '0;
-    end else begin
-      for (int capture = 0; capture < CAPTURES; capture++) begin
-        status_q[capture]                    <= '0;
-        status_q[capture][StatusInvalid]     <= flag_invalid[capture];
-        status_q[capture][StatusTestPattern] <= flag_pattern[capture];
-        status_q[capture][StatusRealign]     <= flag_realign;
-        status_q[capture][StatusSettings]    <= flag_settings[capture];
-        status_q[capture][StatusTimeSet]     <= flag_time;
-      end
-    end
-  end
-
-  assign status = status_q;
 
   always_comb begin
     for (int capture = 0; capture < CAPTURES; capture++) begin

@@ -5,6 +5,7 @@ rtl/hdq_secded_dec.sv
 rtl/hdq_spectra_decode.sv
 rtl/hdq_snap_capture.sv
 rtl/hdq_snap_flag.sv
+rtl/hdq_snap_window.sv
 rtl/hdq_snap_record.sv
 rtl/hdq_snap_readout.sv
 rtl/hdq_snap.sv
