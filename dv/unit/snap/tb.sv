@@ -273,6 +273,7 @@ module tb;
   hdq_snap_cfg_t cfg_next;
   longint fill_start;
   longint fill_pending_at;
+  longint idle_pending_at;
   longint arm_at;
   bit arm_after_packet;
   int prescale_number;
@@ -297,12 +298,14 @@ module tb;
   int prescaled = 0;
   int flag_counts[7];
   int ready_checks = 0;
+  int resets_in_packet = 0;
 
   function automatic void model_reset();
     model_state = MODEL_IDLE;
     armed_cfg = SNAP_CFG_RESET;
     fill_start = 0;
     fill_pending_at = -1;
+    idle_pending_at = -1;
     arm_at = -1;
     arm_after_packet = 1'b0;
     prescale_number = 0;
@@ -339,7 +342,8 @@ module tb;
     high = port_of(window_end) + 3;
     if (!(pattern_to[lane] < low || pattern_from[lane] > high)) status[3] = 1'b1;
     foreach (realign_cycles[index]) begin
-      if (realign_cycles[index] >= low && realign_cycles[index] <= high) status[4] = 1'b1;
+      if (port_period(realign_cycles[index]) >= record.first - 5 &&
+          port_period(realign_cycles[index]) <= window_end + 4) status[4] = 1'b1;
     end
     foreach (takes[index]) begin
       if (takes[index].channel == channel) begin
@@ -442,6 +446,11 @@ module tb;
   function automatic void decide(longint decision);
     captured_expected[decision] = 0;
     missed_expected[decision] = 0;
+    // A change of state in cycle X reaches the decisions of the periods with M(D) >= X + 1
+    if (idle_pending_at >= 0 && decision >= idle_pending_at) begin
+      idle_pending_at = -1;
+      model_state = MODEL_IDLE;
+    end
     if (fill_pending_at >= 0 && decision >= fill_pending_at) begin
       fill_start = fill_pending_at;
       fill_pending_at = -1;
@@ -459,7 +468,6 @@ module tb;
     foreach (burst_periods[index]) begin
       if (burst_periods[index] + 1 == decision) begin
         candidate(decision, SOURCE_BURST, 0, burst_numbers[index], decision - 1, 0, 0);
-        break;
       end
     end
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -530,7 +538,8 @@ module tb;
       end else if (record.cfg.mode == SNAP_CONTINUOUS) begin
         arm_at = cycle + 1;
       end else begin
-        model_state = MODEL_IDLE;
+        // Idle from the cycle after the last word, for the decisions with M(D) >= that + 1
+        idle_pending_at = first_period_from(cycle + 2);
       end
     end else if (arm_after_packet) begin
       arm_after_packet = 1'b0;
@@ -676,8 +685,8 @@ module tb;
     longint start;
     start = cycle;
     while (period_now() <= last_decision + 3) @(negedge clk);
-    while (expected.size() != 0 || model_state == MODEL_BUSY || in_packet || out_valid ||
-           arm_at >= 0 || arm_after_packet) begin
+    while (expected.size() != 0 || (model_state == MODEL_BUSY && idle_pending_at < 0) ||
+           in_packet || out_valid || arm_at >= 0 || arm_after_packet) begin
       @(negedge clk);
       if (cycle - start > limit) begin
         fail($sformatf("still %0d packets to come after %0d cycles", expected.size(), limit));
@@ -747,6 +756,33 @@ module tb;
         packet_number++;
       end
     end
+  endtask
+
+  // Reset in the middle of a packet: the packet is cut, everything of the unit restarts and
+  // the cycle count, and with it the time base, starts again
+  task automatic reset_unit();
+    @(negedge clk);
+    rst_n = 1'b0;
+    locked = 1'b0;
+    opens.delete();
+    takes.delete();
+    realign_cycles.delete();
+    loads.delete();
+    received.delete();
+    last_decision = 0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      invalid_from[lane] = -10;
+      invalid_to[lane] = -10;
+      pattern_from[lane] = -10;
+      pattern_to[lane] = -10;
+    end
+    model_reset();
+    captured_expected.delete();
+    missed_expected.delete();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    locked = 1'b1;
+    wait_cycles(40);
   endtask
 
   task automatic wait_frozen(longint limit);
@@ -914,6 +950,22 @@ module tb;
     arm(cfg);
     wait_cycles(800);
     burst_pulse(8'h5a);
+    wait_cycles(600);
+    // Two pulses in one sample period: the second is missed, and then a FORCE while filling
+    force_on(1'b0);
+    wait_quiet(20_000);
+    arm(cfg);
+    wait_cycles(800);
+    @(negedge clk);
+    while (cycle % 4 != 1) @(negedge clk);
+    burst_trigger = '{valid: 1'b1, number: 8'h11, default: '0};
+    note_decision(port_period(cycle) + 1);
+    @(negedge clk);
+    burst_trigger = '0;
+    @(negedge clk);
+    burst_trigger = '{valid: 1'b1, number: 8'h22, default: '0};
+    @(negedge clk);
+    burst_trigger = '0;
     wait_cycles(40);
     command(1'b0, 1'b1, 1'b0);
     wait_quiet(20_000);
@@ -983,7 +1035,22 @@ module tb;
     force_on(1'b0);
     wait_quiet(20_000);
 
+    // Reset while a packet is on the stream, then a record right after it
+    cfg = base_cfg(SNAP_SINGLE, TAP_RAW, 20, 600);
+    arm(cfg);
+    wait_cycles(400);
+    force_on(1'b0);
+    while (!in_packet) @(negedge clk);
+    wait_cycles(100);
+    resets_in_packet += int'(in_packet);
+    reset_unit();
+    arm(cfg);
+    wait_cycles(400);
+    force_on(1'b1);
+    wait_quiet(20_000);
+
     wait_cycles(200);
+    if (resets_in_packet == 0) fail("no reset while a packet was on the stream");
     if (seen_captured != captured_total) fail("captured count mismatch");
     if (seen_missed != missed_total) fail("missed count mismatch");
     if (corrected_seen != corrected_expected || uncorrectable_seen != uncorrectable_expected)
@@ -1001,8 +1068,8 @@ module tb;
     end
 
     $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
-             records.size(), packets_received, captured_total, missed_total, prescaled,
-             odd_starts);
+             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
+             packets_received, captured_total, missed_total, prescaled, odd_starts);
     $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
              corrected_seen, uncorrectable_seen, ready_checks);
     if (errors == 0) $display("TEST PASSED");
