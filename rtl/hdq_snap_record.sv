@@ -70,14 +70,7 @@ module hdq_snap_record
   localparam int unsigned StepCandidates = 2 + NUM_SLOTS;
   localparam int unsigned StepIndexWidth = $clog2(StepCandidates);
   localparam int unsigned DistanceWidth = QUAL_WIDTH + 1;
-  // The record is offered five periods after the end of its flag window, M(e) + 20
-  localparam int unsigned ReadyPeriods = 5;
 
-  localparam int unsigned StatusInvalid = 2;
-  localparam int unsigned StatusTestPattern = 3;
-  localparam int unsigned StatusRealign = 4;
-  localparam int unsigned StatusSettings = 5;
-  localparam int unsigned StatusTimeSet = 6;
 
   typedef enum logic [2:0] {
     STATE_IDLE,
@@ -117,6 +110,27 @@ module hdq_snap_record
   assign arm_now = (command && !(state == STATE_SENDING && on_stream)) ||
       (readout_done && (cut_pending || command || mode == SNAP_CONTINUOUS));
   assign go_idle = readout_done && !cut_pending && !command && mode != SNAP_CONTINUOUS;
+
+  // The end of a SINGLE record, like an arming, reaches the candidates from the decision of
+  // the period after the next one
+  logic             idle_wait;
+  logic [Width-1:0] idle_next;
+  logic             idle_now;
+
+  assign idle_now = idle_wait && tap_start && count + 1'b1 == idle_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_wait <= 1'b0;
+      idle_next <= '0;
+    end else if (go_idle) begin
+      idle_wait <= 1'b1;
+      idle_next <= count + Width'(2);
+    end else if (idle_now || fill_now) begin
+      idle_wait <= 1'b0;
+    end
+  end
+
   assign fill_now = arm_wait && tap_start && count + 1'b1 == fill_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,8 +194,9 @@ module hdq_snap_record
     end
   end
 
-  function automatic logic from_fill(input logic [Width-1:0] sample);
-    return fill_old || !negative(sample - fill_start);
+  function automatic logic from_fill(input logic [Width-1:0] sample, input logic [Width-1:0] start,
+                                     input logic old);
+    return old || !negative(sample - start);
   endfunction
 
   // The same at a tap_start, which may be the fill start itself
@@ -192,20 +207,18 @@ module hdq_snap_record
   assign fill_old_next   = !fill_now && fill_old;
 
   // TIME_SET loads. At a tap_start the time base already shows the new period, so a load
-  // shows up there as a count that did not move on by one.
-  logic [TIME_WIDTH-1:0] time_expected;
+  // shows up there as a count that is not one more than the one taken at the last tap_start.
   logic                  time_running;
   logic                  time_loaded;
+  logic [TIME_WIDTH-1:0] time_last;
 
-  assign time_loaded = tap_start && time_running && time_code.sample_count != time_expected;
+  assign time_loaded = tap_start && time_running && time_code.sample_count != time_last + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_expected <= '0;
-      time_running  <= 1'b0;
+      time_running <= 1'b0;
     end else if (tap_start) begin
-      time_expected <= time_code.sample_count + 1'b1;
-      time_running  <= 1'b1;
+      time_running <= 1'b1;
     end
   end
 
@@ -273,48 +286,52 @@ module hdq_snap_record
   end
 
   // FORCE and burst. Both are decided two tap_starts after the one before them, the FORCE on
-  // the sample of that period and the burst on the period before it.
+  // the sample of that period and the bursts on the period before it. Bursts of one period are
+  // candidates one after the other, and the record takes the number of the first.
+  localparam int unsigned BurstCountWidth = 3;
+
   logic                          force_next;
   logic                          force_due;
-  logic                          burst_next;
-  logic                          burst_due;
+  logic [   BurstCountWidth-1:0] bursts_next;
+  logic [   BurstCountWidth-1:0] bursts_due;
   logic [BURST_NUMBER_WIDTH-1:0] number_next;
   logic [BURST_NUMBER_WIDTH-1:0] number_due;
   logic                          burst_now;
+  logic [   BurstCountWidth-1:0] bursts_with_now;
 
   assign burst_now = burst_trigger.valid && burst_source;
+  assign bursts_with_now = bursts_next + BurstCountWidth'(burst_now && bursts_next != '1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       force_next  <= 1'b0;
       force_due   <= 1'b0;
-      burst_next  <= 1'b0;
-      burst_due   <= 1'b0;
+      bursts_next <= '0;
+      bursts_due  <= '0;
       number_next <= '0;
       number_due  <= '0;
     end else begin
       if (tap_start) begin
-        force_due  <= force_next || snap_cmd.force_record;
-        force_next <= 1'b0;
-        burst_due  <= burst_next || burst_now;
-        burst_next <= 1'b0;
-        number_due <= burst_now ? burst_trigger.number : number_next;
+        force_due   <= force_next || snap_cmd.force_record;
+        force_next  <= 1'b0;
+        bursts_due  <= bursts_with_now;
+        bursts_next <= '0;
+        number_due  <= (bursts_next == '0) ? burst_trigger.number : number_next;
       end else begin
-        force_next <= force_next || snap_cmd.force_record;
-        burst_next <= burst_next || burst_now;
-      end
-      if (burst_now) begin
-        number_next <= burst_trigger.number;
+        force_next  <= force_next || snap_cmd.force_record;
+        bursts_next <= bursts_with_now;
+        if (burst_now && bursts_next == '0) begin
+          number_next <= burst_trigger.number;
+        end
       end
     end
   end
-
 
   // Decision of period D = count + 1, taken at its tap_start
   logic                                     decide;
   logic [    SLOT_WIDTH-1:0]                decide_step;
   logic                                     decide_force;
-  logic                                     decide_burst;
+  logic [   BurstCountWidth-1:0]            decide_bursts;
   logic [BURST_NUMBER_WIDTH-1:0]            decide_number;
   logic [         Width-1:0]                decide_period;
   logic [     PairWidth-1:0]                decide_period_start;
@@ -325,6 +342,8 @@ module hdq_snap_record
   logic [      Channels-1:0][QUAL_WIDTH-1:0] decide_lag;
   logic [      Channels-1:0]                decide_odd;
   logic [    TIME_WIDTH-1:0]                decide_time;
+
+  assign time_last = decide_time;
   logic                                     decide_counting;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -332,7 +351,7 @@ module hdq_snap_record
       decide              <= 1'b0;
       decide_step         <= '0;
       decide_force        <= 1'b0;
-      decide_burst        <= 1'b0;
+      decide_bursts       <= '0;
       decide_number       <= '0;
       decide_period       <= '0;
       decide_period_start <= '0;
@@ -349,7 +368,7 @@ module hdq_snap_record
         decide              <= 1'b1;
         decide_step         <= '0;
         decide_force        <= force_due;
-        decide_burst        <= burst_due;
+        decide_bursts       <= bursts_due;
         decide_number       <= number_due;
         decide_period       <= count + 1'b1;
         decide_period_start <= start_pair(count + 1'b1, pre);
@@ -357,7 +376,7 @@ module hdq_snap_record
         decide_open         <= held.valid & trig_mask;
         decide_lag          <= held.lag;
         decide_time         <= time_code.sample_count;
-        decide_counting     <= fill_now ? mode != SNAP_OFF : state != STATE_IDLE && !go_idle;
+        decide_counting     <= fill_now ? mode != SNAP_OFF : state != STATE_IDLE && !idle_now;
         for (int channel = 0; channel < Channels; channel++) begin
           decide_start[channel] <= held_start[channel];
           decide_ready[channel] <= fill_old_next ||
@@ -404,7 +423,7 @@ module hdq_snap_record
     end
     step_valid    = '0;
     step_valid[0] = decide && counting && decide_step == '0 && decide_force;
-    step_valid[1] = decide && counting && decide_step == '0 && decide_burst;
+    step_valid[1] = decide && counting && decide_step == '0 && decide_bursts != '0;
     step_start    = '0;
     step_start[0] = decide_period_start;
     step_start[1] = decide_burst_start;
@@ -457,8 +476,8 @@ module hdq_snap_record
   always_comb begin
     logic free_here;
     free_here = free;
-    step_ready[0] = from_fill({step_start[0], 1'b0});
-    step_ready[1] = from_fill({step_start[1], 1'b0});
+    step_ready[0] = from_fill({step_start[0], 1'b0}, fill_start, fill_old);
+    step_ready[1] = from_fill({step_start[1], 1'b0}, fill_start, fill_old);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       step_ready[2+slot] = step_open_ready[slot];
     end
@@ -485,6 +504,10 @@ module hdq_snap_record
       if (step_kept[index] && !step_accept[index]) begin
         missed_step = missed_step + 1'b1;
       end
+    end
+    // Later bursts of the period share the first one's reference, so they are missed
+    if (step_valid[1]) begin
+      missed_step = missed_step + MissWidth'(decide_bursts - 1'b1);
     end
     for (int index = StepCandidates - 1; index >= 0; index--) begin
       if (step_accept[index]) begin
@@ -518,6 +541,16 @@ module hdq_snap_record
   // The accepted candidate
   logic [CHANNEL_WIDTH-1:0] accept_channel;
   logic                     accept_odd;
+  logic [    PairWidth-1:0] accept_first;
+
+  always_comb begin
+    accept_first = '0;
+    for (int index = 0; index < StepCandidates; index++) begin
+      if (step_accept[index]) begin
+        accept_first = step_start[index];
+      end
+    end
+  end
 
   assign accept_channel = {LANE_WIDTH'(decide_step), SLOT_WIDTH'(accept_index - StepIndexWidth'(2))};
 
@@ -561,7 +594,7 @@ module hdq_snap_record
       time_low          <= '0;
     end else begin
       if (decide && accept) begin
-        record_first      <= step_start[accept_index];
+        record_first      <= accept_first;
         record_last_valid <= 1'b0;
         record_pre        <= accept_odd ? pre_plus_one : pre;
         record_sequence   <= sequence_next;
@@ -632,7 +665,7 @@ module hdq_snap_record
   assign past_last      = pair_index - record_last;
   assign written_past   = last_written - record_last;
   assign record_in_ring = record_last_valid && written_any && !written_past[PairWidth-1];
-  assign pair_in_fill   = from_fill({pair_index, 1'b1});
+  assign pair_in_fill   = from_fill({pair_index, 1'b1}, fill_start, fill_old);
 
   always_comb begin
     unique case (state)
@@ -686,7 +719,7 @@ module hdq_snap_record
           end
         end
         STATE_SENDING: begin
-          if (go_idle) begin
+          if (idle_now) begin
             state <= STATE_IDLE;
           end
         end
@@ -695,164 +728,40 @@ module hdq_snap_record
     end
   end
 
-  // Record flags, each over its window of the record, from the last runs of each source. The
-  // window ends at e = max(l, D), and the record is offered from M(e) + 20 on.
-  logic             bounds_valid;
-  logic [Width-1:0] first_sample;
-  logic [Width-1:0] last_sample;
-  logic [Width-1:0] window_end;
-  logic [Width-1:0] settings_low;
-  logic [Width-1:0] ready_after;
-  logic [Width-1:0] period_now;
-  logic [Width-1:0] age_ahead;
-  logic [Width-1:0] ready_wait;
-  logic             ready_time;
+  // Record flags and the ready point
+  logic window_open;
+  logic ready_time;
 
-  assign first_sample = {record_first, 1'b0};
-  assign last_sample  = {record_last, 1'b1};
-  assign period_now   = count + 1'b1;
-  assign age_ahead    = count + Width'(4);
-  assign ready_wait   = count - ready_after;
-  assign ready_time   = bounds_valid && !negative(ready_wait);
+  assign window_open = record_last_valid && !arm_wait && !arm_now &&
+      state inside {STATE_FILLING, STATE_FROZEN, STATE_SENDING};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bounds_valid <= 1'b0;
-      window_end   <= '0;
-      settings_low <= '0;
-      ready_after  <= '0;
-    end else begin
-      bounds_valid <= record_last_valid && !arm_wait && !arm_now &&
-          state inside {STATE_FILLING, STATE_FROZEN, STATE_SENDING};
-      window_end   <= negative(last_sample - record_decision) ? record_decision : last_sample;
-      settings_low <= first_sample - Width'(5);
-      // The port period is count + 1, so count reaches e + 4 in period e + 5
-      ready_after  <= window_end + Width'(ReadyPeriods - 1);
-    end
-  end
+  hdq_snap_window #(
+      .LANES             (LANES),
+      .CAPTURES          (CAPTURES),
+      .SAMPLE_COUNT_WIDTH(SAMPLE_COUNT_WIDTH)
+  ) u_window (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .count            (count),
+      .pair_done        (pair_done),
+      .pair_index       (pair_index),
+      .pair_invalid_low (pair_invalid_low),
+      .pair_invalid_high(pair_invalid_high),
+      .capture_channel  (capture_channel),
+      .settings_take    (settings_take),
+      .test_pattern     (test_pattern),
+      .realign          (realign),
+      .time_loaded      (time_loaded),
+      .window_open      (window_open),
+      .record_first     (record_first),
+      .record_last      (record_last),
+      .record_decision  (record_decision),
+      .ready_time       (ready_time),
+      .status           (status)
+  );
 
   assign readout_start = state == STATE_FROZEN && !write_busy && !arm_wait && !command &&
       ready_time;
-
-  logic [CAPTURES-1:0] flag_invalid;
-  logic [CAPTURES-1:0] flag_pattern;
-  logic [CAPTURES-1:0] flag_settings;
-  logic                flag_realign;
-  logic                flag_time;
-
-  for (genvar capture = 0; capture < CAPTURES; capture++) begin : g_flags
-    logic [LANE_WIDTH-1:0] lane;
-    logic [SLOT_WIDTH-1:0] slot;
-
-    assign lane = capture_channel[capture][CHANNEL_WIDTH-1-:LANE_WIDTH];
-    assign slot = capture_channel[capture][SLOT_WIDTH-1:0];
-
-    hdq_snap_flag #(
-        .WIDTH(Width)
-    ) u_invalid (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .now          (age_ahead),
-        .mark         (pair_done && (pair_invalid_low[capture] || pair_invalid_high[capture])),
-        .position     ({pair_index, !pair_invalid_low[capture]}),
-        .position_last({pair_index, pair_invalid_high[capture]}),
-        .limit_valid  (bounds_valid),
-        .limit        (window_end),
-        .low          (first_sample),
-        .high         (window_end),
-        .hit          (flag_invalid[capture])
-    );
-
-    hdq_snap_flag #(
-        .WIDTH(Width)
-    ) u_pattern (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .now          (age_ahead),
-        .mark         (test_pattern[lane]),
-        .position     (period_now),
-        .position_last(period_now),
-        .limit_valid  (bounds_valid),
-        .limit        (window_end),
-        .low          (first_sample),
-        .high         (window_end),
-        .hit          (flag_pattern[capture])
-    );
-
-    // A take at sample m of slot s pulses in cycle M(m) + s + 18
-    logic [Width-1:0] take_sample;
-
-    assign take_sample = count - Width'(3) - Width'(slot[SLOT_WIDTH-1]);
-
-    hdq_snap_flag #(
-        .WIDTH(Width)
-    ) u_settings (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .now          (age_ahead),
-        .mark         (settings_take[capture_channel[capture]]),
-        .position     (take_sample),
-        .position_last(take_sample),
-        .limit_valid  (bounds_valid),
-        .limit        (window_end - 1'b1),
-        .low          (settings_low),
-        .high         (window_end - 1'b1),
-        .hit          (flag_settings[capture])
-    );
-  end
-
-  hdq_snap_flag #(
-      .WIDTH(Width)
-  ) u_realign (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (age_ahead),
-      .mark         (realign),
-      .position     (period_now),
-      .position_last(period_now),
-      .limit_valid  (bounds_valid),
-      .limit        (window_end),
-      .low          (first_sample),
-      .high         (window_end),
-      .hit          (flag_realign)
-  );
-
-  hdq_snap_flag #(
-      .WIDTH(Width)
-  ) u_time (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (age_ahead),
-      .mark         (time_loaded),
-      .position     (period_now),
-      .position_last(period_now),
-      .limit_valid  (bounds_valid),
-      .limit        (window_end),
-      .low          (first_sample + 1'b1),
-      .high         (window_end),
-      .hit          (flag_time)
-  );
-
-  // Packet words of each capture channel. The flags are registered, and the status word
-  // leaves at least five cycles after the readout starts.
-  logic [CAPTURES-1:0][STREAM_WIDTH-1:0] status_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      status_q <= '0;
-    end else begin
-      for (int capture = 0; capture < CAPTURES; capture++) begin
-        status_q[capture]                    <= '0;
-        status_q[capture][StatusInvalid]     <= flag_invalid[capture];
-        status_q[capture][StatusTestPattern] <= flag_pattern[capture];
-        status_q[capture][StatusRealign]     <= flag_realign;
-        status_q[capture][StatusSettings]    <= flag_settings[capture];
-        status_q[capture][StatusTimeSet]     <= flag_time;
-      end
-    end
-  end
-
-  assign status = status_q;
 
   always_comb begin
     for (int capture = 0; capture < CAPTURES; capture++) begin
@@ -884,7 +793,7 @@ module hdq_snap_record
     end else begin
       snap_status.armed         <= state == STATE_ARMED;
       snap_status.filling       <= state inside {STATE_FILLING, STATE_FROZEN};
-      snap_status.sending       <= state == STATE_SENDING;
+      snap_status.sending       <= state == STATE_SENDING && !idle_wait;
       snap_status.ready         <= readout_start;
       snap_status.captured      <= decision_end && (taken || accept);
       snap_status.missed        <= decision_end ? missed_sum + missed_step : '0;
@@ -912,8 +821,8 @@ module hdq_snap_record
   // as far from it as from the fill start
   a_accept_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decide && accept |-> state == STATE_ARMED && !taken && step_kept[accept_index] &&
-      longint'(Width'(decide_period - {step_start[accept_index], 1'b0})) <= armed_periods + 1)
+      decide && accept |-> state == STATE_ARMED && !taken && (step_accept & ~step_kept) == '0 &&
+      longint'(Width'(decide_period - {accept_first, 1'b0})) <= armed_periods + 1)
   else $error("hdq_snap_record: candidate accepted against the ready rule");
 
   a_record_span :
