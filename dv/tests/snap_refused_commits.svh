@@ -1,6 +1,7 @@
 // COMMITs that break a snapshot rule are refused whole: odd LENGTH, LENGTH out
 // of range, PRE above 512 or above LENGTH, MODE 3, and a mode with no capture
-// channel. A lane setting in the same COMMIT is refused with them.
+// channel. A lane setting in the same COMMIT is refused with them. A CMD write
+// with a refused TIME_SET arms nothing.
 
 task automatic commit_expect_refused(input string what);
   logic slverr;
@@ -14,6 +15,7 @@ endtask
 task automatic test_snap_refused_commits();
   waveform_t waves[$];
   logic [31:0] value;
+  logic slverr;
 
   snap_bring_up();
   apb_write(IRQ_STATUS, IrqAll);
@@ -60,6 +62,13 @@ task automatic test_snap_refused_commits();
   snap_capture_set(0, 4, 1'b1);
   apb_write(SNAP_CTRL, snap_ctrl(SnapSingle, TapRaw, 1'b0));
   commit_and_wait();
+
+  // acquisition is on, so the TIME_SET is refused and the ARM beside it does nothing
+  apb_write_status(CMD, TIME_SET | SNAP_ARM, 4'hf, 3'b000, slverr);
+  expect_flag("PSLVERR on TIME_SET and SNAP_ARM while running", slverr, 1'b1);
+  wait_cycles(200);
+  apb_read(STATUS, value);
+  expect_flag("SNAP_ARMED after the refused CMD write", value[StatusSnapArmed], 1'b0);
   snap_arm();
   wait_cycles(4 * 40);
   snap_force();
