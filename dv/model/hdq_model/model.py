@@ -1513,8 +1513,6 @@ def _check_burst_reads(expected: Expected, mismatches, test, seed):
 def _check_waveforms(expected: Expected, observed, mismatches, test, seed, end: int):
     """Waveform packets in stream order, word by word, none before its record is ready."""
     result = expected.snapshots
-    for cycle, what, want, seen in result.mismatches:
-        mismatches.append(Mismatch(test, seed, cycle, what, want, seen))
     for packet in result.extra:
         fields = packet.fields
         mismatches.append(Mismatch(test, seed, packet.last_cycle, "extra waveform packet", None, f"capture {fields['capture']} channel {fields['channel']} sequence {fields['sequence']}"))

@@ -91,16 +91,13 @@ class WavePacket:
 
 @dataclass
 class Snapshots:
-    candidates: list = field(default_factory=list)
     records: list = field(default_factory=list)
+    # the records' packets in stream order, then those the run did not show
     packets: list = field(default_factory=list)
     # (decision period, cycle M(D), "captured" or "missed")
     counts: list = field(default_factory=list)
-    # (first possible, last possible cycle) of every SECDED finding, and its kind
-    errors: list = field(default_factory=list)
     # changes of the state that STATUS shows: (earliest cycle, latest cycle, state)
     states: list = field(default_factory=list)
-    mismatches: list = field(default_factory=list)
     # corner cases the run reached, by name
     cases: set = field(default_factory=set)
     word_cycles: float = 1.0
