@@ -7,8 +7,8 @@ four channels of a lane through it in turn, one channel a cycle, so there are
 four filters, four triggers and four classifiers rather than sixteen. Each
 lane turns ADC words into event reports. The reports of all four lanes pass
 one pairing and veto stage, are admitted into a shared SRAM buffer by the loss policy,
-and leave on a 32-bit AXI4-Stream behind the time, engineering and spectrum
-packets.
+and leave on a 32-bit AXI4-Stream behind the time, engineering, spectrum and
+waveform packets.
 Control holds the one configuration struct (``hdq_cfg_t`` in ``hdq_pkg``)
 that all units read.
 
@@ -984,25 +984,37 @@ order:
 3. A spectrum packet, if the spectra unit's prefetch FIFO shows a word and
    the spectrum counter holds 517 credits. Its words then follow one a load,
    and the FIFO keeps one ready in every cycle of the packet.
-4. An event header, if an event is ahead and the event counter holds two
+4. A waveform packet, if the snapshot unit's prefetch FIFO shows a header and
+   the waveform counter holds the packet's word count, which comes beside
+   every word (``hdq_wave_word_t.words``, 6 to 517).
+5. An event header, if an event is ahead and the event counter holds two
    credits. The second word follows in the next load with no further check.
 
-Headers get bit 31 (events) and ``instance_id`` in bits 30:29 on the way out.
-An event counts as sent at the handshake of its last word, and ``spec_sent``
-tells the spectra unit the same of a spectrum packet.
+A spectrum or waveform packet that cannot pay yet does not hold back the
+sources after it. Headers get bit 31 (events) and ``instance_id`` in bits
+30:29 on the way out. An event counts as sent at the handshake of its last
+word, and ``spec_sent`` and ``wave_sent`` tell the spectra and snapshot units
+the same of their packets.
 
-The two credit counters are one generate loop over ``EventCounter`` and
-``SpecCounter``. Each has a 17-bit accumulator that adds its budget every
-cycle and gives one credit each time it reaches 4,500, with the credits (16
-bits) capped at ``max(BUDGET_BURST, 2)`` or ``max(SPEC_BURST, 517)``. A
-credit earned in one cycle is usable from the next. A packet takes all its
+The three credit counters are one generate loop of ``hdq_sched_credit`` over
+``EventCounter``, ``SpecCounter`` and ``WaveCounter``. The module takes the
+words of the waiting packet as an input (``need``), a constant 2 or 517 for
+the first two and the header's word count for waveforms, and a parameter for
+the largest packet, below which its cap never goes. Each has a 17-bit
+accumulator that adds its budget every cycle and gives one credit each time
+it reaches 4,500, with the credits (16 bits) capped at
+``max(BUDGET_BURST, 2)``, ``max(SPEC_BURST, 517)`` or
+``max(WAVE_BURST, 517)``. A credit earned in one cycle is usable from the
+next. A packet takes all its
 credits in the cycle its header is loaded, so a packet that has started never
 waits for the budget. That was not so before: an event header that went out
 on the last credit while ``LINK_BUDGET`` was 0 held its second word, and the
 packets behind it, for good. The next-count candidates and the "can pay"
 flags come from registers, and the gain and take of the cycle only select
 among them, to keep the compare off the ``tready`` path. Budgets and caps are
-copied from the configuration only at a packet boundary.
+copied from the configuration only at a packet boundary. The waveform word
+count is a register of the snapshot unit's FIFO head, so the compare against
+a count that varies costs one 16-bit subtract, as the fixed ones do.
 
 Energy spectra (``hdq_spectra``)
 --------------------------------
@@ -1090,6 +1102,151 @@ the packets sent, and after the last the bank moves to ``BANK_RELEASE``.
 The scheduler treats the FIFO's head as a packet waiting whenever it is
 valid at a packet boundary, and pays it from its own credit counter.
 
+Waveform snapshots (``hdq_snap``)
+---------------------------------
+
+The snapshot unit records up to four channels at one lane tap into a ring and
+sends each record as waveform packets. It is split in four modules:
+``hdq_snap`` holds the ring RAM and wires the others, ``hdq_snap_capture``
+selects the capture channels from the tap buses, packs pairs, encodes and
+writes them, ``hdq_snap_record`` arms, takes the candidates, applies the
+prescale and the ready rule, places the record window and freezes the ring,
+and ``hdq_snap_readout`` sends the packets. The ring is one
+fakeram7_2048x39 behind ``hdq_ram_sp``, with the region of capture channel
+``c`` at addresses ``512c`` to ``512c + 511``.
+
+Ports between the units
+~~~~~~~~~~~~~~~~~~~~~~~
+
+All types are in ``hdq_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Type
+     - Content
+   * - ``tap_select``
+     - ``hdq_snap``
+     - every ``hdq_lane``
+     - ``snap_tap_e``
+     - the tap of the armed settings
+   * - ``tap[L]``
+     - ``hdq_lane``
+     - ``hdq_snap``
+     - ``hdq_snap_tap_t``
+     - one tap entry a cycle: valid, slot, the tap it was taken from and the
+       16-bit sample word
+   * - ``open_candidate[L]``, ``open[L]`` at the unit
+     - ``hdq_lane``
+     - ``hdq_snap``
+     - ``hdq_snap_open_t``
+     - a Schmitt open, registered one cycle after the trigger status of its
+       qualifying sample, with its slot and ``RISE_QUAL - 1``
+   * - ``cfg.sys.snap``
+     - ``hdq_ctrl``
+     - ``hdq_snap``, ``hdq_sched``
+     - ``hdq_snap_cfg_t``
+     - active snapshot settings, budget and burst
+   * - ``snap_cmd``
+     - ``hdq_ctrl``
+     - ``hdq_snap``
+     - ``hdq_snap_cmd_t``
+     - ARM, FORCE and ABORT pulses in the cycle after the CMD write
+   * - ``snap_status``
+     - ``hdq_snap``
+     - ``hdq_ctrl``
+     - ``hdq_snap_status_t``
+     - STATUS bits, the ready pulse for the interrupt, and the increments of
+       SNAP_CAPTURES, SNAP_MISSED and SNAP_ERRORS
+   * - ``wave_word``
+     - ``hdq_snap``
+     - ``hdq_sched``
+     - ``hdq_wave_word_t``
+     - the head of the prefetch FIFO, with the packet's word count
+   * - ``wave_ready``, ``wave_sent``
+     - ``hdq_sched``
+     - ``hdq_snap``
+     - ``logic``
+     - a word taken, and the last word of a packet accepted on the stream
+
+The unit also takes ``time_code``, ``settings_take`` (the take pulses that
+the spectra use for SETTINGS, in cycle ``M(m) + s + 18`` for a take at sample
+``m``), the REALIGN pulse and the TEST_PATTERN bits of ``hdq_command_t``, and
+the port's ``burst_trigger``. It finds TIME_SET loads in ``time_code``, as a
+sample count that is not one more than the one before.
+
+Taps in the lane
+~~~~~~~~~~~~~~~~
+
+``hdq_lane_tap`` sits beside the lane pipeline and reads two points of it.
+The early point is ``bl_sample``, which holds ``x``, ``y`` and the saturation
+flag of a sample in cycle ``M(n) + s + 5``. We form the RAW or BASELINE_SUB
+word there (the saturation flag over ``x`` clipped to 15 bits, or ``y``),
+zero it for an invalid sample and register it once. The late point is the
+shaper's output in cycle ``M(n) + s + 14``. For FAST we take the fast filter
+as it is, and for SHAPED we shift the trapezoid by the energy shift of the
+sample's channel and saturate it to 16 bits. The shift and saturation fit in
+the one stage before the tap register, since they are a 5-level shifter and a
+compare of the 25 bits above the result, well short of the 40-bit add of the
+shaper. The tap register takes the early word in cycle ``M(n) + s + 7`` or
+the late word in ``M(n) + s + 15``, both a whole number of sample periods
+after the input stage, so the entry's slot equals the common phase of its
+cycle and the unit labels it with the time base's sample count less one or
+three.
+
+``tap_select`` changes only when the unit arms. The tap register switches path
+in the cycle it changes, so around an arming the labels of the entries jump
+forward (late to early) or repeat (early to late), but every entry of a
+sample from the fill start on was taken from the new tap. The unit labels each
+entry by the tap it carries, so it never needs a settling gap.
+
+Ring schedule
+~~~~~~~~~~~~~
+
+``hdq_snap_capture`` takes each capture channel's sample in its channel's
+slot cycle, holds the even sample of the ring count and packs it with the odd
+one that follows. At the start of the sample period after the odd sample,
+the four capture channels' words are encoded with the spectrum banks' SECDED
+code and written in four consecutive cycles, capture channel 0 first. That
+is four writes every eight cycles, half of the port. Writes stop when the
+record control freezes the ring, and the port is then free for the readout.
+
+Record control
+~~~~~~~~~~~~~~
+
+``hdq_snap_record`` counts samples on the tap bus with its own count, which
+starts at the first sample period after reset and never follows a TIME_SET.
+Opens arrive over the four cycles of a period and wait in a short shift
+register until their decision period ``q + 6``. In each decision the FORCE,
+the burst pulse and the opens are taken one a cycle over the four cycles of
+the period, in the order of the specification, with the prescale count and
+the ready rule applied to each. An accepted candidate fixes the first word of
+the window (the reference less the PRE used, halved) and the last sample, and
+the capture side writes until the pair that holds the last sample is in the
+ring. Each flag of the status word keeps the ring count of its latest event
+per capture channel, so at the decision it is known whether an event lies at
+or after the record's first sample, and events up to ``e`` are added as they
+come. The REALIGN, TIME_SET and TEST_PATTERN flags come from the command
+pulses and bits, INVALID from the tap entries' valid bits and SETTINGS from
+``settings_take``.
+
+Readout
+~~~~~~~
+
+``hdq_snap_readout`` works as the spectrum readout does: it issues one word a
+cycle while an 8-entry prefetch FIFO has room for every word in flight, and
+every word, header to status, passes an ``hdq_spectra_decode`` of its own
+(read, raw code, SECDED decode), whose tag carries the word kind and the
+capture channel. Once the scheduler takes a packet's header, the FIFO never
+runs dry, whatever ``tready`` does. The scheduler's waveform source sits after
+spectra and before events, with a credit counter of its own that takes all
+``5 + LENGTH / 2`` credits at the header. An ARM or ABORT lets the packet on
+the stream finish, empties the FIFO of the rest, and the unit arms after
+``wave_sent``.
+
 Control (``hdq_ctrl``, ``hdq_ctrl_config``)
 -------------------------------------------
 
@@ -1127,7 +1284,8 @@ Shadow, pending and active
      - Contents
      - Written by
    * - shadow
-     - 32 global words from 0x080, 6 words for each of the 16 channels
+     - 32 global words from 0x080, 6 words for each of the 16 channels, the
+       11 snapshot words from 0x300
      - APB writes, masked to the writable bits
    * - pending
      - the 8 lane-setting words (NORMAL_DEADTIME to VETO) and the channel
@@ -1138,10 +1296,23 @@ Shadow, pending and active
      - apply (channels), COMMIT (system)
 
 COMMIT also writes the system settings (veto action, CPD mask, pairs,
-budget, reserve, share, ramp, seed, engineering period, and the spectrum
-settings with every channel's ``CH_SPEC``) straight into the active set, so
-they act in the next cycle. It marks all 16 channels pending
-and clears the time-out timer.
+budget, reserve, share, ramp, seed, engineering period, the spectrum
+settings with every channel's ``CH_SPEC``, and the snapshot settings) straight
+into the active set, so they act in the next cycle. It marks all 16 channels
+pending and clears the time-out timer. The snapshot unit copies its settings
+out of the active set only when it arms, and the scheduler takes WAVE_BUDGET
+and WAVE_BURST at a packet boundary, so a COMMIT never changes a record that
+is filling or being sent.
+
+``hdq_ctrl_config`` checks the record rules on the voted snapshot shadow words
+in every cycle (``commit_legal``): LENGTH even and from 2 to 1,024, PRE at
+most 512 and at most LENGTH, MODE not 3, and an enabled capture channel
+unless MODE is OFF. ``hdq_ctrl`` refuses a write of COMMIT while the flag is
+low, as it refuses TIME_SET while not stopped, so the front end answers
+PSLVERR and nothing is copied, marked or set. The shadow cannot change in the
+decode cycle, because a register write lands at least a cycle before the next
+access is decoded. The write checks of SNAP_PRESCALE, WAVE_BUDGET and
+WAVE_BURST are the usual per-register ranges.
 
 A pending channel applies the set when its trigger status shows an idle
 sample. ``active_channel`` takes the composed struct at the next edge, and
@@ -1164,7 +1335,7 @@ status as an idle take. ``commit_done`` is raised when the last pending channel 
 ``commit_forced`` on each forced apply.
 
 Every word of the shadow, pending and active sets is an ``hdq_ctrl_tmr`` word
-of three copies with a bitwise majority on its output, 233 words in all. An
+of three copies with a bitwise majority on its output, 244 words in all. An
 active channel word holds the whole ``hdq_ch_cfg_t`` (234 bits), so a new
 field such as ``CFD_ARM`` widens words and leaves their count and the scrub
 order unchanged. The spectrum settings are system settings: their global
@@ -1178,8 +1349,12 @@ synthesis would merge them back into one flop, so the word's ``always_ff``
 block carries ``(* keep *)``. Putting the attribute on the variable instead
 also kept unused configuration bits. The copies add about 14,000 flops.
 IRQ_MASK (``u_irq.u_mask`` in ``hdq_ctrl``) is an ``hdq_ctrl_tmr`` word too,
-scrubbed in the shadow place 0x0D8, which holds no register, so the round
-stays at 233 cycles. The scrub index, the correction counter, IRQ_STATUS, the
+scrubbed in the shadow place 0x0D8, which holds no register. The eleven
+snapshot shadow words follow the channel shadow words in the scrub order, so
+the round is 244 cycles. That is a whole number of sample periods, so a word
+is scrubbed in the same slot phase every round. A load in the scrub cycle wins
+whatever the phase, so nothing depends on it, but the unit testbench has to
+slip its slot phase to put a channel's take on that channel's scrub cycle. The scrub index, the correction counter, IRQ_STATUS, the
 per-channel pending flags and the commit time-out timer are single copies,
 and the logic that feeds the three copies is shared. We leave the pending
 flags single because their vote would sit in front of the apply enables of
@@ -1190,13 +1365,19 @@ Status
 
 STOPPED is set after 64 cycles in which ``ACQ_EN`` is 0, no channel has an
 event open or awaiting its report, and the scheduler is idle (empty buffer and
-no report at admission). Command bits (REALIGN, FLUSH, TIME_SET) are one-cycle
-pulses in the cycle after the write. Each ``IRQ_STATUS`` bit is set by its
+no report at admission). Command bits (REALIGN, FLUSH, TIME_SET, SNAP_ARM,
+SNAP_FORCE, SNAP_ABORT) are one-cycle pulses in the cycle after the write,
+the snapshot ones in ``snap_cmd``. The snapshot unit's ``snap_status`` is
+registered once in ``hdq_ctrl`` (``snap_seen``). Its levels drive STATUS bits
+7 to 9 directly, and its pulses move SNAP_CAPTURES and SNAP_MISSED (32-bit,
+wrapping, the missed count adds up to 19 in one cycle), the two saturating
+halves of SNAP_ERRORS and IRQ_STATUS.SNAP_READY from the registered copy, as
+the spectrum counts do. Each ``IRQ_STATUS`` bit is set by its
 event a cycle later, and ``irq`` follows one cycle after that. An event in the
 clearing cycle wins.
 
 The interrupt registers sit in ``hdq_ctrl_irq``, which the burst trigger
-block uses too, with its three sources against the 13 here (``WIDTH``). It
+block uses too, with its three sources against the 14 here (``WIDTH``). It
 holds IRQ_STATUS, merges a clearing write with the events of the same cycle,
 and keeps IRQ_MASK as an ``hdq_ctrl_tmr`` word (``u_mask``) that the owner's
 scrubber visits. The ``irq`` flop stays in each control, because the two

@@ -139,11 +139,16 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        rebuild, heavy random drop, full rate, several budgets, fairness with
        one channel at ten times, a raised reserve with the buffer full, flush
        with a packet on the stream and the sink stalled, uncorrectable data
-       and link words, reset in mid-traffic
+       and link words, reset in mid-traffic. A waveform source offers packets
+       of 6 to 517 words (often the shortest and the longest) in the random,
+       fairness and reset phases, at ``WAVE_BUDGET`` 2,250, lowered to 0 under
+       a 517-word packet, short of credits with events waiting, and beside
+       spectrum packets with both counters full
      - each counter increment and stream word, priority, instance
        ID, budget rate, per-window shares
      - admission model written from the specification, stream monitor. The
-       spectrum class and both credit counters against a credit model, the
+       spectrum and waveform classes and the three credit counters against a
+       credit model that pays each waveform packet its own length, the
        priority order, and a one-credit event at ``LINK_BUDGET`` 0 with a time
        packet behind it
    * - ``unit_spectra``
@@ -164,7 +169,12 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        shadow, pending and active words (channel 9's threshold committed
        before its scrub), random upsets under traffic, and a scrub meeting a
        write, a COMMIT and a channel's take: the voted setting, the copies
-       after one scrub period, CONFIG_CORRECTIONS and CONFIG_UPSET
+       after one scrub period, CONFIG_CORRECTIONS and CONFIG_UPSET. The
+       snapshot registers: write checks, fifteen COMMIT cases of the record
+       rules (each refused one holding a lane setting that must not act),
+       the three commands alone, together and in a refused TIME_SET write,
+       the snapshot STATUS bits, SNAP_READY, SNAP_CAPTURES and SNAP_MISSED
+       across their wrap and SNAP_ERRORS into saturation
      - cycle model of the register map, the commit and the scrubber
    * - ``unit_ram_sp``
      - the behavioral ``hdq_ram_sp`` at 4,096 x 72, 4,096 x 18 and 256 x 128
@@ -202,10 +212,10 @@ cell models and the macro models of ``dv/gate``, in place of the RTL and
 starts it from unknown values. ``dv/gate/hdq_gate_known.sv`` is bound into it
 and fails the run if ``tvalid``, ``tlast``, ``pready``, ``pslverr``, ``irq``
 or the burst feed's ``live`` and lane valid bits are unknown on any edge
-after reset is released. The four upset tests
+after reset is released. The five upset tests
 (``ecc_errors_under_traffic``, ``config_upset_under_traffic``,
-``spectra_ecc`` and ``spectra_ecc_corners``) flip bits inside the RTL
-hierarchy, which the netlist does not keep, so they stop with an error at
+``spectra_ecc``, ``spectra_ecc_corners`` and ``snap_ecc``) flip bits inside
+the RTL hierarchy, which the netlist does not keep, so they stop with an error at
 gate level.
 
 .. list-table:: Top-level tests
@@ -343,6 +353,89 @@ gate level.
        to FLUX, and the fairness runs measure the number of windows they are
        meant to
      - fairness and throughput with spectra
+   * - ``snap_force_raw``
+     - FORCE on four capture channels (channels 1, 5, 10 and 15, so 1 and 5
+       share slot 1 of lanes 0 and 1), RAW tap, noise only, PRE 100 and
+       LENGTH 256, the second FORCE an odd number of sample periods after
+       the first
+     - every waveform packet against the model, one record on an odd and
+       one on an even reference
+     - FORCE source, RAW tap, two capture channels in one cycle
+   * - ``snap_open_each_tap``
+     - square pulses on a trigger channel, each tap with PRE 0 and 1 at
+       LENGTH 2 and PRE 511 and 512 at LENGTH 1,024, each twice with the
+       second pulse one sample later, SINGLE and an ARM a record
+     - every record's words against the model, the opening channel, and
+       both parities of the reference for each tap and PRE (review 25)
+     - every tap, PRE and LENGTH at their limits, odd start
+   * - ``snap_rise_qual_255``
+     - RISE_QUAL 255, PRE 512, LENGTH 1,024, CONTINUOUS, two 600-sample
+       squares one sample apart on the record grid
+     - both records whole against the model, the step at the reference
+       sample and the pedestal at record sample 0
+     - the longest decision delay
+   * - ``snap_continuous_flare``
+     - 200 kcps on every channel for 2 ms, CONTINUOUS on four channels with
+       one open in seven kept, spectra of four channels read out at the
+       2 ms boundary while records go out
+     - events, spectra and waveform packets against the model, no LOST,
+       missed candidates counted
+     - snapshots beside events and spectra, shared read stage, prescale
+   * - ``snap_abort_during_readout``
+     - a 1,024-sample record of four capture channels, the sink stalled for
+       100 us at word 40 of packet 0, an ABORT and an ARM during the stall
+     - packet 0 whole, packets 1 to 3 never sent, the next record whole
+       with the next sequence number (review 26)
+     - ABORT and ARM during readout
+   * - ``snap_refused_commits``
+     - odd LENGTH, LENGTH 0 and 1,026, PRE 513, PRE above LENGTH, MODE 3 and
+       CONTINUOUS with no capture channel, each COMMIT with a THR_HI change
+     - PSLVERR on each, COMMIT_PENDING and COMMIT_DONE untouched, the unit
+       arms with MODE OFF, THR_HI unchanged in the events, then the same
+       settings made legal are taken (review 27)
+     - refused commits
+   * - ``snap_commit_mid_record``
+     - a SHAPED record of channels 8 and 9 with new CH_THR, CH_PZ and
+       ENERGY_SHIFT and new snapshot settings committed while it fills, and
+       WAVE_BUDGET and PRE while it is sent
+     - the record on its armed settings with SETTINGS, the next record on
+       the new ones, both against the model
+     - commit during a record
+   * - ``snap_time_set_realign``
+     - with acquisition off, TIME_SET after a record's decision and between
+       another's reference and decision, REALIGN inside a third record and
+       test-pattern mode on lane 3 inside a fourth
+     - TIME_SET, REALIGN, INVALID and TEST_PATTERN on the packets they
+       concern, the reference time across the load, the words against the
+       model
+     - status flags
+   * - ``snap_budget_zero_mid_packet``
+     - WAVE_BUDGET 450, a four-packet record, WAVE_BUDGET 0 committed in
+       packet 0
+     - packet 0 at one word a cycle, packet 1 on the credits in hand, 2 and
+       3 held whole, a PPS packet past them, the rest after the budget is
+       restored
+     - review 17 for waveform packets
+   * - ``snap_ecc``
+     - a PPS packet held on the stalled sink while a record is taken, then
+       single and double flips of ring words past the first eight of the
+       record, one in a disabled capture channel's region and one outside
+       the record
+     - CORRECTED and UNCORRECTABLE on their packets, the uncorrectable word
+       sent as 0, SNAP_ERRORS 2 and 2, a clean record afterwards
+     - ring SECDED
+   * - ``snap_reset_mid_readout``
+     - an instance reset while packet 0 of a record is on the stream, a
+       write in the first cycle after it, a new record after the lock
+     - snapshot registers and counters at their reset values, the write
+       taken, the new record whole with sequence 0
+     - reset in mid-operation
+   * - ``fairness_quarter_snapshots``
+     - the fairness procedure for 4.55 ms with CONTINUOUS snapshots of four
+       channels (LENGTH 256) on WAVE_BUDGET 300
+     - the fairness target over four windows with waveform packets going
+       out, every packet against the model
+     - fairness with snapshots
    * - ``normal_each_channel``
      - thresholds and BASELINE_SUB on all channels, commit, one pulse a
        channel
@@ -750,6 +843,27 @@ for a given seed. The model's own tests
 (``make model-test``, pytest in ``dv/model``, run by CI) check the trapezoid against SciPy's
 ``lfilter`` bit for bit, and against an ideal real-valued pole-zero within the
 rounding bound of the specification.
+
+Waveform snapshots in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model runs the snapshot unit event by event: the candidates at their
+decision periods, the SNAP_ARM and SNAP_ABORT writes, and the end of each
+waveform packet as the sink logged it. So a CONTINUOUS rearm, and the packet
+that an ARM or ABORT waits for, follow the stream. Whether a packet was on
+the stream when a command acted comes from a ``STREAM`` line that the
+testbench logs for such writes. Each packet is compared word by word, except
+the words of a REALIGN-flagged record that the specification leaves open.
+Beside the words the model checks that no packet leaves before its record is
+ready, that none starts without credits for all its words (the waveform
+counter taken as an upper bound), that no event packet overtakes a record's
+first packet that its counter could pay, and the reads of SNAP_CAPTURES,
+SNAP_MISSED, SNAP_ERRORS, the snapshot STATUS bits and SNAP_READY. Ring
+upsets are made in the ring's array and logged, and the model applies one
+only where the specification says the read finds it. Where the
+specification leaves an outcome open (a SINGLE readout ending inside a
+decision period, an upset inside the read window) the model reports the run
+as undecided.
 
 Burst feed and packets in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1487,16 +1601,21 @@ statement, for a cover task).
    * - ``sched`` ``prove4``, ``prove8``, ``prove16``
      - A channel that keeps requesting is granted before ``CHANNELS`` grants
        go to others. Each pick has a request, and no requesting channel lies
-       between the last one served and the pick.
-     - 4, 8 and 16 channels
+       between the last one served and the pick. The waveform credit counter
+       starts a packet of 6 to 517 words only with credits for all of them,
+       never counts past its cap, never has a cap below 517 and moves by
+       exactly the credit gained less the packet taken, under any budget from
+       0 to 4,500, any WAVE_BURST and settings taken in any cycle.
+     - 4, 8 and 16 channels, the waveform counter at full size (16 bits)
      - smtbmc (yices), k-induction at depth 12, unbounded
-     - 2 s, 3 s, 6 s
+     - 7 s, 8 s, 20 s
      - ``proof_sched``
    * - ``sched`` ``cover4``
-     - every channel waits the longest, 3 other grants, then its own
+     - every channel waits the longest, 3 other grants, then its own, and a
+       waveform packet starts on the credit gained in the same cycle
      - 4 channels
      - smtbmc (yices), cover to depth 12
-     - 2 s
+     - 4 s
      - ``proof_sched``
    * - ``timebase`` ``prove``
      - The counter steps once a sample period or loads, every PTime wrap and
@@ -1682,7 +1801,14 @@ the committed tasks prove the properties by induction with the invariants.
 The service bound is proved on ``hdq_sched_poll`` alone, so it counts dequeue
 grants. The stream can show up to three more event packets of other channels
 that were dequeued ahead, 18 in all at 16 channels, as the specification
-states. The pairing proof draws unforced reports at least 16 samples after
+states. The scheduler proof also holds one ``hdq_sched_credit``, the counter
+of the waveform source, whose packet length varies. The event and spectrum
+counters are the same module with a fixed length. The priority between the
+sources, and a started packet running at one word a cycle, are checked by the
+assertions of ``hdq_sched`` and the stream monitor of ``unit_sched``, not by
+a proof. A waveform packet of 517 words needs 517 credits first, far past the
+cover depth, so the twin covers that case and a packet started over a
+lowered cap. The pairing proof draws unforced reports at least 16 samples after
 their open, as the report point (``q + 16`` or later) keeps them. The
 classifier's cover task shortens the trigger's partner reach to 2 samples (a
 parameter that only the harness sets), because a saturated report at the
@@ -1731,8 +1857,11 @@ also run in every unit and top-level test that contains them.
        to draining, dequeues of non-empty lists, rare flushes
    * - ``proof_sched``
      - ``hdq_sched_formal``
-     - 16 channels, 40,000 cycles of held backlogs and sparse requests, grants
-       with stalls. Every channel must reach its longest wait.
+     - 16 channels, 200,000 cycles of held backlogs and sparse requests, grants
+       with stalls, and waveform packets of random length under budgets and
+       bursts redrawn each phase, then four bursts lowered with the counter
+       full. Every channel must reach its longest wait, and a waveform packet
+       must start at 517 words, on a fresh credit and over a lowered cap.
    * - ``proof_timebase``
      - ``hdq_timebase_formal``
      - 40,000 cycles, PPS at any phase, UTC strobes alone and in runs, loads
@@ -1887,7 +2016,8 @@ the sample. It holds 51 rows.
    * - m046, m047
      - two lines of the scheduler's credit counters (``--count 2 --files
        hdq_sched.sv --match 'credit|budget|burst|pay\b|take|gain|cap\b|Need'``),
-       one of them a control line
+       one of them a control line. Both lines now stand in ``hdq_sched_credit.sv``,
+       since the counter became a module of its own, and their rows follow them
    * - m048 to m055
      - eight lines of the burst trigger block (``--count 8 --files
        hdq_burst.sv hdq_burst_count.sv hdq_burst_windows.sv

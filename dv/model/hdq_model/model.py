@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import adc, config, feed, logs, packets, pairing, spectra
+from . import adc, config, feed, logs, packets, pairing, snapshots, spectra
 from .channel import NEVER, ChannelModel, ChannelResult, Commit, UnsupportedCase
 
 NUM_CHANNELS = 16
@@ -122,6 +122,7 @@ class Expected:
     live_on: list = field(default_factory=list)
     apb_errors: list = field(default_factory=list)
     spectra: spectra.Spectra = field(default_factory=spectra.Spectra)
+    snapshots: snapshots.Snapshots = field(default_factory=snapshots.Snapshots)
 
 
 @dataclass(frozen=True)
@@ -283,10 +284,12 @@ class TimeScale:
         return value & ((1 << 48) - 1)
 
 
-def _run_channel(arguments) -> ChannelResult:
+def _run_channel(job) -> ChannelResult:
+    arguments, taps = job
     result = ChannelModel(*arguments).run()
     # keep what the checks use, so that the workers return little
-    result.y = result.trap = None
+    if not taps:
+        result.y = result.trap = result.x = result.sat = result.fast = None
     result.baseline = ((result.baseline + 8) >> 4).astype(np.int16)
     return result
 
@@ -342,6 +345,13 @@ def _apb_timeline(inputs: logs.RunInputs, timeline: Timeline, samples: int) -> A
             if refusal is None:
                 registers.write(access.address, access.data, access.strobe)
             continue
+        if access.write and access.address == config.REG_COMMIT and access.data & access.strobe & 1:
+            # a COMMIT that breaks a snapshot rule is refused whole
+            refusal = registers.commit_refusal()
+            if (refusal is not None) != access.error:
+                errors.append((access.cycle, access.address, refusal or "no PSLVERR", access.error))
+            if refusal is not None:
+                continue
         if not access.write or access.error:
             continue
         if access.address == config.REG_COMMIT:
@@ -456,6 +466,7 @@ def _epoch_inputs(inputs: logs.RunInputs, release: int, stop: int) -> logs.RunIn
     part.ecc_reads = [entry for entry in inputs.ecc_reads if inside(entry[0])]
     part.spec_ecc = [entry for entry in inputs.spec_ecc if inside(entry[0])]
     part.spec_ecc_reads = [entry for entry in inputs.spec_ecc_reads if inside(entry[0])]
+    part.snap_ecc = [entry for entry in inputs.snap_ecc if inside(entry[0])]
     # the trigger port is ignored until the logic leaves reset, like PPS and UTC
     part.bursts = [entry for entry in inputs.bursts if release + LOCK_START_DELAY <= entry[0] < stop]
     earlier = [mode for mode in inputs.sink if mode[0] < release]
@@ -684,20 +695,27 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     ecc_counts = _ecc_actions(inputs, departures, flushes, notes)
 
     initial = config.SettingSet()
+    # the channels that a capture channel may record keep their taps
+    tapped = set()
+    for _, settings in effects.commit_sets:
+        tapped |= {channel for _, channel in settings.system.snap.enabled()}
     loads = [(sample, scale.count(sample)) for sample, _ in scale.loads]
     lane_codes, lane_over = _remap_lanes(codes, over_range, file_periods[:available], locked_skew[:, :available], skew)
     jobs = [
         (
-            channel,
-            lane_codes[channel],
-            lane_over[channel],
-            valid[channel],
-            effects.acq,
-            initial.channels[channel],
-            effects.channel_commits[channel],
-            pad,
-            loads,
-            relocks,
+            (
+                channel,
+                lane_codes[channel],
+                lane_over[channel],
+                valid[channel],
+                effects.acq,
+                initial.channels[channel],
+                effects.channel_commits[channel],
+                pad,
+                loads,
+                relocks,
+            ),
+            channel in tapped,
         )
         for channel in range(NUM_CHANNELS)
     ]
@@ -764,6 +782,25 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
         release=release,
     )
     expected.spectra.word_cycles = _sink_word_cycles(inputs, min(system.spec_budget for _, system in system_changes))
+    expected.snapshots = snapshots.predict(
+        results,
+        timeline,
+        scale,
+        system_changes,
+        effects.commands,
+        inputs.bursts,
+        departures,
+        inputs.stream,
+        effects.pattern,
+        [cycle + 1 for cycle, data, _ in effects.commands if data & config.CMD_REALIGN],
+        inputs.snap_ecc,
+        inputs.instance_id,
+        samples,
+        notes,
+    )
+    expected.snapshots.word_cycles = _sink_word_cycles(inputs, min(system.wave_budget for _, system in system_changes))
+    expected.snapshots.wave_changes = [(cycle, system.wave_budget, system.wave_burst) for cycle, system in system_changes]
+    expected.snapshots.sink = list(inputs.sink)
     expected.bursts = inputs.bursts
     expected.feed = feed.entries(decisions, lambda cycle: _system_at(system_changes, cycle), stop)
     changes = feed.change_cycles(results, timeline, effects.commit_sets)
@@ -1473,6 +1510,222 @@ def _check_burst_reads(expected: Expected, mismatches, test, seed):
                 mismatches.append(Mismatch(test, seed, access.cycle, "read of ERROR_COUNTS.TIME_DROPS", (low, high), value))
 
 
+def _check_waveforms(expected: Expected, observed, mismatches, test, seed, end: int):
+    """Waveform packets in stream order, word by word, none before its record is ready."""
+    result = expected.snapshots
+    for packet in result.extra:
+        fields = packet.fields
+        mismatches.append(Mismatch(test, seed, packet.last_cycle, "extra waveform packet", None, f"capture {fields['capture']} channel {fields['channel']} sequence {fields['sequence']}"))
+    for packet in result.packets:
+        record = packet.record
+        name = f"waveform packet of record {record.sequence} capture {packet.capture} (channel {packet.channel})"
+        seen = packet.observed
+        if seen is None:
+            drain = snapshots.READY_LAST + DRAIN_MARGIN * 8 + 2 * sum(len(item.words) for item in record.packets) * result.word_cycles
+            if record.ready_high + drain < end and result.word_cycles != float("inf"):
+                mismatches.append(Mismatch(test, seed, record.ready_high, f"{name} missing", "a packet", None))
+            continue
+        if len(seen.words) != len(packet.words):
+            mismatches.append(Mismatch(test, seed, seen.last_cycle, f"{name} length", len(packet.words), len(seen.words)))
+            continue
+        for word, (want, got) in enumerate(zip(packet.words, seen.words)):
+            if word not in packet.open_words and want != got:
+                mismatches.append(Mismatch(test, seed, seen.last_cycle, f"{name} word {word}", f"{want:08x}", f"{got:08x}"))
+        if seen.first_cycle < record.ready_low:
+            mismatches.append(Mismatch(test, seed, seen.first_cycle, f"{name} left before its record was ready", record.ready_low, seen.first_cycle))
+    # A command drops only packets that have not started. One that the stream
+    # had time for before the command, with the sink never held, is missing.
+    for record in result.records:
+        if not record.unsent:
+            continue
+        before = [fields[0] for cycle, fields in result.sink if cycle < record.ready_low][-1:]
+        during = [fields[0] for cycle, fields in result.sink if record.ready_low <= cycle <= record.dropped]
+        held = any(mode in ("never", "packets") for mode in before + during)
+        words = sum(len(packet.words) for packet in record.packets + record.unsent)
+        if not held and record.ready_high + DRAIN_MARGIN * 8 + 2 * words * result.word_cycles < record.dropped:
+            packet = record.unsent[0]
+            mismatches.append(Mismatch(test, seed, record.dropped, f"waveform packet of record {record.sequence} capture {packet.capture} (channel {packet.channel}) not sent before the command that dropped it", "a packet", None))
+
+
+def _wave_budget_spans(expected: Expected, observed):
+    """(from cycle, budget, cap) that bound the waveform counter from above.
+
+    A new WAVE_BUDGET or WAVE_BURST acts at the next packet boundary. A raise
+    is taken from the cycle after the COMMIT and a cut from the end of the
+    first packet that ends after it, so the counter can only be overstated.
+    """
+    ends = sorted(packet.last_cycle for packet in observed)
+    spans = []
+    old_budget, old_cap = 4500, 1024
+    for cycle, budget, cap in expected.snapshots.wave_changes:
+        if cycle < 0:
+            old_budget, old_cap = budget, cap
+            spans.append((expected.start, budget, cap))
+            continue
+        if (budget, cap) == (old_budget, old_cap):
+            continue
+        boundary = next((last + 1 for last in ends if last >= cycle), cycle)
+        spans.append((cycle, max(budget, old_budget), max(cap, old_cap)))
+        spans.append((boundary, budget, cap))
+        old_budget, old_cap = budget, cap
+    return sorted(spans, key=lambda span: span[0])
+
+
+def _check_waveform_credits(expected: Expected, observed, mismatches, test, seed):
+    """No waveform packet starts before its counter could hold credits for all its words.
+
+    The counter is followed in 1/4,500 credits from 0 at the reset release,
+    and each packet is paid at the earliest cycle it could have been
+    presented, which overstates the credits in hand at every later cycle.
+    """
+    spans = _wave_budget_spans(expected, observed)
+    stream = sorted(observed, key=lambda packet: packet.first_cycle)
+    waves = [packet for packet in stream if packet.kind == "waveform"]
+    if not waves or not spans:
+        return
+    ready = {id(packet.observed): packet.record.ready_low for packet in expected.snapshots.packets if packet.observed is not None}
+
+    def advance(at, credits, to):
+        for index, (start, budget, cap) in enumerate(spans):
+            stop = spans[index + 1][0] if index + 1 < len(spans) else NEVER
+            low, high = max(at, start), min(to, stop)
+            if high > low:
+                credits = min(cap * 4500, credits + budget * (high - low))
+        return credits
+
+    at, credits = spans[0][0], 0
+    for packet in waves:
+        earlier = [other.last_cycle for other in stream if other.last_cycle < packet.first_cycle]
+        presented = max(earlier[-1] + 1 if earlier else at, ready.get(id(packet), at), at)
+        held = advance(at, credits, presented)
+        need = len(packet.words) * 4500
+        if advance(presented, held, packet.first_cycle) < need:
+            mismatches.append(Mismatch(test, seed, packet.first_cycle, "waveform packet started without credits for all its words", len(packet.words), advance(presented, held, packet.first_cycle) / 4500))
+        at, credits = presented, held - need
+
+
+def _check_snapshot_reads(expected: Expected, observed, mismatches, test, seed):
+    """SNAP_CAPTURES, SNAP_MISSED, SNAP_ERRORS and IRQ_STATUS.SNAP_READY reads.
+
+    A register read takes its value in the first cycle of its access phase,
+    one cycle before it completes.
+    """
+    result = expected.snapshots
+    counts = {config.REG_SNAP_CAPTURES: "captured", config.REG_SNAP_MISSED: "missed"}
+    errors = []
+    for packet in result.packets:
+        seen = packet.observed
+        if seen is None:
+            continue
+        size = len(seen.words)
+        for position, kind in packet.errors:
+            low = packet.record.ready_low if position == 0 else seen.first_cycle + position
+            errors.append((low, seen.last_cycle - (size - 1 - position), kind))
+    readies = []
+    for record in result.records:
+        if record.dropped <= record.ready_low:
+            continue
+        readies.append((record.ready_low, record.ready_high if record.dropped > record.ready_high else NEVER))
+    cleared = expected.start
+    for access in expected.apb_accesses:
+        if access.error:
+            continue
+        if access.write:
+            if access.address == config.REG_IRQ_STATUS and access.strobe >> 1 & 1 and access.data >> config.IRQ_SNAP_READY & 1:
+                cleared = access.cycle
+            continue
+        taken = access.cycle - 1
+        if access.address in counts:
+            kind = counts[access.address]
+            low = sum(1 for _, cycle, what in result.counts if what == kind and cycle + snapshots.COUNT_SEEN <= taken)
+            high = sum(1 for _, cycle, what in result.counts if what == kind and cycle + snapshots.COUNT_HIDDEN <= taken)
+            if not low <= access.data <= high:
+                mismatches.append(Mismatch(test, seed, access.cycle, f"read of SNAP_{kind.upper() if kind == 'missed' else 'CAPTURES'}", (low, high), access.data))
+        elif access.address == config.REG_SNAP_ERRORS:
+            for name, shift, kind in (("CORRECTED", 0, 1), ("UNCORRECTABLE", 16, 2)):
+                low = min(sum(1 for first, last, found in errors if found == kind and last + snapshots.ERROR_SHOW <= taken), snapshots.COUNTER_MAX)
+                high = min(sum(1 for first, last, found in errors if found == kind and first <= taken), snapshots.COUNTER_MAX)
+                value = access.data >> shift & 0xFFFF
+                if not low <= value <= high:
+                    mismatches.append(Mismatch(test, seed, access.cycle, f"read of SNAP_ERRORS.{name}", (low, high), value))
+        elif access.address == config.REG_IRQ_STATUS:
+            must = any(low >= cleared and high + 1 <= taken for low, high in readies)
+            may = any(high >= cleared and low <= taken for low, high in readies)
+            bit = access.data >> config.IRQ_SNAP_READY & 1
+            if (must and not bit) or (bit and not may):
+                mismatches.append(Mismatch(test, seed, access.cycle, "read of IRQ_STATUS.SNAP_READY", int(must), bit))
+
+
+SNAP_STATE_BITS = {"idle": 0, "armed": 1, "busy": 2, "filling": 2, "sending": 4}
+
+
+def _check_snapshot_status(expected: Expected, mismatches, test, seed):
+    """STATUS.SNAP_ARMED, SNAP_FILLING and SNAP_SENDING against the state changes.
+
+    STATUS shows a change within 8 cycles of it, and some changes have a
+    window of their own (the ready point, the decision's cycle in its
+    period), so a read may show any state from the last change surely shown
+    to the last change that may have begun.
+    """
+    changes = [(expected.start, expected.start, "idle")] + expected.snapshots.states
+    for access in expected.apb_reads:
+        if access.error or access.address != config.REG_STATUS:
+            continue
+        taken = access.cycle - 1
+        shown = [index for index, (_, high, _) in enumerate(changes) if high + snapshots.STATE_SHOW <= taken]
+        begun = [index for index, (low, _, _) in enumerate(changes) if low <= taken]
+        first = shown[-1] if shown else 0
+        last = begun[-1] if begun else 0
+        allowed = {SNAP_STATE_BITS[changes[index][2]] for index in range(first, max(first, last) + 1)}
+        bits = access.data >> config.STATUS_SNAP_ARMED & 7
+        if bits not in allowed:
+            mismatches.append(Mismatch(test, seed, access.cycle, "read of STATUS snapshot bits 9:7", sorted(allowed), bits))
+
+
+# Cycles between a scheduler's boundary and the presentation it decides
+PRIORITY_SLACK = 4
+
+
+def _check_waveform_priority(expected: Expected, observed, mismatches, test, seed):
+    """No event packet starts while a record's first packet is offered and its counter can pay it.
+
+    The counter is bounded from below: it is empty at the presentation of
+    the waveform packet before (at the latest its first handshake), fills at
+    the lowest WAVE_BUDGET that may be in force, and stops at the lowest cap.
+    """
+    result = expected.snapshots
+    stream = sorted(observed, key=lambda packet: packet.first_cycle)
+    waves = [packet for packet in stream if packet.kind == "waveform"]
+    changes = expected.snapshots.wave_changes
+
+    def lowest(low, high):
+        budget, cap = 4500, 1024
+        for cycle, value, burst in changes:
+            if cycle <= high:
+                budget, cap = (value, burst) if cycle <= low else (min(budget, value), min(cap, burst))
+        return budget, cap
+
+    for record in result.records:
+        if not record.packets or record.packets[0].observed is None:
+            continue
+        first = record.packets[0].observed
+        earlier = [packet.first_cycle for packet in waves if packet.first_cycle < first.first_cycle]
+        paid_from = earlier[-1] if earlier else expected.start
+        need = len(first.words)
+        for index, packet in enumerate(stream):
+            if packet.kind != "event" or packet.first_cycle >= first.first_cycle:
+                continue
+            before = stream[index - 1].last_cycle + 1 if index else expected.start
+            boundary = before - PRIORITY_SLACK
+            if boundary <= record.ready_high or boundary <= paid_from:
+                continue
+            budget, cap = lowest(paid_from, boundary)
+            credits = min(cap, (boundary - paid_from) * budget // 4500)
+            if credits >= need:
+                mismatches.append(Mismatch(test, seed, packet.first_cycle, f"event packet ahead of the offered waveform packet of record {record.sequence}", f"waveform packet first ({credits} credits for {need} words)", "event packet"))
+                break
+
+
 def compare_feed(expected: Expected, log: logs.FeedLog, test: str = "", seed: int = 0) -> list[Mismatch]:
     """The burst feed at the port against the model: every entry, the live bit, and zero in reset.
 
@@ -1581,9 +1834,10 @@ def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str
         for report in queue[next_event[channel] :]:
             ahead = sum(1 for other in expected.reports if other.admitted and other.cycle <= report.cycle)
             drain = DRAIN_MARGIN + 2 * ahead * expected.word_cycles
-            # spectrum packets go ahead of events while their counter can pay them
+            # spectrum and waveform packets go ahead of events while their counters can pay them
             spectra_after = sum(1 for packet in observed if packet.kind == "spectrum" and packet.first_cycle >= report.cycle)
             drain += spectra_after * packets.SPEC_WORDS * expected.word_cycles
+            drain += sum(len(packet.words) for packet in observed if packet.kind == "waveform" and packet.first_cycle >= report.cycle) * expected.word_cycles
             if report.cycle + drain < end:
                 mismatches.append(Mismatch(test, seed, report.cycle, f"event missing on channel {channel}", report.packet, None))
             break
@@ -1599,6 +1853,11 @@ def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str
     _check_spectra(expected, observed, mismatches, test, seed, end)
     _check_spectrum_reads(expected, mismatches, test, seed)
     _check_burst_reads(expected, mismatches, test, seed)
+    _check_waveforms(expected, observed, mismatches, test, seed, end)
+    _check_waveform_credits(expected, observed, mismatches, test, seed)
+    _check_snapshot_reads(expected, observed, mismatches, test, seed)
+    _check_snapshot_status(expected, mismatches, test, seed)
+    _check_waveform_priority(expected, observed, mismatches, test, seed)
     for cycle, address, refusal, seen in expected.apb_errors:
         mismatches.append(Mismatch(test, seed, cycle, f"PSLVERR of the write to {address:03x}", refusal, "PSLVERR" if seen else "no PSLVERR"))
     return mismatches
