@@ -1169,6 +1169,14 @@ after the input stage, so the entry's slot equals the common phase of its
 cycle and the unit labels it with the time base's sample count less one or
 three.
 
+A relock onto a moved grid is the exception. Entries already in the lane when
+the new grid starts keep the slot of the old grid, so for up to 12 cycles an
+entry's slot can differ from the common phase, and the unit may take it for
+a neighbouring slot or period. The specification leaves those words open. The
+slot assertion of ``hdq_lane_tap`` therefore rests for 12 cycles (the late
+tap's latency after the input stage) from every cycle in which the common
+phase does not follow the previous one.
+
 ``tap_select`` changes only when the unit arms. The tap register switches path
 in the cycle it changes, so around an arming the labels of the entries jump
 forward (late to early) or repeat (early to late), but every entry of a

@@ -134,8 +134,35 @@ module hdq_lane_tap
 
 `ifndef SYNTHESIS
   // Assertions
+
+  // Grid jumps. A relock onto a moved grid breaks the phase count, and entries already in
+  // the lane keep their old-grid slot until the late tap's latency has passed, so the slot
+  // check rests from the jump for that many cycles.
+  localparam int unsigned JumpRest = CYCLES_PER_SAMPLE * SNAP_TAP_LATE_PERIODS;
+
+  logic [SLOT_WIDTH-1:0] phase_last;
+  logic                  grid_jump;
+  int unsigned           jump_rest;
+
+  assign grid_jump = time_code.phase != SLOT_WIDTH'(phase_last + 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_last <= '0;
+      jump_rest  <= 0;
+    end else begin
+      phase_last <= time_code.phase;
+      if (grid_jump) begin
+        jump_rest <= JumpRest - 1;
+      end else if (jump_rest != 0) begin
+        jump_rest <= jump_rest - 1;
+      end
+    end
+  end
+
   a_tap_on_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) tap.valid |-> tap.slot == time_code.phase)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tap.valid && !grid_jump && jump_rest == 0 |-> tap.slot == time_code.phase)
   else $error("hdq_lane_tap %0d: slot %0d tap entry at phase %0d", LANE, tap.slot, time_code.phase);
 
   a_tap_zero_invalid :
