@@ -177,6 +177,7 @@ module hdq_baseline
   logic                           in_follows;
   block_input_t                   staged;
   logic                           staged_continues;
+  block_sum_t                     staged_sum;
   logic                           staged_target;
   gate_due_t                      staged_stale;
 
@@ -251,6 +252,8 @@ module hdq_baseline
   assign in_follows = in_record.shift == in_shift && in_record.start == in_start &&
       sample.index == last_index[in_slot] + 1'b1;
 
+  // A block start stages a zero running sum, so that its first sample takes the same add as
+  // the rest and the start flag, which fans out to every record, stays off the carry chain.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staged <= '0;
@@ -265,7 +268,7 @@ module hdq_baseline
           slew: cfg.ch[LANE*NUM_SLOTS+32'(in_slot)].baseline_slew,
           first: in_first,
           last: in_offset == block_mask(in_shift),
-          sum_before: in_record.sum,
+          sum_before: in_first ? '0 : in_record.sum,
           acq: sample.acq,
           current: in_current,
           open: in_record.live && !in_record.complete && !in_dropped && !in_cut,
@@ -276,6 +279,7 @@ module hdq_baseline
   end
 
   assign staged_continues = staged.open && staged.follows;
+  assign staged_sum = staged.sum_before + BlockSumWidth'(staged.x);
 
   // A new block replaces the current one unless that one waits for its gates. A load can
   // start a block while the block before it still waits, and the current block is then
@@ -328,7 +332,7 @@ module hdq_baseline
               start: staged.index,
               shift: staged.shift,
               slew: staged.slew,
-              sum: BlockSumWidth'(staged.x),
+              sum: staged_sum,
               complete: 1'b0,
               gated: 1'b0,
               holdoff: 1'b0,
@@ -338,7 +342,7 @@ module hdq_baseline
           };
           current_record[staged.slot] <= staged_target;
         end else if (staged_continues) begin
-          next[staged.slot][staged.current].sum = staged.sum_before + BlockSumWidth'(staged.x);
+          next[staged.slot][staged.current].sum = staged_sum;
           next[staged.slot][staged.current].live =
               next[staged.slot][staged.current].live && !staged.saturated;
           next[staged.slot][staged.current].complete = staged.last;

@@ -367,7 +367,8 @@ module hdq_sched_admit
       busy         <= purge || (busy && (!buffer_ready || pending_any));
       seed_seen    <= lfsr_seed;
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        logic [LfsrWidth-1:0] next_lfsr;
+        logic [LfsrWidth-1:0] run_lfsr;
+        logic [LfsrWidth-1:0] seed_lfsr;
 
         // Next cycle's values, with this cycle's settings
         resident_base[channel] <= base[channel];
@@ -388,16 +389,14 @@ module hdq_sched_admit
           pending[channel] <= pending[channel] - CountWidth'(drained[channel]);
         end
 
-        // A reseed overrides the step of a report decided in the same cycle
-        if (reseed) begin
-          next_lfsr = channel_seed(lfsr_seed, channel);
-        end else if (hit[channel]) begin
-          next_lfsr = lfsr_step(lfsr[channel]);
-        end else begin
-          next_lfsr = lfsr[channel];
-        end
-        lfsr[channel] <= next_lfsr;
-        drop_threshold[channel] <= drop_level(8'(lfsr_step(next_lfsr)), ramp);
+        // A reseed overrides the step of a report decided in the same cycle. It picks between
+        // two finished thresholds, because the seed compare fans out to every channel and is
+        // too late to enter the threshold add.
+        run_lfsr  = hit[channel] ? lfsr_step(lfsr[channel]) : lfsr[channel];
+        seed_lfsr = channel_seed(lfsr_seed, channel);
+        lfsr[channel] <= reseed ? seed_lfsr : run_lfsr;
+        drop_threshold[channel] <= reseed ? drop_level(8'(lfsr_step(seed_lfsr)), ramp) :
+            drop_level(8'(lfsr_step(run_lfsr)), ramp);
       end
     end
   end
