@@ -125,7 +125,7 @@ task automatic test_spectra_flush();
     held = 0;
     spectra_of(-1, all);
     foreach (all[index]) begin
-      if (all[index].first_cycle < flush_act_edge && all[index].last_cycle > flush_act_edge) held++;
+      if (all[index].first_cycle < command_act_edge && all[index].last_cycle > command_act_edge) held++;
     end
     expect_count("spectrum packets on the stream across the second flush", held, 1);
   end
