@@ -229,12 +229,9 @@ module hdq_snap_formal
   `HDQ_CHECK(a_packet_no_gap, !(in_packet && (!out_valid || ready_in) && !wave_word.valid))
 
   // Reach: a record of two packets under protection, and an ARM or ABORT that waits for the
-  // packet on the stream. The proof reaches them one at a time, with SNAP_COVER_CUT for the
-  // second.
-`ifndef SNAP_COVER_CUT
+  // packet on the stream
   c_protected :
   cover property (@(posedge clk) disable iff (!rst_n) protect && packets_left == 3'd2);
-`endif
   c_cut_waits :
   cover property (@(posedge clk) disable iff (!rst_n) protect && wait_packet);
 
