@@ -23,6 +23,24 @@ module hdq_snap_flag #(
     output logic             hit
 );
 
+  // Marks are registered first, so the position's own add and the run compares fall in
+  // different cycles
+  logic             mark_q;
+  logic [WIDTH-1:0] position_q;
+  logic [WIDTH-1:0] position_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q          <= 1'b0;
+      position_q      <= '0;
+      position_last_q <= '0;
+    end else begin
+      mark_q          <= mark;
+      position_q      <= position;
+      position_last_q <= position_last;
+    end
+  end
+
   logic [RUNS-1:0]            run_valid;
   logic [RUNS-1:0][WIDTH-1:0] run_start;
   logic [RUNS-1:0][WIDTH-1:0] run_end;
@@ -31,9 +49,9 @@ module hdq_snap_flag #(
   logic [WIDTH-1:0]           past_limit;
   logic [WIDTH-1:0]           step;
 
-  assign past_limit = limit - position;
+  assign past_limit = limit - position_q;
   assign beyond = limit_valid && past_limit[WIDTH-1];
-  assign step = position - run_end[0];
+  assign step = position_q - run_end[0];
   assign follows = run_valid[0] && (step == '0 || step == WIDTH'(1));
 
   // A run half the count range old is dropped before its positions can wrap
@@ -50,9 +68,9 @@ module hdq_snap_flag #(
           run_valid[run] <= 1'b0;
         end
       end
-      if (mark && !beyond) begin
+      if (mark_q && !beyond) begin
         if (follows) begin
-          run_end[0] <= position_last;
+          run_end[0] <= position_last_q;
         end else begin
           for (int run = RUNS - 1; run > 0; run--) begin
             run_valid[run] <= run_valid[run-1];
@@ -60,8 +78,8 @@ module hdq_snap_flag #(
             run_end[run]   <= run_end[run-1];
           end
           run_valid[0] <= 1'b1;
-          run_start[0] <= position;
-          run_end[0]   <= position_last;
+          run_start[0] <= position_q;
+          run_end[0]   <= position_last_q;
         end
       end
     end
