@@ -180,6 +180,10 @@ and the RTL has not changed since. Its step table is in `doc/verification.rst`.
 
 ## Known issues
 
+- A waveform packet whose status word leaves more than about 2,048 sample
+  periods (18 us) after its record's window ends, behind a stalled sink or a
+  low WAVE_BUDGET, carries a status word without the flags of the record.
+  `unit_snap_flag_age` shows it and is listed in `dv/tests/known_issues.list`.
 - An ARM of the snapshot unit that lands in the cycles deciding a sample
   period applies its new SNAP_PRESCALE (and PRE) to the lanes of that decision
   that come after it, though the decision belongs to the state before the
