@@ -14,10 +14,6 @@ module hdq_snap_flag #(
     input logic [WIDTH-1:0] position,
     input logic [WIDTH-1:0] position_last,
 
-    // Marks past the limit are not kept while it holds, so a closed window keeps its runs
-    input logic             limit_valid,
-    input logic [WIDTH-1:0] limit,
-
     input  logic [WIDTH-1:0] low,
     input  logic [WIDTH-1:0] high,
     output logic             hit
@@ -44,13 +40,9 @@ module hdq_snap_flag #(
   logic [RUNS-1:0]            run_valid;
   logic [RUNS-1:0][WIDTH-1:0] run_start;
   logic [RUNS-1:0][WIDTH-1:0] run_end;
-  logic                       beyond;
   logic                       follows;
-  logic [WIDTH-1:0]           past_limit;
   logic [WIDTH-1:0]           step;
 
-  assign past_limit = limit - position_q;
-  assign beyond = limit_valid && past_limit[WIDTH-1];
   assign step = position_q - run_end[0];
   assign follows = run_valid[0] && (step == '0 || step == WIDTH'(1));
 
@@ -68,7 +60,7 @@ module hdq_snap_flag #(
           run_valid[run] <= 1'b0;
         end
       end
-      if (mark_q && !beyond) begin
+      if (mark_q) begin
         if (follows) begin
           run_end[0] <= position_last_q;
         end else begin

@@ -210,15 +210,17 @@ module hdq_snap_record
   // shows up there as a count that is not one more than the one taken at the last tap_start.
   logic                  time_running;
   logic                  time_loaded;
-  logic [TIME_WIDTH-1:0] time_last;
+  logic [TIME_WIDTH-1:0] time_next;
 
-  assign time_loaded = tap_start && time_running && time_code.sample_count != time_last + 1'b1;
+  assign time_loaded = tap_start && time_running && time_code.sample_count != time_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_running <= 1'b0;
+      time_next    <= '0;
     end else if (tap_start) begin
       time_running <= 1'b1;
+      time_next    <= time_code.sample_count + 1'b1;
     end
   end
 
@@ -342,8 +344,9 @@ module hdq_snap_record
   logic [      Channels-1:0][QUAL_WIDTH-1:0] decide_lag;
   logic [      Channels-1:0]                decide_odd;
   logic [    TIME_WIDTH-1:0]                decide_time;
-
-  assign time_last = decide_time;
+  logic [ PrescaleWidth-1:0]                decide_prescale;
+  logic [      PreWidth-1:0]                decide_pre;
+  logic [      PreWidth-1:0]                decide_pre_plus;
   logic                                     decide_counting;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -362,6 +365,9 @@ module hdq_snap_record
       decide_lag          <= '0;
       decide_odd          <= '0;
       decide_time         <= '0;
+      decide_prescale     <= PrescaleWidth'(1);
+      decide_pre          <= '0;
+      decide_pre_plus     <= PreWidth'(1);
       decide_counting     <= 1'b0;
     end else begin
       if (tap_start) begin
@@ -376,6 +382,9 @@ module hdq_snap_record
         decide_open         <= held.valid & trig_mask;
         decide_lag          <= held.lag;
         decide_time         <= time_code.sample_count;
+        decide_prescale     <= prescale;
+        decide_pre          <= pre;
+        decide_pre_plus     <= pre_plus_one;
         decide_counting     <= fill_now ? mode != SNAP_OFF : state != STATE_IDLE && !idle_now;
         for (int channel = 0; channel < Channels; channel++) begin
           decide_start[channel] <= held_start[channel];
@@ -411,7 +420,8 @@ module hdq_snap_record
   logic                                                    free;
   logic                                                    counting;
 
-  assign divisor = (prescale == '0) ? PrescaleWidth'(1) : prescale;
+  // The prescale of an arming reaches the decisions loaded after it, like the other settings
+  assign divisor = (decide_prescale == '0) ? PrescaleWidth'(1) : decide_prescale;
   assign counting = decide_counting;
   assign free = state == STATE_ARMED && !taken;
 
@@ -494,7 +504,12 @@ module hdq_snap_record
   logic [StepIndexWidth-1:0] accept_index;
   logic                      decision_end;
 
+  // A sample period cut short by a relock ends the decision early. The steps done so far are
+  // reported, and the opens of the lanes still to come are not decided.
+  logic decision_cut;
+
   assign decision_end = decide && decide_step == SLOT_WIDTH'(NUM_SLOTS - 1);
+  assign decision_cut = decide && tap_start && !decision_end;
 
   always_comb begin
     missed_step  = '0;
@@ -524,7 +539,7 @@ module hdq_snap_record
       missed_sum <= '0;
     end else begin
       if (fill_now) begin
-        left <= divisor;
+        left <= (prescale == '0) ? PrescaleWidth'(1) : prescale;
       end else if (decide && counting) begin
         left <= left_next;
       end
@@ -556,8 +571,8 @@ module hdq_snap_record
 
   always_comb begin
     unique case (accept_index)
-      StepIndexWidth'(0): accept_odd = decide_period[0] ^ pre[0];
-      StepIndexWidth'(1): accept_odd = !(decide_period[0] ^ pre[0]);
+      StepIndexWidth'(0): accept_odd = decide_period[0] ^ decide_pre[0];
+      StepIndexWidth'(1): accept_odd = !(decide_period[0] ^ decide_pre[0]);
       default: accept_odd = decide_odd[accept_channel];
     endcase
   end
@@ -596,7 +611,7 @@ module hdq_snap_record
       if (decide && accept) begin
         record_first      <= accept_first;
         record_last_valid <= 1'b0;
-        record_pre        <= accept_odd ? pre_plus_one : pre;
+        record_pre        <= accept_odd ? decide_pre_plus : decide_pre;
         record_sequence   <= sequence_next;
         record_time       <= decide_time;
         record_decision   <= decide_period;
@@ -756,6 +771,7 @@ module hdq_snap_record
       .record_first     (record_first),
       .record_last      (record_last),
       .record_decision  (record_decision),
+      .readout_start    (readout_start),
       .ready_time       (ready_time),
       .status           (status)
   );
@@ -795,8 +811,8 @@ module hdq_snap_record
       snap_status.filling       <= state inside {STATE_FILLING, STATE_FROZEN};
       snap_status.sending       <= state == STATE_SENDING && !idle_wait;
       snap_status.ready         <= readout_start;
-      snap_status.captured      <= decision_end && (taken || accept);
-      snap_status.missed        <= decision_end ? missed_sum + missed_step : '0;
+      snap_status.captured      <= (decision_end || decision_cut) && (taken || accept);
+      snap_status.missed        <= (decision_end || decision_cut) ? missed_sum + missed_step : '0;
       snap_status.corrected     <= 1'b0;
       snap_status.uncorrectable <= 1'b0;
     end
@@ -822,7 +838,7 @@ module hdq_snap_record
   a_accept_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       decide && accept |-> state == STATE_ARMED && !taken && (step_accept & ~step_kept) == '0 &&
-      longint'(Width'(decide_period - {accept_first, 1'b0})) <= armed_periods + 1)
+      longint'(Width'(decide_period - {accept_first, 1'b0})) <= armed_periods)
   else $error("hdq_snap_record: candidate accepted against the ready rule");
 
   a_record_span :

@@ -33,6 +33,8 @@ module hdq_snap_window
     input logic [         PairWidth-1:0] record_last,
     input logic [SAMPLE_COUNT_WIDTH-1:0] record_decision,
 
+    // The status words are taken when the readout starts and held until the next start
+    input  logic                                   readout_start,
     output logic                                   ready_time,
     output logic [CAPTURES-1:0][STREAM_WIDTH-1:0]  status
 );
@@ -113,8 +115,6 @@ module hdq_snap_window
         .mark         (pair_done && (pair_invalid_low[capture] || pair_invalid_high[capture])),
         .position     ({pair_index, !pair_invalid_low[capture]}),
         .position_last({pair_index, pair_invalid_high[capture]}),
-        .limit_valid  (bounds_valid),
-        .limit        (window_end),
         .low          (first_sample),
         .high         (window_end),
         .hit          (flag_invalid[capture])
@@ -129,8 +129,6 @@ module hdq_snap_window
         .mark         (test_pattern[lane]),
         .position     (period_now),
         .position_last(period_now),
-        .limit_valid  (bounds_valid),
-        .limit        (window_end),
         .low          (first_sample),
         .high         (window_end),
         .hit          (flag_pattern[capture])
@@ -150,8 +148,6 @@ module hdq_snap_window
         .mark         (settings_take[capture_channel[capture]]),
         .position     (take_sample),
         .position_last(take_sample),
-        .limit_valid  (bounds_valid),
-        .limit        (window_end - 1'b1),
         .low          (settings_low),
         .high         (window_end - 1'b1),
         .hit          (flag_settings[capture])
@@ -167,8 +163,6 @@ module hdq_snap_window
       .mark         (realign),
       .position     (period_now),
       .position_last(period_now),
-      .limit_valid  (bounds_valid),
-      .limit        (realign_high),
       .low          (settings_low),
       .high         (realign_high),
       .hit          (flag_realign)
@@ -183,21 +177,19 @@ module hdq_snap_window
       .mark         (time_loaded),
       .position     (period_now),
       .position_last(period_now),
-      .limit_valid  (bounds_valid),
-      .limit        (window_end),
       .low          (first_sample + 1'b1),
       .high         (window_end),
       .hit          (flag_time)
   );
 
-  // Status words, registered. The status word leaves at least five cycles after the readout
-  // starts.
+  // Status words, latched at the readout start, when every flag of the window is final. A
+  // packet can wait on the sink for longer than a run is kept.
   logic [CAPTURES-1:0][STREAM_WIDTH-1:0] status_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_q <= '0;
-    end else begin
+    end else if (readout_start) begin
       for (int capture = 0; capture < CAPTURES; capture++) begin
         status_q[capture]                    <= '0;
         status_q[capture][StatusInvalid]     <= flag_invalid[capture];

@@ -180,20 +180,6 @@ and the RTL has not changed since. Its step table is in `doc/verification.rst`.
 
 ## Known issues
 
-- A waveform packet whose status word leaves more than about 2,048 sample
-  periods (18 us) after its record's window ends, behind a stalled sink or a
-  low WAVE_BUDGET, carries a status word without the flags of the record.
-  `unit_snap_flag_age` shows it and is listed in `dv/tests/known_issues.list`.
-- A REALIGN (or a take) that falls while one record is still being sent, up to
-  five periods before the next record's first sample, is missing from that
-  next record's status word. `unit_snap_realign_rearm` shows it with a
-  CONTINUOUS rearm and is listed in `dv/tests/known_issues.list`.
-- An ARM of the snapshot unit that lands in the cycles deciding a sample
-  period applies its new SNAP_PRESCALE (and PRE) to the lanes of that decision
-  that come after it, though the decision belongs to the state before the
-  arming. An open kept under the old prescale can then go uncounted in
-  SNAP_MISSED. `unit_snap_arm_decision` shows it and is listed in
-  `dv/tests/known_issues.list`.
 - `.ci/run` misses the aim of under 100 minutes on 2 cores. Held to two cores
   of an idle machine, a run on the same commit as the 8-core run was stopped
   after 70 minutes with the test step done, 15 of the 25 proofs and 10 of the
