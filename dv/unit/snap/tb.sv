@@ -843,6 +843,24 @@ module tb;
     force_on(1'b1);
     wait_quiet(20_000);
 
+    // ARM and FORCE in one write at each of eight phases: with PRE 0 the record is accepted
+    // exactly when the FORCE's reference, the fill start, is even
+    cfg = base_cfg(SNAP_SINGLE, TAP_RAW, 0, 4);
+    cfg.capture[1].enable = 1'b0;
+    cfg.capture[3].enable = 1'b0;
+    for (int phase = 0; phase < 8; phase++) begin
+      snap_cfg = cfg;
+      cfg_next = cfg;
+      @(negedge clk);
+      while (cycle % 8 != phase) @(negedge clk);
+      snap_cmd.arm = 1'b1;
+      snap_cmd.force_record = 1'b1;
+      note_decision(first_period_from(cycle + 1));
+      @(negedge clk);
+      snap_cmd = '0;
+      wait_quiet(5_000);
+    end
+
     // PRE 512 of LENGTH 1,024 at both parities, and PRE 1 of LENGTH 2
     cfg = base_cfg(SNAP_SINGLE, TAP_BASELINE_SUB, 512, 1024);
     arm(cfg);
