@@ -45,6 +45,7 @@ module hdq_snap_capture
     output logic                       write_busy
 );
 
+  localparam int unsigned LagWidth = $clog2(SNAP_TAP_LATE_PERIODS + 1);
   localparam int unsigned StepWidth = CaptureWidth + 1;
 
   // Phase within the sample period on the tap buses
@@ -91,7 +92,7 @@ module hdq_snap_capture
   // Pair packing, in the tap_start cycle that follows a complete sample period on the bus. That
   // sample entered the lanes a latency before the period that just ended, one or three periods
   // as its slot-0 entry's tap says. The earlier sample of a pair sits in the low half.
-  logic [                   1:0]         period_lag;
+  logic [           LagWidth-1:0]         period_lag;
   logic [SAMPLE_COUNT_WIDTH-1:0]         completed;
   logic [CAPTURES-1:0][SAMPLE_WIDTH-1:0] low;
   logic [CAPTURES-1:0]                   low_valid;
@@ -110,12 +111,12 @@ module hdq_snap_capture
       pair_index   <= '0;
       pair_invalid_low  <= '0;
       pair_invalid_high <= '0;
-      period_lag   <= 2'(SNAP_TAP_EARLY_PERIODS);
+      period_lag   <= LagWidth'(SNAP_TAP_EARLY_PERIODS);
     end else begin
       pair_done <= odd_done;
       if (tap_start) begin
         period_lag <= (tap_kind inside {TAP_RAW, TAP_BASELINE_SUB}) ?
-            2'(SNAP_TAP_EARLY_PERIODS) : 2'(SNAP_TAP_LATE_PERIODS);
+            LagWidth'(SNAP_TAP_EARLY_PERIODS) : LagWidth'(SNAP_TAP_LATE_PERIODS);
       end
       if (tap_start && !completed[0]) begin
         low       <= captured;

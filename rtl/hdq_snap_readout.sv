@@ -10,8 +10,8 @@ module hdq_snap_readout
     parameter  int unsigned CAPTURES      = 4,
     parameter  int unsigned REGION_WORDS  = 512,
     parameter  int unsigned HEAD_WORDS    = 4,
-    parameter  int unsigned CORRECTED_BIT = 1,
-    parameter  int unsigned DOUBLE_BIT    = 2,
+    parameter  int unsigned CORRECTED_BIT = 0,
+    parameter  int unsigned DOUBLE_BIT    = 1,
     localparam int unsigned CaptureWidth  = $clog2(CAPTURES),
     localparam int unsigned RegionWidth   = $clog2(REGION_WORDS),
     localparam int unsigned AddrWidth     = CaptureWidth + RegionWidth,
@@ -52,6 +52,7 @@ module hdq_snap_readout
   localparam int unsigned FifoAddrWidth = $clog2(FifoDepth);
   localparam int unsigned FifoCountWidth = FifoAddrWidth + 1;
   localparam int unsigned LeadWidth = 2;
+  localparam int unsigned UnsentWidth = 2;
 
   typedef enum logic [1:0] {
     WORD_HEAD,
@@ -299,7 +300,7 @@ module hdq_snap_readout
 
   // Packets between issue and stream. The lead counts packets whose status word was issued
   // but not yet taken, so it is 0 while the issue is inside the packet at the FIFO head.
-  logic [1:0] unsent;
+  logic [UnsentWidth-1:0] unsent;
 
   assign taken_last = take && wave_word.last;
   assign on_stream = out_started || unsent != '0;
@@ -325,7 +326,7 @@ module hdq_snap_readout
         out_started <= !wave_word.last;
       end
 
-      unsent <= unsent + 2'(taken_last) - 2'(wave_sent);
+      unsent <= unsent + UnsentWidth'(taken_last) - UnsentWidth'(wave_sent);
 
       if (start || enter_discard) begin
         lead <= '0;

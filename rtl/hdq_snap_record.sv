@@ -70,6 +70,15 @@ module hdq_snap_record
   localparam int unsigned StepCandidates = 2 + NUM_SLOTS;
   localparam int unsigned StepIndexWidth = $clog2(StepCandidates);
   localparam int unsigned DistanceWidth = QUAL_WIDTH + 1;
+  // Opens of one step counted up to NUM_SLOTS, and the prescale places beyond the next kept one
+  localparam int unsigned PlaceWidth = $clog2(NUM_SLOTS + 1);
+  // Header words 1 and 3: the burst number, trigger channel and reference time bits 47:32, and
+  // LENGTH in bits 26:16 and the PRE used in bits 9:0
+  localparam int unsigned TimeHighWidth = TIME_WIDTH - STREAM_WIDTH;
+  localparam int unsigned NumberPadWidth = STREAM_WIDTH - BURST_NUMBER_WIDTH - CHANNEL_WIDTH -
+      TimeHighWidth;
+  localparam int unsigned LengthPadWidth = STREAM_WIDTH / 2 - LengthWidth;
+  localparam int unsigned PrePadWidth = STREAM_WIDTH / 2 - PreWidth;
 
 
   typedef enum logic [2:0] {
@@ -415,7 +424,7 @@ module hdq_snap_record
   logic [    NUM_SLOTS-1:0]                                step_open;
   logic [    NUM_SLOTS-1:0][PairWidth-1:0]                 step_open_start;
   logic [    NUM_SLOTS-1:0]                                step_open_ready;
-  logic [               2:0]                               opens_now;
+  logic [    PlaceWidth-1:0]                               opens_now;
   logic                                                    taken;
   logic                                                    free;
   logic                                                    counting;
@@ -447,10 +456,10 @@ module hdq_snap_record
   // multiple of N. Both are small, so we compare left with constants and take no full add.
   logic left_small;
 
-  assign left_small = left < PrescaleWidth'(8);
+  assign left_small = left < PrescaleWidth'(1 << PlaceWidth);
 
   always_comb begin
-    logic [2:0] place;
+    logic [PlaceWidth-1:0] place;
     step_kept = step_valid;
     opens_now = '0;
     place     = '0;
@@ -460,8 +469,8 @@ module hdq_snap_record
         place = opens_now - left[2:0];
         step_kept[2+slot] = left_small && left[2:0] <= opens_now &&
             (place == '0 || divisor == PrescaleWidth'(1) ||
-             (place == 3'd2 && divisor == PrescaleWidth'(2)) ||
-             (place == 3'd3 && divisor == PrescaleWidth'(3)));
+             (place == PlaceWidth'(2) && divisor == PrescaleWidth'(2)) ||
+             (place == PlaceWidth'(3) && divisor == PrescaleWidth'(3)));
       end
     end
   end
@@ -792,10 +801,13 @@ module hdq_snap_record
         record_sequence
       };
       head[capture][1] = {
-        4'd0, record_number, record_trigger, reference_time[TIME_WIDTH-1-:16]
+        NumberPadWidth'(0),
+        record_number,
+        record_trigger,
+        reference_time[TIME_WIDTH-1-:TimeHighWidth]
       };
       head[capture][2] = reference_time[STREAM_WIDTH-1:0];
-      head[capture][3] = {5'd0, length, 6'd0, record_pre};
+      head[capture][3] = {LengthPadWidth'(0), length, PrePadWidth'(0), record_pre};
     end
   end
 
