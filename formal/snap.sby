@@ -25,7 +25,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS hdq_pkg.sv hdq_ram_sp.sv hdq_secded_enc.sv hdq_secded_dec.sv hdq_spectra_decode.sv hdq_snap_capture.sv hdq_snap_flag.sv hdq_snap_window.sv hdq_snap_record.sv hdq_snap_readout.sv hdq_snap.sv hdq_snap_formal.sv --top hdq_snap_formal
+read_slang -D FORMAL -D SYNTHESIS hdq_pkg.sv hdq_ram_sp.sv hdq_secded_enc.sv hdq_secded_dec.sv hdq_spectra_decode.sv hdq_snap_capture.sv hdq_snap_flag.sv hdq_snap_window.sv hdq_snap_decide.sv hdq_snap_record.sv hdq_snap_readout.sv hdq_snap.sv hdq_snap_formal.sv --top hdq_snap_formal
 prep -top hdq_snap_formal
 
 [files]
@@ -37,6 +37,7 @@ prep -top hdq_snap_formal
 ../rtl/hdq_snap_capture.sv
 ../rtl/hdq_snap_flag.sv
 ../rtl/hdq_snap_window.sv
+../rtl/hdq_snap_decide.sv
 ../rtl/hdq_snap_record.sv
 ../rtl/hdq_snap_readout.sv
 ../rtl/hdq_snap.sv

@@ -1,8 +1,7 @@
-// Record control of the snapshot unit: arming, candidates, prescale, the ready rule, the record
-// window in the ring, the freeze and the record flags. Every candidate of decision period D is
-// known when D starts, so we work through them in the four cycles after its tap_start: FORCE and
-// burst first, then the opens of one lane a cycle, which keeps them in channel order. Sample
-// numbers are the unit's ring count, which TIME_SET never moves.
+// Record control of the snapshot unit: arming, the fill, the record window in the ring, the
+// freeze and the packet words. The candidates are decided in hdq_snap_decide and the flags of
+// the status word kept in hdq_snap_window. Sample numbers are the unit's ring count, which
+// TIME_SET never moves.
 module hdq_snap_record
   import hdq_pkg::*;
 #(
@@ -67,11 +66,7 @@ module hdq_snap_record
   localparam int unsigned LengthWidth = SNAP_LENGTH_WIDTH;
   localparam int unsigned PrescaleWidth = SNAP_PRESCALE_WIDTH;
   localparam int unsigned MissWidth = SNAP_MISS_WIDTH;
-  localparam int unsigned StepCandidates = 2 + NUM_SLOTS;
-  localparam int unsigned StepIndexWidth = $clog2(StepCandidates);
   localparam int unsigned DistanceWidth = QUAL_WIDTH + 1;
-  // Opens of one step counted up to NUM_SLOTS, and the prescale places beyond the next kept one
-  localparam int unsigned PlaceWidth = $clog2(NUM_SLOTS + 1);
   // Header words 1 and 3: the burst number, trigger channel and reference time bits 47:32, and
   // LENGTH in bits 26:16 and the PRE used in bits 9:0
   localparam int unsigned TimeHighWidth = TIME_WIDTH - STREAM_WIDTH;
@@ -79,7 +74,6 @@ module hdq_snap_record
       TimeHighWidth;
   localparam int unsigned LengthPadWidth = STREAM_WIDTH / 2 - LengthWidth;
   localparam int unsigned PrePadWidth = STREAM_WIDTH / 2 - PreWidth;
-
 
   typedef enum logic [2:0] {
     STATE_IDLE,
@@ -233,359 +227,63 @@ module hdq_snap_record
     end
   end
 
-  // Opens, collected over the period in which they arrive and decided two periods later. Every
-  // open of one period qualified at the same sample, four periods before.
-  typedef struct packed {
-    logic [Channels-1:0]                 valid;
-    logic [Channels-1:0][QUAL_WIDTH-1:0] lag;
-    logic [Channels-1:0][Width-1:0]      sample;
-  } open_set_t;
+  // Candidates and their decisions
+  logic                          accept;
+  snap_source_e                  accept_source;
+  logic [         PairWidth-1:0] accept_first;
+  logic [          PreWidth-1:0] accept_pre;
+  logic [     CHANNEL_WIDTH-1:0] accept_channel;
+  logic [BURST_NUMBER_WIDTH-1:0] accept_number;
+  logic [     DistanceWidth-1:0] accept_distance;
+  logic [        TIME_WIDTH-1:0] accept_time;
+  logic [             Width-1:0] accept_period;
+  logic                          report;
+  logic                          report_captured;
+  logic [         MissWidth-1:0] report_missed;
+  logic                          counting_at_load;
 
-  logic      [Channels-1:0]                 collect_valid;
-  logic      [Channels-1:0][QUAL_WIDTH-1:0] collect_lag;
-  logic      [   Width-1:0]                 collect_qualify;
-  open_set_t                                held;
+  assign counting_at_load = fill_now ? mode != SNAP_OFF : state != STATE_IDLE && !idle_now;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      collect_valid   <= '0;
-      collect_lag     <= '0;
-      collect_qualify <= '0;
-      held            <= '0;
-    end else begin
-      if (tap_start) begin
-        collect_valid   <= '0;
-        collect_qualify <= count - Width'(3);
-        held.valid      <= collect_valid;
-        held.lag        <= collect_lag;
-        for (int channel = 0; channel < Channels; channel++) begin
-          held.sample[channel] <= collect_qualify - Width'(collect_lag[channel]);
-        end
-      end
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (open[lane].valid) begin
-          collect_valid[lane*NUM_SLOTS+32'(open[lane].slot)] <= 1'b1;
-          collect_lag[lane*NUM_SLOTS+32'(open[lane].slot)]   <= open[lane].lag;
-        end
-      end
-    end
-  end
-
-  // First pair of a record, from its reference less PRE, one sample earlier when that is odd
-  function automatic logic [PairWidth-1:0] start_pair(input logic [Width-1:0] sample,
-                                                      input logic [PreWidth-1:0] pre_samples);
-    logic [Width-1:0] difference;
-    difference = sample - Width'(pre_samples);
-    return PairWidth'(difference >> 1);
-  endfunction
-
-  // First pairs of the held opens, worked out ahead so that the load only has to compare
-  // them with the fill start. An arming takes its PRE at once.
-  logic [Channels-1:0][PairWidth-1:0] held_start;
-  logic [PreWidth-1:0]                pre_now;
-
-  assign pre_now = arm_now ? snap_cfg.pre : pre;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_start <= '0;
-    end else if (!tap_start) begin
-      for (int channel = 0; channel < Channels; channel++) begin
-        held_start[channel] <= start_pair(held.sample[channel], pre_now);
-      end
-    end
-  end
-
-  // FORCE and burst. Both are decided two tap_starts after the one before them, the FORCE on
-  // the sample of that period and the bursts on the period before it. Bursts of one period are
-  // candidates one after the other, and the record takes the number of the first.
-  localparam int unsigned BurstCountWidth = 3;
-
-  logic                          force_next;
-  logic                          force_due;
-  logic [   BurstCountWidth-1:0] bursts_next;
-  logic [   BurstCountWidth-1:0] bursts_due;
-  logic [BURST_NUMBER_WIDTH-1:0] number_next;
-  logic [BURST_NUMBER_WIDTH-1:0] number_due;
-  logic                          burst_now;
-  logic [   BurstCountWidth-1:0] bursts_with_now;
-
-  assign burst_now = burst_trigger.valid && burst_source;
-  assign bursts_with_now = bursts_next + BurstCountWidth'(burst_now && bursts_next != '1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      force_next  <= 1'b0;
-      force_due   <= 1'b0;
-      bursts_next <= '0;
-      bursts_due  <= '0;
-      number_next <= '0;
-      number_due  <= '0;
-    end else begin
-      if (tap_start) begin
-        force_due   <= force_next || snap_cmd.force_record;
-        force_next  <= 1'b0;
-        bursts_due  <= bursts_with_now;
-        bursts_next <= '0;
-        number_due  <= (bursts_next == '0) ? burst_trigger.number : number_next;
-      end else begin
-        force_next  <= force_next || snap_cmd.force_record;
-        bursts_next <= bursts_with_now;
-        if (burst_now && bursts_next == '0) begin
-          number_next <= burst_trigger.number;
-        end
-      end
-    end
-  end
-
-  // Decision of period D = count + 1, taken at its tap_start
-  logic                                     decide;
-  logic [    SLOT_WIDTH-1:0]                decide_step;
-  logic                                     decide_force;
-  logic [   BurstCountWidth-1:0]            decide_bursts;
-  logic [BURST_NUMBER_WIDTH-1:0]            decide_number;
-  logic [         Width-1:0]                decide_period;
-  logic [     PairWidth-1:0]                decide_period_start;
-  logic [     PairWidth-1:0]                decide_burst_start;
-  logic [      Channels-1:0]                decide_open;
-  logic [      Channels-1:0][PairWidth-1:0] decide_start;
-  logic [      Channels-1:0]                decide_ready;
-  logic [      Channels-1:0][QUAL_WIDTH-1:0] decide_lag;
-  logic [      Channels-1:0]                decide_odd;
-  logic [    TIME_WIDTH-1:0]                decide_time;
-  logic [ PrescaleWidth-1:0]                decide_prescale;
-  logic [      PreWidth-1:0]                decide_pre;
-  logic [      PreWidth-1:0]                decide_pre_plus;
-  logic                                     decide_counting;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decide              <= 1'b0;
-      decide_step         <= '0;
-      decide_force        <= 1'b0;
-      decide_bursts       <= '0;
-      decide_number       <= '0;
-      decide_period       <= '0;
-      decide_period_start <= '0;
-      decide_burst_start  <= '0;
-      decide_open         <= '0;
-      decide_start        <= '0;
-      decide_ready        <= '0;
-      decide_lag          <= '0;
-      decide_odd          <= '0;
-      decide_time         <= '0;
-      decide_prescale     <= PrescaleWidth'(1);
-      decide_pre          <= '0;
-      decide_pre_plus     <= PreWidth'(1);
-      decide_counting     <= 1'b0;
-    end else begin
-      if (tap_start) begin
-        decide              <= 1'b1;
-        decide_step         <= '0;
-        decide_force        <= force_due;
-        decide_bursts       <= bursts_due;
-        decide_number       <= number_due;
-        decide_period       <= count + 1'b1;
-        decide_period_start <= start_pair(count + 1'b1, pre);
-        decide_burst_start  <= start_pair(count, pre);
-        decide_open         <= held.valid & trig_mask;
-        decide_lag          <= held.lag;
-        decide_time         <= time_code.sample_count;
-        decide_prescale     <= prescale;
-        decide_pre          <= pre;
-        decide_pre_plus     <= pre_plus_one;
-        decide_counting     <= fill_now ? mode != SNAP_OFF : state != STATE_IDLE && !idle_now;
-        for (int channel = 0; channel < Channels; channel++) begin
-          decide_start[channel] <= held_start[channel];
-          decide_ready[channel] <= fill_old_next ||
-              !negative({held_start[channel], 1'b0} - fill_start_next);
-          decide_odd[channel]   <= held.sample[channel][0] ^ pre[0];
-        end
-      end else begin
-        decide_step <= decide_step + 1'b1;
-        if (decide_step == SLOT_WIDTH'(NUM_SLOTS - 1)) begin
-          decide <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Candidates of one step: FORCE and burst in the first, then the opens of this step's slot
-  // by lane. Prescale keeps the open whose number since the fill start is a multiple of N,
-  // and we track how many opens are left to the next kept one.
-  logic [PrescaleWidth-1:0]                                left;
-  logic [PrescaleWidth-1:0]                                left_next;
-  logic [PrescaleWidth-1:0]                                divisor;
-  logic [StepCandidates-1:0]                               step_valid;
-  logic [StepCandidates-1:0]                               step_kept;
-  logic [StepCandidates-1:0]                               step_ready;
-  logic [StepCandidates-1:0]                               step_accept;
-  logic [StepCandidates-1:0][PairWidth-1:0]                step_start;
-  logic [    NUM_SLOTS-1:0]                                step_open;
-  logic [    NUM_SLOTS-1:0][PairWidth-1:0]                 step_open_start;
-  logic [    NUM_SLOTS-1:0]                                step_open_ready;
-  logic [    PlaceWidth-1:0]                               opens_now;
-  logic                                                    taken;
-  logic                                                    free;
-  logic                                                    counting;
-
-  // The prescale of an arming reaches the decisions loaded after it, like the other settings
-  assign divisor = (decide_prescale == '0) ? PrescaleWidth'(1) : decide_prescale;
-  assign counting = decide_counting;
-  assign free = state == STATE_ARMED && !taken;
-
-  always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      step_open[slot]       = decide_open[32'(decide_step)*NUM_SLOTS+slot];
-      step_open_start[slot] = decide_start[32'(decide_step)*NUM_SLOTS+slot];
-      step_open_ready[slot] = decide_ready[32'(decide_step)*NUM_SLOTS+slot];
-    end
-    step_valid    = '0;
-    step_valid[0] = decide && counting && decide_step == '0 && decide_force;
-    step_valid[1] = decide && counting && decide_step == '0 && decide_bursts != '0;
-    step_start    = '0;
-    step_start[0] = decide_period_start;
-    step_start[1] = decide_burst_start;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      step_valid[2+slot] = decide && counting && step_open[slot];
-      step_start[2+slot] = step_open_start[slot];
-    end
-  end
-
-  // The j-th open of the step (from 1) is kept when left is at most j and j - left is a
-  // multiple of N. Both are small, so we compare left with constants and take no full add.
-  logic left_small;
-
-  assign left_small = left < PrescaleWidth'(1 << PlaceWidth);
-
-  always_comb begin
-    logic [PlaceWidth-1:0] place;
-    step_kept = step_valid;
-    opens_now = '0;
-    place     = '0;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (step_valid[2+slot]) begin
-        opens_now = opens_now + 1'b1;
-        place = opens_now - left[2:0];
-        step_kept[2+slot] = left_small && left[2:0] <= opens_now &&
-            (place == '0 || divisor == PrescaleWidth'(1) ||
-             (place == PlaceWidth'(2) && divisor == PrescaleWidth'(2)) ||
-             (place == PlaceWidth'(3) && divisor == PrescaleWidth'(3)));
-      end
-    end
-  end
-
-  always_comb begin
-    logic [PrescaleWidth-1:0] beyond;
-    logic [PrescaleWidth-1:0] into;
-    beyond = PrescaleWidth'(opens_now) - left;
-    unique case (divisor)
-      PrescaleWidth'(1): into = '0;
-      PrescaleWidth'(2): into = {{(PrescaleWidth - 1) {1'b0}}, beyond[0]};
-      PrescaleWidth'(3): into = (beyond == PrescaleWidth'(3)) ? '0 : beyond;
-      default: into = beyond;
-    endcase
-    if (PrescaleWidth'(opens_now) < left) begin
-      left_next = left - PrescaleWidth'(opens_now);
-    end else begin
-      left_next = divisor - into;
-    end
-  end
-
-  always_comb begin
-    logic free_here;
-    free_here = free;
-    step_ready[0] = from_fill({step_start[0], 1'b0}, fill_start, fill_old);
-    step_ready[1] = from_fill({step_start[1], 1'b0}, fill_start, fill_old);
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      step_ready[2+slot] = step_open_ready[slot];
-    end
-    for (int index = 0; index < StepCandidates; index++) begin
-      step_accept[index] = free_here && step_kept[index] && step_ready[index];
-      free_here          = free_here && !step_accept[index];
-    end
-  end
-
-  // Outcome of the step
-  logic [     MissWidth-1:0] missed_step;
-  logic [     MissWidth-1:0] missed_sum;
-  logic                      accept;
-  logic [StepIndexWidth-1:0] accept_index;
-  logic                      decision_end;
-
-  // A sample period cut short by a relock ends the decision early. The steps done so far are
-  // reported, and the opens of the lanes still to come are not decided.
-  logic decision_cut;
-
-  assign decision_end = decide && decide_step == SLOT_WIDTH'(NUM_SLOTS - 1);
-  assign decision_cut = decide && tap_start && !decision_end;
-
-  always_comb begin
-    missed_step  = '0;
-    accept       = 1'b0;
-    accept_index = '0;
-    for (int index = 0; index < StepCandidates; index++) begin
-      if (step_kept[index] && !step_accept[index]) begin
-        missed_step = missed_step + 1'b1;
-      end
-    end
-    // Later bursts of the period share the first one's reference, so they are missed
-    if (step_valid[1]) begin
-      missed_step = missed_step + MissWidth'(decide_bursts - 1'b1);
-    end
-    for (int index = StepCandidates - 1; index >= 0; index--) begin
-      if (step_accept[index]) begin
-        accept       = 1'b1;
-        accept_index = StepIndexWidth'(index);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      left       <= PrescaleWidth'(1);
-      taken      <= 1'b0;
-      missed_sum <= '0;
-    end else begin
-      if (fill_now) begin
-        left <= (prescale == '0) ? PrescaleWidth'(1) : prescale;
-      end else if (decide && counting) begin
-        left <= left_next;
-      end
-      if (tap_start) begin
-        taken      <= 1'b0;
-        missed_sum <= '0;
-      end else if (decide) begin
-        taken      <= taken || accept;
-        missed_sum <= missed_sum + missed_step;
-      end
-    end
-  end
+  hdq_snap_decide #(
+      .LANES             (LANES),
+      .SAMPLE_COUNT_WIDTH(SAMPLE_COUNT_WIDTH)
+  ) u_decide (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tap_start       (tap_start),
+      .count           (count),
+      .open            (open),
+      .force_record    (snap_cmd.force_record),
+      .burst_trigger   (burst_trigger),
+      .sample_count    (time_code.sample_count),
+      .burst_source    (burst_source),
+      .trig_mask       (trig_mask),
+      .prescale        (prescale),
+      .pre             (pre),
+      .pre_plus_one    (pre_plus_one),
+      .pre_now         (arm_now ? snap_cfg.pre : pre),
+      .fill_now        (fill_now),
+      .fill_start      (fill_start),
+      .fill_old        (fill_old),
+      .fill_start_next (fill_start_next),
+      .fill_old_next   (fill_old_next),
+      .counting_at_load(counting_at_load),
+      .armed           (state == STATE_ARMED),
+      .accept          (accept),
+      .accept_source   (accept_source),
+      .accept_first    (accept_first),
+      .accept_pre      (accept_pre),
+      .accept_channel  (accept_channel),
+      .accept_number   (accept_number),
+      .accept_distance (accept_distance),
+      .accept_time     (accept_time),
+      .accept_period   (accept_period),
+      .report          (report),
+      .report_captured (report_captured),
+      .report_missed   (report_missed)
+  );
 
   // The accepted candidate
-  logic [CHANNEL_WIDTH-1:0] accept_channel;
-  logic                     accept_odd;
-  logic [    PairWidth-1:0] accept_first;
-
-  always_comb begin
-    accept_first = '0;
-    for (int index = 0; index < StepCandidates; index++) begin
-      if (step_accept[index]) begin
-        accept_first = step_start[index];
-      end
-    end
-  end
-
-  assign accept_channel = {LANE_WIDTH'(decide_step), SLOT_WIDTH'(accept_index - StepIndexWidth'(2))};
-
-  always_comb begin
-    unique case (accept_index)
-      StepIndexWidth'(0): accept_odd = decide_period[0] ^ decide_pre[0];
-      StepIndexWidth'(1): accept_odd = !(decide_period[0] ^ decide_pre[0]);
-      default: accept_odd = decide_odd[accept_channel];
-    endcase
-  end
-
   snap_source_e                           record_source;
   logic         [     CHANNEL_WIDTH-1:0]  record_trigger;
   logic         [BURST_NUMBER_WIDTH-1:0]  record_number;
@@ -617,35 +315,18 @@ module hdq_snap_record
       time_wait         <= 1'b0;
       time_low          <= '0;
     end else begin
-      if (decide && accept) begin
+      if (accept) begin
         record_first      <= accept_first;
         record_last_valid <= 1'b0;
-        record_pre        <= accept_odd ? decide_pre_plus : decide_pre;
+        record_pre        <= accept_pre;
         record_sequence   <= sequence_next;
-        record_time       <= decide_time;
-        record_decision   <= decide_period;
+        record_time       <= accept_time;
+        record_decision   <= accept_period;
+        record_source     <= accept_source;
+        record_trigger    <= accept_channel;
+        record_number     <= accept_number;
+        record_distance   <= accept_distance;
         time_wait         <= 1'b1;
-        unique case (accept_index)
-          StepIndexWidth'(0): begin
-            record_source   <= SOURCE_FORCE;
-            record_trigger  <= '0;
-            record_number   <= '0;
-            record_distance <= '0;
-          end
-          StepIndexWidth'(1): begin
-            record_source   <= SOURCE_BURST;
-            record_trigger  <= '0;
-            record_number   <= decide_number;
-            record_distance <= DistanceWidth'(1);
-          end
-          default: begin
-            record_source   <= SOURCE_OPEN;
-            record_trigger  <= accept_channel;
-            record_number   <= '0;
-            record_distance <= DistanceWidth'(SNAP_OPEN_DECISION) +
-                DistanceWidth'(decide_lag[accept_channel]);
-          end
-        endcase
       end else begin
         if (state == STATE_FILLING && !record_last_valid) begin
           record_last       <= record_first + PairWidth'(length >> 1) - 1'b1;
@@ -728,7 +409,7 @@ module hdq_snap_record
     end else begin
       unique case (state)
         STATE_ARMED: begin
-          if (decide && accept) begin
+          if (accept) begin
             state <= STATE_FILLING;
           end
         end
@@ -823,36 +504,15 @@ module hdq_snap_record
       snap_status.filling       <= state inside {STATE_FILLING, STATE_FROZEN};
       snap_status.sending       <= state == STATE_SENDING && !idle_wait;
       snap_status.ready         <= readout_start;
-      snap_status.captured      <= (decision_end || decision_cut) && (taken || accept);
-      snap_status.missed        <= (decision_end || decision_cut) ? missed_sum + missed_step : '0;
+      snap_status.captured      <= report && report_captured;
+      snap_status.missed        <= report ? report_missed : '0;
       snap_status.corrected     <= 1'b0;
       snap_status.uncorrectable <= 1'b0;
     end
   end
 
 `ifndef SYNTHESIS
-  // Periods since the fill start, kept apart from the design's own count for the ready check
-  longint unsigned armed_periods;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_periods <= 0;
-    end else if (fill_now) begin
-      armed_periods <= 0;
-    end else if (tap_start) begin
-      armed_periods <= armed_periods + 1;
-    end
-  end
-
   // Assertions
-  // The record's first sample is at or after the fill start: the decision period is at most
-  // as far from it as from the fill start
-  a_accept_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decide && accept |-> state == STATE_ARMED && !taken && (step_accept & ~step_kept) == '0 &&
-      longint'(Width'(decide_period - {accept_first, 1'b0})) <= armed_periods)
-  else $error("hdq_snap_record: candidate accepted against the ready rule");
-
   a_record_span :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_last_valid |-> 32'(PairWidth'(record_last - record_first)) < REGION_WORDS)

@@ -6,6 +6,7 @@ rtl/hdq_spectra_decode.sv
 rtl/hdq_snap_capture.sv
 rtl/hdq_snap_flag.sv
 rtl/hdq_snap_window.sv
+rtl/hdq_snap_decide.sv
 rtl/hdq_snap_record.sv
 rtl/hdq_snap_readout.sv
 rtl/hdq_snap.sv
