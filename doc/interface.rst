@@ -1285,6 +1285,18 @@ their decision period, and within one period in this order: FORCE, burst,
 then opens in increasing channel number. While the unit is idle every
 candidate, FORCE included, is ignored and counted nowhere.
 
+The candidates of decision period ``D`` are judged with the settings of the
+last arming in a cycle up to ``M(D) + 2`` (the trigger mask, the prescale and
+the PRE), and against the state that the rule of Arming gives for ``D``. An
+arming in a later cycle applies from the next decision on, so its new
+prescale or PRE never changes a decision half way.
+
+A relock can make the last period of the old grid shorter than four cycles
+(see Frame lock). If that period is ``D`` and lasts ``k`` cycles (1 to 3),
+the decision of ``D`` takes the FORCE, the bursts and the opens of lanes 0 to
+``k - 1`` as usual, and the opens of lanes ``k`` to 3 are not decided and
+counted nowhere, not even by the prescale.
+
 Prescale. ``SNAP_PRESCALE`` (N) keeps one open candidate in N. The open
 candidates decided from period ``a`` on are numbered 1, 2 and so on, in the
 order above and whatever the state of the unit until it is idle or arms
