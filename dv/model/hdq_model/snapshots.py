@@ -33,6 +33,7 @@ COUNT_SEEN = 12  # candidates of period D show to reads from M(D) + 12
 COUNT_HIDDEN = 4  # and to none that start before M(D) + 4
 ERROR_SHOW = 16  # SNAP_ERRORS shows a word within 16 cycles of its presentation
 STATE_SHOW = 8  # STATUS shows a change of state within 8 cycles
+DECISION_SETTINGS = 2  # a decision of period D takes the settings of an arming up to M(D) + 2
 RAW_LOW = -16384
 RAW_HIGH = 16383
 SAMPLE_LOW = -32768
@@ -343,13 +344,24 @@ class _Unit:
 
     def decide(self, candidate: Candidate) -> None:
         period = candidate.decision
-        cycle = self.context.timeline.edge_of(period)
+        timeline = self.context.timeline
+        cycle = timeline.edge_of(period)
         self.advance(cycle)
         self.take_armings(period)
         if self.state == "idle":
             return
+        # An arming up to M(D) + 2 gives the decision its settings, though the
+        # state it finds is the one before that arming.
         settings = self.settings
+        for _, taken, arming in self.pending:
+            if arming <= cycle + DECISION_SETTINGS:
+                settings = taken
         if candidate.source == SOURCE_OPEN:
+            # a period that a relock cut to k cycles decides the opens of lanes 0 to k - 1 only
+            length = timeline.edge_of(period + 1) - cycle
+            if candidate.channel // NUM_SLOTS >= length:
+                self.result.cases.add("an open left undecided in a period cut by a relock")
+                return
             if not settings.trig_mask >> candidate.channel & 1:
                 return
             self.opens_numbered += 1
@@ -361,14 +373,13 @@ class _Unit:
         used = pre_used(candidate.reference, settings.pre)
         first = candidate.reference - used
         if self.state == "armed" and first >= self.fill_start:
-            self._accept(candidate, used, first, cycle)
+            self._accept(candidate, used, first, cycle, settings)
         else:
             self.result.counts.append((period, cycle, "missed"))
             self.result.cases.add("a missed candidate, " + ("not ready" if self.state == "armed" else "unit busy"))
 
-    def _accept(self, candidate: Candidate, used: int, first: int, cycle: int) -> None:
+    def _accept(self, candidate: Candidate, used: int, first: int, cycle: int, settings: config.SnapConfig) -> None:
         context = self.context
-        settings = self.settings
         last = first + settings.length - 1
         end = max(last, candidate.decision)
         reference_time = (context.scale.count(candidate.decision) - (candidate.decision - candidate.reference)) & TIME_MASK
@@ -566,14 +577,16 @@ def predict(results, timeline, scale, system_changes, commands, bursts, departur
     index = 0
     for candidate in candidates(results, timeline, commands, bursts, samples):
         cycle = timeline.edge_of(candidate.decision)
-        # a command acting before the period's first cycle can arm for it
-        while index < len(armings) and armings[index] + COMMAND_ACT < cycle:
+        # a command acting up to two cycles into the period gives it its settings
+        while index < len(armings) and armings[index] + COMMAND_ACT <= cycle + DECISION_SETTINGS:
             unit.command(armings[index])
             index += 1
         unit.decide(candidate)
     for cycle in armings[index:]:
         unit.command(cycle)
     unit.advance(NEVER)
+    # an arming still under way drops a record accepted before its fill start
+    unit.take_armings(NEVER)
     result = unit.result
     result.extra = unit.extra
     # a record that was not dropped before it was ready shows as sending from then

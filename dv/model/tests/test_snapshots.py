@@ -295,3 +295,29 @@ def test_waveform_packet_round_trip():
     assert fields["samples"] == [1, 2, 3, 0xFFFF] and fields["corrected"] and fields["time_set"]
     with pytest.raises(packets.DecodeError):
         packets.decode_packet(words[:-1])
+
+
+@pytest.mark.parametrize("arming, pre", [(40_000, 4), (40_002, 4), (40_003, 10)])
+def test_a_decision_takes_the_settings_of_an_arming_up_to_two_cycles_into_its_period(arming, pre):
+    # armed long before with PRE 10; the FORCE is decided in period 10,000 (M = 40,000)
+    results = [channel(number) for number in range(16)]
+    old = settings(captures=((2, True),) + ((0, False),) * 3, mode=config.SNAP_SINGLE, pre=10, length=64)
+    new = replace(old, snap=replace(old.snap, pre=3))
+    commands = [(4000, config.CMD_SNAP_ARM, {}), (39_998, config.CMD_SNAP_FORCE, {}), (arming - 1, config.CMD_SNAP_ARM, {})]
+    result, _ = run(results, [(-1, old), (20_000, new)], commands=commands)
+    [record] = result.records
+    assert record.pre_used == pre
+    # the record is taken against the state before the arming, and dropped at its fill start
+    assert record.dropped <= 4 * 10_001 + 4
+
+
+def test_a_period_cut_by_a_relock_decides_the_opens_of_its_first_lanes_only():
+    timeline = Timeline(0, [(10_001, 4 * 10_000 + 2)])
+    results = [channel(number, qualified=(10_000 - 6,) if number in (1, 9) else ()) for number in range(16)]
+    system = settings(captures=((2, True),) + ((0, False),) * 3, mode=config.SNAP_SINGLE, trig_mask=0x202, pre=10, length=64)
+    notes = []
+    scale = TimeScale()
+    result = snapshots.predict(results, timeline, scale, [(-1, system)], [(4000, config.CMD_SNAP_ARM, {})], [], [], [], [], [], [], 0, SAMPLES, notes)
+    # period 10,000 lasts two cycles: channel 1 (lane 0) is decided, channel 9 (lane 2) is not
+    assert [record.candidate.channel for record in result.records] == [1]
+    assert len(result.counts) == 1
