@@ -25,7 +25,9 @@ PARENT_UNIT = {
     "secded_enc": "evbuf", "secded_dec": "evbuf", "sched_admit": "sched", "sched_poll": "sched",
     "sched_fifo": "sched", "ctrl_config": "ctrl", "cfd_divide": "cfd", "pair": "pairveto",
     "spectra_lane": "spectra", "spectra_bin": "spectra", "spectra_readout": "spectra",
-    "burst_ctrl_config": "burst_ctrl",
+    "burst_ctrl_config": "burst_ctrl", "sched_credit": "sched", "snap_capture": "snap",
+    "snap_decide": "snap", "snap_record": "snap", "snap_window": "snap", "snap_flag": "snap",
+    "snap_readout": "snap",
 }
 
 # The burst trigger's units share the block's testbench, so each is tested by the block test
