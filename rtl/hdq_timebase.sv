@@ -68,6 +68,7 @@ module hdq_timebase
   logic                    load_now;
   logic                    carry_event;
   logic                    carry_load;
+  logic                    period_start;
 
   assign period_end = frame_locked && frame_phase == SLOT_WIDTH'(NUM_SLOTS - 1);
   assign load_now   = period_end && load_pending;
@@ -81,10 +82,12 @@ module hdq_timebase
       load_value   <= '0;
       carry_event  <= 1'b0;
       carry_load   <= 1'b0;
+      period_start <= 1'b0;
     end else begin
-      carry_event <= 1'b0;
-      carry_load  <= 1'b0;
-      set_delay   <= {set_delay[PORT_LATENCY-2:0], time_set};
+      carry_event  <= 1'b0;
+      carry_load   <= 1'b0;
+      period_start <= period_end;
+      set_delay    <= {set_delay[PORT_LATENCY-2:0], time_set};
 
       if (load_now) begin
         load_pending <= 1'b0;
@@ -108,9 +111,12 @@ module hdq_timebase
     end
   end
 
+  // A period starts after every period end the counter takes, not at phase 0. A relock
+  // onto a grid one cycle later repeats phase 3, and that one-cycle period has an index
+  // of its own, so the millisecond grid and the spectrum lengths must count it too.
   assign time_code.locked       = started;
   assign time_code.phase        = frame_phase;
-  assign time_code.sample_start = started && frame_phase == '0;
+  assign time_code.sample_start = period_start;
   assign time_code.sample_count = sample_count;
   assign time_now               = sample_count;
 
@@ -470,6 +476,10 @@ module hdq_timebase
       (carry_accepted || !carry_staged) && (pps_accepted || !pps_staged) &&
       (utc_accepted || !utc_staged))
   else $error("hdq_timebase: burst packet queued ahead of an earlier time packet");
+  a_start_after_count :
+  assert property (@(posedge clk) disable iff (!rst_n) time_code.sample_start |-> started && (
+      !$past(started) || $past(load_now) || sample_count == $past(sample_count) + 1'b1))
+  else $error("hdq_timebase: sample period started without a count");
   a_load_value_stable :
   assert property (@(posedge clk) disable iff (!rst_n) set_delay != '0 |-> $stable(time_load))
   else $error("hdq_timebase: TIME_LOAD changed while a TIME_SET was armed");
