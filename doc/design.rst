@@ -792,6 +792,13 @@ PORT_LATENCY cycles in ``set_delay``, because the time code runs that far
 behind the ports, and takes ``TIME_LOAD`` at the next period end after that,
 which is the first period starting two port cycles after the write. The count is one 48-bit add, alone in its stage.
 
+The period start in the time code (``sample_start``) is the registered period
+end, not a decode of phase 0. The two differ only at a relock onto a grid one
+cycle later, where ``frame_phase`` shows 3 twice. The second of those cycles
+is the one-cycle last old period, which has an index of its own, and since
+the millisecond grid and the spectrum lengths count period starts, they must
+see it too.
+
 ``pps_async`` goes through ``hdq_sync`` (two flops) and an edge detector. The
 edge and the UTC strobe are then delayed (one and three cycles) until the
 time code names the port cycle of their sampling edge, and the packet takes

@@ -427,3 +427,13 @@ Cases found during design and in reviews of the RTL
        read sees all flips since the last write at once. The RTL already
        behaved so.
      - ``spectra_enable_toggle``, ``spectra_ecc_corners``
+   * - A relock onto a grid one cycle later shows phase 3 twice, and the
+       one-cycle last old period between them had a sample index but no
+       period start. The millisecond grid, the engineering period and the
+       spectrum lengths left it out, so every boundary after it came one
+       sample period late.
+     - wrong result
+     - A period starts in the cycle after each period end that the sample
+       counter takes, whatever phase the frame then shows.
+     - ``spectra_realign_moved_grid`` (start, length and swap cycle of both
+       integrations)
