@@ -89,13 +89,45 @@ module hdq_lane
       .shaped    (shaped)
   );
 
+  // Restart of a lock in the trigger
+  //
+  // When lane_locked rises after a REALIGN, the trigger still reads valid samples of the
+  // old grid, and a restart taken there would cost them their live time. We raise the
+  // trigger's request for a slot once an invalid sample of that slot reaches it, so that
+  // the slot's first sample of the new grid takes it. The lanes are unlocked for the
+  // last cycles before the rise, so every slot has such a sample still to come.
+  logic                 locked_last;
+  logic                 lock_rise;
+  logic [NUM_SLOTS-1:0] lock_waiting;
+  logic [NUM_SLOTS-1:0] lock_restart;
+  logic [NUM_SLOTS-1:0] trigger_restart;
+
+  assign lock_rise = lane_locked && !locked_last;
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_lock_restart
+    assign lock_restart[slot] = lock_waiting[slot] && !shaped.valid &&
+        shaped.slot == SLOT_WIDTH'(slot);
+  end
+
+  assign trigger_restart = (ch_restart & ~{NUM_SLOTS{lock_rise}}) | lock_restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_last  <= 1'b0;
+      lock_waiting <= '0;
+    end else begin
+      locked_last  <= lane_locked;
+      lock_waiting <= (lock_waiting & ~lock_restart) | {NUM_SLOTS{lock_rise}};
+    end
+  end
+
   hdq_trigger #(
       .LANE(LANE)
   ) u_trigger (
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
-      .ch_restart (ch_restart),
+      .ch_restart (trigger_restart),
       .force_apply(force_apply),
       .time_code  (time_code),
       .shaped     (shaped),

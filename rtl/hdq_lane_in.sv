@@ -86,18 +86,27 @@ module hdq_lane_in
   // Slot count. lane_locked rises while slot 0 of the first locked sample sits in
   // aligned_q, and the count runs freely from there.
   logic                  locked_last;
+  logic                  locked_before_last;
+  logic                  words_locked;
   logic [SLOT_WIDTH-1:0] slot_count;
   logic [SLOT_WIDTH-1:0] slot;
 
   assign slot = (lane_locked && !locked_last) ? '0 : slot_count;
 
+  // A REALIGN drops lane_locked while the words the port took before the command acts
+  // are still on their way to aligned_q, one cycle of them on an undelayed lane and two
+  // on a delayed one. We keep those words valid, which leaves the rise as it is.
+  assign words_locked = lane_locked || locked_last || (locked_before_last && lane_delay != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      locked_last <= 1'b0;
-      slot_count  <= '0;
+      locked_last        <= 1'b0;
+      locked_before_last <= 1'b0;
+      slot_count         <= '0;
     end else begin
-      locked_last <= lane_locked;
-      slot_count  <= slot + 1'b1;
+      locked_last        <= lane_locked;
+      locked_before_last <= locked_last;
+      slot_count         <= slot + 1'b1;
     end
   end
 
@@ -172,7 +181,7 @@ module hdq_lane_in
       out_saturated <= 1'b0;
       out_acq       <= 1'b0;
     end else begin
-      out_valid     <= aligned_q.valid && lane_locked && !test_pattern;
+      out_valid     <= aligned_q.valid && words_locked && !test_pattern;
       out_slot      <= slot;
       out_x         <= trimmed;
       out_saturated <= saturated;
