@@ -248,6 +248,12 @@ the stage reads the channel's ``invert`` and ``trim``, inverts the 14-bit code
 (``~code`` is ``16383 - code``), adds the signed trim into a 16-bit sample,
 and flags saturation on ``adc_ovr`` or a full-scale corrected code.
 
+A word is valid while the lane is locked. At a REALIGN, ``lane_locked`` falls
+while the words that the port took before the command acts are still in the
+delay chain, one cycle of them on an undelayed lane and two on a delayed one,
+so we hold the lock for the words one or two cycles longer. The rise is not
+delayed.
+
 ``CTRL.ACQ_EN`` is also taken here and travels with every sample as its
 ``acq`` field, through the baseline and the shaper to the trigger, like
 ``valid``. The stage keeps the value of the last three port cycles and gives
@@ -1329,7 +1335,12 @@ While reset is asserted, ``pready`` and ``tvalid`` are low. After it:
   completes.
 
 A lock or relock restarts the lane's four channels (``hdq_top`` pulses
-``ch_restart`` when ``lane_locked`` rises). So does a commit that changes a
+``ch_restart`` when ``lane_locked`` rises). The baseline and the shaper take
+that pulse at once. The trigger reads 13 cycles behind the input stage, so at
+a relock it still holds valid samples of the old grid when the pulse comes.
+``hdq_lane`` therefore raises the trigger's request for each slot only when an
+invalid sample of that slot reaches the trigger, and the slot's first sample
+of the new grid takes it. The old samples keep their live time. So does a commit that changes a
 front-end field, and a forced apply. A forced close after ``MAX_DURATION``
 makes the baseline reacquire without a shaper restart.
 

@@ -437,3 +437,14 @@ Cases found during design and in reviews of the RTL
        counter takes, whatever phase the frame then shows.
      - ``spectra_realign_moved_grid`` (start, length and swap cycle of both
        integrations)
+   * - At a REALIGN the lane input dropped the word that the port took in the
+       cycle of the write, one cycle before the command acts (two on a
+       delayed lane), and the trigger took the relock's restart on valid
+       samples of the old grid still in the channel pipeline. Each relock
+       cost every channel one or two live samples, and the live words of a
+       spectrum that holds it fell short of the increase of ``LIVE``.
+     - wrong result
+     - The input keeps the lock for the words in its delay chain, and the
+       trigger's request waits for an invalid sample of its slot, so the
+       first sample of the new grid takes it.
+     - ``spectra_realign_moved_grid`` (live words of both integrations)

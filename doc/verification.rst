@@ -308,8 +308,7 @@ gate level.
        later and then one cycle earlier
      - start and length of both integrations, spectra against the model and
        the stream. The check fails unless the last old period of one relock
-       lasts 1 cycle and of the other 3 cycles, both inside an integration.
-       This test fails on the live words and is a known issue
+       lasts 1 cycle and of the other 3 cycles, both inside an integration
      - REALIGN onto a moved grid, the short last period in the length
    * - ``spectra_acq_disable``
      - ACQ_EN cleared 20 samples before boundary 2 while pulses on four

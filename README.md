@@ -275,17 +275,6 @@ and the RTL has not changed since. Its step table is in `doc/verification.rst`.
   before the bin's word is presented. A read that a stall inside its packet
   hides on either side of that word cannot be placed from the packet log and
   fails as undecided.
-- `spectra_realign_moved_grid` (seed 106) fails on the live words of both
-  integrations, which are 1 or 2 below the model on every channel. Starts,
-  lengths and swap cycles match the model, and so do the events. Two faults
-  of the lanes at a REALIGN cause it. The lane input drops the word that the
-  port takes in the cycle of the REALIGN write, one cycle before the command
-  acts, so at the first relock slot 1 of the last old sample is invalid where
-  the specification keeps it. The restart of the relock is also taken in the
-  trigger by the last valid samples of the old grid that are still in the
-  channel pipeline (one or two a slot at the first relock), instead of by the
-  first sample of the new grid, so those samples are not live. The test
-  stays in `dv/tests/ci.list` and is listed in `dv/tests/known_issues.list`.
 - The spectra corner tests time their bit flips from the RAM port and the
   holding registers of the spectra unit, so they run on the RTL only, as the
   other upset tests do.
