@@ -5,8 +5,11 @@ event aggregator for SiPM-read scintillation detectors, written in
 SystemVerilog for ASAP7. One instance takes four ADC lanes of four interleaved
 channels on one 450 MHz clock, finds and measures pulses, tags them with a
 48-bit local time code and sends a rate-capped event stream on a 32-bit
-AXI4-Stream behind time, engineering and spectrum packets. Flight software drives it
-over APB4. The four instances of an ASIC feed one burst trigger block
+AXI4-Stream behind time, engineering, spectrum and waveform packets. A
+snapshot unit (`hdq_snap`) records short waveforms of up to four channels at
+one point of the lane pipeline, around a trigger open, a command or a burst
+trigger, and sends them as waveform packets. Flight software drives it over
+APB4. The four instances of an ASIC feed one burst trigger block
 (`hdq_burst`), which counts their events in energy bands, tests windows of 1 to
 512 bins against a learned background and sends a trigger back to all four,
 each of which queues a burst packet on its own link. The ports and registers
@@ -14,11 +17,11 @@ are specified in the Hawkesbury-DAQ interface specification, the RTL is
 described in Hawkesbury-DAQ design, and the tests, proofs and planted faults
 in Hawkesbury-DAQ verification, all three in `doc/`.
 
-This is version 1.2 of the instance, which its VERSION register reads as
-0x00010200, and the first release of the burst trigger block, whose VERSION
-reads the same. It adds the burst trigger to release 1.1. Every feature below
-is built, and the known issues at the end hold no missing feature, data
-corruption or hang.
+This is version 1.3 of the instance, which its VERSION register reads as
+0x00010300. It adds the waveform snapshot unit to release 1.2. The burst
+trigger block is unchanged from release 1.2, and its VERSION still reads
+0x00010200. Every feature below is built, and the known issues at the end
+hold no missing feature, data corruption or hang.
 
 ```
  adc lane 0..3 -> input -> baseline -> shaper -> trigger -> pulse/class --+   (x4 lanes)
@@ -32,11 +35,15 @@ corruption or hang.
  channel, SECDED) -> spectrum packets ------------->+             admission (reserve,          |
         ^                                           |             share, LFSR drop)            |
         +-------------------------------------------|------------- reports at admission -------+
+ lane taps (RAW, BASELINE_SUB, FAST, SHAPED),       |                       |
+ opens, burst_trigger -> snapshot unit (ring of     |                       |
+ 4 x 1,024 samples, SECDED) -> waveform packets --->+                       |
                                                     v                       |
                        AXI4-Stream <- serializer <- scheduler <- event buffer (4,096 x 64
                                                     time > eng >           + SECDED,
-                                                    spectra > round robin, per-channel lists)
-                                                    two word budgets
+                                                    spectra > waveform >   per-channel lists)
+                                                    round robin,
+                                                    three word budgets
  APB4 -> control (shadow, commit per channel, commands, status, irq) -> one configuration struct
  reports at admission, bin, live -> burst_feed        burst_trigger -> burst packet in the time FIFO
 
@@ -112,10 +119,11 @@ verification names. The runs that do not pass are listed under Known issues.
   random drop, into a 4,096-entry SECDED buffer with one linked list per
   channel, flush and free-list rebuild.
 - A scheduler that sends time packets, then engineering packets, then
-  spectrum packets, then events in round robin, on a 32-bit AXI4-Stream, one
-  word a cycle back to back. Event and spectrum packets are paid from two word
-  budgets, each packet whole before its first word, so a budget lowered to 0
-  never stalls a packet that has started.
+  spectrum packets, then waveform packets, then events in round robin, on a
+  32-bit AXI4-Stream, one word a cycle back to back. Event, spectrum and
+  waveform packets are paid from three word budgets (LINK_BUDGET, SPEC_BUDGET
+  and WAVE_BUDGET), each packet whole before its first word, so a budget
+  lowered to 0 never stalls a packet that has started.
 - Energy spectra: a 512-bin histogram of every channel's reports (underflow,
   508 energy bins with a per-channel offset and shift, overflow, ULTRAWIDE and
   SATURATED), counted exactly as FLUX counts, in two SECDED-protected banks a
@@ -123,6 +131,20 @@ verification names. The runs that do not pass are listed under Known issues.
   keeps its own mask, bin map, start time, length, live time and flags, a swap
   is deferred and counted while the sink is slow, and each closed integration
   is sent as one 517-word packet a channel.
+- Waveform snapshots of up to four capture channels, any channel each, at
+  one of four lane taps (RAW, BASELINE_SUB, FAST and SHAPED), every sample
+  labelled with the sample period in which it entered the lane. The unit
+  keeps the latest 1,024 samples of each capture channel in a ring held in
+  one SECDED-protected RAM. A record of 2 to 1,024 samples with up to 512
+  before its reference is taken around a trigger open of a masked channel
+  (with a prescale of one in N), a SNAP_FORCE command or a burst trigger
+  pulse, always starting on an even sample, in SINGLE or CONTINUOUS mode.
+  Each record is sent as one packet of `5 + LENGTH / 2` words per capture
+  channel, read out through a copy of the spectra's read and decode stage
+  and paid from a credit counter of its own (WAVE_BUDGET, WAVE_BURST). The packet's status word flags upsets,
+  invalid samples, test pattern, REALIGN, settings changes and TIME_SET
+  inside the record. A COMMIT whose snapshot settings break the record rules
+  is refused with PSLVERR and changes nothing.
 - Per-channel FLUX, LOST, SENT, RESIDENT, LIVE and class counters with a
   consistent group read, and engineering packets on a programmable period.
 - An APB4 register file with shadow, commit per channel at its first idle
@@ -150,48 +172,51 @@ verification names. The runs that do not pass are listed under Known issues.
 
 ## Measured results
 
-Every figure below was measured on the RTL of this release, with the make
-target named in its row, except the timing sweep, whose row says when it ran.
+Every figure below was measured with the make target named in its row. A
+row that ends in "Measured on version 1.2" holds a figure of the release 1.2
+RTL that has not been measured again on this release, and a row that reads
+"to be measured" has no figure for this release yet.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Area of the instance, cells plus macros | at most 0.2 mm² | 0.1291 mm² (69,940 µm² logic, 59,165 µm² macros, 435,953 cells) | `make synth` |
-| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +4 ps by the layout estimate, +33 ps with ideal clocks | `make synth` |
-| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets and 0 router DRC violations. Setup +290.4 ps (WC) and +823.7 ps (BC), hold +35.6 ps (WC) and +13.4 ps (BC). 493,983 standard cells after repair (fill cells not counted) on a 440 µm square die, 70.4 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 20 macros compared at their pins | `make pnr` |
-| Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | passes bit-exact with the model, tvalid, tlast, pready, pslverr, irq and the burst feed's live and lane valid bits known on all 80,878 edges after reset | `make test GATE=1 TEST=normal_each_channel SEED=1` |
-| Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,520 µm² logic, no macros, 43,886 cells) | `make synth TOP=hdq_burst` |
-| Clock of the burst trigger block, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +17 ps by the layout estimate, +132 ps with ideal clocks | `make synth TOP=hdq_burst` |
-| Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets and 0 router DRC violations. Setup +737.7 ps (WC) and +1,029.8 ps (BC), hold +52.6 ps (WC) and +21.3 ps (BC). 51,475 standard cells after repair (fill cells not counted) on a 116 µm square die, 64.2 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free | `make pnr TOP=hdq_burst` |
-| Burst trigger block's synthesized netlist from unknown values | one burst test passes, control outputs known after reset | burst_short passes bit-exact with the model (one trigger over 129 bins), trigger valid, pready, pslverr and irq known on all 533,441 edges after reset | `make test GATE=1 TOP=hdq_burst TEST=burst_short SEED=1` |
-| Burst at ADC level, two of four instances | every stream's burst packet and events bit-exact with the models | the block fires on the burst, and all four streams, feeds and the block's record match the instance and block models | `make test TEST=quad_burst SEED=1` |
-| Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,938 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
-| Throughput with spectra on (1 ms integrations) | as above, and every spectrum equal to its FLUX increase | 32,367 events and 64 spectrum packets bit-exact with the model, every one of 31,118 pulses started in live time sent, every LIVE read within 0.1 %, spectrum totals equal to FLUX on every channel | `make test TEST=flare_200k_spectra SEED=101` |
-| Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
-| Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel | `make test TEST=fairness_quarter SEED=28` |
-| Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, three readouts inside them, no time packet dropped, no deferred swap, every integration sent whole | `make test TEST=fairness_quarter_spectra SEED=99` |
-| Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release 1.0 work, and the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on this release | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
-| Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
-| Tests of the CI list, 132 runs (85 top-level, 21 of the burst trigger block, 4 of four instances, 14 unit, 8 proof harness) | all pass | 126 passed, 6 known issues (the timing runs below the target, see Known issues) | `make test` |
-| Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound) | all pass, unbounded where the block has it | 25 passed. Unbounded: event buffer at 4 and 8 entries, pairing stage, scheduler, time base, classifier hold-off, spectra unit (one lane, 2 slots with 4 and 8 bins, 4 slots with 4 bins, by induction), the burst block's counting, its windows at levels 0 to 3, its hold-off and its pass bound (full size, by induction). Bounded at depth 44: one time-base task on UTC strobes | `make formal` |
-| Planted faults, 51 one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 49 killed, 1 proved equivalent (m027), 1 waived (m025). The eleven rows m048 to m059 (m051 left the table when its line moved into the package) lie on lines of the burst trigger block and the instance's feed and burst packet, five of them control | `make mutants` |
-| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.7 % of lines (4,725 of 4,740) and 98.9 % of branches (1,531 of 1,548) in Verilator over the coverage list (32 runs of the CI list, the others left out with their reasons), 8 exclusions each with its reason. 308 of 308 cover points and bins reached, none listed as unreachable. The burst block's files are at 97.7 % of lines or more and 95.0 % of branches or more. `hdq_feed.sv` is at 75 % of branches, all four missed arms in its simulation-only bin check | `make coverage` |
+| Area of the instance, cells plus macros | at most 0.2 mm² | to be measured | `make synth` |
+| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | to be measured | `make synth` |
+| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | to be measured | `make pnr` |
+| Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | to be measured | `make test GATE=1 TEST=normal_each_channel SEED=1` |
+| Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,520 µm² logic, no macros, 43,886 cells). Measured on version 1.2 | `make synth TOP=hdq_burst` |
+| Clock of the burst trigger block, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +17 ps by the layout estimate, +132 ps with ideal clocks. Measured on version 1.2 | `make synth TOP=hdq_burst` |
+| Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets and 0 router DRC violations. Setup +737.7 ps (WC) and +1,029.8 ps (BC), hold +52.6 ps (WC) and +21.3 ps (BC). 51,475 standard cells after repair (fill cells not counted) on a 116 µm square die, 64.2 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free. Measured on version 1.2 | `make pnr TOP=hdq_burst` |
+| Burst trigger block's synthesized netlist from unknown values | one burst test passes, control outputs known after reset | burst_short passes bit-exact with the model (one trigger over 129 bins), trigger valid, pready, pslverr and irq known on all 533,441 edges after reset. Measured on version 1.2 | `make test GATE=1 TOP=hdq_burst TEST=burst_short SEED=1` |
+| Burst at ADC level, two of four instances | every stream's burst packet and events bit-exact with the models | the block fires on the burst, and all four streams, feeds and the block's record match the instance and block models. Measured on version 1.2 | `make test TEST=quad_burst SEED=1` |
+| Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,938 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 %. Measured on version 1.2 | `make test TEST=flare_200k SEED=26` |
+| Throughput with spectra on (1 ms integrations) | as above, and every spectrum equal to its FLUX increase | 32,367 events and 64 spectrum packets bit-exact with the model, every one of 31,118 pulses started in live time sent, every LIVE read within 0.1 %, spectrum totals equal to FLUX on every channel. Measured on version 1.2 | `make test TEST=flare_200k_spectra SEED=101` |
+| Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times. Measured on version 1.2 | `make test TEST=pileup_132k SEED=27` |
+| Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel. Measured on version 1.2 | `make test TEST=fairness_quarter SEED=28` |
+| Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, three readouts inside them, no time packet dropped, no deferred swap, every integration sent whole. Measured on version 1.2 | `make test TEST=fairness_quarter_spectra SEED=99` |
+| Fairness with CONTINUOUS snapshots of four channels (LENGTH 256, WAVE_BUDGET 300) | as above, and every waveform packet bit-exact with the model | to be measured | `make test TEST=fairness_quarter_snapshots SEED=111` |
+| Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release 1.0 work, and the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on release 1.2. Measured on version 1.2 | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
+| Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model. Measured on version 1.2 | `make test TEST=cfd_subsample_noisy SEED=63` |
+| Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | to be measured | `make test` |
+| Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound, snapshot unit on a small ring) | all pass, unbounded where the block has it | to be measured | `make formal` |
+| Planted faults, one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | to be measured | `make mutants` |
+| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | to be measured | `make coverage` |
 
-`.ci/run` on a clean clone of this release with HOME unset ran every step
+`.ci/run` on a clean clone of release 1.2 with HOME unset ran every step
 (readme, lint, test, elab, coverage, formal, mutants) in 23.0 minutes on 8
-cores, with 156.4 minutes of processor time. That run predates the ID and
-VERSION reads added to `burst_saturated_bin` and the documents' last edits,
-and the RTL has not changed since. Its step table is in `doc/verification.rst`.
+cores, with 156.4 minutes of processor time. Its step table is in
+`doc/verification.rst`. The run of this release is to be measured.
 
 ## Known issues
 
-- `.ci/run` misses the aim of under 100 minutes on 2 cores. Held to two cores
+- `.ci/run` missed the aim of under 100 minutes on 2 cores on release 1.2,
+  and this release has not been timed yet. Held to two cores
   of an idle machine, a run on the same commit as the 8-core run was stopped
   after 70 minutes with the test step done, 15 of the 25 proofs and 10 of the
   32 coverage runs passed, which puts the whole run at about 120 minutes. Its
   processor time, 156.4 minutes on 8 cores, is two thirds coverage (101.3
   minutes), mostly the spectra and burst runs that the cover points need,
   which take 10 to 40 times the simulator's processor time in Verilator. The aim
-  of about 30 minutes on 8 cores is met (23.0 minutes). Two attempts were
+  of about 30 minutes on 8 cores was met (23.0 minutes). Two attempts were
   made: the cuts listed in the verification plan's CI time section, then a
   coverage list chosen again for the burst testbench and Verilator builds in
   two jobs. Release 1.1 took 60 and 64 minutes on 8 cores.
@@ -212,7 +237,8 @@ and the RTL has not changed since. Its step table is in `doc/verification.rst`.
 - The proofs run at small sizes: the event buffer at 4 and 8 entries (the
   induction at 16 entries did not finish in 25 minutes), with no SECDED
   errors injected, whose paths are checked in `unit_evbuf` only. The
-  scheduler proof covers the round robin alone, and the bound at the stream,
+  scheduler proof covers the round robin and the waveform credit counter,
+  and the bound at the stream,
   once time and engineering packets have drained, is measured by `unit_sched`
   and `fairness_quarter`, not proved. One time-base task is bounded at depth
   44. The classifier proof's cover task uses a partner reach of 2 samples.
@@ -220,8 +246,18 @@ and the RTL has not changed since. Its step table is in `doc/verification.rst`.
   keeps counts at 3 or below. It checks neither the live-samples word nor
   UNCORRECTABLE, injects no bit flips and resets only at the start. Those
   are checked in simulation only (`unit_spectra`, `proof_spectra`,
-  `spectra_ecc`, `spectra_ecc_corners`, `spectra_live_boundary`). The credit
-  counters of the scheduler are checked by assertions and `unit_sched`, not proved.
+  `spectra_ecc`, `spectra_ecc_corners`, `spectra_live_boundary`). The event
+  and spectrum credit counters are the proved module with a fixed packet
+  length and are not proved as built.
+- The scheduler's priority order, and the rule that a started packet runs to
+  its end at one word a cycle, are checked by the assertions of `hdq_sched`
+  and by `unit_sched`, not proved. A waveform packet of 517 words and a
+  packet started over a lowered cap lie past the proof's cover depth, so only
+  the simulation twin `proof_sched` reaches them.
+- The snapshot proof on a small ring is bounded at depth 60 from reset. An
+  unbounded attempt by property directed reachability did not finish in 20
+  minutes. The random twin `proof_snap` runs the same properties for 400,000
+  cycles.
 - The pairing stage ORs the enabled pairs into its per-channel view. A
   channel named in two enabled pairs, which the PAIR write check refuses and
   only an uncorrected double upset of the configuration could produce, would
@@ -281,7 +317,41 @@ and the RTL has not changed since. Its step table is in `doc/verification.rst`.
   fails as undecided.
 - The spectra corner tests time their bit flips from the RAM port and the
   holding registers of the spectra unit, so they run on the RTL only, as the
-  other upset tests do.
+  other upset tests (`snap_ecc` among them) do.
+- Each record flag of the snapshot unit keeps the last two runs of its
+  source. A flag can therefore be lost when two further runs of the same
+  source fall between the end of the record's window and the freeze, a span
+  of a few cycles.
+- A relock that shortens a decision period `D` to `k` cycles leaves the opens
+  of lanes `k` to 3 undecided, as the specification states. No test reaches
+  that case.
+- No test records a snapshot across a REALIGN onto a moved grid. The lane
+  tap's exemption from its slot assertion for 12 cycles after such a jump,
+  and what the capture writes in those cycles, are reasoned and not run.
+- Some relock cases are reasoned but not run. A REALIGN acting at a late
+  lane's marker phase (an early lane's marker last) makes one old sample
+  period of 5 cycles where the specification wants 4 and then 1, so the
+  sample counter would end one short. The RTL places the 1-cycle last old
+  period at the port cycle before the lock marker and the model just before
+  the new grid, which matters only for a PPS, UTC or burst tag or a boundary
+  in those cycles. A lock decision within two cycles of the REALIGN that
+  changes the lane delay uses the new delay for the lane input's lock hold.
+  A commit restart raised in the cycle of the lock rise reaches the trigger
+  only with the lock's own restart.
+- The lane's lock-restart request to the trigger, new in this release, has
+  no assertion of its own, so a fault in it shows only where a test checks
+  the trigger's restart after a relock.
+- `rtl/hdq_ctrl_config.sv` holds about 890 lines of logic, past the house
+  limit of about 600 (it held about 730 before this release), because the
+  snapshot settings and their COMMIT checks went into it. It has not been
+  split yet.
+- The scrub round of the instance's configuration is 244 words, a multiple
+  of four, so every word is scrubbed in the same slot phase each round.
+  Nothing depends on it, because a load in the scrub cycle wins whatever the
+  phase.
+- The equivalence proofs of the planted-fault runner and `coverage.py` run
+  outside the shared pool of core slots, so the machine is briefly
+  oversubscribed at the very end of CI.
 
 ## Layout of the repository
 
@@ -292,9 +362,9 @@ and the RTL has not changed since. Its step table is in `doc/verification.rst`.
 | `dv/tb/`, `dv/tests/` | the top-level testbench and its tests, one flight procedure each |
 | `dv/burst/` | the burst trigger block's testbench, which drives the 16 lane feeds directly, and its tests |
 | `dv/quad/` | four instances and the burst trigger block at ADC level, and its tests |
-| `dv/unit/` | unit testbenches |
+| `dv/unit/` | unit testbenches, one folder a unit. `snap` holds the snapshot unit's testbench, and `snap_arm_decision`, `snap_flag_age` and `snap_realign_rearm` are copies of it that each run one case |
 | `dv/gate/` | the macro models and the checks of a gate-level run |
-| `dv/scripts/` | the scripts behind `make test`, `make coverage`, `make formal` and the file-list check of `make lint` and `make elab`, and `coverage_select.py`, which chooses the coverage list |
+| `dv/scripts/` | the scripts behind `make test`, `make coverage`, `make formal` and the file-list check of `make lint` and `make elab`, `coverage_select.py`, which chooses the coverage list, and `slots.py`, which keeps the pool of core slots |
 | `dv/model/` | the Python reference model and the NumPy stimulus generator |
 | `dv/mutants/` | the planted-fault table and its scripts |
 | `formal/` | SymbiYosys proofs, and in `formal/sim/` their simulation twins |
