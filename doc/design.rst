@@ -37,6 +37,8 @@ Block diagram
                                                              |
    pps_async, utc, hdq_timebase -- time code to the lanes    +--> hdq_feed --> burst_feed
    burst_trigger        |                                    +--> hdq_spectra --> spectrum words to hdq_sched
+                        |                                    |    taps, opens of hdq_lane_tap (x4) --> hdq_snap
+                        |                                    |      (ring RAM) --> waveform words to hdq_sched
                         |                                    v
                         |                           hdq_sched_admit (4 lanes/cycle)
                         |                                    |  staging FIFOs
@@ -45,8 +47,9 @@ Block diagram
                         |                                    |  dequeue ahead (3)
                         v                                    v
                    +-----------------------------------------------+
-                   | hdq_sched: time > eng > spectra > round robin |--> tdata, tvalid,
-                   |            two word budgets, serializer       |    tlast
+                   | hdq_sched: time > eng > spectra > waveform >  |--> tdata, tvalid,
+                   |            round robin, three word budgets,   |    tlast
+                   |            serializer                         |
                    +-----------------------------------------------+
                         ^ engineering words
                    hdq_rates (counters, group latch, snapshot bank)
@@ -1119,14 +1122,17 @@ Waveform snapshots (``hdq_snap``)
 ---------------------------------
 
 The snapshot unit records up to four channels at one lane tap into a ring and
-sends each record as waveform packets. It is split in four modules:
-``hdq_snap`` holds the ring RAM and wires the others, ``hdq_snap_capture``
-selects the capture channels from the tap buses, packs pairs, encodes and
-writes them, ``hdq_snap_record`` arms, takes the candidates, applies the
-prescale and the ready rule, places the record window and freezes the ring,
-and ``hdq_snap_readout`` sends the packets. The ring is one
-fakeram7_2048x39 behind ``hdq_ram_sp``, with the region of capture channel
-``c`` at addresses ``512c`` to ``512c + 511``.
+sends each record as waveform packets. ``hdq_snap`` holds the ring RAM and
+wires the others. ``hdq_snap_capture`` selects the capture channels from the
+tap buses, packs pairs, encodes and writes them. ``hdq_snap_record`` arms,
+runs the fill, places the record window in the ring, freezes it and forms
+the packet words, with two modules inside it: ``hdq_snap_decide`` takes the
+candidates and applies the prescale and the ready rule, and
+``hdq_snap_window`` keeps the record flags (one ``hdq_snap_flag`` per flag
+source) and the ready point. ``hdq_snap_readout`` sends the packets. Each
+lane holds an ``hdq_lane_tap`` that forms its tap entries and opens. The
+ring is one fakeram7_2048x39 behind ``hdq_ram_sp``, with the region of
+capture channel ``c`` at addresses ``512c`` to ``512c + 511``.
 
 Ports between the units
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1238,21 +1244,44 @@ record control freezes the ring, and the port is then free for the readout.
 Record control
 ~~~~~~~~~~~~~~
 
-``hdq_snap_record`` counts samples on the tap bus with its own count, which
-starts at the first sample period after reset and never follows a TIME_SET.
-Opens arrive over the four cycles of a period and wait in a short shift
-register until their decision period ``q + 6``. In each decision the FORCE,
-the burst pulse and the opens are taken one a cycle over the four cycles of
-the period, in the order of the specification, with the prescale count and
-the ready rule applied to each. An accepted candidate fixes the first word of
-the window (the reference less the PRE used, halved) and the last sample, and
-the capture side writes until the pair that holds the last sample is in the
-ring. Each flag of the status word keeps the ring count of its latest event
-per capture channel, so at the decision it is known whether an event lies at
-or after the record's first sample, and events up to ``e`` are added as they
-come. The REALIGN, TIME_SET and TEST_PATTERN flags come from the command
-pulses and bits, INVALID from the tap entries' valid bits and SETTINGS from
-``settings_take``.
+``hdq_snap_capture`` counts sample periods on the tap bus with its own ring
+count, which starts at the first sample period after reset and never follows
+a TIME_SET, and the record control and the flags work on that count.
+
+The candidates are decided in ``hdq_snap_decide``. Opens arrive over the four
+cycles of a period, are collected in one register and held in a second, so
+that every open of decision period ``D = q + 6`` is known when ``D`` starts.
+At the tap start of ``D`` the decision loads them with the FORCE and the
+burst pulses, and then works through four steps, one a cycle: step ``k``
+takes the opens of lane ``k``, and step 0 takes the FORCE and the bursts
+ahead of them, which is the specification's order. Each step applies the
+prescale count and the ready rule, and at most one candidate of the period
+is accepted. The decision uses the settings of an arming up to two cycles
+into the period, and an arming after that reaches the next decision. A
+relock that cuts the period short ends the decision at the next tap start.
+The steps done so far are reported, and the opens of the lanes still to come
+are not decided, as the specification states.
+
+An accepted candidate fixes the first word of the window (the reference less
+the PRE used, halved) and the last sample, and ``hdq_snap_record`` lets the
+capture side write until the pair that holds the last sample is in the ring,
+then freezes it.
+
+``hdq_snap_window`` keeps the flags of the status word. Each flag source has
+an ``hdq_snap_flag`` that remembers its last two runs (a run is a span of
+consecutive marked samples), each as a first and a last ring count, and the
+flag is set when a run touches the record's window, from the first sample to
+``e = max(l, D)`` (for SETTINGS and REALIGN the few periods around it that
+the specification adds). INVALID, TEST_PATTERN and SETTINGS have one source per
+capture channel, and REALIGN and TIME_SET one each. The REALIGN, TIME_SET and
+TEST_PATTERN marks come from the command pulses and bits, INVALID from the
+valid bits of the pairs written and SETTINGS from ``settings_take``. A run
+older than half the count range is dropped before its counts can wrap. The
+window also gives the ready point, five periods after ``e`` (``M(e) + 20``),
+once every flag is final, and the status words are taken when the readout
+starts. Because only two runs are kept, a flag is lost when two more runs of
+its source fall between the end of the window and the freeze, a span of a
+few cycles.
 
 Readout
 ~~~~~~~
@@ -1492,13 +1521,17 @@ and stops elaboration on a size it cannot tile.
    * - spectrum banks, two a lane
      - 2,048 x 39
      - 1 x ``fakeram7_2048x39`` each, 8 in all
+   * - snapshot ring
+     - 2,048 x 39
+     - 1 x ``fakeram7_2048x39``
 
 The tiled wrapper registers the bank of the last read, so ``rdata`` holds
 between reads. A RAM of one bank needs no select and reads that bank
 directly. The other storage is in flops: the time packet FIFO (32 x 88),
 the staging FIFOs (4 x 16 x 64), the ahead FIFO (3 x 64), the baseline
-windows, the counter bank, the engineering bank (188 x 32) and the spectra
-unit's prefetch FIFO (8 x 32).
+windows, the counter bank, the engineering bank (188 x 32), and the
+prefetch FIFOs of the spectra unit (8 x 32) and of the snapshot unit (8
+words).
 
 Reset and restart
 -----------------
@@ -1543,10 +1576,11 @@ settings in ``syn/config.mk`` (``make synth``, ``make pnr``). The layout is
 timed at the slow (WC) and fast (BC) corners, with the constraints of
 ``syn/constraints.sdc`` in both.
 
-The die is 440 um square with a 2 um core margin. The twenty macros of the
-table above (about 59,000 um2) are placed by the macro placer with a 2 um
-halo, and the standard cells fill the rest of the core, to 70.4 % counting
-the macros in the last ``make pnr``. The placer raises its target density
+The die is 440 um square with a 2 um core margin. The twenty-one macros of
+the table above are placed by the macro placer with a 2 um halo, and the
+standard cells fill the rest of the core. In the ``make pnr`` of version 1.2,
+with twenty macros (about 59,000 um2), they filled 70.4 % of it counting the
+macros. The figure for this release is to be measured. The placer raises its target density
 above the 0.60 of the settings on its own when the cells need it.
 
 The constraints have one clock of 2,222 ps, and every synchronous port has a
