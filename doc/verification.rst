@@ -159,6 +159,37 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
      - every spectrum packet word, error and overrun totals, integrating
        status, first word of a readout at ``S + 21``
      - spectra model in the testbench, written from the specification
+   * - ``unit_snap``
+     - ``hdq_snap`` with its ring RAM, tap buses of samples that name their
+       channel, period and tap, opens, burst pulses, settings takes, TIME_SET
+       loads, REALIGN and test-pattern bits, and a scheduler stand-in with
+       random backpressure whose packet starts the test can hold back. FORCE
+       records at even and odd references, ARM and FORCE in one write at
+       eight phases, PRE 0, 1 and 512 at LENGTH 2 and 1,024 on every tap,
+       prescale 0, 2, 3 and 5 with up to four opens of one lane in a period,
+       TIME_SET at and after a record's first sample, bursts (two in one
+       period) and a FORCE while filling, upsets in a frozen record, ABORT
+       and ARM while packet 0 stalls, ABORT of a frozen record, every record
+       flag, reset with a packet on the stream
+     - every packet word by word, no packet running dry once started, the
+       cycle each record is offered (``M(e) + 20`` to ``M(e) + 40``), the
+       captured and missed counts of each
+       decision at ``M(D) + 8``, the ring error counts. The test fails when a
+       status bit was never set or fewer than 20 records were offered
+     - behavioural model of the specification in the testbench
+   * - ``unit_snap_arm_decision``, ``unit_snap_flag_age``,
+       ``unit_snap_realign_rearm``
+     - copies of the ``unit_snap`` testbench, each with one case in place of
+       its stimulus: an ARM that raises the prescale from 1 to 65,535 in the
+       cycles that decide a period with two opens on lane 3, a record whose
+       INVALID, SETTINGS and TEST_PATTERN runs lie inside it while the sink
+       holds its first packet for 3,000 sample periods, and a REALIGN while
+       the last packet of a CONTINUOUS record is on the stream, with a FORCE
+       just after the rearm
+     - as ``unit_snap``: the two opens kept under the old prescale (one
+       accepted, one missed), the flags of the late packets, the record
+       after the rearm
+     - the model of ``unit_snap``
    * - ``unit_ctrl``
      - ``hdq_ctrl`` and ``hdq_ctrl_config`` from an APB master, a counter
        emulator answering after 1 to 3 cycles and lane status with idle
@@ -836,7 +867,7 @@ bit exact, and covers input trim, baseline, exact-integer trapezoid and fast fil
 trigger, dead time, hold-off, forced close, live time, classes, pile-up and
 report point, constant-fraction timing, veto, dual-gain pairing, admission
 with the LFSR drop, the accounting, the time and engineering packets, the
-energy spectra, and the burst feed and burst packets. Admission takes the
+energy spectra, the waveform snapshots, and the burst feed and burst packets. Admission takes the
 departure cycle of each packet from the sink's log, so it predicts each drop
 for a given seed. The model's own tests
 (``make model-test``, pytest in ``dv/model``, run by CI) check the trapezoid against SciPy's
@@ -863,6 +894,15 @@ only where the specification says the read finds it. Where the
 specification leaves an outcome open (a SINGLE readout ending inside a
 decision period, an upset inside the read window) the model reports the run
 as undecided.
+
+The snapshot part is ``hdq_model/snapshots.py``, and its own tests
+(``tests/test_snapshots.py``, in ``make model-test``) work the
+specification's example through it and check the edges of its rules: a
+FORCE before the fill holds PRE samples, an ARM and a FORCE in one write, the
+prescale count, a CONTINUOUS rearm after the last word, an ABORT and an ARM
+while packet 0 stalls, each tap's sample words, the flags at the edges of
+their windows, the reference time across a load, ring upsets inside and
+outside the read window, the refused COMMITs and the packet's encoding.
 
 Burst feed and packets in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1511,6 +1551,16 @@ that each test checks that the run reached its case.
        the cycles between them
      - review: restart inside a hold-off, reset of one instance alone, PPS
        and UTC during a reset of one instance
+   * - ``quad_snap_burst``
+     - the burst of ``quad_burst``, with every instance armed in SINGLE mode
+       for burst candidates on a tap of its own (instance ``i`` on tap
+       ``i``), capturing channels ``i`` and ``15 - i`` with PRE 256 and
+       LENGTH 512, and the run extended for the records' packets
+     - the checks of ``quad_burst``, then in every instance one record from
+       the burst pulse, one burst packet and two waveform packets, whose
+       source, NUMBER and reference time are those of the instance's own
+       burst packet (without the fraction), and SNAP_CAPTURES 1
+     - burst candidates in four instances at once, on every tap
 
 The seed of ``quad_burst`` picks the burst pair from the six pairs in turn and,
 by its parity, one of the two time arrangements, so seeds 1 to 6 name every
@@ -1545,9 +1595,13 @@ add 14 cycles to each test.
    * - ``quad_instance_reset``
      - 35,364
      - 71 s
+   * - ``quad_snap_burst``
+     - to be measured
+     - to be measured
 
 ``quad_instance_reset`` is over the 60 s aim, as it was before the time
-inputs were added. All four runs pass in ``make test``. In each of them the
+inputs were added. The figures of the first four rows were measured on
+version 1.2, where all four runs passed in ``make test``. In each of them the
 block's triggers and registers match its model, and every instance's stream
 and feed match the instance model.
 
@@ -1559,7 +1613,8 @@ the units where simulation is weakest: the buffer's ownership of each entry,
 the round robin's service bound, the time base's carry and packet order, the
 classifier's hold-off, the pairing stage's one kept report a match, the
 spectra unit's count of every report once, in the bank of its admission
-cycle, and the burst block's counting, windows, hold-off and pass bound. Each
+cycle, the snapshot unit's ring staying untouched while a record is read out,
+and the burst block's counting, windows, hold-off and pass bound. Each
 ``.sby`` file in ``formal/`` proves a harness that drives its unit from free
 inputs under a few environment assumptions, with reset in the first cycle only.
 ``make formal`` runs every task of every file and passes only when each one
@@ -1707,6 +1762,25 @@ statement, for a cover task).
      - smtbmc (yices), cover to depth 75
      - 72 s
      - ``proof_spectra``
+   * - ``snap`` ``bmc``
+     - From the start of a record's readout until its last packet has ended
+       (after an ARM or ABORT, until the packet on the stream has ended), no
+       word of the record is written, and the ring is read only in that
+       span. A packet that has started never runs dry.
+     - ring of 32 samples a capture channel (16 words), settings free within
+       the COMMIT rules scaled to that ring (LENGTH up to 32, PRE up to 8,
+       prescale from 1), open lags of 0 to 2 samples, free commands, tap
+       words, burst pulses and backpressure
+     - smtbmc (bitwuzla), bounded at depth 60 from reset
+     - to be measured
+     - ``proof_snap``
+   * - ``snap`` ``cover``
+     - a record of two packets read out under the protection (step 40), and
+       an ARM or ABORT that waits for the packet on the stream (step 46)
+     - as ``bmc``
+     - smtbmc (bitwuzla), cover to depth 60, no traces written
+     - to be measured
+     - ``proof_snap``
    * - ``burst_count`` ``prove``
      - Every feed report is counted exactly once, in the bin of the cycle in
        which the port samples it: each bin record (counts, saturation flags,
@@ -1797,6 +1871,16 @@ bin. Runs from reset (smtbmc, abc bmc3) reached depth 62 to 69 in 10 minutes,
 short of the first readout, and abc pdr had not converged after 7 minutes, so
 the committed tasks prove the properties by induction with the invariants.
 
+The snapshot proof is bounded. Depth 60 from reset reaches a record's
+readout, its packets and an ARM or ABORT during them, as the cover task
+shows, but not every state of a longer run. Property directed reachability
+(abc pdr) ran 20 minutes on the harness without an answer, so no unbounded
+task is committed. The harness reads the unit with ``SYNTHESIS`` defined, so
+the unit's own assertions are not part of the proof. They run, with the
+harness properties, in the twin ``proof_snap``, and in every test that holds
+the unit. The cover task writes no traces, because a trace of this design
+takes the solver minutes to write.
+
 The service bound is proved on ``hdq_sched_poll`` alone, so it counts dequeue
 grants. The stream can show up to three more event packets of other channels
 that were dequeued ahead, 18 in all at 16 channels, as the specification
@@ -1876,6 +1960,14 @@ also run in every unit and top-level test that contains them.
      - ``hdq_spectra_formal``
      - 1,000,000 cycles at the proof's sizes with every bin watched, resets in
        mid-traffic, stops and re-enables during a readout, deferred swaps
+   * - ``proof_snap``
+     - ``hdq_snap_formal``
+     - 400,000 cycles at the proof's ring size: settings within the COMMIT
+       rules redrawn now and then, ARM, ABORT, FORCE and burst pulses, opens
+       on every lane, tap words with rare invalid samples, settings takes,
+       and a sink whose ready share is redrawn. The run must see at least 20
+       records and 20 packets, and an ARM or ABORT during a readout both with a
+       packet on the stream and without one.
    * - ``proof_burst_count``
      - ``hdq_burst_count_formal``
      - about 500,000 cycles: bins of 4,096 to 5,596 cycles, feeds from empty
@@ -1908,7 +2000,9 @@ example a flush, a full buffer or a tie).
      - 2.6 min
      - ``burst_engine`` ``windows``, 152 s
 
-The run with ``NPROC=3`` shared the 8 cores with other work (a load average
+Both runs were made on version 1.2, before the two ``snap`` tasks were
+added, and the figures of this release are to be measured. The run with
+``NPROC=3`` shared the 8 cores with other work (a load average
 of about 50), so its wall times are high. Its 25 tasks took 19.5 minutes of
 processor time in all (sby's own count), and 20.0 minutes with the runner,
 and every one passed. In the CI run, on an otherwise idle machine, all 25
@@ -2335,8 +2429,8 @@ specification lays them out.
    * - ``cg_stream_stall``
      - each cycle with TVALID high and TREADY low
      - first, middle and last word of each packet type stalled, spectrum
-       packets included (an event packet has no middle word, and a carry
-       packet only its first)
+       and waveform packets included (an event packet has no middle word,
+       and a carry packet only its first)
    * - ``cg_time_packet``
      - the last word of each time and engineering packet
      - carry, PPS, UTC and engineering packets, a wrap carry and a LOAD
@@ -2345,18 +2439,22 @@ specification lays them out.
      - the last word of each spectrum packet
      - channel 0 to 15 in the header, and SETTINGS, UNCORRECTABLE and
        EXTENDED of the status word, each clear and set
+   * - ``cg_wave_packet``
+     - the last word of each waveform packet
+     - each source (open, FORCE, burst) crossed with each tap, capture
+       channel 0 to 3, and each of the seven status bits set
    * - ``cg_apb``
      - each completed access
      - reads, counter reads, reads of write-only registers, full and partial
        writes, writes of range-checked registers and of PAIR, commands with
        and without TIME_SET, a W1C write, and each PSLVERR case: unaligned
        read and write, unmapped read and write, a write to a read-only
-       register or a counter, a value out of range, a PAIR conflict and a
-       TIME_SET while running
+       register or a counter, a value out of range, a PAIR conflict, a
+       TIME_SET while running and a refused COMMIT
    * - ``cg_irq_source``
      - each read of IRQ_STATUS
-     - each of the thirteen bits read as set, SPEC_OVERRUN, SPEC_SINGLE,
-       SPEC_DOUBLE and BURST included
+     - each of the fourteen bits read as set, SPEC_OVERRUN, SPEC_SINGLE,
+       SPEC_DOUBLE, BURST and SNAP_READY included
    * - ``cg_irq_pin``
      - each cycle out of reset
      - ``irq`` rising and falling
@@ -2476,6 +2574,22 @@ a gate-level run.
        admitted at a swap, an empty mask, an enable and a reset during a
        readout
      - ``unit_spectra`` (fails the test on a point not reached)
+   * - snap
+     - an arming that takes each mode (OFF, which leaves the unit idle,
+       SINGLE and CONTINUOUS), a record accepted
+       from each source, a record on an odd reference, a kept open dropped
+       by the prescale, a missed candidate, a freeze within three cycles of
+       its decision, a readout on each tap and one of two capture channels
+       on one slot of two lanes, an ARM or ABORT with and without a packet
+       on the stream, a corrected and an uncorrectable ring word, the
+       prefetch FIFO full with ``wave_ready`` low, and each record flag
+       (INVALID, TEST_PATTERN, REALIGN, SETTINGS, TIME_SET) in a status word
+     - cover properties in ``dv/tb/hdq_tb_cover_snap.sv``, bound into
+       ``hdq_snap`` and left out of a gate-level build, counted in the
+       top-level tests and ``unit_snap``
+   * - snap
+     - each status bit of a waveform packet set, at least 20 records offered
+     - ``unit_snap`` (fails the test on a point not reached)
    * - rates
      - merged ticks, ticks while streaming, latched reads, reads of other
        channels, saturating error count, stalls, reset, grant in a tick cycle
