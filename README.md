@@ -141,9 +141,9 @@ verification names. The runs that do not pass are listed under Known issues.
   pulse, always starting on an even sample, in SINGLE or CONTINUOUS mode.
   Each record is sent as one packet of `5 + LENGTH / 2` words per capture
   channel, read out through a copy of the spectra's read and decode stage
-  and paid from a credit counter of its own (WAVE_BUDGET, WAVE_BURST). The packet's status word flags upsets,
-  invalid samples, test pattern, REALIGN, settings changes and TIME_SET
-  inside the record. A COMMIT whose snapshot settings break the record rules
+  and paid from a credit counter of its own (WAVE_BUDGET, WAVE_BURST). The
+  packet's status word flags upsets, invalid samples, test pattern, REALIGN,
+  settings changes and TIME_SET inside the record. A COMMIT whose snapshot settings break the record rules
   is refused with PSLVERR and changes nothing.
 - Per-channel FLUX, LOST, SENT, RESIDENT, LIVE and class counters with a
   consistent group read, and engineering packets on a programmable period.
@@ -247,8 +247,8 @@ cores, with 156.4 minutes of processor time. Its step table is in
   UNCORRECTABLE, injects no bit flips and resets only at the start. Those
   are checked in simulation only (`unit_spectra`, `proof_spectra`,
   `spectra_ecc`, `spectra_ecc_corners`, `spectra_live_boundary`). The event
-  and spectrum credit counters are the proved module with a fixed packet
-  length and are not proved as built.
+  and spectrum credit counters are instances of the same module with a fixed
+  packet length, and only the waveform instance is in the proof.
 - The scheduler's priority order, and the rule that a started packet runs to
   its end at one word a cycle, are checked by the assertions of `hdq_sched`
   and by `unit_sched`, not proved. A waveform packet of 517 words and a
@@ -338,8 +338,8 @@ cores, with 156.4 minutes of processor time. Its step table is in
   changes the lane delay uses the new delay for the lane input's lock hold.
   A commit restart raised in the cycle of the lock rise reaches the trigger
   only with the lock's own restart.
-- The lane's lock-restart request to the trigger, new in this release, has
-  no assertion of its own, so a fault in it shows only where a test checks
+- The lane's lock-restart request to the trigger has no assertion of its
+  own, so a fault in it shows only where a test checks
   the trigger's restart after a relock.
 - `rtl/hdq_ctrl_config.sv` holds about 890 lines of logic, past the house
   limit of about 600 (it held about 730 before this release), because the
