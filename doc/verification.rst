@@ -241,8 +241,9 @@ gate level.
      - SETTINGS on channels 5 and 9 only, new bin map and mask from the next
        opening
      - review: lane settings in mid-integration, context kept with the bank
-   * - ``spectra_sink_stall``
-     - sink stalled across several boundaries
+   * - ``spectra_sink_stall``, ``spectra_sink_stall_short``
+     - sink stalled across several boundaries. The short variant disables
+       spectra in the extended integration, so it ends 1 ms earlier
      - two deferred swaps in SPEC_OVERRUNS and the interrupt, EXTENDED and a
        3 ms length, totals equal to FLUX
      - deferred swap
@@ -333,12 +334,13 @@ gate level.
      - the paid event completes, PPS packets behind it go out, no stop inside
        a packet
      - review: budgeted packet that runs out of credit
-   * - ``fairness_quarter_spectra``, ``flare_200k_spectra`` and its short
-       variant
+   * - ``fairness_quarter_spectra``, ``flare_200k_spectra`` and their short
+       variants
      - the fairness and flare procedures with spectra on at a short period.
        The fairness run measures four 1 ms windows from 0.5 ms into the
        traffic and stops spectra a quarter into the third integration, so
-       that all three readouts fall inside the windows
+       that all three readouts fall inside the windows. Its short variant
+       runs 1 ms less, with three windows and two integrations
      - their targets, every integration sent whole, no overrun, totals equal
        to FLUX, and the fairness runs measure the number of windows they are
        meant to

@@ -818,6 +818,7 @@ TARGETS = {
     "fairness_quarter": ("fairness",),
     "fairness_quarter_short": ("fairness",),
     "fairness_quarter_spectra": ("fairness",),
+    "fairness_quarter_spectra_short": ("fairness",),
     "flare_200k_spectra": ("loss", "live"),
     "flare_200k_spectra_short": ("loss", "live"),
     "spectra_live_boundary": ("live_boundary",),

@@ -1188,15 +1188,24 @@ def spectra_commit_mid_integration(seed):
     return plan
 
 
-def spectra_sink_stall(seed):
+def _spectra_sink_stall(boundaries):
     # the sink stalls from before boundary 2 until after boundary 4, so two
     # boundaries are deferred
-    end = 6 * SAMPLES_PER_MS
-    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 3000, _line_amplitude, range(7))
+    end = boundaries * SAMPLES_PER_MS
+    pulses = _boundary_pulses(FIRST_PULSE, end - 2000, 3000, _line_amplitude, range(boundaries + 1))
     plan = Plan(end + 6000, pulses=pulses)
     plan.params.update({"stall_from": 2 * SAMPLES_PER_MS - 10_000,
                         "stall_to": 4 * SAMPLES_PER_MS + 10_000})
     return plan
+
+
+def spectra_sink_stall(seed):
+    return _spectra_sink_stall(6)
+
+
+def spectra_sink_stall_short(seed):
+    # spectra are disabled in the deferred integration, which closes at boundary 5
+    return _spectra_sink_stall(5)
 
 
 def spectra_ecc(seed):
@@ -1358,16 +1367,24 @@ def _with_spectra(plan, period_ms, budget=None):
     return plan
 
 
-def fairness_quarter_spectra(seed):
-    # Four windows from 0.5 ms, once every channel is backlogged. 150 words per 10 us sends
-    # a 16-channel readout in 0.55 ms. Spectra are disabled a quarter into integration 2,
-    # so it is the last, and its readout after boundary 4 falls in the last window.
-    plan = _fairness(4.55, first_edge_ms=0.5)
+def _fairness_spectra(integrations):
+    # Windows from 0.5 ms, once every channel is backlogged. 150 words per 10 us sends a
+    # 16-channel readout in 0.55 ms. Spectra are disabled a quarter into the last
+    # integration, and its readout after the next boundary falls in the last window.
+    plan = _fairness(integrations + 1.55, first_edge_ms=0.5)
     # a quiet quarter millisecond for the drain after the traffic
     plan.config = replace(plan.config, samples=plan.config.samples + SAMPLES_PER_MS // 4)
-    plan.params.update({"spec_period": 1, "spec_budget": 150, "spec_integrations": 3,
-                        "spec_stop": 3 * SAMPLES_PER_MS + SAMPLES_PER_MS // 4})
+    plan.params.update({"spec_period": 1, "spec_budget": 150, "spec_integrations": integrations,
+                        "spec_stop": integrations * SAMPLES_PER_MS + SAMPLES_PER_MS // 4})
     return plan
+
+
+def fairness_quarter_spectra(seed):
+    return _fairness_spectra(3)
+
+
+def fairness_quarter_spectra_short(seed):
+    return _fairness_spectra(2)
 
 
 def flare_200k_spectra(seed):

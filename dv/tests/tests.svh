@@ -69,6 +69,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "spectra_swap_boundary.svh"
 `include "spectra_commit_mid_integration.svh"
 `include "spectra_sink_stall.svh"
+`include "spectra_sink_stall_short.svh"
 `include "spectra_ecc.svh"
 `include "spectra_enable_disable.svh"
 `include "spectra_enable_toggle.svh"
@@ -165,6 +166,7 @@ bit test_claimed;
 `HDQ_TEST(spectra_swap_boundary, spectra_swap_boundary)
 `HDQ_TEST(spectra_commit_mid_integration, spectra_commit_mid_integration)
 `HDQ_TEST(spectra_sink_stall, spectra_sink_stall)
+`HDQ_TEST(spectra_sink_stall_short, spectra_sink_stall_short)
 `HDQ_TEST(spectra_ecc, spectra_ecc)
 `HDQ_TEST(spectra_enable_disable, spectra_enable_disable)
 `HDQ_TEST(spectra_enable_toggle, spectra_enable_toggle)
@@ -176,6 +178,7 @@ bit test_claimed;
 `HDQ_TEST(spectra_acq_disable, spectra_acq_disable)
 `HDQ_TEST(spectra_flush, spectra_flush)
 `HDQ_TEST(fairness_quarter_spectra, fairness_quarter)
+`HDQ_TEST(fairness_quarter_spectra_short, fairness_quarter)
 `HDQ_TEST(flare_200k_spectra, flare_200k)
 `HDQ_TEST(flare_200k_spectra_short, flare_200k)
 `HDQ_TEST(burst_packet_fifo_full, burst_packet_fifo_full)
