@@ -343,9 +343,13 @@ class Test:
             # -Og rather than Verilator's -Os for the fast-path code. The top-level testbench's
             # procedures become large coroutines, and its coverage build took gcc about 14
             # processor minutes at -Og in eight jobs against more than 17 at -O1.
-            "-MAKEFLAGS", "OPT_FAST=-Og",
+            "-MAKEFLAGS", f"OPT_FAST={self.options.opt_fast}",
         ]
-        if self.build_key in UNGROUPED_BUILDS:
+        if self.options.opt_slow:
+            build += ["-MAKEFLAGS", f"OPT_SLOW={self.options.opt_slow}"]
+        if self.options.opt_global:
+            build += ["-MAKEFLAGS", f"OPT_GLOBAL={self.options.opt_global}"]
+        if self.build_key in self.options.ungrouped:
             # Each burst test becomes one coroutine of up to 130,000 lines, which the added make
             # file compiles at -O0 in files that hold only coroutines, so the files are left
             # ungrouped. The top-level build took longer that way, from its many files.
@@ -500,6 +504,11 @@ def main():
     # about 13 in eight, so builds take two jobs whatever the number of cores.
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock seconds per test")
+    parser.add_argument("--opt-fast", default="-Og", help="gcc optimization of Verilator's fast-path code")
+    parser.add_argument("--opt-slow", default="", help="gcc optimization of the slow path, Verilator's own if empty")
+    parser.add_argument("--opt-global", default="", help="gcc optimization of the run-time library, likewise")
+    parser.add_argument("--ungrouped", nargs="*", default=list(UNGROUPED_BUILDS),
+                        help="builds whose files are left ungrouped, with their coroutine files at -O0")
     parser.add_argument("--pin", action="store_true",
                         help="hold each step of a test to one processor, from a pool of --jobs slots")
     parser.add_argument("--no-random-init", dest="random_init", action="store_false")
