@@ -31,7 +31,7 @@ SIM_FAILED = 1
 SIM_NO_BUILD = 2
 
 # Verilator builds whose test coroutines are compiled apart, see verilator_command
-UNGROUPED_BUILDS = ("burst",)
+UNGROUPED_BUILDS = ("burst", "top")
 
 # Verilator builds that failed or timed out in this run, with the reason
 FAILED_BUILDS = {}
@@ -340,9 +340,8 @@ class Test:
             "-Wno-fatal", "-Werror-USERFATAL", "-Werror-USERERROR",
             "-j", str(self.options.build_jobs), "-Mdir", str(build_dir / "obj"),
             "-f", str(build_dir / "files.f"),
-            # -Og rather than Verilator's -Os for the fast-path code. The top-level testbench's
-            # procedures become large coroutines, and its coverage build took gcc about 14
-            # processor minutes at -Og in eight jobs against more than 17 at -O1.
+            # -Og rather than Verilator's -Os for the fast-path code. At -O2 the top-level
+            # coverage build took twice as long and a 5 ms run only 10 % less.
             "-MAKEFLAGS", f"OPT_FAST={self.options.opt_fast}",
         ]
         if self.options.opt_slow:
@@ -350,9 +349,9 @@ class Test:
         if self.options.opt_global:
             build += ["-MAKEFLAGS", f"OPT_GLOBAL={self.options.opt_global}"]
         if self.build_key in self.options.ungrouped:
-            # Each burst test becomes one coroutine of up to 130,000 lines, which the added make
-            # file compiles at -O0 in files that hold only coroutines, so the files are left
-            # ungrouped. The top-level build took longer that way, from its many files.
+            # Each test becomes one large coroutine, which the added make file compiles at -O0
+            # in files that hold only coroutines, so the files are left ungrouped. The
+            # top-level coverage build took 718 processor seconds that way against 809 grouped.
             build += ["--output-groups", "0",
                       "-MAKEFLAGS", "-f " + shlex.quote(str(ROOT / "dv" / "scripts" / "verilator_coroutines.mk"))]
         if self.options.coverage:

@@ -1,7 +1,7 @@
 # Read by the Verilator model's make after its own makefile
 
-# The burst tests become coroutines of up to 130,000 lines each, which run once and
-# take little of the run time. We compile the files that define nothing but coroutines
+# Each test procedure becomes a coroutine (up to 130,000 lines in the burst testbench),
+# which runs once and takes little of the run time. We compile the files that define nothing but coroutines
 # at -O0, which takes about half the time of -Og even without early inlining. The
 # design's code keeps OPT_FAST, because the runs are about four times slower without it.
 FUNCTION_START := ^[A-Za-z].*) {$$
