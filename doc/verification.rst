@@ -2066,8 +2066,8 @@ library, the compile alone took 178 processor seconds, but the run took 210 s.
 The top-level testbench's build got slower with ungrouped files and its
 coroutine files compiled without early inlining, 468 processor seconds
 against 376 (``make test TEST=normal_each_channel SEED=1 SIM=verilator
-COVERAGE=1`` with one compile job), so it keeps Verilator's grouped files.
-Its 376 s with all files in one group are far below the 14 minutes above.
+COVERAGE=1`` with one compile job). With the coroutine files at ``-O0`` it
+got faster, so it is now left ungrouped like the burst build (see CI time).
 Verilator makes one group of files a compile job by default, and each group
 compiles the model's headers again, which we take to be the cause without
 having checked it. The runner therefore builds every Verilator model in two
@@ -2609,3 +2609,64 @@ top-level build 804 against 911). The three longest runs,
 ``fairness_quarter_spectra``, each took over 10 processor minutes. The step's processor time on an idle machine has not been
 measured since. That run reached 99.7 % of lines (4,728 of 4,740), 99.0 % of
 branches (1,532 of 1,548) and 308 of 308 cover points and bins.
+
+We then gave the longest runs of the coverage list short variants and timed
+gcc's settings for the top-level build, all on this machine at a load average
+of 13 to 25, with two compile jobs a build. ``spectra_sink_stall_short`` runs
+the stall of ``spectra_sink_stall`` but disables spectra in the extended
+integration, and ``fairness_quarter_spectra_short`` runs the same traffic
+with one integration and one window less. Each is 1 ms shorter and passes in
+the simulator and in Verilator. The short stall run reaches every line, branch
+and cover point that its long form reached in the same coverage build. The
+long fairness run was compared with its data from before the package's
+saturating add and lowest-set helpers, and the short run reaches all of it
+but the lines that those helpers replaced. Their runs took 675 and 485
+processor seconds, against 804 for the long stall run in the same build and
+664 for the long fairness run in the coverage run before. The other long runs
+(``sink_stall_eng_period``, ``spectra_commit_mid_integration``,
+``spectra_ecc``) need their whole length, because the engineering packets and
+spectrum integrations they check fall on millisecond ticks. A 4 ms
+``sink_stall_eng_period`` saw only two engineering packets and failed.
+
+The top-level coverage build and a run of ``sink_stall_eng_period`` 23
+compare as follows (``dv/scripts/runtest.py --sim verilator --coverage`` with
+``--opt-fast`` and ``--ungrouped``, three builds side by side).
+
+.. list-table:: Top-level coverage build and ``sink_stall_eng_period`` run
+   :header-rows: 1
+
+   * - Fast-path code
+     - Build (processor s)
+     - Run (processor s)
+   * - ``-Og``, files grouped
+     - 809
+     - 683
+   * - ``-Og``, ungrouped, coroutine files at ``-O0``
+     - 718
+     - 665
+   * - ``-O2``, ungrouped, coroutine files at ``-O0``
+     - 1,492
+     - 615
+
+``-O2`` saves about 10 % of a run but doubles the build, which the
+coverage list's top-level runs (about 60 processor minutes) do not pay back,
+so the fast path stays at ``-Og``. The top-level build is now ungrouped with
+its coroutine files at ``-O0``. ``-O1`` and the ``OPT_SLOW`` and
+``OPT_GLOBAL`` settings were not timed.
+
+``make coverage NPROC=4``, with the short variants in place of the long
+forms but still with grouped top-level files, passed all 36 runs
+(``spectra_realign_moved_grid`` failing as its known issue) in 127.7
+processor minutes, 27.5 of them builds, at a load average of 13 to 25. It
+reached 99.7 % of lines (4,714 of 4,728), 99.1 % of branches (1,525 of 1,539)
+and 308 of 308 cover points and bins. The four spectra runs added since
+(``spectra_time_set``, ``spectra_acq_disable``, ``spectra_flush``,
+``spectra_realign_moved_grid``) cost 28.7 of those minutes. From that run's
+data, with ``unit_ctrl`` and ``unit_rates`` run apart, ``coverage_select.py``
+chose 32 runs that reach the same lines, branches and cover points in 100.7 of
+the measured processor minutes. It left out the four spectra runs and
+``commit_during_pending_report``, and took ``unit_rates`` back in. The
+saturated arms that had kept ``unit_ctrl`` and ``unit_rates`` in the list
+became the package's saturating add, which leaves no branch point, and the
+rest of the list reaches all that ``unit_ctrl`` reaches. The chosen list has
+not been run as a whole.
