@@ -1975,8 +1975,9 @@ the block test aimed at it: ``hdq_burst`` by ``burst_short``,
 ``hdq_burst_ctrl_config`` by ``burst_commit``. These are the tests that a draw
 gives. A row was later moved to a shorter test when that test was seen to
 kill its mutant (``hdq_cfd_divide`` rows name ``unit_trigger``, for example),
-so every row but m025 and m027, which no test kills, names the test that
-killed it in the least time. The block's package is left
+so every row that a test kills names the test that killed it in the least
+time. The rows that no test kills (m025, m027, m061, m066 and m067) keep the
+unit test of their draw. The block's package is left
 out like the instance's. Elaboration checks (a generate block that holds only
 an error message) count as checker code, and the later lines of a
 declaration that spans several lines as declarations.
@@ -1990,7 +1991,7 @@ packet whole, m029 when the shaper's pole-zero product was split into
 halves, m051 when the byte-strobe merge of the burst trigger's settings
 moved into a function of the package that both control units share, and m011
 when the baseline's test of a continuing block moved to the cycle that stages
-the sample. It holds 51 rows.
+the sample. It holds 59 rows.
 
 .. list-table::
    :header-rows: 1
@@ -2031,6 +2032,9 @@ the sample. It holds 51 rows.
        --files hdq_timebase.sv hdq_ctrl.sv --match burst``), one of them a
        control line. The burst wiring of ``hdq_top`` is all port connections,
        which are never drawn.
+   * - m060 to m067
+     - eight lines of the snapshot unit's sub-modules (``--count 8``), four
+       of them control lines, each tested by ``unit_snap``
 
 Running
 ~~~~~~~
@@ -2061,13 +2065,30 @@ A survivor is shown equivalent or gets a new test. A survivor with a proof
 file ``dv/mutants/<id>_equivalence.eqy`` is rerun through eqy against its
 copy, and it counts as equivalent only when the proof passes. Each proof
 tries SAT-based temporal induction (depth 3) on every partition first and
-hands any partition that it leaves open to the model checker (depth 3). At
-most two survivors may be waived in ``dv/mutants/waivers.list``,
+hands any partition that it leaves open to the model checker (depth 3).
+
+The proofs of m066 and m067 are sequential, because each fault changes only a
+reset value that is loaded again before it is read. Their design is
+``hdq_snap_record`` (with ``hdq_snap_decide`` inside it) under the wrapper
+``dv/mutants/hdq_snap_record_from_reset.sv``, which drives the reset from a
+register that starts at 0 and is 1 from the second cycle on, so the proof
+starts in the reset state and covers every state reachable from it. Only the
+ports and the registers keep their names, and each of them is one partition.
+The mutated register is left unmatched, and so are the registers that decide
+whether it is read (the state, ``arm_wait`` and ``decide_counting``), the
+wrapper's register, and for m067 ``decide_prescale`` and ``left``. A partition
+that reads them holds them in both designs, and PDR proves it for any number
+of cycles. Induction over a few cycles cannot, because a decision can wait
+any number of periods before it counts. The proofs use two-valued logic,
+because PDR did not finish the state's partition within minutes with the X
+model of eqy. At most two survivors may be waived in ``dv/mutants/waivers.list``,
 each with its reason, and any other survivor fails ``make mutants``.
 
 To see that the proofs can fail, we ran them once on faults that change the
 output, among them a dropped restart on the fast filter's even pair sums
-(m027's proof). Each ended in FAIL.
+(m027's proof). Each ended in FAIL. The proof of m066 was also run on a copy
+whose fill start loads 2 into ``left`` whatever the prescale, and its
+partitions of ``cut``, ``pair_write`` and ``readout_start`` ended in FAIL.
 
 Results
 ~~~~~~~
@@ -2096,6 +2117,48 @@ traced as above.
        assigns again after the loop, and one word past the bank. It is
        equivalent by reading. A proof of it settled every partition but the
        bank's 188-word shift register, which no engine finished in 7 minutes.
+
+The eight snapshot rows m060 to m067 were added after that run and have been
+run on their own, not yet in a full run of the table. ``make mutants
+MUTANTS="m060 m061 m062 m063 m064 m065 m066 m067" NPROC=2`` killed five of
+them with ``unit_snap`` seed 1. The three survivors were settled as below, and
+``make mutants MUTANTS="m061 m066 m067" NPROC=2`` was run on them as shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Row
+     - Result
+     - Why
+   * - m060, m062 to m065
+     - killed
+     - ``unit_snap`` seed 1 fails
+   * - m061
+     - waived
+     - The reference time's low half is taken one cycle late, so the header
+       words of ``hdq_snap_record`` differ in the second cycle after an
+       accept. The readout reads them only after its start, which needs the
+       frozen state and so comes in the third cycle at the earliest. It is
+       equivalent by reading. A proof at the level of ``hdq_snap_record`` must
+       fail on the header words, and one of the whole unit with its ring was
+       not tried.
+   * - m066
+     - survived
+     - The count ``left`` is loaded at every fill start, and before the
+       first one no decision counts, so the reset value is never read. The
+       proof was not finished. @M066@
+   * - m067
+     - survived
+     - The armed ``prescale`` is loaded at every arming and reaches the
+       decisions only from the next fill start, so the reset value is never
+       read. Its proof, run on its own with eqy, was stopped
+       after 6 minutes, with 4 of 167 partitions proved and PDR past frame
+       100 on ``cut`` and ``pair_write`` without a result.
+
+The rows m066 and m067 are therefore still open, and ``make mutants`` fails
+on them. Only one waiver is left after m061, so at least one of the two
+proofs must finish. A full run of the 59 rows has not been done.
 
 On the 53 rows that the table held before m011 and m051 left it, with three
 jobs (``NPROC=3``) on 8 cores shared with other work (a load average of

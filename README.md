@@ -209,6 +209,18 @@ and the RTL has not changed since. Its step table is in `doc/verification.rst`.
 - Planted fault m025 is waived (`dv/mutants/waivers.list`). It is equivalent
   by reading. In its equivalence proof every partition but the rates bank's
   188-word shift register was proved, and that one did not finish.
+- Planted fault m061 is waived too, which uses the second and last waiver. It
+  takes the snapshot's reference time one cycle late, in a cycle in which the
+  readout never reads the header, so it is equivalent by reading. No proof of
+  it was run on the whole snapshot unit.
+- Planted faults m066 and m067 survive `unit_snap` and are still open, so
+  `make mutants` fails on them. Each changes a reset value that is loaded
+  again before it is read. Their sequential proofs from reset
+  (`dv/mutants/m066_equivalence.eqy`, `dv/mutants/m067_equivalence.eqy`) did
+  not finish, because PDR did not settle the partitions that hold the record
+  state.
+- The eight snapshot rows m060 to m067 have been run on their own but not yet
+  in a full `make mutants` of the table.
 - The proofs run at small sizes: the event buffer at 4 and 8 entries (the
   induction at 16 entries did not finish in 25 minutes), with no SECDED
   errors injected, whose paths are checked in `unit_evbuf` only. The
