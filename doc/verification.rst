@@ -2147,9 +2147,9 @@ them with ``unit_snap`` seed 1. The three survivors were settled as below, and
      - survived
      - The count ``left`` is loaded at every fill start, and before the
        first one no decision counts, so the reset value is never read. Its
-       proof was stopped after 7 minutes, with 20 of its 167 partitions
-       proved and PDR past frame 100 on others (``cut``, ``fill_age``)
-       without a result.
+       proof did not finish in the runner's 900 seconds, with 24 of its 167
+       partitions proved and PDR past frame 100 on others (``cut``,
+       ``fill_age``) without a result.
    * - m067
      - survived
      - The armed ``prescale`` is loaded at every arming and reaches the
