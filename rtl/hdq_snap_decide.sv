@@ -488,6 +488,40 @@ module hdq_snap_decide
   a_one_hot_accept :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(step_accept))
   else $error("hdq_snap_decide: %b accepted in one step", step_accept);
+
+  // The prescale count is loaded at a fill start before any decision counts, so its reset
+  // value is never read
+  logic left_loaded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_loaded <= 1'b0;
+    end else if (fill_now) begin
+      left_loaded <= 1'b1;
+    end
+  end
+
+  a_left_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) decide && counting |-> left_loaded)
+  else $error("hdq_snap_decide: a decision counted before the first fill start");
+`endif
+
+`ifdef FORMAL
+  logic formal_left_loaded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      formal_left_loaded <= 1'b0;
+    end else if (fill_now) begin
+      formal_left_loaded <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && decide && counting) begin
+      assert (formal_left_loaded);
+    end
+  end
 `endif
 
 endmodule

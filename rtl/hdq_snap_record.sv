@@ -547,6 +547,41 @@ module hdq_snap_record
   assert property (@(posedge clk) disable iff (!rst_n)
       arm_wait |-> !negative(fill_next - count - 1'b1))
   else $error("hdq_snap_record: fill start %0d already passed at count %0d", fill_next, count);
+
+  // The armed prescale is loaded at an arming before a fill start or a counting decision
+  // reads it, so its reset value is never read
+  logic prescale_loaded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prescale_loaded <= 1'b0;
+    end else if (arm_now) begin
+      prescale_loaded <= 1'b1;
+    end
+  end
+
+  a_prescale_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_now || (tap_start && counting_at_load) |-> prescale_loaded)
+  else $error("hdq_snap_record: the armed prescale read before the first arming");
+`endif
+
+`ifdef FORMAL
+  logic formal_prescale_loaded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      formal_prescale_loaded <= 1'b0;
+    end else if (arm_now) begin
+      formal_prescale_loaded <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && (fill_now || (tap_start && counting_at_load))) begin
+      assert (formal_prescale_loaded);
+    end
+  end
 `endif
 
 endmodule

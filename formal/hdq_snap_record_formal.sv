@@ -1,5 +1,6 @@
-// Record control held in reset for its first cycle only, for sequential equivalence proofs
-module hdq_snap_record_from_reset
+// Record control held in reset for its first cycle only, so a proof covers only the states
+// reachable from reset
+module hdq_snap_record_formal
   import hdq_pkg::*;
 #(
     parameter  int unsigned LANES              = NUM_LANES,
