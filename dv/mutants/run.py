@@ -189,10 +189,12 @@ def main():
                   f" ({seconds:.0f} s)", flush=True)
             results.append((row, verdict))
 
-    # A survivor with a committed equivalence proof is rerun through it here
+    # A survivor with a committed equivalence proof is rerun through it here: an eqy script,
+    # or a SymbiYosys job that shows on the mutated copy that the changed value is never read
     for index, (row, verdict) in enumerate(results):
-        proof = ROOT / "dv" / "mutants" / f"{row['id']}_equivalence.eqy"
-        if verdict == "survived" and proof.is_file():
+        proofs = [ROOT / "dv" / "mutants" / f"{row['id']}_equivalence.{kind}" for kind in ("eqy", "sby")]
+        proof = next((path for path in proofs if path.is_file()), None)
+        if verdict == "survived" and proof:
             start = time.monotonic()
             results[index] = (row, prove_equivalent(row, proof, options))
             print(f"{row['id']:6} {results[index][1]:14} {proof.relative_to(ROOT)}"
@@ -225,7 +227,8 @@ def prove_equivalent(row, proof, options):
     script = options.build / proof.name
     script.write_text(proof.read_text().replace("@ROOT@", str(ROOT))
                       .replace("@MUTANT@", str(options.build / row["id"])))
-    command = ["eqy", "-f", script.name, "-j", str(options.jobs)]
+    command = (["eqy", "-f", script.name, "-j", str(options.jobs)] if proof.suffix == ".eqy"
+               else ["sby", "-f", script.name])
     try:
         done = subprocess.run(command, cwd=options.build, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True, timeout=options.timeout)
