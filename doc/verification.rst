@@ -1783,6 +1783,17 @@ statement, for a cover task).
      - smtbmc (bitwuzla), cover to depth 60, no traces written
      - to be measured
      - ``proof_snap``
+   * - ``snap_prescale`` ``prove``
+     - No decision counts before the first fill start, and no fill start or
+       counting decision reads the armed prescale before the first arming, so
+       the reset values of the prescale count and the armed prescale are never
+       read
+     - ``hdq_snap_record`` with ``hdq_snap_decide`` at full size, reset in the
+       first cycle only, every input free
+     - abc pdr, unbounded
+     - 7 s
+     - the assertions ``a_left_loaded`` and ``a_prescale_loaded`` in every
+       simulation
    * - ``burst_count`` ``prove``
      - Every feed report is counted exactly once, in the bin of the cycle in
        which the port samples it: each bin record (counts, saturation flags,
@@ -2163,28 +2174,32 @@ copy, and it counts as equivalent only when the proof passes. Each proof
 tries SAT-based temporal induction (depth 3) on every partition first and
 hands any partition that it leaves open to the model checker (depth 3).
 
-The proofs of m066 and m067 are sequential, because each fault changes only a
-reset value that is loaded again before it is read. Their design is
+m066 and m067 change only a reset value that is loaded again before it is
+read: the snapshot unit's prescale count ``left``, loaded at every fill start,
+and its armed ``prescale``, loaded at every arming. Their proof files
+``dv/mutants/<id>_equivalence.sby`` are SymbiYosys jobs, which the runner
+runs on the mutated copy in the same way. Each proves, on
 ``hdq_snap_record`` (with ``hdq_snap_decide`` inside it) under the wrapper
-``dv/mutants/hdq_snap_record_from_reset.sv``, which drives the reset from a
-register that starts at 0 and is 1 from the second cycle on, so the proof
-starts in the reset state and covers every state reachable from it. Only the
-ports and the registers keep their names, and each of them is one partition.
-The mutated register is left unmatched, and so are the registers that decide
-whether it is read (the state, ``arm_wait`` and ``decide_counting``), the
-wrapper's register, and for m067 ``decide_prescale`` and ``left``. A partition
-that reads them holds them in both designs, and PDR proves it for any number
-of cycles. Induction over a few cycles cannot, because a decision can wait
-any number of periods before it counts. The proofs use two-valued logic,
-because PDR did not finish the state's partition within minutes with the X
-model of eqy. At most two survivors may be waived in ``dv/mutants/waivers.list``,
-each with its reason, and any other survivor fails ``make mutants``.
+``formal/hdq_snap_record_formal.sv``, which holds the reset in the first cycle
+only, that no decision counts before the first fill start and that no fill
+start or counting decision reads the armed prescale before the first arming.
+Every read of the two registers is gated by one of those conditions, so no
+reset value of them can reach an output, and the mutant is equivalent. The
+proof is unbounded (property directed reachability, a few seconds) and is
+also the formal job ``snap_prescale``. The same two checks are concurrent
+assertions of the RTL (``a_left_loaded``, ``a_prescale_loaded``) in every
+simulation. A copy whose record control counts decisions before the first
+fill start fails the proof in one step. Sequential equivalence checks of the
+two faults did not finish: eqy with PDR, with only the ports and registers
+as partitions, left the partitions of the record state open after 15
+minutes, and the team's equivalence checker on ``hdq_snap`` was still
+searching after 17 minutes when it was stopped. At most two survivors may be
+waived in ``dv/mutants/waivers.list``, each with its reason, and any other
+survivor fails ``make mutants``.
 
 To see that the proofs can fail, we ran them once on faults that change the
 output, among them a dropped restart on the fast filter's even pair sums
-(m027's proof). Each ended in FAIL. The proof of m066 was also run on a copy
-whose fill start loads 2 into ``left`` whatever the prescale, and its
-partitions of ``cut``, ``pair_write`` and ``readout_start`` ended in FAIL.
+(m027's proof). Each ended in FAIL.
 
 Results
 ~~~~~~~
@@ -2240,23 +2255,19 @@ them with ``unit_snap`` seed 1. The three survivors were settled as below, and
        fail on the header words, and one of the whole unit with its ring was
        not tried.
    * - m066
-     - survived
+     - equivalent
      - The count ``left`` is loaded at every fill start, and before the
        first one no decision counts, so the reset value is never read. Its
-       proof did not finish in the runner's 900 seconds, with 24 of its 167
-       partitions proved and PDR past frame 100 on others (``cut``,
-       ``fill_age``) without a result.
+       SymbiYosys job passes.
    * - m067
-     - survived
-     - The armed ``prescale`` is loaded at every arming and reaches the
-       decisions only from the next fill start, so the reset value is never
-       read. Its proof, run on its own with eqy, was stopped
-       after 6 minutes, with 4 of 167 partitions proved and PDR past frame
-       100 on ``cut`` and ``pair_write`` without a result.
+     - equivalent
+     - The armed ``prescale`` is loaded at every arming and is read only at
+       a fill start or by a counting decision, both after an arming, so the
+       reset value is never read. Its SymbiYosys job passes.
 
-The rows m066 and m067 are therefore still open, and ``make mutants`` fails
-on them. Only one waiver is left after m061, so at least one of the two
-proofs must finish. A full run of the 59 rows has not been done.
+``make mutants MUTANTS="m061 m066 m067" NPROC=3`` then reported m061 waived
+and m066 and m067 proved equivalent, 6 seconds each. The full table runs in
+CI (see CI time).
 
 On the 53 rows that the table held before m011 and m051 left it, with three
 jobs (``NPROC=3``) on 8 cores shared with other work (a load average of

@@ -238,14 +238,13 @@ cores, with 156.4 minutes of processor time. Its step table is in
   takes the snapshot's reference time one cycle late, in a cycle in which the
   readout never reads the header, so it is equivalent by reading. No proof of
   it was run on the whole snapshot unit.
-- Planted faults m066 and m067 survive `unit_snap` and are still open, so
-  `make mutants` fails on them. Each changes a reset value that is loaded
-  again before it is read. Their sequential proofs from reset
-  (`dv/mutants/m066_equivalence.eqy`, `dv/mutants/m067_equivalence.eqy`) did
-  not finish, because PDR did not settle the partitions that hold the record
-  state.
-- The eight snapshot rows m060 to m067 have been run on their own but not yet
-  in a full `make mutants` of the table.
+- Planted faults m066 and m067 change reset values that are loaded again
+  before they are read. No test can see them, and each is proved equivalent
+  by a SymbiYosys job on its mutated copy (`dv/mutants/m066_equivalence.sby`,
+  `dv/mutants/m067_equivalence.sby`), which shows that the changed register
+  is never read before it is loaded. This is a proof of that lemma, not an
+  equivalence check of the two designs. Equivalence checks with eqy and with
+  the team's equivalence checker did not finish.
 - The proofs run at small sizes: the event buffer at 4 and 8 entries (the
   induction at 16 entries did not finish in 25 minutes), with no SECDED
   errors injected, whose paths are checked in `unit_evbuf` only. The
