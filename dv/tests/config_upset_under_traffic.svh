@@ -1,6 +1,6 @@
 // Upsets of single copies of the shadow, pending and active configuration under traffic
 
-localparam int ScrubPeriod = 233;
+localparam int ScrubPeriod = 244;
 
 int unsigned upsets_expected;
 
