@@ -179,10 +179,10 @@ RTL that has not been measured again on this release, and a row that reads
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Area of the instance, cells plus macros | at most 0.2 mm² | to be measured | `make synth` |
-| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | to be measured | `make synth` |
-| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | to be measured | `make pnr` |
-| Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | to be measured | `make test GATE=1 TEST=normal_each_channel SEED=1` |
+| Area of the instance, cells plus macros | at most 0.2 mm² | 0.1348 mm² (72,235 µm² logic, 62,519 µm² macros, 445,480 cells) | `make synth` |
+| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +17 ps by the layout estimate, -13 ps with ideal clocks (see Known issues) | `make synth` |
+| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets and 0 router DRC violations. Setup +228.3 ps (WC) and +801.3 ps (BC), hold +27.5 ps (WC) and +17.2 ps (BC). 508,088 standard cells after repair (fill cells not counted) on a 440 µm square die, 73 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 21 macros compared at their pins | `make pnr` |
+| Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | snap_force_raw passes bit-exact with the model (20 waveform packets), tvalid, tlast, pready, pslverr, irq and the burst feed's live and lane valid bits known on all 30,611 edges after reset | `make test GATE=1 TEST=snap_force_raw SEED=122` |
 | Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,520 µm² logic, no macros, 43,886 cells). Measured on version 1.2 | `make synth TOP=hdq_burst` |
 | Clock of the burst trigger block, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +17 ps by the layout estimate, +132 ps with ideal clocks. Measured on version 1.2 | `make synth TOP=hdq_burst` |
 | Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets and 0 router DRC violations. Setup +737.7 ps (WC) and +1,029.8 ps (BC), hold +52.6 ps (WC) and +21.3 ps (BC). 51,475 standard cells after repair (fill cells not counted) on a 116 µm square die, 64.2 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free. Measured on version 1.2 | `make pnr TOP=hdq_burst` |
@@ -278,18 +278,21 @@ cores, with 156.4 minutes of processor time. Its step table is in
   trim. The specification states this timing.
 - The scrub index, the correction counter and IRQ_STATUS of the instance's
   triplicated configuration are single copies.
-- Hold slack at the fast corner is +13.4 ps after layout of the instance and
-  +21.3 ps for the burst trigger block, thin margins. The instance's closes
-  only with the hold buffers that repair puts on the paths from the inputs,
-  whose minimum delay is 100 ps.
-- Setup slack after synthesis by the layout estimate is thin, +4 ps for the
-  instance (a 32-bit subtract of the spectra unit's live time) and +17 ps for
-  the burst trigger block (the band select of the background latches). The
-  synthesis spends any slack it finds on area, so an RTL change on one path
-  moves the figure to the next. With ideal clocks the two are at +33 ps and
-  +132 ps, and layout leaves +290.4 ps and +737.7 ps at WC. Giving the
-  synthesis a tighter aim than the clock was tried on the burst block outside
-  the flow (+114 ps by the estimate, 2 µm² more) but not adopted.
+- Hold slack at the fast corner is +17.2 ps after layout of the instance and
+  +21.3 ps for the burst trigger block (version 1.2), thin margins. The
+  instance's closes only with the hold buffers that repair puts on the paths
+  from the inputs, whose minimum delay is 100 ps.
+- The instance misses the clock with ideal clocks after synthesis, by 13 ps,
+  on one path from the `tready` input through the scheduler's grant into the
+  spectrum credit counter (`make synth`). The layout estimate of the same run
+  gives +17 ps, and layout leaves +228.3 ps at WC, so no path fails after
+  layout. Two attempts at the paths that synthesis put first on this release
+  (the baseline's staged block start and the admission thresholds, then the
+  snapshot prescale count) moved the worst ideal-clock path from -47 ps to
+  -9 ps and then to this one. Synthesis spends any slack it finds on area, so
+  an RTL change on one path moves the figure to the next. The burst trigger
+  block's figures are those of version 1.2: +17 ps by the estimate, +132 ps
+  with ideal clocks and +737.7 ps after layout at WC.
 - The burst proofs leave free the test verdicts, the averages, the latches
   and the record, and prove the windows at levels 0 to 3 only. They rest on
   assumptions about when settings change (at a boundary or while disabled)
