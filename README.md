@@ -173,9 +173,11 @@ verification names. The runs that do not pass are listed under Known issues.
 ## Measured results
 
 Every figure below was measured with the make target named in its row. A
-row that ends in "Measured on version 1.2" holds a figure of the release 1.2
-RTL that has not been measured again on this release, and a row that reads
-"to be measured" has no figure for this release yet.
+row that ends in "Measured on version 1.2" holds a figure of the burst
+trigger block's release 1.2 RTL, which this release does not change. The
+test, proof, fault and coverage figures come from the `.ci/run` of this
+release given below (its coverage figure with `snap_refused_commits` 123
+run again after it, see Known issues).
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -188,38 +190,50 @@ RTL that has not been measured again on this release, and a row that reads
 | Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets and 0 router DRC violations. Setup +737.7 ps (WC) and +1,029.8 ps (BC), hold +52.6 ps (WC) and +21.3 ps (BC). 51,475 standard cells after repair (fill cells not counted) on a 116 µm square die, 64.2 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free. Measured on version 1.2 | `make pnr TOP=hdq_burst` |
 | Burst trigger block's synthesized netlist from unknown values | one burst test passes, control outputs known after reset | burst_short passes bit-exact with the model (one trigger over 129 bins), trigger valid, pready, pslverr and irq known on all 533,441 edges after reset. Measured on version 1.2 | `make test GATE=1 TOP=hdq_burst TEST=burst_short SEED=1` |
 | Burst at ADC level, two of four instances | every stream's burst packet and events bit-exact with the models | the block fires on the burst, and all four streams, feeds and the block's record match the instance and block models. Measured on version 1.2 | `make test TEST=quad_burst SEED=1` |
-| Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,938 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 %. Measured on version 1.2 | `make test TEST=flare_200k SEED=26` |
-| Throughput with spectra on (1 ms integrations) | as above, and every spectrum equal to its FLUX increase | 32,367 events and 64 spectrum packets bit-exact with the model, every one of 31,118 pulses started in live time sent, every LIVE read within 0.1 %, spectrum totals equal to FLUX on every channel. Measured on version 1.2 | `make test TEST=flare_200k_spectra SEED=101` |
-| Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times. Measured on version 1.2 | `make test TEST=pileup_132k SEED=27` |
-| Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel. Measured on version 1.2 | `make test TEST=fairness_quarter SEED=28` |
-| Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, three readouts inside them, no time packet dropped, no deferred swap, every integration sent whole. Measured on version 1.2 | `make test TEST=fairness_quarter_spectra SEED=99` |
-| Fairness with CONTINUOUS snapshots of four channels (LENGTH 256, WAVE_BUDGET 300) | as above, and every waveform packet bit-exact with the model | to be measured | `make test TEST=fairness_quarter_snapshots SEED=111` |
+| Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,938 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
+| Throughput with spectra on (1 ms integrations) | as above, and every spectrum equal to its FLUX increase | 32,367 events and 64 spectrum packets bit-exact with the model, every one of 31,118 pulses started in live time sent, every LIVE read within 0.1 %, spectrum totals equal to FLUX on every channel | `make test TEST=flare_200k_spectra SEED=101` |
+| Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
+| Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel | `make test TEST=fairness_quarter SEED=28` |
+| Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, no time packet dropped, every spectrum packet bit-exact with the model | `make test TEST=fairness_quarter_spectra SEED=99` |
+| Fairness with CONTINUOUS snapshots of four channels (LENGTH 256, WAVE_BUDGET 300) | as above, and every waveform packet bit-exact with the model | lowest share 0.960 over 4 windows, 1,623 events and every waveform packet bit-exact with the model, no time packet dropped | `make test TEST=fairness_quarter_snapshots SEED=111` |
 | Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release 1.0 work, and the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on release 1.2. Measured on version 1.2 | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
-| Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model. Measured on version 1.2 | `make test TEST=cfd_subsample_noisy SEED=63` |
-| Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | to be measured | `make test` |
-| Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound, snapshot unit on a small ring) | all pass, unbounded where the block has it | to be measured | `make formal` |
-| Planted faults, one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | to be measured | `make mutants` |
-| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | to be measured | `make coverage` |
+| Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
+| Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | 150 passed and 6 known issues (the timing seeds below) of 156 runs | `make test` |
+| Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound, snapshot unit on a small ring) | all pass, unbounded where the block has it | 28 tasks passed, unbounded or bounded as `doc/verification.rst` states for each | `make formal` |
+| Planted faults, one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 59 rows: 54 killed, 3 proved equivalent (m027, m066, m067), 2 waived (m025, m061) | `make mutants` |
+| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.7 % of lines (5,567 of 5,585) and 99.1 % of branches (1,831 of 1,847), 365 of 368 cover points and bins, the other 3 listed as unreached with their reason | `make coverage` |
 
-`.ci/run` on a clean clone of release 1.2 with HOME unset ran every step
-(readme, lint, test, elab, coverage, formal, mutants) in 23.0 minutes on 8
-cores, with 156.4 minutes of processor time. Its step table is in
-`doc/verification.rst`. The run of this release is to be measured.
+`.ci/run` on a clean clone of this release's commit 9863ef4 with HOME unset,
+held to six cores of the 8-core machine (`taskset -c 2-7`), ran in 38.7
+minutes with 218.0 minutes of processor time, while a second run held the
+other two cores. Every step passed but coverage, which missed four bins
+there. One run that reaches a refused COMMIT had been left out of the
+coverage list, and no run of the coverage build reaches three bins of burst
+records at later taps. The next commit runs that test again and lists the
+three bins, and `make coverage`'s check then passes on the same data with
+that run added. The step table and the run held to two cores are in
+`doc/verification.rst`, section CI time.
 
 ## Known issues
 
-- `.ci/run` missed the aim of under 100 minutes on 2 cores on release 1.2,
-  and this release has not been timed yet. Held to two cores
-  of an idle machine, a run on the same commit as the 8-core run was stopped
-  after 70 minutes with the test step done, 15 of the 25 proofs and 10 of the
-  32 coverage runs passed, which puts the whole run at about 120 minutes. Its
-  processor time, 156.4 minutes on 8 cores, is two thirds coverage (101.3
-  minutes), mostly the spectra and burst runs that the cover points need,
-  which take 10 to 40 times the simulator's processor time in Verilator. The aim
-  of about 30 minutes on 8 cores was met (23.0 minutes). Two attempts were
-  made: the cuts listed in the verification plan's CI time section, then a
-  coverage list chosen again for the burst testbench and Verilator builds in
-  two jobs. Release 1.1 took 60 and 64 minutes on 8 cores.
+- `.ci/run` misses the aim of at most 60 minutes on 2 cores. A run of this
+  release held to two cores (`taskset -c 0,1`, beside the six-core run) was
+  stopped after 61 minutes, with all 44 coverage runs (111.5 processor
+  minutes), two tests and three proof tasks done. The rest needs about 100
+  processor minutes, which puts the whole run at about 113 minutes. The run on six cores
+  took 38.7 minutes and 218.0 processor minutes, of which coverage is 110.4
+  and the test step 80.3, on a machine loaded by both runs, so no 8-core
+  figure of this release was measured. Two attempts went after the cost:
+  the first took the testbench out of Verilator's line coverage, flipped the
+  settings copies with nonblocking writes and compiled the burst coroutines
+  at -O0; the second added short forms of two long coverage runs, left the
+  top-level Verilator build ungrouped and chose the coverage list again. The
+  steps now share one pool of core slots with every run held to one core.
+  The snapshot feature added 13 coverage runs and 18 tests in the same change,
+  so the savings were spent again. The coverage runs of the top-level
+  testbench are still most of the cost, and shorter scenarios for its
+  longest runs (`spectra_sink_stall_short`, `sink_stall_eng_period`,
+  `spectra_commit_mid_integration`, `spectra_ecc`) are the next step.
 - The timing target of 1/16 sample is missed on the smallest pulses. Each
   failing run has one event over 0.0625 sample, on a pulse of 204 to 274
   counts, while the stream matches the model bit for bit and every event above
