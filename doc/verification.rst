@@ -1598,8 +1598,8 @@ add 14 cycles to each test.
      - 35,364
      - 71 s
    * - ``quad_snap_burst``
-     - to be measured
-     - to be measured
+     - 34,630
+     - 41 s (in the six-core CI run)
 
 ``quad_instance_reset`` is over the 60 s aim, as it was before the time
 inputs were added. The figures of the first four rows were measured on
@@ -1774,14 +1774,14 @@ statement, for a cover task).
        prescale from 1), open lags of 0 to 2 samples, free commands, tap
        words, burst pulses and backpressure
      - smtbmc (bitwuzla), bounded at depth 60 from reset
-     - to be measured
+     - 127 s (six-core CI run)
      - ``proof_snap``
    * - ``snap`` ``cover``
      - a record of two packets read out under the protection (step 40), and
        an ARM or ABORT that waits for the packet on the stream (step 46)
      - as ``bmc``
      - smtbmc (bitwuzla), cover to depth 60, no traces written
-     - to be measured
+     - 35 s (six-core CI run)
      - ``proof_snap``
    * - ``snap_prescale`` ``prove``
      - No decision counts before the first fill start, and no fill start or
@@ -2014,7 +2014,8 @@ example a flush, a full buffer or a tie).
      - ``burst_engine`` ``windows``, 152 s
 
 Both runs were made on version 1.2, before the two ``snap`` tasks were
-added, and the figures of this release are to be measured. The run with
+added. The six-core CI run of this release (see CI time) took 20.5
+processor minutes for its 28 tasks. The run with
 ``NPROC=3`` shared the 8 cores with other work (a load average
 of about 50), so its wall times are high. Its 25 tasks took 19.5 minutes of
 processor time in all (sby's own count), and 20.0 minutes with the runner,
