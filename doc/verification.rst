@@ -2267,8 +2267,10 @@ them with ``unit_snap`` seed 1. The three survivors were settled as below, and
        reset value is never read. Its SymbiYosys job passes.
 
 ``make mutants MUTANTS="m061 m066 m067" NPROC=3`` then reported m061 waived
-and m066 and m067 proved equivalent, 6 seconds each. The full table runs in
-CI (see CI time).
+and m066 and m067 proved equivalent, 6 seconds each. The six-core CI run of
+this release (see CI time) then ran all 59 rows: 54 killed, 3 proved
+equivalent (m027, m066, m067) and 2 waived (m025, m061), in 1.2 minutes and
+5.1 processor minutes with the test step's passes as the baseline.
 
 On the 53 rows that the table held before m011 and m051 left it, with three
 jobs (``NPROC=3``) on 8 cores shared with other work (a load average of
