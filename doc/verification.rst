@@ -2230,11 +2230,9 @@ traced as above.
        equivalent by reading. A proof of it settled every partition but the
        bank's 188-word shift register, which no engine finished in 7 minutes.
 
-The eight snapshot rows m060 to m067 were added after that run and have been
-run on their own, not yet in a full run of the table. ``make mutants
+The eight snapshot rows m060 to m067 were added after that run. ``make mutants
 MUTANTS="m060 m061 m062 m063 m064 m065 m066 m067" NPROC=2`` killed five of
-them with ``unit_snap`` seed 1. The three survivors were settled as below, and
-``make mutants MUTANTS="m061 m066 m067" NPROC=2`` was run on them as shown.
+them with ``unit_snap`` seed 1. The three survivors were settled as below.
 
 .. list-table::
    :header-rows: 1
