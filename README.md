@@ -19,8 +19,9 @@ in Hawkesbury-DAQ verification, all three in `doc/`.
 
 This is version 1.3 of the instance, which its VERSION register reads as
 0x00010300. It adds the waveform snapshot unit to release 1.2. The burst
-trigger block is unchanged from release 1.2, and its VERSION still reads
-0x00010200. Every feature below is built, and the known issues at the end
+trigger block behaves as in release 1.2, and its VERSION still reads
+0x00010200. Its band counters now take their saturating add from a helper
+of the shared package, proved equivalent to the old text. Every feature below is built, and the known issues at the end
 hold no missing feature, data corruption or hang.
 
 ```
