@@ -212,8 +212,20 @@ there. One run that reaches a refused COMMIT had been left out of the
 coverage list, and no run of the coverage build reaches three bins of burst
 records at later taps. The next commit runs that test again and lists the
 three bins, and `make coverage`'s check then passes on the same data with
-that run added. The step table and the run held to two cores are in
-`doc/verification.rst`, section CI time.
+that run added. The run held to two cores is in `doc/verification.rst`,
+section CI time, and under Known issues.
+
+| Step (`taskset -c 2-7 env -u HOME CI=true bash .ci/run`) | Result | Wall (min) | Processor (min) |
+|---|---|---|---|
+| readme | PASS | 0.2 | 0.2 |
+| lint | PASS | 1.6 | 0.7 |
+| elab | PASS | 0.1 | 0.1 |
+| model-test | PASS | 1.5 | 0.6 |
+| test (156 runs) | PASS | 37.2 | 80.3 |
+| coverage (44 runs) | FAIL (4 bins, see above) | 29.3 | 110.4 |
+| formal (28 tasks) | PASS | 30.9 | 20.5 |
+| mutants (59 rows) | PASS | 1.2 | 5.1 |
+| all steps, six cores | | 38.7 | 218.0 |
 
 ## Known issues
 
