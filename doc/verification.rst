@@ -179,8 +179,8 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
      - behavioural model of the specification in the testbench
    * - ``unit_snap_arm_decision``, ``unit_snap_flag_age``,
        ``unit_snap_realign_rearm``
-     - copies of the ``unit_snap`` testbench, each with one case in place of
-       its stimulus: an ARM that raises the prescale from 1 to 65,535 in the
+     - the ``unit_snap`` testbench built with one case in place of its
+       stimulus, chosen by a define in the unit's file list: an ARM that raises the prescale from 1 to 65,535 in the
        cycles that decide a period with two opens on lane 3, a record whose
        INVALID, SETTINGS and TEST_PATTERN runs lie inside it while the sink
        holds its first packet for 3,000 sample periods, and a REALIGN while

@@ -822,6 +822,110 @@ module tb;
     locked = 1'b1;
     wait_cycles(40);
 
+    // One case of a probe unit in place of the full sequence, chosen by its file list
+`ifdef SNAP_CASE_ARM_DECISION
+    // An ARM with a new prescale during the decision of a period
+    // An ARM that raises the prescale from 1 to 65535 in the cycles that decide period D.
+    // D's decision starts before the arming, so both opens on lane 3 are kept under the old
+    // prescale, and one is accepted and the other missed.
+    for (int offset = 4; offset <= 6; offset++) begin
+      longint arm_cycle;
+      cfg = base_cfg(SNAP_CONTINUOUS, TAP_RAW, 0, 2);
+      cfg.trig_mask = 16'hffff;
+      arm(cfg);
+      wait_cycles(100);
+      q = period_now() + 4;
+      add_open(q, 12, 0);
+      add_open(q, 13, 0);
+      cfg.prescale = 16'd65535;
+      snap_cfg = cfg;
+      cfg_next = cfg;
+      arm_cycle = port_of(q + SNAP_OPEN_DECISION) + offset;
+      while (cycle != arm_cycle - 1) @(negedge clk);
+      command(1'b1, 1'b0, 1'b0);
+      wait_quiet(5_000);
+    end
+
+    wait_cycles(200);
+    if (seen_captured != captured_total) fail("captured count mismatch");
+    if (seen_missed != missed_total) fail("missed count mismatch");
+
+    $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
+             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
+             packets_received, captured_total, missed_total, prescaled, odd_starts);
+    $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
+             corrected_seen, uncorrectable_seen, ready_checks);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+`elsif SNAP_CASE_FLAG_AGE
+    // Record flags of a record whose packets wait on the sink
+    // Record flags read out long after the window: an invalid lane, a take and test pattern
+    // inside the record, then the sink holds the first packet back for 3,000 sample periods
+    for (int hold = 0; hold < 2; hold++) begin
+      cfg = base_cfg(SNAP_SINGLE, TAP_RAW, 50, 200);
+      arm(cfg);
+      wait_cycles(800);
+      invalid_from[3] = period_now() + 10;
+      invalid_to[3] = period_now() + 14;
+      pattern_from[0] = cycle + 80;
+      pattern_to[0] = cycle + 90;
+      takes.push_back('{cycle: cycle + 150, channel: 13});
+      start_allowed = 1'b0;
+      force_on(1'b0);
+      wait_frozen(5_000);
+      wait_cycles(hold ? 12_000 : 10);
+      start_allowed = 1'b1;
+      wait_quiet(20_000);
+    end
+    wait_cycles(200);
+    if (seen_captured != captured_total) fail("captured count mismatch");
+    if (seen_missed != missed_total) fail("missed count mismatch");
+
+    $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
+             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
+             packets_received, captured_total, missed_total, prescaled, odd_starts);
+    $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
+             corrected_seen, uncorrectable_seen, ready_checks);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+`elsif SNAP_CASE_REALIGN_REARM
+    // A REALIGN just before a CONTINUOUS rearm
+    // A REALIGN while the last packet of a CONTINUOUS record is on the stream, then a FORCE
+    // just after the rearm. The next record starts within five periods of the REALIGN.
+    ready_percent = 100;
+    for (int lead = 0; lead < 4; lead++) begin
+      cfg = base_cfg(SNAP_CONTINUOUS, TAP_RAW, 0, 8);
+      arm(cfg);
+      wait_cycles(100);
+      force_on(1'b0);
+      while (!(expected.size() == 1 && in_packet)) @(negedge clk);
+      realign_cycles.push_back(cycle + 1 + lead);
+      while (expected.size() != 0) @(negedge clk);
+      force_on(1'b0);
+      wait_quiet(5_000);
+      snap_cfg.mode = SNAP_OFF;
+      cfg_next = snap_cfg;
+      arm(snap_cfg);
+      wait_quiet(5_000);
+    end
+    wait_cycles(200);
+    if (seen_captured != captured_total) fail("captured count mismatch");
+    if (seen_missed != missed_total) fail("missed count mismatch");
+
+    $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
+             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
+             packets_received, captured_total, missed_total, prescaled, odd_starts);
+    $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
+             corrected_seen, uncorrectable_seen, ready_checks);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+`else
     // FORCE records on RAW at even and odd references, PRE 0 and LENGTH 1,024. The first
     // FORCE comes in the same write as the ARM, so it is accepted only on an even reference.
     ready_percent = 70;
@@ -1094,6 +1198,7 @@ module tb;
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
+`endif
 
   // Watchdog
   initial begin

@@ -1,3 +1,4 @@
++define+SNAP_CASE_ARM_DECISION
 rtl/hdq_pkg.sv
 rtl/hdq_ram_sp.sv
 rtl/hdq_secded_enc.sv
@@ -11,4 +12,4 @@ rtl/hdq_snap_record.sv
 rtl/hdq_snap_readout.sv
 rtl/hdq_snap.sv
 dv/tb/hdq_tb_cover_snap.sv
-dv/unit/snap_arm_decision/tb.sv
+dv/unit/snap/tb.sv

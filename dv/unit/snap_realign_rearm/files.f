@@ -1,3 +1,4 @@
++define+SNAP_CASE_REALIGN_REARM
 rtl/hdq_pkg.sv
 rtl/hdq_ram_sp.sv
 rtl/hdq_secded_enc.sv
@@ -11,4 +12,4 @@ rtl/hdq_snap_record.sv
 rtl/hdq_snap_readout.sv
 rtl/hdq_snap.sv
 dv/tb/hdq_tb_cover_snap.sv
-dv/unit/snap_realign_rearm/tb.sv
+dv/unit/snap/tb.sv
