@@ -709,7 +709,9 @@ spectrum counter by ``SPEC_BUDGET`` and ``SPEC_BURST`` and the waveform
 counter by ``WAVE_BUDGET`` and ``WAVE_BURST``. Every cycle the budget (0 to
 4,500) is added to the counter's accumulator, and each time the accumulator
 reaches 4,500 it gives up 4,500 for one credit, up to the counter's cap. The
-cap is ``max(BUDGET_BURST, 2)`` for events, ``SPEC_BURST`` (517 or more) for
+credit is added in the next cycle and can pay a packet that takes its credits
+in that cycle. It is lost if the counter holds its cap in that cycle, also
+when a packet takes credits in it. The cap is ``max(BUDGET_BURST, 2)`` for events, ``SPEC_BURST`` (517 or more) for
 spectra and ``WAVE_BURST`` (517 or more) for waveforms, so every counter can
 always pay a whole packet of its kind. The counters are 0 after reset. A
 counter that holds more credits than a lowered cap is cut to the cap when
