@@ -393,7 +393,10 @@ point (it could change PEAK_DELAY or restart the shaper before the flat top is
 sampled), and the baseline stays gated until the report.
 
 Dead time. An event opened at ``o`` and closed at ``c`` keeps the channel dead
-up to but not including ``max(o + NORMAL_DEADTIME, c)``. A saturated event is
+up to but not including ``max(o + NORMAL_DEADTIME, c)``, with the
+``NORMAL_DEADTIME`` in force at each sample, so a larger value that the
+channel takes after the close can make it dead again up to
+``o + NORMAL_DEADTIME``. A saturated event is
 also dead for at least ``SAT_HOLDOFF`` samples from ``o``. Because the channel
 is live again only once the trigger is CLOSED, a pulse that starts in dead
 time extends the dead time until it closes, and it is not an event.
@@ -404,8 +407,8 @@ force at ``c``. The guards of several closes add up, so a later close under a
 shorter ``NORMAL_DEADTIME`` never ends an earlier guard.
 
 Hold-off. Every saturated sample ``n``, in an event or not, makes samples
-``n`` to ``n + SAT_HOLDOFF - 1`` a hold-off. A hold-off is dead time and gates
-the baseline.
+``n`` to ``n + SAT_HOLDOFF - 1`` a hold-off, with the ``SAT_HOLDOFF`` in force
+at ``n``. A hold-off is dead time and gates the baseline.
 
 Forced close. An event still open at sample ``o + MAX_DURATION`` is closed
 there by force (``c = o + MAX_DURATION``) and reported with the FORCED flag. A
