@@ -1802,7 +1802,7 @@ resident. The counters move as follows.
    * - RESIDENT
      - derived: ``FLUX - LOST - SENT``
    * - LIVE
-     - a live sample is processed
+     - sample ``n`` of slot ``s`` is live, in port cycle ``M(n) + s + 17``
    * - NORMAL, ULTRAWIDE, SATURATED, PILEUP
      - with FLUX, by class and flag
    * - MERGED
@@ -2314,7 +2314,9 @@ Channel ``ch`` has its counters at ``0x400 + 0x40 * ch``, all RO.
    * - +0x28
      - VETOED(ch)
    * - +0x2C
-     - BASELINE(ch), signed 16 bits, sign-extended to 32
+     - BASELINE(ch), signed 16 bits, sign-extended to 32, the baseline in use
+       at the channel's last sample ``n`` whose port cycle ``M(n) + s`` is at
+       least four cycles before the access phase starts
 
 The C view of this map is ``sw/hdq_regs.h``.
 
