@@ -689,8 +689,14 @@ those admitted and still in a staging FIFO, and those already dequeued ahead
 of the stream, up to three), counts each in ``LOST`` of its channel, and
 rebuilds the free list. A packet whose first word is already
 presented on the stream completes and counts in ``SENT``, because ``tvalid``
-must hold until the handshake. While the flush and rebuild run, reports are dropped
-into ``LOST``.
+must hold until the handshake. For a FLUSH whose write completes in cycle
+``w``, ``STATUS.FLUSH_BUSY`` is set from cycle ``w + 1`` to ``w + 4,098``. The
+free list is rebuilt in cycles ``w + 2`` to ``w + 4,097``, in which
+``STATUS.BUFFER_READY`` is clear. The removed events of each channel count in
+``LOST`` from cycle ``w + 2`` on, three a cycle (two in a cycle in which
+admission also drops a report of the channel), so the last of them has
+counted before the rebuild ends. Every report that reaches admission while
+``FLUSH_BUSY`` is set is dropped into ``LOST``.
 
 Scheduler and stream
 --------------------
@@ -2030,10 +2036,11 @@ Global registers
    * - 0x014
      - STATUS
      - RO
-     - 0 LOCKED (all lanes), 1 STOPPED, 2 BUFFER_READY, 3 FLUSH_BUSY,
-       4 COMMIT_BUSY, 5 SPEC_ACTIVE (an integration is open), 6 SPEC_BUSY (a
-       spectrum bank is being read out or cleared), 7 SNAP_ARMED, 8
-       SNAP_FILLING, 9 SNAP_SENDING (see Waveform snapshots)
+     - 0 LOCKED (all lanes), 1 STOPPED, 2 BUFFER_READY, 3 FLUSH_BUSY (see
+       Flush), 4 COMMIT_BUSY (``COMMIT_PENDING`` not 0), 5 SPEC_ACTIVE (an
+       integration is open), 6 SPEC_BUSY (a spectrum bank is being read out
+       or cleared), 7 SNAP_ARMED, 8 SNAP_FILLING, 9 SNAP_SENDING (see
+       Waveform snapshots)
    * - 0x018
      - COMMIT_PENDING
      - RO
