@@ -248,11 +248,14 @@ For an ADC code ``a`` (0 to 16383) with over-range bit ``o``:
 
 In test-pattern mode (``CTRL.TEST_PATTERN`` bit of the lane set) the ADC is
 expected to send, on each channel, a code one higher (modulo 2^14) than the
-previous code of that channel. Every mismatch after the first sample adds one
-to ``PATTERN_ERRORS(L)`` (16 bits, saturating) and sets
-``IRQ_STATUS.PATTERN_ERROR``. The counter clears when the mode is switched on.
-Samples of a lane in test-pattern mode are invalid for the rest of the
-datapath.
+previous code of that channel. Sample ``n`` of slot ``s`` is in test-pattern
+mode when its lane's bit is in force in port cycle ``M(n) + s + 2`` (a write
+that completes in cycle ``w`` is in force from ``w + 1``), and each channel's
+check starts with its first such sample taken with ``adc_valid`` high. Every
+mismatch after that sample adds one to ``PATTERN_ERRORS(L)`` (16 bits,
+saturating) and sets ``IRQ_STATUS.PATTERN_ERROR``. The counter clears when the
+mode is switched on.
+Samples in test-pattern mode are invalid for the rest of the datapath.
 
 Baseline
 ~~~~~~~~
