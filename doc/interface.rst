@@ -1862,7 +1862,10 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   A channel whose idle status falls in cycle ``C + 1`` takes its set in the
   same cycle in which these settings change. LINK_BUDGET,
   BUDGET_BURST, SPEC_BUDGET, SPEC_BURST, WAVE_BUDGET and WAVE_BURST act at
-  the next packet boundary.
+  the next packet boundary. The scheduler takes them in the first cycle after
+  ``C`` in which no packet is on the stream or the last word of one is
+  accepted, and uses them from the cycle after that. An engineering packet
+  counts as on the stream from the cycle after its grant.
   The spectrum settings act like the settings outside the lanes, and the
   spectra unit takes them at a swap (see Energy spectra). The snapshot
   settings act like them too, and the snapshot unit takes them when it arms
