@@ -1915,7 +1915,10 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 
 Restart. After reset, after lock, and when an applied set changes a setting
 used before the trigger, the channel's baseline reacquires and its shaping
-restarts from a zero history. The channel is not live until both have settled
+restarts from a zero history. A relock restarts a channel at its first sample
+that the REALIGN makes invalid, which still takes a baseline block result due
+at it, or at its first sample of the new grid when the REALIGN leaves it none.
+The channel is not live until both have settled
 (8 accepted blocks, and ``2k + m`` samples).
 
 Reads of a shadowed register return the shadow value.
