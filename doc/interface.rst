@@ -500,12 +500,15 @@ keeps its low bits. With ``D = CFD_DELAY`` (1 to 15) and
 
 On the leading edge of a pulse ``b`` goes negative, and it comes back through
 zero where the delayed sum reaches ``F/8`` of the current one. On a linear
-rise that is ``8D / (8 - F)`` samples after the rise starts, whatever the
-height of the pulse. With the defaults (``D`` = 4, ``F`` = 4) it is 8 samples
-after the start, early on the 34-sample edge of the reference document's
-pulse. Samples before the channel's last filter restart count as 0 in ``G``
-and in ``G(n - D)``, and each ``b(n)`` uses the settings in force at
-sample ``n``.
+rise that is ``8D / (8 - F) + (2^S - 1) / 2`` samples after the rise starts,
+whatever the height of the pulse, since ``G`` sums ``2^S`` samples and so
+lags the rise by ``(2^S - 1) / 2``. This holds while the ``2^S`` samples of
+``G(n - D)`` at the crossing all lie on the rise, which is so when
+``F * D / (8 - F)`` is at least ``(2^S - 1) / 2``. With the reset values
+(``D`` = 4, ``F`` = 4, ``S`` = 2) it is 9.5 samples after the start, early on
+the 34-sample edge of the reference document's pulse. Samples before the
+channel's last filter restart count as 0 in ``G`` and in ``G(n - D)``, and
+each ``b(n)`` uses the settings in force at sample ``n``.
 
 Arming and crossings. The CFD of a channel is armed at sample ``n`` when
 ``b(n) <= -CFD_ARM``, and it stays armed while ``b`` is 0 or negative. A
