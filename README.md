@@ -193,7 +193,7 @@ run again after it, see Known issues).
 | Burst at ADC level, two of four instances | every stream's burst packet and events bit-exact with the models | the block fires on the burst, and all four streams, feeds and the block's record match the instance and block models. Measured on version 1.2 | `make test TEST=quad_burst SEED=1` |
 | Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,938 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
 | Throughput with spectra on (1 ms integrations) | as above, and every spectrum equal to its FLUX increase | 32,367 events and 64 spectrum packets bit-exact with the model, every one of 31,118 pulses started in live time sent, every LIVE read within 0.1 %, spectrum totals equal to FLUX on every channel | `make test TEST=flare_200k_spectra SEED=101` |
-| Pile-up, line width at 132 kcps against 18 kcps | at most 10 % wider | 1.093 times | `make test TEST=pileup_132k SEED=27` |
+| Pile-up, fitted width of one line at 132 kcps (channels 0 to 7) against 18 kcps (channels 8 to 15), 20 ms of Poisson arrivals | at most 10 % wider | 1.093 times: sigma 254.0 on a line at 12,546 (12,882 events) against 232.4 at 12,523 (2,693 events), in units of the reported energy. The line is 662 keV at 2 ADC counts a keV, so its pulses peak 1,324 counts above a 1,000-count pedestal, with a Gaussian intrinsic spread of 3 % FWHM (sigma 1.27 %) and white Gaussian noise of 2 counts rms on every sample. A pulse rises and decays with time constants of 150 ns and 600 ns, peaks at 277 ns and has an undershoot of 3.4 % of its peak, deepest at 2.8 µs and back within a tenth of that by 4.1 µs. Every setting is at its reset value (BASELINE_SUB, RISE 32, FLAT 16, CH_PZ.M 0 so no pole-zero correction, PEAK_DELAY 40, ENERGY_SHIFT 6, FAST_SHIFT 2, thresholds 40 and 64, NORMAL_DEADTIME 450). Each sigma is that of a Gaussian fitted to the energies of all NORMAL events, piled-up ones included, by clipping at 2.5 sigma around the mean until it settles, scaled up by 1/sqrt(0.9476) for the cut | `make test TEST=pileup_132k SEED=27` |
 | Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel | `make test TEST=fairness_quarter SEED=28` |
 | Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, no time packet dropped, every spectrum packet bit-exact with the model | `make test TEST=fairness_quarter_spectra SEED=99` |
 | Fairness with CONTINUOUS snapshots of four channels (LENGTH 256, WAVE_BUDGET 300) | as above, and every waveform packet bit-exact with the model | lowest share 0.960 over 4 windows, 1,623 events and every waveform packet bit-exact with the model, no time packet dropped | `make test TEST=fairness_quarter_snapshots SEED=111` |
