@@ -248,11 +248,14 @@ For an ADC code ``a`` (0 to 16383) with over-range bit ``o``:
 
 In test-pattern mode (``CTRL.TEST_PATTERN`` bit of the lane set) the ADC is
 expected to send, on each channel, a code one higher (modulo 2^14) than the
-previous code of that channel. Every mismatch after the first sample adds one
-to ``PATTERN_ERRORS(L)`` (16 bits, saturating) and sets
-``IRQ_STATUS.PATTERN_ERROR``. The counter clears when the mode is switched on.
-Samples of a lane in test-pattern mode are invalid for the rest of the
-datapath.
+previous code of that channel. Sample ``n`` of slot ``s`` is in test-pattern
+mode when its lane's bit is in force in port cycle ``M(n) + s + 2`` (a write
+that completes in cycle ``w`` is in force from ``w + 1``), and each channel's
+check starts with its first such sample taken with ``adc_valid`` high. Every
+mismatch after that sample adds one to ``PATTERN_ERRORS(L)`` (16 bits,
+saturating) and sets ``IRQ_STATUS.PATTERN_ERROR``. The counter clears when the
+mode is switched on.
+Samples in test-pattern mode are invalid for the rest of the datapath.
 
 Baseline
 ~~~~~~~~
@@ -393,7 +396,10 @@ point (it could change PEAK_DELAY or restart the shaper before the flat top is
 sampled), and the baseline stays gated until the report.
 
 Dead time. An event opened at ``o`` and closed at ``c`` keeps the channel dead
-up to but not including ``max(o + NORMAL_DEADTIME, c)``. A saturated event is
+up to but not including ``max(o + NORMAL_DEADTIME, c)``, with the
+``NORMAL_DEADTIME`` in force at each sample, so a larger value that the
+channel takes after the close can make it dead again up to
+``o + NORMAL_DEADTIME``. A saturated event is
 also dead for at least ``SAT_HOLDOFF`` samples from ``o``. Because the channel
 is live again only once the trigger is CLOSED, a pulse that starts in dead
 time extends the dead time until it closes, and it is not an event.
@@ -404,8 +410,8 @@ force at ``c``. The guards of several closes add up, so a later close under a
 shorter ``NORMAL_DEADTIME`` never ends an earlier guard.
 
 Hold-off. Every saturated sample ``n``, in an event or not, makes samples
-``n`` to ``n + SAT_HOLDOFF - 1`` a hold-off. A hold-off is dead time and gates
-the baseline.
+``n`` to ``n + SAT_HOLDOFF - 1`` a hold-off, with the ``SAT_HOLDOFF`` in force
+at ``n``. A hold-off is dead time and gates the baseline.
 
 Forced close. An event still open at sample ``o + MAX_DURATION`` is closed
 there by force (``c = o + MAX_DURATION``) and reported with the FORCED flag. A
@@ -494,12 +500,15 @@ keeps its low bits. With ``D = CFD_DELAY`` (1 to 15) and
 
 On the leading edge of a pulse ``b`` goes negative, and it comes back through
 zero where the delayed sum reaches ``F/8`` of the current one. On a linear
-rise that is ``8D / (8 - F)`` samples after the rise starts, whatever the
-height of the pulse. With the defaults (``D`` = 4, ``F`` = 4) it is 8 samples
-after the start, early on the 34-sample edge of the reference document's
-pulse. Samples before the channel's last filter restart count as 0 in ``G``
-and in ``G(n - D)``, and each ``b(n)`` uses the settings in force at
-sample ``n``.
+rise that is ``8D / (8 - F) + (2^S - 1) / 2`` samples after the rise starts,
+whatever the height of the pulse, since ``G`` sums ``2^S`` samples and so
+lags the rise by ``(2^S - 1) / 2``. This holds while the ``2^S`` samples of
+``G(n - D)`` at the crossing all lie on the rise, which is so when
+``F * D / (8 - F)`` is at least ``(2^S - 1) / 2``. With the reset values
+(``D`` = 4, ``F`` = 4, ``S`` = 2) it is 9.5 samples after the start, early on
+the 34-sample edge of the reference document's pulse. Samples before the
+channel's last filter restart count as 0 in ``G`` and in ``G(n - D)``, and
+each ``b(n)`` uses the settings in force at sample ``n``.
 
 Arming and crossings. The CFD of a channel is armed at sample ``n`` when
 ``b(n) <= -CFD_ARM``, and it stays armed while ``b`` is 0 or negative. A
@@ -686,8 +695,14 @@ those admitted and still in a staging FIFO, and those already dequeued ahead
 of the stream, up to three), counts each in ``LOST`` of its channel, and
 rebuilds the free list. A packet whose first word is already
 presented on the stream completes and counts in ``SENT``, because ``tvalid``
-must hold until the handshake. While the flush and rebuild run, reports are dropped
-into ``LOST``.
+must hold until the handshake. For a FLUSH whose write completes in cycle
+``w``, ``STATUS.FLUSH_BUSY`` is set from cycle ``w + 1`` to ``w + 4,098``. The
+free list is rebuilt in cycles ``w + 2`` to ``w + 4,097``, in which
+``STATUS.BUFFER_READY`` is clear. The removed events of each channel count in
+``LOST`` from cycle ``w + 2`` on, three a cycle (two in a cycle in which
+admission also drops a report of the channel), so the last of them has
+counted before the rebuild ends. Every report that reaches admission while
+``FLUSH_BUSY`` is set is dropped into ``LOST``.
 
 Scheduler and stream
 --------------------
@@ -709,7 +724,9 @@ spectrum counter by ``SPEC_BUDGET`` and ``SPEC_BURST`` and the waveform
 counter by ``WAVE_BUDGET`` and ``WAVE_BURST``. Every cycle the budget (0 to
 4,500) is added to the counter's accumulator, and each time the accumulator
 reaches 4,500 it gives up 4,500 for one credit, up to the counter's cap. The
-cap is ``max(BUDGET_BURST, 2)`` for events, ``SPEC_BURST`` (517 or more) for
+credit is added in the next cycle and can pay a packet that takes its credits
+in that cycle. It is lost if the counter holds its cap in that cycle, also
+when a packet takes credits in it. The cap is ``max(BUDGET_BURST, 2)`` for events, ``SPEC_BURST`` (517 or more) for
 spectra and ``WAVE_BURST`` (517 or more) for waveforms, so every counter can
 always pay a whole packet of its kind. The counters are 0 after reset. A
 counter that holds more credits than a lowered cap is cut to the cap when
@@ -1797,7 +1814,7 @@ resident. The counters move as follows.
    * - RESIDENT
      - derived: ``FLUX - LOST - SENT``
    * - LIVE
-     - a live sample is processed
+     - sample ``n`` of slot ``s`` is live, in port cycle ``M(n) + s + 17``
    * - NORMAL, ULTRAWIDE, SATURATED, PILEUP
      - with FLUX, by class and flag
    * - MERGED
@@ -1848,7 +1865,10 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
   A channel whose idle status falls in cycle ``C + 1`` takes its set in the
   same cycle in which these settings change. LINK_BUDGET,
   BUDGET_BURST, SPEC_BUDGET, SPEC_BURST, WAVE_BUDGET and WAVE_BURST act at
-  the next packet boundary.
+  the next packet boundary. The scheduler takes them in the first cycle after
+  ``C`` in which no packet is on the stream or the last word of one is
+  accepted, and uses them from the cycle after that. An engineering packet
+  counts as on the stream from the cycle after its grant.
   The spectrum settings act like the settings outside the lanes, and the
   spectra unit takes them at a swap (see Energy spectra). The snapshot
   settings act like them too, and the snapshot unit takes them when it arms
@@ -1898,7 +1918,10 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 
 Restart. After reset, after lock, and when an applied set changes a setting
 used before the trigger, the channel's baseline reacquires and its shaping
-restarts from a zero history. The channel is not live until both have settled
+restarts from a zero history. A relock restarts a channel at its first sample
+that the REALIGN makes invalid, which still takes a baseline block result due
+at it, or at its first sample of the new grid when the REALIGN leaves it none.
+The channel is not live until both have settled
 (8 accepted blocks, and ``2k + m`` samples).
 
 Reads of a shadowed register return the shadow value.
@@ -2025,10 +2048,11 @@ Global registers
    * - 0x014
      - STATUS
      - RO
-     - 0 LOCKED (all lanes), 1 STOPPED, 2 BUFFER_READY, 3 FLUSH_BUSY,
-       4 COMMIT_BUSY, 5 SPEC_ACTIVE (an integration is open), 6 SPEC_BUSY (a
-       spectrum bank is being read out or cleared), 7 SNAP_ARMED, 8
-       SNAP_FILLING, 9 SNAP_SENDING (see Waveform snapshots)
+     - 0 LOCKED (all lanes), 1 STOPPED, 2 BUFFER_READY, 3 FLUSH_BUSY (see
+       Flush), 4 COMMIT_BUSY (``COMMIT_PENDING`` not 0), 5 SPEC_ACTIVE (an
+       integration is open), 6 SPEC_BUSY (a spectrum bank is being read out
+       or cleared), 7 SNAP_ARMED, 8 SNAP_FILLING, 9 SNAP_SENDING (see
+       Waveform snapshots)
    * - 0x018
      - COMMIT_PENDING
      - RO
@@ -2309,7 +2333,9 @@ Channel ``ch`` has its counters at ``0x400 + 0x40 * ch``, all RO.
    * - +0x28
      - VETOED(ch)
    * - +0x2C
-     - BASELINE(ch), signed 16 bits, sign-extended to 32
+     - BASELINE(ch), signed 16 bits, sign-extended to 32, the baseline in use
+       at the channel's last sample ``n`` whose port cycle ``M(n) + s`` is at
+       least four cycles before the access phase starts
 
 The C view of this map is ``sw/hdq_regs.h``.
 
