@@ -147,6 +147,11 @@ external setup (maximum) and hold (minimum) requirements.
      - 0.00
      - 1.00
 
+The budgets hold with a clock uncertainty of 50 ps for setup and 20 ps for
+hold, which stands for the PLL's jitter and the skew between the instance's
+clock root and that of the logic at its ports. Every input is driven by a
+``BUFx4_ASAP7_75t_R`` and every output drives a load of 4 fF.
+
 ``rst_n`` and ``pps_async`` are asynchronous. Each enters through a
 synchronizer, so the paths from them to the first flop are false paths.
 
@@ -2482,7 +2487,8 @@ Ports
      - 0.90
 
 The instance's ``burst_feed`` output and ``burst_trigger`` input have the
-same budgets (0.00 to 1.00 ns out, 0.10 to 1.00 ns in).
+same budgets (0.00 to 1.00 ns out, 0.10 to 1.00 ns in). The clock
+uncertainty, driving cell and load are those of the instance.
 
 Reset
 -----

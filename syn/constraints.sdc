@@ -8,6 +8,17 @@ set clock_period 2222
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Clock uncertainty for the PLL's jitter and the skew between this block's
+# clock root and that of the logic at its ports, which the block's own tree
+# does not see
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Every input is driven by a BUFx4 of the ASIC's logic, and every output
+# drives 4 fF (a few gate inputs and a short wire)
+set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
+
 # Port budgets: ports, minimum and maximum delay in ps
 set adc_ports [get_ports {adc_data[*] adc_ovr[*] adc_frame[*] adc_valid[*]}]
 set apb_ports [get_ports {psel penable pwrite paddr[*] pwdata[*] pstrb[*] pprot[*]}]
