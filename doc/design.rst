@@ -254,8 +254,10 @@ and flags saturation on ``adc_ovr`` or a full-scale corrected code.
 A word is valid while the lane is locked. At a REALIGN, ``lane_locked`` falls
 while the words that the port took before the command acts are still in the
 delay chain, one cycle of them on an undelayed lane and two on a delayed one,
-so we hold the lock for the words one or two cycles longer. The rise is not
-delayed.
+so we hold the lock for the words one or two cycles longer. The hold takes
+the lane delay of the cycle before, because a lock decided in the cycle the
+REALIGN acts loads the new delay one cycle before the last held word of a
+delayed lane passes. The rise is not delayed.
 
 ``CTRL.ACQ_EN`` is also taken here and travels with every sample as its
 ``acq`` field, through the baseline and the shaper to the trigger, like
@@ -291,10 +293,19 @@ lanes together and ``frame_locked`` for the time base. From then on a marker
 at a phase other than its lane's recorded one sets that lane's
 ``align_error`` bit. The lane keeps its lock.
 
-``frame_phase`` is the common phase at the input stage's output. A new lock
-moves the period boundary at once, which is why the sample period around a
-relock can be shorter or longer than four cycles (an assertion allows the
-jump only in the decision cycle).
+``frame_phase`` is the common phase at the input stage's output, and
+``frame_end`` marks the last cycle of every sample period. Both follow the
+grid in use, which takes the new latest phase only in the cycle that
+``lane_locked`` rises, when slot 0 of the new grid's first period sits in the
+input stage's last register. Until then the old grid keeps its period
+boundaries, so its last period lasts one to four cycles and ends just before
+the new grid starts, as Frame lock in the specification requires. The phase is
+worked out one cycle ahead, so ``frame_end`` comes from a register, and the
+time base ends its periods on ``frame_end`` because a cut period never shows
+phase 3. For example, with old periods starting at port cycles ``4j + 2`` and
+the new grid at 5087, port cycles 5082 to 5085 are one period with phases 0
+to 3, 5086 is a period of one cycle, and 5087 starts the new grid at phase 0
+with the next index.
 
 For example, with lanes 0 and 1 marking at phase 3 and lanes 2 and 3 at phase 0,
 ``p`` is 3, lanes 0 and 1 get ``lane_delay`` 1, and slot 0 follows the phase-0
@@ -795,18 +806,16 @@ Time base (``hdq_timebase``)
 ----------------------------
 
 The 48-bit sample counter starts at the first locked period and increments
-at the last phase of every period. Incrementing past a PTime of all ones
+in the last cycle of every period (``frame_end``). Incrementing past a PTime of all ones
 queues a carry packet, and so does a TIME_SET. The command waits
 PORT_LATENCY cycles in ``set_delay``, because the time code runs that far
 behind the ports, and takes ``TIME_LOAD`` at the next period end after that,
 which is the first period starting two port cycles after the write. The count is one 48-bit add, alone in its stage.
 
 The period start in the time code (``sample_start``) is the registered period
-end, not a decode of phase 0. The two differ only at a relock onto a grid one
-cycle later, where ``frame_phase`` shows 3 twice. The second of those cycles
-is the one-cycle last old period, which has an index of its own, and since
-the millisecond grid and the spectrum lengths count period starts, they must
-see it too.
+end. A period that a relock cuts short has an index of its own, and since the
+millisecond grid, the spectrum lengths and the snapshot unit count period
+starts, they count it too.
 
 ``pps_async`` goes through ``hdq_sync`` (two flops) and an edge detector. The
 edge and the UTC strobe are then delayed (one and three cycles) until the

@@ -3,6 +3,7 @@
 // each lane's first marker and, if the phases fit in two neighbouring values, delay the
 // early lanes by one cycle so that the latest marker defines slot 0. The lanes are
 // declared locked at the next slot 0, and later markers are checked against the lock.
+// The common phase stays on the old grid until the first period of the new grid starts.
 module hdq_frame_align
   import hdq_pkg::*;
 (
@@ -17,7 +18,8 @@ module hdq_frame_align
     output logic [ NUM_LANES-1:0]                 lane_locked,
     output logic [ NUM_LANES-1:0]                 align_error,
     output logic                                  frame_locked,
-    output logic [SLOT_WIDTH-1:0]                 frame_phase
+    output logic [SLOT_WIDTH-1:0]                 frame_phase,
+    output logic                                  frame_end
 );
 
   typedef enum logic [1:0] {
@@ -171,17 +173,29 @@ module hdq_frame_align
     end
   end
 
-  // Common phase at the input stage's output. A new lock moves the period boundary at
-  // once, so the period around a relock can be shorter or longer than four cycles.
-  phase_t latest_phase_next;
+  // Common phase at the input stage's output
+  //
+  // The grid in use takes the new latest phase only when slot 0 of the new grid's first
+  // period reaches the input stage's last register, so every period of the old grid keeps
+  // its boundaries and the last one lasts one to four cycles. The phase is worked out one
+  // cycle ahead, so frame_end marks the last cycle of every period, a cut one included.
+  phase_t grid_phase;
+  phase_t grid_phase_next;
+  phase_t phase_ahead;
 
-  assign latest_phase_next = lock_decided ? decided_latest : latest_phase;
+  assign grid_phase_next = lock_taken ? latest_phase : grid_phase;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      grid_phase  <= '0;
+      phase_ahead <= -phase_t'(1);
       frame_phase <= -SeenToOutput;
+      frame_end   <= 1'b0;
     end else begin
-      frame_phase <= cycle_phase + 1'b1 - latest_phase_next - SeenToOutput;
+      grid_phase  <= grid_phase_next;
+      phase_ahead <= cycle_phase - grid_phase_next;
+      frame_phase <= phase_ahead;
+      frame_end   <= cycle_phase == grid_phase_next;
     end
   end
 
@@ -200,16 +214,25 @@ module hdq_frame_align
   assert property (@(posedge clk) disable iff (!rst_n) lane_locked[0] |-> frame_locked)
   else $error("a lane is locked but the frame is not");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !lock_decided && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end == (phase_ahead == '0))
+  else $error("period end away from the next phase 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !frame_end && $past(
       rst_n
   ) |=> frame_phase == $past(
       frame_phase
   ) + 1'b1)
-  else $error("frame phase skipped outside a lock decision");
+  else $error("frame phase skipped inside a sample period");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      lane_locked[0]
-  ) |-> frame_phase == phase_t'(NUM_SLOTS - 1))
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end |=> frame_phase == '0)
+  else $error("sample period started away from phase 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n) grid_phase != $past(
+      grid_phase
+  ) |-> frame_end)
+  else $error("grid moved inside a sample period");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lane_locked[0]) |-> frame_end)
   else $error("lanes locked away from the end of a sample period");
 
 endmodule

@@ -87,6 +87,7 @@ module hdq_lane_in
   // aligned_q, and the count runs freely from there.
   logic                  locked_last;
   logic                  locked_before_last;
+  logic                  delayed_last;
   logic                  words_locked;
   logic [SLOT_WIDTH-1:0] slot_count;
   logic [SLOT_WIDTH-1:0] slot;
@@ -95,17 +96,21 @@ module hdq_lane_in
 
   // A REALIGN drops lane_locked while the words the port took before the command acts
   // are still on their way to aligned_q, one cycle of them on an undelayed lane and two
-  // on a delayed one. We keep those words valid, which leaves the rise as it is.
-  assign words_locked = lane_locked || locked_last || (locked_before_last && lane_delay != '0);
+  // on a delayed one. We keep those words valid, which leaves the rise as it is. The hold
+  // uses the delay of the cycle before, because a lock decided in the cycle the REALIGN
+  // acts loads the new delay one cycle before the last held word.
+  assign words_locked = lane_locked || locked_last || (locked_before_last && delayed_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       locked_last        <= 1'b0;
       locked_before_last <= 1'b0;
+      delayed_last       <= 1'b0;
       slot_count         <= '0;
     end else begin
       locked_last        <= lane_locked;
       locked_before_last <= locked_last;
+      delayed_last       <= lane_delay != '0;
       slot_count         <= slot + 1'b1;
     end
   end

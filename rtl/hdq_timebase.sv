@@ -16,6 +16,7 @@ module hdq_timebase
 
     input logic                  frame_locked,
     input logic [SLOT_WIDTH-1:0] frame_phase,
+    input logic                  frame_end,
 
     input logic                 pps_async,
     input logic                 utc_valid,
@@ -70,7 +71,7 @@ module hdq_timebase
   logic                    carry_load;
   logic                    period_start;
 
-  assign period_end = frame_locked && frame_phase == SLOT_WIDTH'(NUM_SLOTS - 1);
+  assign period_end = frame_locked && frame_end;
   assign load_now   = period_end && load_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,9 +112,9 @@ module hdq_timebase
     end
   end
 
-  // A period starts after every period end the counter takes, not at phase 0. A relock
-  // onto a grid one cycle later repeats phase 3, and that one-cycle period has an index
-  // of its own, so the millisecond grid and the spectrum lengths must count it too.
+  // Periods end on frame_end rather than on phase 3, because the last period of the old
+  // grid at a relock can end early. That cut period has an index of its own, so the
+  // millisecond grid and the spectrum lengths count it too.
   assign time_code.locked       = started;
   assign time_code.phase        = frame_phase;
   assign time_code.sample_start = period_start;
@@ -480,6 +481,9 @@ module hdq_timebase
   assert property (@(posedge clk) disable iff (!rst_n) time_code.sample_start |-> started && (
       !$past(started) || $past(load_now) || sample_count == $past(sample_count) + 1'b1))
   else $error("hdq_timebase: sample period started without a count");
+  a_start_at_phase_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) time_code.sample_start |-> frame_phase == '0)
+  else $error("hdq_timebase: sample period started at phase %0d", frame_phase);
   a_load_value_stable :
   assert property (@(posedge clk) disable iff (!rst_n) set_delay != '0 |-> $stable(time_load))
   else $error("hdq_timebase: TIME_LOAD changed while a TIME_SET was armed");

@@ -69,6 +69,7 @@ module hdq_top
   logic             [         NUM_LANES-1:0]                    pattern_error;
   logic                                                         frame_locked;
   logic             [        SLOT_WIDTH-1:0]                    frame_phase;
+  logic                                                         frame_end;
 
   hdq_report_t      [         NUM_LANES-1:0]                    lane_report;
   hdq_ch_status_t   [         NUM_LANES-1:0]                    lane_status;
@@ -142,7 +143,8 @@ module hdq_top
       .lane_locked (lane_locked),
       .align_error (align_error),
       .frame_locked(frame_locked),
-      .frame_phase (frame_phase)
+      .frame_phase (frame_phase),
+      .frame_end   (frame_end)
   );
 
   // A lock or relock restarts the lane's channels as a front-end change does
@@ -207,6 +209,7 @@ module hdq_top
       .rst_n          (rst_n_sync),
       .frame_locked   (frame_locked),
       .frame_phase    (frame_phase),
+      .frame_end      (frame_end),
       .pps_async      (pps_async),
       .utc_valid      (utc_valid),
       .utc_word       (utc_word),
