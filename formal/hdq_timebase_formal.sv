@@ -1,4 +1,5 @@
-// Proof harness of the time base: exact carry, counter steps, carry order and time packet loss
+// Proof harness of the time base: exact carry, counter steps, carry order and time packet loss,
+// with sample periods of any length from one to four cycles
 module hdq_timebase_formal
   import hdq_pkg::*;
 #(
@@ -14,6 +15,8 @@ module hdq_timebase_formal
     input logic                                clk,
     input logic                                rst_n,
     input logic               [SLOT_WIDTH-1:0] phase_start,
+    // Ends the period early, as the last period of the old grid at a relock
+    input logic                                cut,
     input logic                                frame_locked,
     input logic                                pps_async,
     input logic                                utc_valid,
@@ -32,6 +35,7 @@ module hdq_timebase_formal
   typedef logic [TallyWidth-1:0] tally_t;
 
   logic      [     SLOT_WIDTH-1:0] frame_phase;
+  logic                            frame_end;
   hdq_time_t                       time_code;
   logic      [     TIME_WIDTH-1:0] time_now;
   logic      [               31:0] pps_period;
@@ -43,6 +47,7 @@ module hdq_timebase_formal
       .rst_n          (rst_n),
       .frame_locked   (frame_locked),
       .frame_phase    (frame_phase),
+      .frame_end      (frame_end),
       .pps_async      (pps_async),
       .utc_valid      (utc_valid),
       .utc_word       (utc_word),
@@ -68,12 +73,14 @@ module hdq_timebase_formal
   end
 `endif
 
-  // Free-running phase from any start
+  // Phase from any start, with periods of one to four cycles
+  assign frame_end = frame_phase == SLOT_WIDTH'(NUM_SLOTS - 1) || cut;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_phase <= phase_start;
     end else begin
-      frame_phase <= frame_phase + 1'b1;
+      frame_phase <= frame_end ? '0 : frame_phase + 1'b1;
     end
   end
 
@@ -130,7 +137,7 @@ module hdq_timebase_formal
   logic                  ref_carry;
   logic                  ref_carry_load;
 
-  assign period_end = frame_locked && frame_phase == SLOT_WIDTH'(NUM_SLOTS - 1);
+  assign period_end = frame_locked && frame_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

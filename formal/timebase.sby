@@ -1,6 +1,7 @@
 # Time base: exact carry, one counter step a period, carry order and time packet loss.
-# prove: every property by k-induction at depth 10, with UTC strobes and burst triggers in
-# any cycle (consecutive ones included) and any TIME_SET value.
+# prove: every property by k-induction at depth 10, with sample periods of one to four cycles,
+# UTC strobes and burst triggers in any cycle (consecutive ones included) and any TIME_SET
+# value.
 # utc_any: UTC strobes in any cycle and no reads, bounded to depth 44 from reset, which
 # fills the 32-packet FIFO. Only the packets beyond the free places are dropped, and the
 # loss count holds with them.

@@ -7,6 +7,7 @@ module hdq_timebase_formal_tb;
   logic                                clk;
   logic                                rst_n;
   logic               [SLOT_WIDTH-1:0] phase_start;
+  logic                                cut;
   logic                                frame_locked;
   logic                                pps_async;
   logic                                utc_valid;
@@ -30,6 +31,7 @@ module hdq_timebase_formal_tb;
       .clk          (clk),
       .rst_n        (rst_n),
       .phase_start  (phase_start),
+      .cut          (cut),
       .frame_locked (frame_locked),
       .pps_async    (pps_async),
       .utc_valid    (utc_valid),
@@ -96,6 +98,7 @@ module hdq_timebase_formal_tb;
   initial begin
     rst_n = 1'b0;
     phase_start = 2'($urandom);
+    cut = 1'b0;
     frame_locked = 1'b0;
     pps_async = 1'b0;
     utc_valid = 1'b0;
@@ -117,6 +120,7 @@ module hdq_timebase_formal_tb;
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
       if (cycle == int'(lock_cycle)) frame_locked = 1'b1;
+      cut = $urandom_range(0, 30) == 0;
 
       if (pps_left != 0) begin
         pps_left--;

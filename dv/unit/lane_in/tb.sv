@@ -20,6 +20,7 @@ module tb;
   logic        [ NUM_LANES-1:0]                 align_error;
   logic                                         frame_locked;
   logic        [SLOT_WIDTH-1:0]                 frame_phase;
+  logic                                         frame_end;
   logic                                         realign;
   logic        [ NUM_LANES-1:0]                 test_pattern;
   logic                                         acq_enable;
@@ -38,7 +39,8 @@ module tb;
       .lane_locked (lane_locked),
       .align_error (align_error),
       .frame_locked(frame_locked),
-      .frame_phase (frame_phase)
+      .frame_phase (frame_phase),
+      .frame_end   (frame_end)
   );
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
@@ -65,22 +67,27 @@ module tb;
 
   // Time base as the lanes expect it: one count per period, from the first lock
   logic                  time_started;
+  logic                  time_start;
   logic [TIME_WIDTH-1:0] time_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_started <= 1'b0;
+      time_start   <= 1'b0;
       time_count   <= '0;
-    end else if (frame_locked && frame_phase == SLOT_WIDTH'(NUM_SLOTS - 1)) begin
-      time_started <= 1'b1;
-      if (time_started) time_count <= time_count + 1'b1;
+    end else begin
+      time_start <= frame_locked && frame_end;
+      if (frame_locked && frame_end) begin
+        time_started <= 1'b1;
+        if (time_started) time_count <= time_count + 1'b1;
+      end
     end
   end
 
   assign time_code = '{
           locked: time_started,
           phase: frame_phase,
-          sample_start: time_started && frame_phase == '0,
+          sample_start: time_start,
           sample_count: time_count
       };
 
@@ -140,6 +147,71 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Sample periods at the port, as Frame lock gives them. The old grid keeps its period
+  // boundaries up to the first marker of the new grid, which starts the next index.
+  int grid_edge = 0;
+  int grid_index = 0;
+  int next_edge = -1;
+  int next_index = 0;
+  int grid_checks = 0;
+  int cut_seen[NUM_SLOTS + 1];
+
+  function automatic int index_of(int port_cycle);
+    return grid_index + floor_div(port_cycle - grid_edge, NUM_SLOTS);
+  endfunction
+
+  logic relocking = 1'b0;
+  logic grid_checked = 1'b0;
+
+  function automatic void grid_moves(int start);
+    if (!relocking) begin
+      grid_edge    = start;
+      grid_index   = 0;
+      next_edge    = -1;
+      grid_checked = 1'b1;
+      return;
+    end
+    if (next_edge >= 0) begin
+      grid_edge  = next_edge;
+      grid_index = next_index;
+    end
+    next_edge  = start;
+    next_index = index_of(start - 1) + 1;
+  endfunction
+
+  always @(negedge rst_n) grid_checked = 1'b0;
+
+  // The time code at the input stage's output names port cycle cycle - PortLatency
+
+  always @(posedge clk) begin
+    int port_cycle;
+    int start;
+    int index;
+    int phase;
+    port_cycle = cycle - PortLatency;
+    if (rst_n && grid_checked && port_cycle >= grid_edge) begin
+      if (next_edge >= 0 && port_cycle >= next_edge) begin
+        start = next_edge;
+        index = next_index;
+      end else begin
+        start = grid_edge;
+        index = grid_index;
+      end
+      phase = port_cycle - start - NUM_SLOTS * floor_div(port_cycle - start, NUM_SLOTS);
+      index = index + floor_div(port_cycle - start, NUM_SLOTS);
+      if (port_cycle == next_edge - 1) cut_seen[phase+1]++;
+      begin
+        grid_checks++;
+        if (time_code.locked !== 1'b1 || int'(time_code.phase) != phase ||
+            int'(time_code.sample_count) != index) begin
+          errors++;
+          $error("port cycle %0d: time code %0d phase %0d, expected %0d phase %0d", port_cycle,
+                 time_code.sample_count, time_code.phase, index, phase);
+        end
+      end
+    end
+  end
+
   // Port-level model of the lock rule, run on the values driven in each cycle
   int all_valid_cycle;
   int first_marker[NUM_LANES];
@@ -196,6 +268,7 @@ module tb;
             first_marker[3] >= 0) begin
           lock_cycle = port_cycle;
           first_index_k = floor_div(lock_cycle - latest_offset, NUM_SLOTS) + 1;
+          grid_moves(latest_offset + NUM_SLOTS * first_index_k);
         end
       end
     end
@@ -352,6 +425,111 @@ module tb;
     end
   endtask
 
+  // Valid words of each lane in the six output cycles after a REALIGN acts
+  localparam int HoldWindow = 6;
+
+  int hold_act = -1;
+  logic hold_valid[NUM_LANES][HoldWindow];
+
+  always @(posedge clk) begin
+    if (hold_act >= 0 && cycle > hold_act && cycle <= hold_act + HoldWindow) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        hold_valid[lane][cycle-hold_act-1] = sample[lane].valid;
+      end
+    end
+  end
+
+  logic [NUM_LANES-1:0] relock_masks[9] = '{
+      4'b0000,
+      4'b0011,
+      4'b1100,
+      4'b0000,
+      4'b0101,
+      4'b1010,
+      4'b1110,
+      4'b0001,
+      4'b1111
+  };
+
+  // The framing moves by move cycles and the lanes take new_early, then a REALIGN acts at
+  // port cycle act, with (act - latest marker) mod 4 equal to act_phase
+  task automatic relock_case(int move, logic [NUM_LANES-1:0] new_early, int act_phase);
+    int act;
+    int count_before;
+    int old_delay[NUM_LANES];
+    logic [NUM_LANES-1:0] moved;
+    string name;
+    name = $sformatf("realign move %0d early %b at phase %0d", move, new_early, act_phase);
+    for (int lane = 0; lane < NUM_LANES; lane++) old_delay[lane] = int'(lane_delay[lane]);
+    moved = '0;
+    begin
+      int old_offset[NUM_LANES];
+      for (int lane = 0; lane < NUM_LANES; lane++) old_offset[lane] = offset[lane];
+      set_offsets(latest_offset + move, new_early);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        moved[lane] = ((offset[lane] - old_offset[lane]) % NUM_SLOTS) != 0;
+      end
+    end
+    check_index_from_lock = 1'b0;
+    index_offset_known = 1'b0;
+
+    // Until REALIGN the lanes stay on the old framing, so their samples are not checked
+    check_from_cycle = cycle + 1000;
+    wait_cycles(12);
+    if (align_error != moved) begin
+      errors++;
+      $error("%s: alignment error %b, expected %b", name, align_error, moved);
+    end
+
+    // A REALIGN raised in the cycle that the testbench counts as c acts at port cycle c
+    act = cycle + 2;
+    while (((act - latest_offset) % NUM_SLOTS + NUM_SLOTS) % NUM_SLOTS != act_phase) act++;
+    wait_cycles(act - 1 - cycle);
+    release_cycle = act;
+    relocking = 1'b1;
+    start_lock_model();
+    wait_cycles(1);
+    hold_act = act;
+    check_from_cycle = act + PortLatency + 3;
+    realign = 1'b1;
+    wait_cycles(1);
+    realign = 1'b0;
+    wait_cycles(1);
+    if (lane_locked !== '0 || align_error !== '0 || frame_locked !== 1'b1) begin
+      errors++;
+      $error("%s: lane_locked %b align_error %b frame_locked %b", name, lane_locked, align_error,
+             frame_locked);
+    end
+    count_before = int'(time_count);
+    clear_counts();
+    wait_cycles(60);
+    tracking_lock = 1'b0;
+    relocking = 1'b0;
+    expect_lock(name, new_early);
+
+    // The words that the port took up to act - 1 stay valid, on the old delays
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int step = 0; step < HoldWindow; step++) begin
+        if (hold_valid[lane][step] !== (step + 1 <= 2 + old_delay[lane])) begin
+          errors++;
+          $error("%s: lane %0d valid %b in cycle %0d after the act, old delay %0d", name, lane,
+                 hold_valid[lane][step], step + 1, old_delay[lane]);
+        end
+      end
+      if (valid_seen[lane] < 40 || align_error[lane] !== 1'b0) begin
+        errors++;
+        $error("%s: lane %0d gave %0d valid samples, align_error %b", name, lane, valid_seen[lane],
+               align_error[lane]);
+      end
+    end
+    hold_act = -1;
+    if (int'(time_count) < count_before + 13 || int'(time_count) > count_before + 16) begin
+      errors++;
+      $error("%s: the sample counter went from %0d to %0d in 60 cycles", name, count_before,
+             time_count);
+    end
+  endtask
+
   // Reset released at a chosen phase of the ADC framing, lanes valid at staggered times
   task automatic lock_after_reset(int reset_phase, logic [NUM_LANES-1:0] early, int run_cycles);
     int base;
@@ -457,57 +635,27 @@ module tb;
     end
     $display("late marker: done");
 
-    // REALIGN after the ADC framing moved: samples stop, lock comes back on the new
-    // framing, the error clears and the sample counter keeps counting
-    for (int move = 1; move < NUM_SLOTS; move++) begin
-      int count_before;
-      logic [NUM_LANES-1:0] new_early;
-      new_early = 4'($urandom_range(0, 15));
-      set_offsets(latest_offset + move, new_early);
-      check_index_from_lock = 1'b0;
-      index_offset_known = 1'b0;
-
-      // Until REALIGN the lanes stay on the old framing, so their samples are not checked
-      check_from_cycle = cycle + 1000;
-      wait_cycles(12);
-      if (align_error == '0) begin
+    // REALIGN after the ADC framing moved, acting at every phase of the new framing and
+    // with the lane delays changing: the words taken before it acts stay valid, lock comes
+    // back on the new framing, and the time code follows the Frame lock rule throughout
+    for (int round = 0; round < 2 * NUM_SLOTS * NUM_SLOTS; round++) begin
+      relock_case(round % NUM_SLOTS, relock_masks[round%7+round/16],
+                  (round / NUM_SLOTS) % NUM_SLOTS);
+    end
+    for (int length = 1; length <= NUM_SLOTS; length++) begin
+      if (cut_seen[length] == 0) begin
         errors++;
-        $error("moved framing by %0d: no alignment error", move);
-      end
-      check_from_cycle = cycle + PortLatency + 3;
-      realign = 1'b1;
-      wait_cycles(1);
-      realign = 1'b0;
-      wait_cycles(1);
-      if (lane_locked !== '0 || align_error !== '0 || frame_locked !== 1'b1) begin
-        errors++;
-        $error("realign: lane_locked %b align_error %b frame_locked %b", lane_locked, align_error,
-               frame_locked);
-      end
-      count_before = int'(time_count);
-      clear_counts();
-      wait_cycles(80);
-      expect_lock($sformatf("realign by %0d", move), new_early);
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (valid_seen[lane] < 50 || align_error[lane] !== 1'b0) begin
-          errors++;
-          $error("realign by %0d: lane %0d gave %0d valid samples, align_error %b", move, lane,
-                 valid_seen[lane], align_error[lane]);
-        end
-      end
-      if (int'(time_count) < count_before + 18 || int'(time_count) > count_before + 21) begin
-        errors++;
-        $error("realign: the sample counter went from %0d to %0d in 80 cycles", count_before,
-               time_count);
+        $error("realign: no last old period of %0d cycles", length);
       end
     end
-    $display("realign: done");
+    $display("realign: done, last old periods of 1 to 4 cycles seen %0d %0d %0d %0d times",
+             cut_seen[1], cut_seen[2], cut_seen[3], cut_seen[4]);
 
     // Markers spread over three phases: every lane flags an error and no lock is
     // taken, then lock follows once the framing is mended
+    // The framing is set during reset, so that no marker of the old one reaches the lock
     rst_n = 1'b0;
-    wait_cycles(2);
-    latest_offset = cycle + 8;
+    latest_offset = cycle + 10;
     offset[0] = latest_offset;
     offset[1] = latest_offset - 1;
     offset[2] = latest_offset - 2;
@@ -515,6 +663,7 @@ module tb;
     for (int lane = 0; lane < NUM_LANES; lane++) valid_plan[lane] = 1'b1;
     check_index_from_lock = 1'b0;
     index_offset_known = 1'b0;
+    wait_cycles(2);
     rst_n = 1'b1;
     wait_cycles(40);
     if (align_error !== 4'b1111 || lane_locked !== '0 || frame_locked !== 1'b0) begin

@@ -22,6 +22,7 @@ module tb;
 
   logic                                frame_locked;
   logic               [SLOT_WIDTH-1:0] frame_phase;
+  logic                                frame_end;
   logic                                pps_async;
   logic                                utc_valid;
   logic               [          31:0] utc_word;
@@ -42,6 +43,7 @@ module tb;
       .rst_n          (rst_n),
       .frame_locked   (frame_locked),
       .frame_phase    (frame_phase),
+      .frame_end      (frame_end),
       .pps_async      (pps_async),
       .utc_valid      (utc_valid),
       .utc_word       (utc_word),
@@ -75,14 +77,28 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Phase generator and reference counter
+  // Phase generator and reference counter. A relock can end the last period of the old
+  // grid after cut_length cycles (1 to 3). The stimulus sets it in the period's first
+  // cycle, and it clears at the end of that period.
+  int unsigned cut_length = 0;
+
+  assign frame_end = frame_phase == 2'd3 || (cut_length != 0 && 32'(frame_phase) == cut_length - 1);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_phase <= '0;
     end else begin
-      frame_phase <= frame_phase + 1'b1;
+      frame_phase <= frame_end ? '0 : frame_phase + 1'b1;
+      if (frame_end) cut_length <= 0;
     end
   end
+
+  // Cuts the next period, from its first cycle
+  task automatic cut_next(input int unsigned length);
+    while (frame_phase != 2'd3) @(negedge clk);
+    @(negedge clk);
+    cut_length = length;
+  endtask
 
   always @(negedge clk) begin
     if (rst_n && frame_locked) begin
@@ -127,7 +143,7 @@ module tb;
   time_write_t time_writes[$];
 
   always @(posedge clk) begin
-    if (rst_n && frame_locked && frame_phase == 2'd3) begin
+    if (rst_n && frame_locked && frame_end) begin
       longint unsigned period_start;
       logic            load;
       longint unsigned load_value;
@@ -475,6 +491,36 @@ module tb;
       utc_valid = 1'b0;
       repeat (200) @(negedge clk);
       wait_drained();
+    end
+
+    // Periods cut to one, two and three cycles, as the last period of the old grid at a
+    // relock, with a UTC strobe in every cycle around the cut, PPS edges at each cycle of
+    // the cut period, and TIME_SET loads and a wrap taken at a cut period's end
+    for (int length = 1; length < 4; length++) begin
+      while (frame_phase != 2'd0) @(negedge clk);
+      fork
+        utc_burst(16, 32'h6000_0000 + 32'(length << 8));
+      join_none
+      cut_next(length);
+      repeat (16) @(negedge clk);
+      wait_drained();
+      for (int offset = 0; offset < length; offset++) begin
+        cut_next(length);
+        repeat (offset) @(negedge clk);
+        pps_rise();
+        repeat (12) @(negedge clk);
+        wait_drained();
+      end
+      time_set(48'h0000_0AFF_FFFE + 48'(length) * 48'h0100_0000);
+      cut_next(length);
+      repeat (8) @(negedge clk);
+      cut_next(length);
+      repeat (20) @(negedge clk);
+      wait_drained();
+    end
+    if (time_writes.size() != 0) begin
+      $error("%0d TIME_SET writes across cut periods never loaded", time_writes.size());
+      errors++;
     end
 
     // Burst triggers at each phase, one beside a UTC strobe, and one with BURST_EN clear
