@@ -178,14 +178,14 @@ def _grid_edge_after(edge: int, grid: int) -> int:
     return edge + 1 + (grid - edge - 1) % CYCLES_PER_SAMPLE
 
 
-def _relocks(inputs, skew, first_edge: int, first_skew: list, locked_at: int, stop: int, notes: list):
+def _relocks(inputs, skew, first_edge: int, first_skew: list, locked_at: int, stop: int):
     """The timeline, the locks as (first sample, skews), their spans and the REALIGNs.
 
-    A REALIGN acts in the cycle after its write. The relock completes at edge
-    L, and the first sample of the new grid starts at the latest lane's first
-    marker after L. The sample counter keeps counting on the old period
-    boundaries up to that edge, so the period before it is one to four cycles
-    long.
+    A REALIGN acts in the cycle after its write, and a marker in that cycle
+    counts toward the lock. The relock completes at edge L, and the first
+    sample of the new grid starts at the latest lane's first marker after L.
+    The sample counter keeps counting on the old period boundaries up to that
+    edge, so the period before it is one to four cycles long.
     """
     moves = []
     timeline = Timeline(first_edge)
@@ -204,8 +204,6 @@ def _relocks(inputs, skew, first_edge: int, first_skew: list, locked_at: int, st
             lock_spans.append((lock_from, act, locks[-1][1]))
             lock_from = NEVER
             break
-        if _lock(skew, act + 1, stop)[0] != locked_at:
-            notes.append(f"REALIGN at cycle {access.cycle}: a marker at the acting edge decides which period the lock takes")
         edge = _grid_edge_after(locked_at, max(new_skew))
         restart = timeline.sample_at(edge - 1) + 1
         if edge != timeline.edge_of(restart):
@@ -640,7 +638,7 @@ def _predict(inputs, codes, over_range, departures, reads, release: int, stop: i
     first_edge = _grid_edge_after(locked_at, max(first_skew))
     if first_edge >= stop:
         return _unlocked(inputs.instance_id, release, stop, run_end, inputs, reads)
-    timeline, locks, lock_spans, realigns = _relocks(inputs, skew, first_edge, first_skew, locked_at, stop, notes)
+    timeline, locks, lock_spans, realigns = _relocks(inputs, skew, first_edge, first_skew, locked_at, stop)
 
     first_period = (first_edge - max(first_skew)) // CYCLES_PER_SAMPLE
     if stop == NEVER:
@@ -1117,13 +1115,12 @@ def _lose_failed_word(at: Flush, admitted: dict, sent: list, lost: list, flush_l
 def _port_time(timeline: Timeline, scale: TimeScale, edge: int):
     """Counter value and fraction of a port cycle: time 0 and no fraction before the first lock.
 
-    A cycle past the fourth of a period that a relock stretched has no
-    fraction in the specification, so its fraction is left open.
+    The last old period before a relock's new grid lasts one to four cycles,
+    so its cycles take phases from 0 on like any other.
     """
     if edge < timeline.first_edge:
         return 0, None
-    phase = timeline.phase_at(edge)
-    return scale.count(timeline.sample_at(edge)), (4 * phase if phase < CYCLES_PER_SAMPLE else None)
+    return scale.count(timeline.sample_at(edge)), 4 * timeline.phase_at(edge)
 
 
 def _time_packets(inputs: logs.RunInputs, timeline: Timeline, samples: int, scale: TimeScale, stop: int = NEVER):
@@ -1210,6 +1207,7 @@ def _expected_time_stream(expected: Expected, observed: list[packets.Packet], mi
     firsts = np.array([first for first, _ in leaves], dtype=np.int64)
     lasts = np.sort(np.array([last for _, last in leaves], dtype=np.int64))
     kept, drop_cycles = [], []
+    expected.time_kept_cycles = []
     for packet, cycle in zip(expected.time_packets, expected.time_queue):
         held = len(kept) - int(np.searchsorted(lasts, cycle, side="left"))
         least = len(kept) - int(np.searchsorted(firsts, cycle + TIME_FIFO_DOUBT, side="left"))
@@ -1220,6 +1218,7 @@ def _expected_time_stream(expected: Expected, observed: list[packets.Packet], mi
             drop_cycles.append(cycle)
             continue
         kept.append(packet)
+        expected.time_kept_cycles.append(cycle)
     expected.time_drops = len(drop_cycles)
     expected.time_drop_cycles = drop_cycles
     return kept
@@ -1284,12 +1283,14 @@ def _check_reads(expected: Expected, observed, mismatches, test, seed):
                 mismatches.append(Mismatch(test, seed, read["done"], f"group read of channel {channel}: {name.upper()}", value, read[name]))
 
 
+PILEUP_OFFSET = 0x20
 MERGED_OFFSET = 0x24
 VETOED_OFFSET = 0x28
 
 
 def _check_merged_reads(expected: Expected, mismatches, test, seed):
-    """Every read of MERGED(ch) and VETOED(ch), each counted at its stage cycle M(R) + s + 31.
+    """Every read of MERGED(ch) and VETOED(ch), each counted at its stage cycle M(R) + s + 31,
+    and of PILEUP(ch), counted with FLUX at the admission decision.
 
     After a read of FLUX(ch), and until the next FLUX read, the channel's
     counters return the values latched by it. Otherwise a read returns the
@@ -1305,12 +1306,16 @@ def _check_merged_reads(expected: Expected, mismatches, test, seed):
         if offset == 0:
             group_latch = (channel, latch)
             continue
-        if offset not in counted:
+        if offset not in counted and offset != PILEUP_OFFSET:
             continue
         if group_latch is not None and group_latch[0] == channel:
             latch = group_latch[1]
-        name, stages = counted[offset]
-        want = sum(1 for stage, counted_channel in stages if counted_channel == channel and stage <= latch - COUNTER_DELAY)
+        if offset == PILEUP_OFFSET:
+            name = "PILEUP"
+            want = _counts_at(expected, latch - COUNTER_DELAY)[channel]["pileup"]
+        else:
+            name, stages = counted[offset]
+            want = sum(1 for stage, counted_channel in stages if counted_channel == channel and stage <= latch - COUNTER_DELAY)
         if access.data & MASK32 != want & MASK32:
             mismatches.append(Mismatch(test, seed, access.cycle, f"read of {name}({channel})", want, access.data))
 
@@ -1825,7 +1830,8 @@ def _compare_epoch(expected: Expected, observed: list[packets.Packet], test: str
             if time_index >= len(time_packets):
                 mismatches.append(Mismatch(test, seed, cycle, "extra time packet", None, seen))
             elif not _same_time_packet(time_packets[time_index], seen):
-                mismatches.append(Mismatch(test, seed, cycle, f"time packet {time_index}", time_packets[time_index], seen))
+                queued = expected.time_kept_cycles[time_index]
+                mismatches.append(Mismatch(test, seed, cycle, f"time packet {time_index} of port cycle {queued}", time_packets[time_index], seen))
             time_index += 1
 
     # missing events: admitted long enough before the end to have drained

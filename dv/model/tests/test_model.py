@@ -333,6 +333,39 @@ def test_realign_onto_a_skew_that_keeps_the_grid(tmp_path):
         assert len(invalid) and 5000 <= invalid[0] and invalid[-1] <= 5003
 
 
+def test_marker_in_the_realign_cycle_locks_at_once(tmp_path):
+    # All lanes move from no skew to one cycle, and REALIGN acts in the cycle
+    # of their markers, which counts toward the lock, so the lock completes
+    # in that cycle. Sample 5001 is the one-cycle last old period.
+    write_run(tmp_path)
+    plain = run_model(tmp_path, workers=1)
+    change = plain.timeline.edge_of(3000) + 2
+    act = plain.timeline.edge_of(5000) + 1
+    skews = "".join(f"{change + lane} SKEW {lane} 1\n" for lane in range(4))
+    strobes = "".join(f"{edge} UTC {edge:08x}\n" for edge in range(act - 1, act + 6))
+    write_run(tmp_path, skews + f"{act - 1} APBW 010 00000001 f 0 0\n" + strobes)
+    moved = run_model(tmp_path, workers=1)
+    assert moved.notes == []
+    assert moved.timeline.segments[1:] == [(5002, act + 4)]
+    times = [(fields[2], fields[3]) for fields in moved.time_packets]
+    assert times == [(5000, 0), (5000, 4), (5000, 8), (5000, 12), (5001, 0), (5002, 0), (5002, 4)]
+
+
+def test_pileup_reads_are_checked(run):
+    directory, expected, lines = run
+    last = max(report.cycle for report in expected.reports) + 20
+    reads = f"{last} APBR 560 00000000 0\n"
+    write_run(directory, reads)
+    write_packets(directory, lines)
+    expected = run_model(directory, workers=1)
+    assert compare(expected, read_packet_log(directory / "packets.log")) == []
+    write_run(directory, reads.replace("560 00000000", "560 00000001"))
+    write_packets(directory, lines)
+    expected = run_model(directory, workers=1)
+    kinds = [m.kind for m in compare(expected, read_packet_log(directory / "packets.log"))]
+    assert kinds == ["read of PILEUP(5)"]
+
+
 def test_skew_change_before_the_first_lock(tmp_path):
     pulses = ((0, 4000.25, 2000.0), (4, 4500.25, 2000.0))
     config = adc.StimConfig(samples=9000, pulses=pulses, quiet_samples=4000)
