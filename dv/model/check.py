@@ -811,6 +811,44 @@ def check_spectra_flush(expected, failures, run):
         failures.error("no flush comes while a spectrum packet is on the stream")
 
 
+# A register read completing at edge d has its first access cycle at d - 1,
+# and TIME_NOW_LO returns the count of three cycles before that.
+TIME_NOW_LAG = 4
+TIME_NOW_LO = 0x030
+TIME_NOW_HI = 0x02C
+HALF_BITS = 24
+HALF_MASK = (1 << HALF_BITS) - 1
+
+
+def check_time_now(run, expected, failures):
+    """Every TIME_NOW_LO read against the model's count of its cycle, and every
+    TIME_NOW_HI read against the STime that the last TIME_NOW_LO read latched."""
+    if expected is None:
+        failures.error("no model prediction, so the TIME_NOW reads cannot be checked")
+        return
+    epoch = last_epoch(expected)
+    latched = None
+    checked = 0
+    for cycle, kind, fields in run.inputs:
+        if kind != "APBR" or cycle < run.last_release or fields[-1] != "0":
+            continue
+        address, value = int(fields[0], 16), int(fields[1], 16)
+        if address == TIME_NOW_LO:
+            edge = cycle - TIME_NOW_LAG
+            count = epoch.scale.count(epoch.timeline.sample_at(edge)) if edge >= epoch.first_edge else 0
+            latched = count >> HALF_BITS
+            checked += 1
+            if value != count & HALF_MASK:
+                failures.mismatch(cycle, f"TIME_NOW_LO with the count of port cycle {edge}: {count & HALF_MASK:06x}",
+                                  f"{value:06x}")
+        elif address == TIME_NOW_HI and latched is not None:
+            if value != latched:
+                failures.mismatch(cycle, f"TIME_NOW_HI: {latched:06x}", f"{value:06x}")
+    print(f"TIME_NOW: {checked} reads of TIME_NOW_LO checked")
+    if not checked:
+        failures.error("the run reads no TIME_NOW_LO")
+
+
 TARGETS = {
     "flare_200k": ("loss", "live"),
     "flare_200k_short": ("loss", "live"),
@@ -830,6 +868,7 @@ TARGETS = {
     "spectra_realign_moved_grid": ("spec_realign",),
     "spectra_acq_disable": ("spec_acq_disable",),
     "spectra_flush": ("spec_flush",),
+    "realign_utc_phases": ("time_now",),
     "time_set_block_start": ("baseline",),
     "cfd_subsample": ("cfd_figures",),
     "cfd_subsample_tuned": ("cfd_figures",),
@@ -892,6 +931,8 @@ def main(argv=None):
         check_spectra_acq_disable(run, expected, failures)
     if "spec_flush" in targets:
         check_spectra_flush(expected, failures, run)
+    if "time_now" in targets:
+        check_time_now(run, expected, failures)
 
     events = len(run.events())
     if failures.count:

@@ -400,6 +400,57 @@ def realign_skew_change(seed):
     return plan
 
 
+# Relocks after a phase slip: all four lanes drop adc_valid for RELOCK_GAP
+# cycles and come back with new skews. Every round gives the new skews, the
+# phase of the edge at which REALIGN acts, and the edges of the last old
+# period that the stimuli around the relock aim at.
+RELOCK_GAP = 40
+RELOCK_SPACING = 3000
+RELOCK_ACT_AFTER = 120
+
+
+def _relock_rounds(rounds, first, pulse_at=800, spacing=100):
+    """Gap, skews and REALIGN edge of each round, and one pulse a channel after each relock."""
+    pulses = []
+    params = {"rounds": len(rounds), "gap_cycles": RELOCK_GAP}
+    for index, (skews, phase, short_edges) in enumerate(rounds):
+        change = first + RELOCK_SPACING * index
+        act = CYCLES_PER_SAMPLE * (change + RELOCK_ACT_AFTER) + phase
+        params.update({f"gap_at_{index}": CYCLES_PER_SAMPLE * change + 1, f"act_{index}": act})
+        for lane, skew in enumerate(skews):
+            params[f"skew_{index}_{lane}"] = skew
+        for name, offset in short_edges.items():
+            params[f"{name}_{index}"] = act + offset
+        after = change + pulse_at
+        pulses += [(channel, after + spacing * channel + 0.25 * (index + 1), 600 + 150 * channel)
+                   for channel in range(NUM_CHANNELS)]
+    return pulses, params
+
+
+def realign_utc_phases(seed):
+    # Lanes start with two cycles of skew, so the old periods start at 4j + 2.
+    # Round 0 slips all four lanes one cycle and REALIGN acts on the first
+    # cycle of an old period: the lock completes one cycle later, the last old
+    # period is one cycle long. Round 1 moves the grid one cycle earlier with
+    # lane 1 left late, so the last old period has three cycles. Round 2 slips
+    # one cycle again and REALIGN acts on lane 1's marker, so the early lanes'
+    # markers come last and the one-cycle old period is the lock cycle itself.
+    # `now` is the edge whose count a TIME_NOW read returns and `pps` the PPS
+    # edge, both in the last old period.
+    rounds = (((3, 3, 3, 3), 2, {"now": 4, "pps": 4}),
+              ((1, 2, 1, 1), 3, {"now": 6, "pps": 5}),
+              ((2, 3, 2, 2), 3, {"now": 3, "pps": 3}))
+    return _relock_plan(rounds, (2, 2, 2, 2))
+
+
+def _relock_plan(rounds, skew):
+    first = FIRST_PULSE + 1000
+    pulses, params = _relock_rounds(rounds, first)
+    plan = Plan(first + RELOCK_SPACING * len(rounds) + 1000, pulses=pulses, skew=skew)
+    plan.params.update(params)
+    return plan
+
+
 def reset_loses_events(seed):
     # Before the reset: events queued behind a stalled sink on channels 0 to
     # 7, and pulses on channels 8 to 15 staggered so that some have reported

@@ -105,6 +105,17 @@ task automatic change_lane_skew(input int lane, input int cycles);
   kick();
 endtask
 
+// adc_valid low on one lane for `length` capture edges from edge `start`,
+// which must still lie ahead; a lane keeps one gap at a time
+function automatic void lane_gap(input int lane, input longint start, input longint length);
+  if (longint'(cycle) >= start) begin
+    fail($sformatf("lane_gap: edge %0d has already passed", start));
+    return;
+  end
+  u_adc.set_gap(lane, start, length);
+  $fdisplay(inputs_log, "%0d GAP %0d %0d", start, lane, length);
+endfunction
+
 // time inputs
 
 task automatic pps_pulse(input int high_cycles = 100);

@@ -54,4 +54,20 @@ module hdq_tb_time (
     utc_word  <= '0;
   endtask
 
+  // strobes on `count` consecutive edges from the next one on, the word
+  // counting up from `first_word`
+  task automatic utc_train(input int count, input logic [31:0] first_word);
+    @(posedge clk);
+    for (int index = 0; index < count; index++) begin
+      utc_valid <= 1'b1;
+      utc_word  <= first_word + 32'(index);
+      last_utc_edge = cycle + 1;
+      if (log_file != 0) $fdisplay(log_file, "%0d UTC %08h", cycle + 1, first_word + 32'(index));
+      utc_count++;
+      @(posedge clk);
+    end
+    utc_valid <= 1'b0;
+    utc_word  <= '0;
+  endtask
+
 endmodule

@@ -32,6 +32,8 @@ localparam longint SamplesPerMs = 112_500;
 `include "highgain_sat_lowgain_ok.svh"
 `include "flush_under_traffic.svh"
 `include "realign_skew_change.svh"
+`include "realign_common.svh"
+`include "realign_utc_phases.svh"
 `include "reset_loses_events.svh"
 `include "acq_disable_open_event.svh"
 `include "eng_period_change.svh"
@@ -141,6 +143,7 @@ bit test_claimed;
 `HDQ_TEST(highgain_sat_lowgain_ok, highgain_sat_lowgain_ok)
 `HDQ_TEST(flush_under_traffic, flush_under_traffic)
 `HDQ_TEST(realign_skew_change, realign_skew_change)
+`HDQ_TEST(realign_utc_phases, realign_utc_phases)
 `HDQ_TEST(reset_loses_events, reset_loses_events)
 `HDQ_TEST(acq_disable_open_event, acq_disable_open_event)
 `HDQ_TEST(eng_period_change, eng_period_change)
