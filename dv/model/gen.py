@@ -451,6 +451,22 @@ def _relock_plan(rounds, skew):
     return plan
 
 
+def realign_same_cycle_lock(seed):
+    # All four lanes slip from one cycle of skew to two, and REALIGN acts in
+    # the cycle of their markers, so the lock completes in that very cycle.
+    # The last old period is the one-cycle period before the new grid.
+    return _relock_plan((((2, 2, 2, 2), 2, {"now": 3, "pps": 3}),), (1, 1, 1, 1))
+
+
+def realign_next_cycle_lock(seed):
+    # Lane 3 is one cycle late, so lanes 0 to 2 carry the lane delay. After
+    # the gap lanes 0 to 2 are two cycles later and lane 3 where it was, so
+    # lanes 0 to 2 lose their delay and lane 3 takes one. REALIGN acts in the
+    # cycle of lane 3's marker and the lock completes one cycle later at the
+    # markers of lanes 0 to 2. The last old period lasts one cycle.
+    return _relock_plan((((3, 3, 3, 2), 2, {"now": 4, "pps": 4}),), (1, 1, 1, 2))
+
+
 def reset_loses_events(seed):
     # Before the reset: events queued behind a stalled sink on channels 0 to
     # 7, and pulses on channels 8 to 15 staggered so that some have reported

@@ -144,6 +144,8 @@ bit test_claimed;
 `HDQ_TEST(flush_under_traffic, flush_under_traffic)
 `HDQ_TEST(realign_skew_change, realign_skew_change)
 `HDQ_TEST(realign_utc_phases, realign_utc_phases)
+`HDQ_TEST(realign_same_cycle_lock, realign_utc_phases)
+`HDQ_TEST(realign_next_cycle_lock, realign_utc_phases)
 `HDQ_TEST(reset_loses_events, reset_loses_events)
 `HDQ_TEST(acq_disable_open_event, acq_disable_open_event)
 `HDQ_TEST(eng_period_change, eng_period_change)
