@@ -467,6 +467,52 @@ def realign_next_cycle_lock(seed):
     return _relock_plan((((3, 3, 3, 2), 2, {"now": 4, "pps": 4}),), (1, 1, 1, 2))
 
 
+def _appearing(file_period, slot, locked, actual):
+    """File period and slot whose word a lane locked at skew `locked` but
+    running at skew `actual` delivers as (file_period, slot)."""
+    return divmod(CYCLES_PER_SAMPLE * file_period + slot + locked - actual, CYCLES_PER_SAMPLE)
+
+
+# Per round: the old and the new skew of all four lanes, the phase of the
+# edge at which REALIGN acts (the first of old period D - 1), the cycles of
+# the cut period D, and SNAP_PRESCALE
+SNAP_RELOCKS = ((1, 3, 1, 2, 1), (3, 2, 3, 3, 3))
+# samples from each opening slot's open to D, so that slot 0 is decided in
+# D - 1, slots 1 and 2 in D and slot 3 in D + 1
+SNAP_OPEN_BEFORE = (7, 6, 6, 5)
+SNAP_RELOCK_SPACING = 4000
+SNAP_SQUARE = 3
+
+
+def snap_realign_short_period(seed):
+    # FIXED mode with RISE_QUAL 1, a record filling after a FORCE, and a
+    # phase slip of all lanes. REALIGN acts in the first cycle of old period
+    # D - 1 so that old period D is cut short. Short squares on all 16
+    # channels open 7, 6 and 5 samples before D while the lanes still run on
+    # their old lock, so the opens are decided in D - 1, D and D + 1, and a
+    # burst pulse in D - 1 is decided in D. The squares are placed on the file
+    # channels whose words the misaligned lanes deliver on the wanted slots.
+    first = FIRST_PULSE + 1000
+    plan = Plan(first + SNAP_RELOCK_SPACING * len(SNAP_RELOCKS) + 2000, skew=(SNAP_RELOCKS[0][0],) * 4)
+    for index, (locked, actual, phase, cycles, prescale) in enumerate(SNAP_RELOCKS):
+        start = first + SNAP_RELOCK_SPACING * index
+        act_period = start + 1500
+        decided = act_period + 1
+        act = CYCLES_PER_SAMPLE * act_period + locked
+        assert act % CYCLES_PER_SAMPLE == phase
+        assert (actual - locked) % CYCLES_PER_SAMPLE == cycles
+        for lane in range(4):
+            for slot, before in enumerate(SNAP_OPEN_BEFORE):
+                period, source = _appearing(decided - before, slot, locked, actual)
+                _square(plan, 4 * lane + source, period, SNAP_SQUARE)
+        plan.params.update({f"force_at_{index}": act_period - 400, f"gap_at_{index}": CYCLES_PER_SAMPLE * (act_period - 30) + 1,
+                            f"act_{index}": act, f"burst_{index}": act + 1, f"prescale_{index}": prescale})
+        for lane in range(4):
+            plan.params[f"skew_{index}_{lane}"] = actual
+    plan.params.update({"rounds": len(SNAP_RELOCKS), "gap_cycles": RELOCK_GAP})
+    return plan
+
+
 def reset_loses_events(seed):
     # Before the reset: events queued behind a stalled sink on channels 0 to
     # 7, and pulses on channels 8 to 15 staggered so that some have reported
