@@ -513,6 +513,24 @@ def snap_realign_short_period(seed):
     return plan
 
 
+def realign_pileup_rearm(seed):
+    # Lane 0 leads the others by a cycle. REALIGN acts in M(k), after lane 0
+    # gave the slot-0 word of period k, so channel 0 sees no invalid sample,
+    # and the new grid starts at M(k + 1). Squares on every channel open eight
+    # samples before k and stay above THR_HI past k + 1. Later, a valid gap of
+    # lane 0 falls inside the pile-up window of squares on its four channels.
+    relock = FIRST_PULSE + 1000
+    gap = relock + 1000
+    plan = Plan(gap + 2000, skew=(0, 1, 1, 1))
+    for channel in range(NUM_CHANNELS):
+        _square(plan, channel, relock - 8, 100)
+    for channel in range(4):
+        _square(plan, channel, gap - 10, 100)
+    plan.params.update({"act": CYCLES_PER_SAMPLE * relock + 1, "relock": relock, "gap": gap,
+                        "gap_at": CYCLES_PER_SAMPLE * gap + 2, "gap_cycles": 6})
+    return plan
+
+
 def reset_loses_events(seed):
     # Before the reset: events queued behind a stalled sink on channels 0 to
     # 7, and pulses on channels 8 to 15 staggered so that some have reported
