@@ -31,5 +31,9 @@ export PLACE_DENSITY ?= 0.70
 export PRE_FLOORPLAN_TCL = $(abspath $(SYN_DIR)../floorplan_pre.tcl)
 export POST_FLOORPLAN_TCL = $(abspath $(SYN_DIR)../floorplan_post.tcl)
 
+# Repair hold to 10 ps past the constraints' hold uncertainty, since routing
+# takes a few picoseconds back from paths that repair left just met
+export HOLD_SLACK_MARGIN = 10
+
 # Worst slack of each corner for the sign-off check
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)../corner_slack.tcl)
