@@ -25,13 +25,16 @@ module hdq_snap_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [TIME_WIDTH-1:0]      sample_count,
 
-    // Settings of the last arming, and the PRE that an arming in this cycle brings
+    // Settings of the last arming, the PRE that an arming in this cycle brings, and the active
+    // prescale, which the next arming takes
     input logic                           burst_source,
     input logic [          Channels-1:0]  trig_mask,
     input logic [SNAP_PRESCALE_WIDTH-1:0] prescale,
     input logic [     SNAP_PRE_WIDTH-1:0] pre,
     input logic [     SNAP_PRE_WIDTH-1:0] pre_plus_one,
     input logic [     SNAP_PRE_WIDTH-1:0] pre_now,
+    input logic                           arm_now,
+    input logic [SNAP_PRESCALE_WIDTH-1:0] prescale_active,
 
     // Fill start, now and as a load in this cycle sees it, and the state a load sees
     input logic                          fill_now,
@@ -251,11 +254,31 @@ module hdq_snap_decide
     end
   end
 
+  function automatic logic [PrescaleWidth-1:0] divisor_of(input logic [PrescaleWidth-1:0] n);
+    return (n == '0) ? PrescaleWidth'(1) : n;
+  endfunction
+
+  // Opens to go before the next kept one, after `opens` more opens (at most NUM_SLOTS) under
+  // divisor n
+  function automatic logic [PrescaleWidth-1:0] advance(input logic [PrescaleWidth-1:0] to_go,
+                                                       input logic [PlaceWidth-1:0] opens,
+                                                       input logic [PrescaleWidth-1:0] n);
+    logic [PrescaleWidth-1:0] beyond;
+    logic [PrescaleWidth-1:0] into;
+    beyond = PrescaleWidth'(opens) - to_go;
+    unique case (n)
+      PrescaleWidth'(1): into = '0;
+      PrescaleWidth'(2): into = {{(PrescaleWidth - 1) {1'b0}}, beyond[0]};
+      PrescaleWidth'(3): into = (beyond == PrescaleWidth'(3)) ? '0 : beyond;
+      default: into = beyond;
+    endcase
+    return (PrescaleWidth'(opens) < to_go) ? to_go - PrescaleWidth'(opens) : n - into;
+  endfunction
+
   // Candidates of one step: FORCE and burst in the first, then the opens of this step's slot
   // by lane. Prescale keeps the open whose number since the fill start is a multiple of N,
   // and we track how many opens are left to the next kept one.
   logic [PrescaleWidth-1:0]                                left;
-  logic [PrescaleWidth-1:0]                                left_next;
   logic [PrescaleWidth-1:0]                                divisor;
   logic [StepCandidates-1:0]                               step_valid;
   logic [StepCandidates-1:0]                               step_kept;
@@ -271,7 +294,7 @@ module hdq_snap_decide
   logic                                                    counting;
 
   // The prescale of an arming reaches the decisions loaded after it, like the other settings
-  assign divisor = (decide_prescale == '0) ? PrescaleWidth'(1) : decide_prescale;
+  assign divisor = divisor_of(decide_prescale);
   assign counting = decide_counting;
   assign free = armed && !taken;
 
@@ -313,23 +336,6 @@ module hdq_snap_decide
              (place == PlaceWidth'(2) && divisor == PrescaleWidth'(2)) ||
              (place == PlaceWidth'(3) && divisor == PrescaleWidth'(3)));
       end
-    end
-  end
-
-  always_comb begin
-    logic [PrescaleWidth-1:0] beyond;
-    logic [PrescaleWidth-1:0] into;
-    beyond = PrescaleWidth'(opens_now) - left;
-    unique case (divisor)
-      PrescaleWidth'(1): into = '0;
-      PrescaleWidth'(2): into = {{(PrescaleWidth - 1) {1'b0}}, beyond[0]};
-      PrescaleWidth'(3): into = (beyond == PrescaleWidth'(3)) ? '0 : beyond;
-      default: into = beyond;
-    endcase
-    if (PrescaleWidth'(opens_now) < left) begin
-      left_next = left - PrescaleWidth'(opens_now);
-    end else begin
-      left_next = divisor - into;
     end
   end
 
@@ -382,6 +388,71 @@ module hdq_snap_decide
     end
   end
 
+  // The numbering runs from the fill start to the next one, and a decision before that fill
+  // start takes the prescale of a later arming. So we keep the count under the armed prescale,
+  // which the next decision loads, and under the active prescale, which an arming takes. A
+  // commit that changes the active prescale finds its count from the opens so far, exact while
+  // they are fewer than the new divisor.
+  logic [PrescaleWidth-1:0] counted;
+  logic [PrescaleWidth-1:0] armed_left;
+  logic [PrescaleWidth-1:0] armed_left_next;
+  logic [PrescaleWidth-1:0] active_divisor;
+  logic [PrescaleWidth-1:0] active_divisor_now;
+  logic                     active_change;
+  logic [PrescaleWidth-1:0] active_left;
+  logic [PrescaleWidth-1:0] active_left_next;
+  logic                     active_exact;
+  logic                     active_exact_next;
+  logic [  PrescaleWidth:0] opens_total;
+  logic [PrescaleWidth+1:0] active_rest;
+
+  assign counted = (decide && counting) ? PrescaleWidth'(opens_now) : '0;
+  assign active_divisor_now = divisor_of(prescale_active);
+  assign active_change = active_divisor_now != active_divisor;
+  assign active_rest = {2'b00, active_divisor_now} - (PrescaleWidth + 2)'(opens_total) -
+      (PrescaleWidth + 2)'(counted);
+
+  always_comb begin
+    if (active_change) begin
+      active_left_next  = (active_rest == '0) ? active_divisor_now :
+          active_rest[PrescaleWidth-1:0];
+      active_exact_next = !active_rest[PrescaleWidth+1];
+    end else begin
+      active_left_next  = advance(active_left, PlaceWidth'(counted), active_divisor);
+      active_exact_next = active_exact;
+    end
+    if (arm_now) begin
+      armed_left_next = active_exact_next ? active_left_next : active_divisor_now;
+    end else begin
+      armed_left_next = advance(armed_left, PlaceWidth'(counted), divisor_of(prescale));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_left     <= PrescaleWidth'(1);
+      active_divisor <= PrescaleWidth'(1);
+      active_left    <= PrescaleWidth'(1);
+      active_exact   <= 1'b0;
+      opens_total    <= '0;
+    end else begin
+      active_divisor <= active_divisor_now;
+      if (fill_now) begin
+        armed_left   <= arm_now ? active_divisor_now : divisor_of(prescale);
+        active_left  <= active_divisor_now;
+        active_exact <= 1'b1;
+        opens_total  <= '0;
+      end else begin
+        armed_left   <= armed_left_next;
+        active_left  <= active_left_next;
+        active_exact <= active_exact_next;
+        if (!opens_total[PrescaleWidth]) begin
+          opens_total <= opens_total + (PrescaleWidth + 1)'(counted);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       left       <= PrescaleWidth'(1);
@@ -389,9 +460,11 @@ module hdq_snap_decide
       missed_sum <= '0;
     end else begin
       if (fill_now) begin
-        left <= (prescale == '0) ? PrescaleWidth'(1) : prescale;
+        left <= divisor_of(prescale);
+      end else if (tap_start) begin
+        left <= armed_left_next;
       end else if (decide && counting) begin
-        left <= left_next;
+        left <= advance(left, opens_now, divisor);
       end
       if (tap_start) begin
         taken      <= 1'b0;

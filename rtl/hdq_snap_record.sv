@@ -91,7 +91,8 @@ module hdq_snap_record
 
   // Arming. ARM and ABORT wait for a packet on the stream and drop everything else. The
   // settings are taken in the arming cycle, and the unit is armed from the fill start, the
-  // period after the next one, which the decision of that period already sees.
+  // period after the next one, which the decision of that period already sees. Armings a
+  // period apart wait for their own fill starts, so we keep two, each with its mode.
   snap_mode_e                          mode;
   logic                                burst_source;
   logic       [      Channels-1:0]     trig_mask;
@@ -103,8 +104,11 @@ module hdq_snap_record
   logic                                cut_pending;
   logic                                arm_now;
   logic                                arm_wait;
+  logic                                fill_due;
+  logic                                fill_due_off;
+  logic                                fill_later;
+  logic                                fill_later_off;
   logic       [         Width-1:0]     fill_start;
-  logic       [         Width-1:0]     fill_next;
   logic                                fill_now;
   logic                                go_idle;
 
@@ -134,7 +138,8 @@ module hdq_snap_record
     end
   end
 
-  assign fill_now = arm_wait && tap_start && count + 1'b1 == fill_next;
+  assign fill_now = fill_due && tap_start;
+  assign arm_wait = fill_due || fill_later;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,9 +154,11 @@ module hdq_snap_record
       capture_enable  <= '0;
       capture_channel <= '0;
       cut_pending     <= 1'b0;
-      arm_wait        <= 1'b0;
+      fill_due        <= 1'b0;
+      fill_due_off    <= 1'b0;
+      fill_later      <= 1'b0;
+      fill_later_off  <= 1'b0;
       fill_start      <= '0;
-      fill_next       <= '0;
     end else begin
       if (arm_now) begin
         mode         <= snap_cfg.mode;
@@ -166,11 +173,20 @@ module hdq_snap_record
           capture_enable[capture]  <= snap_cfg.capture[capture].enable;
           capture_channel[capture] <= snap_cfg.capture[capture].channel;
         end
-        arm_wait  <= 1'b1;
-        fill_next <= count + Width'(2);
-      end else if (fill_now) begin
-        arm_wait   <= 1'b0;
-        fill_start <= fill_next;
+      end
+
+      // An arming in a tap_start cycle waits for the next one, any other for the one after
+      if (tap_start) begin
+        fill_due       <= fill_later || arm_now;
+        fill_due_off   <= arm_now ? snap_cfg.mode == SNAP_OFF : fill_later_off;
+        fill_later     <= 1'b0;
+        fill_later_off <= 1'b0;
+      end else if (arm_now) begin
+        fill_later     <= 1'b1;
+        fill_later_off <= snap_cfg.mode == SNAP_OFF;
+      end
+      if (fill_now) begin
+        fill_start <= count + 1'b1;
       end
 
       if (cut && on_stream) begin
@@ -206,7 +222,7 @@ module hdq_snap_record
   logic [Width-1:0] fill_start_next;
   logic             fill_old_next;
 
-  assign fill_start_next = fill_now ? fill_next : fill_start;
+  assign fill_start_next = fill_now ? count + 1'b1 : fill_start;
   assign fill_old_next   = !fill_now && fill_old;
 
   // TIME_SET loads. At a tap_start the time base already shows the new period, so a load
@@ -242,7 +258,7 @@ module hdq_snap_record
   logic [         MissWidth-1:0] report_missed;
   logic                          counting_at_load;
 
-  assign counting_at_load = fill_now ? mode != SNAP_OFF : state != STATE_IDLE && !idle_now;
+  assign counting_at_load = fill_now ? !fill_due_off : state != STATE_IDLE && !idle_now;
 
   hdq_snap_decide #(
       .LANES             (LANES),
@@ -262,6 +278,8 @@ module hdq_snap_record
       .pre             (pre),
       .pre_plus_one    (pre_plus_one),
       .pre_now         (arm_now ? snap_cfg.pre : pre),
+      .arm_now         (arm_now),
+      .prescale_active (snap_cfg.prescale),
       .fill_now        (fill_now),
       .fill_start      (fill_start),
       .fill_old        (fill_old),
@@ -405,7 +423,7 @@ module hdq_snap_record
     if (!rst_n) begin
       state <= STATE_IDLE;
     end else if (fill_now) begin
-      state <= (mode == SNAP_OFF) ? STATE_IDLE : STATE_ARMED;
+      state <= fill_due_off ? STATE_IDLE : STATE_ARMED;
     end else begin
       unique case (state)
         STATE_ARMED: begin
@@ -543,10 +561,23 @@ module hdq_snap_record
   assert property (@(posedge clk) disable iff (!rst_n) readout_busy |-> state == STATE_SENDING)
   else $error("hdq_snap_record: readout outside the sending state");
 
-  a_fill_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      arm_wait |-> !negative(fill_next - count - 1'b1))
-  else $error("hdq_snap_record: fill start %0d already passed at count %0d", fill_next, count);
+  // The latest arming reaches its fill start at the first tap_start after it when it falls in
+  // a tap_start cycle, and at the second otherwise
+  logic [1:0] latest_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latest_due <= '0;
+    end else if (arm_now) begin
+      latest_due <= tap_start ? 2'd1 : 2'd2;
+    end else if (tap_start && latest_due != '0) begin
+      latest_due <= latest_due - 1'b1;
+    end
+  end
+
+  a_fill_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_start && latest_due == 2'd1 |-> fill_now)
+  else $error("hdq_snap_record: an arming missed its fill start at count %0d", count);
 
   // The armed prescale is loaded at an arming before a fill start or a counting decision
   // reads it, so its reset value is never read
