@@ -272,7 +272,9 @@ module tb;
   hdq_snap_cfg_t armed_cfg;
   hdq_snap_cfg_t cfg_next;
   longint fill_start;
-  longint fill_pending_at;
+  // Armings waiting for their fill starts, in order, each with the mode it took
+  longint fill_pending_at[$];
+  snap_mode_e fill_pending_mode[$];
   longint idle_pending_at;
   longint arm_at;
   bit arm_after_packet;
@@ -304,7 +306,8 @@ module tb;
     model_state = MODEL_IDLE;
     armed_cfg = SNAP_CFG_RESET;
     fill_start = 0;
-    fill_pending_at = -1;
+    fill_pending_at.delete();
+    fill_pending_mode.delete();
     idle_pending_at = -1;
     arm_at = -1;
     arm_after_packet = 1'b0;
@@ -451,12 +454,11 @@ module tb;
       idle_pending_at = -1;
       model_state = MODEL_IDLE;
     end
-    if (fill_pending_at >= 0 && decision >= fill_pending_at) begin
-      fill_start = fill_pending_at;
-      fill_pending_at = -1;
+    while (fill_pending_at.size() != 0 && decision >= fill_pending_at[0]) begin
+      fill_start = fill_pending_at.pop_front();
       drop_held(1'b0);
       prescale_number = 0;
-      model_state = (armed_cfg.mode == SNAP_OFF) ? MODEL_IDLE : MODEL_ARMED;
+      model_state = (fill_pending_mode.pop_front() == SNAP_OFF) ? MODEL_IDLE : MODEL_ARMED;
     end
     if (model_state == MODEL_IDLE) return;
     foreach (force_periods[index]) begin
@@ -597,7 +599,14 @@ module tb;
       end
       if (arm_at == cycle) begin
         armed_cfg = cfg_next;
-        fill_pending_at = first_period_from(cycle + 1);
+        // A later arming with the same fill start takes its place
+        if (fill_pending_at.size() != 0 &&
+            fill_pending_at[$] == first_period_from(cycle + 1)) begin
+          void'(fill_pending_at.pop_back());
+          void'(fill_pending_mode.pop_back());
+        end
+        fill_pending_at.push_back(first_period_from(cycle + 1));
+        fill_pending_mode.push_back(cfg_next.mode);
         arm_at = -1;
       end
       if (snap_cmd.force_record) force_periods.push_back(first_period_from(cycle + 1));
@@ -915,6 +924,79 @@ module tb;
     wait_cycles(200);
     if (seen_captured != captured_total) fail("captured count mismatch");
     if (seen_missed != missed_total) fail("missed count mismatch");
+
+    $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
+             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
+             packets_received, captured_total, missed_total, prescaled, odd_starts);
+    $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
+             corrected_seen, uncorrectable_seen, ready_checks);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+`elsif SNAP_CASE_ARM_QUEUE
+    // Armings a period apart, and a new prescale for the decision before a fill start
+    // An ARM with a FORCE, then an ARM or ABORT in the cycles around the FORCE's period r.
+    // Period r is the first arming's fill start, so the FORCE's record would start before it
+    // and is missed. A FORCE after both fill starts then takes the next sequence number.
+    for (int second = 0; second < 16; second++) begin
+      longint reference;
+      longint first_pulse;
+      longint second_pulse;
+      cfg = base_cfg(SNAP_CONTINUOUS, TAP_RAW, 16, 64);
+      for (int capture = 1; capture < Captures; capture++) cfg.capture[capture].enable = 1'b0;
+      arm(cfg);
+      wait_cycles(4 * 200);
+      reference = period_now() + 3;
+      first_pulse = port_of(reference) - 1 - (second % 4);
+      second_pulse = port_of(reference) + (second / 4);
+      while (cycle != first_pulse) @(negedge clk);
+      snap_cmd = '{arm: 1'b1, force_record: 1'b1, abort_record: 1'b0};
+      note_decision(first_period_from(cycle + 1));
+      @(negedge clk);
+      snap_cmd = '0;
+      while (cycle < second_pulse) @(negedge clk);
+      snap_cmd = '{arm: second % 2 == 0, force_record: 1'b0, abort_record: second % 2 == 1};
+      @(negedge clk);
+      snap_cmd = '0;
+      wait_cycles(4 * 40);
+      force_on(1'b0);
+      wait_quiet(5_000);
+    end
+
+    // A commit of prescale 2 or 3 and a wider trigger mask while a record fills, and an ARM
+    // in the first three cycles of the period D that decides the next open. D still counts
+    // from the earlier fill start, where the open is number 2, and takes the new prescale.
+    for (int trial = 0; trial < 6; trial++) begin
+      longint first_open;
+      longint decision;
+      cfg = base_cfg(SNAP_SINGLE, TAP_RAW, 16, 200);
+      for (int capture = 1; capture < Captures; capture++) cfg.capture[capture].enable = 1'b0;
+      cfg.trig_mask = 16'h0002;
+      arm(cfg);
+      wait_cycles(4 * 40);
+      first_open = period_now() + 4;
+      add_open(first_open, 1, 2);
+      wait_cycles(4 * 20);
+      cfg.trig_mask = 16'h0006;
+      cfg.prescale = 16'(2 + trial / 3);
+      snap_cfg = cfg;
+      cfg_next = cfg;
+      add_open(first_open + 60, 2, 2);
+      decision = first_open + 60 + SNAP_OPEN_DECISION;
+      while (cycle != port_of(decision) + (trial % 3)) @(negedge clk);
+      snap_cmd = '{arm: 1'b1, force_record: 1'b0, abort_record: 1'b0};
+      @(negedge clk);
+      snap_cmd = '0;
+      wait_cycles(4 * 40);
+      force_on(1'b0);
+      wait_quiet(5_000);
+    end
+
+    wait_cycles(200);
+    if (seen_captured != captured_total) fail("captured count mismatch");
+    if (seen_missed != missed_total) fail("missed count mismatch");
+    if (prescaled == 0) fail("no prescaled candidate");
 
     $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
              accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
