@@ -1248,6 +1248,14 @@ Record control
 count, which starts at the first sample period after reset and never follows
 a TIME_SET, and the record control and the flags work on that count.
 
+An arming takes the settings at once, and the decisions loaded after it use
+them. Its state change waits for its fill start, the period after the next
+one, at the first tap start after an arming in a tap start cycle and at the
+second after any other. Two armings can therefore wait at once, a period
+apart, and ``hdq_snap_record`` keeps both, each with the mode it took, so
+every arming takes effect at its own fill start and in order. A later arming
+with the same fill start takes the place of the earlier one.
+
 The candidates are decided in ``hdq_snap_decide``. Opens arrive over the four
 cycles of a period, are collected in one register and held in a second, so
 that every open of decision period ``D = q + 6`` is known when ``D`` starts.
@@ -1261,6 +1269,24 @@ into the period, and an arming after that reaches the next decision. A
 relock that cuts the period short ends the decision at the next tap start.
 The steps done so far are reported, and the opens of the lanes still to come
 are not decided, as the specification states.
+
+The prescale count is the number of opens still to go before the next kept
+one (``left``). Opens are numbered from a fill start to the next one, but the
+decisions between an arming and its fill start take the new prescale, so the
+count must be known under more than one divisor. The decision in progress
+counts under its own divisor, and beside it we keep the count under the armed
+prescale, which the next decision loads, and under the active prescale, which
+the next arming takes. All three see the same opens and restart at a fill
+start. Example: with prescale 1 one open has been counted, a COMMIT makes the
+prescale 3 and an ARM comes in ``M(D)``. Decision ``D`` loads a count of 2
+still to go, so the open of ``D`` (number 2) is dropped.
+
+A COMMIT that changes the active prescale to N restarts its count from the
+opens since the fill start, kept in a saturating counter. This is exact while
+they are at most N. With more, the count is marked inexact, and an arming
+that takes it gives the decisions before its fill start a count that starts
+afresh at N, so they can keep or drop the wrong opens. A COMMIT before the
+fill start of the numbering in progress always leaves an exact count.
 
 An accepted candidate fixes the first word of the window (the reference less
 the PRE used, halved) and the last sample, and ``hdq_snap_record`` lets the

@@ -392,9 +392,10 @@ module hdq_snap_decide
   // start takes the prescale of a later arming. So we keep the count under the armed prescale,
   // which the next decision loads, and under the active prescale, which an arming takes. A
   // commit that changes the active prescale finds its count from the opens so far, exact while
-  // they are fewer than the new divisor.
+  // they are at most the new divisor.
   logic [PrescaleWidth-1:0] counted;
   logic [PrescaleWidth-1:0] armed_left;
+  logic [PrescaleWidth-1:0] armed_left_kept;
   logic [PrescaleWidth-1:0] armed_left_next;
   logic [PrescaleWidth-1:0] active_divisor;
   logic [PrescaleWidth-1:0] active_divisor_now;
@@ -421,10 +422,12 @@ module hdq_snap_decide
       active_left_next  = advance(active_left, PlaceWidth'(counted), active_divisor);
       active_exact_next = active_exact;
     end
+    // A decision loaded in the arming cycle still takes the prescale armed before it
+    armed_left_kept = advance(armed_left, PlaceWidth'(counted), divisor_of(prescale));
     if (arm_now) begin
       armed_left_next = active_exact_next ? active_left_next : active_divisor_now;
     end else begin
-      armed_left_next = advance(armed_left, PlaceWidth'(counted), divisor_of(prescale));
+      armed_left_next = armed_left_kept;
     end
   end
 
@@ -462,7 +465,7 @@ module hdq_snap_decide
       if (fill_now) begin
         left <= divisor_of(prescale);
       end else if (tap_start) begin
-        left <= armed_left_next;
+        left <= armed_left_kept;
       end else if (decide && counting) begin
         left <= advance(left, opens_now, divisor);
       end

@@ -965,9 +965,10 @@ module tb;
     end
 
     // A commit of prescale 2 or 3 and a wider trigger mask while a record fills, and an ARM
-    // in the first three cycles of the period D that decides the next open. D still counts
-    // from the earlier fill start, where the open is number 2, and takes the new prescale.
-    for (int trial = 0; trial < 6; trial++) begin
+    // in one of the four cycles from M(D), D being the period that decides the next open. D
+    // still counts from the earlier fill start, where the open is number 2. An ARM in the
+    // first three cycles brings the new mask and prescale to D, one in M(D) + 3 does not.
+    for (int trial = 0; trial < 8; trial++) begin
       longint first_open;
       longint decision;
       cfg = base_cfg(SNAP_SINGLE, TAP_RAW, 16, 200);
@@ -979,12 +980,12 @@ module tb;
       add_open(first_open, 1, 2);
       wait_cycles(4 * 20);
       cfg.trig_mask = 16'h0006;
-      cfg.prescale = 16'(2 + trial / 3);
+      cfg.prescale = 16'(2 + trial / 4);
       snap_cfg = cfg;
       cfg_next = cfg;
-      add_open(first_open + 60, 2, 2);
+      add_open(first_open + 60, (trial % 4 == 3) ? 1 : 2, 2);
       decision = first_open + 60 + SNAP_OPEN_DECISION;
-      while (cycle != port_of(decision) + (trial % 3)) @(negedge clk);
+      while (cycle != port_of(decision) + (trial % 4)) @(negedge clk);
       snap_cmd = '{arm: 1'b1, force_record: 1'b0, abort_record: 1'b0};
       @(negedge clk);
       snap_cmd = '0;
