@@ -618,6 +618,50 @@ def check_forced_restart(run, expected, failures):
         failures.error("the forced applies do not fall both on and off a block start three samples later")
 
 
+CMD_ADDRESS = 0x010
+COMMIT_ADDRESS = 0x00C
+SNAP_PRESCALE_ADDRESS = 0x318
+CMD_SNAP_ARM = 0x08
+CMD_SNAP_FORCE = 0x10
+CMD_SNAP_ABORT = 0x20
+# first sample period of a FORCE written in w: the first with M(r) >= w + 2
+FORCE_DELAY = 2
+# an open qualified at q is decided in period q + 6
+OPEN_DECISION = 6
+
+
+def check_arm_twice(run, expected, failures):
+    """A SNAP_ARM with SNAP_FORCE, then SNAP_ABORT and SNAP_ARM completing at each cycle from
+    M(r) - 1 to M(r) + 2 of the FORCE's period r, and the model misses each such FORCE."""
+    if expected is None:
+        failures.error("no model prediction, so the FORCE periods are unknown")
+        return
+    epoch = last_epoch(expected)
+    timeline = epoch.timeline
+    commands = [(cycle, data) for cycle, address, data in run.register_writes()
+                if address == CMD_ADDRESS and cycle >= run.last_release]
+    reached = set()
+    for index, (cycle, data) in enumerate(commands[:-1]):
+        second, kind = commands[index + 1]
+        if data & (CMD_SNAP_ARM | CMD_SNAP_FORCE) != CMD_SNAP_ARM | CMD_SNAP_FORCE:
+            continue
+        if kind not in (CMD_SNAP_ARM, CMD_SNAP_ABORT):
+            continue
+        reference = timeline.first_starting_at(cycle + FORCE_DELAY)
+        offset = second - int(timeline.edge_of(reference))
+        name = "SNAP_ARM" if kind == CMD_SNAP_ARM else "SNAP_ABORT"
+        decided = [what for period, _, what in epoch.snapshots.counts if period == reference]
+        print(f"arm twice: FORCE of period {reference}, {name} completing at M(r) {offset:+d}, "
+              f"the model counts {decided}")
+        if decided != ["missed"]:
+            failures.error(f"the model does not miss the FORCE of period {reference}")
+        reached.add((name, offset))
+    for name in ("SNAP_ABORT", "SNAP_ARM"):
+        for offset in range(-1, 3):
+            if (name, offset) not in reached:
+                failures.error(f"no {name} completing at M(r) {offset:+d} after a SNAP_ARM with SNAP_FORCE")
+
+
 NUM_SLOTS = 4
 
 
@@ -836,6 +880,7 @@ TARGETS = {
     "cfd_subsample_noisy": ("cfd_report",),
     "commit_forced_pileup": ("forced_pileup", "live_after_stop"),
     "commit_forced_restart": ("forced_restart", "live_after_stop"),
+    "snap_arm_twice": ("arm_twice",),
 }
 
 
@@ -882,6 +927,8 @@ def main(argv=None):
         check_forced_restart(run, expected, failures)
     if "live_after_stop" in targets:
         check_live_after_stop(run, expected, failures)
+    if "arm_twice" in targets:
+        check_arm_twice(run, expected, failures)
     if "live_boundary" in targets:
         check_live_boundary(run, expected, failures)
     if "spec_time_set" in targets:

@@ -1521,6 +1521,25 @@ def snap_reset_mid_readout(seed):
     return plan
 
 
+# Two armings a few cycles apart. Round N writes SNAP_ARM and SNAP_FORCE
+# together so that the FORCE takes period round_N as its reference and fill
+# start, then SNAP_ABORT or SNAP_ARM completing at M(round_N) + offset_N, and
+# later a FORCE whose record carries the sequence number. Noise only.
+SNAP_ARM_TWICE_OFFSETS = (2, 1, 0, -1)
+
+
+def snap_arm_twice(seed):
+    first, spacing = FIRST_PULSE + 500, 400
+    rounds = 2 * len(SNAP_ARM_TWICE_OFFSETS)
+    plan = Plan(first + rounds * spacing + 1000)
+    for index in range(rounds):
+        plan.params.update({f"round_{index}": first + index * spacing,
+                            f"offset_{index}": SNAP_ARM_TWICE_OFFSETS[index // 2],
+                            f"abort_{index}": int(index % 2 == 0)})
+    plan.params.update({"rounds": rounds, "pre": 16, "length": 64})
+    return plan
+
+
 def fairness_quarter_snapshots(seed):
     # The fairness run of fairness_quarter_spectra, with continuous snapshots
     # of four channels on their own budget instead of spectra

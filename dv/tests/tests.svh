@@ -93,6 +93,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "snap_budget_zero_mid_packet.svh"
 `include "snap_ecc.svh"
 `include "snap_reset_mid_readout.svh"
+`include "snap_arm_twice.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -205,6 +206,7 @@ bit test_claimed;
 `HDQ_TEST(snap_budget_zero_mid_packet, snap_budget_zero_mid_packet)
 `HDQ_TEST(snap_ecc, snap_ecc)
 `HDQ_TEST(snap_reset_mid_readout, snap_reset_mid_readout)
+`HDQ_TEST(snap_arm_twice, snap_arm_twice)
 `HDQ_TEST(fairness_quarter_snapshots, fairness_quarter)
 
 `undef HDQ_TEST
