@@ -662,6 +662,44 @@ def check_arm_twice(run, expected, failures):
                 failures.error(f"no {name} completing at M(r) {offset:+d} after a SNAP_ARM with SNAP_FORCE")
 
 
+def check_prescale_change(run, expected, failures):
+    """A SNAP_ARM acting in each of the first three cycles of the decision period of a channel 2
+    open that is number 2 since the fill start, under a new SNAP_PRESCALE of 2 and of 3."""
+    if expected is None:
+        failures.error("no model prediction, so the decision periods are unknown")
+        return
+    epoch = last_epoch(expected)
+    timeline = epoch.timeline
+    writes = [(cycle, address, data) for cycle, address, data in run.register_writes() if cycle >= run.last_release]
+    decisions = [int(q) + OPEN_DECISION for q in epoch.channels[2].qualified]
+    first_opens = [int(q) + OPEN_DECISION for q in epoch.channels[1].qualified]
+    arms = [cycle + 1 for cycle, address, data in writes if address == CMD_ADDRESS and data & CMD_SNAP_ARM]
+    reached = set()
+    for previous, act in zip(arms, arms[1:]):
+        periods = [period for period in decisions if 0 <= act - int(timeline.edge_of(period)) <= 2]
+        if not periods:
+            continue
+        period = periods[0]
+        commits = [cycle for cycle, address, data in writes if address == COMMIT_ADDRESS and data & 1 and cycle < act]
+        shadow = [data for cycle, address, data in writes if address == SNAP_PRESCALE_ADDRESS and cycle < commits[-1]]
+        prescale = shadow[-1] & 0xFFFF
+        fill_start = timeline.first_starting_at(previous + 1)
+        numbered = sum(1 for decided in first_opens if fill_start <= decided < period) + 1
+        counted = [what for decided, _, what in epoch.snapshots.counts if decided == period]
+        offset = act - int(timeline.edge_of(period))
+        print(f"prescale change: open number {numbered} decided in period {period}, SNAP_ARM acting at "
+              f"M(D) + {offset}, prescale {prescale}, the model counts {counted}")
+        if numbered != 2:
+            failures.error(f"the open decided in period {period} is number {numbered}, not 2")
+        if counted != ([] if prescale == 3 else ["missed"]):
+            failures.error(f"the model counts {counted} for the open of period {period} under prescale {prescale}")
+        reached.add((prescale, offset))
+    for prescale in (2, 3):
+        for offset in range(3):
+            if (prescale, offset) not in reached:
+                failures.error(f"no SNAP_ARM acting at M(D) + {offset} under prescale {prescale}")
+
+
 NUM_SLOTS = 4
 
 
@@ -881,6 +919,7 @@ TARGETS = {
     "commit_forced_pileup": ("forced_pileup", "live_after_stop"),
     "commit_forced_restart": ("forced_restart", "live_after_stop"),
     "snap_arm_twice": ("arm_twice",),
+    "snap_prescale_change": ("prescale_change",),
 }
 
 
@@ -929,6 +968,8 @@ def main(argv=None):
         check_live_after_stop(run, expected, failures)
     if "arm_twice" in targets:
         check_arm_twice(run, expected, failures)
+    if "prescale_change" in targets:
+        check_prescale_change(run, expected, failures)
     if "live_boundary" in targets:
         check_live_boundary(run, expected, failures)
     if "spec_time_set" in targets:

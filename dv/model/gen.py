@@ -1540,6 +1540,26 @@ def snap_arm_twice(seed):
     return plan
 
 
+# A new prescale for the decision in progress. In FIXED mode with RISE_QUAL 3
+# a square on channel 1 opens at open_N and fills a record, and one on channel
+# 2 opens 60 samples later and is decided in period open_N + 68, in whose
+# first three cycles a SNAP_ARM acts (arm_N from 0 to 2) after a COMMIT of a
+# mask of channels 1 and 2 and SNAP_PRESCALE prescale_N.
+SNAP_PRESCALE_CASES = tuple((prescale, arm) for prescale in (2, 3) for arm in (0, 1, 2))
+
+
+def snap_prescale_change(seed):
+    first, spacing = FIRST_PULSE + 1000, 600
+    plan = Plan(first + len(SNAP_PRESCALE_CASES) * spacing + 1500)
+    for index, (prescale, arm) in enumerate(SNAP_PRESCALE_CASES):
+        opened = first + index * spacing
+        _square(plan, 1, opened, 30)
+        _square(plan, 2, opened + 60, 30)
+        plan.params.update({f"open_{index}": opened, f"prescale_{index}": prescale, f"arm_{index}": arm})
+    plan.params.update({"rounds": len(SNAP_PRESCALE_CASES), "last": first + len(SNAP_PRESCALE_CASES) * spacing})
+    return plan
+
+
 def fairness_quarter_snapshots(seed):
     # The fairness run of fairness_quarter_spectra, with continuous snapshots
     # of four channels on their own budget instead of spectra

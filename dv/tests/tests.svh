@@ -94,6 +94,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "snap_ecc.svh"
 `include "snap_reset_mid_readout.svh"
 `include "snap_arm_twice.svh"
+`include "snap_prescale_change.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -207,6 +208,7 @@ bit test_claimed;
 `HDQ_TEST(snap_ecc, snap_ecc)
 `HDQ_TEST(snap_reset_mid_readout, snap_reset_mid_readout)
 `HDQ_TEST(snap_arm_twice, snap_arm_twice)
+`HDQ_TEST(snap_prescale_change, snap_prescale_change)
 `HDQ_TEST(fairness_quarter_snapshots, fairness_quarter)
 
 `undef HDQ_TEST
