@@ -618,6 +618,93 @@ def check_forced_restart(run, expected, failures):
         failures.error("the forced applies do not fall both on and off a block start three samples later")
 
 
+# Distances from a restarting take to the settle point of the restart or
+# reacquisition in progress that each restart test must reach
+RESTART_DISTANCES = {1, 2, 3, 4}
+# the distance at which the earlier settle point would pass as live
+RESTART_FAULT_DISTANCE = 3
+
+
+def _takes_before_settle(result):
+    """(take, distance, earlier span) of every restarting take made while an earlier restart or
+    reacquisition has not settled, the distance counted to its first settled sample."""
+    found = []
+    spans = result.unsettled or []
+    for sample, _, restart, forced in result.applied[1:]:
+        if not restart or forced:
+            continue
+        earlier = [(start, end) for start, end in spans if start <= sample < end]
+        if earlier:
+            found.append((sample, earlier[-1][1] - sample, earlier[-1]))
+    return found
+
+
+def check_restart_before_settle(run, expected, failures, after):
+    """Every channel takes a restarting set 1, 2, 3 and 4 samples before an earlier restart
+    (`after` "restart") or a reacquisition after a forced close ("reacquisition") settles.
+
+    In the restart test a square on pulse_channel must open the trigger at
+    the settle point that the take three samples before it leaves not live.
+    """
+    if expected is None:
+        failures.error("no model prediction, so the takes and settle points are unknown")
+        return
+    epoch = last_epoch(expected)
+    pulse_channel = run.params.get("pulse_channel")
+    for channel, result in enumerate(epoch.channels):
+        found = _takes_before_settle(result)
+        reached = set()
+        for take, distance, (start, end) in found:
+            closes = {event.close for event in result.events if event.forced}
+            if after == "reacquisition" and start not in closes:
+                continue
+            if after == "restart" and start in closes:
+                continue
+            reached.add(distance)
+            opened = [int(sample) for sample, _ in result.opens if sample == end]
+            if channel == pulse_channel and distance == RESTART_FAULT_DISTANCE and not opened:
+                failures.error(f"channel {channel}: no trigger open at the settle point {end} of a take {distance} before it")
+            if channel in (0, pulse_channel):
+                print(f"restart: channel {channel}: take at {take}, {distance} before the {after} settles at {end}"
+                      f"{', a trigger open there' if opened else ''}")
+        missing = RESTART_DISTANCES - reached
+        if missing:
+            failures.error(f"channel {channel}: no take {sorted(missing)} samples before a {after} settles")
+
+
+def check_live_while_stopped(run, expected, failures):
+    """Each LIVE read while acquisition is stopped equals the model's count of live samples.
+
+    The test stops acquisition after each round, and every stop must be
+    followed by a read of every channel before acquisition starts again.
+    """
+    if expected is None:
+        failures.error("no model prediction, so the LIVE reads are unchecked")
+        return
+    writes = [(cycle, data & 1) for cycle, address, data in run.register_writes()
+              if address == CTRL_ADDRESS and cycle >= run.last_release]
+    stops = [cycle for cycle, enabled in writes if not enabled]
+    if not stops:
+        failures.error("acquisition was never stopped, so no LIVE read is exact")
+        return
+    live = live_counter(expected)
+    reads = live_reads(run)
+    for stop in stops:
+        starts = [cycle for cycle, enabled in writes if enabled and cycle > stop]
+        end = starts[0] if starts else math.inf
+        seen = set()
+        for cycle, channel, value in reads:
+            if not stop + LIVE_STOP_SETTLE <= cycle < end:
+                continue
+            seen.add(channel)
+            want = live(channel, cycle)
+            if value != want:
+                failures.mismatch(cycle, f"LIVE({channel}) {want} while stopped", f"{value} ({value - want:+d})")
+        if len(seen) != NUM_CHANNELS:
+            failures.error(f"LIVE read on {len(seen)} of {NUM_CHANNELS} channels in the stop at cycle {stop}")
+    print(f"live: {len(stops)} stops, every LIVE read in them compared exactly")
+
+
 CMD_ADDRESS = 0x010
 COMMIT_ADDRESS = 0x00C
 SNAP_PRESCALE_ADDRESS = 0x318
@@ -918,6 +1005,7 @@ TARGETS = {
     "cfd_subsample_noisy": ("cfd_report",),
     "commit_forced_pileup": ("forced_pileup", "live_after_stop"),
     "commit_forced_restart": ("forced_restart", "live_after_stop"),
+    "commit_restart_at_settle": ("restart_settle", "live_while_stopped"),
     "snap_arm_twice": ("arm_twice",),
     "snap_prescale_change": ("prescale_change",),
 }
@@ -966,6 +1054,10 @@ def main(argv=None):
         check_forced_restart(run, expected, failures)
     if "live_after_stop" in targets:
         check_live_after_stop(run, expected, failures)
+    if "restart_settle" in targets:
+        check_restart_before_settle(run, expected, failures, "restart")
+    if "live_while_stopped" in targets:
+        check_live_while_stopped(run, expected, failures)
     if "arm_twice" in targets:
         check_arm_twice(run, expected, failures)
     if "prescale_change" in targets:

@@ -671,6 +671,28 @@ def commit_forced_restart(seed):
     return _forced_trains(-1)
 
 
+# A second restarting take a few samples before the first one settles. Each
+# round commits a new CH_PZ that every channel takes at take_N, and another
+# that it takes at second_N, `distance` samples before the shaping of the
+# first restart settles (at take_N + 4 + 2k + m). A square on channel 4 rises
+# at that settle point, where the channel is not live.
+RESTART_DISTANCES = (1, 2, 4, 3)
+RESTART_RISE = 64
+RESTART_FLAT = 40
+
+
+def commit_restart_at_settle(seed):
+    first, spacing = FIRST_PULSE + 1000, 1200
+    settle = 4 + 2 * RESTART_RISE + RESTART_FLAT
+    plan = Plan(first + len(RESTART_DISTANCES) * spacing + 1000)
+    for index, distance in enumerate(RESTART_DISTANCES):
+        take = first + index * spacing
+        _square(plan, 4, take + settle, 20, 400)
+        plan.params.update({f"take_{index}": take, f"second_{index}": take + settle - distance})
+    plan.params.update({"rounds": len(RESTART_DISTANCES), "rise": RESTART_RISE, "flat": RESTART_FLAT, "pulse_channel": 4})
+    return plan
+
+
 def time_set_block_start(seed):
     # Four TIME_SET cases while stopped, each on its own channel: a load that
     # sets the count back by 1, 2 and 3 samples onto the block that started

@@ -85,6 +85,8 @@ class ChannelResult:
     x: np.ndarray | None = None
     sat: np.ndarray | None = None
     fast: np.ndarray | None = None
+    # (first sample, first settled sample) of every restart and reacquisition
+    unsettled: list | None = None
 
 
 def _spans_mask(length: int, spans) -> np.ndarray:
@@ -966,6 +968,7 @@ class ChannelModel:
             x=self.x,
             sat=self.sat,
             fast=self.f,
+            unsettled=list(self.unsettled),
         )
 
     def _open_event(self) -> ChannelEvent | None:
