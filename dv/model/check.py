@@ -1006,6 +1006,7 @@ TARGETS = {
     "commit_forced_pileup": ("forced_pileup", "live_after_stop"),
     "commit_forced_restart": ("forced_restart", "live_after_stop"),
     "commit_restart_at_settle": ("restart_settle", "live_while_stopped"),
+    "commit_restart_at_reacquisition": ("reacquisition_settle", "live_while_stopped"),
     "snap_arm_twice": ("arm_twice",),
     "snap_prescale_change": ("prescale_change",),
 }
@@ -1056,6 +1057,8 @@ def main(argv=None):
         check_live_after_stop(run, expected, failures)
     if "restart_settle" in targets:
         check_restart_before_settle(run, expected, failures, "restart")
+    if "reacquisition_settle" in targets:
+        check_restart_before_settle(run, expected, failures, "reacquisition")
     if "live_while_stopped" in targets:
         check_live_while_stopped(run, expected, failures)
     if "arm_twice" in targets:

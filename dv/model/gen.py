@@ -693,6 +693,32 @@ def commit_restart_at_settle(seed):
     return plan
 
 
+# The same against a baseline reacquisition. A square on every channel opens
+# an event in FIXED mode that MAX_DURATION closes at c, the window refills
+# from the first block after c, and the eighth block comes into use at the
+# block start S, nine blocks of 8 samples after the first one. A new CH_PZ is
+# taken `distance` samples before S. Sample n is file period n + 7, with the
+# reset released at phase 0 and no lane skew.
+REACQUISITION_MAX_DURATION = 100
+REACQUISITION_BLOCK = 8
+LOCK_PERIOD = 7
+
+
+def commit_restart_at_reacquisition(seed):
+    first, spacing = FIRST_PULSE + 1000, 600
+    plan = Plan(first + len(RESTART_DISTANCES) * spacing + 1000)
+    for index, distance in enumerate(RESTART_DISTANCES):
+        opened = first + index * spacing
+        close = opened + REACQUISITION_MAX_DURATION
+        for channel in range(NUM_CHANNELS):
+            _square(plan, channel, opened, REACQUISITION_MAX_DURATION + 1)
+        block = -(-(close - LOCK_PERIOD + 1) // REACQUISITION_BLOCK) * REACQUISITION_BLOCK
+        settle = block + 9 * REACQUISITION_BLOCK + LOCK_PERIOD
+        plan.params.update({f"open_{index}": opened, f"settle_{index}": settle, f"take_{index}": settle - distance})
+    plan.params.update({"rounds": len(RESTART_DISTANCES), "max_duration": REACQUISITION_MAX_DURATION})
+    return plan
+
+
 def time_set_block_start(seed):
     # Four TIME_SET cases while stopped, each on its own channel: a load that
     # sets the count back by 1, 2 and 3 samples onto the block that started

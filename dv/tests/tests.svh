@@ -48,6 +48,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "commit_forced_pileup.svh"
 `include "commit_forced_restart.svh"
 `include "commit_restart_at_settle.svh"
+`include "commit_restart_at_reacquisition.svh"
 `include "time_set_block_start.svh"
 `include "pair_common.svh"
 `include "pair_tie_same_cycle.svh"
@@ -160,6 +161,7 @@ bit test_claimed;
 `HDQ_TEST(commit_forced_pileup, commit_forced_pileup)
 `HDQ_TEST(commit_forced_restart, commit_forced_restart)
 `HDQ_TEST(commit_restart_at_settle, commit_restart_at_settle)
+`HDQ_TEST(commit_restart_at_reacquisition, commit_restart_at_reacquisition)
 `HDQ_TEST(time_set_block_start, time_set_block_start)
 `HDQ_TEST(pair_tie_same_cycle, pair_tie_same_cycle)
 `HDQ_TEST(pair_unmatched_window_edge, pair_unmatched_window_edge)
