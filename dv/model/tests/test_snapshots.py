@@ -321,3 +321,33 @@ def test_a_period_cut_by_a_relock_decides_the_opens_of_its_first_lanes_only():
     # period 10,000 lasts two cycles: channel 1 (lane 0) is decided, channel 9 (lane 2) is not
     assert [record.candidate.channel for record in result.records] == [1]
     assert len(result.counts) == 1
+
+
+@pytest.mark.parametrize("second", [config.CMD_SNAP_ARM, config.CMD_SNAP_ABORT])
+@pytest.mark.parametrize("offset", [-1, 0, 1, 2])
+def test_a_second_arming_before_the_first_fill_start_leaves_the_first_in_force(second, offset):
+    # ARM and FORCE complete in M(10,000) - 5, so both take period 10,000; the
+    # second command completes in M(10,000) + offset and fills from 10,001
+    results = [channel(number) for number in range(16)]
+    system = settings(captures=((5, True),) + ((0, False),) * 3, mode=config.SNAP_CONTINUOUS, pre=16, length=64)
+    commands = [(4000, config.CMD_SNAP_ARM, {}), (4 * 10_000 - 5, config.CMD_SNAP_ARM | config.CMD_SNAP_FORCE, {}),
+                (4 * 10_000 + offset, second, {}), (4 * 10_017 - 2, config.CMD_SNAP_FORCE, {}),
+                (4 * 10_018 - 2, config.CMD_SNAP_FORCE, {})]
+    result, _ = run(results, [(-1, system)], commands=commands)
+    # the first FORCE starts before fill start 10,000, the second before 10,001
+    assert [(period, what) for period, _, what in result.counts] == [(10_000, "missed"), (10_017, "missed"), (10_018, "captured")]
+    [record] = result.records
+    assert (record.sequence, record.first) == (0, 10_002)
+
+
+@pytest.mark.parametrize("prescale, counted", [(3, ["captured"]), (2, ["captured", "missed"])])
+@pytest.mark.parametrize("act", [0, 1, 2])
+def test_a_new_prescale_reaches_the_decision_of_an_arming_in_its_first_cycles(prescale, counted, act):
+    # channel 1's open fills a record, channel 2's is number 2 and decided in
+    # period 10,068, in whose cycle M(D) + act a SNAP_ARM takes the new mask and prescale
+    results = [channel(number, qualified={1: (10_002,), 2: (10_062,)}.get(number, ())) for number in range(16)]
+    old = settings(captures=((1, True),) + ((0, False),) * 3, mode=config.SNAP_SINGLE, trig_mask=0x2, prescale=1, pre=16, length=200)
+    new = replace(old, snap=replace(old.snap, trig_mask=0x6, prescale=prescale))
+    commands = [(4000, config.CMD_SNAP_ARM, {}), (4 * 10_068 - 1 + act, config.CMD_SNAP_ARM, {})]
+    result, _ = run(results, [(-1, old), (4 * 10_030, new)], commands=commands)
+    assert [what for _, _, what in result.counts] == counted
