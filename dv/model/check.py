@@ -618,6 +618,175 @@ def check_forced_restart(run, expected, failures):
         failures.error("the forced applies do not fall both on and off a block start three samples later")
 
 
+# Distances from a restarting take to the settle point of the restart or
+# reacquisition in progress that each restart test must reach
+RESTART_DISTANCES = {1, 2, 3, 4}
+# the distance at which the earlier settle point would pass as live
+RESTART_FAULT_DISTANCE = 3
+
+
+def _takes_before_settle(result):
+    """(take, distance, earlier span) of every restarting take made while an earlier restart or
+    reacquisition has not settled, the distance counted to its first settled sample."""
+    found = []
+    spans = result.unsettled or []
+    for sample, _, restart, forced in result.applied[1:]:
+        if not restart or forced:
+            continue
+        earlier = [(start, end) for start, end in spans if start <= sample < end]
+        if earlier:
+            found.append((sample, earlier[-1][1] - sample, earlier[-1]))
+    return found
+
+
+def check_restart_before_settle(run, expected, failures, after):
+    """Every channel takes a restarting set 1, 2, 3 and 4 samples before an earlier restart
+    (`after` "restart") or a reacquisition after a forced close ("reacquisition") settles.
+
+    In the restart test a square on pulse_channel must open the trigger at
+    the settle point that the take three samples before it leaves not live.
+    """
+    if expected is None:
+        failures.error("no model prediction, so the takes and settle points are unknown")
+        return
+    epoch = last_epoch(expected)
+    pulse_channel = run.params.get("pulse_channel")
+    for channel, result in enumerate(epoch.channels):
+        found = _takes_before_settle(result)
+        reached = set()
+        for take, distance, (start, end) in found:
+            closes = {event.close for event in result.events if event.forced}
+            if after == "reacquisition" and start not in closes:
+                continue
+            if after == "restart" and start in closes:
+                continue
+            reached.add(distance)
+            opened = [int(sample) for sample, _ in result.opens if sample == end]
+            if channel == pulse_channel and distance == RESTART_FAULT_DISTANCE and not opened:
+                failures.error(f"channel {channel}: no trigger open at the settle point {end} of a take {distance} before it")
+            if channel in (0, pulse_channel):
+                print(f"restart: channel {channel}: take at {take}, {distance} before the {after} settles at {end}"
+                      f"{', a trigger open there' if opened else ''}")
+        missing = RESTART_DISTANCES - reached
+        if missing:
+            failures.error(f"channel {channel}: no take {sorted(missing)} samples before a {after} settles")
+
+
+def check_live_while_stopped(run, expected, failures):
+    """Each LIVE read while acquisition is stopped equals the model's count of live samples.
+
+    The test stops acquisition after each round, and every stop must be
+    followed by a read of every channel before acquisition starts again.
+    """
+    if expected is None:
+        failures.error("no model prediction, so the LIVE reads are unchecked")
+        return
+    writes = [(cycle, data & 1) for cycle, address, data in run.register_writes()
+              if address == CTRL_ADDRESS and cycle >= run.last_release]
+    stops = [cycle for cycle, enabled in writes if not enabled]
+    if not stops:
+        failures.error("acquisition was never stopped, so no LIVE read is exact")
+        return
+    live = live_counter(expected)
+    reads = live_reads(run)
+    for stop in stops:
+        starts = [cycle for cycle, enabled in writes if enabled and cycle > stop]
+        end = starts[0] if starts else math.inf
+        seen = set()
+        for cycle, channel, value in reads:
+            if not stop + LIVE_STOP_SETTLE <= cycle < end:
+                continue
+            seen.add(channel)
+            want = live(channel, cycle)
+            if value != want:
+                failures.mismatch(cycle, f"LIVE({channel}) {want} while stopped", f"{value} ({value - want:+d})")
+        if len(seen) != NUM_CHANNELS:
+            failures.error(f"LIVE read on {len(seen)} of {NUM_CHANNELS} channels in the stop at cycle {stop}")
+    print(f"live: {len(stops)} stops, every LIVE read in them compared exactly")
+
+
+CMD_ADDRESS = 0x010
+COMMIT_ADDRESS = 0x00C
+SNAP_PRESCALE_ADDRESS = 0x318
+CMD_SNAP_ARM = 0x08
+CMD_SNAP_FORCE = 0x10
+CMD_SNAP_ABORT = 0x20
+# first sample period of a FORCE written in w: the first with M(r) >= w + 2
+FORCE_DELAY = 2
+# an open qualified at q is decided in period q + 6
+OPEN_DECISION = 6
+
+
+def check_arm_twice(run, expected, failures):
+    """A SNAP_ARM with SNAP_FORCE, then SNAP_ABORT and SNAP_ARM completing at each cycle from
+    M(r) - 1 to M(r) + 2 of the FORCE's period r, and the model misses each such FORCE."""
+    if expected is None:
+        failures.error("no model prediction, so the FORCE periods are unknown")
+        return
+    epoch = last_epoch(expected)
+    timeline = epoch.timeline
+    commands = [(cycle, data) for cycle, address, data in run.register_writes()
+                if address == CMD_ADDRESS and cycle >= run.last_release]
+    reached = set()
+    for index, (cycle, data) in enumerate(commands[:-1]):
+        second, kind = commands[index + 1]
+        if data & (CMD_SNAP_ARM | CMD_SNAP_FORCE) != CMD_SNAP_ARM | CMD_SNAP_FORCE:
+            continue
+        if kind not in (CMD_SNAP_ARM, CMD_SNAP_ABORT):
+            continue
+        reference = timeline.first_starting_at(cycle + FORCE_DELAY)
+        offset = second - int(timeline.edge_of(reference))
+        name = "SNAP_ARM" if kind == CMD_SNAP_ARM else "SNAP_ABORT"
+        decided = [what for period, _, what in epoch.snapshots.counts if period == reference]
+        print(f"arm twice: FORCE of period {reference}, {name} completing at M(r) {offset:+d}, "
+              f"the model counts {decided}")
+        if decided != ["missed"]:
+            failures.error(f"the model does not miss the FORCE of period {reference}")
+        reached.add((name, offset))
+    for name in ("SNAP_ABORT", "SNAP_ARM"):
+        for offset in range(-1, 3):
+            if (name, offset) not in reached:
+                failures.error(f"no {name} completing at M(r) {offset:+d} after a SNAP_ARM with SNAP_FORCE")
+
+
+def check_prescale_change(run, expected, failures):
+    """A SNAP_ARM acting in each of the first three cycles of the decision period of a channel 2
+    open that is number 2 since the fill start, under a new SNAP_PRESCALE of 2 and of 3."""
+    if expected is None:
+        failures.error("no model prediction, so the decision periods are unknown")
+        return
+    epoch = last_epoch(expected)
+    timeline = epoch.timeline
+    writes = [(cycle, address, data) for cycle, address, data in run.register_writes() if cycle >= run.last_release]
+    decisions = [int(q) + OPEN_DECISION for q in epoch.channels[2].qualified]
+    first_opens = [int(q) + OPEN_DECISION for q in epoch.channels[1].qualified]
+    arms = [cycle + 1 for cycle, address, data in writes if address == CMD_ADDRESS and data & CMD_SNAP_ARM]
+    reached = set()
+    for previous, act in zip(arms, arms[1:]):
+        periods = [period for period in decisions if 0 <= act - int(timeline.edge_of(period)) <= 2]
+        if not periods:
+            continue
+        period = periods[0]
+        commits = [cycle for cycle, address, data in writes if address == COMMIT_ADDRESS and data & 1 and cycle < act]
+        shadow = [data for cycle, address, data in writes if address == SNAP_PRESCALE_ADDRESS and cycle < commits[-1]]
+        prescale = shadow[-1] & 0xFFFF
+        fill_start = timeline.first_starting_at(previous + 1)
+        numbered = sum(1 for decided in first_opens if fill_start <= decided < period) + 1
+        counted = [what for decided, _, what in epoch.snapshots.counts if decided == period]
+        offset = act - int(timeline.edge_of(period))
+        print(f"prescale change: open number {numbered} decided in period {period}, SNAP_ARM acting at "
+              f"M(D) + {offset}, prescale {prescale}, the model counts {counted}")
+        if numbered != 2:
+            failures.error(f"the open decided in period {period} is number {numbered}, not 2")
+        if counted != ([] if prescale == 3 else ["missed"]):
+            failures.error(f"the model counts {counted} for the open of period {period} under prescale {prescale}")
+        reached.add((prescale, offset))
+    for prescale in (2, 3):
+        for offset in range(3):
+            if (prescale, offset) not in reached:
+                failures.error(f"no SNAP_ARM acting at M(D) + {offset} under prescale {prescale}")
+
+
 NUM_SLOTS = 4
 
 
@@ -836,6 +1005,10 @@ TARGETS = {
     "cfd_subsample_noisy": ("cfd_report",),
     "commit_forced_pileup": ("forced_pileup", "live_after_stop"),
     "commit_forced_restart": ("forced_restart", "live_after_stop"),
+    "commit_restart_at_settle": ("restart_settle", "live_while_stopped"),
+    "commit_restart_at_reacquisition": ("reacquisition_settle", "live_while_stopped"),
+    "snap_arm_twice": ("arm_twice",),
+    "snap_prescale_change": ("prescale_change",),
 }
 
 
@@ -882,6 +1055,16 @@ def main(argv=None):
         check_forced_restart(run, expected, failures)
     if "live_after_stop" in targets:
         check_live_after_stop(run, expected, failures)
+    if "restart_settle" in targets:
+        check_restart_before_settle(run, expected, failures, "restart")
+    if "reacquisition_settle" in targets:
+        check_restart_before_settle(run, expected, failures, "reacquisition")
+    if "live_while_stopped" in targets:
+        check_live_while_stopped(run, expected, failures)
+    if "arm_twice" in targets:
+        check_arm_twice(run, expected, failures)
+    if "prescale_change" in targets:
+        check_prescale_change(run, expected, failures)
     if "live_boundary" in targets:
         check_live_boundary(run, expected, failures)
     if "spec_time_set" in targets:

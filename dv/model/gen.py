@@ -671,6 +671,54 @@ def commit_forced_restart(seed):
     return _forced_trains(-1)
 
 
+# A second restarting take a few samples before the first one settles. Each
+# round commits a new CH_PZ that every channel takes at take_N, and another
+# that it takes at second_N, `distance` samples before the shaping of the
+# first restart settles (at take_N + 4 + 2k + m). A square on channel 4 rises
+# at that settle point, where the channel is not live.
+RESTART_DISTANCES = (1, 2, 4, 3)
+RESTART_RISE = 64
+RESTART_FLAT = 40
+
+
+def commit_restart_at_settle(seed):
+    first, spacing = FIRST_PULSE + 1000, 1200
+    settle = 4 + 2 * RESTART_RISE + RESTART_FLAT
+    plan = Plan(first + len(RESTART_DISTANCES) * spacing + 1000)
+    for index, distance in enumerate(RESTART_DISTANCES):
+        take = first + index * spacing
+        _square(plan, 4, take + settle, 20, 400)
+        plan.params.update({f"take_{index}": take, f"second_{index}": take + settle - distance})
+    plan.params.update({"rounds": len(RESTART_DISTANCES), "rise": RESTART_RISE, "flat": RESTART_FLAT, "pulse_channel": 4})
+    return plan
+
+
+# The same against a baseline reacquisition. A square on every channel opens
+# an event in FIXED mode that MAX_DURATION closes at c, the window refills
+# from the first block after c, and the eighth block comes into use at the
+# block start S, nine blocks of 8 samples after the first one. A new CH_PZ is
+# taken `distance` samples before S. Sample n is file period n + 7, with the
+# reset released at phase 0 and no lane skew.
+REACQUISITION_MAX_DURATION = 100
+REACQUISITION_BLOCK = 8
+LOCK_PERIOD = 7
+
+
+def commit_restart_at_reacquisition(seed):
+    first, spacing = FIRST_PULSE + 1000, 600
+    plan = Plan(first + len(RESTART_DISTANCES) * spacing + 1000)
+    for index, distance in enumerate(RESTART_DISTANCES):
+        opened = first + index * spacing
+        close = opened + REACQUISITION_MAX_DURATION
+        for channel in range(NUM_CHANNELS):
+            _square(plan, channel, opened, REACQUISITION_MAX_DURATION + 1)
+        block = -(-(close - LOCK_PERIOD + 1) // REACQUISITION_BLOCK) * REACQUISITION_BLOCK
+        settle = block + 9 * REACQUISITION_BLOCK + LOCK_PERIOD
+        plan.params.update({f"open_{index}": opened, f"settle_{index}": settle, f"take_{index}": settle - distance})
+    plan.params.update({"rounds": len(RESTART_DISTANCES), "max_duration": REACQUISITION_MAX_DURATION})
+    return plan
+
+
 def time_set_block_start(seed):
     # Four TIME_SET cases while stopped, each on its own channel: a load that
     # sets the count back by 1, 2 and 3 samples onto the block that started
@@ -1518,6 +1566,45 @@ def snap_reset_mid_readout(seed):
     pulses += [(channel, reset_at + 4500 + 0.5, 2000.0) for channel in (0, 5, 10, 15)]
     plan = Plan(reset_at + 9000, pulses=pulses)
     plan.params.update({"first": first, "reset_at": reset_at})
+    return plan
+
+
+# Two armings a few cycles apart. Round N writes SNAP_ARM and SNAP_FORCE
+# together so that the FORCE takes period round_N as its reference and fill
+# start, then SNAP_ABORT or SNAP_ARM completing at M(round_N) + offset_N, and
+# later a FORCE whose record carries the sequence number. Noise only.
+SNAP_ARM_TWICE_OFFSETS = (2, 1, 0, -1)
+
+
+def snap_arm_twice(seed):
+    first, spacing = FIRST_PULSE + 500, 400
+    rounds = 2 * len(SNAP_ARM_TWICE_OFFSETS)
+    plan = Plan(first + rounds * spacing + 1000)
+    for index in range(rounds):
+        plan.params.update({f"round_{index}": first + index * spacing,
+                            f"offset_{index}": SNAP_ARM_TWICE_OFFSETS[index // 2],
+                            f"abort_{index}": int(index % 2 == 0)})
+    plan.params.update({"rounds": rounds, "pre": 16, "length": 64})
+    return plan
+
+
+# A new prescale for the decision in progress. In FIXED mode with RISE_QUAL 3
+# a square on channel 1 opens at open_N and fills a record, and one on channel
+# 2 opens 60 samples later and is decided in period open_N + 68, in whose
+# first three cycles a SNAP_ARM acts (arm_N from 0 to 2) after a COMMIT of a
+# mask of channels 1 and 2 and SNAP_PRESCALE prescale_N.
+SNAP_PRESCALE_CASES = tuple((prescale, arm) for prescale in (2, 3) for arm in (0, 1, 2))
+
+
+def snap_prescale_change(seed):
+    first, spacing = FIRST_PULSE + 1000, 600
+    plan = Plan(first + len(SNAP_PRESCALE_CASES) * spacing + 1500)
+    for index, (prescale, arm) in enumerate(SNAP_PRESCALE_CASES):
+        opened = first + index * spacing
+        _square(plan, 1, opened, 30)
+        _square(plan, 2, opened + 60, 30)
+        plan.params.update({f"open_{index}": opened, f"prescale_{index}": prescale, f"arm_{index}": arm})
+    plan.params.update({"rounds": len(SNAP_PRESCALE_CASES), "last": first + len(SNAP_PRESCALE_CASES) * spacing})
     return plan
 
 
