@@ -1,7 +1,9 @@
 # Snapshot record control from reset, every input free: the armed prescale is loaded at an
 # arming before a fill start or a counting decision reads it, and the prescale count is loaded
-# at a fill start before a decision counts, so neither reset value is ever read. Unbounded, by
-# property directed reachability.
+# at a fill start before a decision counts, so neither reset value is ever read. The latest
+# arming reaches its fill start at the first tap_start after it if it falls in a tap_start
+# cycle and at the second otherwise, with the mode it took. Unbounded, by property directed
+# reachability.
 [tasks]
 prove
 

@@ -613,6 +613,28 @@ module hdq_snap_record
       assert (formal_prescale_loaded);
     end
   end
+
+  // The latest arming reaches its own fill start, with its own mode
+  logic [1:0] formal_latest_due;
+  logic       formal_latest_off;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      formal_latest_due <= '0;
+      formal_latest_off <= 1'b0;
+    end else if (arm_now) begin
+      formal_latest_due <= tap_start ? 2'd1 : 2'd2;
+      formal_latest_off <= snap_cfg.mode == SNAP_OFF;
+    end else if (tap_start && formal_latest_due != '0) begin
+      formal_latest_due <= formal_latest_due - 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && tap_start && formal_latest_due == 2'd1) begin
+      assert (fill_now && fill_due_off == formal_latest_off);
+    end
+  end
 `endif
 
 endmodule
