@@ -51,6 +51,8 @@ localparam longint SamplesPerMs = 112_500;
 `include "commit_forced_report_energy.svh"
 `include "commit_forced_pileup.svh"
 `include "commit_forced_restart.svh"
+`include "commit_restart_at_settle.svh"
+`include "commit_restart_at_reacquisition.svh"
 `include "time_set_block_start.svh"
 `include "pair_common.svh"
 `include "pair_tie_same_cycle.svh"
@@ -97,6 +99,8 @@ localparam longint SamplesPerMs = 112_500;
 `include "snap_budget_zero_mid_packet.svh"
 `include "snap_ecc.svh"
 `include "snap_reset_mid_readout.svh"
+`include "snap_arm_twice.svh"
+`include "snap_prescale_change.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -165,6 +169,8 @@ bit test_claimed;
 `HDQ_TEST(commit_forced_report_energy, commit_forced_report_energy)
 `HDQ_TEST(commit_forced_pileup, commit_forced_pileup)
 `HDQ_TEST(commit_forced_restart, commit_forced_restart)
+`HDQ_TEST(commit_restart_at_settle, commit_restart_at_settle)
+`HDQ_TEST(commit_restart_at_reacquisition, commit_restart_at_reacquisition)
 `HDQ_TEST(time_set_block_start, time_set_block_start)
 `HDQ_TEST(pair_tie_same_cycle, pair_tie_same_cycle)
 `HDQ_TEST(pair_unmatched_window_edge, pair_unmatched_window_edge)
@@ -214,6 +220,8 @@ bit test_claimed;
 `HDQ_TEST(snap_budget_zero_mid_packet, snap_budget_zero_mid_packet)
 `HDQ_TEST(snap_ecc, snap_ecc)
 `HDQ_TEST(snap_reset_mid_readout, snap_reset_mid_readout)
+`HDQ_TEST(snap_arm_twice, snap_arm_twice)
+`HDQ_TEST(snap_prescale_change, snap_prescale_change)
 `HDQ_TEST(fairness_quarter_snapshots, fairness_quarter)
 
 `undef HDQ_TEST
