@@ -97,32 +97,35 @@ module hdq_lane
   // Restart of a lock in the trigger
   //
   // When lane_locked rises after a REALIGN, the trigger still reads valid samples of the
-  // old grid, and a restart taken there would cost them their live time. We raise the
-  // trigger's request for a slot once an invalid sample of that slot reaches it, so that
-  // the slot's first sample of the new grid takes it. The lanes are unlocked for the
-  // last cycles before the rise, so every slot has such a sample still to come.
-  logic                 locked_last;
-  logic                 lock_rise;
-  logic [NUM_SLOTS-1:0] lock_waiting;
-  logic [NUM_SLOTS-1:0] lock_restart;
-  logic [NUM_SLOTS-1:0] trigger_restart;
+  // old grid, and a restart taken there would cost them their live time. We delay the
+  // rise along with the samples, so the request for every slot is raised in the cycle in
+  // which slot 0 of the new grid sits in the trigger's input register. By then the
+  // slots' last old samples have passed that register, so each slot takes the request
+  // with its first valid sample of the new grid, whether or not the relock left it an
+  // invalid sample. The rise comes one cycle before that slot 0 leaves the input stage,
+  // and the trigger's input register is 12 cycles behind that stage.
+  localparam int unsigned LockToTrigger = 13;
+
+  logic                     locked_last;
+  logic                     lock_rise;
+  logic [LockToTrigger-1:0] lock_travel;
+  logic                     lock_restart;
+  logic [    NUM_SLOTS-1:0] trigger_restart;
 
   assign lock_rise = lane_locked && !locked_last;
+  assign lock_restart = lock_travel[LockToTrigger-1];
 
-  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_lock_restart
-    assign lock_restart[slot] = lock_waiting[slot] && !shaped.valid &&
-        shaped.slot == SLOT_WIDTH'(slot);
-  end
-
-  assign trigger_restart = (ch_restart & ~{NUM_SLOTS{lock_rise}}) | lock_restart;
+  // The lock's own request to the front end comes with lock_rise on ch_restart, which
+  // must not reach the trigger then
+  assign trigger_restart = (ch_restart & ~{NUM_SLOTS{lock_rise}}) | {NUM_SLOTS{lock_restart}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      locked_last  <= 1'b0;
-      lock_waiting <= '0;
+      locked_last <= 1'b0;
+      lock_travel <= '0;
     end else begin
-      locked_last  <= lane_locked;
-      lock_waiting <= (lock_waiting & ~lock_restart) | {NUM_SLOTS{lock_rise}};
+      locked_last <= lane_locked;
+      lock_travel <= {lock_travel[LockToTrigger-2:0], lock_rise};
     end
   end
 
@@ -293,6 +296,73 @@ module hdq_lane
       shaped.index
   ) == input_index_last[LateTapLag-1])
   else $error("hdq_lane: late tap entry off its input sample");
+
+  // Lock restart
+  //
+  // The request must meet slot 0 of the new grid in the trigger's input register, so
+  // that no old sample takes it and no slot waits past its new grid for a later gap.
+  // We compare with the index that slot 0 carried out of the input stage, and check
+  // that every slot takes the request with a sample at or after that index.
+  localparam int unsigned IndexHalf = 1 << (INDEX_WIDTH - 1);
+
+  logic                   trigger_valid;
+  logic [ SLOT_WIDTH-1:0] trigger_slot;
+  logic [INDEX_WIDTH-1:0] trigger_index;
+  logic                   lock_rise_last;
+  logic                   lock_index_known;
+  logic [INDEX_WIDTH-1:0] lock_index;
+  logic [  NUM_SLOTS-1:0] lock_untaken;
+  logic [  NUM_SLOTS-1:0] slot_taken;
+  logic [INDEX_WIDTH-1:0] taken_offset;
+
+  assign slot_taken   = trigger_valid ? NUM_SLOTS'(1) << trigger_slot : '0;
+  assign taken_offset = trigger_index - lock_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_valid    <= 1'b0;
+      trigger_slot     <= '0;
+      trigger_index    <= '0;
+      lock_rise_last   <= 1'b0;
+      lock_index_known <= 1'b0;
+      lock_index       <= '0;
+      lock_untaken     <= '0;
+    end else begin
+      trigger_valid  <= shaped.valid;
+      trigger_slot   <= shaped.slot;
+      trigger_index  <= shaped.index;
+      lock_rise_last <= lock_rise;
+      if (lock_rise_last) begin
+        lock_index_known <= 1'b1;
+        lock_index       <= sample.index;
+      end
+      lock_untaken <= (lock_untaken | {NUM_SLOTS{lock_restart}}) & ~slot_taken;
+    end
+  end
+
+  a_lock_restart_on_new_grid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lock_restart |-> lock_index_known && trigger_slot == '0 && trigger_index == lock_index)
+  else
+    $error(
+        "hdq_lane: lock restart met slot %0d index %0d, new grid starts at index %0d",
+        trigger_slot,
+        trigger_index,
+        lock_index
+    );
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_lock_restart_check
+    a_lock_restart_taken_on_new_grid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_taken[slot] && (lock_untaken[slot] || lock_restart) |->
+        32'(taken_offset) < IndexHalf)
+    else $error("hdq_lane: slot %0d took its lock restart on a sample of the old grid", slot);
+  end
+
+  c_lock_restart_without_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) lock_restart && trigger_valid && $past(
+      trigger_valid, NUM_SLOTS
+  ));
 
   // Reports leave on the common phase of their slot, which the veto delay relies on
   a_report_on_slot :

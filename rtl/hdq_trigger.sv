@@ -30,14 +30,21 @@ module hdq_trigger
   localparam int unsigned RUN_WIDTH = 8;
   localparam int unsigned CROSS_WIDTH = 10;
   localparam int unsigned WINDOW_WIDTH = 11;
+  localparam int unsigned HOLD_WIDTH = 2;
 
   typedef logic [AGE_WIDTH-1:0] age_t;
   typedef logic [CROSS_WIDTH-1:0] cross_t;
   typedef logic [RUN_WIDTH-1:0] run_t;
+  typedef logic [HOLD_WIDTH-1:0] hold_t;
 
   // Ages saturate at all ones, which also stands for "long ago"
   localparam age_t AGE_NONE = '1;
   localparam cross_t CROSS_NONE = '1;
+
+  // Samples of a channel that lie between the trigger and the front end: a restart
+  // taken at r reaches the front end at r + 3, a forced close at c empties the baseline
+  // window for c + 4
+  localparam hold_t RESTART_IN_FLIGHT = hold_t'(3);
 
   // Channel state
   typedef struct packed {
@@ -61,6 +68,7 @@ module hdq_trigger
     logic   armed;
     cross_t since_cross;
     logic   restarting;
+    hold_t  restart_hold;
   } chan_state_t;
 
   localparam chan_state_t STATE_RESET = '{
@@ -83,7 +91,8 @@ module hdq_trigger
       guard_left: '0,
       armed: 1'b1,
       since_cross: CROSS_NONE,
-      restarting: 1'b0
+      restarting: 1'b0,
+      restart_hold: '0
   };
 
   // Settings the trigger reads
@@ -553,11 +562,15 @@ module hdq_trigger
       s2_next.guard_left = count_down(s2_q.state.guard_left);
     end
 
-    // After a restart or reacquisition the front end still shows settled for the
-    // samples already in flight. We wait for settled to drop, and liveness needs
-    // settled anyway, so it resumes when settled comes back.
+    // After a restart or reacquisition the samples already in flight still carry the
+    // front end's settled flag from before, which may be that of an earlier restart
+    // about to settle. We hold restarting over those samples, then wait for settled to
+    // drop, and liveness needs settled anyway, so it resumes when settled comes back.
     if (s2_q.restart || s2_q.forced_close) begin
-      s2_next.restarting = 1'b1;
+      s2_next.restarting   = 1'b1;
+      s2_next.restart_hold = RESTART_IN_FLIGHT;
+    end else if (s2_q.state.restart_hold != '0) begin
+      s2_next.restart_hold = s2_q.state.restart_hold - hold_t'(1);
     end else if (!s2_q.settled) begin
       s2_next.restarting = 1'b0;
     end
@@ -746,6 +759,26 @@ module hdq_trigger
   assert property (@(posedge clk) disable iff (!rst_n)
     s2_q.valid |-> s2_next.guard_left >= guard_floor)
   else $error("slot %0d: undershoot guard cut short", s2_q.slot);
+
+  // No sample between the trigger and the front end at a restart or forced close is live
+  logic [NUM_SLOTS-1:0][HOLD_WIDTH-1:0] since_restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_restart <= '1;
+    end else if (s2_q.valid) begin
+      if (s2_q.restart || s2_q.forced_close) begin
+        since_restart[s2_q.slot] <= '0;
+      end else if (since_restart[s2_q.slot] != '1) begin
+        since_restart[s2_q.slot] <= since_restart[s2_q.slot] + 1'b1;
+      end
+    end
+  end
+
+  a_restart_in_flight_not_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    status.live |-> !s2_q.restart && !s2_q.forced_close && since_restart[status.slot] == '1)
+  else $error("slot %0d live within a restart's samples in flight", status.slot);
 
   a_live_not_dead :
   assert property (@(posedge clk) disable iff (!rst_n)
