@@ -484,7 +484,15 @@ so a pulse that starts in dead time holds the channel dead until it closes.
 
 A sample is live when the channel is acquiring, settled and not restarting,
 the trigger is closed, the sample is not above ``THR_HI``, and the channel is
-outside dead time, hold-off and any pending report. An open becomes an event
+outside dead time, hold-off and any pending report. A restart request, a
+forced apply and a forced close set ``restarting``. The next three samples
+were already on their way when the front end restarted or emptied its
+baseline window, so they still carry the settled flag from before, which may
+belong to an earlier restart that is just settling. ``restart_hold`` keeps
+``restarting`` set over them, and after that the first sample that is not
+settled clears it. For example, a take at ``n`` whose front end restarts at
+``n + 4`` keeps ``n + 3`` dead even when an earlier restart settles there.
+An open becomes an event
 when its first rise sample met all of these conditions but the
 threshold (``candidate_live``). A
 forced apply from control closes an open event with FORCED and clears the
@@ -1560,9 +1568,12 @@ A lock or relock restarts the lane's four channels (``hdq_top`` pulses
 ``ch_restart`` when ``lane_locked`` rises). The baseline and the shaper take
 that pulse at once. The trigger reads 13 cycles behind the input stage, so at
 a relock it still holds valid samples of the old grid when the pulse comes.
-``hdq_lane`` therefore raises the trigger's request for each slot only when an
-invalid sample of that slot reaches the trigger, and the slot's first sample
-of the new grid takes it. The old samples keep their live time. So does a commit that changes a
+``hdq_lane`` therefore delays the rise by 13 cycles, the time that slot 0 of
+the new grid takes from the rise to the trigger's input register, and raises
+the trigger's request for all four slots there. Every old sample has passed by
+then, so each slot takes the request with its first valid sample of the new
+grid, also when the relock left it no invalid sample. The old samples keep
+their live time. So does a commit that changes a
 front-end field, and a forced apply. A forced close after ``MAX_DURATION``
 makes the baseline reacquire without a shaper restart.
 

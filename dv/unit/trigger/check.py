@@ -14,6 +14,8 @@ REPORT_LATENCY = 9
 # Samples from the qualification to the earliest report (the pair partner's reach)
 PAIR_REACH = 16
 FRONT_END = ("enable", "rise", "flat", "trim")
+# Samples of a channel between the trigger and the front end
+RESTART_IN_FLIGHT = 3
 NORMAL, ULTRAWIDE, SATURATED = 0, 1, 2
 
 
@@ -82,6 +84,7 @@ class Channel:
     armed: bool = True
     last_crossing: int = None
     settle: str = "done"
+    settle_hold: int = 0
     previous_trap: int = None
     errors: list = field(default_factory=list)
 
@@ -141,6 +144,7 @@ class Channel:
         self.holdoff_end = n + 1
         self.armed = True
         self.settle = "wait_low"
+        self.settle_hold = RESTART_IN_FLIGHT
         self.previous_trap = sample.trap
         status = dict(live=0, idle=0, schmitt_open=0, event_open=0,
                       event_active=int(event is not None),
@@ -290,8 +294,13 @@ class Channel:
         self.armed = below or (self.armed and not crossing)
         if sample.saturated:
             self.holdoff_end = max(self.holdoff_end, n + cfg["sat_holdoff"])
+        # The three samples after a restart or forced close were in flight to the front
+        # end, so their settled flag is still that of an earlier restart
         if restart or closing == "forced":
             self.settle = "wait_low"
+            self.settle_hold = RESTART_IN_FLIGHT
+        elif self.settle_hold:
+            self.settle_hold -= 1
         elif self.settle == "wait_low" and not sample.settled:
             self.settle = "wait_high"
         elif self.settle == "wait_high" and sample.settled:

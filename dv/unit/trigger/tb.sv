@@ -204,21 +204,46 @@ module tb;
   end
 
   // Emulated control: shadow, pending and active sets
-  hdq_ch_cfg_t shadow_cfg     [NUM_SLOTS];
-  hdq_ch_cfg_t pending_cfg    [NUM_SLOTS];
-  bit          pending        [NUM_SLOTS];
+  hdq_ch_cfg_t shadow_cfg    [NUM_SLOTS];
+  hdq_ch_cfg_t pending_cfg   [NUM_SLOTS];
+  bit          pending       [NUM_SLOTS];
   int          commit_sample;
-  bit          apply_due      [NUM_SLOTS];
-  int          apply_sample   [NUM_SLOTS];
+  bit          apply_due     [NUM_SLOTS];
+  int          apply_sample  [NUM_SLOTS];
 
-  // Emulated front end: settled goes low for a while after every restart
-  int          settle_low_from[NUM_SLOTS];
-  int          settle_low_to  [NUM_SLOTS];
+  // Emulated front end
+  //
+  // settled is low from the sample at which a restart or reacquisition reaches the
+  // front end, three samples after the trigger takes a restart and four after a forced
+  // close, for 8 to 70 samples. Earlier lows run on beside it, as a new restart does
+  // not end them. Half the time an earlier low still to come ends instead somewhere up
+  // to that sample, as when an earlier restart settles just ahead of the new one.
+  localparam int unsigned SETTLE_WINDOWS = 4;
 
-  task automatic schedule_settle(input int slot, input int earliest);
-    settle_low_from[slot] = earliest + $urandom_range(0, 4);
-    settle_low_to[slot]   = settle_low_from[slot] + $urandom_range(8, 70);
+  int settle_low_from[NUM_SLOTS] [SETTLE_WINDOWS];
+  int settle_low_to  [NUM_SLOTS] [SETTLE_WINDOWS];
+  int settle_next    [NUM_SLOTS];
+
+  task automatic schedule_settle(input int slot, input int from);
+    for (int window = 0; window < SETTLE_WINDOWS; window++) begin
+      int lowest;
+      lowest = (settle_low_from[slot][window] > driven_sample) ?
+          settle_low_from[slot][window] + 1 : driven_sample + 1;
+      if (settle_low_to[slot][window] > from && lowest <= from && $urandom_range(0, 1) == 1) begin
+        settle_low_to[slot][window] = $urandom_range(lowest, from);
+      end
+    end
+    settle_low_from[slot][settle_next[slot]] = from;
+    settle_low_to[slot][settle_next[slot]] = from + $urandom_range(8, 70);
+    settle_next[slot] = (settle_next[slot] + 1) % SETTLE_WINDOWS;
   endtask
+
+  function automatic bit settle_low(input int slot, input int n);
+    for (int window = 0; window < SETTLE_WINDOWS; window++) begin
+      if (n >= settle_low_from[slot][window] && n < settle_low_to[slot][window]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Samples driven and not yet seen at the outputs
   sample_tag_t status_expected[$];
@@ -259,7 +284,7 @@ module tb;
         pending[s0_slot]   = 1'b0;
         apply_due[s0_slot] = 1'b0;
         $fdisplay(apply_log, "A %0d %0d %0d", apply_sample[s0_slot], s0_slot, restart);
-        if (restart) schedule_settle(s0_slot, s0_sample + 1);
+        if (restart) schedule_settle(s0_slot, apply_sample[s0_slot] + 3);
       end
       foreach (commands[index]) begin
         if (commands[index].kind == "FORCE" && commands[index].sample == s0_sample
@@ -271,7 +296,7 @@ module tb;
           force_apply[s0_slot] <= 1'b1;
           pending[s0_slot] = 1'b0;
           $fdisplay(apply_log, "F %0d %0d %0d", s0_sample, s0_slot, restart);
-          schedule_settle(s0_slot, s0_sample + 1);
+          schedule_settle(s0_slot, s0_sample + 3);
         end
       end
     end
@@ -309,7 +334,7 @@ module tb;
     shaped.trap <= TRAP_WIDTH'(trap_value[n][slot]);
     shaped.saturated <= saturated_value[n][slot];
     shaped.acq <= acq_enable;
-    shaped.settled <= n >= init_settle && !(n >= settle_low_from[slot] && n < settle_low_to[slot]);
+    shaped.settled <= n >= init_settle && !settle_low(slot, n);
     time_code.sample_count <= TIME_WIDTH'(start_index + n + lead + ((slot >= lead_phase) ? 1 : 0));
     driven_sample = n;
     driven_slot   = slot;
@@ -370,7 +395,7 @@ module tb;
       end
       $fdisplay(gate_log, "%0d %0d %0d %0d %0d", n, gate.slot, gate.gate, gate.holdoff,
                 gate.reacquire);
-      if (gate.reacquire) schedule_settle(int'(gate.slot), n + 2);
+      if (gate.reacquire) schedule_settle(int'(gate.slot), n + 4);
     end
     if (report.valid) begin
       reports_seen++;
@@ -402,8 +427,11 @@ module tb;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       cfg.ch[LANE*NUM_SLOTS+slot] = to_cfg(initial_values[slot]);
       shadow_cfg[slot] = cfg.ch[LANE*NUM_SLOTS+slot];
-      settle_low_from[slot] = 0;
-      settle_low_to[slot] = 0;
+      for (int window = 0; window < SETTLE_WINDOWS; window++) begin
+        settle_low_from[slot][window] = 0;
+        settle_low_to[slot][window]   = 0;
+      end
+      settle_next[slot] = 0;
     end
     commit_sample = 0;
     acq_enable = 1'b1;
