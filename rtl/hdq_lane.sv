@@ -69,32 +69,7 @@ module hdq_lane
       .pattern_error(pattern_error)
   );
 
-  hdq_baseline #(
-      .LANE(LANE)
-  ) u_baseline (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg),
-      .ch_restart(ch_restart),
-      .time_code (time_code),
-      .sample    (sample),
-      .gate      (gate),
-      .bl_sample (bl_sample),
-      .baseline  (baseline)
-  );
-
-  hdq_shaper #(
-      .LANE(LANE)
-  ) u_shaper (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg),
-      .ch_restart(ch_restart),
-      .bl_sample (bl_sample),
-      .shaped    (shaped)
-  );
-
-  // Restart of a lock in the trigger
+  // Restart of a lock
   //
   // When lane_locked rises after a REALIGN, the trigger still reads valid samples of the
   // old grid, and a restart taken there would cost them their live time. We delay the
@@ -110,14 +85,16 @@ module hdq_lane
   logic                     lock_rise;
   logic [LockToTrigger-1:0] lock_travel;
   logic                     lock_restart;
+  logic [    NUM_SLOTS-1:0] front_restart;
   logic [    NUM_SLOTS-1:0] trigger_restart;
 
   assign lock_rise = lane_locked && !locked_last;
   assign lock_restart = lock_travel[LockToTrigger-1];
 
-  // The lock's own request to the front end comes with lock_rise on ch_restart, which
-  // must not reach the trigger then
-  assign trigger_restart = (ch_restart & ~{NUM_SLOTS{lock_rise}}) | {NUM_SLOTS{lock_restart}};
+  // A lock or relock restarts the front end at once, as a settings change does, and the
+  // trigger on the new grid
+  assign front_restart   = ch_restart | {NUM_SLOTS{lock_rise}};
+  assign trigger_restart = ch_restart | {NUM_SLOTS{lock_restart}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,6 +105,31 @@ module hdq_lane
       lock_travel <= {lock_travel[LockToTrigger-2:0], lock_rise};
     end
   end
+
+  hdq_baseline #(
+      .LANE(LANE)
+  ) u_baseline (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .ch_restart(front_restart),
+      .time_code (time_code),
+      .sample    (sample),
+      .gate      (gate),
+      .bl_sample (bl_sample),
+      .baseline  (baseline)
+  );
+
+  hdq_shaper #(
+      .LANE(LANE)
+  ) u_shaper (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .ch_restart(front_restart),
+      .bl_sample (bl_sample),
+      .shaped    (shaped)
+  );
 
   hdq_trigger #(
       .LANE(LANE)

@@ -57,9 +57,7 @@ module hdq_top
   hdq_status_t                                                  status;
   hdq_time_t                                                    time_code;
 
-  logic             [      NUM_CHANNELS-1:0]                    ch_restart;
   logic             [      NUM_CHANNELS-1:0]                    commit_restart;
-  logic             [         NUM_LANES-1:0]                    lane_locked_last;
   logic             [      NUM_CHANNELS-1:0]                    force_apply;
 
   logic             [         NUM_LANES-1:0]                    frame_seen;
@@ -147,20 +145,6 @@ module hdq_top
       .frame_end   (frame_end)
   );
 
-  // A lock or relock restarts the lane's channels as a front-end change does
-  always_ff @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
-      lane_locked_last <= '0;
-    end else begin
-      lane_locked_last <= lane_locked;
-    end
-  end
-
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_restart
-    assign ch_restart[lane*NUM_SLOTS+:NUM_SLOTS] = commit_restart[lane*NUM_SLOTS+:NUM_SLOTS]
-        | {NUM_SLOTS{lane_locked[lane] && !lane_locked_last[lane]}};
-  end
-
   // Lanes
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     hdq_lane #(
@@ -179,7 +163,7 @@ module hdq_top
         .cfg           (cfg),
         .acq_enable    (command.acq_enable),
         .test_pattern  (command.test_pattern[lane]),
-        .ch_restart    (ch_restart[lane*NUM_SLOTS+:NUM_SLOTS]),
+        .ch_restart    (commit_restart[lane*NUM_SLOTS+:NUM_SLOTS]),
         .force_apply   (force_apply[lane*NUM_SLOTS+:NUM_SLOTS]),
         .time_code     (time_code),
         .report        (lane_report[lane]),
