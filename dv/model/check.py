@@ -869,6 +869,8 @@ TARGETS = {
     "spectra_acq_disable": ("spec_acq_disable",),
     "spectra_flush": ("spec_flush",),
     "realign_utc_phases": ("time_now",),
+    "realign_same_cycle_lock": ("time_now",),
+    "realign_next_cycle_lock": ("time_now",),
     "time_set_block_start": ("baseline",),
     "cfd_subsample": ("cfd_figures",),
     "cfd_subsample_tuned": ("cfd_figures",),
