@@ -16,8 +16,16 @@
 #     +seed=S +dir=DIR (and +test=T at the top level).
 #   - A test passes when every step exits 0 and the simulation log holds a line
 #     that begins with "TEST PASSED".
-#   - dv/tests/known_issues.list ("name seed reason") names failures that are
-#     reported but do not fail make test.
+#   - dv/tests/known_issues.list ("name seed check reason") names failures that
+#     are reported but do not fail make test. The check of a top-level test
+#     prints "CHECK PASSED name" or "CHECK FAILED name: n failures" for each of
+#     its checks and ends with "CHECKS ENDED: r run, f failed". A listed run
+#     counts as a known issue only when its check step failed with the row's
+#     check as the only failed check. Any other failure fails it as usual (a
+#     build, the generator, the simulation with its assertions, a time-out, a
+#     check step without its closing line, another check), and so does a
+#     listed run that passes, until its row is removed. make coverage applies
+#     the same rule to its runs.
 #   - Top-level tests start hdq_top from a random two-state value drawn from the
 #     seed (RANDOM_INIT=0 turns it off). A unit test asks for the same with a
 #     file dv/unit/<unit>/random_init naming the modules, one a line.

@@ -38,9 +38,58 @@ A test passes only when all its steps exit 0 and the simulation log holds
 ``TEST PASSED``. A missing file, a model that cannot run, a time-out or a
 build failure is a failure. Top-level tests start ``hdq_top`` from a random
 two-state value drawn from the seed, and a unit test does the same for the
-modules named in its ``random_init`` file. Failing tests that are accepted for
-now are listed in ``dv/tests/known_issues.list`` (name, seed, reason). They
-are reported and do not fail ``make test``.
+modules named in its ``random_init`` file.
+
+Known issues
+~~~~~~~~~~~~
+
+Failing runs that are accepted for now are listed in
+``dv/tests/known_issues.list``, one a row, as the test's name, its seed, the
+one check that is expected to fail, and the reason. For example
+
+``cfd_subsample 7 cfd_timing worst tag deviation 0.0674 sample ...``
+
+accepts a failure of ``cfd_timing`` in that run and nothing else. The check
+script of a top-level test (``dv/model/check.py``) runs its checks one by one
+under their names, prints ``CHECK PASSED name`` or ``CHECK FAILED name: n
+failures`` for each, and ends with ``CHECKS ENDED: r run, f failed``. A listed
+run counts as a known issue, and does not fail ``make test``, only when its
+check step failed, its log ends in that closing line, and the row's check is
+the only one that failed. Every other failure of a listed run fails the list
+as it would for any run: a build, the generator, the simulation (a stream
+check of the testbench or an RTL assertion), a time-out, a check script that
+stops before its closing line, or any other check, such as ``stream``. A
+listed run that passes fails the list as well, and the runner says so, since
+its row would otherwise excuse a later failure of that check. Its row is then
+removed. ``make test TEST=name SEED=n`` of a listed run exits as the run
+did, and prints whether the failure was the row's. The check scripts of the
+unit, burst and four-instance testbenches print no names, so a row for one
+of their runs never excuses a failure.
+
+.. list-table:: Named checks of a top-level test
+   :header-rows: 1
+
+   * - Check
+     - Fails when
+   * - ``logs``
+     - a log of the testbench is missing or cannot be parsed
+   * - ``model``
+     - the reference model cannot run or does not cover the run
+   * - ``stream``
+     - the stream differs from the model's prediction, every reset
+       included
+   * - ``feed``
+     - the burst feed differs from the model's
+   * - ``time_order``
+     - a time tag of a channel decreases
+   * - a target of the test (``loss``, ``live``, ``pileup``, ``fairness``,
+       ``baseline``, ``cfd_events``, ``cfd_timed``, ``cfd_timing``,
+       ``cfd_walk`` and the others of ``TARGETS`` in ``check.py``)
+     - the target is missed, or the run does not reach the case it is meant
+       to measure
+
+``make coverage`` passes its list to the same runner, so a listed run counts
+the same way there.
 
 ``dv/tests/ci.list`` holds every top-level test, every unit test, the
 simulation twins of the proof harnesses and the tests of the burst trigger
@@ -796,19 +845,22 @@ gate level.
        sees only the values written
      - triplicated configuration and scrubber
    * - ``cfd_subsample``
-     - default CFD settings, 100 noiseless reference pulses a channel, one at
-       a time, arrivals uniform over a sample, heights log-uniform from 200
-       to 15,000 counts
-     - every pulse timed, tag minus arrival within 1/16 sample of its mean,
-       mean moving less than 1/16 sample over six height bins
+     - default CFD settings, 100 noiseless double-exponential pulses (150 ns
+       rise constant) a channel, one at a time, arrivals uniform over a
+       sample, heights log-uniform from 200 to 15,000 counts
+     - one event a pulse with all 16 fractions (``cfd_events``), every event
+       timed and its tag minus arrival within 1/16 sample of the mean
+       (``cfd_timing``), the mean moving less than 1/16 sample over six
+       height bins (``cfd_walk``)
      - timing to 1/16 sample, amplitude walk
    * - ``cfd_subsample_noisy``
      - as ``cfd_subsample`` with 2-count noise, 60 pulses a channel
-     - every pulse timed, the rms against the arrivals is reported
+     - one event a pulse, every one timed (``cfd_timed``), the rms against
+       the arrivals is reported
      - timing under noise
    * - ``cfd_subsample_tuned``
      - as ``cfd_subsample`` with CFD_DELAY 3 and CFD_ARM 256, a delay that
-       puts the crossing on the steeper part of the reference pulse's edge
+       puts the crossing on the steeper part of the pulse's edge
      - as ``cfd_subsample``
      - timing to 1/16 sample with settings suited to the pulse
    * - ``cfd_settings_commit``

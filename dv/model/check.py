@@ -5,10 +5,12 @@ Reads the testbench logs in the run folder (packets.log, reads.log,
 inputs.log) with the stimulus, runs the reference model, compares the stream
 bit for bit and checks the targets of the test. Every mismatch is printed as
 (test, seed, cycle, expected, seen), and any mismatch or missing input makes
-the exit status non-zero.
+the exit status non-zero. Each check has a name, and its outcome is printed
+as a CHECK PASSED or CHECK FAILED line.
 """
 
 import argparse
+import contextlib
 import importlib
 import math
 import os
@@ -21,6 +23,49 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from hdq_model import logs  # noqa: E402
 from hdq_model import packets as pk  # noqa: E402
 from hdq_model.failures import Failures  # noqa: E402
+
+
+class Checks(Failures):
+    """Failures counted by the named check that found them.
+
+    report() prints one line a check, "CHECK PASSED name" or "CHECK FAILED
+    name: n failures", and a closing "CHECKS ENDED: r run, f failed" line. The
+    test runner reads them to tell a known issue's own check from any other.
+    """
+
+    def __init__(self, test, seed):
+        super().__init__(test, seed)
+        self.current = None
+        self.results = {}
+
+    @contextlib.contextmanager
+    def named(self, name):
+        outer = self.current
+        self.current = name
+        self.results.setdefault(name, 0)
+        try:
+            yield
+        finally:
+            self.current = outer
+
+    def mismatch(self, cycle, expected, seen):
+        self._count()
+        super().mismatch(cycle, expected, seen)
+
+    def error(self, message):
+        self._count()
+        super().error(message)
+
+    def _count(self):
+        name = self.current or "unnamed"
+        self.results[name] = self.results.get(name, 0) + 1
+
+    def report(self):
+        for name, count in self.results.items():
+            print(f"CHECK FAILED {name}: {count} failures" if count else f"CHECK PASSED {name}")
+        failed = sum(1 for count in self.results.values() if count)
+        print(f"CHECKS ENDED: {len(self.results)} run, {failed} failed")
+
 
 NUM_CHANNELS = 16
 SAMPLES_PER_MS = 112_500
@@ -446,42 +491,61 @@ def check_time_order(run, failures):
 CFD_TARGET = 1 / 16
 CFD_HEIGHT_BINS = 6
 CFD_BIN_MINIMUM = 20
+# Height bands of the timing figures, in ADC counts
+CFD_BANDS = (0.0, 400.0, 700.0, 2000.0, math.inf)
 
 
-def check_cfd_subsample(run, expected, failures, gated):
-    """Time tags against the true arrivals: spread about the mean and walk with height.
+def check_cfd(run, expected, failures, targets):
+    """Time tags against the true arrivals: one event a pulse, the spread of the
+    delays about their mean, and their walk with height.
 
-    Both targets are 1/16 sample. The noisy variant only reports its figures.
+    Each part is a check of its own. cfd_events matches every event to its
+    pulse, cfd_timed wants every event timed, cfd_timing wants every event timed
+    and within 1/16 sample of the mean delay, and cfd_walk wants the mean of
+    each height bin within 1/16 sample of the others. The figures are printed
+    whatever the targets, by height band.
     """
-    if expected is None or run.truth is None or not len(run.truth):
-        failures.error("no model prediction or no truth, so the timing figures are unchecked")
-        return
-    offset = last_epoch(expected).first_period
-    delays, heights = [], []
-    fractions = set()
-    for packet in run.events():
-        event = packet.fields["event"]
-        fractions.add(event.fraction)
-        if event.no_cfd:
-            failures.mismatch(packet.last_cycle, f"channel {event.channel} event timed", "NO_CFD")
-            continue
-        tag = event.time + event.fraction / 16 + offset
-        rows = run.truth[run.truth["channel"] == event.channel]
-        before = rows[rows["time"] <= tag]
-        if not len(before) or tag - before["time"][-1] > 16:
-            failures.mismatch(packet.last_cycle, f"channel {event.channel} pulse before the tag {tag:.4f}", "none")
-            continue
-        delays.append(tag - float(before["time"][-1]))
-        heights.append(float(before["amplitude"][-1]))
-    if len(delays) != len(run.truth):
-        failures.mismatch(-1, f"{len(run.truth)} timed events, one a pulse", len(delays))
-    if len(delays) < 2:
-        failures.error("too few timed events to measure")
-        return
-    delays, heights = np.array(delays), np.array(heights)
+    with failures.named("cfd_events"):
+        if expected is None or run.truth is None or not len(run.truth):
+            failures.error("no model prediction or no truth, so the timing figures are unchecked")
+            return
+        offset = last_epoch(expected).first_period
+        matched = set()
+        delays, heights, untimed = [], [], []
+        fractions = set()
+        for packet in run.events():
+            event = packet.fields["event"]
+            tag = event.time + event.fraction / 16 + offset
+            rows = np.nonzero((run.truth["channel"] == event.channel) & (run.truth["time"] <= tag))[0]
+            if not len(rows) or tag - run.truth["time"][rows[-1]] > OPEN_AFTER:
+                failures.mismatch(packet.last_cycle, f"channel {event.channel} pulse before the tag {tag:.4f}", "none")
+                continue
+            pulse = int(rows[-1])
+            if pulse in matched:
+                failures.mismatch(packet.last_cycle, f"one event for the pulse at {run.truth['time'][pulse]:.4f} "
+                                  f"on channel {event.channel}", "two")
+                continue
+            matched.add(pulse)
+            height = float(run.truth["amplitude"][pulse])
+            if event.no_cfd:
+                untimed.append(height)
+                continue
+            fractions.add(event.fraction)
+            delays.append(tag - float(run.truth["time"][pulse]))
+            heights.append(height)
+        if len(matched) != len(run.truth):
+            failures.mismatch(-1, f"{len(run.truth)} events, one a pulse", len(matched))
+        if "cfd_timing" in targets and len(fractions) != 16:
+            # arrivals uniform over a sample reach every fraction
+            failures.mismatch(-1, "all 16 fractions on the stream", sorted(fractions))
+        if len(delays) < 2:
+            failures.error("too few timed events to measure")
+            return
+
+    delays, heights, untimed = np.array(delays), np.array(heights), np.array(untimed)
     deviation = delays - delays.mean()
     worst = float(np.abs(deviation).max())
-    rms = float(deviation.std())
+    worst_height = float(heights[np.abs(deviation).argmax()])
     edges = np.geomspace(heights.min(), heights.max() * (1 + 1e-9), CFD_HEIGHT_BINS + 1)
     means = []
     for low, high in zip(edges[:-1], edges[1:]):
@@ -490,20 +554,43 @@ def check_cfd_subsample(run, expected, failures, gated):
             means.append(float(delays[inside].mean()))
             print(f"cfd: heights {low:7.0f} to {high:7.0f}: {inside.sum():4d} events, mean delay {means[-1]:.4f} samples")
     walk = max(means) - min(means) if len(means) >= 2 else float("nan")
-    print(f"cfd: {len(delays)} events, mean delay {delays.mean():.4f} samples, worst deviation "
-          f"{worst:.4f}, rms {rms:.4f}, walk {walk:.4f} over {len(means)} height bins "
+    for low, high in zip(CFD_BANDS[:-1], CFD_BANDS[1:]):
+        inside = (heights >= low) & (heights < high)
+        missing = int(((untimed >= low) & (untimed < high)).sum())
+        spread = float(np.abs(deviation[inside]).max()) if inside.any() else float("nan")
+        if not low:
+            band = f"under {high:.0f} counts"
+        elif high < math.inf:
+            band = f"{low:.0f} to {high:.0f} counts"
+        else:
+            band = f"{low:.0f} counts and over"
+        print(f"cfd: heights {band}: {inside.sum() + missing:4d} events, "
+              f"{missing:3d} NO_CFD, worst deviation {spread:.4f} sample")
+    total = len(delays) + len(untimed)
+    print(f"cfd: {total} events, {len(untimed)} NO_CFD ({100.0 * len(untimed) / total:.1f} %), "
+          f"mean delay {delays.mean():.4f} samples, worst deviation {worst:.4f} at {worst_height:.0f} counts, "
+          f"rms {float(deviation.std()):.4f}, walk {walk:.4f} over {len(means)} height bins "
           f"(targets {CFD_TARGET:.4f})")
-    if not gated:
-        return
-    # arrivals uniform over a sample reach every fraction
-    if len(fractions) != 16:
-        failures.mismatch(-1, "all 16 fractions on the stream", sorted(fractions))
-    if len(means) < 2:
-        failures.error("fewer than two height bins, so the walk is unmeasured")
-    if worst > CFD_TARGET:
-        failures.mismatch(-1, f"tag deviation within {CFD_TARGET:.4f} sample", f"{worst:.4f}")
-    if walk > CFD_TARGET:
-        failures.mismatch(-1, f"amplitude walk within {CFD_TARGET:.4f} sample", f"{walk:.4f}")
+
+    untimed_text = f"{len(untimed)} NO_CFD, the highest {untimed.max():.0f} counts" if len(untimed) else ""
+    if "cfd_timed" in targets:
+        with failures.named("cfd_timed"):
+            if len(untimed):
+                failures.mismatch(-1, "every event timed", untimed_text)
+    if "cfd_timing" in targets:
+        with failures.named("cfd_timing"):
+            if len(untimed):
+                failures.mismatch(-1, "every event timed", untimed_text)
+            if worst > CFD_TARGET:
+                over = int((np.abs(deviation) > CFD_TARGET).sum())
+                failures.mismatch(-1, f"tag deviation within {CFD_TARGET:.4f} sample",
+                                  f"{worst:.4f} at {worst_height:.0f} counts, {over} events over")
+    if "cfd_walk" in targets:
+        with failures.named("cfd_walk"):
+            if len(means) < 2:
+                failures.error("fewer than two height bins, so the walk is unmeasured")
+            elif walk > CFD_TARGET:
+                failures.mismatch(-1, f"amplitude walk within {CFD_TARGET:.4f} sample", f"{walk:.4f}")
 
 
 def check_forced_pileup(run, expected, failures):
@@ -831,12 +918,66 @@ TARGETS = {
     "spectra_acq_disable": ("spec_acq_disable",),
     "spectra_flush": ("spec_flush",),
     "time_set_block_start": ("baseline",),
-    "cfd_subsample": ("cfd_figures",),
-    "cfd_subsample_tuned": ("cfd_figures",),
-    "cfd_subsample_noisy": ("cfd_report",),
+    "cfd_subsample": ("cfd_events", "cfd_timing", "cfd_walk"),
+    "cfd_subsample_tuned": ("cfd_events", "cfd_timing", "cfd_walk"),
+    "cfd_subsample_noisy": ("cfd_events", "cfd_timed"),
     "commit_forced_pileup": ("forced_pileup", "live_after_stop"),
     "commit_forced_restart": ("forced_restart", "live_after_stop"),
 }
+
+
+# Checks of a target, each run under the target's name
+TARGET_CHECKS = {
+    "loss": lambda run, expected, failures: check_no_loss(run, expected, failures),
+    "live": lambda run, expected, failures: check_live(run, expected, failures),
+    "pileup": lambda run, expected, failures: check_pileup(run, failures),
+    "fairness": lambda run, expected, failures: check_fairness(run, failures),
+    "baseline": lambda run, expected, failures: check_baseline_reads(run, expected, failures),
+    "forced_pileup": lambda run, expected, failures: check_forced_pileup(run, expected, failures),
+    "forced_restart": lambda run, expected, failures: check_forced_restart(run, expected, failures),
+    "live_after_stop": lambda run, expected, failures: check_live_after_stop(run, expected, failures),
+    "live_boundary": lambda run, expected, failures: check_live_boundary(run, expected, failures),
+    "spec_time_set": lambda run, expected, failures: check_spectra_time_set(expected, failures),
+    "spec_realign": lambda run, expected, failures: check_spectra_realign(expected, failures),
+    "spec_acq_disable": lambda run, expected, failures: check_spectra_acq_disable(run, expected, failures),
+    "spec_flush": lambda run, expected, failures: check_spectra_flush(expected, failures, run),
+}
+for _case in SPECTRA_CASES:
+    TARGET_CHECKS[_case] = lambda run, expected, failures, case=_case: check_spectra_cases(expected, failures, case)
+CFD_CHECKS = ("cfd_events", "cfd_timed", "cfd_timing", "cfd_walk")
+
+
+def run_checks(args, failures):
+    with failures.named("logs"):
+        try:
+            run = Run(args.test, args.seed, args.dir)
+            run.decoded()
+        except (logs.LogError, pk.DecodeError) as error:
+            failures.error(str(error))
+            return None
+
+    with failures.named("model"):
+        expected = run_model(run, failures)
+    if expected is not None:
+        with failures.named("stream"):
+            compare_stream(run, expected, failures)
+        with failures.named("feed"):
+            compare_feed(run, expected, failures)
+    with failures.named("time_order"):
+        check_time_order(run, failures)
+
+    targets = TARGETS.get(args.test, ())
+    for target in targets:
+        if target in CFD_CHECKS:
+            continue
+        with failures.named(target):
+            if target not in TARGET_CHECKS:
+                failures.error(f"no check is written for the target {target}")
+            else:
+                TARGET_CHECKS[target](run, expected, failures)
+    if any(target in CFD_CHECKS for target in targets):
+        check_cfd(run, expected, failures, targets)
+    return run
 
 
 def main(argv=None):
@@ -845,62 +986,20 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--dir", required=True)
     args = parser.parse_args(argv)
-    failures = Failures(args.test, args.seed)
+    failures = Checks(args.test, args.seed)
 
-    try:
-        run = Run(args.test, args.seed, args.dir)
-        run.decoded()
-    except (logs.LogError, pk.DecodeError) as error:
-        failures.error(str(error))
-        return 1
-
-    expected = run_model(run, failures)
-    if expected is not None:
-        compare_stream(run, expected, failures)
-        compare_feed(run, expected, failures)
-
-    check_time_order(run, failures)
-    targets = TARGETS.get(args.test, ())
-    if "loss" in targets:
-        check_no_loss(run, expected, failures)
-    if "live" in targets:
-        check_live(run, expected, failures)
-    if "pileup" in targets:
-        check_pileup(run, failures)
-    if "fairness" in targets:
-        check_fairness(run, failures)
-    for target in SPECTRA_CASES:
-        if target in targets:
-            check_spectra_cases(expected, failures, target)
-    if "baseline" in targets:
-        check_baseline_reads(run, expected, failures)
-    if "cfd_figures" in targets or "cfd_report" in targets:
-        check_cfd_subsample(run, expected, failures, "cfd_figures" in targets)
-    if "forced_pileup" in targets:
-        check_forced_pileup(run, expected, failures)
-    if "forced_restart" in targets:
-        check_forced_restart(run, expected, failures)
-    if "live_after_stop" in targets:
-        check_live_after_stop(run, expected, failures)
-    if "live_boundary" in targets:
-        check_live_boundary(run, expected, failures)
-    if "spec_time_set" in targets:
-        check_spectra_time_set(expected, failures)
-    if "spec_realign" in targets:
-        check_spectra_realign(expected, failures)
-    if "spec_acq_disable" in targets:
-        check_spectra_acq_disable(run, expected, failures)
-    if "spec_flush" in targets:
-        check_spectra_flush(expected, failures, run)
-
-    events = len(run.events())
-    if failures.count:
-        print(f"check: {args.test} seed {args.seed}: {failures.count} mismatches "
-              f"({len(run.packets)} packets, {events} events)")
-        return 1
-    print(f"check: {args.test} seed {args.seed}: {len(run.packets)} packets, {events} events, "
-          f"{len(run.reads)} group reads logged, no mismatch")
-    return 0
+    run = run_checks(args, failures)
+    if run is not None:
+        events = len(run.events())
+        if failures.count:
+            print(f"check: {args.test} seed {args.seed}: {failures.count} mismatches "
+                  f"({len(run.packets)} packets, {events} events)")
+        else:
+            print(f"check: {args.test} seed {args.seed}: {len(run.packets)} packets, {events} events, "
+                  f"{len(run.reads)} group reads logged, no mismatch")
+    # the closing line comes last, so the runner knows that every check ended
+    failures.report()
+    return 1 if failures.count else 0
 
 
 if __name__ == "__main__":

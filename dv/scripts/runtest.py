@@ -22,6 +22,10 @@ import slots
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 PYTHON = sys.executable or "python3"
 PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)
+# Lines of a top-level check script: one a failed check, and the closing line
+CHECK_FAILED = re.compile(r"^CHECK FAILED ([A-Za-z0-9_]+): ", re.MULTILINE)
+CHECKS_ENDED = re.compile(r"^CHECKS ENDED: (\d+) run, (\d+) failed$")
+CHECK_NAME = re.compile(r"^[a-z][a-z0-9_]*$")
 
 # Testbenches other than the top level's, each a folder of dv/ with its own tests/
 BENCHES = ("burst", "quad")
@@ -263,6 +267,7 @@ class Test:
             "status": status,
             "step": step,
             "reason": reason,
+            "failed_checks": self.failed_checks() if (status, step) == ("fail", "check") else None,
             "seconds": round(time.monotonic() - start, 1),
             "cpu": round(sum(usage["cpu"] for usage in self.times.values()), 1),
             "steps": {name: {key: round(value, 1) for key, value in usage.items()}
@@ -271,6 +276,20 @@ class Test:
         }
         (self.dir / "result.json").write_text(json.dumps(record, indent=1) + "\n")
         return record
+
+    def failed_checks(self):
+        """The checks that a failed check step names, or None when its log does not end in
+        the closing line of every check, or names none, or disagrees with that line."""
+        try:
+            text = (self.dir / "check.log").read_text(errors="replace")
+        except OSError:
+            return None
+        lines = text.rstrip().splitlines()
+        closing = CHECKS_ENDED.match(lines[-1]) if lines else None
+        names = CHECK_FAILED.findall(text)
+        if not closing or not names or int(closing.group(2)) != len(names):
+            return None
+        return sorted(set(names))
 
     def run_step(self, step, command):
         log = self.dir / f"{step}.log"
@@ -399,27 +418,60 @@ class Test:
 
 
 def known_issues(path):
+    """Rows of the known-issue list as {(name, seed): (check, reason)}."""
     issues = {}
     if path.is_file():
         for number, words in read_rows(path):
-            if len(words) < 3:
-                raise ValueError(f"{path}:{number}: expected 'name seed reason'")
-            issues[(words[0], int(words[1]))] = " ".join(words[2:])
+            if len(words) < 4 or not words[1].isdigit() or not CHECK_NAME.match(words[2]):
+                raise ValueError(f"{path}:{number}: expected 'name seed check reason'")
+            key = (words[0], int(words[1]))
+            if key in issues:
+                raise ValueError(f"{path}:{number}: {words[0]} seed {words[1]} is listed twice")
+            issues[key] = (words[2], " ".join(words[3:]))
     return issues
 
 
-def describe(record, known=None):
+def verdict(record, issue):
+    """pass, fail, known (only the row's check failed) or unexpected (a listed run passed)."""
+    if issue is None:
+        return "pass" if record["status"] == "pass" else "fail"
+    if record["status"] == "pass":
+        return "unexpected"
+    return "known" if record.get("failed_checks") == [issue[0]] else "fail"
+
+
+def failure_text(record):
+    """What failed in a run, in the words of the closing summary."""
+    if record.get("failed_checks"):
+        return "checks " + ", ".join(record["failed_checks"]) + " failed"
+    if (record["status"], record["step"]) == ("fail", "check"):
+        return "the check step failed without naming its checks to the end"
+    return f"the {record['step']} step ended in {record['status']}"
+
+
+def describe(record, issue=None):
     line = (f"{record['status'].upper():8} {record['name']} seed {record['seed']} "
             f"({record['seconds']} s, cpu {record['cpu']} s)")
     if record["status"] != "pass":
         line += f" {record['step']}: {record['reason']}"
-    if known and record["status"] != "pass":
-        line += f" [known issue: {known}]"
+        if record.get("failed_checks"):
+            line += f" (failed checks: {', '.join(record['failed_checks'])})"
+    if issue:
+        outcome = {
+            "known": "known issue",
+            "unexpected": "listed as a known issue, but passed",
+            "fail": "listed as a known issue, but failed otherwise",
+        }[verdict(record, issue)]
+        line += f" [{outcome}, check {issue[0]}: {issue[1]}]"
     return line
 
 
 def run_one(options):
-    issues = known_issues(options.known_issues)
+    try:
+        issues = known_issues(options.known_issues)
+    except ValueError as error:
+        print(error)
+        return 1
     record = Test(options.test, options.seed, options).run()
     print(describe(record, issues.get((record["name"], record["seed"]))))
     if record["status"] != "pass":
@@ -428,7 +480,12 @@ def run_one(options):
 
 
 def run_list(options):
-    issues = known_issues(options.known_issues)
+    try:
+        issues = known_issues(options.known_issues)
+    except ValueError as error:
+        print(error)
+        print("0 passed, 1 failed")
+        return 1
     if not options.list.is_file():
         print(f"test list {options.list} not found")
         print("0 passed, 1 failed")
@@ -471,17 +528,26 @@ def run_list(options):
             print(describe(record, issues.get((record["name"], record["seed"]))), flush=True)
             records.append(record)
 
-    passed = [r for r in records if r["status"] == "pass"]
-    known = [r for r in records if r["status"] != "pass" and (r["name"], r["seed"]) in issues]
-    failed = [r for r in records if r["status"] != "pass" and (r["name"], r["seed"]) not in issues]
-    fixed = [r for r in passed if (r["name"], r["seed"]) in issues]
+    # A listed run is a known issue only when its row's check failed and nothing else did.
+    # A listed run that passes fails the list, so that its row is taken out.
+    verdicts = {id(r): verdict(r, issues.get((r["name"], r["seed"]))) for r in records}
+    passed = [r for r in records if verdicts[id(r)] == "pass"]
+    known = [r for r in records if verdicts[id(r)] == "known"]
+    failed = [r for r in records if verdicts[id(r)] in ("fail", "unexpected")]
     print()
     for record in failed:
-        print(f"failed: {record['name']} seed {record['seed']}, logs in {record['dir']}")
+        issue = issues.get((record["name"], record["seed"]))
+        if verdicts[id(record)] == "unexpected":
+            print(f"failed: {record['name']} seed {record['seed']} passed, but is listed as a known issue of "
+                  f"check {issue[0]}, logs in {record['dir']}")
+        elif issue:
+            print(f"failed: {record['name']} seed {record['seed']}: {failure_text(record)}, where the known "
+                  f"issue allows check {issue[0]} alone, logs in {record['dir']}")
+        else:
+            print(f"failed: {record['name']} seed {record['seed']}, logs in {record['dir']}")
     for record in known:
-        print(f"known issue: {record['name']} seed {record['seed']}: {issues[(record['name'], record['seed'])]}")
-    for record in fixed:
-        print(f"listed as a known issue but passed: {record['name']} seed {record['seed']}")
+        check, reason = issues[(record["name"], record["seed"])]
+        print(f"known issue: {record['name']} seed {record['seed']}, check {check}: {reason}")
     print(f"{len(known)} known issues")
     print(f"processor time of the tests {sum(r['cpu'] for r in records) / 60:.1f} min")
     print(f"{len(passed)} passed, {len(failed)} failed")
