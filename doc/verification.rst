@@ -863,6 +863,18 @@ gate level.
        puts the crossing on the steeper part of the pulse's edge
      - as ``cfd_subsample``
      - timing to 1/16 sample with settings suited to the pulse
+   * - ``cfd_reference_shape``
+     - default CFD settings, 20 noiseless pulses a channel shaped like the
+       reference document's (a 34-sample straight edge), 1,200 samples apart,
+       arrivals uniform over a sample, heights log-uniform from 200 to 15,000
+       counts over pedestals of 1,000 to 1,500
+     - as ``cfd_subsample``, and the NO_CFD share and the spread in four
+       height bands are reported
+     - timing to 1/16 sample on the reference document's pulse shape
+   * - ``cfd_reference_shape_tuned``
+     - as ``cfd_reference_shape`` with CFD_DELAY 3 and CFD_ARM 256
+     - as ``cfd_reference_shape``
+     - the settings that the README recommends for that shape
    * - ``cfd_settings_commit``
      - Poisson traffic at 20 kcps, a random CFD set (CFD_ARM from 0 to 65,535,
        CFD_WINDOW 0 to 255) and FAST_SHIFT committed every 250 us, one set

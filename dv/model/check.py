@@ -921,6 +921,8 @@ TARGETS = {
     "cfd_subsample": ("cfd_events", "cfd_timing", "cfd_walk"),
     "cfd_subsample_tuned": ("cfd_events", "cfd_timing", "cfd_walk"),
     "cfd_subsample_noisy": ("cfd_events", "cfd_timed"),
+    "cfd_reference_shape": ("cfd_events", "cfd_timing", "cfd_walk"),
+    "cfd_reference_shape_tuned": ("cfd_events", "cfd_timing", "cfd_walk"),
     "commit_forced_pileup": ("forced_pileup", "live_after_stop"),
     "commit_forced_restart": ("forced_restart", "live_after_stop"),
 }

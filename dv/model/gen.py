@@ -1071,6 +1071,47 @@ def cfd_no_crossing(seed):
     return plan
 
 
+# Pulses shaped like those of the reference document, "The SiPM Array Data
+# Acquisition Algorithm Applied to the GECAM Satellite Payload", section 3.1
+# (Figure 4): a rise of about 300 ns, about 2 us over threshold and an
+# undershoot that ends near 4 us. We take a straight 34-sample edge, a 600 ns
+# decay and a 6 % undershoot lobe that brings the waveform back to zero at
+# 445 samples.
+REFERENCE_SHAPE = adc.LinearEdgeShape(rise_samples=34.0, decay_ns=600.0, undershoot_depth=0.06,
+                                      undershoot_end_ns=4200.0)
+REFERENCE_PULSES = 20
+REFERENCE_SPACING = 1200
+REFERENCE_STAGGER = 50
+
+
+def _cfd_reference_shape(seed, delay, arm):
+    import numpy as np  # pylint: disable=import-outside-toplevel
+    rng = np.random.default_rng([seed, 14])
+    pedestals = rng.integers(1000, 1501, NUM_CHANNELS)
+    channels = [replace(QUIET, noise=0.0, pedestal=float(pedestal), shape=REFERENCE_SHAPE) for pedestal in pedestals]
+    pulses = []
+    for channel in range(NUM_CHANNELS):
+        # the peak stays two codes under full scale, so no pulse saturates
+        highest = min(CFD_HIGHEST, float(adc.FULL_SCALE - 2 - pedestals[channel]))
+        for index in range(REFERENCE_PULSES):
+            start = FIRST_PULSE + REFERENCE_SPACING * index + REFERENCE_STAGGER * channel + rng.uniform(0.0, 1.0)
+            height = float(np.exp(rng.uniform(np.log(CFD_LOWEST), np.log(highest))))
+            pulses.append((channel, start, height))
+    last_pulse = FIRST_PULSE + REFERENCE_SPACING * (REFERENCE_PULSES - 1) + REFERENCE_STAGGER * NUM_CHANNELS
+    plan = Plan(last_pulse + 2500, channels=channels, pulses=pulses)
+    plan.params.update({"pulses_per_channel": REFERENCE_PULSES, "last_pulse": last_pulse,
+                        "cfd_delay": delay, "cfd_arm": arm})
+    return plan
+
+
+def cfd_reference_shape(seed):
+    return _cfd_reference_shape(seed, 4, 512)
+
+
+def cfd_reference_shape_tuned(seed):
+    return _cfd_reference_shape(seed, 3, 256)
+
+
 # Energy spectra. Integrations are 1 ms long and open at millisecond
 # boundaries, which lie a few samples after multiples of SAMPLES_PER_MS in
 # stimulus samples because sample index 0 is taken at the first lock.

@@ -59,6 +59,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "cfd_subsample.svh"
 `include "cfd_settings_commit.svh"
 `include "cfd_no_crossing.svh"
+`include "cfd_reference_shape.svh"
 `include "admission_full_buffer.svh"
 `include "time_packets_backpressure.svh"
 `include "flags_each_class.svh"
@@ -169,6 +170,8 @@ bit test_claimed;
 `HDQ_TEST(cfd_subsample_tuned, cfd_subsample)
 `HDQ_TEST(cfd_settings_commit, cfd_settings_commit)
 `HDQ_TEST(cfd_no_crossing, cfd_no_crossing)
+`HDQ_TEST(cfd_reference_shape, cfd_reference_shape)
+`HDQ_TEST(cfd_reference_shape_tuned, cfd_reference_shape)
 `HDQ_TEST(time_packets_backpressure, time_packets_backpressure)
 `HDQ_TEST(flags_each_class, flags_each_class)
 `HDQ_TEST(admission_full_buffer, admission_full_buffer)

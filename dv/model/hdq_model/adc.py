@@ -85,6 +85,40 @@ class PulseShape:
 
 
 @dataclass(frozen=True)
+class LinearEdgeShape:
+    """A straight leading edge to a unit peak, an exponential decay and an undershoot lobe.
+
+    The undershoot is a sine-squared lobe from the peak to undershoot_end_ns.
+    With the defaults the waveform crosses zero at 2.0 us and comes back to it
+    at 4.0 us, where the lobe has faded under the decay's tail.
+    """
+
+    rise_samples: float = 34.0
+    decay_ns: float = 600.0
+    undershoot_depth: float = 0.06
+    undershoot_end_ns: float = 4200.0
+    length_samples: int = 900
+
+    def peak_ns(self) -> float:
+        return self.rise_samples * SAMPLE_NS
+
+    def evaluate(self, t_ns: np.ndarray) -> np.ndarray:
+        t_ns = np.asarray(t_ns, dtype=np.float64)
+        peak = self.peak_ns()
+        edge = np.clip(t_ns / peak, 0.0, 1.0)
+        tail = np.exp(-np.maximum(t_ns - peak, 0.0) / self.decay_ns)
+        y = np.where(t_ns < peak, edge, tail)
+        phase = np.clip((t_ns - peak) / (self.undershoot_end_ns - peak), 0.0, 1.0)
+        y = y - self.undershoot_depth * np.sin(np.pi * phase) ** 2
+        return np.where(t_ns > 0.0, y, 0.0)
+
+    def table(self, phases: int = PHASES) -> np.ndarray:
+        """Row p holds the pulse sampled at (j + p/phases) samples after its start."""
+        offsets = np.arange(phases)[:, None] / phases + np.arange(self.length_samples)[None, :]
+        return self.evaluate(offsets * SAMPLE_NS)
+
+
+@dataclass(frozen=True)
 class Line:
     energy_kev: float
     weight: float
@@ -126,7 +160,7 @@ class ChannelStim:
     noise: float = 2.0
     gain: float = 2.0
     invert: bool = False
-    shape: PulseShape = PulseShape()
+    shape: PulseShape | LinearEdgeShape = PulseShape()
     spectrum: Spectrum = Spectrum()
 
 
