@@ -1017,23 +1017,33 @@ the event's ``q``. The self-tests check the step example (``r = 2F`` at
 no-crossing case, the window and report-point rules, per-sample settings, and
 20 random records against a sample-by-sample reading of the same rules.
 
-``cfd_subsample`` measures the timing on the stream. Each tag
-(``time + fraction / 16``) minus the true arrival of its pulse gives a delay.
-The worst deviation of a delay from the run's mean and the spread of the mean
-delay over six logarithmic height bins are both held to 1/16 sample. Heights
-start at 200 counts, where ``b`` falls to about 3.7 times the height with the
-default settings and so arms with margin over ``CFD_ARM`` = 512, and stop at
-15,000 counts, below the 15,383 left above the pedestal.
+``cfd_subsample`` and ``cfd_reference_shape`` measure the timing on the
+stream. ``cfd_events`` matches each event to the pulse before its tag, one
+event a pulse, and the tag (``time + fraction / 16``) minus the true arrival
+of a timed event gives its delay. ``cfd_timing`` is the requirement's
+target: every event has a sub-sample time (no NO_CFD) and every delay lies
+within 1/16 sample of the run's mean delay. ``cfd_walk`` holds the mean delays
+of six logarithmic height bins within 1/16 sample of each other. The check
+prints the worst deviation and the NO_CFD count in four height bands (under
+400, 400 to 700, 700 to 2,000, and 2,000 counts and over). Every run below
+passed all its other checks, the stream bit for bit with the model among
+them, so each event time is the one that the specification's arithmetic
+gives.
 
-The worst deviation sits close to the target. The table gives the figures
-of ``cfd_subsample`` (CFD_DELAY 4, CFD_ARM 512, the reset values) and
-``cfd_subsample_tuned`` (CFD_DELAY 3, CFD_ARM 256, which puts the crossing
-about seven samples into the pulse, where the edge is steeper) for seeds 1 to
-12 and 62, each run on its own with ``make test``. Every run matched the model
-bit for bit. The worst deviation and rms are taken about the run's mean delay,
-in samples.
+Double-exponential pulses. ``cfd_subsample`` drives the testbench's own
+pulse, a double exponential with a 150 ns rise constant and a 600 ns decay,
+which no document defines. Heights start at 200 counts, where ``b`` falls to
+about 3.7 times the height with the default settings and so arms with margin
+over ``CFD_ARM`` = 512, and stop at 15,000 counts, below the 15,383 left above
+the pedestal. The table gives the figures of ``cfd_subsample`` (CFD_DELAY 4,
+CFD_ARM 512, the reset values) and ``cfd_subsample_tuned`` (CFD_DELAY 3,
+CFD_ARM 256, which puts the crossing about seven samples into the pulse,
+where the edge is steeper) for seeds 1 to 12 and 62, run on this release
+(``make test TEST=cfd_subsample SEED=n`` and likewise for the tuned test).
+The worst deviation and rms are taken about the run's mean delay, in
+samples.
 
-.. list-table:: Sub-sample timing against the true arrivals (target 0.0625)
+.. list-table:: Timing of double-exponential pulses against the true arrivals (target 0.0625)
    :header-rows: 1
 
    * - Seed
@@ -1139,9 +1149,131 @@ Neither setting meets 1/16 sample on every seed. The reset values miss on
 seeds 4, 7, 9 and 10 (up to 0.0674) and the tuned values on seeds 2 and 10
 (up to 0.0647). In each of these runs a single event exceeds the target, on
 a pulse of 204 to 274 counts, where rounding to integer codes moves the
-crossing. In those six runs the worst deviation above 2,000 counts is
-within 0.037 sample. The walk stays within 0.0054 sample on every run. The
-failing seeds are in the CI list and in the known issues.
+crossing. From 2,000 counts the worst deviation is within 0.038 sample in
+every run. The walk stays within 0.0054 sample on every run.
+
+Pulses of the reference document's shape. The reference document ("The SiPM
+Array Data Acquisition Algorithm Applied to the GECAM Satellite Payload",
+section 3.1) gives a rise of about 300 ns, about 2 us over threshold and an
+undershoot that ends near 4 us. ``cfd_reference_shape`` drives a straight
+34-sample edge to the peak, a 600 ns decay and an undershoot lobe of 6 % of
+the height that brings the waveform back to zero at 445 samples
+(``LinearEdgeShape`` in ``hdq_model/adc.py``). Each channel gets 20
+noiseless pulses, 1,200 samples apart, with arrivals uniform over a sample
+and heights log-uniform from 200 to 15,000 counts over its own pedestal,
+drawn from 1,000 to 1,500 counts. A channel's highest pulse stays two codes
+under full scale, so no pulse saturates. CFD_FRACTION is 4 and CFD_WINDOW 16,
+and everything else is at reset. ``cfd_reference_shape`` keeps CFD_DELAY 4
+and CFD_ARM 512, and ``cfd_reference_shape_tuned`` takes CFD_DELAY 3 and
+CFD_ARM 256.
+
+On the straight edge ``b`` falls only to about 1.41 times the height with
+CFD_DELAY 4 (0.94 with CFD_DELAY 3), against about 3.7 on the double
+exponential, and crosses zero about a third as steeply (0.47 times the
+height a sample against about 1.5), by the shapes' own arithmetic. Pulses
+under about 360 counts therefore never arm at CFD_ARM 512 (about 270 at
+CFD_DELAY 3 and CFD_ARM 256), and the ADC's rounding moves the interpolated
+crossing of a pulse of a few hundred counts by up to 0.1 sample.
+
+.. list-table:: Timing of pulses of the reference document's shape (target 0.0625, 320 pulses a run)
+   :header-rows: 1
+
+   * - Settings
+     - Seed
+     - Under 400
+     - 400 to 700
+     - 700 to 2,000
+     - 2,000 and over
+     - NO_CFD
+     - Walk
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 1
+     - 0.0784
+     - 0.0934
+     - 0.0661
+     - 0.0316
+     - 41 (12.8 %)
+     - 0.0091
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 2
+     - 0.0822
+     - 0.0861
+     - 0.0548
+     - 0.0353
+     - 41 (12.8 %)
+     - 0.0084
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 3
+     - 0.0720
+     - 0.0452
+     - 0.0407
+     - 0.0374
+     - 50 (15.6 %)
+     - 0.0113
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 4
+     - 0.0722
+     - 0.0646
+     - 0.0411
+     - 0.0333
+     - 44 (13.8 %)
+     - 0.0053
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 1
+     - 0.1001
+     - 0.0561
+     - 0.0483
+     - 0.0366
+     - 16 (5.0 %)
+     - 0.0118
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 2
+     - 0.0811
+     - 0.0673
+     - 0.0577
+     - 0.0361
+     - 17 (5.3 %)
+     - 0.0085
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 3
+     - 0.0787
+     - 0.0502
+     - 0.0502
+     - 0.0385
+     - 22 (6.9 %)
+     - 0.0088
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 4
+     - 0.0919
+     - 0.0645
+     - 0.0411
+     - 0.0333
+     - 19 (5.9 %)
+     - 0.0092
+
+The band columns give the worst deviation of a timed event from the run's
+mean delay, in samples. At the reset values every NO_CFD event is under 355
+counts, and 7 to 9 events a run are timed under 400 counts. With CFD_DELAY 3
+and CFD_ARM 256 every NO_CFD event is under 265 counts. Two events of the
+eight runs are timed below the level at which their own edge arms the CFD
+(308 counts at the reset values, 200 counts tuned). In these noiseless runs
+the recovery from an earlier pulse's undershoot can bring ``b`` below
+``-CFD_ARM``, and ``b`` then stays at 0 until the next pulse, which keeps the
+CFD armed. With noise on the baseline ``b`` would rise above 0 between
+pulses and disarm the CFD, so such a pulse would be NO_CFD.
+The same seed draws the same pulses at both settings, so the rows of a seed
+compare the settings on the same pulses. The tuned settings leave fewer than
+half as many events without a sub-sample time. Over the four seeds their
+worst deviation is lower at 400 to 700 counts (0.067 against 0.093) and at
+700 to 2,000 counts (0.058 against 0.066), though not on every seed, and
+they meet 1/16 sample from 700 counts up on all four seeds. From 2,000 counts
+the two settings are alike (0.039 and 0.037). The price is the worst
+deviation overall, up to 0.100 sample, which falls on the pulses of 265 to
+400 counts that the reset values leave untimed. The README therefore
+recommends CFD_DELAY 3 and CFD_ARM 256 for pulses of this shape.
+Neither setting meets the target for every event, and all eight runs fail
+``cfd_timing`` alone. The 14 failing runs of both pulse shapes are in the CI
+list and in the known issues, each against ``cfd_timing``.
 
 Spectrum bank reads in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

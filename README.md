@@ -104,11 +104,14 @@ verification names. The runs that do not pass are listed under Known issues.
   Applied to the GECAM Satellite Payload", with energy, compressed energy and
   duration, the piled-up flag (including pulses in dead time) and a report
   point that covers the veto window.
-- Constant-fraction timing of every event to 1/16 sample: an armed crossing
+- Constant-fraction timing with a 1/16-sample fraction: an armed crossing
   of the bipolar signal formed from the fast sum and its delayed copy, with
   programmable delay, fraction, window and arming level, interpolated by one
   pipelined restoring divider per lane, and a flag for events without a
-  crossing.
+  crossing. On pulses shaped like the reference document's, events of 700
+  counts and more are timed within 1/16 sample at the recommended settings
+  (CFD_DELAY 3, CFD_ARM 256), while smaller ones miss it or get no
+  sub-sample time (see Known issues).
 - Dual-gain pairing of up to eight high- and low-gain channel pairs, matched
   at their opens, keeping the low gain when the high gain saturated, with
   the other report absorbed and counted in MERGED.
@@ -197,7 +200,9 @@ run again after it, see Known issues).
 | Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel | `make test TEST=fairness_quarter SEED=28` |
 | Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, no time packet dropped, every spectrum packet bit-exact with the model | `make test TEST=fairness_quarter_spectra SEED=99` |
 | Fairness with CONTINUOUS snapshots of four channels (LENGTH 256, WAVE_BUDGET 300) | as above, and every waveform packet bit-exact with the model | lowest share 0.960 over 4 windows, 1,623 events and every waveform packet bit-exact with the model, no time packet dropped | `make test TEST=fairness_quarter_snapshots SEED=111` |
-| Timing, reference pulses of 200 to 15,000 counts at random sub-sample arrivals, no noise | tag minus arrival within 1/16 sample (0.0625) of its mean, mean moving less than 1/16 sample with height | missed on some seeds (see Known issues). Default settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Walk at most 0.0054, rms 0.019 on every run. The sweep ran during the release 1.0 work, and the runs of the CI list (seeds 4, 7, 9, 10, 62 and, tuned, 2, 4, 10, 62) repeat their figures on release 1.2. Measured on version 1.2 | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
+| Timing, pulses of the reference document's shape (34-sample straight edge) of 200 to 15,000 counts at random sub-sample arrivals, no noise, recommended settings (CFD_DELAY 3, CFD_ARM 256) | every event's tag minus arrival within 1/16 sample (0.0625) of its mean | missed (see Known issues). Worst over seeds 1 to 4 by height: 0.100 under 400 counts, 0.067 at 400 to 700, 0.058 at 700 to 2,000, 0.039 from 2,000. 16 to 22 of 320 events a run (5.0 to 6.9 %, all under 265 counts) without a sub-sample time (NO_CFD). Walk at most 0.012 | `make test TEST=cfd_reference_shape_tuned SEED=n`, n = 1 to 4 |
+| Timing, the same pulses at the reset settings (CFD_DELAY 4, CFD_ARM 512) | as above | missed. Worst over seeds 1 to 4 by height: 0.082 under 400 counts (pulses from 355 counts), 0.093 at 400 to 700, 0.066 at 700 to 2,000, 0.037 from 2,000. 41 to 50 of 320 events a run (12.8 to 15.6 %, all under 355 counts) NO_CFD. Walk at most 0.012 | `make test TEST=cfd_reference_shape SEED=n`, n = 1 to 4 |
+| Timing, the testbench's double-exponential pulses (150 ns rise constant) of 200 to 15,000 counts at random sub-sample arrivals, no noise | as above | missed on some seeds (see Known issues). Reset settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Every event timed, walk at most 0.0054, rms 0.019 on every run | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
 | Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | 150 passed and 6 known issues (the timing seeds below) of 156 runs | `make test` |
 | Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound, snapshot unit on a small ring) | all pass, unbounded where the block has it | 28 tasks passed, unbounded or bounded as `doc/verification.rst` states for each | `make formal` |
@@ -247,17 +252,33 @@ section CI time, and under Known issues.
   testbench are still most of the cost, and shorter scenarios for its
   longest runs (`spectra_sink_stall_short`, `sink_stall_eng_period`,
   `spectra_commit_mid_integration`, `spectra_ecc`) are the next step.
-- The timing target of 1/16 sample is missed on the smallest pulses. Each
-  failing run has one event over 0.0625 sample, on a pulse of 204 to 274
-  counts, while the stream matches the model bit for bit and every event above
-  2,000 counts stays within 0.037. The ADC's rounding moves the crossing on
-  such small pulses. Two settings were tried: the reset values (CFD_DELAY 4,
-  CFD_ARM 512) miss on seeds 4, 7, 9 and 10 (worst 0.0674, seed 7), and
-  CFD_DELAY 3 with CFD_ARM 256 misses on seeds 2 and 10 (worst 0.0647, seed 2).
-  The best figure is therefore 0.0647 sample over 13 seeds, against 0.0625.
-  The reset values were left as they are, since neither setting meets the
-  target on every seed. The six failing runs stay in `dv/tests/ci.list` and
-  are listed in `dv/tests/known_issues.list`.
+- The timing target of 1/16 sample for every event is missed on pulses
+  shaped like the reference document's (a 34-sample straight edge), at both
+  settings tried. At the recommended CFD_DELAY 3 and CFD_ARM 256, seeds 1 to
+  4 of `make test TEST=cfd_reference_shape_tuned SEED=n` give a worst
+  deviation from the mean delay of 0.100 sample under 400 counts, 0.067 at
+  400 to 700 counts, 0.058 at 700 to 2,000 and 0.039 from 2,000 counts, and
+  leave 5.0 to 6.9 % of the events (all under 265 counts) without a
+  sub-sample time (NO_CFD). At the reset values (CFD_DELAY 4, CFD_ARM 512,
+  `make test TEST=cfd_reference_shape SEED=n`) 12.8 to 15.6 % of the events
+  (all under 355 counts) are NO_CFD and the worst is 0.093 sample, at 400 to
+  700 counts. Every event time is the one that the specification's
+  arithmetic gives, so the specified algorithm falls short, not its RTL. On
+  the straight edge `b` falls to 1.4 times the height (3.7 on the
+  testbench's double-exponential pulse) and crosses zero a third as steeply,
+  so the ADC's rounding moves the interpolated crossing by up to 0.1 sample
+  on pulses of a few hundred counts, and the smallest pulses never bring `b`
+  below -CFD_ARM. We recommend CFD_DELAY 3 and CFD_ARM 256 for such
+  pulses. They leave fewer than half as many events without a sub-sample
+  time and have the lower worst deviation from 400 counts up, and the price
+  is the worst deviation overall (0.100), on pulses of 265 to 400 counts
+  that the reset values do not time at all. The reset values stay as they
+  are in this release, so software writes the recommended ones. On the
+  double-exponential pulses the reset values miss on seeds 4, 7, 9 and 10
+  (worst 0.0674) and the tuned values on seeds 2 and 10 (worst 0.0647), one
+  event on a pulse of 204 to 274 counts in each. The 14 failing runs stay in
+  `dv/tests/ci.list` and are listed in `dv/tests/known_issues.list` against
+  their check `cfd_timing`, so any other failure of them fails `make test`.
 - Planted fault m025 is waived (`dv/mutants/waivers.list`). It is equivalent
   by reading. In its equivalence proof every partition but the rates bank's
   188-word shift register was proved, and that one did not finish.
