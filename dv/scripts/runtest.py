@@ -442,8 +442,9 @@ def verdict(record, issue):
 
 def failure_text(record):
     """What failed in a run, in the words of the closing summary."""
-    if record.get("failed_checks"):
-        return "checks " + ", ".join(record["failed_checks"]) + " failed"
+    checks = record.get("failed_checks")
+    if checks:
+        return ("check " if len(checks) == 1 else "checks ") + ", ".join(checks) + " failed"
     if (record["status"], record["step"]) == ("fail", "check"):
         return "the check step failed without naming its checks to the end"
     return f"the {record['step']} step ended in {record['status']}"
