@@ -201,7 +201,7 @@ run again after it, see Known issues).
 | Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, no time packet dropped, every spectrum packet bit-exact with the model | `make test TEST=fairness_quarter_spectra SEED=99` |
 | Fairness with CONTINUOUS snapshots of four channels (LENGTH 256, WAVE_BUDGET 300) | as above, and every waveform packet bit-exact with the model | lowest share 0.960 over 4 windows, 1,623 events and every waveform packet bit-exact with the model, no time packet dropped | `make test TEST=fairness_quarter_snapshots SEED=111` |
 | Timing, pulses of the reference document's shape (34-sample straight edge) of 200 to 15,000 counts at random sub-sample arrivals, no noise, recommended settings (CFD_DELAY 3, CFD_ARM 256) | every event's tag minus arrival within 1/16 sample (0.0625) of its mean | missed (see Known issues). Worst over seeds 1 to 4 by height: 0.100 under 400 counts, 0.067 at 400 to 700, 0.058 at 700 to 2,000, 0.039 from 2,000. 16 to 22 of 320 events a run (5.0 to 6.9 %, all under 265 counts) without a sub-sample time (NO_CFD). Walk at most 0.012 | `make test TEST=cfd_reference_shape_tuned SEED=n`, n = 1 to 4 |
-| Timing, the same pulses at the reset settings (CFD_DELAY 4, CFD_ARM 512) | as above | missed. Worst over seeds 1 to 4 by height: 0.082 under 400 counts (pulses from 355 counts), 0.093 at 400 to 700, 0.066 at 700 to 2,000, 0.037 from 2,000. 41 to 50 of 320 events a run (12.8 to 15.6 %, all under 355 counts) NO_CFD. Walk at most 0.012 | `make test TEST=cfd_reference_shape SEED=n`, n = 1 to 4 |
+| Timing, the same pulses at the reset settings (CFD_DELAY 4, CFD_ARM 512) | as above | missed. Worst over seeds 1 to 4 by height: 0.082 under 400 counts (7 to 9 timed events a run), 0.093 at 400 to 700, 0.066 at 700 to 2,000, 0.037 from 2,000. 41 to 50 of 320 events a run (12.8 to 15.6 %, all under 355 counts) NO_CFD. Walk at most 0.012 | `make test TEST=cfd_reference_shape SEED=n`, n = 1 to 4 |
 | Timing, the testbench's double-exponential pulses (150 ns rise constant) of 200 to 15,000 counts at random sub-sample arrivals, no noise | as above | missed on some seeds (see Known issues). Reset settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Every event timed, walk at most 0.0054, rms 0.019 on every run | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
 | Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | 150 passed and 6 known issues (the timing seeds below) of 156 runs | `make test` |
