@@ -384,25 +384,38 @@ section CI time, and under Known issues.
   source. A flag can therefore be lost when two further runs of the same
   source fall between the end of the record's window and the freeze, a span
   of a few cycles.
-- A relock that shortens a decision period `D` to `k` cycles leaves the opens
-  of lanes `k` to 3 undecided, as the specification states. No test reaches
-  that case.
-- No test records a snapshot across a REALIGN onto a moved grid. The lane
-  tap's exemption from its slot assertion for 12 cycles after such a jump,
-  and what the capture writes in those cycles, are reasoned and not run.
-- Some relock cases are reasoned but not run. A REALIGN acting at a late
-  lane's marker phase (an early lane's marker last) makes one old sample
-  period of 5 cycles where the specification wants 4 and then 1, so the
-  sample counter would end one short. The RTL places the 1-cycle last old
-  period at the port cycle before the lock marker and the model just before
-  the new grid, which matters only for a PPS, UTC or burst tag or a boundary
-  in those cycles. A lock decision within two cycles of the REALIGN that
-  changes the lane delay uses the new delay for the lane input's lock hold.
-  A commit restart raised in the cycle of the lock rise reaches the trigger
-  only with the lock's own restart.
-- The lane's lock-restart request to the trigger has no assertion of its
-  own, so a fault in it shows only where a test checks
-  the trigger's restart after a relock.
+- Across a REALIGN onto a moved grid the lane tap's slot assertion rests for
+  12 cycles after the move. `snap_realign_short_period` records across such
+  a REALIGN, but the specification leaves open the words of the samples
+  near it, and no test checks them. Where a relock leaves a slot no invalid
+  sample, the shaper can take the lock's restart on one of the last old
+  samples still in flight, which only the SHAPED tap could show inside those
+  words. This is reasoned and not run.
+- A commit restart raised in the cycle of the lock rise goes to the trigger
+  at once, as any commit restart does. No test times a take to that cycle,
+  so this case is reasoned and not run.
+- When a COMMIT changes SNAP_PRESCALE to N after more than N open candidates
+  have been numbered since the fill start, and a SNAP_ARM then acts in the
+  first three cycles of a decision period `D`, the opens of `D` are numbered
+  from that arming instead of from the fill start, so `D` can keep or drop
+  the wrong open (one SNAP_MISSED or SNAP_CAPTURES count and one sequence
+  number off). The exact count would need the number of opens modulo the new
+  N within three cycles of the COMMIT. No test reaches this case.
+- An event whose flat-top sample follows invalid samples inside the event
+  (an `adc_valid` gap or a relock while it is open) reports a larger energy
+  than the model, which follows the specification's restart of the shaping
+  history at the next valid sample. A probe run of `realign_pileup_rearm`
+  without its ENERGY write showed it (8,761 where the model gives 8,260 on
+  one channel). No test of the CI list checks the energy of such an event.
+- The model fixes a channel's dead-time end at the close with the
+  NORMAL_DEADTIME in force then, where the specification and the RTL
+  compare the event's age with the value in force at each sample. A larger
+  NORMAL_DEADTIME taken after a close would therefore be predicted wrongly.
+  No test raises NORMAL_DEADTIME under traffic.
+- The pile-up figure is measured on the testbench's double-exponential
+  pulses, which peak at 277 ns, not on the straight-edge shape of the
+  reference document that the timing rows use. No pile-up figure was
+  measured on that shape.
 - `rtl/hdq_ctrl_config.sv` holds about 890 lines of logic, past the house
   limit of about 600 (it held about 730 before this release), because the
   snapshot settings and their COMMIT checks went into it. It has not been
