@@ -113,10 +113,15 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
    * - ``unit_lane_in``
      - ``hdq_frame_align`` and ``hdq_lane_in`` from an ADC model: reset at
        each phase of the framing, lanes one cycle early in either
-       direction, a late marker, REALIGN after the framing moved, markers over
-       three phases, a valid gap, test pattern on and off
+       direction, a late marker, 32 REALIGN rounds after the framing moved
+       by 0 to 3 cycles, acting at each phase with lane delays changing (the
+       lock completes in the acting cycle, one cycle or three cycles later),
+       markers over three phases, a valid gap, test pattern on and off
      - lock, delays and alignment errors, then each sample's value,
-       saturation flag, slot and index
+       saturation flag, slot and index, and in every cycle the time code's
+       index and phase against the Frame lock rule, and the words held valid
+       across each REALIGN. The test fails unless every length of the last
+       old period from 1 to 4 cycles occurs
      - port-level model of the lock rule and of each channel's codes
    * - ``unit_baseline``
      - ``hdq_baseline`` with ``gen.py``'s four channels of 4,000 samples:
@@ -142,11 +147,17 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        commit in mid-pulse, forced apply, acquisition off, an undershoot
        guard that outlasts a later close under a shorter
        ``NORMAL_DEADTIME``) and a random
-       Poisson part with random ``CFD_WINDOW``
+       Poisson part with random ``CFD_WINDOW``. The emulated front end drops
+       ``settled`` three samples after a restart or forced apply and four
+       after a forced close, and half the time ends an earlier low just
+       ahead of that, so restarts land while an earlier restart or a
+       reacquisition settles
      - status and gate of each sample, the applies, and each report with its
        cycle (the report point with its ``q + 16`` and ``o + CFD_WINDOW + 1``
        terms), class, flags, payload and time
-     - ``check.py``, a sample-by-sample model of the trigger and pulse rules
+     - ``check.py``, a sample-by-sample model of the trigger and pulse
+       rules, which keeps a channel restarting over the three samples after
+       a restart, forced apply or forced close
    * - ``unit_cfd``
      - ``hdq_cfd`` of one lane from moving sums, saturation, restart and
        valid flags, per-sample settings and trigger marks: one event of each
@@ -165,7 +176,10 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
      - ``hdq_timebase`` with a phase generator, PPS edges at all four phases,
        UTC strobes spaced and in bursts of consecutive cycles, carry, PPS and
        UTC in one cycle with 0, 1 and 3 free places, a TIME_SET, a wrap with
-       PPS in the wrapping period, a stalled sink
+       PPS in the wrapping period, a stalled sink, and periods cut to one to
+       three cycles, as the last old period of a relock, with UTC strobes in
+       every cycle around the cut, PPS edges in each of its cycles, and a
+       TIME_SET load and a wrap at its end
      - the count in each cycle, the time packet words, each cycle's drop
        count against a FIFO model
      - reference counter and expected packet queue
@@ -239,6 +253,19 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        accepted, one missed), the flags of the late packets, the record
        after the rearm
      - the model of ``unit_snap``
+   * - ``unit_snap_arm_queue``
+     - the ``unit_snap`` testbench built with a case of its own in the same
+       way: 16 rounds of an ARM with a FORCE, then an ARM or an ABORT from
+       ``M(r) - 1`` to ``M(r) + 2`` of the FORCE's period ``r``, and 8 rounds
+       of a prescale of 2 or 3 and a wider trigger mask taken while a record
+       fills, with an ARM in one of the cycles ``M(D)`` to ``M(D) + 3`` of
+       the period that decides the next open
+     - as ``unit_snap``: each arming's own fill start and mode, the FORCE
+       missed against the first arming, the new mask and prescale reaching
+       the decision only from an ARM in its first three cycles, the captured
+       and missed counts, and at least one open dropped by the prescale
+     - the model of ``unit_snap``, which queues each arming's fill start
+       with the mode it took
    * - ``unit_ctrl``
      - ``hdq_ctrl`` and ``hdq_ctrl_config`` from an APB master, a counter
        emulator answering after 1 to 3 cycles and lane status with idle
@@ -490,6 +517,42 @@ gate level.
        concern, the reference time across the load, the words against the
        model
      - status flags
+   * - ``snap_realign_short_period``
+     - SINGLE on the RAW tap capturing channel 0, trigger mask 0xFFFF,
+       the burst source on, PRE 0 and LENGTH 1,024, and two rounds at
+       SNAP_PRESCALE 1 and then 3. In each a FORCE record fills while all
+       lanes slip and a REALIGN acts in the first cycle of old period
+       ``D - 1``, so that period ``D`` is cut to 2 cycles and then to 3.
+       FIXED squares on all 16 channels open so that they are decided in
+       ``D - 1``, ``D`` and ``D + 1``, and a burst pulse in ``D - 1`` is
+       decided in ``D``
+     - SNAP_MISSED and SNAP_CAPTURES read after each round and the waveform
+       packets against the model, which counts the FORCE, the burst and the
+       opens that the cut period still decides as missed, and the opens of
+       the other lanes nowhere, not even in the prescale
+     - snapshot decisions in a cut period
+   * - ``snap_arm_twice``
+     - CONTINUOUS on the RAW tap capturing channel 5, no trigger channel,
+       PRE 16 and LENGTH 64. Eight rounds of SNAP_ARM with SNAP_FORCE, then
+       SNAP_ABORT or SNAP_ARM completing at ``M(r) - 1`` to ``M(r) + 2`` of
+       the FORCE's period ``r``, each case once, and a FORCE after it
+     - SNAP_MISSED one higher each round, since the first arming's fill
+       start misses the FORCE (``arm_twice``), SNAP_CAPTURES, nine
+       waveform packets (the first record and one a round) with sequence
+       numbers 0 to 8, every packet against the model
+     - two armings a few cycles apart
+   * - ``snap_prescale_change``
+     - SINGLE on the RAW tap capturing channel 1, PRE 16 and LENGTH 200,
+       FIXED squares on channel 1, whose open fills a record, and on channel
+       2 60 samples later. While the record fills, a COMMIT of a trigger mask of channels
+       1 and 2 and SNAP_PRESCALE 2 or 3, then a SNAP_ARM acting in
+       ``M(D)``, ``M(D) + 1`` or ``M(D) + 2`` of channel 2's decision period
+       ``D``, each of the six cases once. A FORCE at the end
+     - the channel 2 open counted as number 2 since the fill start, missed
+       under prescale 2 and dropped under 3 (``prescale_change``),
+       SNAP_CAPTURES and SNAP_MISSED after each round, the last record's
+       sequence number, every packet against the model
+     - a new prescale for the decision in progress
    * - ``snap_budget_zero_mid_packet``
      - WAVE_BUDGET 450, a four-packet record, WAVE_BUDGET 0 committed in
        packet 0
@@ -725,6 +788,41 @@ gate level.
        event against the model, and after each relock one event a channel
        with energies rising and opens 250 samples apart
      - frame lock, REALIGN that moves the sample grid
+   * - ``realign_utc_phases``
+     - three relocks after all four lanes drop ``adc_valid`` for 40 cycles
+       and come back on new skews: one whose last old period lasts 1 cycle,
+       one that moves the grid a cycle earlier with lane 1 left late, so
+       that period lasts 3 cycles, and one whose REALIGN acts on the late
+       lane's marker so the early lanes' markers complete the lock. Around
+       each, UTC strobes on 16 consecutive cycles from three before the
+       REALIGN acts, 12 burst triggers from two before, and a PPS edge and a
+       TIME_NOW read aimed at the last old period, with BURST_EN set, and
+       one pulse a channel after each relock
+     - UTC, PPS, carry and burst packets and every event against the model,
+       TIME_NOW_LO and TIME_NOW_HI against the model's count of their cycle
+       (``time_now``), LANE_STATUS after each slip and relock, the burst feed
+     - time code across a relock, the cut last period
+   * - ``realign_same_cycle_lock``, ``realign_next_cycle_lock``
+     - the procedure of ``realign_utc_phases`` on one relock. In the first
+       all four lanes slip from one cycle of skew to two and REALIGN acts in
+       the cycle of their markers, so the lock completes in that cycle. In
+       the second the skews go from (1, 1, 1, 2) to (3, 3, 3, 2), so lanes 0
+       to 2 lose their lane delay and lane 3 takes one, and the lock
+       completes one cycle after REALIGN acts
+     - as ``realign_utc_phases``, and the lane input's assertion of each
+       valid sample's slot against the common phase
+     - REALIGN acting on the last marker, lane delays that change
+   * - ``realign_pileup_rearm``
+     - FIXED squares on every channel that open 8 samples before ``k`` and
+       stay above THR_HI past ``k + 1``, lane 0 a cycle ahead of the others,
+       and a REALIGN acting in ``M(k)`` after lane 0 gave its slot-0 word, so
+       channel 0 sees no invalid sample. Later a 6-cycle valid gap of lane 0
+       inside the pile-up windows of squares on its four channels
+     - every event against the model, PILED_UP on each event whose pile-up
+       window holds its channel's first sample of the new grid, no re-arm
+       from the later gap, and the PILEUP reads of every channel after each
+     - the lock restart on the new grid without an invalid sample, pile-up
+       arming across a relock
    * - ``reset_loses_events``
      - reset with events open, in flight to admission, resident and on the
        stream, a STATUS read in the first cycle after reset
@@ -824,6 +922,28 @@ gate level.
        restarts the baseline. The check fails unless the block start falls
        on ``a + 3`` for some channels and not for others
      - filter restart after a forced apply
+   * - ``commit_restart_at_settle``
+     - CH_SHAPE with a rise of 64 and a flat top of 40 on every channel, and
+       four rounds of two COMMITs of a new CH_PZ, the second taken 1, 2, 4
+       and 3 samples before the shaping of the first restart settles. A
+       square on channel 4 rises at that settle point. Acquisition stops
+       after each round for the reads
+     - every channel takes a restart at each of the four distances
+       (``restart_settle``), the square on channel 4 opens the trigger at
+       the settle point of the take 3 samples before it and makes no event
+       there, since that point is not live, LIVE of every channel read while
+       stopped equal to the model (``live_while_stopped``), every event
+       against the model
+     - a restart while an earlier restart settles
+   * - ``commit_restart_at_reacquisition``
+     - FIXED squares on every channel that MAX_DURATION 100 closes by force,
+       and a COMMIT of a new CH_PZ taken 1, 2, 4 and 3 samples before the
+       block start at which the baseline's reacquisition settles.
+       Acquisition stops after each round for the reads
+     - every channel takes a restart at each of the four distances
+       (``reacquisition_settle``), LIVE read while stopped as in
+       ``commit_restart_at_settle``, every event against the model
+     - a restart while a reacquisition settles
    * - ``time_set_block_start``
      - four TIME_SET loads while stopped, each setting the count back by 1, 2
        or 3 samples onto the block that started right after a block ended,
@@ -923,6 +1043,20 @@ gate level.
 
 The reference model refuses a run it does not cover rather than guess, so a
 test that needs such a case fails its model check.
+
+Every top-level test also runs the RTL assertions that hold a relock to its
+grid. In ``hdq_frame_align`` every sample period ends in the cycle before
+phase 0, the grid moves and the lanes lock only at a period end, so the last
+old period lasts 1 to 4 cycles and ends just before the new grid. The time
+base starts every period at phase 0 (``a_start_at_phase_zero``). The lane
+raises the trigger's lock restart for all four slots when slot 0 of the new
+grid reaches the trigger's input register (``a_lock_restart_on_new_grid``),
+and each slot must take it with a sample of the new grid
+(``a_lock_restart_taken_on_new_grid``), so each slot restarts at its first
+valid sample of the new grid. A commit restart raised with the lock rise
+reaches the trigger at once. The trigger keeps a channel restarting over the
+three samples after a restart request, forced apply or forced close, and no
+sample among them is live (``a_restart_in_flight_not_live``).
 
 Reference model
 ---------------
@@ -1811,8 +1945,9 @@ the units where simulation is weakest: the buffer's ownership of each entry,
 the round robin's service bound, the time base's carry and packet order, the
 classifier's hold-off, the pairing stage's one kept report a match, the
 spectra unit's count of every report once, in the bank of its admission
-cycle, the snapshot unit's ring staying untouched while a record is read out,
-and the burst block's counting, windows, hold-off and pass bound. Each
+cycle, the snapshot unit's ring staying untouched while a record is read out
+and each arming reaching its own fill start, and the burst block's counting,
+windows, hold-off and pass bound. Each
 ``.sby`` file in ``formal/`` proves a harness that drives its unit from free
 inputs under a few environment assumptions, with reset in the first cycle only.
 ``make formal`` runs every task of every file and passes only when each one
@@ -1873,8 +2008,10 @@ statement, for a cover task).
      - The counter steps once a sample period or loads, every PTime wrap and
        every load queues exactly one carry with the new STime, a carry leaves
        after the packets queued before it and intact, and the drop count of
-       every cycle is the packets staged less the free places. UTC strobes
-       and burst triggers come in any cycles and TIME_SET loads any value.
+       every cycle is the packets staged less the free places. Sample
+       periods last one to four cycles (a free input can end a period after
+       any of them, as at a relock), UTC strobes and burst triggers come in
+       any cycles and TIME_SET loads any value.
      - full size (48-bit count, 32-packet FIFO)
      - smtbmc (yices), k-induction at depth 10, unbounded
      - 9 s
@@ -1964,7 +2101,9 @@ statement, for a cover task).
      - From the start of a record's readout until its last packet has ended
        (after an ARM or ABORT, until the packet on the stream has ended), no
        word of the record is written, and the ring is read only in that
-       span. A packet that has started never runs dry.
+       span. A packet that has started never runs dry. The record control's
+       three checks of ``snap_prescale`` hold as well (seven assertions in
+       all).
      - ring of 32 samples a capture channel (16 words), settings free within
        the COMMIT rules scaled to that ring (LENGTH up to 32, PRE up to 8,
        prescale from 1), open lags of 0 to 2 samples, free commands, tap
@@ -1983,13 +2122,15 @@ statement, for a cover task).
      - No decision counts before the first fill start, and no fill start or
        counting decision reads the armed prescale before the first arming, so
        the reset values of the prescale count and the armed prescale are never
-       read
+       read. The latest arming reaches its fill start at the first tap start
+       after it when it falls in a tap-start cycle and at the second
+       otherwise, with the mode it took.
      - ``hdq_snap_record`` with ``hdq_snap_decide`` at full size, reset in the
        first cycle only, every input free
      - abc pdr, unbounded
      - 7 s
-     - the assertions ``a_left_loaded`` and ``a_prescale_loaded`` in every
-       simulation
+     - the assertions ``a_left_loaded``, ``a_prescale_loaded`` and
+       ``a_fill_in_time`` (the fill start, not its mode) in every simulation
    * - ``burst_count`` ``prove``
      - Every feed report is counted exactly once, in the bin of the cycle in
        which the port samples it: each bin record (counts, saturation flags,
@@ -2084,8 +2225,10 @@ The snapshot proof is bounded. Depth 60 from reset reaches a record's
 readout, its packets and an ARM or ABORT during them, as the cover task
 shows, but not every state of a longer run. Property directed reachability
 (abc pdr) ran 20 minutes on the harness without an answer, so no unbounded
-task is committed. The harness reads the unit with ``SYNTHESIS`` defined, so
-the unit's own assertions are not part of the proof. They run, with the
+task is committed. The harness reads the unit with ``SYNTHESIS`` and
+``FORMAL`` defined, so the unit's concurrent assertions are not part of the
+proof, while the immediate assertions that the record control and the
+decision stage hold for ``FORMAL`` are. The concurrent ones run, with the
 harness properties, in the twin ``proof_snap``, and in every test that holds
 the unit. The cover task writes no traces, because a trace of this design
 takes the solver minutes to write.
@@ -2157,7 +2300,7 @@ also run in every unit and top-level test that contains them.
    * - ``proof_timebase``
      - ``hdq_timebase_formal``
      - 40,000 cycles, PPS at any phase, UTC strobes alone and in runs, loads
-       just below a wrap, long sink stalls
+       just below a wrap, long sink stalls, periods cut short at random
    * - ``proof_trigger``
      - ``hdq_trigger_formal``, with and without forced apply
      - 200,000 cycles of pulses with random levels and saturation, invalid
@@ -2761,9 +2904,16 @@ a gate-level run.
      - Where
    * - lane_in
      - lock at each reset phase, a lane early and late, alignment error
-       after lock, relock on moved framing, no lock on markers over three
-       phases, test-pattern mismatches counted
-     - ``unit_lane_in`` (directed)
+       after lock, relock on moved framing, a last old period of each length
+       from 1 to 4 cycles, no lock on markers over three phases, test-pattern
+       mismatches counted
+     - ``unit_lane_in`` (directed, the period lengths counted)
+   * - lane
+     - a lock restart that meets a valid slot-0 sample of the new grid
+       whose slot-0 sample one period earlier was valid too, so the REALIGN
+       left slot 0 no invalid sample
+     - ``c_lock_restart_without_gap`` in ``hdq_lane``, counted in the
+       top-level tests
    * - baseline
      - a window filled with each ``B`` from 3 to 6, a restart while a block
        is open, a slew-limited step, a window refilled after a
@@ -2812,7 +2962,8 @@ a gate-level run.
        paired report, a discard of each class
      - cover properties in ``dv/tb/hdq_tb_cover_veto.sv``
    * - timebase
-     - PPS at each phase, wrap and PPS in one period, TIME_SET, FIFO full
+     - PPS at each phase, wrap and PPS in one period, TIME_SET, FIFO full,
+       periods cut to one, two and three cycles
      - ``unit_timebase`` (directed)
    * - evbuf
      - buffer full, back-to-back dequeues of one channel, single and double
