@@ -531,6 +531,28 @@ def realign_pileup_rearm(seed):
     return plan
 
 
+def gap_energy(seed):
+    # Pulses on the channels of lanes 0 and 1 at the same times, and after
+    # each one a valid gap of lane 0 that falls after the open and before the
+    # flat-top sample, so lane 0's flat tops follow a filter restart. The gap
+    # lengths and phases give each channel of lane 0 one to four invalid
+    # samples. Lane 1 sees no gap.
+    first = FIRST_PULSE
+    spacing = 1500
+    gaps = ((8, 1, 2), (12, 3, 6), (20, 0, 9), (30, 2, 13), (16, 1, 4), (24, 3, 16))
+    pulses = []
+    for index in range(len(gaps)):
+        start = first + spacing * index
+        for channel in range(8):
+            pulses.append((channel, start + 0.25 * (channel % 4), 1500.0 + 300.0 * channel + 200.0 * index))
+    plan = Plan(first + spacing * len(gaps) + 3000, pulses=pulses)
+    plan.params.update({"last_pulse": first + spacing * (len(gaps) - 1), "rounds": len(gaps)})
+    for index, (after, phase, length) in enumerate(gaps):
+        plan.params.update({f"gap_at_{index}": CYCLES_PER_SAMPLE * (first + spacing * index + after) + phase,
+                            f"gap_cycles_{index}": length})
+    return plan
+
+
 def reset_loses_events(seed):
     # Before the reset: events queued behind a stalled sink on channels 0 to
     # 7, and pulses on channels 8 to 15 staggered so that some have reported

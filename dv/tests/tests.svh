@@ -36,6 +36,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "realign_utc_phases.svh"
 `include "snap_realign_short_period.svh"
 `include "realign_pileup_rearm.svh"
+`include "gap_energy.svh"
 `include "reset_loses_events.svh"
 `include "acq_disable_open_event.svh"
 `include "eng_period_change.svh"
@@ -155,6 +156,7 @@ bit test_claimed;
 `HDQ_TEST(realign_next_cycle_lock, realign_utc_phases)
 `HDQ_TEST(snap_realign_short_period, snap_realign_short_period)
 `HDQ_TEST(realign_pileup_rearm, realign_pileup_rearm)
+`HDQ_TEST(gap_energy, gap_energy)
 `HDQ_TEST(reset_loses_events, reset_loses_events)
 `HDQ_TEST(acq_disable_open_event, acq_disable_open_event)
 `HDQ_TEST(eng_period_change, eng_period_change)

@@ -152,6 +152,11 @@ def _first_run(flags: np.ndarray, positions, start: int, need: int, carry: int):
     return None, False, tail, local(size - tail)
 
 
+def _valid_after(valid_positions: np.ndarray, at: int, count: int, end: int) -> int:
+    """Sample `count` valid samples after valid_positions[at], or `end` past the run."""
+    return int(valid_positions[at + count]) if at + count < len(valid_positions) else end
+
+
 def _timing_reach(opened: int, qualified: int, cfg: ChannelConfig) -> int:
     """Report point terms for the pair partner's qualification and the CFD window's last crossing."""
     return max(qualified + 16, opened + cfg.cfd_window + 1)
@@ -910,8 +915,11 @@ class ChannelModel:
         valid_positions = np.flatnonzero(self.valid)
         for event in self.events:
             cfg = event.config
-            peak = event.open + cfg.peak_delay
-            before = valid_positions[np.searchsorted(valid_positions, event.open) - 1]
+            # The flat-top delay and the pile-up guard count valid samples, like
+            # the trigger's other ages, so a gap moves the flat top later.
+            at = int(np.searchsorted(valid_positions, event.open))
+            peak = _valid_after(valid_positions, at, cfg.peak_delay, n)
+            before = valid_positions[at - 1]
             # a forced apply before the flat top takes the trapezoid of its own sample
             sampled = min(peak, event.report) if event.early_set is not None else peak
             if sampled >= n or not self.valid[sampled]:
@@ -928,7 +936,7 @@ class ChannelModel:
             shape = self._filter_config(event.open)
             reach = 2 * shape.rise + shape.flat + cfg.pileup_guard
             early = np.searchsorted(crossings, event.open - reach), np.searchsorted(crossings, event.open)
-            late_end = peak + cfg.pileup_guard
+            late_end = _valid_after(valid_positions, at, cfg.peak_delay + cfg.pileup_guard, n)
             if event.early_set is not None:
                 # like its timing, an early report counts crossings up to the sample before its apply
                 late_end = min(late_end, event.report - 1)

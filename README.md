@@ -401,12 +401,14 @@ section CI time, and under Known issues.
   the wrong open (one SNAP_MISSED or SNAP_CAPTURES count and one sequence
   number off). The exact count would need the number of opens modulo the new
   N within three cycles of the COMMIT. No test reaches this case.
-- An event whose flat-top sample follows invalid samples inside the event
-  (an `adc_valid` gap or a relock while it is open) reports a larger energy
-  than the model, which follows the specification's restart of the shaping
-  history at the next valid sample. A probe run of `realign_pileup_rearm`
-  without its ENERGY write showed it (8,761 where the model gives 8,260 on
-  one channel). No test of the CI list checks the energy of such an event.
+- The model places an event's report point, dead-time end and duration by
+  sample index, where the RTL counts valid samples, as the specification does
+  for dead times and durations. Invalid samples between the open and any of
+  these would therefore be predicted wrongly. This is reasoned from the code
+  and not run. The flat-top sample and the end of the pile-up window are
+  counted in valid samples in both, and `gap_energy` checks the flat-top
+  sample. No test places a crossing at the end of a pile-up window that
+  holds invalid samples.
 - The model fixes a channel's dead-time end at the close with the
   NORMAL_DEADTIME in force then, where the specification and the RTL
   compare the event's age with the value in force at each sample. A larger
