@@ -427,8 +427,9 @@ The trigger is then CLOSED and the baseline reacquires (see Baseline), and
 the channel is not live until the baseline has settled again.
 
 Duration. ``duration = c - o``, saturated to 16 bits. Durations, dead times,
-hold-offs and guards count the valid samples of the channel, which equals the
-index difference while the lane stays valid. The class is SATURATED
+hold-offs, guards and ``PEAK_DELAY`` count the valid samples of the channel,
+which equals the index difference while the lane stays valid, so
+``o + PEAK_DELAY`` is the ``PEAK_DELAY``-th valid sample after ``o``. The class is SATURATED
 when a sample from ``o`` to ``c`` inclusive is saturated. ``T(o - 1)`` is the
 trapezoid of the last valid sample before ``o``.
 
