@@ -176,24 +176,21 @@ verification names. The runs that do not pass are listed under Known issues.
 
 ## Measured results
 
-Every figure below was measured with the make target named in its row. A
-row that ends in "Measured on version 1.2" holds a figure of the burst
-trigger block's release 1.2 RTL, which this release does not change. The
-test, proof, fault and coverage figures come from the `.ci/run` of this
-release given below (its coverage figure with `snap_refused_commits` 123
-run again after it, see Known issues).
+Every figure below was measured with the make target named in its row, on
+the RTL and constraints of this commit. The test, proof, fault and coverage
+figures come from the `.ci/run` given below.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Area of the instance, cells plus macros | at most 0.2 mm² | 0.1348 mm² (72,235 µm² logic, 62,519 µm² macros, 445,480 cells) | `make synth` |
-| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +17 ps by the layout estimate, -13 ps with ideal clocks (see Known issues) | `make synth` |
-| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets and 0 router DRC violations. Setup +228.3 ps (WC) and +801.3 ps (BC), hold +27.5 ps (WC) and +17.2 ps (BC). 508,088 standard cells after repair (fill cells not counted) on a 440 µm square die, 73 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 21 macros compared at their pins | `make pnr` |
+| Area of the instance, cells plus macros | at most 0.2 mm² | 0.1349 mm² (72,401 µm² logic, 62,519 µm² macros, 447,670 cells) | `make synth` |
+| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +35 ps by the layout estimate, -13 ps with ideal clocks (see Known issues), both after the constraints' 50 ps setup uncertainty | `make synth` |
+| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets and 0 router DRC violations. Setup +147.9 ps (WC) and +737.1 ps (BC), hold +38.8 ps (WC) and +8.4 ps (BC), all after a clock uncertainty of 50 ps for setup and 20 ps for hold, with every input driven by a BUFx4 and every output loaded with 4 fF. 515,729 standard cells after repair (fill cells not counted) on a 440 µm square die, 74 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 21 macros compared at their pins | `make pnr` |
 | Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | snap_force_raw passes bit-exact with the model (20 waveform packets), tvalid, tlast, pready, pslverr, irq and the burst feed's live and lane valid bits known on all 30,611 edges after reset | `make test GATE=1 TEST=snap_force_raw SEED=122` |
-| Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,520 µm² logic, no macros, 43,886 cells). Measured on version 1.2 | `make synth TOP=hdq_burst` |
-| Clock of the burst trigger block, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +17 ps by the layout estimate, +132 ps with ideal clocks. Measured on version 1.2 | `make synth TOP=hdq_burst` |
-| Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets and 0 router DRC violations. Setup +737.7 ps (WC) and +1,029.8 ps (BC), hold +52.6 ps (WC) and +21.3 ps (BC). 51,475 standard cells after repair (fill cells not counted) on a 116 µm square die, 64.2 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free. Measured on version 1.2 | `make pnr TOP=hdq_burst` |
-| Burst trigger block's synthesized netlist from unknown values | one burst test passes, control outputs known after reset | burst_short passes bit-exact with the model (one trigger over 129 bins), trigger valid, pready, pslverr and irq known on all 533,441 edges after reset. Measured on version 1.2 | `make test GATE=1 TOP=hdq_burst TEST=burst_short SEED=1` |
-| Burst at ADC level, two of four instances | every stream's burst packet and events bit-exact with the models | the block fires on the burst, and all four streams, feeds and the block's record match the instance and block models. Measured on version 1.2 | `make test TEST=quad_burst SEED=1` |
+| Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,511 µm² logic, no macros, 43,640 cells) | `make synth TOP=hdq_burst` |
+| Clock of the burst trigger block, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +28 ps by the layout estimate, +147 ps with ideal clocks, both after the 50 ps setup uncertainty | `make synth TOP=hdq_burst` |
+| Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets and 0 router DRC violations. Setup +665.5 ps (WC) and +970.5 ps (BC), hold +42.1 ps (WC) and +9.0 ps (BC), under the same uncertainty, driving cell and loads as the instance. 51,991 standard cells after repair (fill cells not counted) on a 116 µm square die, 64.8 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free | `make pnr TOP=hdq_burst` |
+| Burst trigger block's synthesized netlist from unknown values | one burst test passes, control outputs known after reset | burst_short passes bit-exact with the model (one trigger over 129 bins), trigger valid, pready, pslverr and irq known on all 533,441 edges after reset | `make test GATE=1 TOP=hdq_burst TEST=burst_short SEED=1` |
+| Burst at ADC level, two of four instances | every stream's burst packet and events bit-exact with the models | the block fires on the burst, and all four streams, feeds and the block's record match the instance and block models | `make test TEST=quad_burst SEED=1` |
 | Throughput, 200 kcps on 16 channels for 20 ms | no loss outside recorded dead time, LIVE within 0.1 % of the model | 33,938 events bit-exact with the model, every one of 32,787 pulses started in live time sent, every LIVE read within 0.1 % | `make test TEST=flare_200k SEED=26` |
 | Throughput with spectra on (1 ms integrations) | as above, and every spectrum equal to its FLUX increase | 32,367 events and 64 spectrum packets bit-exact with the model, every one of 31,118 pulses started in live time sent, every LIVE read within 0.1 %, spectrum totals equal to FLUX on every channel | `make test TEST=flare_200k_spectra SEED=101` |
 | Pile-up, fitted width of one line at 132 kcps (channels 0 to 7) against 18 kcps (channels 8 to 15), 20 ms of Poisson arrivals | at most 10 % wider | 1.093 times: sigma 254.0 on a line at 12,546 (12,882 events) against 232.4 at 12,523 (2,693 events), in units of the reported energy. The line is 662 keV at 2 ADC counts a keV, so its pulses peak 1,324 counts above a 1,000-count pedestal, with a Gaussian intrinsic spread of 3 % FWHM (sigma 1.27 %) and white Gaussian noise of 2 counts rms on every sample. A pulse rises and decays with time constants of 150 ns and 600 ns, peaks at 277 ns and has an undershoot of 3.4 % of its peak, deepest at 2.8 µs and back within a tenth of that by 4.1 µs. Every setting is at its reset value (BASELINE_SUB, RISE 32, FLAT 16, CH_PZ.M 0 so no pole-zero correction, PEAK_DELAY 40, ENERGY_SHIFT 6, FAST_SHIFT 2, thresholds 40 and 64, NORMAL_DEADTIME 450). Each sigma is that of a Gaussian fitted to the energies of all NORMAL events, piled-up ones included, by clipping at 2.5 sigma around the mean until it settles, scaled up by 1/sqrt(0.9476) for the cut | `make test TEST=pileup_132k SEED=27` |
@@ -326,21 +323,22 @@ section CI time, and under Known issues.
   trim. The specification states this timing.
 - The scrub index, the correction counter and IRQ_STATUS of the instance's
   triplicated configuration are single copies.
-- Hold slack at the fast corner is +17.2 ps after layout of the instance and
-  +21.3 ps for the burst trigger block (version 1.2), thin margins. The
-  instance's closes only with the hold buffers that repair puts on the paths
-  from the inputs, whose minimum delay is 100 ps.
-- The instance misses the clock with ideal clocks after synthesis, by 13 ps,
-  on one path from the `tready` input through the scheduler's grant into the
-  spectrum credit counter (`make synth`). The layout estimate of the same run
-  gives +17 ps, and layout leaves +228.3 ps at WC, so no path fails after
-  layout. Two attempts at the paths that synthesis put first on this release
+- Hold slack at the fast corner is +8.4 ps after layout of the instance and
+  +9.0 ps for the burst trigger block, on top of the 20 ps hold uncertainty
+  of the constraints. Layout repairs hold to a margin of 10 ps
+  (`HOLD_SLACK_MARGIN` in the layout settings), and routing takes a little of
+  it back. The uncertainty, the BUFx4 driving cell and
+  the 4 fF loads are the project's own estimate of what the ASIC gives the
+  instance's ports, and the ASIC's own figures must replace them.
+- The instance misses the clock with ideal clocks after synthesis, by 13 ps
+  after the 50 ps setup uncertainty, on one path from the `tready` input
+  through the scheduler's grant into the spectrum credit counter (`make
+  synth`). The layout estimate of the same run gives +35 ps, and layout
+  leaves +147.9 ps at WC, so no path fails after layout. Two attempts at the paths that synthesis put first on this release
   (the baseline's staged block start and the admission thresholds, then the
   snapshot prescale count) moved the worst ideal-clock path from -47 ps to
   -9 ps and then to this one. Synthesis spends any slack it finds on area, so
-  an RTL change on one path moves the figure to the next. The burst trigger
-  block's figures are those of version 1.2: +17 ps by the estimate, +132 ps
-  with ideal clocks and +737.7 ps after layout at WC.
+  an RTL change on one path moves the figure to the next.
 - The burst proofs leave free the test verdicts, the averages, the latches
   and the record, and prove the windows at levels 0 to 3 only. They rest on
   assumptions about when settings change (at a boundary or while disabled)
