@@ -437,7 +437,7 @@ section CI time, and under Known issues.
 | `dv/tb/`, `dv/tests/` | the top-level testbench and its tests, one flight procedure each |
 | `dv/burst/` | the burst trigger block's testbench, which drives the 16 lane feeds directly, and its tests |
 | `dv/quad/` | four instances and the burst trigger block at ADC level, and its tests |
-| `dv/unit/` | unit testbenches, one folder a unit. `snap` holds the snapshot unit's testbench, and `snap_arm_decision`, `snap_flag_age` and `snap_realign_rearm` build it with a define that runs one case |
+| `dv/unit/` | unit testbenches, one folder a unit. `snap` holds the snapshot unit's testbench, and `snap_arm_decision`, `snap_arm_queue`, `snap_flag_age` and `snap_realign_rearm` build it with a define that runs one case |
 | `dv/gate/` | the macro models and the checks of a gate-level run |
 | `dv/scripts/` | the scripts behind `make test`, `make coverage`, `make formal` and the file-list check of `make lint` and `make elab`, `coverage_select.py`, which chooses the coverage list, and `slots.py`, which keeps the pool of core slots |
 | `dv/model/` | the Python reference model and the NumPy stimulus generator |
