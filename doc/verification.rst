@@ -2436,9 +2436,10 @@ only when its line is gone from the RTL: m005, m022 and m026 earlier, m023
 and m033 when the scheduler's credit counters were rewritten to pay each
 packet whole, m029 when the shaper's pole-zero product was split into
 halves, m051 when the byte-strobe merge of the burst trigger's settings
-moved into a function of the package that both control units share, and m011
+moved into a function of the package that both control units share, m011
 when the baseline's test of a continuing block moved to the cycle that stages
-the sample. It holds 59 rows.
+the sample, and m021 when the lock restart left the instance top for the
+lane. It holds 59 rows.
 
 .. list-table::
    :header-rows: 1
@@ -2482,6 +2483,10 @@ the sample. It holds 59 rows.
    * - m060 to m067
      - eight lines of the snapshot unit's sub-modules (``--count 8``), four
        of them control lines, each tested by ``unit_snap``
+   * - m068
+     - one line of the lane, after the line of m021 was removed (``--count 1
+       --files hdq_lane.sv --default-test realign_pileup_rearm --test-seed
+       135``), a control line
 
 Running
 ~~~~~~~
