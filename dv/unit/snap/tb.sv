@@ -794,6 +794,24 @@ module tb;
     wait_cycles(40);
   endtask
 
+  // End of a case: the counters against the expected counts, then the summary
+  task automatic check_counts();
+    wait_cycles(200);
+    if (seen_captured != captured_total) fail("captured count mismatch");
+    if (seen_missed != missed_total) fail("missed count mismatch");
+  endtask
+
+  task automatic report_and_finish();
+    $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
+             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
+             packets_received, captured_total, missed_total, prescaled, odd_starts);
+    $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
+             corrected_seen, uncorrectable_seen, ready_checks);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  endtask
+
   task automatic wait_frozen(longint limit);
     longint start;
     start = cycle;
@@ -855,18 +873,9 @@ module tb;
       wait_quiet(5_000);
     end
 
-    wait_cycles(200);
-    if (seen_captured != captured_total) fail("captured count mismatch");
-    if (seen_missed != missed_total) fail("missed count mismatch");
+    check_counts();
 
-    $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
-             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
-             packets_received, captured_total, missed_total, prescaled, odd_starts);
-    $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
-             corrected_seen, uncorrectable_seen, ready_checks);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    report_and_finish();
   end
 `elsif SNAP_CASE_FLAG_AGE
     // Record flags of a record whose packets wait on the sink
@@ -888,18 +897,9 @@ module tb;
       start_allowed = 1'b1;
       wait_quiet(20_000);
     end
-    wait_cycles(200);
-    if (seen_captured != captured_total) fail("captured count mismatch");
-    if (seen_missed != missed_total) fail("missed count mismatch");
+    check_counts();
 
-    $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
-             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
-             packets_received, captured_total, missed_total, prescaled, odd_starts);
-    $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
-             corrected_seen, uncorrectable_seen, ready_checks);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    report_and_finish();
   end
 `elsif SNAP_CASE_REALIGN_REARM
     // A REALIGN just before a CONTINUOUS rearm
@@ -921,18 +921,9 @@ module tb;
       arm(snap_cfg);
       wait_quiet(5_000);
     end
-    wait_cycles(200);
-    if (seen_captured != captured_total) fail("captured count mismatch");
-    if (seen_missed != missed_total) fail("missed count mismatch");
+    check_counts();
 
-    $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
-             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
-             packets_received, captured_total, missed_total, prescaled, odd_starts);
-    $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
-             corrected_seen, uncorrectable_seen, ready_checks);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    report_and_finish();
   end
 `elsif SNAP_CASE_ARM_QUEUE
     // Armings a period apart, and a new prescale for the decision before a fill start
@@ -994,19 +985,10 @@ module tb;
       wait_quiet(5_000);
     end
 
-    wait_cycles(200);
-    if (seen_captured != captured_total) fail("captured count mismatch");
-    if (seen_missed != missed_total) fail("missed count mismatch");
+    check_counts();
     if (prescaled == 0) fail("no prescaled candidate");
 
-    $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
-             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
-             packets_received, captured_total, missed_total, prescaled, odd_starts);
-    $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
-             corrected_seen, uncorrectable_seen, ready_checks);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    report_and_finish();
   end
 `else
     // FORCE records on RAW at even and odd references, PRE 0 and LENGTH 1,024. The first
@@ -1272,14 +1254,7 @@ module tb;
       if (flag_counts[bit_index] == 0) fail($sformatf("status bit %0d never set", bit_index));
     end
 
-    $display("records %0d, packets %0d, captured %0d, missed %0d, prescaled %0d, odd starts %0d",
-             accepted_by_source[0] + accepted_by_source[1] + accepted_by_source[2],
-             packets_received, captured_total, missed_total, prescaled, odd_starts);
-    $display("ring errors found: %0d corrected, %0d uncorrectable; %0d records offered in time",
-             corrected_seen, uncorrectable_seen, ready_checks);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    report_and_finish();
   end
 `endif
 
