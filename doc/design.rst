@@ -1599,18 +1599,19 @@ While reset is asserted, ``pready`` and ``tvalid`` are low. After it:
   entered its access phase during reset is picked up one cycle late and still
   completes.
 
-A lock or relock restarts the lane's four channels. ``hdq_lane`` adds the
-rise of ``lane_locked`` to the commit restarts that ``hdq_top`` passes it, and
-the baseline and the shaper take that pulse at once. The trigger reads 13 cycles behind the input stage, so at
-a relock it still holds valid samples of the old grid when the pulse comes.
-``hdq_lane`` therefore delays the rise by 13 cycles, the time that slot 0 of
-the new grid takes from the rise to the trigger's input register, and raises
-the trigger's request for all four slots there. Every old sample has passed by
-then, so each slot takes the request with its first valid sample of the new
-grid, also when the relock left it no invalid sample. The old samples keep
-their live time. A commit restart goes to the trigger at once, also when it
-comes in the cycle of the lock rise, as does a forced apply. A forced close after ``MAX_DURATION``
-makes the baseline reacquire without a shaper restart.
+A lock or relock restarts the lane's four channels. ``hdq_lane`` adds the rise
+of ``lane_locked`` to the commit restarts that ``hdq_top`` passes it, and the
+baseline and the shaper take that pulse at once. The trigger reads 13 cycles
+behind the input stage, so at a relock it still holds valid samples of the old
+grid when the pulse comes. ``hdq_lane`` therefore delays the rise by 13
+cycles, the time that slot 0 of the new grid takes from the rise to the
+trigger's input register, and raises the trigger's request for all four slots
+there. Every old sample has passed by then, so each slot takes the request
+with its first valid sample of the new grid, also when the relock left it no
+invalid sample. The old samples keep their live time. A commit restart goes to
+the trigger at once, also when it comes in the cycle of the lock rise, as does
+a forced apply. A forced close after ``MAX_DURATION`` makes the baseline
+reacquire without a shaper restart.
 
 
 Synthesis and layout
