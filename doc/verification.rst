@@ -3114,12 +3114,12 @@ The measured figures are in the README, produced by ``make test``,
 CI time
 -------
 
-The run of this release went on a clean clone of commit 9863ef4 with
-``HOME`` unset, held to six cores of the 8-core machine
+The last full run went on a clean clone of commit e7b8cba with ``HOME``
+unset, held to six cores of the 8-core machine
 (``taskset -c 2-7 env -u HOME CI=true bash .ci/run``), while a second run of
 the same commit held the other two (``taskset -c 0,1``). Both ran beside
 each other, so each was slowed by the other's memory traffic, and no 8-core
-figure of this release was measured.
+figure was measured.
 
 .. list-table::
    :header-rows: 1
@@ -3134,54 +3134,42 @@ figure of this release was measured.
      - 0.2
    * - lint
      - PASS
-     - 1.6
      - 0.7
+     - 0.6
    * - elab
      - PASS
      - 0.1
      - 0.1
    * - model-test
      - PASS
-     - 1.5
      - 0.6
-   * - test (156 runs: 150 passed, 6 known issues)
+     - 0.6
+   * - test (175 runs: 161 passed, 14 known issues)
      - PASS
-     - 37.2
-     - 80.3
-   * - coverage (44 runs, their Verilator builds included)
-     - FAIL
-     - 29.3
-     - 110.4
+     - 38.3
+     - 82.8
+   * - coverage (58 runs, their Verilator builds included)
+     - PASS
+     - 80.5
+     - 198.5
    * - formal (28 tasks)
      - PASS
-     - 30.9
-     - 20.5
+     - 30.0
+     - 17.4
    * - mutants (59 rows)
      - PASS
-     - 1.2
-     - 5.1
+     - 1.5
+     - 6.2
    * - all steps
      -
-     - 38.7
-     - 218.0
+     - 82.0
+     - 306.4
 
-The coverage step failed on four bins. ``snap_refused_commits`` 123, the one
-run that reaches ``cg_apb.cp_access.refused_commit``, had been left out of
-the coverage list by a choice that looked only at the snapshot unit's points,
-and no run of the coverage build takes a burst record at the BASELINE_SUB,
-FAST or SHAPED tap (``quad_snap_burst`` does, outside it). The next commit
-puts ``snap_refused_commits`` back in the list and names the three bins in
-``dv/tests/coverage_unreached.list``. That run was then made in the same
-coverage build (748 processor seconds with its rebuild), and
-``dv/scripts/coverage.py`` passed on the 45 runs: 99.7 % of lines, 99.1 % of
-branches, 365 of 368 cover points and bins, the other three listed.
-
-The run held to two cores was stopped after 61 minutes. By then it had run
-all 44 coverage runs (111.5 processor minutes), two tests and three proof
-tasks. The tests, proofs and faults left need about 100 processor minutes in
-the six-core run's figures, so the whole run would take about 113 minutes on
-2 cores, against the aim of 60. The figures below this point are from
-earlier runs.
+The run held to two cores passed every step in 108.9 minutes with 216.7
+minutes of processor time, against the aim of 60: coverage took 66.4 minutes
+wall and 120.9 processor minutes, the tests 76.1, the proofs 15.2 and the
+faults 3.0 processor minutes. The figures below this point are from earlier
+runs.
 
 ``.ci/run`` starts the README's test command, lint, elab, the model's
 tests, the coverage run and the proofs together. The tests follow once the

@@ -201,53 +201,49 @@ figures come from the `.ci/run` given below.
 | Timing, the same pulses at the reset settings (CFD_DELAY 4, CFD_ARM 512) | as above | missed. Worst over seeds 1 to 4 by height: 0.082 under 400 counts (7 to 9 timed events a run), 0.093 at 400 to 700, 0.066 at 700 to 2,000, 0.037 from 2,000. 41 to 50 of 320 events a run (12.8 to 15.6 %, all under 355 counts) NO_CFD. Walk at most 0.012 | `make test TEST=cfd_reference_shape SEED=n`, n = 1 to 4 |
 | Timing, the testbench's double-exponential pulses (150 ns rise constant) of 200 to 15,000 counts at random sub-sample arrivals, no noise | as above | missed on some seeds (see Known issues). Reset settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Every event timed, walk at most 0.0054, rms 0.019 on every run | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
-| Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | 150 passed and 6 known issues (the timing seeds below) of 156 runs | `make test` |
+| Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | 161 passed and 14 known issues (the timing runs of Known issues, each failing its `cfd_timing` check alone) of 175 runs | `make test` |
 | Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound, snapshot unit on a small ring) | all pass, unbounded where the block has it | 28 tasks passed, unbounded or bounded as `doc/verification.rst` states for each | `make formal` |
 | Planted faults, one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 59 rows: 54 killed, 3 proved equivalent (m027, m066, m067), 2 waived (m025, m061) | `make mutants` |
-| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.7 % of lines (5,567 of 5,585) and 99.1 % of branches (1,831 of 1,847), 365 of 368 cover points and bins, the other 3 listed as unreached with their reason | `make coverage` |
+| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.7 % of lines (5,648 of 5,666) and 99.1 % of branches (1,870 of 1,887), 366 of 369 cover points and bins, the other 3 listed as unreached with their reason | `make coverage` |
 
-`.ci/run` on a clean clone of this release's commit 9863ef4 with HOME unset,
-held to six cores of the 8-core machine (`taskset -c 2-7`), ran in 38.7
-minutes with 218.0 minutes of processor time, while a second run held the
-other two cores. Every step passed but coverage, which missed four bins
-there. One run that reaches a refused COMMIT had been left out of the
-coverage list, and no run of the coverage build reaches three bins of burst
-records at later taps. The next commit runs that test again and lists the
-three bins, and `make coverage`'s check then passes on the same data with
-that run added. The run held to two cores is in `doc/verification.rst`,
-section CI time, and under Known issues.
+`.ci/run` on a clean clone of commit e7b8cba with HOME unset, held to six
+cores of the 8-core machine (`taskset -c 2-7`), passed every step in 82.0
+minutes with 306.4 minutes of processor time, while a second run of the same
+commit held the other two cores. Later commits change the snapshot unit
+testbench's case endings and the documents only. The run held to two cores
+is under Known issues.
 
 | Step (`taskset -c 2-7 env -u HOME CI=true bash .ci/run`) | Result | Wall (min) | Processor (min) |
 |---|---|---|---|
 | readme | PASS | 0.2 | 0.2 |
-| lint | PASS | 1.6 | 0.7 |
+| lint | PASS | 0.7 | 0.6 |
 | elab | PASS | 0.1 | 0.1 |
-| model-test | PASS | 1.5 | 0.6 |
-| test (156 runs) | PASS | 37.2 | 80.3 |
-| coverage (44 runs) | FAIL (4 bins, see above) | 29.3 | 110.4 |
-| formal (28 tasks) | PASS | 30.9 | 20.5 |
-| mutants (59 rows) | PASS | 1.2 | 5.1 |
-| all steps, six cores | | 38.7 | 218.0 |
+| model-test | PASS | 0.6 | 0.6 |
+| test (175 runs) | PASS | 38.3 | 82.8 |
+| coverage (58 runs) | PASS | 80.5 | 198.5 |
+| formal (28 tasks) | PASS | 30.0 | 17.4 |
+| mutants (59 rows) | PASS | 1.5 | 6.2 |
+| all steps, six cores | | 82.0 | 306.4 |
 
 ## Known issues
 
-- `.ci/run` misses the aim of at most 60 minutes on 2 cores. A run of this
-  release held to two cores (`taskset -c 0,1`, beside the six-core run) was
-  stopped after 61 minutes, with all 44 coverage runs (111.5 processor
-  minutes), two tests and three proof tasks done. The rest needs about 100
-  processor minutes, which puts the whole run at about 113 minutes. The run on six cores
-  took 38.7 minutes and 218.0 processor minutes, of which coverage is 110.4
-  and the test step 80.3, on a machine loaded by both runs, so no 8-core
-  figure of this release was measured. Two attempts went after the cost:
-  the first took the testbench out of Verilator's line coverage, flipped the
-  settings copies with nonblocking writes and compiled the burst coroutines
-  at -O0; the second added short forms of two long coverage runs, left the
-  top-level Verilator build ungrouped and chose the coverage list again. The
-  steps now share one pool of core slots with every run held to one core.
-  The snapshot feature added 13 coverage runs and 18 tests in the same change,
-  so the savings were spent again. The coverage runs of the top-level
-  testbench are still most of the cost, and shorter scenarios for its
-  longest runs (`spectra_sink_stall_short`, `sink_stall_eng_period`,
+- `.ci/run` misses the aim of at most 60 minutes on 2 cores. The run of
+  commit e7b8cba held to two cores (`taskset -c 0,1`, beside the six-core
+  run) passed every step in 108.9 minutes with 216.7 minutes of processor
+  time: coverage 66.4 minutes wall and 120.9 processor minutes, the test
+  step 76.1 processor minutes, proofs 15.2 and faults 3.0. The six-core run
+  of the same commit took 82.0 minutes and 306.4 processor minutes, its
+  coverage 198.5, on a machine loaded by both runs, so no 8-core figure was
+  measured. Two earlier attempts went after the cost: the first took the
+  testbench out of Verilator's line coverage, flipped the settings copies
+  with nonblocking writes and compiled the burst coroutines at -O0; the
+  second added short forms of two long coverage runs, left the top-level
+  Verilator build ungrouped and chose the coverage list again. The steps
+  share one pool of core slots with every run held to one core. The relock,
+  snapshot-arming, restart and timing tests added 19 tests and 14 coverage
+  runs since then. The coverage runs of the top-level testbench are still
+  most of the cost, and shorter scenarios for its longest runs
+  (`spectra_sink_stall_short`, `sink_stall_eng_period`,
   `spectra_commit_mid_integration`, `spectra_ecc`) are the next step.
 - The timing target of 1/16 sample for every event is missed on pulses
   shaped like the reference document's (a 34-sample straight edge), at both
