@@ -739,13 +739,13 @@ counter that holds more credits than a lowered cap is cut to the cap when
 the cap takes effect at a packet boundary. A
 packet paid from a budget starts only when its counter holds credits for all
 its words (2 for an event, 517 for a spectrum, ``5 + LENGTH / 2`` for a
-waveform), and all of them are taken from the counter in the cycle its first
-word is presented. It then runs at one word a cycle whenever ``tready`` is
-high, whatever the budget does meanwhile, so a budget lowered to 0 never
-stalls a packet that has started. A budget of 4,500 gives a credit every
-cycle, which lets budgeted packets follow back to back. Time and engineering
-packets are outside the budgets, so a time packet waits behind at most one
-packet of 517 words.
+waveform), and all of them are taken from the counter in the cycle before its
+first word is presented, in which the scheduler loads it. It then runs at one
+word a cycle whenever ``tready`` is high, whatever the budget does meanwhile,
+so a budget lowered to 0 never stalls a packet that has started. A budget of
+4,500 gives a credit every cycle, which lets budgeted packets follow back to
+back. Time and engineering packets are outside the budgets, so a time packet
+waits behind at most one packet of 517 words.
 
 Stream. ``tvalid`` once raised stays high with the same ``tdata`` and
 ``tlast`` until the handshake. With the budgets unlimited and ``tready`` high,
