@@ -1925,10 +1925,13 @@ into a pending set and marks every channel pending in ``COMMIT_PENDING``.
 Restart. After reset, after lock, and when an applied set changes a setting
 used before the trigger, the channel's baseline reacquires and its shaping
 restarts from a zero history. A relock restarts a channel at its first sample
-that the REALIGN makes invalid, which still takes a baseline block result due
-at it, or at its first sample of the new grid when the REALIGN leaves it none.
-The channel is not live until both have settled
-(8 accepted blocks, and ``2k + m`` samples).
+whose port cycle ``M(n) + s`` is ``M(N0) - 1`` or later, ``N0`` being the
+first sample of the new grid, and a baseline block result due at that sample
+is not used. That sample is one that the REALIGN has made invalid, or the
+channel's first sample of the new grid. When the last period of the old grid
+lasts ``c`` cycles (1 to 4), the channels on slot ``c - 1`` restart at sample
+``N0 - 1`` and the others at ``N0``. The channel is not live until both have
+settled (8 accepted blocks, and ``2k + m`` samples).
 
 Reads of a shadowed register return the shadow value.
 
