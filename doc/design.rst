@@ -1040,9 +1040,8 @@ it reaches 4,500, with the credits (16 bits) capped at
 ``max(WAVE_BURST, 517)``. A credit earned in one cycle is usable from the
 next. A packet takes all its
 credits in the cycle its header is loaded, so a packet that has started never
-waits for the budget. That was not so before: an event header that went out
-on the last credit while ``LINK_BUDGET`` was 0 held its second word, and the
-packets behind it, for good. The next-count candidates and the "can pay"
+waits for the budget, even when ``LINK_BUDGET`` drops to 0 under it. The
+next-count candidates and the "can pay"
 flags come from registers, and the gain and take of the cycle only select
 among them, to keep the compare off the ``tready`` path. Budgets and caps are
 copied from the configuration only at a packet boundary. The waveform word
