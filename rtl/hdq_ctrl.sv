@@ -1,11 +1,13 @@
 // APB4 register file, commands, status and interrupt of the block.
 // hdq_ctrl_apb registers the APB inputs in the setup phase, this module decodes them in
 // the first access cycle, and the answer comes from flops one cycle later, so a register
-// access takes one wait state. Counter reads are recognized in the setup phase and passed
-// to the rates unit at once. The shadowed settings and the commit live in hdq_ctrl_config.
-// IRQ_STATUS and IRQ_MASK live in hdq_ctrl_irq, and that module's scrubber visits the three
-// copies of IRQ_MASK with the settings. The snapshot commands go to the unit as pulses, and
-// its status comes back as levels for STATUS and pulses for its counters and interrupt.
+// access takes one wait state. A COMMIT that changes SNAP_PRESCALE is held before that while
+// the snapshot unit works out its prescale count. Counter reads are recognized in the setup
+// phase and passed to the rates unit at once. The shadowed settings and the commit live in
+// hdq_ctrl_config. IRQ_STATUS and IRQ_MASK live in hdq_ctrl_irq, and that module's scrubber
+// visits the three copies of IRQ_MASK with the settings. The snapshot commands go to the unit
+// as pulses, and its status comes back as levels for STATUS and pulses for its counters and
+// interrupt.
 module hdq_ctrl
   import hdq_pkg::*;
 #(
@@ -29,14 +31,15 @@ module hdq_ctrl
     output cnt_req_t cnt_req,
     input  cnt_rsp_t cnt_rsp,
 
-    output hdq_cfg_t                        cfg,
-    output hdq_command_t                    command,
-    output hdq_snap_cmd_t                   snap_cmd,
-    output logic         [NUM_CHANNELS-1:0] ch_restart,
-    output logic         [NUM_CHANNELS-1:0] force_apply,
-    output logic         [NUM_CHANNELS-1:0] settings_take,
-    output logic                            feed_change,
-    output logic                            irq
+    output hdq_cfg_t                              cfg,
+    output hdq_command_t                          command,
+    output hdq_snap_cmd_t                         snap_cmd,
+    output hdq_snap_prescale_t                    snap_prescale,
+    output logic               [NUM_CHANNELS-1:0] ch_restart,
+    output logic               [NUM_CHANNELS-1:0] force_apply,
+    output logic               [NUM_CHANNELS-1:0] settings_take,
+    output logic                                  feed_change,
+    output logic                                  irq
 );
 
   localparam int unsigned StrbWidth = APB_DATA_WIDTH / 8;
@@ -147,6 +150,7 @@ module hdq_ctrl
   logic                                                     irq_mask_corrected;
   logic                                                     burst_received;
   logic                                                     commit_legal;
+  logic      [SNAP_PRESCALE_WIDTH-1:0]                      prescale_shadow;
   hdq_snap_status_t                                         snap_seen;
 
   hdq_ctrl_config u_config (
@@ -164,6 +168,7 @@ module hdq_ctrl
       .write_strb        (access_strb),
       .commit            (commit),
       .commit_legal      (commit_legal),
+      .prescale_shadow   (prescale_shadow),
       .lane_status       (lane_status),
       .cfg               (cfg),
       .pending           (pending),
@@ -324,6 +329,43 @@ module hdq_ctrl
   assign command_refused = (addr == REG_CMD && cmd_request.time_set && !stopped) ||
       (addr == REG_COMMIT && access_strb[0] && access_wdata[0] && !commit_legal);
 
+  // Hold of a COMMIT that changes SNAP_PRESCALE. We keep it from the access sequence for
+  // SNAP_PRESCALE_HOLD_CYCLES from its setup phase while the snapshot unit works out its count
+  // under the new prescale. The sequence then takes it in its access phase, so the COMMIT
+  // completes as any other access does, only later.
+  localparam int unsigned HoldWidth = $clog2(SNAP_PRESCALE_HOLD_CYCLES);
+
+  logic                     hold_start;
+  logic     [HoldWidth-1:0] hold_count;
+  apb_req_t                 apb_access;
+
+  assign hold_start = apb_req.psel && !apb_req.penable && apb_req.pwrite &&
+      apb_req.paddr == REG_COMMIT && apb_req.pstrb[0] && apb_req.pwdata[0] &&
+      prescale_shadow != cfg.sys.snap.prescale;
+
+  always_comb begin
+    apb_access      = apb_req;
+    apb_access.psel = apb_req.psel && !hold_start && hold_count == '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_count          <= '0;
+      snap_prescale.start <= 1'b0;
+      snap_prescale.value <= SNAP_PRESCALE_WIDTH'(1);
+    end else begin
+      if (hold_start) begin
+        hold_count <= HoldWidth'(SNAP_PRESCALE_HOLD_CYCLES - 1);
+      end else if (hold_count != '0) begin
+        hold_count <= hold_count - 1'b1;
+      end
+      snap_prescale.start <= hold_start;
+      if (hold_start) begin
+        snap_prescale.value <= prescale_shadow;
+      end
+    end
+  end
+
   // Access sequence
   hdq_ctrl_apb #(
       .apb_req_t(apb_req_t),
@@ -331,7 +373,7 @@ module hdq_ctrl
   ) u_apb (
       .clk           (clk),
       .rst_n         (rst_n),
-      .apb_req       (apb_req),
+      .apb_req       (apb_access),
       .apb_rsp       (apb_rsp),
       .access_pwrite (access_pwrite),
       .access_addr   (access_addr),
@@ -666,6 +708,12 @@ module hdq_ctrl
       command.flush || command.realign || command.time_set |=>
       !command.flush && !command.realign && !command.time_set)
   else $error("hdq_ctrl: command longer than one cycle");
+
+  // The COMMIT's answer comes after its hold and the usual wait state
+  a_prescale_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_start |=> !apb_rsp.pready [* SNAP_PRESCALE_HOLD_CYCLES + 1] ##1 apb_rsp.pready)
+  else $error("hdq_ctrl: COMMIT that changes SNAP_PRESCALE not answered after its hold");
 
   a_snap_command_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) snap_cmd != '0 |=> snap_cmd == '0)

@@ -24,12 +24,13 @@ module hdq_ctrl_config
     output logic                        lookup_legal,
 
     // Register write and commit at the end of the access phase
-    input logic                        write_valid,
-    input logic [  APB_ADDR_WIDTH-1:0] write_addr,
-    input logic [  APB_DATA_WIDTH-1:0] write_data,
-    input logic [APB_DATA_WIDTH/8-1:0] write_strb,
-    input logic                        commit,
-    output logic                        commit_legal,
+    input  logic                           write_valid,
+    input  logic [     APB_ADDR_WIDTH-1:0] write_addr,
+    input  logic [     APB_DATA_WIDTH-1:0] write_data,
+    input  logic [   APB_DATA_WIDTH/8-1:0] write_strb,
+    input  logic                           commit,
+    output logic                           commit_legal,
+    output logic [SNAP_PRESCALE_WIDTH-1:0] prescale_shadow,
 
     input hdq_ch_status_t [NUM_LANES-1:0] lane_status,
 
@@ -716,6 +717,7 @@ module hdq_ctrl_config
   end
 
   assign commit_legal = snap_commit_legal(shadow_snap);
+  assign prescale_shadow = shadow_snap[SPrescale][SNAP_PRESCALE_WIDTH-1:0];
 
   always_comb begin
     lookup_hit   = 1'b0;

@@ -148,6 +148,11 @@ package hdq_pkg;
   localparam int unsigned SNAP_LENGTH_MIN = 2;
   localparam int unsigned SNAP_LENGTH_MAX = SNAP_REGION_SAMPLES;
   localparam int unsigned SNAP_PRESCALE_WIDTH = 16;
+  // Opens numbered since the fill start, at most 16 a sample, so exact for 2^48 samples
+  localparam int unsigned SNAP_OPENS_WIDTH = 52;
+  // Cycles that control holds a COMMIT changing SNAP_PRESCALE before it decodes it. The
+  // snapshot unit divides the opens so far by the new prescale in that time, one bit a cycle.
+  localparam int unsigned SNAP_PRESCALE_HOLD_CYCLES = 63;
   localparam int unsigned SNAP_SEQUENCE_WIDTH = 16;
   // Tap latency from the port cycle of a sample to its tap entry at the lane's edge. The
   // input stage shows a sample three cycles after its port cycle, RAW and BASELINE_SUB leave
@@ -594,6 +599,13 @@ package hdq_pkg;
     logic force_record;
     logic abort_record;
   } hdq_snap_cmd_t;
+
+  // Shadow SNAP_PRESCALE of a COMMIT that changes it, with a pulse when control starts to
+  // hold the COMMIT
+  typedef struct packed {
+    logic                           start;
+    logic [SNAP_PRESCALE_WIDTH-1:0] value;
+  } hdq_snap_prescale_t;
 
   // Snapshot state and counter increments into control
   typedef struct packed {

@@ -12,9 +12,10 @@ module hdq_snap
     input logic clk,
     input logic rst_n,
 
-    input hdq_snap_cfg_t snap_cfg,
-    input hdq_snap_cmd_t snap_cmd,
-    input hdq_time_t     time_code,
+    input hdq_snap_cfg_t      snap_cfg,
+    input hdq_snap_cmd_t      snap_cmd,
+    input hdq_snap_prescale_t snap_prescale,
+    input hdq_time_t          time_code,
 
     // Lanes
     input  hdq_snap_tap_t  [LANES-1:0] tap,
@@ -119,6 +120,7 @@ module hdq_snap
       .rst_n          (rst_n),
       .snap_cfg       (snap_cfg),
       .snap_cmd       (snap_cmd),
+      .snap_prescale  (snap_prescale),
       .burst_trigger  (burst_trigger),
       .time_code      (time_code),
       .open           (open),

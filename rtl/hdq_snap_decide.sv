@@ -36,6 +36,10 @@ module hdq_snap_decide
     input logic                           arm_now,
     input logic [SNAP_PRESCALE_WIDTH-1:0] prescale_active,
 
+    // Start of a COMMIT that changes the active prescale to the shadow one
+    input logic                           prescale_start,
+    input logic [SNAP_PRESCALE_WIDTH-1:0] prescale_shadow,
+
     // Fill start, now and as a load in this cycle sees it, and the state a load sees
     input logic                          fill_now,
     input logic [SAMPLE_COUNT_WIDTH-1:0] fill_start,
@@ -390,9 +394,7 @@ module hdq_snap_decide
 
   // The numbering runs from the fill start to the next one, and a decision before that fill
   // start takes the prescale of a later arming. So we keep the count under the armed prescale,
-  // which the next decision loads, and under the active prescale, which an arming takes. A
-  // commit that changes the active prescale finds its count from the opens so far, exact while
-  // they are at most the new divisor.
+  // which the next decision loads, and under the active prescale, which an arming takes.
   logic [PrescaleWidth-1:0] counted;
   logic [PrescaleWidth-1:0] armed_left;
   logic [PrescaleWidth-1:0] armed_left_kept;
@@ -402,33 +404,23 @@ module hdq_snap_decide
   logic                     active_change;
   logic [PrescaleWidth-1:0] active_left;
   logic [PrescaleWidth-1:0] active_left_next;
-  logic                     active_exact;
-  logic                     active_exact_next;
-  logic [  PrescaleWidth:0] opens_total;
-  logic [PrescaleWidth+1:0] active_rest;
+  logic [PrescaleWidth-1:0] change_left;
+  logic [PrescaleWidth-1:0] change_divisor;
 
   assign counted = (decide && counting) ? PrescaleWidth'(opens_now) : '0;
   assign active_divisor_now = divisor_of(prescale_active);
   assign active_change = active_divisor_now != active_divisor;
-  assign active_rest = {2'b00, active_divisor_now} - (PrescaleWidth + 2)'(opens_total) -
-      (PrescaleWidth + 2)'(counted);
 
+  // A new active prescale takes over the count worked out under it since the COMMIT started
   always_comb begin
     if (active_change) begin
-      active_left_next  = (active_rest == '0) ? active_divisor_now :
-          active_rest[PrescaleWidth-1:0];
-      active_exact_next = !active_rest[PrescaleWidth+1];
+      active_left_next = advance(change_left, PlaceWidth'(counted), change_divisor);
     end else begin
-      active_left_next  = advance(active_left, PlaceWidth'(counted), active_divisor);
-      active_exact_next = active_exact;
+      active_left_next = advance(active_left, PlaceWidth'(counted), active_divisor);
     end
     // A decision loaded in the arming cycle still takes the prescale armed before it
     armed_left_kept = advance(armed_left, PlaceWidth'(counted), divisor_of(prescale));
-    if (arm_now) begin
-      armed_left_next = active_exact_next ? active_left_next : active_divisor_now;
-    end else begin
-      armed_left_next = armed_left_kept;
-    end
+    armed_left_next = arm_now ? active_left_next : armed_left_kept;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -436,22 +428,137 @@ module hdq_snap_decide
       armed_left     <= PrescaleWidth'(1);
       active_divisor <= PrescaleWidth'(1);
       active_left    <= PrescaleWidth'(1);
-      active_exact   <= 1'b0;
-      opens_total    <= '0;
     end else begin
       active_divisor <= active_divisor_now;
       if (fill_now) begin
-        armed_left   <= arm_now ? active_divisor_now : divisor_of(prescale);
-        active_left  <= active_divisor_now;
-        active_exact <= 1'b1;
-        opens_total  <= '0;
+        armed_left  <= arm_now ? active_divisor_now : divisor_of(prescale);
+        active_left <= active_divisor_now;
       end else begin
-        armed_left   <= armed_left_next;
-        active_left  <= active_left_next;
-        active_exact <= active_exact_next;
-        if (!opens_total[PrescaleWidth]) begin
-          opens_total <= opens_total + (PrescaleWidth + 1)'(counted);
+        armed_left  <= armed_left_next;
+        active_left <= active_left_next;
+      end
+    end
+  end
+
+  // Opens counted since the fill start. The low half passes its carry to the high half a
+  // cycle later, so the count is the two halves plus that carry.
+  localparam int unsigned OpensWidth = SNAP_OPENS_WIDTH;
+  localparam int unsigned OpensLowWidth = PrescaleWidth;
+  localparam int unsigned OpensHighWidth = OpensWidth - OpensLowWidth;
+
+  logic [ OpensLowWidth-1:0] opens_low;
+  logic [OpensHighWidth-1:0] opens_high;
+  logic                      opens_carry;
+  logic [   OpensLowWidth:0] opens_low_sum;
+
+  assign opens_low_sum = {1'b0, opens_low} + {1'b0, counted};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opens_low   <= '0;
+      opens_high  <= '0;
+      opens_carry <= 1'b0;
+    end else if (fill_now) begin
+      opens_low   <= '0;
+      opens_high  <= '0;
+      opens_carry <= 1'b0;
+    end else begin
+      opens_low   <= opens_low_sum[OpensLowWidth-1:0];
+      opens_high  <= opens_high + OpensHighWidth'(opens_carry);
+      opens_carry <= opens_low_sum[OpensLowWidth];
+    end
+  end
+
+  // Count under a new prescale. Control holds a COMMIT that changes SNAP_PRESCALE on the bus
+  // for SNAP_PRESCALE_HOLD_CYCLES and starts us in its setup phase. We divide a copy of the
+  // opens so far by the new divisor N, one quotient bit a cycle, and count the opens after
+  // the copy under N in change_left. With remainder r, the count to go is then change_left - r
+  // when that is positive and change_left + N - r otherwise. A fill start clears the copy and
+  // the remainder, so the count starts again from it.
+  typedef enum logic [2:0] {
+    CHANGE_IDLE,
+    CHANGE_DIVIDE,
+    CHANGE_COMPLEMENT,
+    CHANGE_COMBINE,
+    CHANGE_READY
+  } change_state_e;
+
+  localparam int unsigned DivideStepWidth = $clog2(OpensWidth + 1);
+
+  change_state_e                       change_state;
+  logic          [     OpensWidth-1:0] dividend;
+  logic          [  PrescaleWidth-1:0] remainder;
+  logic          [  PrescaleWidth-1:0] complement;
+  logic          [DivideStepWidth-1:0] divide_steps;
+  logic          [  PrescaleWidth-1:0] shadow_divisor;
+  logic          [  PrescaleWidth-1:0] start_left;
+  logic          [    PrescaleWidth:0] partial;
+  logic          [  PrescaleWidth+1:0] partial_less;
+  logic          [  PrescaleWidth-1:0] remainder_next;
+  logic          [  PrescaleWidth-1:0] combined;
+
+  assign shadow_divisor = divisor_of(prescale_shadow);
+  assign start_left = fill_now ? shadow_divisor : advance(
+      shadow_divisor, PlaceWidth'(counted), shadow_divisor
+  );
+  assign partial = {remainder, dividend[OpensWidth-1]};
+  assign partial_less = {1'b0, partial} - {2'b00, change_divisor};
+  assign remainder_next = partial_less[PrescaleWidth+1] ? partial[PrescaleWidth-1:0] :
+      partial_less[PrescaleWidth-1:0];
+  assign combined = (remainder < change_left) ? change_left - remainder : change_left + complement;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      change_state   <= CHANGE_IDLE;
+      change_divisor <= PrescaleWidth'(1);
+      change_left    <= PrescaleWidth'(1);
+      divide_steps   <= '0;
+      dividend       <= '0;
+      remainder      <= '0;
+      complement     <= '0;
+    end else if (prescale_start) begin
+      change_state   <= CHANGE_DIVIDE;
+      change_divisor <= shadow_divisor;
+      change_left    <= start_left;
+      divide_steps   <= DivideStepWidth'(OpensWidth);
+      dividend       <= fill_now ? '0 : {opens_high + OpensHighWidth'(opens_carry), opens_low};
+      remainder      <= '0;
+    end else begin
+      unique case (change_state)
+        CHANGE_DIVIDE: begin
+          dividend     <= dividend << 1;
+          remainder    <= remainder_next;
+          divide_steps <= divide_steps - 1'b1;
+          if (divide_steps == DivideStepWidth'(1)) begin
+            change_state <= CHANGE_COMPLEMENT;
+          end
         end
+        CHANGE_COMPLEMENT: begin
+          complement   <= change_divisor - remainder;
+          change_state <= CHANGE_COMBINE;
+        end
+        CHANGE_COMBINE: change_state <= CHANGE_READY;
+        CHANGE_READY: begin
+          if (active_change) begin
+            change_state <= CHANGE_IDLE;
+          end
+        end
+
+        // Codes 5 to 7 name no state, so no value reaches this arm
+        /* verilator coverage_off */
+        default: change_state <= CHANGE_IDLE;
+        /* verilator coverage_on */
+      endcase
+      if (change_state == CHANGE_COMBINE) begin
+        change_left <= advance(combined, PlaceWidth'(counted), change_divisor);
+      end else begin
+        change_left <= advance(change_left, PlaceWidth'(counted), change_divisor);
+      end
+      if (fill_now) begin
+        change_left <= change_divisor;
+        dividend    <= '0;
+        remainder   <= '0;
+        complement  <= change_divisor;
       end
     end
   end
@@ -580,6 +687,18 @@ module hdq_snap_decide
   a_left_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) decide && counting |-> left_loaded)
   else $error("hdq_snap_decide: a decision counted before the first fill start");
+
+  // The hold of the COMMIT covers the division, so the count under the new prescale is ready
+  // when the prescale becomes active, and no COMMIT starts while we divide
+  a_change_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_change |-> change_state == CHANGE_READY && change_divisor == active_divisor_now)
+  else $error("hdq_snap_decide: new prescale active before its count was worked out");
+
+  a_change_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prescale_start |-> change_state == CHANGE_IDLE || change_state == CHANGE_READY)
+  else $error("hdq_snap_decide: a prescale change started while the last one was divided");
 `endif
 
 `ifdef FORMAL

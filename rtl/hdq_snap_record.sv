@@ -25,6 +25,7 @@ module hdq_snap_record
     input hdq_time_t          time_code,
     /* verilator lint_on UNUSEDSIGNAL */
     input hdq_snap_cmd_t      snap_cmd,
+    input hdq_snap_prescale_t snap_prescale,
 
     // Opens, one cycle after the trigger status of their qualifying sample
     input hdq_snap_open_t [LANES-1:0] open,
@@ -280,6 +281,8 @@ module hdq_snap_record
       .pre_now         (arm_now ? snap_cfg.pre : pre),
       .arm_now         (arm_now),
       .prescale_active (snap_cfg.prescale),
+      .prescale_start  (snap_prescale.start),
+      .prescale_shadow (snap_prescale.value),
       .fill_now        (fill_now),
       .fill_start      (fill_start),
       .fill_old        (fill_old),

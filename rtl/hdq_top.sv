@@ -100,6 +100,7 @@ module hdq_top
   hdq_snap_tap_t    [         NUM_LANES-1:0]                    snap_tap;
   hdq_snap_open_t   [         NUM_LANES-1:0]                    snap_open;
   hdq_snap_cmd_t                                                snap_cmd;
+  hdq_snap_prescale_t                                           snap_prescale;
   hdq_snap_status_t                                             snap_status;
   hdq_wave_word_t                                               wave_word;
   logic                                                         wave_ready;
@@ -324,6 +325,7 @@ module hdq_top
       .rst_n        (rst_n_sync),
       .snap_cfg     (cfg.sys.snap),
       .snap_cmd     (snap_cmd),
+      .snap_prescale(snap_prescale),
       .time_code    (time_code),
       .tap          (snap_tap),
       .open         (snap_open),
@@ -399,6 +401,7 @@ module hdq_top
       .cfg          (cfg),
       .command      (command),
       .snap_cmd     (snap_cmd),
+      .snap_prescale(snap_prescale),
       .ch_restart   (commit_restart),
       .force_apply  (force_apply),
       .settings_take(settings_take),
