@@ -25,6 +25,9 @@ module hdq_snap_formal
     input logic          force_in,
     input logic          abort_in,
 
+    // Start of a COMMIT that changes the prescale
+    input hdq_snap_prescale_t prescale_in,
+
     // Lanes and the burst trigger
     input logic           [NUM_LANES-1:0]                        tap_valid_in,
     input logic           [NUM_LANES-1:0][SNAP_SAMPLE_WIDTH-1:0] tap_value_in,
@@ -111,6 +114,7 @@ module hdq_snap_formal
       .rst_n        (rst_n),
       .snap_cfg     (cfg_in),
       .snap_cmd     (snap_cmd),
+      .snap_prescale(prescale_in),
       .time_code    (time_code),
       .tap          (tap),
       .open         (open_in),

@@ -17,6 +17,7 @@ module hdq_snap_record_formal
     input hdq_burst_trigger_t burst_trigger,
     input hdq_time_t          time_code,
     input hdq_snap_cmd_t      snap_cmd,
+    input hdq_snap_prescale_t snap_prescale,
 
     input hdq_snap_open_t [LANES-1:0] open,
 

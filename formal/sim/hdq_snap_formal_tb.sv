@@ -15,6 +15,7 @@ module hdq_snap_formal_tb;
   logic                                                   arm_in;
   logic                                                   force_in;
   logic                                                   abort_in;
+  hdq_snap_prescale_t                                     prescale_in;
   logic           [NUM_LANES-1:0]                         tap_valid_in;
   logic           [NUM_LANES-1:0][SNAP_SAMPLE_WIDTH-1:0]  tap_value_in;
   hdq_snap_open_t [NUM_LANES-1:0]                         open_in;
@@ -34,6 +35,7 @@ module hdq_snap_formal_tb;
       .arm_in      (arm_in),
       .force_in    (force_in),
       .abort_in    (abort_in),
+      .prescale_in (prescale_in),
       .tap_valid_in(tap_valid_in),
       .tap_value_in(tap_value_in),
       .open_in     (open_in),
@@ -60,28 +62,31 @@ module hdq_snap_formal_tb;
   end
 
   // Settings within the COMMIT rules, scaled to the small ring
+  hdq_snap_cfg_t cfg_next;
+
   task automatic commit_settings();
     int length;
     length = 2 * $urandom_range(RegionSamples / 2, 1);
-    cfg_in = SNAP_CFG_RESET;
-    cfg_in.mode = snap_mode_e'($urandom_range(2, $urandom_range(3) == 0 ? 0 : 1));
-    cfg_in.tap = snap_tap_e'($urandom_range(3));
-    cfg_in.burst_source = $urandom_range(1);
-    cfg_in.trig_mask = 16'($urandom);
-    cfg_in.prescale = 16'($urandom_range(3, 1));
-    cfg_in.length = SNAP_LENGTH_WIDTH'(length);
-    cfg_in.pre = SNAP_PRE_WIDTH'($urandom_range(length < RegionSamples / 4 ? length :
+    cfg_next = SNAP_CFG_RESET;
+    cfg_next.mode = snap_mode_e'($urandom_range(2, $urandom_range(3) == 0 ? 0 : 1));
+    cfg_next.tap = snap_tap_e'($urandom_range(3));
+    cfg_next.burst_source = $urandom_range(1);
+    cfg_next.trig_mask = 16'($urandom);
+    cfg_next.prescale = 16'($urandom_range(3, 1));
+    cfg_next.length = SNAP_LENGTH_WIDTH'(length);
+    cfg_next.pre = SNAP_PRE_WIDTH'($urandom_range(length < RegionSamples / 4 ? length :
                                                 RegionSamples / 4));
     for (int capture = 0; capture < SNAP_CHANNELS; capture++) begin
-      cfg_in.capture[capture].enable = $urandom_range(1);
-      cfg_in.capture[capture].channel = 4'($urandom);
+      cfg_next.capture[capture].enable  = $urandom_range(1);
+      cfg_next.capture[capture].channel = 4'($urandom);
     end
-    cfg_in.capture[$urandom_range(SNAP_CHANNELS - 1)].enable = 1'b1;
+    cfg_next.capture[$urandom_range(SNAP_CHANNELS-1)].enable = 1'b1;
   endtask
 
   initial begin
     int seed;
     int ready_percent;
+    int hold_left;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n = 1'b0;
@@ -95,13 +100,32 @@ module hdq_snap_formal_tb;
     take_in = 1'b0;
     ready_in = 1'b0;
     ready_percent = 80;
+    // The active prescale leaves reset at its reset value, as control's does
     commit_settings();
+    cfg_in = cfg_next;
+    cfg_in.prescale = SNAP_CFG_RESET.prescale;
+    prescale_in = '{start: 1'b0, value: cfg_in.prescale};
+    hold_left = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
-      if ($urandom_range(2000) == 0) commit_settings();
+      // A COMMIT that changes the prescale starts the unit's count and takes effect after
+      // the hold of control
+      prescale_in.start = 1'b0;
+      if (hold_left != 0) begin
+        hold_left--;
+        if (hold_left == 0) cfg_in = cfg_next;
+      end else if ($urandom_range(2000) == 0) begin
+        commit_settings();
+        if (cfg_next.prescale != cfg_in.prescale) begin
+          prescale_in = '{start: 1'b1, value: cfg_next.prescale};
+          hold_left   = SNAP_PRESCALE_HOLD_CYCLES + 2;
+        end else begin
+          cfg_in = cfg_next;
+        end
+      end
       if ($urandom_range(3000) == 0) ready_percent = $urandom_range(100, 5);
       arm_in = $urandom_range(700) == 0;
       abort_in = $urandom_range(1500) == 0;

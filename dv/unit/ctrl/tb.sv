@@ -18,6 +18,7 @@ module tb;
   logic           [            31:0] pps_period;
   hdq_snap_status_t                  snap_status;
   hdq_snap_cmd_t                     snap_cmd;
+  hdq_snap_prescale_t                snap_prescale;
   hdq_cnt_req_t                      cnt_req;
   hdq_cnt_rsp_t                      cnt_rsp;
   hdq_cfg_t                          cfg;
@@ -46,6 +47,7 @@ module tb;
       .cfg          (cfg),
       .command      (command),
       .snap_cmd     (snap_cmd),
+      .snap_prescale(snap_prescale),
       .ch_restart   (ch_restart),
       .force_apply  (force_apply),
       .settings_take(settings_take),
@@ -300,6 +302,7 @@ module tb;
     bit [31:0]       rdata;
     bit              remote;
     bit              decoded;
+    bit              held;
     longint unsigned setup;
   } access_t;
 
@@ -320,7 +323,7 @@ module tb;
   int unsigned n_spec_overrun, n_spec_errors, n_spec_saturated;
   int unsigned n_burst, n_burst_saturated, n_feed_change, n_feed_same;
   int unsigned n_snap_refused, n_snap_commit, n_snap_cmd, n_snap_ready, n_snap_saturated;
-  int unsigned n_snap_wrap;
+  int unsigned n_snap_wrap, n_hold, n_hold_refused, n_commit_unheld;
 
   function automatic hdq_ch_cfg_t compose_channel(input int unsigned channel);
     hdq_ch_cfg_t c;
@@ -596,6 +599,21 @@ module tb;
       fail($sformatf("snapshot command %b, expected arm %0d force %0d abort %0d", snap_cmd,
                      m_snap_arm, m_snap_force, m_snap_abort));
     end
+    // The snapshot unit's start pulse follows the setup phase of a held COMMIT, with the shadow
+    // SNAP_PRESCALE
+    if (snap_prescale.start !== (m_access.busy && m_access.held && cycle == m_access.setup + 1))
+    begin
+      fail($sformatf(
+           "prescale start %0d in a cycle %0d after the setup phase of %03h",
+           snap_prescale.start,
+           cycle - m_access.setup,
+           m_access.addr
+           ));
+    end
+    if (snap_prescale.start === 1'b1 && snap_prescale.value !== m_shadow['h318/4][15:0]) begin
+      fail($sformatf(
+           "prescale start with %0d, expected %0d", snap_prescale.value, m_shadow['h318/4][15:0]));
+    end
     if (irq !== m_irq) fail($sformatf("irq %0d, expected %0d", irq, m_irq));
     if (feed_change !== m_feed_change) begin
       fail($sformatf("feed_change %0d, expected %0d", feed_change, m_feed_change));
@@ -620,9 +638,17 @@ module tb;
         fail("PREADY without an access");
       end else begin
         longint unsigned waits = cycle - m_access.setup - 1;
-        if (!m_access.remote && waits != 1) begin
-          fail($sformatf("register access at %03h took %0d wait states", m_access.addr, waits));
+        // A COMMIT that changes SNAP_PRESCALE is held before its one wait state
+        longint unsigned waits_due = m_access.held ? SNAP_PRESCALE_HOLD_CYCLES + 1 : 1;
+        if (!m_access.remote && waits != waits_due) begin
+          fail($sformatf(
+               "register access at %03h took %0d wait states, expected %0d",
+               m_access.addr,
+               waits,
+               waits_due
+               ));
         end
+        if (m_access.held && m_access.error) n_hold_refused++;
         if (m_access.remote) begin
           if (waits > 4) fail($sformatf("counter read took %0d wait states", waits));
           if (waits == 4) n_max_wait++;
@@ -736,7 +762,13 @@ module tb;
       m_access.decoded = m_access.remote;
       m_access.error   = 0;
       m_access.rdata   = 0;
+      m_access.held    = apb_req.pwrite && a == 'h00C && apb_req.pstrb[0] && apb_req.pwdata[0] &&
+          m_shadow['h318/4][15:0] != m_active_sys.snap.prescale;
       if (m_access.remote) n_remote++;
+      if (m_access.held) n_hold++;
+      else if (apb_req.pwrite && a == 'h00C && apb_req.pstrb[0] && apb_req.pwdata[0]) begin
+        n_commit_unheld++;
+      end
     end
 
     // Commit and apply
@@ -1795,6 +1827,8 @@ module tb;
           if (c != i % 4) write_reg('h300 + 4 * c, 32'(c));
         end
         write_reg('h100 + 'h20 * (i % 16), {16'(200 + i), 16'(20 + i)});
+        // Every other COMMIT also changes the prescale, so it is held whether refused or not
+        if (i % 2 == 0) write_reg('h318, 32'(2 + i));
         expect_refused = !snap_commit_legal();
         settings_before = cfg.sys;
         apb_transfer(1, 'h00C, 1, 4'hF, value, slverr);
@@ -2031,7 +2065,8 @@ module tb;
         n_take_after_commit == 0 || n_spec_overrun == 0 || n_spec_errors == 0 ||
         n_spec_saturated == 0 || n_burst == 0 || n_burst_saturated == 0 || n_feed_change == 0 ||
         n_feed_same == 0 || n_snap_refused < 8 || n_snap_commit < 5 || n_snap_cmd < 5 ||
-        n_snap_ready == 0 || n_snap_saturated == 0 || n_snap_wrap == 0) begin
+        n_snap_ready == 0 || n_snap_saturated == 0 || n_snap_wrap == 0 || n_hold < 5 ||
+        n_hold_refused == 0 || n_commit_unheld < 5) begin
       fail("a scenario was not reached");
     end
     $display("applies %0d (restart %0d, none %0d), forced %0d, commits %0d (again %0d)",
@@ -2056,6 +2091,8 @@ module tb;
              n_snap_refused, n_snap_commit, n_snap_cmd);
     $display("snapshot: records ready %0d, saturated error cycles %0d, counter wraps %0d",
              n_snap_ready, n_snap_saturated, n_snap_wrap);
+    $display("prescale holds %0d (refused %0d), commits without a hold %0d", n_hold,
+             n_hold_refused, n_commit_unheld);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

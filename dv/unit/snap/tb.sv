@@ -62,6 +62,7 @@ module tb;
   logic                               rst_n = 1'b0;
   hdq_snap_cfg_t                      snap_cfg;
   hdq_snap_cmd_t                      snap_cmd;
+  hdq_snap_prescale_t                 snap_prescale;
   hdq_time_t                          time_code;
   hdq_snap_tap_t      [   Lanes-1:0]  tap;
   hdq_snap_open_t     [   Lanes-1:0]  open;
@@ -82,6 +83,7 @@ module tb;
       .rst_n        (rst_n),
       .snap_cfg     (snap_cfg),
       .snap_cmd     (snap_cmd),
+      .snap_prescale(snap_prescale),
       .time_code    (time_code),
       .tap          (tap),
       .open         (open),
@@ -707,9 +709,23 @@ module tb;
     wait_cycles(20);
   endtask
 
-  task automatic arm(hdq_snap_cfg_t cfg);
+  // Settings as a COMMIT leaves them. Control holds a COMMIT that changes the prescale and
+  // starts the unit's count in its setup phase, so the new settings come
+  // SNAP_PRESCALE_HOLD_CYCLES + 2 cycles after the start pulse.
+  task automatic commit(hdq_snap_cfg_t cfg);
+    if (cfg.prescale != snap_cfg.prescale) begin
+      @(negedge clk);
+      snap_prescale = '{start: 1'b1, value: cfg.prescale};
+      @(negedge clk);
+      snap_prescale.start = 1'b0;
+      repeat (SNAP_PRESCALE_HOLD_CYCLES + 1) @(negedge clk);
+    end
     snap_cfg = cfg;
     cfg_next = cfg;
+  endtask
+
+  task automatic arm(hdq_snap_cfg_t cfg);
+    commit(cfg);
     command(1'b1, 1'b0, 1'b0);
     wait_cycles(16);
   endtask
@@ -786,6 +802,9 @@ module tb;
       pattern_to[lane] = -10;
     end
     model_reset();
+    snap_cfg = SNAP_CFG_RESET;
+    cfg_next = SNAP_CFG_RESET;
+    snap_prescale = '{start: 1'b0, value: SNAP_CFG_RESET.prescale};
     captured_expected.delete();
     missed_expected.delete();
     repeat (3) @(negedge clk);
@@ -832,6 +851,7 @@ module tb;
     void'($urandom(seed));
     snap_cfg = SNAP_CFG_RESET;
     cfg_next = SNAP_CFG_RESET;
+    snap_prescale = '{start: 1'b0, value: SNAP_CFG_RESET.prescale};
     snap_cmd = '0;
     burst_trigger = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -861,12 +881,11 @@ module tb;
       cfg.trig_mask = 16'hffff;
       arm(cfg);
       wait_cycles(100);
+      cfg.prescale = 16'd65535;
+      commit(cfg);
       q = period_now() + 4;
       add_open(q, 12, 0);
       add_open(q, 13, 0);
-      cfg.prescale = 16'd65535;
-      snap_cfg = cfg;
-      cfg_next = cfg;
       arm_cycle = port_of(q + SNAP_OPEN_DECISION) + offset;
       while (cycle != arm_cycle - 1) @(negedge clk);
       command(1'b1, 1'b0, 1'b0);
@@ -972,8 +991,7 @@ module tb;
       wait_cycles(4 * 20);
       cfg.trig_mask = 16'h0006;
       cfg.prescale = 16'(2 + trial / 4);
-      snap_cfg = cfg;
-      cfg_next = cfg;
+      commit(cfg);
       add_open(first_open + 60, (trial % 4 == 3) ? 1 : 2, 2);
       decision = first_open + 60 + SNAP_OPEN_DECISION;
       while (cycle != port_of(decision) + (trial % 4)) @(negedge clk);
@@ -990,13 +1008,69 @@ module tb;
 
     report_and_finish();
   end
+`elsif SNAP_CASE_PRESCALE_COMMIT
+    // A new prescale after more opens than it, for the decision before a fill start
+    // Opens under a large prescale, none of them kept, then a COMMIT of a smaller one and an
+    // ARM in one of the four cycles from M(D). D numbers its opens from the earlier fill start,
+    // and an ARM in the first three cycles judges them with the new prescale. Some trials
+    // commit while the opens are still decided, and some arm just before the COMMIT, so that
+    // the fill start falls in its hold.
+    for (int trial = 0; trial < 32; trial++) begin
+      int opens_before;
+      int old_prescale;
+      int new_prescale;
+      longint first;
+      longint last;
+      longint decision;
+      cfg = base_cfg(SNAP_SINGLE, TAP_RAW, 16, 200);
+      for (int capture = 1; capture < Captures; capture++) cfg.capture[capture].enable = 1'b0;
+      cfg.trig_mask = 16'hffff;
+      old_prescale = (trial < 4) ? 5 : $urandom_range(1000, 40);
+      if (trial < 4) new_prescale = 2;
+      else if (trial % 5 == 0) new_prescale = $urandom_range(65535, 1000);
+      else new_prescale = $urandom_range(12, 2);
+      cfg.prescale = 16'(old_prescale);
+      arm(cfg);
+      wait_cycles(4 * 10);
+      opens_before = (trial < 4) ? 3 : $urandom_range(old_prescale - 1, old_prescale / 2);
+      first = period_now() + 4;
+      for (int index = 0; index < opens_before; index++) begin
+        add_open(first + index / 16, index % 16, index % 3);
+      end
+      // Half the trials commit once the opens are decided
+      last = first + (opens_before - 1) / 16;
+      if (trial % 2 == 0) begin
+        while (period_now() <= last + SNAP_OPEN_DECISION + 2) @(negedge clk);
+      end
+      if (trial % 8 == 3) command(1'b1, 1'b0, 1'b0);
+      cfg.prescale = 16'(new_prescale);
+      commit(cfg);
+      // D's opens, up to one on every channel, after the last of the others
+      first = period_now() + 4;
+      if (first <= last) first = last + 1;
+      for (int channel = 0; channel < 16; channel++) begin
+        if (channel < 4 || $urandom_range(1) == 1) add_open(first, channel, 0);
+      end
+      decision = first + SNAP_OPEN_DECISION;
+      while (cycle != port_of(decision) + (trial % 4)) @(negedge clk);
+      snap_cmd = '{arm: 1'b1, force_record: 1'b0, abort_record: 1'b0};
+      @(negedge clk);
+      snap_cmd = '0;
+      wait_quiet(20_000);
+    end
+
+    check_counts();
+    if (prescaled == 0) fail("no prescaled candidate");
+    if (accepted_by_source[int'(SOURCE_OPEN)] < 8) fail("too few opens accepted");
+
+    report_and_finish();
+  end
 `else
     // FORCE records on RAW at even and odd references, PRE 0 and LENGTH 1,024. The first
     // FORCE comes in the same write as the ARM, so it is accepted only on an even reference.
     ready_percent = 70;
     cfg = base_cfg(SNAP_SINGLE, TAP_RAW, 0, 1024);
-    snap_cfg = cfg;
-    cfg_next = cfg;
+    commit(cfg);
     command(1'b1, 1'b1, 1'b0);
     wait_cycles(2000);
     wait_quiet(20_000);
@@ -1018,8 +1092,7 @@ module tb;
     cfg.capture[1].enable = 1'b0;
     cfg.capture[3].enable = 1'b0;
     for (int phase = 0; phase < 8; phase++) begin
-      snap_cfg = cfg;
-      cfg_next = cfg;
+      commit(cfg);
       @(negedge clk);
       while (cycle % 8 != phase) @(negedge clk);
       snap_cmd.arm = 1'b1;
