@@ -1298,12 +1298,24 @@ start. Example: with prescale 1 one open has been counted, a COMMIT makes the
 prescale 3 and an ARM comes in ``M(D)``. Decision ``D`` loads a count of 2
 still to go, so the open of ``D`` (number 2) is dropped.
 
-A COMMIT that changes the active prescale to N restarts its count from the
-opens since the fill start, kept in a saturating counter. This is exact while
-they are at most N. With more, the count is marked inexact, and an arming
-that takes it gives the decisions before its fill start a count that starts
-afresh at N, so they can keep or drop the wrong opens. A COMMIT before the
-fill start of the numbering in progress always leaves an exact count.
+A COMMIT that changes the active prescale to N needs the count of the opens
+since the fill start modulo N, and that count can be far larger than N. We
+keep the number of opens since the fill start in a 52-bit counter (a 16-bit
+low half whose carry reaches the high half a cycle later), and control holds
+such a COMMIT on the bus for 63 cycles from its setup phase, so it takes 64
+wait states. In the setup phase control sends the shadow prescale and a start
+pulse to the unit, which copies the counter and divides the copy by N with a
+restoring division, one quotient bit a cycle. Beside it we count the opens
+after the copy under N, from N to go. After 52 steps the remainder ``r`` is
+combined with that count ``s``: the count to go is ``s - r`` when ``r < s``
+and ``s + N - r`` otherwise. This is ready about 55 cycles after the start,
+and it takes over the active count in the cycle the new prescale becomes
+active, the one after the COMMIT completes. A fill start during the hold
+clears the copy and the remainder, so the count starts again from it. For
+example, with prescale 5 and three opens counted, a COMMIT of prescale 2
+divides 3 by 2 (``r = 1``). With no open after the copy ``s = 2``, so the
+count to go is 1 and the next open (number 4) is kept. A COMMIT that leaves
+``SNAP_PRESCALE`` as it is is not held and starts nothing.
 
 An accepted candidate fixes the first word of the window (the reference less
 the PRE used, halved) and the last sample, and ``hdq_snap_record`` lets the
@@ -1350,7 +1362,10 @@ The instance and the burst trigger block share their APB front end,
 ``hdq_ctrl_apb``. It registers the request in the setup phase. The register
 file decodes a register access in the first access cycle, and the front end
 answers it from flops in the second (``APB_DECODE``, ``APB_RESPOND``), which
-is one wait state. The register file gives the front end the kind of the
+is one wait state. ``hdq_ctrl`` keeps a COMMIT that changes ``SNAP_PRESCALE``
+from the front end for 63 cycles from its setup phase, while the snapshot
+unit works out its prescale count (see Record control),
+and the front end then takes it in its access phase. The register file gives the front end the kind of the
 addressed register (an ``hdq_reg_kind_e`` of ``hdq_pkg``), and PSLVERR follows
 from it in the decode cycle: an unmapped or unaligned address, a write to a
 read-only register or counter, a shadowed write whose value is out of range

@@ -1325,7 +1325,9 @@ candidates decided from period ``a`` on are numbered 1, 2 and so on, in the
 order above and whatever the state of the unit until it is idle or arms
 again, and those whose number is a multiple of N are kept.
 The others are dropped by the prescale and counted nowhere. FORCE and burst
-candidates are always kept.
+candidates are always kept. The numbering is exact up to number
+``2^52 - 1``, which at 16 open candidates a period takes ``2^48`` sample
+periods from ``a``.
 
 Ready rule and even start. A record always starts on an even ring count. For
 a kept candidate, the PRE used is ``PRE`` when ``P(r) - PRE`` is even and
@@ -1983,7 +1985,9 @@ APB access
 
 Register reads and writes take one wait state, so ``pready`` rises in the
 second cycle of the access phase. Counter reads (``0x400`` to ``0x7FF``) and
-``ERROR_COUNTS`` take three wait states. A read takes its value, and a group
+``ERROR_COUNTS`` take three wait states. A COMMIT whose shadow
+``SNAP_PRESCALE`` differs from the active one takes 64 wait states, whether it
+is refused or not. A read takes its value, and a group
 read latches its group, in the first cycle of the access phase. A read of
 ``TIME_NOW_LO`` returns the sample counter as it stood three cycles before
 that, like the counters (see Counters). ``pprot`` is ignored.

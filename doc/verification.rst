@@ -266,6 +266,20 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        and missed counts, and at least one open dropped by the prescale
      - the model of ``unit_snap``, which queues each arming's fill start
        with the mode it took
+   * - ``unit_snap_prescale_commit``
+     - the ``unit_snap`` testbench with a case of its own: 32 rounds of a
+       SINGLE arming under a prescale of 40 to 1,000 (5 in the first four)
+       with up to that many opens less one, a COMMIT of a prescale of 2 to 12
+       or 1,000 to 65,535 given with the start pulse and hold of control, and
+       an ARM in one of the cycles ``M(D)`` to ``M(D) + 3`` of the period that
+       decides up to 16 further opens. Half the rounds commit while the
+       earlier opens are still decided, and some arm just before the COMMIT
+       so that the fill start falls in its hold
+     - as ``unit_snap``: the opens of ``D`` numbered from the earlier fill
+       start and judged with the new prescale from an ARM in the first three
+       cycles, the captured and missed counts, at least one open dropped by
+       the prescale and at least 8 opens accepted
+     - the model of ``unit_snap``
    * - ``unit_ctrl``
      - ``hdq_ctrl`` and ``hdq_ctrl_config`` from an APB master, a counter
        emulator answering after 1 to 3 cycles and lane status with idle
@@ -281,7 +295,13 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        rules (each refused one holding a lane setting that must not act),
        the three commands alone, together and in a refused TIME_SET write,
        the snapshot STATUS bits, SNAP_READY, SNAP_CAPTURES and SNAP_MISSED
-       across their wrap and SNAP_ERRORS into saturation
+       across their wrap and SNAP_ERRORS into saturation. A COMMIT whose
+       shadow SNAP_PRESCALE differs from the active one, refused or not,
+       takes 64 wait states and gives the snapshot unit its start pulse with
+       the shadow value in the cycle after its setup phase, and every other
+       access takes one wait state and no pulse. The test fails with fewer
+       than 5 such COMMITs, none of them refused, or fewer than 5 COMMITs
+       without a hold
      - cycle model of the register map, the commit and the scrubber
    * - ``unit_ram_sp``
      - the behavioral ``hdq_ram_sp`` at 4,096 x 72, 4,096 x 18 and 256 x 128

@@ -388,13 +388,6 @@ is under Known issues.
 - A commit restart raised in the cycle of the lock rise goes to the trigger
   at once, as any commit restart does. No test times a take to that cycle,
   so this case is reasoned and not run.
-- When a COMMIT changes SNAP_PRESCALE to N after more than N open candidates
-  have been numbered since the fill start, and a SNAP_ARM then acts in the
-  first three cycles of a decision period `D`, the opens of `D` are numbered
-  from that arming instead of from the fill start, so `D` can keep or drop
-  the wrong open (one SNAP_MISSED or SNAP_CAPTURES count and one sequence
-  number off). The exact count would need the number of opens modulo the new
-  N within three cycles of the COMMIT. No test reaches this case.
 - The model places an event's report point, dead-time end and duration by
   sample index, where the RTL counts valid samples, as the specification does
   for dead times and durations. Invalid samples between the open and any of
