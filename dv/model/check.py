@@ -493,32 +493,83 @@ CFD_HEIGHT_BINS = 6
 CFD_BIN_MINIMUM = 20
 # Height bands of the timing figures, in ADC counts
 CFD_BANDS = (0.0, 400.0, 700.0, 2000.0, math.inf)
+# An event merges two pulses when another arrival lies on the leading edge
+# before its own (the reference shape's edge is 34 samples long) or between
+# its own arrival and its crossing. Its tag then times neither pulse alone.
+CFD_MERGE_EDGE = 34
+# Samples after the arrival before an event, for the count of events off the
+# median delay: on its tail or undershoot (back at zero by 445 samples), on a
+# baseline it may have left off, and later
+CFD_GAP_EDGES = (450, 1000)
+EVENT_TIME_MASK = (1 << 28) - 1
+
+
+def _model_events(expected):
+    """The model's events by channel, time code and fraction."""
+    found = {}
+    for report in last_epoch(expected).reports:
+        if report.packet is not None:
+            found[(report.channel, report.packet.time & EVENT_TIME_MASK, report.packet.fraction)] = report.event
+    return found
+
+
+def _band_name(low, high):
+    if not low:
+        return f"under {high:.0f} counts"
+    if high < math.inf:
+        return f"{low:.0f} to {high:.0f} counts"
+    return f"{low:.0f} counts and over"
+
+
+def _print_bands(label, deviation, heights, untimed):
+    for low, high in zip(CFD_BANDS[:-1], CFD_BANDS[1:]):
+        inside = (heights >= low) & (heights < high)
+        missing = int(((untimed >= low) & (untimed < high)).sum())
+        spread = float(np.abs(deviation[inside]).max()) if inside.any() else float("nan")
+        print(f"cfd: {label}heights {_band_name(low, high)}: {inside.sum() + missing:4d} events, "
+              f"{missing:3d} NO_CFD, worst deviation {spread:.4f} sample")
 
 
 def check_cfd(run, expected, failures, targets):
     """Time tags against the true arrivals: one event a pulse, the spread of the
     delays about their mean, and their walk with height.
 
-    Each part is a check of its own. cfd_events matches every event to its
-    pulse, cfd_timed wants every event timed, cfd_timing wants every event timed
-    and within 1/16 sample of the mean delay, and cfd_walk wants the mean of
-    each height bin within 1/16 sample of the others. The figures are printed
-    whatever the targets, by height band.
+    Each part is a check of its own. cfd_events pairs every event with the
+    last arrival of its channel at or before its open sample, which the model
+    gives for the event of the same time tag, and wants one event a pulse.
+    A run whose stimulus sets rate_arrivals lets pulses go without an event of
+    their own (in dead time, or merged into another's event). cfd_timed wants
+    every event timed, cfd_timing wants every event timed and within 1/16
+    sample of the mean delay, and cfd_walk wants the mean of each height bin
+    within 1/16 sample of the others. Events that merge two pulses are counted
+    and left out of these, and the figures are printed whatever the targets,
+    by height band, for every event and again without those flagged piled up.
     """
     with failures.named("cfd_events"):
         if expected is None or run.truth is None or not len(run.truth):
             failures.error("no model prediction or no truth, so the timing figures are unchecked")
             return
         offset = last_epoch(expected).first_period
+        model_events = _model_events(expected)
+        rate_arrivals = bool(run.params.get("rate_arrivals", 0))
         matched = set()
-        delays, heights, untimed = [], [], []
+        delays, heights, untimed, piled_up, untimed_piled_up, gaps = [], [], [], [], [], []
+        merged, merged_piled_up, merged_untimed = 0, 0, 0
         fractions = set()
         for packet in run.events():
             event = packet.fields["event"]
+            found = model_events.get((event.channel, event.time & EVENT_TIME_MASK, event.fraction))
+            if found is None:
+                failures.mismatch(packet.last_cycle, f"a model event of channel {event.channel} at time "
+                                  f"{event.time:#x} fraction {event.fraction}", "none")
+                continue
             tag = event.time + event.fraction / 16 + offset
-            rows = np.nonzero((run.truth["channel"] == event.channel) & (run.truth["time"] <= tag))[0]
-            if not len(rows) or tag - run.truth["time"][rows[-1]] > OPEN_AFTER:
-                failures.mismatch(packet.last_cycle, f"channel {event.channel} pulse before the tag {tag:.4f}", "none")
+            opened = found.open + offset
+            arrivals = run.truth["time"][run.truth["channel"] == event.channel]
+            rows = np.nonzero((run.truth["channel"] == event.channel) & (run.truth["time"] <= opened))[0]
+            if not len(rows) or opened - run.truth["time"][rows[-1]] > OPEN_AFTER:
+                failures.mismatch(packet.last_cycle, f"channel {event.channel} pulse before the open {opened}",
+                                  "none")
                 continue
             pulse = int(rows[-1])
             if pulse in matched:
@@ -526,14 +577,27 @@ def check_cfd(run, expected, failures, targets):
                                   f"on channel {event.channel}", "two")
                 continue
             matched.add(pulse)
+            if not event.no_cfd:
+                fractions.add(event.fraction)
+            arrival = float(run.truth["time"][pulse])
+            reach = max(opened, math.ceil(tag))
+            others = (arrivals >= arrival - CFD_MERGE_EDGE) & (arrivals <= reach) & (arrivals != arrival)
+            if others.any():
+                merged += 1
+                merged_piled_up += int(event.piled_up)
+                merged_untimed += int(event.no_cfd)
+                continue
             height = float(run.truth["amplitude"][pulse])
             if event.no_cfd:
                 untimed.append(height)
+                untimed_piled_up.append(bool(event.piled_up))
                 continue
-            fractions.add(event.fraction)
-            delays.append(tag - float(run.truth["time"][pulse]))
+            delays.append(tag - arrival)
             heights.append(height)
-        if len(matched) != len(run.truth):
+            earlier = arrivals[arrivals < arrival]
+            gaps.append(arrival - float(earlier.max()) if len(earlier) else math.inf)
+            piled_up.append(bool(event.piled_up))
+        if not rate_arrivals and len(matched) != len(run.truth):
             failures.mismatch(-1, f"{len(run.truth)} events, one a pulse", len(matched))
         if "cfd_timing" in targets and len(fractions) != 16:
             # arrivals uniform over a sample reach every fraction
@@ -543,6 +607,7 @@ def check_cfd(run, expected, failures, targets):
             return
 
     delays, heights, untimed = np.array(delays), np.array(heights), np.array(untimed)
+    piled_up, untimed_piled_up = np.array(piled_up, dtype=bool), np.array(untimed_piled_up, dtype=bool)
     deviation = delays - delays.mean()
     worst = float(np.abs(deviation).max())
     worst_height = float(heights[np.abs(deviation).argmax()])
@@ -554,19 +619,23 @@ def check_cfd(run, expected, failures, targets):
             means.append(float(delays[inside].mean()))
             print(f"cfd: heights {low:7.0f} to {high:7.0f}: {inside.sum():4d} events, mean delay {means[-1]:.4f} samples")
     walk = max(means) - min(means) if len(means) >= 2 else float("nan")
-    for low, high in zip(CFD_BANDS[:-1], CFD_BANDS[1:]):
-        inside = (heights >= low) & (heights < high)
-        missing = int(((untimed >= low) & (untimed < high)).sum())
-        spread = float(np.abs(deviation[inside]).max()) if inside.any() else float("nan")
-        if not low:
-            band = f"under {high:.0f} counts"
-        elif high < math.inf:
-            band = f"{low:.0f} to {high:.0f} counts"
-        else:
-            band = f"{low:.0f} counts and over"
-        print(f"cfd: heights {band}: {inside.sum() + missing:4d} events, "
-              f"{missing:3d} NO_CFD, worst deviation {spread:.4f} sample")
+    _print_bands("", deviation, heights, untimed)
+    if piled_up.any():
+        _print_bands("not piled up, ", deviation[~piled_up], heights[~piled_up], untimed[~untimed_piled_up])
     total = len(delays) + len(untimed)
+    if rate_arrivals or merged:
+        print(f"cfd: {len(run.truth)} pulses, {len(matched)} with an event, {merged} events merge two pulses "
+              f"({merged_piled_up} flagged piled up, {merged_untimed} NO_CFD), left out of the timing figures")
+    median = float(np.median(delays))
+    near = np.abs(delays - median) <= CFD_TARGET
+    print(f"cfd: {int(piled_up.sum())} of {len(delays)} timed events flagged piled up, {int(near.sum())} within "
+          f"{CFD_TARGET:.4f} sample of the median delay {median:.4f}")
+    gaps = np.array(gaps)
+    short, long = CFD_GAP_EDGES
+    counts = [f"{int((~near & low).sum())} of {int(low.sum())}" for low in
+              (gaps < short, (gaps >= short) & (gaps < long), gaps >= long)]
+    print(f"cfd: timed events off the median by more than {CFD_TARGET:.4f}, by the samples since the arrival "
+          f"before them: under {short} {counts[0]}, {short} to {long} {counts[1]}, from {long} {counts[2]}")
     print(f"cfd: {total} events, {len(untimed)} NO_CFD ({100.0 * len(untimed) / total:.1f} %), "
           f"mean delay {delays.mean():.4f} samples, worst deviation {worst:.4f} at {worst_height:.0f} counts, "
           f"rms {float(deviation.std()):.4f}, walk {walk:.4f} over {len(means)} height bins "
@@ -1133,6 +1202,9 @@ TARGETS = {
     "cfd_subsample_noisy": ("cfd_events", "cfd_timed"),
     "cfd_reference_shape": ("cfd_events", "cfd_timing", "cfd_walk"),
     "cfd_reference_shape_tuned": ("cfd_events", "cfd_timing", "cfd_walk"),
+    "cfd_reference_spaced": ("cfd_events", "cfd_timing", "cfd_walk"),
+    "cfd_reference_spaced_tuned": ("cfd_events", "cfd_timing", "cfd_walk"),
+    "cfd_reference_poisson_tuned": ("cfd_events", "cfd_timing"),
     "commit_forced_pileup": ("forced_pileup", "live_after_stop"),
     "commit_forced_restart": ("forced_restart", "live_after_stop"),
     "commit_restart_at_settle": ("restart_settle", "live_while_stopped"),

@@ -1283,24 +1283,44 @@ REFERENCE_SHAPE = adc.LinearEdgeShape(rise_samples=34.0, decay_ns=600.0, undersh
 REFERENCE_PULSES = 20
 REFERENCE_SPACING = 1200
 REFERENCE_STAGGER = 50
+# At 200 kcps a channel's pulses are on average 562.5 samples apart, so most
+# land before the previous pulse's undershoot has ended. The spread test
+# draws each arrival over the first half of its 1200-sample slot, which keeps
+# pulses 600 to 1800 samples apart, each after the undershoot before it.
+RATE_GAP = SAMPLES_PER_MS * 1000 / 200_000
+REFERENCE_SPREAD = 600
+POISSON_PULSES = 100
 
 
-def _cfd_reference_shape(seed, delay, arm):
+def _far_apart(rng, channel, index, previous):
+    return FIRST_PULSE + REFERENCE_SPACING * index + REFERENCE_STAGGER * channel + rng.uniform(0.0, 1.0)
+
+
+def _spread(rng, channel, index, previous):
+    return FIRST_PULSE + REFERENCE_SPACING * index + rng.uniform(0.0, REFERENCE_SPREAD)
+
+
+def _poisson(rng, channel, index, previous):
+    return previous + rng.exponential(RATE_GAP)
+
+
+def _cfd_reference_shape(seed, delay, arm, spacing=_far_apart, per_channel=REFERENCE_PULSES):
     import numpy as np  # pylint: disable=import-outside-toplevel
     rng = np.random.default_rng([seed, 14])
     pedestals = rng.integers(1000, 1501, NUM_CHANNELS)
     channels = [replace(QUIET, noise=0.0, pedestal=float(pedestal), shape=REFERENCE_SHAPE) for pedestal in pedestals]
     pulses = []
     for channel in range(NUM_CHANNELS):
-        # the peak stays two codes under full scale, so no pulse saturates
+        # the peak stays two codes under full scale, so no pulse alone saturates
         highest = min(CFD_HIGHEST, float(adc.FULL_SCALE - 2 - pedestals[channel]))
-        for index in range(REFERENCE_PULSES):
-            start = FIRST_PULSE + REFERENCE_SPACING * index + REFERENCE_STAGGER * channel + rng.uniform(0.0, 1.0)
+        start = FIRST_PULSE
+        for index in range(per_channel):
+            start = spacing(rng, channel, index, start)
             height = float(np.exp(rng.uniform(np.log(CFD_LOWEST), np.log(highest))))
             pulses.append((channel, start, height))
-    last_pulse = FIRST_PULSE + REFERENCE_SPACING * (REFERENCE_PULSES - 1) + REFERENCE_STAGGER * NUM_CHANNELS
+    last_pulse = int(max(start for _, start, _ in pulses)) + REFERENCE_STAGGER
     plan = Plan(last_pulse + 2500, channels=channels, pulses=pulses)
-    plan.params.update({"pulses_per_channel": REFERENCE_PULSES, "last_pulse": last_pulse,
+    plan.params.update({"pulses_per_channel": per_channel, "last_pulse": last_pulse,
                         "cfd_delay": delay, "cfd_arm": arm})
     return plan
 
@@ -1311,6 +1331,21 @@ def cfd_reference_shape(seed):
 
 def cfd_reference_shape_tuned(seed):
     return _cfd_reference_shape(seed, 3, 256)
+
+
+def cfd_reference_spaced(seed):
+    return _cfd_reference_shape(seed, 4, 512, spacing=_spread)
+
+
+def cfd_reference_spaced_tuned(seed):
+    return _cfd_reference_shape(seed, 3, 256, spacing=_spread)
+
+
+def cfd_reference_poisson_tuned(seed):
+    plan = _cfd_reference_shape(seed, 3, 256, spacing=_poisson, per_channel=POISSON_PULSES)
+    # pulses in dead time or merged into another's event make none of their own
+    plan.params["rate_arrivals"] = 1
+    return plan
 
 
 # Energy spectra. Integrations are 1 ms long and open at millisecond

@@ -67,6 +67,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "cfd_settings_commit.svh"
 `include "cfd_no_crossing.svh"
 `include "cfd_reference_shape.svh"
+`include "cfd_reference_poisson.svh"
 `include "admission_full_buffer.svh"
 `include "time_packets_backpressure.svh"
 `include "flags_each_class.svh"
@@ -189,6 +190,9 @@ bit test_claimed;
 `HDQ_TEST(cfd_no_crossing, cfd_no_crossing)
 `HDQ_TEST(cfd_reference_shape, cfd_reference_shape)
 `HDQ_TEST(cfd_reference_shape_tuned, cfd_reference_shape)
+`HDQ_TEST(cfd_reference_spaced, cfd_reference_shape)
+`HDQ_TEST(cfd_reference_spaced_tuned, cfd_reference_shape)
+`HDQ_TEST(cfd_reference_poisson_tuned, cfd_reference_poisson)
 `HDQ_TEST(time_packets_backpressure, time_packets_backpressure)
 `HDQ_TEST(flags_each_class, flags_each_class)
 `HDQ_TEST(admission_full_buffer, admission_full_buffer)

@@ -299,3 +299,52 @@ def test_time_order_check_catches_a_tag_that_goes_back():
     assert failures_of(Stream([(0, 100, 3), (0, 99, 15)])) == 1
     # a TIME_SET load between the two starts a new scale
     assert failures_of(Stream([(0, 100, 3), (0, 50, 0)], loads=(5,))) == 0
+
+
+def test_timing_check_pairs_events_by_their_open_under_pileup():
+    import sys
+    from pathlib import Path
+    from types import SimpleNamespace
+
+    sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+    import check  # pylint: disable=import-outside-toplevel
+    from hdq_model import adc, packets
+
+    def run_of(arrivals, events, rate_arrivals):
+        """arrivals as (time, height), events as (open, tag or None for NO_CFD), all on channel 0."""
+        # the generator's truth is in order of channel and time
+        arrivals = sorted(arrivals)
+        truth = np.zeros(len(arrivals), dtype=adc.TRUTH_DTYPE)
+        truth["time"] = [time for time, _ in arrivals]
+        truth["amplitude"] = [height for _, height in arrivals]
+        stream, reports = [], []
+        for index, (opened, tag) in enumerate(events):
+            time, fraction = (opened, 0) if tag is None else (int(tag // 1), int(tag % 1 * 16))
+            event = packets.Event(channel=0, event_class=0, time=time, fraction=fraction, no_cfd=tag is None)
+            stream.append(packets.Packet("event", (), 0, {"event": event}, 10 * index, 10 * index + 1))
+            reports.append(SimpleNamespace(channel=0, packet=event, event=SimpleNamespace(open=opened)))
+        run = SimpleNamespace(truth=truth, params={"rate_arrivals": int(rate_arrivals)}, events=lambda: stream)
+        return run, SimpleNamespace(epochs=None, first_period=0, reports=reports)
+
+    def failed(arrivals, events, rate_arrivals=False):
+        failures = check.Checks("cfd", 1)
+        check.check_cfd(*run_of(arrivals, events, rate_arrivals), failures, ("cfd_events", "cfd_timing"))
+        return {name for name, count in failures.results.items() if count}
+
+    # 16 pulses far apart, whose tags reach every fraction
+    far = [(1000.0 + 1200 * index + index / 16, 500.0 + 100 * index) for index in range(16)]
+    timed = [(int(time) + 10, time + 7.5) for time, _ in far]
+    assert not failed(far, timed)
+    # one event a pulse unless the stimulus says otherwise
+    assert "cfd_events" in failed(far + [(21000.0, 700.0)], timed)
+    assert not failed(far + [(21000.0, 700.0)], timed, rate_arrivals=True)
+    # a crossing before its own arrival still pairs by the open, and fails the timing
+    early = timed[:5] + [(timed[5][0], far[5][0] - 4.5)] + timed[6:]
+    assert failed(far, early, rate_arrivals=True) == {"cfd_timing"}
+    # a second arrival on the edge of the first makes one event of two pulses, left out of the timing
+    assert not failed(far + [(far[3][0] + 6.0, 800.0)], timed[:3] + [(timed[3][0], far[3][0] + 9.5)] + timed[4:],
+                      rate_arrivals=True)
+    # an open long after every arrival, or two events for one arrival
+    assert "cfd_events" in failed(far, timed + [(21000, 20997.5)], rate_arrivals=True)
+    assert "cfd_events" in failed(far, timed[:1] + [(timed[0][0] + 20, timed[0][1] + 20)] + timed[1:],
+                                  rate_arrivals=True)
