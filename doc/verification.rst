@@ -995,6 +995,21 @@ gate level.
      - as ``cfd_reference_shape`` with CFD_DELAY 3 and CFD_ARM 256
      - as ``cfd_reference_shape``
      - the settings that the README recommends for that shape
+   * - ``cfd_reference_spaced``, ``cfd_reference_spaced_tuned``
+     - the pulses of ``cfd_reference_shape`` and ``cfd_reference_shape_tuned``
+       with the i-th of each channel at 1,200 i + U(0, 600) samples, so 600
+       to 1,800 samples apart, each after the undershoot before it has ended
+     - as ``cfd_reference_shape``
+     - timing when the pulse before has not left the baseline settled
+   * - ``cfd_reference_poisson_tuned``
+     - the same pulse shape, heights and pedestals in 100 Poisson arrivals a
+       channel at 200 kcps (562.5 samples apart on average), CFD_DELAY 3 and
+       CFD_ARM 256
+     - between a quarter and all of each channel's pulses as events, events
+       paired with their arrivals by their opens (``cfd_events``), every
+       event timed and within 1/16 sample of the mean (``cfd_timing``). The
+       walk and the events that merge two pulses are reported
+     - timing at the requirement's rate, on tails, undershoots and pile-up
    * - ``cfd_settings_commit``
      - Poisson traffic at 20 kcps, a random CFD set (CFD_ARM from 0 to 65,535,
        CFD_WINDOW 0 to 255) and FAST_SHIFT committed every 250 us, one set
@@ -1151,18 +1166,31 @@ the event's ``q``. The self-tests check the step example (``r = 2F`` at
 no-crossing case, the window and report-point rules, per-sample settings, and
 20 random records against a sample-by-sample reading of the same rules.
 
-``cfd_subsample`` and ``cfd_reference_shape`` measure the timing on the
-stream. ``cfd_events`` matches each event to the pulse before its tag, one
-event a pulse, and the tag (``time + fraction / 16``) minus the true arrival
-of a timed event gives its delay. ``cfd_timing`` is the requirement's
-target: every event has a sub-sample time (no NO_CFD) and every delay lies
-within 1/16 sample of the run's mean delay. ``cfd_walk`` holds the mean delays
-of six logarithmic height bins within 1/16 sample of each other. The check
-prints the worst deviation and the NO_CFD count in four height bands (under
-400, 400 to 700, 700 to 2,000, and 2,000 counts and over). Every run below
-passed all its other checks, the stream bit for bit with the model among
-them, so each event time is the one that the specification's arithmetic
-gives.
+``cfd_subsample`` and the ``cfd_reference_*`` tests measure the timing on
+the stream. ``cfd_events`` pairs each event with the last arrival of its
+channel at or before the event's open sample, which it takes from the
+model's event with the same time tag (the stream matches the model bit for
+bit). It wants an arrival within 40 samples before the open and no arrival
+with two events, and, unless the stimulus sets ``rate_arrivals`` (only
+``cfd_reference_poisson_tuned`` does), one event a pulse. The tag (``time +
+fraction / 16``) minus the arrival of a timed event gives its delay. We pair
+by the open and not by the tag because a CFD that an undershoot has armed
+can cross before the pulse that opens the event, and the tag then lies after
+the previous arrival. An event merges two pulses when another arrival of
+its channel lies up to 34 samples (the reference shape's edge) before its
+own or between its own and its crossing. Its tag times neither pulse alone,
+so the check counts it and leaves it out of the figures and of
+``cfd_timing``. ``cfd_timing`` is the requirement's target: every other
+event has a sub-sample time (no NO_CFD) and every delay lies within 1/16
+sample of the run's mean delay. ``cfd_walk`` holds the mean delays of six
+logarithmic height bins within 1/16 sample of each other. The check prints
+the worst deviation and the NO_CFD count in four height bands (under 400,
+400 to 700, 700 to 2,000, and 2,000 counts and over), the same bands again
+without the events flagged piled up when a run has any, the number flagged,
+the number of timed events within 1/16 sample of the median delay, and the
+walk. Every run below passed all its other checks, the stream bit for bit
+with the model among them, so each event time is the one that the
+specification's arithmetic gives.
 
 Double-exponential pulses. ``cfd_subsample`` drives the testbench's own
 pulse, a double exponential with a 150 ns rise constant and a 600 ns decay,
@@ -1406,8 +1434,222 @@ deviation overall, up to 0.100 sample, which falls on the pulses of 265 to
 400 counts that the reset values leave untimed. The README therefore
 recommends CFD_DELAY 3 and CFD_ARM 256 for pulses of this shape.
 Neither setting meets the target for every event, and all eight runs fail
-``cfd_timing`` alone. The 14 failing runs of both pulse shapes are in the CI
-list and in the known issues, each against ``cfd_timing``.
+``cfd_timing`` alone.
+
+Pulses 1,200 samples apart leave every pulse on a settled baseline, which
+the rate of 200 kcps a channel does not. ``cfd_reference_spaced`` and
+``cfd_reference_spaced_tuned`` draw the same heights and pedestals as
+``cfd_reference_shape`` from the same seed, and place the i-th pulse of
+every channel at 1,200 i + U(0, 600) samples, so consecutive pulses are 600
+to 1,800 samples apart and each comes after the undershoot before it has
+ended. ``cfd_reference_poisson_tuned`` draws 100 Poisson arrivals a channel
+at 200 kcps with heights from the same range, at the recommended settings,
+so pulses land on the tail or undershoot of the one before and some merge.
+The tables give seeds 1 to 6 of the spaced tests and 1 to 4 of the Poisson
+test (``make test TEST=cfd_reference_spaced SEED=n`` and likewise).
+
+.. list-table:: Timing of reference-shape pulses 600 to 1,800 samples apart (target 0.0625, 320 pulses a run)
+   :header-rows: 1
+
+   * - Settings
+     - Seed
+     - Under 400
+     - 400 to 700
+     - 700 to 2,000
+     - 2,000 and over
+     - NO_CFD
+     - Walk
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 1
+     - 0.0530
+     - 0.1038
+     - 0.0452
+     - 0.0374
+     - 41 (12.8 %)
+     - 0.0077
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 2
+     - 0.0464
+     - 0.1177
+     - 0.0473
+     - 0.0317
+     - 42 (13.1 %)
+     - 0.0076
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 3
+     - 0.0504
+     - 0.0589
+     - 0.0465
+     - 0.0355
+     - 50 (15.6 %)
+     - 0.0083
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 4
+     - 0.0710
+     - 0.0658
+     - 0.0475
+     - 0.0345
+     - 44 (13.8 %)
+     - 0.0049
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 5
+     - 0.0609
+     - 0.2250
+     - 0.1039
+     - 0.0367
+     - 37 (11.6 %)
+     - 0.0144
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 6
+     - 0.0437
+     - 0.0617
+     - 0.0515
+     - 0.0359
+     - 41 (12.8 %)
+     - 0.0143
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 1
+     - 0.1052
+     - 0.0973
+     - 0.0472
+     - 0.0394
+     - 16 (5.0 %)
+     - 0.0111
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 2
+     - 0.1351
+     - 0.1188
+     - 0.0453
+     - 0.0336
+     - 17 (5.3 %)
+     - 0.0175
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 3
+     - 0.3862
+     - 0.0776
+     - 0.0435
+     - 0.0346
+     - 22 (6.9 %)
+     - 0.0151
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 4
+     - 0.4539
+     - 0.0657
+     - 0.0515
+     - 0.0344
+     - 19 (5.9 %)
+     - 0.0100
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 5
+     - 0.1002
+     - 0.2240
+     - 0.0483
+     - 0.0377
+     - 19 (5.9 %)
+     - 0.0118
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 6
+     - 0.0937
+     - 0.0547
+     - 0.0508
+     - 0.0391
+     - 25 (7.8 %)
+     - 0.0086
+
+At the reset values the worst event of 400 to 700 counts reaches 0.2250
+sample and that of 700 to 2,000 counts 0.1039 (seed 5). With CFD_DELAY 3 and
+CFD_ARM 256 the worst under 400 counts reaches 0.4539 and at 400 to 700
+counts 0.2240, while every event of 700 counts and more stays within 0.0515
+sample on all six seeds. NO_CFD events reach 359 counts at the reset values
+and 268 tuned. In the worst event of five of the six tuned runs ``y`` reads
+1 to 3 counts below zero before the pulse, which comes 697 to 735 samples
+after the one before. The sixth (seed 6, 0.0937 sample) comes 1,528 samples
+after the one before, on a settled baseline, where rounding moves it. An
+offset of ``c`` counts moves ``b`` by ``16c`` with CFD_FRACTION 4 and
+FAST_SHIFT 2, and on the straight edge ``b`` rises by ``16A/34`` a sample
+for a pulse of height ``A``, so the tag moves by ``34|c|/A`` samples. In
+seed 4 the baseline rose by 2.5 counts when the block
+that held the first samples of a 281-count pulse's edge, before its rise run
+gated the baseline, was accepted. That block was still among the eight
+averaged 735 samples later, and ``y`` read -3 under a 220-count pulse, which
+gives 0.46 sample against the 0.4539 seen.
+
+.. list-table:: Timing of reference-shape pulses in Poisson arrivals at 200 kcps, CFD_DELAY 3 and CFD_ARM 256 (target 0.0625, 1,600 pulses a run)
+   :header-rows: 1
+
+   * - Seed
+     - Under 400
+     - 400 to 700
+     - 700 to 2,000
+     - 2,000 and over
+     - NO_CFD
+     - Within 1/16 of the median
+     - Walk
+     - Events, merged
+   * - 1
+     - 18.18
+     - 13.62
+     - 7.90
+     - 1.70
+     - 54 of 837 (6.5 %)
+     - 624 of 783
+     - 1.23
+     - 851, 14
+   * - 2
+     - 27.73
+     - 24.45
+     - 19.01
+     - 1.68
+     - 53 of 837 (6.3 %)
+     - 636 of 784
+     - 1.28
+     - 846, 9
+   * - 3
+     - 22.64
+     - 22.46
+     - 20.13
+     - 4.87
+     - 58 of 800 (7.2 %)
+     - 600 of 742
+     - 0.92
+     - 821, 21
+   * - 4
+     - 24.55
+     - 20.31
+     - 7.98
+     - 4.01
+     - 54 of 817 (6.6 %)
+     - 609 of 763
+     - 0.70
+     - 827, 10
+
+The band columns give the worst deviation from the run's mean delay, in
+samples, of the events that do not merge two pulses. The events column
+counts every event of the run, of 1,600 pulses, and the merged events that
+the figures leave out. No event of the four runs is flagged piled up, so
+the figures of the events not flagged are the same. A pulse of this shape
+of 200 counts or more keeps ``f`` above THR_LO for over 120 samples, longer
+than the pile-up window of 88 samples before the open and 48 after it, so no
+other rising crossing falls inside the window. About 80 % of the timed
+events lie within 1/16 sample of the median delay, and the check counts
+the others by the samples since the arrival before them. Under 450 samples,
+on that pulse's tail or undershoot, 85 to 107 of 102 to 123 timed events a
+run are off by more. At 450 to 1,000 samples, where the baseline that it
+left can still be a few counts off, 51 to 60 of 382 to 417 are, and from
+1,000 samples 0 to 3 of 244 to 265. In the worst event of seed 2, ``y``
+reads -377 under a 331-count pulse 331 samples after an 11,922-count one,
+and the tag comes 27.7 samples late. The same events set the walk of 0.70
+to 1.28 sample. ``cfd_walk`` is not one of this test's checks, because a
+known-issue row names one check and ``cfd_timing`` fails on the same events,
+so the walk is printed and given in the README.
+
+The 24 failing timing runs of the CI list (the 14 of the double-exponential
+and far-spaced tests, seeds 1 to 4 of the spaced tests and 1 and 2 of the
+Poisson test), and seeds 5 and 6 of the spaced tests and 3 and 4 of the
+Poisson test, are in the known issues, each against ``cfd_timing``. The
+coverage run takes seed 1 of the Poisson test and leaves out the spaced
+tests, whose pulses and settings ``cfd_reference_shape`` 1 and
+``cfd_reference_shape_tuned`` 1 drive 1,200 samples apart.
 
 Spectrum bank reads in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

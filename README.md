@@ -108,10 +108,13 @@ verification names. The runs that do not pass are listed under Known issues.
   of the bipolar signal formed from the fast sum and its delayed copy, with
   programmable delay, fraction, window and arming level, interpolated by one
   pipelined restoring divider per lane, and a flag for events without a
-  crossing. On pulses shaped like the reference document's, events of 700
-  counts and more are timed within 1/16 sample at the recommended settings
-  (CFD_DELAY 3, CFD_ARM 256), while smaller ones miss it or get no
-  sub-sample time (see Known issues).
+  crossing. On pulses shaped like the reference document's the target of
+  1/16 sample for every event is missed at every height. In Poisson
+  arrivals at 200 kcps a channel, at the recommended settings (CFD_DELAY 3,
+  CFD_ARM 256), about 80 % of the timed events lie within 1/16 sample of the
+  median delay, while an event on an earlier pulse's undershoot can be off by
+  up to 28 samples and 6 to 7 % of the events get no sub-sample time (see
+  Known issues).
 - Dual-gain pairing of up to eight high- and low-gain channel pairs, matched
   at their opens, keeping the low gain when the high gain saturated, with
   the other report absorbed and counted in MERGED.
@@ -197,8 +200,11 @@ figures come from the `.ci/run` given below.
 | Fairness, budget at a quarter of the offer, one channel at 10x | every backlogged channel at least 90 % of an equal share per 1 ms window, no time packet dropped, FLUX - LOST = SENT | lowest share 0.960 over 4 windows, no time packet dropped, FLUX - LOST = SENT on every channel | `make test TEST=fairness_quarter SEED=28` |
 | Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, no time packet dropped, every spectrum packet bit-exact with the model | `make test TEST=fairness_quarter_spectra SEED=99` |
 | Fairness with CONTINUOUS snapshots of four channels (LENGTH 256, WAVE_BUDGET 300) | as above, and every waveform packet bit-exact with the model | lowest share 0.960 over 4 windows, 1,623 events and every waveform packet bit-exact with the model, no time packet dropped | `make test TEST=fairness_quarter_snapshots SEED=111` |
-| Timing, pulses of the reference document's shape (34-sample straight edge) of 200 to 15,000 counts at random sub-sample arrivals, no noise, recommended settings (CFD_DELAY 3, CFD_ARM 256) | every event's tag minus arrival within 1/16 sample (0.0625) of its mean | missed (see Known issues). Worst over seeds 1 to 4 by height: 0.100 under 400 counts, 0.067 at 400 to 700, 0.058 at 700 to 2,000, 0.039 from 2,000. 16 to 22 of 320 events a run (5.0 to 6.9 %, all under 265 counts) without a sub-sample time (NO_CFD). Walk at most 0.012 | `make test TEST=cfd_reference_shape_tuned SEED=n`, n = 1 to 4 |
-| Timing, the same pulses at the reset settings (CFD_DELAY 4, CFD_ARM 512) | as above | missed. Worst over seeds 1 to 4 by height: 0.082 under 400 counts (7 to 9 timed events a run), 0.093 at 400 to 700, 0.066 at 700 to 2,000, 0.037 from 2,000. 41 to 50 of 320 events a run (12.8 to 15.6 %, all under 355 counts) NO_CFD. Walk at most 0.012 | `make test TEST=cfd_reference_shape SEED=n`, n = 1 to 4 |
+| Timing, pulses of the reference document's shape (34-sample straight edge) of 200 to 15,000 counts over pedestals of 1,000 to 1,500, in Poisson arrivals at 200 kcps a channel (562.5 samples apart on average), 100 a channel, at random sub-sample arrivals, no noise, recommended settings (CFD_DELAY 3, CFD_ARM 256) | every event's tag minus arrival within 1/16 sample (0.0625) of its mean | missed (see Known issues). Worst deviation from the run's mean delay over seeds 1 to 4, by height: 18.18 to 27.73 samples under 400 counts, 13.62 to 24.45 at 400 to 700, 7.90 to 20.13 at 700 to 2,000, 1.68 to 4.87 from 2,000. 600 to 636 of 742 to 784 timed events a run (80 to 81 %) within 1/16 sample of the median delay. 53 to 58 of 800 to 837 events a run (6.3 to 7.2 %, up to 462 counts) NO_CFD. Walk 0.70 to 1.28. No event is flagged piled up, so these are the figures of every timed event and of the events not flagged alike. 821 to 851 of the 1,600 pulses a run make an event, and the 9 to 21 events a run that merge two pulses are left out | `make test TEST=cfd_reference_poisson_tuned SEED=n`, n = 1 to 4 |
+| Timing, the same pulses 600 to 1,800 samples apart (the i-th of each channel at 1,200 i + U(0, 600) samples), each after the undershoot of the one before has ended, recommended settings | as above | missed. Worst over seeds 1 to 6 by height: 0.0937 to 0.4539 under 400 counts, 0.0547 to 0.2240 at 400 to 700, 0.0435 to 0.0515 at 700 to 2,000, 0.0336 to 0.0394 from 2,000. 16 to 25 of 320 events a run (5.0 to 7.8 %, up to 268 counts) NO_CFD. Walk at most 0.0175 | `make test TEST=cfd_reference_spaced_tuned SEED=n`, n = 1 to 6 |
+| Timing, the pulses 600 to 1,800 samples apart at the reset settings (CFD_DELAY 4, CFD_ARM 512) | as above | missed. Worst over seeds 1 to 6 by height: 0.0437 to 0.0710 under 400 counts (6 to 14 timed events a run), 0.0589 to 0.2250 at 400 to 700, 0.0452 to 0.1039 at 700 to 2,000, 0.0317 to 0.0374 from 2,000. 37 to 50 of 320 events a run (11.6 to 15.6 %, up to 359 counts) NO_CFD. Walk at most 0.0144 | `make test TEST=cfd_reference_spaced SEED=n`, n = 1 to 6 |
+| Timing, the same pulses 1,200 samples apart on each channel (with 50 samples between channels), so that the baseline has settled before every pulse, recommended settings | as above | missed. Worst over seeds 1 to 4 by height: 0.0787 to 0.1001 under 400 counts, 0.0502 to 0.0673 at 400 to 700, 0.0411 to 0.0577 at 700 to 2,000, 0.0333 to 0.0385 from 2,000. 16 to 22 of 320 events a run (5.0 to 6.9 %, up to 264 counts) NO_CFD. Walk at most 0.0118 | `make test TEST=cfd_reference_shape_tuned SEED=n`, n = 1 to 4 |
+| Timing, the pulses 1,200 samples apart at the reset settings | as above | missed. Worst over seeds 1 to 4 by height: 0.0720 to 0.0822 under 400 counts (7 to 9 timed events a run), 0.0452 to 0.0934 at 400 to 700, 0.0407 to 0.0661 at 700 to 2,000, 0.0316 to 0.0374 from 2,000. 41 to 50 of 320 events a run (12.8 to 15.6 %, up to 354 counts) NO_CFD. Walk at most 0.0113 | `make test TEST=cfd_reference_shape SEED=n`, n = 1 to 4 |
 | Timing, the testbench's double-exponential pulses (150 ns rise constant) of 200 to 15,000 counts at random sub-sample arrivals, no noise | as above | missed on some seeds (see Known issues). Reset settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Every event timed, walk at most 0.0054, rms 0.019 on every run | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
 | Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | 161 passed and 14 known issues (the timing runs of Known issues, each failing its `cfd_timing` check alone) of 175 runs | `make test` |
@@ -210,8 +216,11 @@ figures come from the `.ci/run` given below.
 cores of the 8-core machine (`taskset -c 2-7`), passed every step in 82.0
 minutes with 306.4 minutes of processor time, while a second run of the same
 commit held the other two cores. Later commits change the snapshot unit
-testbench's case endings and the documents only. The run held to two cores
-is under Known issues.
+testbench's case endings and the documents, and add to the CI list ten runs
+of the timing tests on pulses spaced as at 200 kcps, which that run did not
+hold. Run on their own, each of the ten fails its `cfd_timing` check alone
+and counts as a known issue, so the list now holds 185 runs and 24 known
+issues. The run held to two cores is under Known issues.
 
 | Step (`taskset -c 2-7 env -u HOME CI=true bash .ci/run`) | Result | Wall (min) | Processor (min) |
 |---|---|---|---|
@@ -247,31 +256,63 @@ is under Known issues.
   `spectra_commit_mid_integration`, `spectra_ecc`) are the next step.
 - The timing target of 1/16 sample for every event is missed on pulses
   shaped like the reference document's (a 34-sample straight edge), at both
-  settings tried. At the recommended CFD_DELAY 3 and CFD_ARM 256, seeds 1 to
-  4 of `make test TEST=cfd_reference_shape_tuned SEED=n` give a worst
-  deviation from the mean delay of 0.100 sample under 400 counts, 0.067 at
-  400 to 700 counts, 0.058 at 700 to 2,000 and 0.039 from 2,000 counts, and
-  leave 5.0 to 6.9 % of the events (all under 265 counts) without a
-  sub-sample time (NO_CFD). At the reset values (CFD_DELAY 4, CFD_ARM 512,
-  `make test TEST=cfd_reference_shape SEED=n`) 12.8 to 15.6 % of the events
-  (all under 355 counts) are NO_CFD and the worst is 0.093 sample, at 400 to
-  700 counts. Every event time is the one that the specification's
-  arithmetic gives, so the specified algorithm falls short, not its RTL. On
-  the straight edge `b` falls to 1.4 times the height (3.7 on the
-  testbench's double-exponential pulse) and crosses zero a third as steeply,
-  so the ADC's rounding moves the interpolated crossing by up to 0.1 sample
-  on pulses of a few hundred counts, and the smallest pulses never bring `b`
-  below -CFD_ARM. We recommend CFD_DELAY 3 and CFD_ARM 256 for such
-  pulses. They leave fewer than half as many events without a sub-sample
-  time and have the lower worst deviation from 400 counts up, and the price
-  is the worst deviation overall (0.100), on pulses of 265 to 400 counts
-  that the reset values do not time at all. The reset values stay as they
-  are in this release, so software writes the recommended ones. On the
-  double-exponential pulses the reset values miss on seeds 4, 7, 9 and 10
-  (worst 0.0674) and the tuned values on seeds 2 and 10 (worst 0.0647), one
-  event on a pulse of 204 to 274 counts in each. The 14 failing runs stay in
-  `dv/tests/ci.list` and are listed in `dv/tests/known_issues.list` against
-  their check `cfd_timing`, so any other failure of them fails `make test`.
+  settings tried and at every spacing tried. The timing rows of Measured
+  results give the figures. In Poisson arrivals at 200 kcps a channel at the
+  recommended CFD_DELAY 3 and CFD_ARM 256 (`make test
+  TEST=cfd_reference_poisson_tuned SEED=n`, n = 1 to 4), 80 to 81 % of the
+  timed events lie within 1/16 sample of the median delay, but the worst
+  event of a run is 18.2 to 27.7 samples off, and still 1.7 to 4.9 samples
+  from 2,000 counts. 6.3 to 7.2 % of the events get no sub-sample time
+  (NO_CFD, up to 462 counts), and the walk is 0.70 to 1.28 sample. With
+  every pulse 600 to 1,800 samples apart, after the undershoot before it
+  (`make test TEST=cfd_reference_spaced_tuned SEED=n`, n = 1 to 6), the
+  worst is 0.4539 sample under 400 counts and 0.2240 at 400 to 700 counts,
+  and every event of 700 counts and more stays within 1/16 sample on all six
+  seeds. Only far apart, on a settled baseline, does the worst stay at 0.1001
+  sample. Every event time is the one that the specification's arithmetic
+  gives, so the specified algorithm falls short, not its RTL.
+
+  The tag moves by `34|c|/A` samples when `y` sits `c` counts off under a
+  pulse of height `A`, because the offset moves `b` by `16c` (F = 4, S = 2)
+  while on the straight edge `b` rises by only `16A/34` a sample. The pulse
+  before leaves such an offset: its undershoot, hundreds of counts deep on
+  large pulses, and a baseline a few counts high where the first samples of
+  its edge entered the baseline's block average before its rise run gated
+  it. In the worst event of seed 4 of `cfd_reference_spaced_tuned` that
+  block, from a 281-count pulse, is still among the eight averaged 735
+  samples later, and `y` reads -3 under a 220-count pulse, which gives 0.46
+  sample against the 0.4539 seen. The worst of seed 2 of
+  `cfd_reference_poisson_tuned` has `y` at -377 under a 331-count pulse on
+  the undershoot of an 11,922-count one 331 samples earlier, and comes 27.7
+  samples late. On a settled baseline the ADC's rounding alone moves the
+  crossing of a pulse of a few hundred counts by up to 0.1 sample, and the
+  smallest pulses never bring `b` below -CFD_ARM.
+
+  No event of the Poisson runs is flagged piled up. A pulse of this shape of
+  200 counts or more keeps `f` above THR_LO for over 120 samples, longer
+  than the pile-up window of 88 samples before the open and 48 after it, so
+  no other rising crossing can fall inside the window, and the flag does not
+  mark events on an earlier pulse's tail or undershoot. The timing check
+  counts the 9 to 21 events a run that merge two pulses (another arrival on
+  the edge before their own or before their crossing) and leaves them out of
+  the figures, since their tag times neither pulse alone.
+
+  We recommend CFD_DELAY 3 and CFD_ARM 256 for such pulses. They leave
+  fewer than half as many events without a sub-sample time and have the
+  lower worst deviation at 700 to 2,000 counts (0.0577 against 0.0661 far
+  apart, 0.0515 against 0.1039 at 600 to 1,800 samples), and from 2,000
+  counts the two settings are alike. The price is a higher worst deviation
+  under 400 counts, where they time pulses that the reset values leave
+  without a sub-sample time. The reset values stay as they are in this release, so
+  software writes the recommended ones. On the double-exponential pulses the
+  reset values miss on seeds 4, 7, 9 and 10 (worst 0.0674) and the tuned
+  values on seeds 2 and 10 (worst 0.0647), one event on a pulse of 204 to
+  274 counts in each. The 24 failing timing runs of `dv/tests/ci.list`, and
+  seeds 5 and 6 of the spaced tests and 3 and 4 of the Poisson test, are
+  listed in `dv/tests/known_issues.list` against their check `cfd_timing`,
+  so any other failure of them fails `make test`. The Poisson test prints
+  its walk but does not check it (`cfd_walk`), because a known-issue row
+  names one check and `cfd_timing` already fails on the same events.
 - Planted fault m025 is waived (`dv/mutants/waivers.list`). It is equivalent
   by reading. In its equivalence proof every partition but the rates bank's
   188-word shift register was proved, and that one did not finish.
