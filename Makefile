@@ -16,12 +16,12 @@
 #     +seed=S +dir=DIR (and +test=T at the top level).
 #   - A test passes when every step exits 0 and the simulation log holds a line
 #     that begins with "TEST PASSED".
-#   - dv/tests/known_issues.list ("name seed check reason") names failures that
+#   - dv/tests/known_issues.list ("name seed checks reason") names failures that
 #     are reported but do not fail make test. The check of a top-level test
 #     prints "CHECK PASSED name" or "CHECK FAILED name: n failures" for each of
 #     its checks and ends with "CHECKS ENDED: r run, f failed". A listed run
-#     counts as a known issue only when its check step failed with the row's
-#     check as the only failed check. Any other failure fails it as usual (a
+#     counts as a known issue only when its check step failed and the failed
+#     checks are exactly the row's (names joined by commas). Any other failure fails it as usual (a
 #     build, the generator, the simulation with its assertions, a time-out, a
 #     check step without its closing line, another check), and so does a
 #     listed run that passes, until its row is removed. make coverage applies

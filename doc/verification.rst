@@ -54,8 +54,8 @@ script of a top-level test (``dv/model/check.py``) runs its checks one by one
 under their names, prints ``CHECK PASSED name`` or ``CHECK FAILED name: n
 failures`` for each, and ends with ``CHECKS ENDED: r run, f failed``. A listed
 run counts as a known issue, and does not fail ``make test``, only when its
-check step failed, its log ends in that closing line, and the row's check is
-the only one that failed. Every other failure of a listed run fails the list
+check step failed, its log ends in that closing line, and the checks that
+failed are exactly the row's (one name, or several joined by commas). Every other failure of a listed run fails the list
 as it would for any run: a build, the generator, the simulation (a stream
 check of the testbench or an RTL assertion), a time-out, a check script that
 stops before its closing line, or any other check, such as ``stream``. A

@@ -1204,7 +1204,7 @@ TARGETS = {
     "cfd_reference_shape_tuned": ("cfd_events", "cfd_timing", "cfd_walk"),
     "cfd_reference_spaced": ("cfd_events", "cfd_timing", "cfd_walk"),
     "cfd_reference_spaced_tuned": ("cfd_events", "cfd_timing", "cfd_walk"),
-    "cfd_reference_poisson_tuned": ("cfd_events", "cfd_timing"),
+    "cfd_reference_poisson_tuned": ("cfd_events", "cfd_timing", "cfd_walk"),
     "commit_forced_pileup": ("forced_pileup", "live_after_stop"),
     "commit_forced_restart": ("forced_restart", "live_after_stop"),
     "commit_restart_at_settle": ("restart_settle", "live_while_stopped"),

@@ -25,7 +25,7 @@ PASS_LINE = re.compile(r"^TEST PASSED", re.MULTILINE)
 # Lines of a top-level check script: one a failed check, and the closing line
 CHECK_FAILED = re.compile(r"^CHECK FAILED ([A-Za-z0-9_]+): ", re.MULTILINE)
 CHECKS_ENDED = re.compile(r"^CHECKS ENDED: (\d+) run, (\d+) failed$")
-CHECK_NAME = re.compile(r"^[a-z][a-z0-9_]*$")
+CHECK_NAME = re.compile(r"^[a-z][a-z0-9_]*(,[a-z][a-z0-9_]*)*$")
 
 # Testbenches other than the top level's, each a folder of dv/ with its own tests/
 BENCHES = ("burst", "quad")
@@ -418,7 +418,7 @@ class Test:
 
 
 def known_issues(path):
-    """Rows of the known-issue list as {(name, seed): (check, reason)}."""
+    """Rows of the known-issue list as {(name, seed): (checks, reason)}, checks joined by commas."""
     issues = {}
     if path.is_file():
         for number, words in read_rows(path):
@@ -432,12 +432,12 @@ def known_issues(path):
 
 
 def verdict(record, issue):
-    """pass, fail, known (only the row's check failed) or unexpected (a listed run passed)."""
+    """pass, fail, known (the row's checks failed and no other) or unexpected (a listed run passed)."""
     if issue is None:
         return "pass" if record["status"] == "pass" else "fail"
     if record["status"] == "pass":
         return "unexpected"
-    return "known" if record.get("failed_checks") == [issue[0]] else "fail"
+    return "known" if sorted(record.get("failed_checks") or []) == sorted(issue[0].split(",")) else "fail"
 
 
 def failure_text(record):
@@ -529,7 +529,7 @@ def run_list(options):
             print(describe(record, issues.get((record["name"], record["seed"]))), flush=True)
             records.append(record)
 
-    # A listed run is a known issue only when its row's check failed and nothing else did.
+    # A listed run is a known issue only when its row's checks failed and nothing else did.
     # A listed run that passes fails the list, so that its row is taken out.
     verdicts = {id(r): verdict(r, issues.get((r["name"], r["seed"]))) for r in records}
     passed = [r for r in records if verdicts[id(r)] == "pass"]
@@ -543,7 +543,7 @@ def run_list(options):
                   f"check {issue[0]}, logs in {record['dir']}")
         elif issue:
             print(f"failed: {record['name']} seed {record['seed']}: {failure_text(record)}, where the known "
-                  f"issue allows check {issue[0]} alone, logs in {record['dir']}")
+                  f"issue allows check {issue[0]} and nothing else, logs in {record['dir']}")
         else:
             print(f"failed: {record['name']} seed {record['seed']}, logs in {record['dir']}")
     for record in known:

@@ -309,10 +309,9 @@ issues. The run held to two cores is under Known issues.
   values on seeds 2 and 10 (worst 0.0647), one event on a pulse of 204 to
   274 counts in each. The 24 failing timing runs of `dv/tests/ci.list`, and
   seeds 5 and 6 of the spaced tests and 3 and 4 of the Poisson test, are
-  listed in `dv/tests/known_issues.list` against their check `cfd_timing`,
-  so any other failure of them fails `make test`. The Poisson test prints
-  its walk but does not check it (`cfd_walk`), because a known-issue row
-  names one check and `cfd_timing` already fails on the same events.
+  listed in `dv/tests/known_issues.list` against their check `cfd_timing`
+  (the Poisson runs against `cfd_timing` and `cfd_walk` together), so any
+  other failure of them fails `make test`.
 - Planted fault m025 is waived (`dv/mutants/waivers.list`). It is equivalent
   by reading. In its equivalence proof every partition but the rates bank's
   188-word shift register was proved, and that one did not finish.
