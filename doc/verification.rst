@@ -1096,13 +1096,14 @@ decision period, an upset inside the read window) the model reports the run
 as undecided.
 
 The snapshot part is ``hdq_model/snapshots.py``, and its own tests
-(``tests/test_snapshots.py``, in ``make model-test``) work the
-specification's example through it and check the edges of its rules: a
-FORCE before the fill holds PRE samples, an ARM and a FORCE in one write, the
-prescale count, a CONTINUOUS rearm after the last word, an ABORT and an ARM
-while packet 0 stalls, each tap's sample words, the flags at the edges of
-their windows, the reference time across a load, ring upsets inside and
-outside the read window, the refused COMMITs and the packet's encoding.
+(``tests/test_snapshots.py``, in ``make model-test``) work the specification's
+example through it and check the edges of its rules: a FORCE before the fill
+holds PRE samples, an ARM and a FORCE in one write, the prescale count, the
+numbering under a prescale committed after the fill start, a CONTINUOUS rearm
+after the last word and one in the first cycles of a decision period, an ABORT
+and an ARM while packet 0 stalls, each tap's sample words, the flags at the
+edges of their windows, the reference time across a load, ring upsets inside
+and outside the read window, the refused COMMITs and the packet's encoding.
 
 Burst feed and packets in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -108,6 +108,10 @@ class Snapshots:
     wave_changes: list = field(default_factory=list)
     # (cycle, mode words) of the sink's modes, for the packets a command dropped
     sink: list = field(default_factory=list)
+    # (arming cycle, fill start, settings taken) of every arming
+    armings: list = field(default_factory=list)
+    # (decision period, channel, number since the fill start, prescale judged with) of every open numbered
+    numbered: list = field(default_factory=list)
 
 
 def pre_used(reference: int, pre: int) -> int:
@@ -282,6 +286,7 @@ class _Unit:
         settings = _settings_at(self.context.system_changes, cycle).snap
         fill_start = self.context.timeline.first_starting_at(cycle + 1)
         self.pending.append((fill_start, settings, cycle))
+        self.result.armings.append((cycle, fill_start, settings))
 
     def take_armings(self, period: int) -> None:
         while self.pending and self.pending[0][0] <= period:
@@ -312,6 +317,8 @@ class _Unit:
         """
         act = cycle + COMMAND_ACT
         self.advance(act)
+        # an earlier arming whose fill start has come has already dropped the held record
+        self.take_armings(self.context.timeline.sample_at(act))
         record = self.held
         waited = self.last_matched if self.last_matched is not None and self.last_matched.observed.last_cycle >= act else None
         if waited is None and record is not None:
@@ -350,12 +357,17 @@ class _Unit:
         self.take_armings(period)
         if self.state == "idle":
             return
-        # An arming up to M(D) + 2 gives the decision its settings, though the
-        # state it finds is the one before that arming.
-        settings = self.settings
+        # The last arming up to M(D) + 2 gives the decision its settings, though
+        # the state it finds is the one before that arming. The CONTINUOUS rearm
+        # after the held record's last word counts as one.
+        settings, latest = self.settings, None
+        record = self.held
+        if (record is not None and record.done != NEVER and record.settings.mode == config.SNAP_CONTINUOUS
+                and record.done + 1 <= cycle + DECISION_SETTINGS):
+            settings, latest = _settings_at(self.context.system_changes, record.done + 1).snap, record.done + 1
         for _, taken, arming in self.pending:
-            if arming <= cycle + DECISION_SETTINGS:
-                settings = taken
+            if arming <= cycle + DECISION_SETTINGS and (latest is None or arming >= latest):
+                settings, latest = taken, arming
         if candidate.source == SOURCE_OPEN:
             # a period that a relock cut to k cycles decides the opens of lanes 0 to k - 1 only
             length = timeline.edge_of(period + 1) - cycle
@@ -365,6 +377,7 @@ class _Unit:
             if not settings.trig_mask >> candidate.channel & 1:
                 return
             self.opens_numbered += 1
+            self.result.numbered.append((period, candidate.channel, self.opens_numbered, settings.prescale))
             if self.opens_numbered % settings.prescale:
                 self.result.cases.add("a candidate dropped by the prescale")
                 return

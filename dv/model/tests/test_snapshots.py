@@ -351,3 +351,48 @@ def test_a_new_prescale_reaches_the_decision_of_an_arming_in_its_first_cycles(pr
     commands = [(4000, config.CMD_SNAP_ARM, {}), (4 * 10_068 - 1 + act, config.CMD_SNAP_ARM, {})]
     result, _ = run(results, [(-1, old), (4 * 10_030, new)], commands=commands)
     assert [what for _, _, what in result.counts] == counted
+
+
+@pytest.mark.parametrize("before, opens, after", [(5, 3, 2), (7, 5, 3), (6, 3, 2)])
+@pytest.mark.parametrize("act", [0, 1, 2, 3])
+def test_opens_keep_their_number_from_the_fill_start_under_a_new_prescale(before, opens, after, act):
+    # Channel 1 opens every 600 samples, all dropped under the first prescale.
+    # A smaller one is committed, and a SNAP_ARM acts in M(D) + act of the next
+    # open's period D, whose number past the new prescale is a multiple of it.
+    qualified = tuple(10_002 + 600 * index for index in range(opens + 1))
+    decision = qualified[-1] + 6
+    results = [channel(number, qualified=qualified if number == 1 else ()) for number in range(16)]
+    old = settings(captures=((0, True),) + ((0, False),) * 3, mode=config.SNAP_SINGLE, trig_mask=0x2, prescale=before, pre=16, length=200)
+    new = replace(old, snap=replace(old.snap, prescale=after))
+    commands = [(4000, config.CMD_SNAP_ARM, {}), (4 * decision - 1 + act, config.CMD_SNAP_ARM, {}),
+                (4 * decision + 400, config.CMD_SNAP_ABORT, {})]
+    result, notes = run(results, [(-1, old), (4 * (decision - 300), new)], commands=commands)
+    assert not notes
+    assert [(period, what) for period, _, what in result.counts] == ([(decision, "captured")] if act <= 2 else [])
+    if act <= 2:
+        # the record is dropped at the fill start D + 1, before the ABORT acts
+        [record] = result.records
+        assert record.dropped == 4 * (decision + 1)
+        assert [state for low, _, state in result.states if low > 4 * decision + 4] == ["armed"]
+
+
+@pytest.mark.parametrize("act, counted", [(-1, []), (0, []), (2, []), (3, ["missed"])])
+def test_a_continuous_rearm_in_the_first_cycles_gives_the_decision_its_settings(act, counted):
+    # The first open of channel 2 fills a record under prescale 1, and a COMMIT
+    # of prescale 3 follows. The record's last word is accepted so that the
+    # unit rearms in M(D) + act of period D of open number 2, which prescale 3
+    # drops and prescale 1 keeps and misses, since the rearm fills from D + 1.
+    qualified = (12_000, 12_600)
+    decision = qualified[1] + 6
+    results = [channel(number, qualified=qualified if number == 2 else ()) for number in range(16)]
+    old = settings(captures=((2, True),) + ((0, False),) * 3, mode=config.SNAP_CONTINUOUS, trig_mask=0x4, prescale=1, pre=10, length=32)
+    new = replace(old, snap=replace(old.snap, prescale=3))
+    changes = [(-1, old), (4 * 12_300, new)]
+    first, _ = run(results, changes, commands=[(4000, config.CMD_SNAP_ARM, {})])
+    packet = first.records[0].packets[0]
+    done = 4 * decision + act - 1
+    stream = [packets.decode_packet(packet.words, done - len(packet.words) + 1, done)]
+    result, notes = run(results, changes, commands=[(4000, config.CMD_SNAP_ARM, {})], departures=stream)
+    assert not notes
+    assert [what for period, _, what in result.counts if period == decision] == counted
+    assert (done + 1, decision + 1 if act >= 0 else decision) in [(cycle, fill) for cycle, fill, _ in result.armings]
