@@ -1802,6 +1802,197 @@ def snap_prescale_change(seed):
     return plan
 
 
+# Opens numbered past a new prescale. Each round commits SNAP_PRESCALE
+# before_N and arms, gives channel 1 opens_N squares of 400 counts 600 samples
+# apart, which that prescale drops, then commits after_N, and a last square at
+# open_N is decided in open_N + 8, in whose cycle arm_N (0 to 3) a SNAP_ARM
+# acts. The opens of the decision period are numbered from the first arming.
+SNAP_NUMBERING_CASES = ((5, 3, 2), (7, 5, 3), (6, 3, 2))
+SNAP_NUMBERING_SPACING = 600
+SNAP_NUMBERING_HEIGHT = 400
+
+
+def snap_prescale_numbering(seed):
+    spacing = SNAP_NUMBERING_SPACING
+    plan = Plan(1)
+    start = FIRST_PULSE + 1000
+    index = 0
+    for before, opens, after in SNAP_NUMBERING_CASES:
+        for arm in range(4):
+            for number in range(opens + 1):
+                _square(plan, 1, start + number * spacing, 30, SNAP_NUMBERING_HEIGHT)
+            plan.params.update({f"first_{index}": start, f"before_{index}": before, f"after_{index}": after,
+                                f"open_{index}": start + opens * spacing, f"arm_{index}": arm})
+            start += (opens + 2) * spacing
+            index += 1
+    plan.config = replace(plan.config, samples=start + 1500)
+    plan.params.update({"rounds": index, "last": start})
+    return plan
+
+
+# Random prescale changes on a trigger mask of four channels, in rounds. Each
+# round commits a mode and a first prescale and arms at once, gives a random
+# number of opens, and then, by kind_N:
+#   0  commits a new prescale whose access holds the first cycle of period
+#      inside_N, in which an open is decided when inside_open_N is 1, and arms
+#      in cycle M(D) + arm_N of key_N;
+#   1  commits one or two new prescales and arms at once, planned to act in
+#      M(D) + arm_N of key_N;
+#   2  arms with fill start early_N + 1 and commits a new prescale at once, so
+#      the fill start falls in the COMMIT's access, then arms again in
+#      M(D) + arm_N of key_N;
+#   3  in CONTINUOUS mode without ACQ_EN, keeps an early open whose packet the
+#      sink holds from stall_N on, commits a new prescale at commit_N, and lets
+#      the packet go so that the unit rearms in M(D) + arm_N of key_N.
+# A few opens follow, and the counters are read at read_N. Opens stay 150
+# samples clear of every planned arming, so that no waveform packet holds it.
+SNAP_RANDOM_MASK = (1, 2, 6, 9)
+SNAP_RANDOM_HEIGHT = 400
+SNAP_RANDOM_CLEAR = 150
+SNAP_RANDOM_KINDS = (0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 2, 2, 2, 2, 2, 3, 3, 3, 3)
+
+
+def _random_prescale(rng, below=None):
+    """1, a small divisor, a middle one or a large one, or in half the draws one under `below`."""
+    if below is not None and below > 1 and rng.random() < 0.5:
+        return int(rng.integers(1, below))
+    draw = rng.random()
+    if draw < 0.15:
+        return 1
+    if draw < 0.7:
+        return int(rng.integers(2, 10))
+    if draw < 0.85:
+        return int(rng.integers(10, 300))
+    return int(rng.choice([1000, 65535, int(rng.integers(1000, 65536))]))
+
+
+def _other_prescale(rng, avoid, below=None):
+    while True:
+        value = _random_prescale(rng, below)
+        if value not in avoid:
+            return value
+
+
+class _RandomOpens:
+    """Squares on the mask channels, each channel at least `gap` samples after its last one."""
+
+    def __init__(self, plan, rng, gap=120):
+        self.plan, self.rng, self.gap = plan, rng, gap
+        self.last = {channel: -gap for channel in SNAP_RANDOM_MASK}
+
+    def add(self, sample, pair=0.0):
+        """One open at the sample, or two on different channels; how many were placed."""
+        free = [channel for channel in SNAP_RANDOM_MASK if self.last[channel] + self.gap <= sample]
+        if not free:
+            return 0
+        count = 2 if len(free) > 1 and self.rng.random() < pair else 1
+        for channel in self.rng.choice(free, size=count, replace=False):
+            _square(self.plan, int(channel), sample, 30, SNAP_RANDOM_HEIGHT)
+            self.last[int(channel)] = sample
+        return count
+
+    def run(self, first, count, gaps, pair=0.25):
+        """count samples with opens from first on, the given gaps apart: the last one and the opens placed."""
+        last, placed, sample = None, 0, first
+        for _ in range(count):
+            placed += self.add(sample, pair)
+            last = sample
+            sample += int(self.rng.integers(*gaps))
+        return last, placed
+
+
+def snap_prescale_random(seed):
+    import numpy as np  # pylint: disable=import-outside-toplevel
+    rng = np.random.default_rng([seed, 15])
+    plan = Plan(1)
+    opens = _RandomOpens(plan, rng)
+    # the first two rounds arm a large prescale and then prescale 1, so neither is of kind 3
+    kinds = [int(kind) for kind in rng.permutation(SNAP_RANDOM_KINDS)]
+    while 3 in kinds[:2]:
+        kinds = [int(kind) for kind in rng.permutation(SNAP_RANDOM_KINDS)]
+    modes = [int(mode) for mode in rng.permutation([1, 2] * (len(kinds) // 2))]
+    arms = {kind: [int(arm) for arm in rng.permutation(4)] for kind in range(4)}
+    start = FIRST_PULSE + 1000
+    for index, kind in enumerate(kinds):
+        params = {f"mode_{index}": modes[index], f"prep_{index}": start, f"prep_phase_{index}": int(rng.integers(0, 4)),
+                  f"kind_{index}": kind, f"arm_{index}": arms[kind].pop(0) if arms[kind] else int(rng.integers(0, 4))}
+        if kind == 3:
+            # open number `before` fills a record, and the later ones are numbered while it is held
+            before = int(rng.integers(1, 3))
+            last, numbered = opens.run(start + 40, int(rng.integers(3, 7)), (40, 81), pair=0.0)
+            key = last + SNAP_RANDOM_CLEAR + int(rng.integers(0, 20))
+            opens.add(key - 8)
+            number = numbered + 1
+            divisors = [value for value in range(2, numbered) if number % value == 0 and value != before]
+            others = [value for value in range(2, number) if number % value and value != before]
+            after = int(rng.choice(divisors if divisors and rng.random() < 0.5 else others))
+            last, _ = opens.run(key + 60, int(rng.integers(0, 4)), (40, 81))
+            last = last or key - 8
+            params.update({f"mode_{index}": 2, f"before_{index}": before, f"after_{index}": after,
+                           f"between_{index}": 0, f"stall_{index}": start + 50, f"commit_{index}": key - 100,
+                           f"key_{index}": key, f"read_{index}": last + SNAP_RANDOM_CLEAR})
+            plan.params.update(params)
+            start = last + SNAP_RANDOM_CLEAR + 50
+            continue
+        count = int(rng.integers(2, 8)) if kind != 2 else int(rng.integers(0, 5))
+        last, numbered = opens.run(start + 40, count, (40, 121))
+        last = last or start
+        # opens counted before the COMMIT of the new prescale
+        counted = numbered
+        if kind == 0:
+            inside = last + SNAP_RANDOM_CLEAR
+            opened = opens.add(inside - 8)
+            numbered += opened
+            key = inside + int(rng.integers(SNAP_RANDOM_CLEAR, SNAP_RANDOM_CLEAR + 70))
+            params.update({f"inside_{index}": inside, f"inside_open_{index}": opened,
+                           f"spread_{index}": int(rng.integers(0, 1000))})
+        elif kind == 1:
+            key = last + SNAP_RANDOM_CLEAR + int(rng.integers(0, 40))
+        else:
+            early = last + SNAP_RANDOM_CLEAR + int(rng.integers(0, 20))
+            params.update({f"early_{index}": early, f"early_phase_{index}": int(rng.integers(0, 2))})
+            # an open decided in the fill start period or a few periods on, numbered from it
+            decided = early + 1 + (0 if rng.random() < 0.4 else int(rng.integers(1, 11)))
+            numbered = opens.add(decided - 8)
+            last, placed = opens.run(decided + 40, int(rng.integers(0, 4)), (40, 81))
+            numbered += placed
+            counted = numbered + 1
+            key = (last or decided - 8) + SNAP_RANDOM_CLEAR + int(rng.integers(0, 20))
+        opens.add(key - 8, pair=0.3)
+        number = numbered + 1
+
+        # In the rounds of kind 0 and half the others, the first prescale keeps
+        # no open before the key open, and the new one is smaller than the opens
+        # counted before its COMMIT and mostly divides the key open's number.
+        guarded = kind == 0 or rng.random() < 0.5
+        if index == 0:
+            before = int(rng.integers(1000, 65536))
+        elif guarded:
+            before = int(rng.integers(number + 1, number + 7))
+        else:
+            before = _random_prescale(rng)
+        divisors = [value for value in range(2, max(counted, 2)) if number % value == 0]
+        if index == 1 and before != 1:
+            after = 1
+        elif guarded and divisors and rng.random() < 0.8:
+            after = int(rng.choice(divisors))
+        elif guarded:
+            after = int(rng.integers(1, max(counted, 2)))
+        else:
+            after = _other_prescale(rng, {before})
+        between = _other_prescale(rng, {before, after}) if kind == 1 and rng.random() < 0.4 else 0
+
+        last, _ = opens.run(key + 60, int(rng.integers(0, 4)), (40, 81))
+        last = last or key - 8
+        params.update({f"before_{index}": before, f"after_{index}": after, f"between_{index}": between,
+                       f"key_{index}": key, f"read_{index}": last + SNAP_RANDOM_CLEAR})
+        plan.params.update(params)
+        start = last + SNAP_RANDOM_CLEAR + 50
+    plan.config = replace(plan.config, samples=start + 1500)
+    plan.params.update({"rounds": len(kinds)})
+    return plan
+
+
 def fairness_quarter_snapshots(seed):
     # The fairness run of fairness_quarter_spectra, with continuous snapshots
     # of four channels on their own budget instead of spectra
