@@ -553,6 +553,38 @@ gate level.
        SNAP_CAPTURES and SNAP_MISSED after each round, the last record's
        sequence number, every packet against the model
      - a new prescale for the decision in progress
+   * - ``snap_prescale_numbering``
+     - SINGLE on the RAW tap capturing channel 0, trigger mask channel 1,
+       PRE 16 and LENGTH 200, FIXED squares of 400 counts on channel 1 600
+       samples apart. Each round commits a prescale and arms, gives opens
+       that it drops, commits a smaller prescale, and arms again in
+       ``M(D) + d`` of the next open's decision period ``D``, where ``d`` is
+       0 to 3, then reads the counters and aborts. The rounds run prescale 5
+       with three opens and then 2, 7 with five and then 3, and 6 with three
+       and then 2, each ``d`` once. A FORCE at the end
+     - the open keeps its number since the first arming and is accepted for
+       ``d`` up to 2 and dropped for ``d`` = 3, checked in the test on
+       SNAP_CAPTURES and SNAP_MISSED after each round and on the last
+       record's sequence number (``prescale_numbering``), every packet and
+       read against the model
+     - opens numbered past a new prescale
+   * - ``snap_prescale_random``
+     - 20 rounds on a trigger mask of channels 1, 2, 6 and 9, each opened by
+       a COMMIT of the mode and a random prescale (1 to 65,535) with a
+       SNAP_ARM right after it, then random opens and one of four ends: a
+       COMMIT of a new prescale whose access holds a decision, and an ARM
+       in ``M(D) + d``; one or two COMMITs and the ARM back to back, started
+       from the measured length of such a COMMIT so that the ARM acts in
+       ``M(D) + d``; an ARM whose fill start falls in the access of the
+       COMMIT after it, and an ARM in ``M(D) + d``; or, in CONTINUOUS mode
+       without ACQ_EN, a record whose packet the sink holds until it ends in
+       ``M(D) + d - 1`` after a COMMIT of a new prescale
+     - every packet and read against the model, and the run must reach each
+       ``d`` with an open numbered past the prescale of the arming, a SNAP_ARM
+       right after a COMMIT of a new prescale in each cycle of a period, a
+       CONTINUOUS rearm in each ``M(D) + d``, both modes, prescale 1 and one of
+       1,000 or more (``prescale_random``)
+     - prescale changes around armings
    * - ``snap_budget_zero_mid_packet``
      - WAVE_BUDGET 450, a four-packet record, WAVE_BUDGET 0 committed in
        packet 0

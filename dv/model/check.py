@@ -874,6 +874,145 @@ def check_prescale_change(run, expected, failures):
                 failures.error(f"no SNAP_ARM acting at M(D) + {offset} under prescale {prescale}")
 
 
+# (prescale of the first arming, opens it drops, prescale committed after them)
+NUMBERING_CASES = ((5, 3, 2), (7, 5, 3), (6, 3, 2))
+
+
+def _shadow_prescale(writes, before):
+    """SNAP_PRESCALE of the shadow that the last COMMIT before cycle `before` copied."""
+    commits = [cycle for cycle, address, data in writes if address == COMMIT_ADDRESS and data & 1 and cycle < before]
+    if not commits:
+        return 1
+    shadow = [data & 0xFFFF for cycle, address, data in writes if address == SNAP_PRESCALE_ADDRESS and cycle < commits[-1]]
+    return shadow[-1] if shadow else 1
+
+
+def check_prescale_numbering(run, expected, failures):
+    """A SNAP_ARM acting at M(D) + d, d = 0 to 3, of the decision period D of a channel 1 open
+    numbered past the prescale committed since the first arming, for every case of the test.
+
+    The opens of D are numbered from the first arming's fill start. For d up to 2 they are judged
+    with the new prescale, and for d = 3 with the first arming's."""
+    if expected is None:
+        failures.error("no model prediction, so the decision periods are unknown")
+        return
+    epoch = last_epoch(expected)
+    timeline = epoch.timeline
+    writes = [(cycle, address, data) for cycle, address, data in run.register_writes() if cycle >= run.last_release]
+    decisions = [int(q) + OPEN_DECISION for q in epoch.channels[1].qualified]
+    armings = [(cycle + 1, cycle) for cycle, address, data in writes
+               if address == CMD_ADDRESS and data & (CMD_SNAP_ARM | CMD_SNAP_ABORT)]
+    reached = set()
+    for (previous, previous_write), (act, write) in zip(armings, armings[1:]):
+        periods = [period for period in decisions if 0 <= act - int(timeline.edge_of(period)) <= 3]
+        if not periods:
+            continue
+        period = periods[0]
+        before = _shadow_prescale(writes, previous_write)
+        after = _shadow_prescale(writes, write)
+        fill_start = timeline.first_starting_at(previous + 1)
+        numbered = sum(1 for decided in decisions if fill_start <= decided < period) + 1
+        offset = act - int(timeline.edge_of(period))
+        prescale = after if offset <= 2 else before
+        kept = numbered % prescale == 0
+        counted = [what for decided, _, what in epoch.snapshots.counts if decided == period]
+        print(f"prescale numbering: open number {numbered} decided in period {period}, prescale {before} "
+              f"then {after}, SNAP_ARM acting at M(D) + {offset}, judged with {prescale}, the model counts {counted}")
+        if numbered <= after:
+            failures.error(f"the open decided in period {period} is number {numbered}, not past the new prescale {after}")
+        if counted != (["captured"] if kept else []):
+            failures.error(f"the model counts {counted} for open number {numbered} of period {period} under prescale {prescale}")
+        reached.add((before, numbered - 1, after, offset))
+    for before, opens, after in NUMBERING_CASES:
+        for offset in range(4):
+            if (before, opens, after, offset) not in reached:
+                failures.error(f"no SNAP_ARM acting at M(D) + {offset} after {opens} opens under prescale {before} "
+                               f"and a COMMIT of prescale {after}")
+
+
+SNAP_SINGLE = 1
+SNAP_CONTINUOUS = 2
+LARGE_PRESCALE = 1000
+
+
+def check_prescale_random(run, expected, failures):
+    """The cases that the random prescale rounds must reach, by the model's armings and numbering.
+
+    An arming in cycle M(D) + d of a period D whose open is numbered past the arming's prescale,
+    for every d from 0 to 3; a SNAP_ARM written right after a COMMIT that changes the prescale
+    arming in every cycle of a sample period; a CONTINUOUS rearm in every cycle M(D) + d of a
+    period with an open; both modes; and prescales of 1 and of 1,000 or more armed."""
+    if expected is None:
+        failures.error("no model prediction, so the armings and the numbering are unknown")
+        return
+    epoch = last_epoch(expected)
+    timeline = epoch.timeline
+    snapshots = epoch.snapshots
+    numbered = {}
+    for period, _, number, _ in snapshots.numbered:
+        numbered[period] = max(numbered.get(period, 0), number)
+    past = set()
+    for arming, _, settings in snapshots.armings:
+        period = timeline.sample_at(arming)
+        if numbered.get(period, 0) > settings.prescale:
+            past.add(arming - int(timeline.edge_of(period)))
+
+    # SNAP_ARM writes that directly follow a COMMIT of a new prescale, and their armings
+    accesses = [(cycle, kind, fields) for cycle, kind, fields in run.inputs
+                if kind in ("APBW", "APBR") and cycle >= run.last_release and fields[-1] == "0"]
+    shadow = active = 1
+    following = []
+    for index, (cycle, kind, fields) in enumerate(accesses):
+        if kind != "APBW":
+            continue
+        address, data = int(fields[0], 16), int(fields[1], 16)
+        if address == SNAP_PRESCALE_ADDRESS:
+            shadow = data & 0xFFFF
+        elif address == COMMIT_ADDRESS and data & 1:
+            changed = shadow != active
+            active = shadow
+            if not changed or index + 1 >= len(accesses):
+                continue
+            after, after_kind, after_fields = accesses[index + 1]
+            if after_kind == "APBW" and int(after_fields[0], 16) == CMD_ADDRESS and int(after_fields[1], 16) & CMD_SNAP_ARM:
+                following.append(after + 1)
+    phases = set()
+    for act in following:
+        arming = min((cycle for cycle, _, _ in snapshots.armings if cycle >= act), default=None)
+        if arming is None:
+            failures.error(f"no arming for the SNAP_ARM acting at cycle {act}")
+            continue
+        phases.add(arming - int(timeline.edge_of(timeline.sample_at(arming))))
+    # CONTINUOUS rearms after a record's last word, in the first cycles of a period with an open
+    acts = {cycle + 1 for cycle, kind, fields in accesses if kind == "APBW" and int(fields[0], 16) == CMD_ADDRESS}
+    ends = {packet.last_cycle + 1 for packet in run.decoded() if packet.kind == "waveform"}
+    rearms = set()
+    for arming, _, _ in snapshots.armings:
+        period = timeline.sample_at(arming)
+        if arming in ends and arming not in acts and period in numbered:
+            rearms.add(arming - int(timeline.edge_of(period)))
+    modes = {settings.mode for _, _, settings in snapshots.armings}
+    prescales = [settings.prescale for _, _, settings in snapshots.armings]
+    print(f"prescale random: {len(snapshots.armings)} armings, at M(D) + {sorted(past)} of a period whose open is "
+          f"numbered past their prescale, {len(following)} SNAP_ARMs right after a COMMIT of a new prescale arming "
+          f"at M(n) + {sorted(phases)}, CONTINUOUS rearms at M(D) + {sorted(rearms)} of a period with an open, "
+          f"modes {sorted(modes)}, prescales {sorted(set(prescales))}")
+    for offset in range(4):
+        if offset not in past:
+            failures.error(f"no arming at M(D) + {offset} of a period D whose open is numbered past its prescale")
+        if offset not in phases:
+            failures.error(f"no SNAP_ARM right after a COMMIT of a new prescale arms at M(n) + {offset}")
+        if offset not in rearms:
+            failures.error(f"no CONTINUOUS rearm at M(D) + {offset} of a period D with an open")
+    for mode, name in ((SNAP_SINGLE, "SINGLE"), (SNAP_CONTINUOUS, "CONTINUOUS")):
+        if mode not in modes:
+            failures.error(f"no arming in {name} mode")
+    if 1 not in prescales:
+        failures.error("no arming with prescale 1")
+    if not any(prescale >= LARGE_PRESCALE for prescale in prescales):
+        failures.error(f"no arming with a prescale of {LARGE_PRESCALE} or more")
+
+
 NUM_SLOTS = 4
 
 
@@ -1139,6 +1278,8 @@ TARGETS = {
     "commit_restart_at_reacquisition": ("reacquisition_settle", "live_while_stopped"),
     "snap_arm_twice": ("arm_twice",),
     "snap_prescale_change": ("prescale_change",),
+    "snap_prescale_numbering": ("prescale_numbering",),
+    "snap_prescale_random": ("prescale_random",),
 }
 
 
@@ -1164,6 +1305,8 @@ TARGET_CHECKS = {
     "live_while_stopped": lambda run, expected, failures: check_live_while_stopped(run, expected, failures),
     "arm_twice": lambda run, expected, failures: check_arm_twice(run, expected, failures),
     "prescale_change": lambda run, expected, failures: check_prescale_change(run, expected, failures),
+    "prescale_numbering": lambda run, expected, failures: check_prescale_numbering(run, expected, failures),
+    "prescale_random": lambda run, expected, failures: check_prescale_random(run, expected, failures),
     "time_now": lambda run, expected, failures: check_time_now(run, expected, failures),
 }
 for _case in SPECTRA_CASES:
