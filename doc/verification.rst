@@ -585,8 +585,8 @@ gate level.
      - the open keeps its number since the first arming and is accepted for
        ``d`` up to 2 and dropped for ``d`` = 3, checked in the test on
        SNAP_CAPTURES and SNAP_MISSED after each round and on the last
-       record's sequence number (``prescale_numbering``), every packet and
-       read against the model
+       record's sequence number (``prescale_numbering``), 64 wait states on
+       every COMMIT, every packet and read against the model
      - opens numbered past a new prescale
    * - ``snap_prescale_random``
      - 20 rounds on a trigger mask of channels 1, 2, 6 and 9, each opened by
@@ -599,11 +599,12 @@ gate level.
        COMMIT after it, and an ARM in ``M(D) + d``; or, in CONTINUOUS mode
        without ACQ_EN, a record whose packet the sink holds until it ends in
        ``M(D) + d - 1`` after a COMMIT of a new prescale
-     - every packet and read against the model, and the run must reach each
+     - every packet and read against the model, 64 wait states on every COMMIT
+       of a new prescale and one on the others, and the run must reach each
        ``d`` with an open numbered past the prescale of the arming, a SNAP_ARM
        right after a COMMIT of a new prescale in each cycle of a period, a
-       CONTINUOUS rearm in each ``M(D) + d``, both modes, prescale 1 and one of
-       1,000 or more (``prescale_random``)
+       CONTINUOUS rearm in each ``M(D) + d``, both modes, prescale 1 and one
+       of 1,000 or more (``prescale_random``)
      - prescale changes around armings
    * - ``snap_budget_zero_mid_packet``
      - WAVE_BUDGET 450, a four-packet record, WAVE_BUDGET 0 committed in

@@ -135,6 +135,32 @@ task automatic apb_write_done_at(input addr_t addr, input logic [31:0] data,
   end
 endtask
 
+// A register write whose setup phase is sampled at edge `setup`, which must lie ahead.
+task automatic apb_write_setup_at(input addr_t addr, input logic [31:0] data,
+                                  input longint unsigned setup);
+  @(posedge clk);
+  while (cycle + 2 < setup) @(posedge clk);
+  apb_write(addr, data);
+  if (apb_setup_cycle != setup) begin
+    fail($sformatf("write to %s had its setup at edge %0d, meant for %0d", reg_name(addr),
+                   apb_setup_cycle, setup));
+  end
+endtask
+
+// A COMMIT, at once or with its setup at edge `setup`, and its wait states:
+// 64 when its shadow SNAP_PRESCALE differs from the active one, else one.
+localparam int PrescaleCommitWaits = 64;
+
+task automatic commit_checking_waits(input longint unsigned setup = 0);
+  bit changed;
+  changed = shadow_value(SNAP_PRESCALE) != committed_value(SNAP_PRESCALE);
+  if (setup == 0) apb_write(COMMIT, 1);
+  else apb_write_setup_at(COMMIT, 1, setup);
+  expect_count($sformatf("wait states of the COMMIT completing at edge %0d%s", apb_last_cycle,
+                         changed ? ", which changes SNAP_PRESCALE" : ""),
+               longint'(apb_last_cycle - apb_setup_cycle) - 1, changed ? PrescaleCommitWaits : 1);
+endtask
+
 task automatic wait_snap_status(input int bit_index, input bit value, input longint limit);
   wait_status(bit_index, value, limit);
 endtask

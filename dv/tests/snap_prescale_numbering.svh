@@ -35,14 +35,14 @@ task automatic test_snap_prescale_numbering();
     // first arming, whose prescale drops every open before the last
     wait_sample(param($sformatf("first_%0d", index)) - 300);
     apb_write(SNAP_PRESCALE, 32'(param($sformatf("before_%0d", index))));
-    apb_write(COMMIT, 1);
+    commit_checking_waits();
     snap_arm();
 
     // The arming waits for the real end of the COMMIT, which a prescale
-    // change may hold on the bus.
+    // change holds on the bus.
     wait_sample(opened - 300);
     apb_write(SNAP_PRESCALE, 32'(param($sformatf("after_%0d", index))));
-    apb_write(COMMIT, 1);
+    commit_checking_waits();
     apb_write_done_at(CMD, SNAP_ARM, 4 * (opened + 8) - 1 + arm);
 
     // the open is accepted and its record dropped, or dropped by the prescale

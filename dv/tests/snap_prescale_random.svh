@@ -1,20 +1,8 @@
 // Random prescale changes around armings, in rounds that the generator lays
-// out (see its notes). A COMMIT that changes SNAP_PRESCALE may be held on the
+// out (see its notes). A COMMIT that changes SNAP_PRESCALE is held on the
 // bus, so every arming is placed from the real end of the COMMIT before it,
 // and the COMMITs that an arming follows back to back are started from the
 // length of such a COMMIT, measured once.
-
-// A write whose setup phase is sampled at edge `setup`, which must lie ahead.
-task automatic apb_write_setup_at(input addr_t addr, input logic [31:0] data,
-                                  input longint unsigned setup);
-  @(posedge clk);
-  while (cycle + 2 < setup) @(posedge clk);
-  apb_write(addr, data);
-  if (apb_setup_cycle != setup) begin
-    fail($sformatf("write to %s had its setup at edge %0d, meant for %0d", reg_name(addr),
-                   apb_setup_cycle, setup));
-  end
-endtask
 
 // words of a record's packet, one capture channel of LENGTH 64
 localparam int RecordWords = 5 + 64 / 2;
@@ -47,7 +35,7 @@ task automatic test_snap_prescale_random();
   snap_configure(SnapSingle, TapRaw, 16'h0246, 2, 16, 64);
 
   // edges from the setup to the end of a COMMIT that changes the prescale
-  apb_write(COMMIT, 1);
+  commit_checking_waits();
   held = apb_last_cycle - apb_setup_cycle;
   note($sformatf("a COMMIT of a new prescale ends %0d edges after its setup", held));
 
@@ -64,8 +52,8 @@ task automatic test_snap_prescale_random();
     if (kind == 3) stop_acquisition();
     apb_write(SNAP_CTRL, snap_ctrl(int'(param($sformatf("mode_%0d", index))), TapRaw, 1'b0));
     apb_write(SNAP_PRESCALE, 32'(param($sformatf("before_%0d", index))));
-    apb_write_setup_at(COMMIT, 1, 4 * param($sformatf("prep_%0d", index)) + param(
-                       $sformatf("prep_phase_%0d", index)));
+    commit_checking_waits(4 * param($sformatf("prep_%0d", index)) + param(
+                          $sformatf("prep_phase_%0d", index)));
     snap_arm();
 
     case (kind)
@@ -74,7 +62,7 @@ task automatic test_snap_prescale_random();
         apb_write(SNAP_PRESCALE, 32'(param($sformatf("after_%0d", index))));
         setup = 4 * param($sformatf("inside_%0d", index)) - 1 - param($sformatf("spread_%0d", index)) %
             held;
-        apb_write_setup_at(COMMIT, 1, setup);
+        commit_checking_waits(setup);
         if (param($sformatf("inside_open_%0d", index)) != 0 &&
             4 * param($sformatf("inside_%0d", index)) <= apb_last_cycle)
           opens_inside++;
@@ -87,12 +75,12 @@ task automatic test_snap_prescale_random();
         if (between != 0) begin
           setup -= held + 6;
           apb_write(SNAP_PRESCALE, 32'(between));
-          apb_write_setup_at(COMMIT, 1, setup);
+          commit_checking_waits(setup);
           apb_write(SNAP_PRESCALE, 32'(param($sformatf("after_%0d", index))));
-          apb_write(COMMIT, 1);
+          commit_checking_waits();
         end else begin
           apb_write(SNAP_PRESCALE, 32'(param($sformatf("after_%0d", index))));
-          apb_write_setup_at(COMMIT, 1, setup);
+          commit_checking_waits(setup);
         end
         snap_arm();
         note($sformatf("round %0d: SNAP_ARM back to back, acting at M(%0d) + %0d", index, key,
@@ -105,7 +93,7 @@ task automatic test_snap_prescale_random();
         sink_never_ready();
         wait_sample(param($sformatf("commit_%0d", index)));
         apb_write(SNAP_PRESCALE, 32'(param($sformatf("after_%0d", index))));
-        apb_write(COMMIT, 1);
+        commit_checking_waits();
         handshake = 4 * key + arm - RecordWords;
         @(posedge clk);
         while (cycle < handshake - 2) @(posedge clk);
@@ -126,7 +114,7 @@ task automatic test_snap_prescale_random();
         apb_write_done_at(CMD, SNAP_ARM, 4 * param($sformatf("early_%0d", index)) + param(
                           $sformatf("early_phase_%0d", index)));
         fill = 4 * (param($sformatf("early_%0d", index)) + 1);
-        apb_write(COMMIT, 1);
+        commit_checking_waits();
         if (apb_setup_cycle < fill && fill <= apb_last_cycle) fills_inside++;
         else
           fail($sformatf(
