@@ -542,6 +542,7 @@ module tb;
       end else begin
         // Idle from the cycle after the last word, for the decisions with M(D) >= that + 1
         idle_pending_at = first_period_from(cycle + 2);
+        if ($test$plusargs("trace")) $display("TRACE %0d model idle from period %0d", cycle, idle_pending_at);
       end
     end else if (arm_after_packet) begin
       arm_after_packet = 1'b0;
@@ -554,8 +555,10 @@ module tb;
       cycle <= 0;
     end else begin
       bit on_stream;
+      bit record_ended;
       cycle <= cycle + 1;
       on_stream = out_valid || in_packet;
+      record_ended = 1'b0;
 
       // The decision of period D at its tap_start, M(D) + 3, sees the state before this cycle
       if (locked && cycle >= FirstPeriod + 3 && (cycle - FirstPeriod - 3) % 4 == 0) begin
@@ -566,6 +569,7 @@ module tb;
       if (out_valid && out_ready) begin
         received.push_back(out_data);
         if (out_last) begin
+          record_ended = 1'b1;
           packet_done();
           received.delete();
         end
@@ -589,7 +593,13 @@ module tb;
 
       // Commands act in the cycle after the write
       if (snap_cmd.arm || snap_cmd.abort_record) begin
-        if (on_stream) begin
+        if ($test$plusargs("trace")) $display("TRACE %0d model command, on_stream %0d", cycle, on_stream);
+        if (on_stream && record_ended) begin
+          // The last word of a packet went in this cycle: the rest is dropped, one arming after it
+          drop_held(1'b0);
+          idle_pending_at = -1;
+          arm_at = cycle + 1;
+        end else if (on_stream) begin
           drop_held(1'b1);
           arm_after_packet = 1'b1;
         end else begin
@@ -598,6 +608,7 @@ module tb;
         end
       end
       if (arm_at == cycle) begin
+        if ($test$plusargs("trace")) $display("TRACE %0d model arms, prescale %0d, fill start %0d", cycle, cfg_next.prescale, first_period_from(cycle + 1));
         armed_cfg = cfg_next;
         // A later arming with the same fill start takes its place
         if (fill_pending_at.size() != 0 &&
@@ -876,6 +887,110 @@ module tb;
     check_counts();
 
     report_and_finish();
+  end
+`elsif SNAP_CASE_PRESCALE_RANDOM
+    // Probe: random armings, prescale changes and dense opens against the model's numbering
+    begin
+      int rounds;
+      int changes;
+      bit exact_only;
+      longint horizon;
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = 400;
+      exact_only = !$test$plusargs("inexact");
+      changes = 0;
+      cfg = base_cfg(SNAP_CONTINUOUS, TAP_RAW, 0, 2);
+      for (int capture = 1; capture < Captures; capture++) cfg.capture[capture].enable = 1'b0;
+      cfg.trig_mask = 16'hffff;
+      cfg.prescale = 16'd2;
+      ready_percent = 60;
+      arm(cfg);
+      horizon = period_now() + 4;
+      for (int round = 0; round < rounds; round++) begin
+        int action;
+        // Opens for the coming periods, up to all four slots of a lane in one period
+        while (horizon < period_now() + 80) begin
+          for (int channel = 0; channel < Channels; channel++) begin
+            if ($urandom_range(0, 99) < ((horizon / 200) % 2 == 0 ? 25 : 3))
+              add_open(horizon, channel, $urandom_range(0, 3));
+          end
+          horizon++;
+        end
+        wait_cycles($urandom_range(1, 60));
+        action = $urandom_range(0, 99);
+        if (action < 45) begin
+          // New active prescale, as a COMMIT makes it
+          cfg.prescale = ($urandom_range(0, 9) == 0) ? 16'($urandom_range(6, 40)) :
+              16'($urandom_range(1, 5));
+          cfg.mode = ($urandom_range(0, 9) == 0) ? SNAP_SINGLE : SNAP_CONTINUOUS;
+          cfg.trig_mask = ($urandom_range(0, 3) == 0) ? 16'($urandom()) : 16'hffff;
+          // Keep clear of the known inexact count: change only while it is exact
+          if (!exact_only || int'(u_dut.u_record.u_decide.opens_total) + 8 <= int'(cfg.prescale)) begin
+            snap_cfg = cfg;
+            cfg_next = cfg;
+            changes++;
+          end else begin
+            cfg = snap_cfg;
+          end
+        end else if (action < 70) begin
+          command(1'b1, 1'b0, 1'b0);
+        end else if (action < 85) begin
+          // A new prescale just after a fill start, while the count is still small
+          command(1'b1, 1'b0, 1'b0);
+          while (!u_dut.u_record.fill_now) @(negedge clk);
+          wait_cycles($urandom_range(0, 12));
+          cfg.prescale = 16'($urandom_range(1, 12));
+          if (!exact_only || int'(u_dut.u_record.u_decide.opens_total) + 8 <= int'(cfg.prescale)) begin
+            snap_cfg = cfg;
+            cfg_next = cfg;
+            changes++;
+          end else begin
+            cfg = snap_cfg;
+          end
+          if ($urandom_range(0, 1)) begin
+            wait_cycles($urandom_range(0, 6));
+            command(1'b1, 1'b0, 1'b0);
+          end
+        end else begin
+          // Two armings a few cycles apart, with a new prescale between them
+          command(1'b1, 1'b0, 1'b0);
+          cfg.prescale = 16'($urandom_range(1, 5));
+          if (!exact_only || int'(u_dut.u_record.u_decide.opens_total) + 8 <= int'(cfg.prescale)) begin
+            snap_cfg = cfg;
+            cfg_next = cfg;
+            changes++;
+          end else begin
+            cfg = snap_cfg;
+          end
+          wait_cycles($urandom_range(0, 8));
+          command(1'b0, 1'b0, 1'b1);
+        end
+      end
+      cfg.mode = SNAP_OFF;
+      snap_cfg = cfg;
+      cfg_next = cfg;
+      wait_cycles(4 * 100);
+      command(1'b1, 1'b0, 1'b0);
+      wait_quiet(20_000);
+      $display("prescale changes %0d", changes);
+      check_counts();
+      report_and_finish();
+    end
+  end
+
+  // Armings that fall back to the divisor for want of an exact count
+  int fallbacks = 0;
+  always @(posedge clk) begin
+    if (rst_n && $test$plusargs("trace")) begin
+      if (u_dut.u_record.arm_now) $display("TRACE %0d arm prescale %0d mode %0d tap_start %0d", cycle, snap_cfg.prescale, snap_cfg.mode, u_dut.u_record.tap_start);
+      if (u_dut.u_record.fill_now) $display("TRACE %0d fill start %0d off %0d", cycle, u_dut.u_record.count + 1, u_dut.u_record.fill_due_off);
+      if (u_dut.u_record.tap_start) $display("TRACE %0d load D %0d prescale %0d armed_left_kept %0d counting %0d state %0d", cycle, u_dut.u_record.count + 1, u_dut.u_record.prescale, u_dut.u_record.u_decide.armed_left_kept, u_dut.u_record.counting_at_load, u_dut.u_record.state);
+      if (u_dut.u_record.u_decide.decide && u_dut.u_record.u_decide.counting && u_dut.u_record.u_decide.opens_now != 0) $display("TRACE %0d D %0d step %0d opens %0d left %0d divisor %0d kept %b accept %b", cycle, u_dut.u_record.u_decide.decide_period, u_dut.u_record.u_decide.decide_step, u_dut.u_record.u_decide.opens_now, u_dut.u_record.u_decide.left, u_dut.u_record.u_decide.divisor, u_dut.u_record.u_decide.step_kept, u_dut.u_record.u_decide.step_accept);
+      if (u_dut.u_record.u_decide.active_change) $display("TRACE %0d active change to %0d, opens_total %0d, rest %0d", cycle, u_dut.u_record.u_decide.active_divisor_now, u_dut.u_record.u_decide.opens_total, u_dut.u_record.u_decide.active_rest);
+    end
+    if (rst_n && u_dut.u_record.arm_now && u_dut.u_record.u_decide.active_exact_next == 1'b0) begin
+      fallbacks++;
+      $display("cycle %0d: arming without an exact count (fallback %0d)", cycle, fallbacks);
+    end
   end
 `elsif SNAP_CASE_FLAG_AGE
     // Record flags of a record whose packets wait on the sink

@@ -1,0 +1,2 @@
++define+SNAP_CASE_PRESCALE_RANDOM
+-f dv/unit/snap/files.f
