@@ -513,6 +513,56 @@ def snap_realign_short_period(seed):
     return plan
 
 
+
+# Probe: a SNAP_ARM acting in M(D) + 2 of an old period D that a relock cuts
+# to one and to two cycles, so the arming lies in the first cycles of D + 1.
+# Per round: old and new skew, REALIGN phase, cycles of D, the new prescale.
+PROBE_CUT_ARMS = ((2, 3, 2, 1, 5), (3, 1, 3, 2, 5), (1, 2, 1, 1, 5))
+
+
+def probe_snap_cut_arm(seed):
+    first = FIRST_PULSE + 1000
+    plan = Plan(first + SNAP_RELOCK_SPACING * len(PROBE_CUT_ARMS) + 2000, skew=(PROBE_CUT_ARMS[0][0],) * 4)
+    for index, (locked, actual, phase, cycles, prescale) in enumerate(PROBE_CUT_ARMS):
+        start = first + SNAP_RELOCK_SPACING * index
+        act_period = start + 1500
+        decided = act_period + 1
+        act = CYCLES_PER_SAMPLE * act_period + locked
+        assert act % CYCLES_PER_SAMPLE == phase
+        assert (actual - locked) % CYCLES_PER_SAMPLE == cycles
+        for lane in range(4):
+            for slot, before in enumerate(SNAP_OPEN_BEFORE):
+                period, source = _appearing(decided - before, slot, locked, actual)
+                _square(plan, 4 * lane + source, period, SNAP_SQUARE)
+        plan.params.update({f"force_at_{index}": act_period - 400, f"gap_at_{index}": CYCLES_PER_SAMPLE * (act_period - 30) + 1,
+                            f"act_{index}": act, f"burst_{index}": act + 1, f"prescale_{index}": prescale,
+                            f"arm_done_{index}": act + (-6 if index == 2 else CYCLES_PER_SAMPLE + 1),
+                            f"force_done_{index}": act + CYCLES_PER_SAMPLE + 2 if index == 2 else 0})
+        for lane in range(4):
+            plan.params[f"skew_{index}_{lane}"] = actual
+    plan.params.update({"rounds": len(PROBE_CUT_ARMS), "gap_cycles": RELOCK_GAP})
+    return plan
+
+
+
+# Probe: CONTINUOUS records of LENGTH 2 among opens decided in nearly every
+# period, a COMMIT of SNAP_PRESCALE 65535 while each record is held, and a
+# random sink, so the re-arming at the end of a record falls on every phase.
+PROBE_REARM_ROUNDS = 16
+PROBE_REARM_SPACING = 400
+
+
+def probe_snap_rearm_settings(seed):
+    first = FIRST_PULSE + 1000
+    samples = first + PROBE_REARM_ROUNDS * PROBE_REARM_SPACING
+    plan = Plan(samples + 1000)
+    for base in range(first, samples, 16):
+        for channel in range(NUM_CHANNELS):
+            _square(plan, channel, base + channel, SNAP_SQUARE)
+    plan.params.update({"rounds": PROBE_REARM_ROUNDS, "first": first, "spacing": PROBE_REARM_SPACING})
+    return plan
+
+
 def realign_pileup_rearm(seed):
     # Lane 0 leads the others by a cycle. REALIGN acts in M(k), after lane 0
     # gave the slot-0 word of period k, so channel 0 sees no invalid sample,
