@@ -221,7 +221,8 @@ class _Unit:
         self.opens_numbered = 0
         self.held = None
         self.sequence = 0
-        # armings not yet in force, as (fill start, settings taken, arming cycle)
+        # armings not yet in force, as (fill start, settings taken, arming cycle),
+        # and the ends of SINGLE records, with no settings
         self.pending = []
         self.observed = [packet for packet in context.departures if packet.kind == "waveform"]
         self.next_observed = 0
@@ -255,21 +256,23 @@ class _Unit:
                 record.done = seen.last_cycle
 
     def _finish(self, cycle: int) -> None:
-        """End the held record for the candidates of a period that starts at `cycle`.
+        """End the held record if its last word was accepted before `cycle` - 1.
 
-        The record ends in the cycle after its last word, and a change of
-        state in cycle X is seen from the periods with M(D) >= X + 1.
+        The record ends in the cycle X after its last word. Its re-arming, or
+        in SINGLE mode its change to idle, waits in `pending` like any arming,
+        so the state changes from the periods with M(D) >= X + 1 only.
         """
         record = self.held
         if record is None or record.done == NEVER or record.done + 1 >= cycle:
             return
         self.held = None
+        end = record.done + 1
         if record.settings.mode == config.SNAP_CONTINUOUS:
-            self._arm(record.done + 1)
+            self._state(end, end)
+            self._arm(end)
         else:
-            self.state = "idle"
-            self.fill_start = NEVER
-        self._state(record.done + 1, record.done + 1)
+            self._state(end, end, "idle")
+            self.pending.append((self.context.timeline.first_starting_at(end + 1), None, end))
 
     def advance(self, cycle: int) -> None:
         self._match_until(cycle)
@@ -286,6 +289,11 @@ class _Unit:
     def take_armings(self, period: int) -> None:
         while self.pending and self.pending[0][0] <= period:
             fill_start, settings, arming = self.pending.pop(0)
+            if settings is None:
+                # the end of a SINGLE record
+                self.state = "idle"
+                self.fill_start = NEVER
+                continue
             self.settings = settings
             self.opens_numbered = 0
             if self.held is not None:
@@ -351,10 +359,12 @@ class _Unit:
         if self.state == "idle":
             return
         # An arming up to M(D) + 2 gives the decision its settings, though the
-        # state it finds is the one before that arming.
+        # state it finds is the one before that arming. A record whose last
+        # word is accepted by then re-arms by then.
+        self._finish(cycle + DECISION_SETTINGS + 1)
         settings = self.settings
         for _, taken, arming in self.pending:
-            if arming <= cycle + DECISION_SETTINGS:
+            if taken is not None and arming <= cycle + DECISION_SETTINGS:
                 settings = taken
         if candidate.source == SOURCE_OPEN:
             # a period that a relock cut to k cycles decides the opens of lanes 0 to k - 1 only

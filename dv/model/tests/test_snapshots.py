@@ -351,3 +351,36 @@ def test_a_new_prescale_reaches_the_decision_of_an_arming_in_its_first_cycles(pr
     commands = [(4000, config.CMD_SNAP_ARM, {}), (4 * 10_068 - 1 + act, config.CMD_SNAP_ARM, {})]
     result, _ = run(results, [(-1, old), (4 * 10_030, new)], commands=commands)
     assert [what for _, _, what in result.counts] == counted
+
+
+@pytest.mark.parametrize("offset, counted", [(-1, ["captured"]), (0, ["captured"]), (1, ["captured"]), (2, ["captured"]), (3, ["captured", "missed"])])
+def test_a_continuous_rearming_up_to_two_cycles_into_a_period_gives_its_decision_the_new_prescale(offset, counted):
+    # the record of the open at 12,000 re-arms in M(12,606) + offset with a
+    # prescale of 3 committed while it was held. Up to M(D) + 2 the second open
+    # takes it and is dropped, as number 1 of a fresh fill or number 2 of the old one
+    results = [channel(number, qualified=(12_000, 12_600) if number == 2 else ()) for number in range(16)]
+    old = settings(captures=((2, True), (0, False), (0, False), (0, False)), mode=config.SNAP_CONTINUOUS, trig_mask=0x4, pre=10, length=32)
+    new = replace(old, snap=replace(old.snap, prescale=3))
+    changes = [(-1, old), (4 * 12_100, new)]
+    commands = [(4000, config.CMD_SNAP_ARM, {})]
+    first, _ = run(results, changes, commands=commands)
+    packet = first.records[0].packets[0]
+    done = 4 * (12_600 + 6) + offset - 1
+    stream = [packets.decode_packet(packet.words, done - len(packet.words) + 1, done)]
+    result, notes = run(results, changes, commands=commands, departures=stream)
+    assert not notes and [what for _, _, what in result.counts] == counted
+
+
+@pytest.mark.parametrize("act", [1, 2])
+def test_a_command_after_its_decision_period_starts_leaves_a_single_record_end_unseen(act):
+    # the SINGLE record ends in M(D), so D sees the unit busy, whatever the
+    # command acting in M(D) + act that the model takes in first
+    results = [channel(number, qualified=(12_000, 12_600) if number == 2 else ()) for number in range(16)]
+    system = settings(captures=((2, True), (0, False), (0, False), (0, False)), mode=config.SNAP_SINGLE, trig_mask=0x4, pre=10, length=32)
+    first, _ = run(results, [(-1, system)], commands=[(4000, config.CMD_SNAP_ARM, {})])
+    packet = first.records[0].packets[0]
+    decision = 4 * (12_600 + 6)
+    stream = [packets.decode_packet(packet.words, decision - len(packet.words), decision - 1)]
+    commands = [(4000, config.CMD_SNAP_ARM, {}), (decision + act - 1, config.CMD_SNAP_ARM, {})]
+    result, notes = run(results, [(-1, system)], commands=commands, departures=stream)
+    assert not notes and [what for _, _, what in result.counts] == ["captured", "missed"]
