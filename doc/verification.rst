@@ -266,6 +266,18 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        and missed counts, and at least one open dropped by the prescale
      - the model of ``unit_snap``, which queues each arming's fill start
        with the mode it took
+   * - ``unit_snap_prescale_random``
+     - the ``unit_snap`` testbench built with a case of its own in the same
+       way: 400 rounds of new active prescales (1 to 40), modes and trigger
+       masks, ARMs, ARMs followed by a new prescale a few cycles after the
+       fill start, and an ARM and an ABORT a few cycles apart, among opens
+       of up to four slots of a lane in one period. A prescale change is
+       made only while the unit's count of opens since the fill start stays
+       exact, read from the unit, so the inexact count of the README's known
+       issues is not reached (``+inexact`` lifts that)
+     - as ``unit_snap``: the captured and missed counts of each decision and
+       every packet
+     - the model of ``unit_snap``
    * - ``unit_ctrl``
      - ``hdq_ctrl`` and ``hdq_ctrl_config`` from an APB master, a counter
        emulator answering after 1 to 3 cycles and lane status with idle
@@ -553,6 +565,31 @@ gate level.
        SNAP_CAPTURES and SNAP_MISSED after each round, the last record's
        sequence number, every packet against the model
      - a new prescale for the decision in progress
+   * - ``snap_rearm_settings``
+     - CONTINUOUS on the RAW tap capturing channel 0, trigger mask 0xFFFF,
+       PRE 0 and LENGTH 2, FIXED squares that open about one channel a
+       sample period, and a sink ready half the time. Sixteen rounds of a
+       COMMIT of SNAP_PRESCALE 1, a SNAP_ARM and a COMMIT of 65,535 while the
+       first record is held, so that each record's re-arming takes 65,535
+     - a re-arming in each of ``M(D)`` to ``M(D) + 3`` of a period ``D``
+       that decides an open, the open dropped under 65,535 up to
+       ``M(D) + 2`` and missed under 1 at ``M(D) + 3``
+       (``rearm_settings``), SNAP_MISSED and SNAP_CAPTURES after each round
+       and every packet against the model
+     - the settings of a CONTINUOUS re-arming in the first cycles of a
+       decision period
+   * - ``snap_cut_period_arm``
+     - the squares, FORCE record and relocks of ``snap_realign_short_period``
+       with a COMMIT of SNAP_PRESCALE 5 before each relock. In two rounds
+       the old period ``D`` is cut to one and to two cycles and a SNAP_ARM
+       acts in ``M(D) + 2``, which lies in ``D + 1``. In a third round ``D``
+       is cut to one cycle and a SNAP_FORCE completes in ``M(D) + 2``
+     - the arming's fill start at ``D + 2``, so that the opens of ``D + 1``
+       are numbered from the earlier fill start under the new prescale, and
+       the FORCE's reference at ``D + 2`` (``cut_period_arm``), SNAP_MISSED
+       and SNAP_CAPTURES after each round and every packet against the
+       model. A known issue on ``stream`` (see Known issues in the README)
+     - an arming and a FORCE in a period cut by a relock
    * - ``snap_budget_zero_mid_packet``
      - WAVE_BUDGET 450, a four-packet record, WAVE_BUDGET 0 committed in
        packet 0

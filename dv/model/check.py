@@ -798,6 +798,7 @@ SNAP_PRESCALE_ADDRESS = 0x318
 CMD_SNAP_ARM = 0x08
 CMD_SNAP_FORCE = 0x10
 CMD_SNAP_ABORT = 0x20
+SOURCE_FORCE = 1
 # first sample period of a FORCE written in w: the first with M(r) >= w + 2
 FORCE_DELAY = 2
 # an open qualified at q is decided in period q + 6
@@ -872,6 +873,99 @@ def check_prescale_change(run, expected, failures):
         for offset in range(3):
             if (prescale, offset) not in reached:
                 failures.error(f"no SNAP_ARM acting at M(D) + {offset} under prescale {prescale}")
+
+
+SNAP_PRESCALE_MOST = 65535
+
+
+def _active_prescale(writes, cycle):
+    """SNAP_PRESCALE of the settings active in `cycle`, from the last COMMIT before it."""
+    commits = [at for at, address, data in writes if address == COMMIT_ADDRESS and data & 1 and at < cycle]
+    shadow = [data for at, address, data in writes if address == SNAP_PRESCALE_ADDRESS and commits and at < commits[-1]]
+    return shadow[-1] & 0xFFFF if shadow else 1
+
+
+def check_rearm_settings(run, expected, failures):
+    """CONTINUOUS re-armings in each cycle from M(D) to M(D) + 3 of a period D that decides
+    opens, each after a record taken under SNAP_PRESCALE 1 and a COMMIT of 65535. Up to
+    M(D) + 2 the opens of D take the new prescale and are dropped, in M(D) + 3 they are missed."""
+    if expected is None:
+        failures.error("no model prediction, so the re-armings are unknown")
+        return
+    never = importlib.import_module("hdq_model.channel").NEVER
+    epoch = last_epoch(expected)
+    timeline = epoch.timeline
+    writes = [(cycle, address, data) for cycle, address, data in run.register_writes() if cycle >= run.last_release]
+    opens = {}
+    for result in epoch.channels:
+        for qualified in result.qualified:
+            opens[int(qualified) + OPEN_DECISION] = opens.get(int(qualified) + OPEN_DECISION, 0) + 1
+    reached = set()
+    for record in epoch.snapshots.records:
+        if record.done == never:
+            continue
+        arming = record.done + 1
+        period = timeline.sample_at(arming)
+        offset = arming - int(timeline.edge_of(period))
+        prescale = _active_prescale(writes, arming)
+        counted = [what for decided, _, what in epoch.snapshots.counts if decided == period]
+        print(f"rearm settings: record {record.sequence} re-arms at M(D) + {offset} of period {period} "
+              f"with prescale {prescale}, {opens.get(period, 0)} opens decided in D, the model counts {counted}")
+        if record.settings.prescale != 1 or prescale != SNAP_PRESCALE_MOST:
+            failures.error(f"record {record.sequence} has prescale {record.settings.prescale} and re-arms "
+                           f"with {prescale}, not 1 and {SNAP_PRESCALE_MOST}")
+            continue
+        if not opens.get(period):
+            continue
+        want = [] if offset <= 2 else ["missed"] * opens[period]
+        if counted != want:
+            failures.error(f"the model counts {counted} for the opens of period {period}, where {want} is due")
+        reached.add(offset)
+    for offset in range(4):
+        if offset not in reached:
+            failures.error(f"no re-arming at M(D) + {offset} of a period that decides an open")
+
+
+def check_cut_period_arm(run, expected, failures):
+    """A relock cuts an old period D to one or two cycles, and a SNAP_ARM acts, or a SNAP_FORCE
+    write completes, in M(D) + 2, which lies in D + 1. The arming's fill start and the FORCE's
+    reference are D + 2, so the opens decided in D + 1 still take the earlier fill start."""
+    if expected is None:
+        failures.error("no model prediction, so the cut periods are unknown")
+        return
+    epoch = last_epoch(expected)
+    timeline = epoch.timeline
+    commands = [(cycle, data) for cycle, address, data in run.register_writes()
+                if address == CMD_ADDRESS and cycle >= run.last_release]
+    decided = {int(qualified) + OPEN_DECISION for result in epoch.channels for qualified in result.qualified}
+    references = {record.candidate.reference for record in epoch.snapshots.records
+                  if record.candidate.source == SOURCE_FORCE}
+    reached = set()
+    for start, edge in timeline.segments[1:]:
+        period = start - 1
+        cut = edge - int(timeline.edge_of(period))
+        if not 1 <= cut <= 2:
+            continue
+        due = int(timeline.edge_of(period)) + 2
+        for cycle, data in commands:
+            if data & CMD_SNAP_ARM and cycle + 1 == due:
+                print(f"cut period arm: period {period} lasts {cut} cycles, SNAP_ARM acting at M(D) + 2, "
+                      f"fill start {timeline.first_starting_at(due + 1)}, opens decided in D + 1: {period + 1 in decided}")
+                if period + 1 not in decided:
+                    failures.error(f"no open decided in period {period + 1}, after the SNAP_ARM of cut period {period}")
+                else:
+                    reached.add(("SNAP_ARM", cut))
+            if data & CMD_SNAP_FORCE and cycle == due:
+                print(f"cut period arm: period {period} lasts {cut} cycles, SNAP_FORCE completing at M(D) + 2, "
+                      f"reference {timeline.first_starting_at(due + FORCE_DELAY)}, recorded: "
+                      f"{period + 2 in references}")
+                if period + 2 not in references:
+                    failures.error(f"no FORCE record with reference {period + 2}")
+                else:
+                    reached.add(("SNAP_FORCE", cut))
+    for case in (("SNAP_ARM", 1), ("SNAP_ARM", 2), ("SNAP_FORCE", 1)):
+        if case not in reached:
+            failures.error(f"no {case[0]} at M(D) + 2 of a period cut to {case[1]} cycles")
 
 
 NUM_SLOTS = 4
@@ -1139,6 +1233,8 @@ TARGETS = {
     "commit_restart_at_reacquisition": ("reacquisition_settle", "live_while_stopped"),
     "snap_arm_twice": ("arm_twice",),
     "snap_prescale_change": ("prescale_change",),
+    "snap_rearm_settings": ("rearm_settings",),
+    "snap_cut_period_arm": ("cut_period_arm",),
 }
 
 
@@ -1164,6 +1260,8 @@ TARGET_CHECKS = {
     "live_while_stopped": lambda run, expected, failures: check_live_while_stopped(run, expected, failures),
     "arm_twice": lambda run, expected, failures: check_arm_twice(run, expected, failures),
     "prescale_change": lambda run, expected, failures: check_prescale_change(run, expected, failures),
+    "rearm_settings": lambda run, expected, failures: check_rearm_settings(run, expected, failures),
+    "cut_period_arm": lambda run, expected, failures: check_cut_period_arm(run, expected, failures),
     "time_now": lambda run, expected, failures: check_time_now(run, expected, failures),
 }
 for _case in SPECTRA_CASES:

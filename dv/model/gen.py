@@ -513,17 +513,22 @@ def snap_realign_short_period(seed):
     return plan
 
 
+# A SNAP_ARM acting in M(D) + 2 of an old period D that a relock cuts to one
+# and to two cycles, so that the arming falls in D + 1 and the fill starts at
+# D + 2. The last round arms before the relock and writes a SNAP_FORCE that
+# completes in M(D) + 2 of a one-cycle D, whose reference is D + 2. Per round:
+# the old and the new skew, the REALIGN phase, the cycles of D and the
+# SNAP_PRESCALE committed before the relock.
+SNAP_CUT_ARMS = ((2, 3, 2, 1, 5), (3, 1, 3, 2, 5), (1, 2, 1, 1, 5))
 
-# Probe: a SNAP_ARM acting in M(D) + 2 of an old period D that a relock cuts
-# to one and to two cycles, so the arming lies in the first cycles of D + 1.
-# Per round: old and new skew, REALIGN phase, cycles of D, the new prescale.
-PROBE_CUT_ARMS = ((2, 3, 2, 1, 5), (3, 1, 3, 2, 5), (1, 2, 1, 1, 5))
 
-
-def probe_snap_cut_arm(seed):
+def snap_cut_period_arm(seed):
+    # The opens and the relock of snap_realign_short_period, with a FORCE
+    # record filling through the relock so that every kept open is missed
     first = FIRST_PULSE + 1000
-    plan = Plan(first + SNAP_RELOCK_SPACING * len(PROBE_CUT_ARMS) + 2000, skew=(PROBE_CUT_ARMS[0][0],) * 4)
-    for index, (locked, actual, phase, cycles, prescale) in enumerate(PROBE_CUT_ARMS):
+    plan = Plan(first + SNAP_RELOCK_SPACING * len(SNAP_CUT_ARMS) + 2000, skew=(SNAP_CUT_ARMS[0][0],) * 4)
+    last = len(SNAP_CUT_ARMS) - 1
+    for index, (locked, actual, phase, cycles, prescale) in enumerate(SNAP_CUT_ARMS):
         start = first + SNAP_RELOCK_SPACING * index
         act_period = start + 1500
         decided = act_period + 1
@@ -534,32 +539,34 @@ def probe_snap_cut_arm(seed):
             for slot, before in enumerate(SNAP_OPEN_BEFORE):
                 period, source = _appearing(decided - before, slot, locked, actual)
                 _square(plan, 4 * lane + source, period, SNAP_SQUARE)
+        # D starts at act + 4: an ARM completing at act + 5 acts in M(D) + 2,
+        # and a FORCE completes in M(D) + 2 at act + 6
         plan.params.update({f"force_at_{index}": act_period - 400, f"gap_at_{index}": CYCLES_PER_SAMPLE * (act_period - 30) + 1,
                             f"act_{index}": act, f"burst_{index}": act + 1, f"prescale_{index}": prescale,
-                            f"arm_done_{index}": act + (-6 if index == 2 else CYCLES_PER_SAMPLE + 1),
-                            f"force_done_{index}": act + CYCLES_PER_SAMPLE + 2 if index == 2 else 0})
+                            f"arm_done_{index}": act - 6 if index == last else act + CYCLES_PER_SAMPLE + 1,
+                            f"force_done_{index}": act + CYCLES_PER_SAMPLE + 2 if index == last else 0})
         for lane in range(4):
             plan.params[f"skew_{index}_{lane}"] = actual
-    plan.params.update({"rounds": len(PROBE_CUT_ARMS), "gap_cycles": RELOCK_GAP})
+    plan.params.update({"rounds": len(SNAP_CUT_ARMS), "gap_cycles": RELOCK_GAP})
     return plan
 
 
+# CONTINUOUS records of LENGTH 2 among opens decided in nearly every period,
+# a COMMIT of SNAP_PRESCALE 65535 while each record is held, and a random
+# sink, so that the re-arming at the end of a record falls on every cycle of
+# a decision period
+SNAP_REARM_ROUNDS = 16
+SNAP_REARM_SPACING = 400
 
-# Probe: CONTINUOUS records of LENGTH 2 among opens decided in nearly every
-# period, a COMMIT of SNAP_PRESCALE 65535 while each record is held, and a
-# random sink, so the re-arming at the end of a record falls on every phase.
-PROBE_REARM_ROUNDS = 16
-PROBE_REARM_SPACING = 400
 
-
-def probe_snap_rearm_settings(seed):
+def snap_rearm_settings(seed):
     first = FIRST_PULSE + 1000
-    samples = first + PROBE_REARM_ROUNDS * PROBE_REARM_SPACING
+    samples = first + SNAP_REARM_ROUNDS * SNAP_REARM_SPACING
     plan = Plan(samples + 1000)
     for base in range(first, samples, 16):
         for channel in range(NUM_CHANNELS):
             _square(plan, channel, base + channel, SNAP_SQUARE)
-    plan.params.update({"rounds": PROBE_REARM_ROUNDS, "first": first, "spacing": PROBE_REARM_SPACING})
+    plan.params.update({"rounds": SNAP_REARM_ROUNDS, "first": first, "spacing": SNAP_REARM_SPACING})
     return plan
 
 

@@ -103,8 +103,8 @@ localparam longint SamplesPerMs = 112_500;
 `include "snap_reset_mid_readout.svh"
 `include "snap_arm_twice.svh"
 `include "snap_prescale_change.svh"
-`include "probe_snap_cut_arm.svh"
-`include "probe_snap_rearm_settings.svh"
+`include "snap_cut_period_arm.svh"
+`include "snap_rearm_settings.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -229,8 +229,8 @@ bit test_claimed;
 `HDQ_TEST(snap_reset_mid_readout, snap_reset_mid_readout)
 `HDQ_TEST(snap_arm_twice, snap_arm_twice)
 `HDQ_TEST(snap_prescale_change, snap_prescale_change)
-`HDQ_TEST(probe_snap_cut_arm, probe_snap_cut_arm)
-`HDQ_TEST(probe_snap_rearm_settings, probe_snap_rearm_settings)
+`HDQ_TEST(snap_cut_period_arm, snap_cut_period_arm)
+`HDQ_TEST(snap_rearm_settings, snap_rearm_settings)
 `HDQ_TEST(fairness_quarter_snapshots, fairness_quarter)
 
 `undef HDQ_TEST
