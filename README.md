@@ -395,6 +395,26 @@ is under Known issues.
   the wrong open (one SNAP_MISSED or SNAP_CAPTURES count and one sequence
   number off). The exact count would need the number of opens modulo the new
   N within three cycles of the COMMIT. No test reaches this case.
+- When a relock cuts the last sample period `D` of the old grid to one or two
+  cycles, the snapshot unit places an arming or a SNAP_FORCE that comes in the
+  next cycles one period early. The specification starts the fill of an arming
+  in cycle X at the first period `a` with M(a) >= X + 1, and gives a
+  SNAP_FORCE whose write completes in cycle `w` the first period `r` with
+  M(r) >= w + 2. For an arming or a FORCE write in M(D) + 2, which lies in
+  `D + 1`, both give `D + 2`, and the RTL gives `D + 1`, as it would if `D`
+  had kept its four cycles. `snap_cut_period_arm` seed 1 shows both and is
+  listed in `dv/tests/known_issues.list` against `stream`. A SNAP_ARM acting in M(D) + 2
+  starts the fill at `D + 1`, so the opens decided in `D + 1` are numbered
+  afresh and dropped by the new prescale of 5 instead of missed. SNAP_MISSED
+  reads 6 where 7 is due at cycle 26,083 (`D` of one cycle) and 12 where 14 is
+  due at cycle 42,084 (`D` of two cycles). A SNAP_FORCE completing in M(D) + 2
+  of a one-cycle `D` takes reference `D + 1`. Its packet carries the time code
+  0x38A1 where 0x38A2 is due (word 2, cycle 62,637), and for the odd reference
+  a PRE used of 1, so the record starts two samples early. By the same rule
+  the end of a SINGLE record in a cycle from M(D + 1) to M(D) + 3 is probably
+  seen from `D + 1` instead of `D + 2`, so a kept candidate of `D + 1` would
+  be ignored instead of missed. This last case is reasoned only, and no test
+  runs it.
 - The model places an event's report point, dead-time end and duration by
   sample index, where the RTL counts valid samples, as the specification does
   for dead times and durations. Invalid samples between the open and any of
