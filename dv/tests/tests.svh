@@ -106,6 +106,8 @@ localparam longint SamplesPerMs = 112_500;
 `include "snap_prescale_change.svh"
 `include "snap_prescale_numbering.svh"
 `include "snap_prescale_random.svh"
+`include "snap_cut_period_arm.svh"
+`include "snap_rearm_settings.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
 // function in the C++ model of the testbench. The short variants run the same
@@ -235,6 +237,8 @@ bit test_claimed;
 `HDQ_TEST(snap_prescale_change, snap_prescale_change)
 `HDQ_TEST(snap_prescale_numbering, snap_prescale_numbering)
 `HDQ_TEST(snap_prescale_random, snap_prescale_random)
+`HDQ_TEST(snap_cut_period_arm, snap_cut_period_arm)
+`HDQ_TEST(snap_rearm_settings, snap_rearm_settings)
 `HDQ_TEST(fairness_quarter_snapshots, fairness_quarter)
 
 `undef HDQ_TEST
