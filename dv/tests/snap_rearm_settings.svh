@@ -21,9 +21,13 @@ task automatic test_snap_rearm_settings();
     wait_sample(param("first") + index * param("spacing") + 10);
     apb_write(SNAP_PRESCALE, 1);
     apb_write(COMMIT, 1);
+    // The sink holds the record until the COMMIT of 65535, held on the bus
+    // while the unit counts under the new prescale, has completed
+    sink_never_ready();
     snap_arm();
     apb_write(SNAP_PRESCALE, 65535);
     apb_write(COMMIT, 1);
+    sink_random(50);
     wait_sample(param("first") + index * param("spacing") + 300);
     apb_read(SNAP_MISSED, value);
     apb_read(SNAP_CAPTURES, value);
