@@ -429,25 +429,34 @@ issues. The run held to two cores is under Known issues.
   at once, as any commit restart does. No test times a take to that cycle,
   so this case is reasoned and not run.
 - When a relock cuts the last sample period `D` of the old grid to one or two
-  cycles, the snapshot unit places an arming or a SNAP_FORCE that comes in the
-  next cycles one period early. The specification starts the fill of an arming
-  in cycle X at the first period `a` with M(a) >= X + 1, and gives a
-  SNAP_FORCE whose write completes in cycle `w` the first period `r` with
-  M(r) >= w + 2. For an arming or a FORCE write in M(D) + 2, which lies in
-  `D + 1`, both give `D + 2`, and the RTL gives `D + 1`, as it would if `D`
-  had kept its four cycles. `snap_cut_period_arm` seed 1 shows both and is
-  listed in `dv/tests/known_issues.list` against `stream`. A SNAP_ARM acting in M(D) + 2
-  starts the fill at `D + 1`, so the opens decided in `D + 1` are numbered
-  afresh and dropped by the new prescale of 5 instead of missed. SNAP_MISSED
-  reads 6 where 7 is due at cycle 26,083 (`D` of one cycle) and 12 where 14 is
-  due at cycle 42,084 (`D` of two cycles). A SNAP_FORCE completing in M(D) + 2
-  of a one-cycle `D` takes reference `D + 1`. Its packet carries the time code
-  0x38A1 where 0x38A2 is due (word 2, cycle 62,637), and for the odd reference
-  a PRE used of 1, so the record starts two samples early. By the same rule
-  the end of a SINGLE record in a cycle from M(D + 1) to M(D) + 3 is probably
-  seen from `D + 1` instead of `D + 2`, so a kept candidate of `D + 1` would
-  be ignored instead of missed. This last case is reasoned only, and no test
-  runs it.
+  cycles, the snapshot unit places an arming or a SNAP_FORCE of the next
+  cycles one period early. For an arming or a FORCE write in M(D) + 2, which
+  lies in `D + 1`, the specification gives the fill start `a` (the first
+  period with M(a) >= X + 1) and the FORCE's reference `r` (the first period
+  with M(r) >= w + 2) as `D + 2`, and the RTL gives `D + 1`, as if `D` had
+  kept its four cycles. `make test TEST=snap_cut_period_arm SEED=1` shows
+  both and is listed against its `stream` check. The opens decided in
+  `D + 1` are numbered afresh instead of from the earlier fill start, so
+  SNAP_MISSED reads 6 where 7 is due (`D` of one cycle) and 12 where 14 is
+  due (`D` of two cycles), and the FORCE's packet carries the time code
+  0x38A1 where 0x38A2 is due and starts two samples early. By the same rule
+  the end of a SINGLE record in such a cycle is probably seen one period
+  early, so a kept candidate of `D + 1` would be ignored instead of missed.
+  That last case is reasoned only.
+- A relock restarts the baseline and shaper of the channels on slot `c - 1`
+  (`c` the length of the last old period) at sample `N0 - 1`, and drops the
+  baseline block result due there, as the specification says. The model
+  restarts every channel at `N0`, so it still uses that result, and after
+  any restart it takes the newest decided `b`, including results of blocks
+  that ended before the restart, where the RTL holds the level in use.
+  `realign_skew_change` seed 30 shows a level one count apart on channel 3
+  and on channel 6 after two of its relocks, and passes because no check
+  reads the baseline there and no event moves. The Baseline section of the
+  specification still reads as if such a result were used once due, and its
+  settle count of `2k + m` samples since the restart is one sample early for
+  the channels whose restart sample is invalid, since the shaper counts from
+  the first valid sample. These were found by reading the RTL against the
+  specification and are not fixed.
 - The model places an event's report point, dead-time end and duration by
   sample index, where the RTL counts valid samples, as the specification does
   for dead times and durations. Invalid samples between the open and any of
