@@ -2749,6 +2749,15 @@ lane. It holds 59 rows.
      - one line of the lane, after the line of m021 was removed (``--count 1
        --files hdq_lane.sv --default-test realign_pileup_rearm --test-seed
        135``), a control line
+   * - m069, m070
+     - one line of the exact prescale count of the snapshot decision
+       (``--count 1 --files hdq_snap_decide.sv --match
+       'opens_low|opens_high|opens_carry|dividend|remainder|complement|combined|change_left|change_state|divide_steps|partial'``)
+       and one of the COMMIT hold of control (``--count 1 --files
+       hdq_ctrl.sv --match 'hold_start|hold_count|apb_access|snap_prescale'``),
+       both data lines. The draw gives m069 ``unit_snap``, and its row names
+       ``unit_snap_prescale_commit`` instead, the snapshot unit test aimed at
+       the prescale count, which was set before any run
 
 Running
 ~~~~~~~
