@@ -2685,8 +2685,8 @@ the block test aimed at it: ``hdq_burst`` by ``burst_short``,
 gives. A row was later moved to a shorter test when that test was seen to
 kill its mutant (``hdq_cfd_divide`` rows name ``unit_trigger``, for example),
 so every row that a test kills names the test that killed it in the least
-time. The rows that no test kills (m025, m027, m061, m066 and m067) keep the
-unit test of their draw. The block's package is left
+time. The rows that no test kills (m025, m027, m061, m066, m067, m069 and
+m070) keep the test named at their draw. The block's package is left
 out like the instance's. Elaboration checks (a generate block that holds only
 an error message) count as checker code, and the later lines of a
 declaration that spans several lines as declarations.
@@ -2701,7 +2701,7 @@ halves, m051 when the byte-strobe merge of the burst trigger's settings
 moved into a function of the package that both control units share, m011
 when the baseline's test of a continuing block moved to the cycle that stages
 the sample, and m021 when the lock restart left the instance top for the
-lane. It holds 59 rows.
+lane. It holds 61 rows.
 
 .. list-table::
    :header-rows: 1
@@ -2809,9 +2809,32 @@ fill start fails the proof in one step. Sequential equivalence checks of the
 two faults did not finish: eqy with PDR, with only the ports and registers
 as partitions, left the partitions of the record state open after 15
 minutes, and the team's equivalence checker on ``hdq_snap`` was still
-searching after 17 minutes when it was stopped. At most two survivors may be
-waived in ``dv/mutants/waivers.list``, each with its reason, and any other
-survivor fails ``make mutants``.
+searching after 17 minutes when it was stopped.
+
+m069 and m070 also change only a reset value, in the count under a new
+prescale and in its start from control, and their SymbiYosys jobs prove the
+same kind of lemma on the mutated copy. m069 changes the reset value of
+``change_left``, the count under a new
+prescale in ``hdq_snap_decide``. The count is loaded at every prescale start
+and fill start, and only the COMBINE step and a new active prescale read it.
+The job binds a checker into ``hdq_snap_decide`` under
+``formal/hdq_snap_record_formal.sv`` and proves that neither read comes
+before a load. It assumes that the active prescale keeps its reset value up
+to the first prescale start, because control holds every COMMIT that changes
+it and starts the unit first. That assumption is control's side of the
+assertion ``a_change_ready``, which every simulation checks, and is not
+proved. m070 changes the reset value of the prescale that control sends with
+its start pulse, and ``hdq_snap_decide`` reads that value only in a start
+cycle. The job binds a checker into ``hdq_ctrl`` on its own, with the reset
+held in the first cycle, and proves that every start pulse comes after a
+COMMIT hold has loaded the value. That the unit reads the value only with
+the pulse is by reading. Both proofs are unbounded (property directed
+reachability, 3 and 22 seconds). The m069 job fails in one step without its
+assumption, and a check that no COMBINE step or start pulse is ever reached
+fails in each job (at steps 56 and 5), so the reads are reachable.
+
+At most two survivors may be waived in ``dv/mutants/waivers.list``, each
+with its reason, and any other survivor fails ``make mutants``.
 
 To see that the proofs can fail, we ran them once on faults that change the
 output, among them a dropped restart on the fast filter's even pair sums
@@ -2820,9 +2843,13 @@ output, among them a dropped restart on the fast filter's even pair sums
 Results
 ~~~~~~~
 
-The last full run of ``make mutants``, in the CI run given under CI time,
-ended as below, on the 51 rows of the table with the line numbers
-traced as above.
+``make mutants NPROC=2`` on the RTL and tests of this release, with its own
+baseline runs, ended as below on the 61 rows of the table, in 2.5 minutes
+and 6.2 minutes of processor time on 8 cores shared with other work. Every
+kill is a failed check of the testbench or an assertion of the RTL, and no
+row moved to another line. The six-core CI run given under CI time ran the
+59 rows of the table before m069 and m070, on the RTL before the prescale
+hold of COMMIT, with the same outcome for them.
 
 .. list-table::
    :header-rows: 1
@@ -2832,58 +2859,48 @@ traced as above.
      - Rows
      - Which and why
    * - killed
-     - 49
-     - every row except the two below
+     - 54
+     - every row except the seven below
    * - equivalent
-     - 1
+     - 5
      - m027, whose extra loop pass writes a pair sum past the end of the
-       array. Its proof passes.
+       array. Its eqy proof passes.
+
+       m066, which changes the reset value of the count ``left``. The count
+       is loaded at every fill start, and before the first one no decision
+       counts, so the reset value is never read. Its SymbiYosys job passes.
+
+       m067, which changes the reset value of the armed ``prescale``. It is
+       loaded at every arming and is read only at a fill start or by a
+       counting decision, both after an arming. Its SymbiYosys job passes.
+
+       m069, which changes the reset value of ``change_left``, the count
+       under a new prescale. It is loaded at every prescale start and fill
+       start, and is read only by the COMBINE step and by a new active
+       prescale, both after a prescale start. Its SymbiYosys job passes
+       under the assumption on control given above.
+
+       m070, which changes the reset value of the prescale that control sends
+       to the snapshot unit. A COMMIT hold loads it before every start pulse,
+       and the unit reads it only with that pulse. Its SymbiYosys job passes.
    * - waived
-     - 1
+     - 2
      - m025, whose extra loop pass writes snapshot words that the same block
        assigns again after the loop, and one word past the bank. It is
        equivalent by reading. A proof of it settled every partition but the
        bank's 188-word shift register, which no engine finished in 7 minutes.
 
-The eight snapshot rows m060 to m067 were added after that run. ``make mutants
-MUTANTS="m060 m061 m062 m063 m064 m065 m066 m067" NPROC=2`` killed five of
-them with ``unit_snap`` seed 1. The three survivors were settled as below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 12 70
-
-   * - Row
-     - Result
-     - Why
-   * - m060, m062 to m065
-     - killed
-     - ``unit_snap`` seed 1 fails
-   * - m061
-     - waived
-     - The reference time's low half is taken one cycle late, so the header
-       words of ``hdq_snap_record`` differ in the second cycle after an
+       m061, which takes the reference time's low half one cycle late, so the
+       header words of ``hdq_snap_record`` differ in the second cycle after an
        accept. The readout reads them only after its start, which needs the
        frozen state and so comes in the third cycle at the earliest. It is
        equivalent by reading. A proof at the level of ``hdq_snap_record`` must
        fail on the header words, and one of the whole unit with its ring was
        not tried.
-   * - m066
-     - equivalent
-     - The count ``left`` is loaded at every fill start, and before the
-       first one no decision counts, so the reset value is never read. Its
-       SymbiYosys job passes.
-   * - m067
-     - equivalent
-     - The armed ``prescale`` is loaded at every arming and is read only at
-       a fill start or by a counting decision, both after an arming, so the
-       reset value is never read. Its SymbiYosys job passes.
 
-``make mutants MUTANTS="m061 m066 m067" NPROC=3`` then reported m061 waived
-and m066 and m067 proved equivalent, 6 seconds each. The six-core CI run of
-this release (see CI time) then ran all 59 rows: 54 killed, 3 proved
-equivalent (m027, m066, m067) and 2 waived (m025, m061), in 1.2 minutes and
-5.1 processor minutes with the test step's passes as the baseline.
+No test can see a reset value that is never read, so m069 and m070 are
+settled by their proofs and their tests (``unit_snap_prescale_commit`` and
+``unit_ctrl``) were left as they are.
 
 On the 53 rows that the table held before m011 and m051 left it, with three
 jobs (``NPROC=3``) on 8 cores shared with other work (a load average of
