@@ -474,11 +474,13 @@ module hdq_snap_decide
   // opens so far by the new divisor N, one quotient bit a cycle, and count the opens after
   // the copy under N in change_left. With remainder r, the count to go is then change_left - r
   // when that is positive and change_left + N - r otherwise. A fill start clears the copy and
-  // the remainder, so the count starts again from it.
+  // the remainder, so the count starts again from it. Both candidates and their compare are
+  // taken a cycle ahead from the next count, so the combine cycle only selects and advances.
   typedef enum logic [2:0] {
     CHANGE_IDLE,
     CHANGE_DIVIDE,
     CHANGE_COMPLEMENT,
+    CHANGE_PREPARE,
     CHANGE_COMBINE,
     CHANGE_READY
   } change_state_e;
@@ -495,7 +497,12 @@ module hdq_snap_decide
   logic          [    PrescaleWidth:0] partial;
   logic          [  PrescaleWidth+1:0] partial_less;
   logic          [  PrescaleWidth-1:0] remainder_next;
-  logic          [  PrescaleWidth-1:0] combined;
+  logic          [  PrescaleWidth-1:0] change_left_next;
+  logic          [  PrescaleWidth-1:0] remainder_kept;
+  logic          [  PrescaleWidth-1:0] complement_kept;
+  logic                                combine_less;
+  logic          [  PrescaleWidth-1:0] combine_less_left;
+  logic          [  PrescaleWidth-1:0] combine_more_left;
 
   assign shadow_divisor = divisor_of(prescale_shadow);
   assign start_left = fill_now ? shadow_divisor : advance(
@@ -505,17 +512,24 @@ module hdq_snap_decide
   assign partial_less = {1'b0, partial} - {2'b00, change_divisor};
   assign remainder_next = partial_less[PrescaleWidth+1] ? partial[PrescaleWidth-1:0] :
       partial_less[PrescaleWidth-1:0];
-  assign combined = (remainder < change_left) ? change_left - remainder : change_left + complement;
+  // Count and remainder as the next cycle holds them
+  assign change_left_next = fill_now ? change_divisor :
+      advance(change_left, PlaceWidth'(counted), change_divisor);
+  assign remainder_kept = fill_now ? '0 : remainder;
+  assign complement_kept = fill_now ? change_divisor : complement;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      change_state   <= CHANGE_IDLE;
-      change_divisor <= PrescaleWidth'(1);
-      change_left    <= PrescaleWidth'(1);
-      divide_steps   <= '0;
-      dividend       <= '0;
-      remainder      <= '0;
-      complement     <= '0;
+      change_state      <= CHANGE_IDLE;
+      change_divisor    <= PrescaleWidth'(1);
+      change_left       <= PrescaleWidth'(1);
+      divide_steps      <= '0;
+      dividend          <= '0;
+      remainder         <= '0;
+      complement        <= '0;
+      combine_less      <= 1'b0;
+      combine_less_left <= '0;
+      combine_more_left <= '0;
     end else if (prescale_start) begin
       change_state   <= CHANGE_DIVIDE;
       change_divisor <= shadow_divisor;
@@ -535,7 +549,13 @@ module hdq_snap_decide
         end
         CHANGE_COMPLEMENT: begin
           complement   <= change_divisor - remainder;
-          change_state <= CHANGE_COMBINE;
+          change_state <= CHANGE_PREPARE;
+        end
+        CHANGE_PREPARE: begin
+          combine_less      <= remainder_kept < change_left_next;
+          combine_less_left <= change_left_next - remainder_kept;
+          combine_more_left <= change_left_next + complement_kept;
+          change_state      <= CHANGE_COMBINE;
         end
         CHANGE_COMBINE: change_state <= CHANGE_READY;
         CHANGE_READY: begin
@@ -544,21 +564,21 @@ module hdq_snap_decide
           end
         end
 
-        // Codes 5 to 7 name no state, so no value reaches this arm
+        // Codes 6 and 7 name no state, so no value reaches this arm
         /* verilator coverage_off */
         default: change_state <= CHANGE_IDLE;
         /* verilator coverage_on */
       endcase
-      if (change_state == CHANGE_COMBINE) begin
-        change_left <= advance(combined, PlaceWidth'(counted), change_divisor);
+      if (change_state == CHANGE_COMBINE && !fill_now) begin
+        change_left <= advance(combine_less ? combine_less_left : combine_more_left,
+                               PlaceWidth'(counted), change_divisor);
       end else begin
-        change_left <= advance(change_left, PlaceWidth'(counted), change_divisor);
+        change_left <= change_left_next;
       end
       if (fill_now) begin
-        change_left <= change_divisor;
-        dividend    <= '0;
-        remainder   <= '0;
-        complement  <= change_divisor;
+        dividend   <= '0;
+        remainder  <= '0;
+        complement <= change_divisor;
       end
     end
   end
