@@ -1125,6 +1125,19 @@ module tb;
         while (period_now() <= last + SNAP_OPEN_DECISION + 2) @(negedge clk);
       end
       if (trial % 8 == 3) command(1'b1, 1'b0, 1'b0);
+      // A quarter of the trials, among those that commit after their opens are decided, keep
+      // opens coming through the hold, so that some are counted in the cycles that take and
+      // combine the remainder
+      if (trial % 4 == 2) begin
+        first = period_now() + 4;
+        if (first <= last) first = last + 1;
+        for (longint period = first; period < first + 20; period++) begin
+          for (int channel = 0; channel < 16; channel++) begin
+            if ($urandom_range(1) == 1) add_open(period, channel, $urandom_range(2));
+          end
+        end
+        last = first + 19;
+      end
       cfg.prescale = 16'(new_prescale);
       commit(cfg);
       // D's opens, up to one on every channel, after the last of the others
