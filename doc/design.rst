@@ -1307,10 +1307,12 @@ pulse to the unit, which copies the counter and divides the copy by N with a
 restoring division, one quotient bit a cycle. Beside it we count the opens
 after the copy under N, from N to go. After 52 steps the remainder ``r`` is
 combined with that count ``s``: the count to go is ``s - r`` when ``r < s``
-and ``s + N - r`` otherwise. This is ready about 55 cycles after the start,
-and it takes over the active count in the cycle the new prescale becomes
-active, the one after the COMMIT completes. A fill start during the hold
-clears the copy and the remainder, so the count starts again from it. For
+and ``s + N - r`` otherwise. Both candidates and the compare are registered a
+cycle ahead from the next value of ``s``, so the combine cycle only selects
+one and adds the opens of that cycle. This is ready about 56 cycles after the
+start, and it takes over the active count in the cycle the new prescale
+becomes active, the one after the COMMIT completes. A fill start during the
+hold clears the copy and the remainder, so the count starts again from it. For
 example, with prescale 5 and three opens counted, a COMMIT of prescale 2
 divides 3 by 2 (``r = 1``). With no open after the copy ``s = 2``, so the
 count to go is 1 and the next open (number 4) is kept. A COMMIT that leaves
@@ -1362,16 +1364,16 @@ The instance and the burst trigger block share their APB front end,
 file decodes a register access in the first access cycle, and the front end
 answers it from flops in the second (``APB_DECODE``, ``APB_RESPOND``), which
 is one wait state. ``hdq_ctrl`` keeps a COMMIT that changes ``SNAP_PRESCALE``
-from the front end for 63 cycles from its setup phase, while the snapshot
-unit works out its prescale count (see Record control),
-and the front end then takes it in its access phase. The register file gives the front end the kind of the
-addressed register (an ``hdq_reg_kind_e`` of ``hdq_pkg``), and PSLVERR follows
-from it in the decode cycle: an unmapped or unaligned address, a write to a
-read-only register or counter, a shadowed write whose value is out of range
-(checked on the byte-merged word), and a refused write-only command. In the
-instance that last case is TIME_SET while not stopped. The write of an access
-that was not refused acts at the end of the access phase, and the byte merge
-of every register write is ``merge_bytes`` of ``hdq_pkg``.
+from the front end for 63 cycles from its setup phase, while the snapshot unit
+works out its prescale count (see Record control), and the front end then
+takes it in its access phase. The register file gives the front end the kind
+of the addressed register (an ``hdq_reg_kind_e`` of ``hdq_pkg``), and PSLVERR
+follows from it in the decode cycle: an unmapped or unaligned address, a write
+to a read-only register or counter, a shadowed write whose value is out of
+range (checked on the byte-merged word), and a refused write-only command. In
+the instance that last case is TIME_SET while not stopped. The write of an
+access that was not refused acts at the end of the access phase, and the byte
+merge of every register write is ``merge_bytes`` of ``hdq_pkg``.
 
 A counter read is recognized by ``hdq_ctrl`` in the setup phase and marked as
 a deferred read, so the front end sends it to ``hdq_rates`` at once

@@ -2884,7 +2884,8 @@ prescale and in its start from control, and their SymbiYosys jobs prove the
 same kind of lemma on the mutated copy. m069 changes the reset value of
 ``change_left``, the count under a new
 prescale in ``hdq_snap_decide``. The count is loaded at every prescale start
-and fill start, and only the COMBINE step and a new active prescale read it.
+and fill start, and only the PREPARE step, which takes the two combine
+candidates, and a new active prescale read it.
 The job binds a checker into ``hdq_snap_decide`` under
 ``formal/hdq_snap_record_formal.sv`` and proves that neither read comes
 before a load. It assumes that the active prescale keeps its reset value up
@@ -2898,7 +2899,7 @@ held in the first cycle, and proves that every start pulse comes after a
 COMMIT hold has loaded the value. That the unit reads the value only with
 the pulse is by reading. Both proofs are unbounded (property directed
 reachability, 3 and 22 seconds). The m069 job fails in one step without its
-assumption, and a check that no COMBINE step or start pulse is ever reached
+assumption, and a check that no PREPARE step or start pulse is ever reached
 fails in each job (at steps 56 and 5), so the reads are reachable.
 
 At most two survivors may be waived in ``dv/mutants/waivers.list``, each
@@ -2944,7 +2945,7 @@ hold of COMMIT, with the same outcome for them.
 
        m069, which changes the reset value of ``change_left``, the count
        under a new prescale. It is loaded at every prescale start and fill
-       start, and is read only by the COMBINE step and by a new active
+       start, and is read only by the PREPARE step and by a new active
        prescale, both after a prescale start. Its SymbiYosys job passes
        under the assumption on control given above.
 

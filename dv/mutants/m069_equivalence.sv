@@ -1,5 +1,6 @@
 // Check of m069, bound into the snapshot decision: the count under a new prescale is loaded
-// at a prescale start or a fill start before a COMBINE or a new active prescale reads it
+// at a prescale start or a fill start before the step that prepares its combine, or a new
+// active prescale, reads it
 module m069_equivalence
   import hdq_pkg::*;
 (
@@ -48,5 +49,5 @@ bind hdq_snap_decide m069_equivalence u_m069_equivalence (
     .prescale_start (prescale_start),
     .fill_now       (fill_now),
     .active_change  (active_change),
-    .combine        (change_state == CHANGE_COMBINE)
+    .combine        (change_state == CHANGE_PREPARE)
 );
