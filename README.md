@@ -305,11 +305,11 @@ held to two cores is under Known issues.
   apart, 0.0515 against 0.1039 at 600 to 1,800 samples), and from 2,000
   counts the two settings are alike. The price is a higher worst deviation
   under 400 counts, where they time pulses that the reset values leave
-  without a sub-sample time. The reset values stay as they are in this release, so
-  software writes the recommended ones. On the double-exponential pulses the
-  reset values miss on seeds 4, 7, 9 and 10 (worst 0.0674) and the tuned
-  values on seeds 2 and 10 (worst 0.0647), one event on a pulse of 204 to
-  274 counts in each. The 24 failing timing runs of `dv/tests/ci.list`, and
+  without a sub-sample time. The reset values stay as they are in this
+  release, so software writes the recommended ones. On the double-exponential
+  pulses the reset values miss on seeds 4, 7, 9 and 10 (worst 0.0674) and the
+  tuned values on seeds 2 and 10 (worst 0.0647), one event on a pulse of 204
+  to 274 counts in each. The 24 failing timing runs of `dv/tests/ci.list`, and
   seeds 5 and 6 of the spaced tests and 3 and 4 of the Poisson test, are
   listed in `dv/tests/known_issues.list` against their check `cfd_timing`
   (the Poisson runs against `cfd_timing` and `cfd_walk` together), so any
