@@ -185,10 +185,10 @@ figures come from the `.ci/run` given below.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Area of the instance, cells plus macros | at most 0.2 mm² | 0.1349 mm² (72,401 µm² logic, 62,519 µm² macros, 447,670 cells) | `make synth` |
-| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +35 ps by the layout estimate, -13 ps with ideal clocks (see Known issues), both after the constraints' 50 ps setup uncertainty | `make synth` |
-| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets and 0 router DRC violations. Setup +147.9 ps (WC) and +737.1 ps (BC), hold +38.8 ps (WC) and +8.4 ps (BC), all after a clock uncertainty of 50 ps for setup and 20 ps for hold, with every input driven by a BUFx4 and every output loaded with 4 fF. 515,729 standard cells after repair (fill cells not counted) on a 440 µm square die, 74 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 21 macros compared at their pins | `make pnr` |
-| Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | snap_force_raw passes bit-exact with the model (20 waveform packets), tvalid, tlast, pready, pslverr, irq and the burst feed's live and lane valid bits known on all 30,611 edges after reset | `make test GATE=1 TEST=snap_force_raw SEED=122` |
+| Area of the instance, cells plus macros | at most 0.2 mm² | 0.1351 mm² (72,613 µm² logic, 62,519 µm² macros, 447,142 cells) | `make synth` |
+| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +45 ps by the layout estimate, -22 ps with ideal clocks (see Known issues), both after the constraints' 50 ps setup uncertainty | `make synth` |
+| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets and 0 router DRC violations. Setup +99.3 ps (WC) and +754.8 ps (BC), hold +32.7 ps (WC) and +8.2 ps (BC), all after a clock uncertainty of 50 ps for setup and 20 ps for hold, with every input driven by a BUFx4 and every output loaded with 4 fF. 513,343 standard cells after repair (fill cells not counted) on a 440 µm square die, 74 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 21 macros compared at their pins | `make pnr` |
+| Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | snap_force_raw passes bit-exact with the model (20 waveform packets), tvalid, tlast, pready, pslverr, irq and the burst feed's live and lane valid bits known on all 30,611 edges after reset. snap_prescale_numbering also passes on the netlist, outputs known on 184,690 edges | `make test GATE=1 TEST=snap_force_raw SEED=122`, `make test GATE=1 TEST=snap_prescale_numbering SEED=136` |
 | Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,511 µm² logic, no macros, 43,640 cells) | `make synth TOP=hdq_burst` |
 | Clock of the burst trigger block, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +28 ps by the layout estimate, +147 ps with ideal clocks, both after the 50 ps setup uncertainty | `make synth TOP=hdq_burst` |
 | Layout of the burst trigger block, WC and BC | as for the instance | 0 unrouted nets and 0 router DRC violations. Setup +665.5 ps (WC) and +970.5 ps (BC), hold +42.1 ps (WC) and +9.0 ps (BC), under the same uncertainty, driving cell and loads as the instance. 51,991 standard cells after repair (fill cells not counted) on a 116 µm square die, 64.8 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free | `make pnr TOP=hdq_burst` |
@@ -365,22 +365,27 @@ held to two cores is under Known issues.
   trim. The specification states this timing.
 - The scrub index, the correction counter and IRQ_STATUS of the instance's
   triplicated configuration are single copies.
-- Hold slack at the fast corner is +8.4 ps after layout of the instance and
+- Hold slack at the fast corner is +8.2 ps after layout of the instance and
   +9.0 ps for the burst trigger block, on top of the 20 ps hold uncertainty
   of the constraints. Layout repairs hold to a margin of 10 ps
   (`HOLD_SLACK_MARGIN` in the layout settings), and routing takes a little of
   it back. The uncertainty, the BUFx4 driving cell and
   the 4 fF loads are the project's own estimate of what the ASIC gives the
   instance's ports, and the ASIC's own figures must replace them.
-- The instance misses the clock with ideal clocks after synthesis, by 13 ps
-  after the 50 ps setup uncertainty, on one path from the `tready` input
-  through the scheduler's grant into the spectrum credit counter (`make
-  synth`). The layout estimate of the same run gives +35 ps, and layout
-  leaves +147.9 ps at WC, so no path fails after layout. Two attempts at the paths that synthesis put first on this release
-  (the baseline's staged block start and the admission thresholds, then the
-  snapshot prescale count) moved the worst ideal-clock path from -47 ps to
-  -9 ps and then to this one. Synthesis spends any slack it finds on area, so
-  an RTL change on one path moves the figure to the next.
+- The instance misses the clock with ideal clocks after synthesis, by 22 ps
+  after the 50 ps setup uncertainty (`make synth`). The worst path runs from
+  the snapshot unit's fill start to its record end (`record_last` in
+  `hdq_snap_record`) through an enable net of 115 loads that synthesis leaves
+  to layout repair, and the next, at -10 ps, from the decision step through
+  the count of its opens into the prescale count's combine candidates. The
+  layout estimate of the same run gives +45 ps, and layout leaves +99.3 ps at
+  WC, so no path fails after layout. The prescale count's combine was the
+  worst path at -72 ps until its candidates were registered a cycle ahead.
+  Two earlier attempts at the paths that synthesis put first (the baseline's
+  staged block start and the admission thresholds, then the snapshot
+  prescale count) moved the figure from -47 ps to -9 ps, and later releases
+  left it at -13 ps. Synthesis spends any slack it finds on area, so an RTL
+  change on one path moves the figure to the next.
 - The burst proofs leave free the test verdicts, the averages, the latches
   and the record, and prove the windows at levels 0 to 3 only. They rest on
   assumptions about when settings change (at a boundary or while disabled)
