@@ -1325,9 +1325,10 @@ candidates decided from period ``a`` on are numbered 1, 2 and so on, in the
 order above and whatever the state of the unit until it is idle or arms
 again, and those whose number is a multiple of N are kept.
 The others are dropped by the prescale and counted nowhere. FORCE and burst
-candidates are always kept. The numbering is exact up to number
-``2^52 - 1``, which at 16 open candidates a period takes ``2^48`` sample
-periods from ``a``.
+candidates are always kept. A COMMIT that changes SNAP_PRESCALE after more
+than ``2^52 - 1`` opens have been numbered since ``a`` (at 16 a period, at
+least ``2^48`` sample periods) continues the numbering under the new
+prescale from their number modulo ``2^52``.
 
 Ready rule and even start. A record always starts on an even ring count. For
 a kept candidate, the PRE used is ``PRE`` when ``P(r) - PRE`` is even and
