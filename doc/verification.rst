@@ -2912,13 +2912,11 @@ output, among them a dropped restart on the fast filter's even pair sums
 Results
 ~~~~~~~
 
-``make mutants NPROC=2`` on the RTL and tests of this release, with its own
-baseline runs, ended as below on the 61 rows of the table, in 2.5 minutes
-and 6.2 minutes of processor time on 8 cores shared with other work. Every
-kill is a failed check of the testbench or an assertion of the RTL, and no
-row moved to another line. The six-core CI run given under CI time ran the
-59 rows of the table before m069 and m070, on the RTL before the prescale
-hold of COMMIT, with the same outcome for them.
+The mutants step of the six-core CI run given under CI time ended as below
+on the 61 rows of the table, in 1.4 minutes and 3.1 minutes of processor
+time, with the test step's passes as its baseline. Every kill is a failed
+check of the testbench or an assertion of the RTL, and no row moved to
+another line.
 
 .. list-table::
    :header-rows: 1
@@ -3471,12 +3469,12 @@ The measured figures are in the README, produced by ``make test``,
 CI time
 -------
 
-The last full run went on a clean clone of commit e7b8cba with ``HOME``
+The last full run went on a clean clone of commit 83cf014 with ``HOME``
 unset, held to six cores of the 8-core machine
 (``taskset -c 2-7 env -u HOME CI=true bash .ci/run``), while a second run of
 the same commit held the other two (``taskset -c 0,1``). Both ran beside
-each other, so each was slowed by the other's memory traffic, and no 8-core
-figure was measured.
+each other for all but the first ten minutes of the two-core run, so each
+was slowed by the other's memory traffic, and no 8-core figure was measured.
 
 .. list-table::
    :header-rows: 1
@@ -3487,46 +3485,46 @@ figure was measured.
      - Processor (min)
    * - readme
      - PASS
-     - 0.2
-     - 0.2
+     - 0.1
+     - 0.1
    * - lint
      - PASS
-     - 0.7
-     - 0.6
+     - 0.4
+     - 0.4
    * - elab
      - PASS
-     - 0.1
-     - 0.1
+     - 0.0
+     - 0.0
    * - model-test
      - PASS
-     - 0.6
-     - 0.6
-   * - test (175 runs: 161 passed, 14 known issues)
+     - 0.3
+     - 0.3
+   * - test (194 runs: 169 passed, 25 known issues)
      - PASS
-     - 38.3
-     - 82.8
-   * - coverage (58 runs, their Verilator builds included)
+     - 25.0
+     - 50.7
+   * - coverage (66 runs, their Verilator builds included)
      - PASS
-     - 80.5
-     - 198.5
+     - 43.7
+     - 119.8
    * - formal (28 tasks)
      - PASS
-     - 30.0
-     - 17.4
-   * - mutants (59 rows)
+     - 19.6
+     - 10.8
+   * - mutants (61 rows)
      - PASS
-     - 1.5
-     - 6.2
+     - 1.4
+     - 3.1
    * - all steps
      -
-     - 82.0
-     - 306.4
+     - 45.0
+     - 185.3
 
-The run held to two cores passed every step in 108.9 minutes with 216.7
-minutes of processor time, against the aim of 60: coverage took 66.4 minutes
-wall and 120.9 processor minutes, the tests 76.1, the proofs 15.2 and the
-faults 3.0 processor minutes. The figures below this point are from earlier
-runs.
+The run held to two cores passed every step in 74.6 minutes with 147.9
+minutes of processor time, against the aim of 60: the tests took 72.2
+minutes wall and 53.6 processor minutes, coverage 42.6 and 79.5, the proofs
+58.2 and 11.0, and the faults 3.2 processor minutes. The figures below this
+point are from earlier runs.
 
 ``.ci/run`` starts the README's test command, lint, elab, the model's
 tests, the coverage run and the proofs together. The tests follow once the

@@ -207,55 +207,50 @@ figures come from the `.ci/run` given below.
 | Timing, the pulses 1,200 samples apart at the reset settings | as above | missed. Worst over seeds 1 to 4 by height: 0.0720 to 0.0822 under 400 counts (7 to 9 timed events a run), 0.0452 to 0.0934 at 400 to 700, 0.0407 to 0.0661 at 700 to 2,000, 0.0316 to 0.0374 from 2,000. 41 to 50 of 320 events a run (12.8 to 15.6 %, up to 354 counts) NO_CFD. Walk at most 0.0113 | `make test TEST=cfd_reference_shape SEED=n`, n = 1 to 4 |
 | Timing, the testbench's double-exponential pulses (150 ns rise constant) of 200 to 15,000 counts at random sub-sample arrivals, no noise | as above | missed on some seeds (see Known issues). Reset settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Every event timed, walk at most 0.0054, rms 0.019 on every run | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
-| Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | 161 passed and 14 known issues (the timing runs of Known issues, each failing its `cfd_timing` check alone) of 175 runs | `make test` |
+| Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | 169 passed and 25 known issues (the timing runs and `snap_cut_period_arm` of Known issues, each failing only the checks its row names) of 194 runs | `make test` |
 | Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound, snapshot unit on a small ring) | all pass, unbounded where the block has it | 28 tasks passed, unbounded or bounded as `doc/verification.rst` states for each | `make formal` |
 | Planted faults, one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 61 rows: 54 killed, 5 proved equivalent (m027, m066, m067, m069, m070), 2 waived (m025, m061) | `make mutants` |
-| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.7 % of lines (5,648 of 5,666) and 99.1 % of branches (1,870 of 1,887), 366 of 369 cover points and bins, the other 3 listed as unreached with their reason | `make coverage` |
+| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.7 % of lines (5,720 of 5,738) and 99.2 % of branches (1,903 of 1,919), 366 of 369 cover points and bins, the other 3 listed as unreached with their reason | `make coverage` |
 
-`.ci/run` on a clean clone of commit e7b8cba with HOME unset, held to six
-cores of the 8-core machine (`taskset -c 2-7`), passed every step in 82.0
-minutes with 306.4 minutes of processor time, while a second run of the same
-commit held the other two cores. Later commits change the snapshot unit
-testbench's case endings and the documents, and add to the CI list ten runs
-of the timing tests on pulses spaced as at 200 kcps, which that run did not
-hold. Run on their own, each of the ten fails its `cfd_timing` check alone
-and counts as a known issue, so the list now holds 185 runs and 24 known
-issues. The planted-fault figure is from `make mutants NPROC=2` on this
-commit, whose table adds m069 and m070 to the 59 rows of that run. The run
-held to two cores is under Known issues.
+`.ci/run` on a clean clone of commit 83cf014 with HOME unset, held to six
+cores of the 8-core machine (`taskset -c 2-7`), passed every step in 45.0
+minutes with 185.3 minutes of processor time, while a second run of the same
+commit held the other two cores (under Known issues). The later commits
+change documents only. The burst trigger block's synthesis, layout and
+gate-level figures were measured again on that commit and came out as
+before.
 
 | Step (`taskset -c 2-7 env -u HOME CI=true bash .ci/run`) | Result | Wall (min) | Processor (min) |
 |---|---|---|---|
-| readme | PASS | 0.2 | 0.2 |
-| lint | PASS | 0.7 | 0.6 |
-| elab | PASS | 0.1 | 0.1 |
-| model-test | PASS | 0.6 | 0.6 |
-| test (175 runs) | PASS | 38.3 | 82.8 |
-| coverage (58 runs) | PASS | 80.5 | 198.5 |
-| formal (28 tasks) | PASS | 30.0 | 17.4 |
-| mutants (59 rows) | PASS | 1.5 | 6.2 |
-| all steps, six cores | | 82.0 | 306.4 |
+| readme | PASS | 0.1 | 0.1 |
+| lint | PASS | 0.4 | 0.4 |
+| elab | PASS | 0.0 | 0.0 |
+| model-test | PASS | 0.3 | 0.3 |
+| test (194 runs) | PASS | 25.0 | 50.7 |
+| coverage (66 runs) | PASS | 43.7 | 119.8 |
+| formal (28 tasks) | PASS | 19.6 | 10.8 |
+| mutants (61 rows) | PASS | 1.4 | 3.1 |
+| all steps, six cores | | 45.0 | 185.3 |
 
 ## Known issues
 
 - `.ci/run` misses the aim of at most 60 minutes on 2 cores. The run of
-  commit e7b8cba held to two cores (`taskset -c 0,1`, beside the six-core
-  run) passed every step in 108.9 minutes with 216.7 minutes of processor
-  time: coverage 66.4 minutes wall and 120.9 processor minutes, the test
-  step 76.1 processor minutes, proofs 15.2 and faults 3.0. The six-core run
-  of the same commit took 82.0 minutes and 306.4 processor minutes, its
-  coverage 198.5, on a machine loaded by both runs, so no 8-core figure was
-  measured. Two earlier attempts went after the cost: the first took the
+  commit 83cf014 held to two cores (`taskset -c 0,1`, beside the six-core
+  run for all but its first ten minutes) passed every step in 74.6 minutes
+  with 147.9 minutes of processor time: the test step 72.2 minutes wall and
+  53.6 processor minutes, coverage 42.6 and 79.5, proofs 58.2 and 11.0, and
+  faults 3.2 processor minutes. At two cores the processor time alone needs
+  74 minutes, so the aim needs the runs themselves shorter, not a better
+  packing. Two earlier attempts went after the cost: the first took the
   testbench out of Verilator's line coverage, flipped the settings copies
   with nonblocking writes and compiled the burst coroutines at -O0; the
   second added short forms of two long coverage runs, left the top-level
   Verilator build ungrouped and chose the coverage list again. The steps
-  share one pool of core slots with every run held to one core. The relock,
-  snapshot-arming, restart and timing tests added 19 tests and 14 coverage
-  runs since then. The coverage runs of the top-level testbench are still
-  most of the cost, and shorter scenarios for its longest runs
-  (`spectra_sink_stall_short`, `sink_stall_eng_period`,
-  `spectra_commit_mid_integration`, `spectra_ecc`) are the next step.
+  share one pool of core slots with every run held to one core. The coverage
+  runs of the top-level testbench are still most of the cost, and shorter
+  scenarios for its longest runs (`spectra_sink_stall_short`,
+  `sink_stall_eng_period`, `spectra_commit_mid_integration`, `spectra_ecc`)
+  are the next step.
 - The timing target of 1/16 sample for every event is missed on pulses
   shaped like the reference document's (a 34-sample straight edge), at both
   settings tried and at every spacing tried. The timing rows of Measured
