@@ -924,9 +924,7 @@ def check_prescale_change(run, expected, failures):
         if not periods:
             continue
         period = periods[0]
-        commits = [cycle for cycle, address, data in writes if address == COMMIT_ADDRESS and data & 1 and cycle < act]
-        shadow = [data for cycle, address, data in writes if address == SNAP_PRESCALE_ADDRESS and cycle < commits[-1]]
-        prescale = shadow[-1] & 0xFFFF
+        prescale = _shadow_prescale(writes, act)
         fill_start = timeline.first_starting_at(previous + 1)
         numbered = sum(1 for decided in first_opens if fill_start <= decided < period) + 1
         counted = [what for decided, _, what in epoch.snapshots.counts if decided == period]

@@ -484,6 +484,22 @@ SNAP_RELOCK_SPACING = 4000
 SNAP_SQUARE = 3
 
 
+def _relock_round(plan, first, index, locked, actual, phase, cycles):
+    """Squares of one relock round on all 16 channels, opening so that their
+    decisions fall in D - 1, D and D + 1; returns the REALIGN period and edge."""
+    start = first + SNAP_RELOCK_SPACING * index
+    act_period = start + 1500
+    decided = act_period + 1
+    act = CYCLES_PER_SAMPLE * act_period + locked
+    assert act % CYCLES_PER_SAMPLE == phase
+    assert (actual - locked) % CYCLES_PER_SAMPLE == cycles
+    for lane in range(4):
+        for slot, before in enumerate(SNAP_OPEN_BEFORE):
+            period, source = _appearing(decided - before, slot, locked, actual)
+            _square(plan, 4 * lane + source, period, SNAP_SQUARE)
+    return act_period, act
+
+
 def snap_realign_short_period(seed):
     # FIXED mode with RISE_QUAL 1, a record filling after a FORCE, and a
     # phase slip of all lanes. REALIGN acts in the first cycle of old period
@@ -495,16 +511,7 @@ def snap_realign_short_period(seed):
     first = FIRST_PULSE + 1000
     plan = Plan(first + SNAP_RELOCK_SPACING * len(SNAP_RELOCKS) + 2000, skew=(SNAP_RELOCKS[0][0],) * 4)
     for index, (locked, actual, phase, cycles, prescale) in enumerate(SNAP_RELOCKS):
-        start = first + SNAP_RELOCK_SPACING * index
-        act_period = start + 1500
-        decided = act_period + 1
-        act = CYCLES_PER_SAMPLE * act_period + locked
-        assert act % CYCLES_PER_SAMPLE == phase
-        assert (actual - locked) % CYCLES_PER_SAMPLE == cycles
-        for lane in range(4):
-            for slot, before in enumerate(SNAP_OPEN_BEFORE):
-                period, source = _appearing(decided - before, slot, locked, actual)
-                _square(plan, 4 * lane + source, period, SNAP_SQUARE)
+        act_period, act = _relock_round(plan, first, index, locked, actual, phase, cycles)
         plan.params.update({f"force_at_{index}": act_period - 400, f"gap_at_{index}": CYCLES_PER_SAMPLE * (act_period - 30) + 1,
                             f"act_{index}": act, f"burst_{index}": act + 1, f"prescale_{index}": prescale})
         for lane in range(4):
@@ -529,16 +536,7 @@ def snap_cut_period_arm(seed):
     plan = Plan(first + SNAP_RELOCK_SPACING * len(SNAP_CUT_ARMS) + 2000, skew=(SNAP_CUT_ARMS[0][0],) * 4)
     last = len(SNAP_CUT_ARMS) - 1
     for index, (locked, actual, phase, cycles, prescale) in enumerate(SNAP_CUT_ARMS):
-        start = first + SNAP_RELOCK_SPACING * index
-        act_period = start + 1500
-        decided = act_period + 1
-        act = CYCLES_PER_SAMPLE * act_period + locked
-        assert act % CYCLES_PER_SAMPLE == phase
-        assert (actual - locked) % CYCLES_PER_SAMPLE == cycles
-        for lane in range(4):
-            for slot, before in enumerate(SNAP_OPEN_BEFORE):
-                period, source = _appearing(decided - before, slot, locked, actual)
-                _square(plan, 4 * lane + source, period, SNAP_SQUARE)
+        act_period, act = _relock_round(plan, first, index, locked, actual, phase, cycles)
         # D starts at act + 4: an ARM completing at act + 5 acts in M(D) + 2,
         # and a FORCE completes in M(D) + 2 at act + 6
         plan.params.update({f"force_at_{index}": act_period - 400, f"gap_at_{index}": CYCLES_PER_SAMPLE * (act_period - 30) + 1,
