@@ -1082,13 +1082,6 @@ def check_prescale_random(run, expected, failures):
 SNAP_PRESCALE_MOST = 65535
 
 
-def _active_prescale(writes, cycle):
-    """SNAP_PRESCALE of the settings active in `cycle`, from the last COMMIT before it."""
-    commits = [at for at, address, data in writes if address == COMMIT_ADDRESS and data & 1 and at < cycle]
-    shadow = [data for at, address, data in writes if address == SNAP_PRESCALE_ADDRESS and commits and at < commits[-1]]
-    return shadow[-1] & 0xFFFF if shadow else 1
-
-
 def check_rearm_settings(run, expected, failures):
     """CONTINUOUS re-armings in each cycle from M(D) to M(D) + 3 of a period D that decides
     opens, each after a record taken under SNAP_PRESCALE 1 and a COMMIT of 65535. Up to
@@ -1111,7 +1104,7 @@ def check_rearm_settings(run, expected, failures):
         arming = record.done + 1
         period = timeline.sample_at(arming)
         offset = arming - int(timeline.edge_of(period))
-        prescale = _active_prescale(writes, arming)
+        prescale = _shadow_prescale(writes, arming)
         counted = [what for decided, _, what in epoch.snapshots.counts if decided == period]
         print(f"rearm settings: record {record.sequence} re-arms at M(D) + {offset} of period {period} "
               f"with prescale {prescale}, {opens.get(period, 0)} opens decided in D, the model counts {counted}")
