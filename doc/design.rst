@@ -1286,6 +1286,15 @@ relock that cuts the period short ends the decision at the next tap start.
 The steps done so far are reported, and the opens of the lanes still to come
 are not decided, as the specification states.
 
+We count the fill start, the end of a SINGLE record and the period of a FORCE
+in tap starts, and the tap start of period ``n`` is in cycle ``M(n) + 3``.
+After a cut period ``D`` they therefore place a change of state or a FORCE
+as if ``D + 1`` had started in ``M(D) + 4``. For example, with ``D`` cut to
+two cycles, an arming in ``M(D) + 3`` (the tap start of ``D``) has its fill
+start at ``D + 1``, although ``D + 1`` started in ``M(D) + 2``. The settings
+are loaded at the tap start of each decision, so those of ``D + 1`` follow
+its real start and come from an arming up to ``M(D + 1) + 2``.
+
 The prescale count is the number of opens still to go before the next kept
 one (``left``). Opens are numbered from a fill start to the next one, but the
 decisions between an arming and its fill start take the new prescale, so the

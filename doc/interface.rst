@@ -1318,7 +1318,10 @@ A relock can make the last period of the old grid shorter than four cycles
 (see Frame lock). If that period is ``D`` and lasts ``k`` cycles (1 to 3),
 the decision of ``D`` takes the FORCE, the bursts and the opens of lanes 0 to
 ``k - 1`` as usual, and the opens of lanes ``k`` to 3 are not decided and
-counted nowhere, not even by the prescale.
+counted nowhere, not even by the prescale. For the rules of Arming and the
+reference of a FORCE, ``M(D + 1)`` then counts as ``M(D) + 4``. The decision
+of ``D + 1`` still takes the settings of the last arming in a cycle up to
+``M(D + 1) + 2``.
 
 Prescale. ``SNAP_PRESCALE`` (N) keeps one open candidate in N. The open
 candidates decided from period ``a`` on are numbered 1, 2 and so on, in the
