@@ -252,6 +252,24 @@ class Timeline:
             sample += 1
         return max(0, sample)
 
+    def counted_edge_of(self, sample: int) -> int:
+        """M(p) as the rules of Arming and the reference of a FORCE count it.
+
+        The period after one that a relock cut to one to three cycles counts
+        as starting four cycles after the cut period.
+        """
+        edge = self.edge_of(sample)
+        if any(start == sample for start, _ in self.segments[1:]):
+            edge = max(edge, self.edge_of(sample - 1) + CYCLES_PER_SAMPLE)
+        return edge
+
+    def first_counted_at(self, edge: int) -> int:
+        """First sample period whose counted start is at or after this edge."""
+        sample = self.first_starting_at(edge)
+        if sample > 0 and self.counted_edge_of(sample - 1) >= edge:
+            sample -= 1
+        return sample
+
     def edge_of(self, sample, slot: int = 0):
         if not self.moved():
             return self.first_edge + CYCLES_PER_SAMPLE * sample + slot

@@ -181,7 +181,7 @@ def candidates(results, timeline, commands, bursts, samples: int) -> list[Candid
     for cycle, data, _ in commands:
         if data & config.CMD_SNAP_FORCE:
             # FORCE writes whose references fall in one period make one candidate
-            reference = timeline.first_starting_at(cycle + FORCE_DELAY)
+            reference = timeline.first_counted_at(cycle + FORCE_DELAY)
             if reference not in forced:
                 forced.add(reference)
                 found.append(Candidate(SOURCE_FORCE, reference, reference, cycle=cycle))
@@ -276,7 +276,7 @@ class _Unit:
             self._arm(end)
         else:
             self._state(end, end, "idle")
-            self.pending.append((self.context.timeline.first_starting_at(end + 1), None, end))
+            self.pending.append((self.context.timeline.first_counted_at(end + 1), None, end))
 
     def advance(self, cycle: int) -> None:
         self._match_until(cycle)
@@ -287,7 +287,7 @@ class _Unit:
 
     def _arm(self, cycle: int) -> None:
         settings = _settings_at(self.context.system_changes, cycle).snap
-        fill_start = self.context.timeline.first_starting_at(cycle + 1)
+        fill_start = self.context.timeline.first_counted_at(cycle + 1)
         self.pending.append((fill_start, settings, cycle))
         self.result.armings.append((cycle, fill_start, settings))
 
@@ -303,7 +303,7 @@ class _Unit:
             self.opens_numbered = 0
             if self.held is not None:
                 # accepted before the fill start of an arming that was under way
-                self.held.dropped = self.context.timeline.edge_of(fill_start)
+                self.held.dropped = self.context.timeline.counted_edge_of(fill_start)
                 self.held.packets = [packet for packet in self.held.packets if packet.observed is not None]
                 self.result.cases.add("a record dropped at the fill start")
                 self.held = None
@@ -314,7 +314,7 @@ class _Unit:
                 self.state = "armed"
                 self.fill_start = fill_start
             # STATUS may show the new state from the arming cycle on
-            self._state(arming, self.context.timeline.edge_of(fill_start))
+            self._state(arming, self.context.timeline.counted_edge_of(fill_start))
 
     def command(self, cycle: int) -> None:
         """SNAP_ARM or SNAP_ABORT written in `cycle`: drop what is not on the stream, then arm.
@@ -326,7 +326,7 @@ class _Unit:
         act = cycle + COMMAND_ACT
         self.advance(act)
         # an earlier arming whose fill start has come has already dropped the held record
-        self.take_armings(self.context.timeline.sample_at(act))
+        self.take_armings(self.context.timeline.first_counted_at(act + 1) - 1)
         record = self.held
         waited = self.last_matched if self.last_matched is not None and self.last_matched.observed.last_cycle >= act else None
         if waited is None and record is not None:
@@ -369,6 +369,11 @@ class _Unit:
         # the state it finds is the one before that arming. A record whose last
         # word is accepted by then re-arms by then.
         self._finish(cycle + DECISION_SETTINGS + 1)
+        # After a cut period, whose next period counts as starting at M(D) + 4,
+        # such a record's end can change the state that D + 1 sees as well.
+        self.take_armings(period)
+        if self.state == "idle":
+            return
         settings, latest = self.settings, None
         for _, taken, arming in self.pending:
             if taken is not None and arming <= cycle + DECISION_SETTINGS and (latest is None or arming >= latest):

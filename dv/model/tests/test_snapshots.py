@@ -35,8 +35,8 @@ def settings(**changes):
     return SystemConfig(snap=snap)
 
 
-def run(results, changes, commands=(), bursts=(), departures=(), stream=(), flips=(), loads=(), realigns=(), pattern=()):
-    timeline = Timeline(0)
+def run(results, changes, commands=(), bursts=(), departures=(), stream=(), flips=(), loads=(), realigns=(), pattern=(), timeline=None):
+    timeline = timeline or Timeline(0)
     scale = TimeScale()
     scale.loads = list(loads)
     notes = []
@@ -321,6 +321,73 @@ def test_a_period_cut_by_a_relock_decides_the_opens_of_its_first_lanes_only():
     # period 10,000 lasts two cycles: channel 1 (lane 0) is decided, channel 9 (lane 2) is not
     assert [record.candidate.channel for record in result.records] == [1]
     assert len(result.counts) == 1
+
+
+# old period 12,605 starts at 50,420 and a relock cuts it to `cut` cycles
+CUT_PERIOD = 12_605
+
+
+def cut_timeline(cut):
+    return Timeline(0, [(CUT_PERIOD + 1, 4 * CUT_PERIOD + cut)])
+
+
+@pytest.mark.parametrize("cut", [1, 2, 3])
+def test_the_period_after_a_cut_period_counts_as_starting_four_cycles_after_it(cut):
+    timeline = cut_timeline(cut)
+    start = 4 * CUT_PERIOD
+    assert timeline.edge_of(CUT_PERIOD + 1) == start + cut
+    assert timeline.counted_edge_of(CUT_PERIOD + 1) == start + 4
+    assert timeline.counted_edge_of(CUT_PERIOD + 2) == start + cut + 4
+    assert timeline.counted_edge_of(CUT_PERIOD) == start
+    assert [timeline.first_counted_at(start + offset) for offset in range(6)] == [CUT_PERIOD] + [CUT_PERIOD + 1] * 4 + [CUT_PERIOD + 2]
+    assert timeline.first_starting_at(start + cut + 1) == CUT_PERIOD + 2
+    # a grid that never moved counts every period from its own start
+    assert Timeline(0).first_counted_at(start + 1) == Timeline(0).first_starting_at(start + 1) == CUT_PERIOD + 1
+
+
+@pytest.mark.parametrize("cut", [1, 2, 3])
+@pytest.mark.parametrize("offset", [0, 1, 2, 3, 4])
+def test_an_arming_after_a_cut_period_fills_from_the_next_period_up_to_three_cycles_into_it(cut, offset):
+    # channel 1 opens twice under prescale 5, and the second open is decided
+    # in D + 1. A SNAP_ARM acts in M(D) + offset: up to M(D) + 3 it fills from
+    # D + 1 and the open is number 1 of the new fill, later it is number 2.
+    results = [channel(number, qualified=(12_000, CUT_PERIOD + 1 - 6) if number == 1 else ()) for number in range(16)]
+    system = settings(captures=((1, True),) + ((0, False),) * 3, mode=config.SNAP_SINGLE, trig_mask=0x2, prescale=5, pre=10, length=64)
+    commands = [(4000, config.CMD_SNAP_ARM, {}), (4 * CUT_PERIOD + offset - 1, config.CMD_SNAP_ARM, {})]
+    result, notes = run(results, [(-1, system)], commands=commands, timeline=cut_timeline(cut))
+    assert not notes
+    fill_start = CUT_PERIOD + 1 if offset <= 3 else CUT_PERIOD + 2
+    assert [(cycle, fill) for cycle, fill, _ in result.armings][1:] == [(4 * CUT_PERIOD + offset, fill_start)]
+    assert [(period, number) for period, _, number, _ in result.numbered] == [(12_006, 1), (CUT_PERIOD + 1, 1 if offset <= 3 else 2)]
+    assert not result.counts
+
+
+@pytest.mark.parametrize("cut", [1, 2, 3])
+@pytest.mark.parametrize("offset", [0, 1, 2, 3])
+def test_a_force_after_a_cut_period_takes_the_next_period_up_to_two_cycles_into_it(cut, offset):
+    results = [channel(number) for number in range(16)]
+    system = settings(captures=((2, True),) + ((0, False),) * 3, mode=config.SNAP_SINGLE, pre=0, length=64)
+    commands = [(4000, config.CMD_SNAP_ARM, {}), (4 * CUT_PERIOD + offset, config.CMD_SNAP_FORCE, {})]
+    result, notes = run(results, [(-1, system)], commands=commands, timeline=cut_timeline(cut))
+    assert not notes
+    [record] = result.records
+    reference = CUT_PERIOD + 1 if offset <= 2 else CUT_PERIOD + 2
+    assert (record.candidate.reference, record.candidate.decision) == (reference, reference)
+
+
+@pytest.mark.parametrize("offset, counted", [(2, []), (3, []), (4, ["missed"])])
+def test_a_single_record_ending_after_a_cut_period_is_seen_by_the_next_period_up_to_three_cycles_into_it(offset, counted):
+    # the record of channel 2's first open ends in M(D) + offset of a
+    # two-cycle D, and the second open is decided in D + 1
+    results = [channel(number, qualified=(12_000, CUT_PERIOD + 1 - 6) if number == 2 else ()) for number in range(16)]
+    system = settings(captures=((2, True), (0, False), (0, False), (0, False)), mode=config.SNAP_SINGLE, trig_mask=0x4, pre=10, length=32)
+    timeline = cut_timeline(2)
+    first, _ = run(results, [(-1, system)], commands=[(4000, config.CMD_SNAP_ARM, {})], timeline=timeline)
+    packet = first.records[0].packets[0]
+    done = 4 * CUT_PERIOD + offset - 1
+    stream = [packets.decode_packet(packet.words, done - len(packet.words) + 1, done)]
+    result, notes = run(results, [(-1, system)], commands=[(4000, config.CMD_SNAP_ARM, {})], departures=stream, timeline=timeline)
+    assert not notes and [what for _, _, what in result.counts][1:] == counted
 
 
 @pytest.mark.parametrize("second", [config.CMD_SNAP_ARM, config.CMD_SNAP_ABORT])
