@@ -634,11 +634,11 @@ gate level.
        the old period ``D`` is cut to one and to two cycles and a SNAP_ARM
        acts in ``M(D) + 2``, which lies in ``D + 1``. In a third round ``D``
        is cut to one cycle and a SNAP_FORCE completes in ``M(D) + 2``
-     - the arming's fill start at ``D + 2``, so that the opens of ``D + 1``
-       are numbered from the earlier fill start under the new prescale, and
-       the FORCE's reference at ``D + 2`` (``cut_period_arm``), SNAP_MISSED
-       and SNAP_CAPTURES after each round and every packet against the
-       model. A known issue on ``stream`` (see Known issues in the README)
+     - the arming's fill start at ``D + 1``, since ``M(D + 1)`` counts as
+       ``M(D) + 4``, so that the opens of ``D + 1`` are numbered from 1 under
+       the new prescale, and the FORCE's reference at ``D + 1``
+       (``cut_period_arm``), SNAP_MISSED and SNAP_CAPTURES after each round
+       and every packet against the model
      - an arming and a FORCE in a period cut by a relock
    * - ``snap_budget_zero_mid_packet``
      - WAVE_BUDGET 450, a four-packet record, WAVE_BUDGET 0 committed in

@@ -868,7 +868,8 @@ CMD_SNAP_ARM = 0x08
 CMD_SNAP_FORCE = 0x10
 CMD_SNAP_ABORT = 0x20
 SOURCE_FORCE = 1
-# first sample period of a FORCE written in w: the first with M(r) >= w + 2
+# first sample period of a FORCE written in w: the first with M(r) >= w + 2, where the
+# period after a cut period counts as starting four cycles after it
 FORCE_DELAY = 2
 # an open qualified at q is decided in period q + 6
 OPEN_DECISION = 6
@@ -891,7 +892,7 @@ def check_arm_twice(run, expected, failures):
             continue
         if kind not in (CMD_SNAP_ARM, CMD_SNAP_ABORT):
             continue
-        reference = timeline.first_starting_at(cycle + FORCE_DELAY)
+        reference = timeline.first_counted_at(cycle + FORCE_DELAY)
         offset = second - int(timeline.edge_of(reference))
         name = "SNAP_ARM" if kind == CMD_SNAP_ARM else "SNAP_ABORT"
         decided = [what for period, _, what in epoch.snapshots.counts if period == reference]
@@ -925,7 +926,7 @@ def check_prescale_change(run, expected, failures):
             continue
         period = periods[0]
         prescale = _shadow_prescale(writes, act)
-        fill_start = timeline.first_starting_at(previous + 1)
+        fill_start = timeline.first_counted_at(previous + 1)
         numbered = sum(1 for decided in first_opens if fill_start <= decided < period) + 1
         counted = [what for decided, _, what in epoch.snapshots.counts if decided == period]
         offset = act - int(timeline.edge_of(period))
@@ -978,7 +979,7 @@ def check_prescale_numbering(run, expected, failures):
         period = periods[0]
         before = _shadow_prescale(writes, previous_write)
         after = _shadow_prescale(writes, write)
-        fill_start = timeline.first_starting_at(previous + 1)
+        fill_start = timeline.first_counted_at(previous + 1)
         numbered = sum(1 for decided in decisions if fill_start <= decided < period) + 1
         offset = act - int(timeline.edge_of(period))
         prescale = after if offset <= 2 else before
@@ -1125,17 +1126,18 @@ def check_rearm_settings(run, expected, failures):
 
 def check_cut_period_arm(run, expected, failures):
     """A relock cuts an old period D to one or two cycles, and a SNAP_ARM acts, or a SNAP_FORCE
-    write completes, in M(D) + 2, which lies in D + 1. The arming's fill start and the FORCE's
-    reference are D + 2, so the opens decided in D + 1 still take the earlier fill start."""
+    write completes, in M(D) + 2, which lies in D + 1. M(D + 1) counts as M(D) + 4 for both, so
+    the fill start and the FORCE's reference are D + 1, and the opens decided in D + 1 are
+    numbered from 1 under the new arming's prescale."""
     if expected is None:
         failures.error("no model prediction, so the cut periods are unknown")
         return
     epoch = last_epoch(expected)
     timeline = epoch.timeline
+    snapshots = epoch.snapshots
     commands = [(cycle, data) for cycle, address, data in run.register_writes()
                 if address == CMD_ADDRESS and cycle >= run.last_release]
-    decided = {int(qualified) + OPEN_DECISION for result in epoch.channels for qualified in result.qualified}
-    references = {record.candidate.reference for record in epoch.snapshots.records
+    references = {record.candidate.reference for record in snapshots.records
                   if record.candidate.source == SOURCE_FORCE}
     reached = set()
     for start, edge in timeline.segments[1:]:
@@ -1146,18 +1148,23 @@ def check_cut_period_arm(run, expected, failures):
         due = int(timeline.edge_of(period)) + 2
         for cycle, data in commands:
             if data & CMD_SNAP_ARM and cycle + 1 == due:
+                fill_starts = [fill_start for arming, fill_start, _ in snapshots.armings if arming == due]
+                numbers = [number for decided, _, number, _ in snapshots.numbered if decided == start]
                 print(f"cut period arm: period {period} lasts {cut} cycles, SNAP_ARM acting at M(D) + 2, "
-                      f"fill start {timeline.first_starting_at(due + 1)}, opens decided in D + 1: {period + 1 in decided}")
-                if period + 1 not in decided:
-                    failures.error(f"no open decided in period {period + 1}, after the SNAP_ARM of cut period {period}")
+                      f"fill start {fill_starts}, opens decided in D + 1 numbered {numbers}")
+                if fill_starts != [start]:
+                    failures.error(f"the SNAP_ARM of cut period {period} fills from {fill_starts}, not from {start}")
+                elif not numbers:
+                    failures.error(f"no open numbered in period {start}, after the SNAP_ARM of cut period {period}")
+                elif numbers != list(range(1, len(numbers) + 1)):
+                    failures.error(f"the opens decided in period {start} are numbered {numbers}, not from 1")
                 else:
                     reached.add(("SNAP_ARM", cut))
             if data & CMD_SNAP_FORCE and cycle == due:
                 print(f"cut period arm: period {period} lasts {cut} cycles, SNAP_FORCE completing at M(D) + 2, "
-                      f"reference {timeline.first_starting_at(due + FORCE_DELAY)}, recorded: "
-                      f"{period + 2 in references}")
-                if period + 2 not in references:
-                    failures.error(f"no FORCE record with reference {period + 2}")
+                      f"recorded with reference {start}: {start in references}")
+                if start not in references:
+                    failures.error(f"no FORCE record with reference {start}")
                 else:
                     reached.add(("SNAP_FORCE", cut))
     for case in (("SNAP_ARM", 1), ("SNAP_ARM", 2), ("SNAP_FORCE", 1)):

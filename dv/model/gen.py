@@ -521,11 +521,12 @@ def snap_realign_short_period(seed):
 
 
 # A SNAP_ARM acting in M(D) + 2 of an old period D that a relock cuts to one
-# and to two cycles, so that the arming falls in D + 1 and the fill starts at
-# D + 2. The last round arms before the relock and writes a SNAP_FORCE that
-# completes in M(D) + 2 of a one-cycle D, whose reference is D + 2. Per round:
-# the old and the new skew, the REALIGN phase, the cycles of D and the
-# SNAP_PRESCALE committed before the relock.
+# and to two cycles, so that the arming falls in D + 1, which counts as
+# starting at M(D) + 4, and the fill starts at D + 1. The last round arms
+# before the relock and writes a SNAP_FORCE that completes in M(D) + 2 of a
+# one-cycle D, whose reference is D + 1. Per round: the old and the new skew,
+# the REALIGN phase, the cycles of D and the SNAP_PRESCALE committed before
+# the relock.
 SNAP_CUT_ARMS = ((2, 3, 2, 1, 5), (3, 1, 3, 2, 5), (1, 2, 1, 1, 5))
 
 

@@ -1,9 +1,8 @@
-// An arming and a FORCE in an old sample period D that a relock cuts to one or
-// two cycles. A SNAP_ARM acting in M(D) + 2 lies in D + 1, so its fill starts
-// at D + 2 and the opens decided in D + 1 are still numbered from the earlier
-// fill start, under the new prescale, and missed while the FORCE record fills.
-// In the last round a SNAP_FORCE completes in M(D) + 2, and its reference is
-// D + 2.
+// An arming and a FORCE in an old sample period D that a relock cuts to one
+// or two cycles, after which M(D + 1) counts as M(D) + 4. A SNAP_ARM acting in
+// M(D) + 2 starts its fill at D + 1, so the opens decided in D + 1 are numbered
+// from 1 under the new prescale and all dropped by it. In the last round a
+// SNAP_FORCE completes in M(D) + 2, and its reference is D + 1.
 
 task automatic test_snap_cut_period_arm();
   logic [31:0] value;
