@@ -1533,7 +1533,7 @@ to 1,800 samples apart and each comes after the undershoot before it has
 ended. ``cfd_reference_poisson_tuned`` draws 100 Poisson arrivals a channel
 at 200 kcps with heights from the same range, at the recommended settings,
 so pulses land on the tail or undershoot of the one before and some merge.
-The tables give seeds 1 to 6 of the spaced tests and 1 to 4 of the Poisson
+The tables give seeds 1 to 16 of the spaced tests and 1 to 4 of the Poisson
 test (``make test TEST=cfd_reference_spaced SEED=n`` and likewise).
 
 .. list-table:: Timing of reference-shape pulses 600 to 1,800 samples apart (target 0.0625, 320 pulses a run)
@@ -1595,6 +1595,86 @@ test (``make test TEST=cfd_reference_spaced SEED=n`` and likewise).
      - 0.0359
      - 41 (12.8 %)
      - 0.0143
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 7
+     - 0.0723
+     - 0.1388
+     - 0.0684
+     - 0.0331
+     - 47 (14.7 %)
+     - 0.0086
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 8
+     - 0.0774
+     - 0.2063
+     - 0.0476
+     - 0.0358
+     - 59 (18.4 %)
+     - 0.0085
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 9
+     - 0.0801
+     - 0.0840
+     - 0.0450
+     - 0.0371
+     - 44 (13.8 %)
+     - 0.0114
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 10
+     - 0.0719
+     - 0.0609
+     - 0.0492
+     - 0.0328
+     - 49 (15.3 %)
+     - 0.0062
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 11
+     - 0.0548
+     - 0.1210
+     - 0.0509
+     - 0.0353
+     - 44 (13.8 %)
+     - 0.0043
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 12
+     - 0.0394
+     - 0.0856
+     - 0.0785
+     - 0.0355
+     - 47 (14.7 %)
+     - 0.0079
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 13
+     - 0.0637
+     - 0.0754
+     - 0.0457
+     - 0.0418
+     - 41 (12.8 %)
+     - 0.0068
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 14
+     - 0.0474
+     - 0.0553
+     - 0.0435
+     - 0.0318
+     - 32 (10.0 %)
+     - 0.0107
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 15
+     - 0.0257
+     - 0.0687
+     - 0.0485
+     - 0.0336
+     - 52 (16.2 %)
+     - 0.0016
+   * - CFD_DELAY 4, CFD_ARM 512
+     - 16
+     - 0.0454
+     - 0.0493
+     - 0.0571
+     - 0.0337
+     - 44 (13.8 %)
+     - 0.0047
    * - CFD_DELAY 3, CFD_ARM 256
      - 1
      - 0.1052
@@ -1643,16 +1723,97 @@ test (``make test TEST=cfd_reference_spaced SEED=n`` and likewise).
      - 0.0391
      - 25 (7.8 %)
      - 0.0086
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 7
+     - 0.0738
+     - 0.1402
+     - 0.0504
+     - 0.0356
+     - 23 (7.2 %)
+     - 0.0074
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 8
+     - 0.1158
+     - 0.2084
+     - 0.0416
+     - 0.0366
+     - 25 (7.8 %)
+     - 0.0099
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 9
+     - 0.0673
+     - 0.0851
+     - 0.0499
+     - 0.0360
+     - 22 (6.9 %)
+     - 0.0115
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 10
+     - 0.0965
+     - 0.1145
+     - 0.0496
+     - 0.0324
+     - 22 (6.9 %)
+     - 0.0075
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 11
+     - 0.0926
+     - 0.0597
+     - 0.0519
+     - 0.0380
+     - 20 (6.2 %)
+     - 0.0052
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 12
+     - 0.0895
+     - 0.0582
+     - 0.0778
+     - 0.0348
+     - 23 (7.2 %)
+     - 0.0056
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 13
+     - 0.0637
+     - 0.0574
+     - 0.0457
+     - 0.0340
+     - 15 (4.7 %)
+     - 0.0034
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 14
+     - 0.0907
+     - 0.0538
+     - 0.0516
+     - 0.0360
+     - 17 (5.3 %)
+     - 0.0095
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 15
+     - 0.0941
+     - 0.0668
+     - 0.0426
+     - 0.0355
+     - 28 (8.8 %)
+     - 0.0064
+   * - CFD_DELAY 3, CFD_ARM 256
+     - 16
+     - 0.0967
+     - 0.0498
+     - 0.0439
+     - 0.0342
+     - 18 (5.6 %)
+     - 0.0014
 
 At the reset values the worst event of 400 to 700 counts reaches 0.2250
 sample and that of 700 to 2,000 counts 0.1039 (seed 5). With CFD_DELAY 3 and
-CFD_ARM 256 the worst under 400 counts reaches 0.4539 and at 400 to 700
-counts 0.2240, while every event of 700 counts and more stays within 0.0515
-sample on all six seeds. NO_CFD events reach 359 counts at the reset values
-and 268 tuned. In the worst event of five of the six tuned runs ``y`` reads
-1 to 3 counts below zero before the pulse, which comes 697 to 735 samples
-after the one before. The sixth (seed 6, 0.0937 sample) comes 1,528 samples
-after the one before, on a settled baseline, where rounding moves it. An
+CFD_ARM 256 the worst under 400 counts reaches 0.4539, at 400 to 700 counts
+0.2240 and at 700 to 2,000 counts 0.0778 (seed 12). NO_CFD events reach 362
+counts at the reset values and 271 tuned. In the worst event of eight of the
+16 tuned runs ``y`` reads 1 to 3 counts off zero before the pulse (below
+zero in seven of them), which comes 662 to 735 samples after the one before.
+In the other eight (0.0637 to 0.0967 sample) ``y`` reads 0 and the pulse
+comes 1,085 to 1,537 samples after the one before, on a settled baseline,
+where rounding moves it. An
 offset of ``c`` counts moves ``b`` by ``16c`` with CFD_FRACTION 4 and
 FAST_SHIFT 2, and on the straight edge ``b`` rises by ``16A/34`` a sample
 for a pulse of height ``A``, so the tag moves by ``34|c|/A`` samples. In
@@ -1733,7 +1894,7 @@ so the walk is printed and given in the README.
 
 The 24 failing timing runs of the CI list (the 14 of the double-exponential
 and far-spaced tests, seeds 1 to 4 of the spaced tests and 1 and 2 of the
-Poisson test), and seeds 5 and 6 of the spaced tests and 3 and 4 of the
+Poisson test), and seeds 5 to 16 of the spaced tests and 3 and 4 of the
 Poisson test, are in the known issues, each against ``cfd_timing``. The
 coverage run takes seed 1 of the Poisson test and leaves out the spaced
 tests, whose pulses and settings ``cfd_reference_shape`` 1 and

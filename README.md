@@ -201,8 +201,8 @@ figures come from the `.ci/run` given below.
 | Fairness with spectra on (1 ms integrations, SPEC_BUDGET 150) | as above | lowest share 0.960 over 4 windows, no time packet dropped, every spectrum packet bit-exact with the model | `make test TEST=fairness_quarter_spectra SEED=99` |
 | Fairness with CONTINUOUS snapshots of four channels (LENGTH 256, WAVE_BUDGET 300) | as above, and every waveform packet bit-exact with the model | lowest share 0.960 over 4 windows, 1,623 events and every waveform packet bit-exact with the model, no time packet dropped | `make test TEST=fairness_quarter_snapshots SEED=111` |
 | Timing, pulses of the reference document's shape (34-sample straight edge) of 200 to 15,000 counts over pedestals of 1,000 to 1,500, in Poisson arrivals at 200 kcps a channel (562.5 samples apart on average), 100 a channel, at random sub-sample arrivals, no noise, recommended settings (CFD_DELAY 3, CFD_ARM 256) | every event's tag minus arrival within 1/16 sample (0.0625) of its mean | missed (see Known issues). Worst deviation from the run's mean delay over seeds 1 to 4, by height: 18.18 to 27.73 samples under 400 counts, 13.62 to 24.45 at 400 to 700, 7.90 to 20.13 at 700 to 2,000, 1.68 to 4.87 from 2,000. 600 to 636 of 742 to 784 timed events a run (80 to 81 %) within 1/16 sample of the median delay. 53 to 58 of 800 to 837 events a run (6.3 to 7.2 %, up to 462 counts) NO_CFD. Walk 0.70 to 1.28. No event is flagged piled up, so these are the figures of every timed event and of the events not flagged alike. 821 to 851 of the 1,600 pulses a run make an event, and the 9 to 21 events a run that merge two pulses are left out | `make test TEST=cfd_reference_poisson_tuned SEED=n`, n = 1 to 4 |
-| Timing, the same pulses 600 to 1,800 samples apart (the i-th of each channel at 1,200 i + U(0, 600) samples), each after the undershoot of the one before has ended, recommended settings | as above | missed. Worst over seeds 1 to 6 by height: 0.0937 to 0.4539 under 400 counts, 0.0547 to 0.2240 at 400 to 700, 0.0435 to 0.0515 at 700 to 2,000, 0.0336 to 0.0394 from 2,000. 16 to 25 of 320 events a run (5.0 to 7.8 %, up to 268 counts) NO_CFD. Walk at most 0.0175 | `make test TEST=cfd_reference_spaced_tuned SEED=n`, n = 1 to 6 |
-| Timing, the pulses 600 to 1,800 samples apart at the reset settings (CFD_DELAY 4, CFD_ARM 512) | as above | missed. Worst over seeds 1 to 6 by height: 0.0437 to 0.0710 under 400 counts (6 to 14 timed events a run), 0.0589 to 0.2250 at 400 to 700, 0.0452 to 0.1039 at 700 to 2,000, 0.0317 to 0.0374 from 2,000. 37 to 50 of 320 events a run (11.6 to 15.6 %, up to 359 counts) NO_CFD. Walk at most 0.0144 | `make test TEST=cfd_reference_spaced SEED=n`, n = 1 to 6 |
+| Timing, the same pulses 600 to 1,800 samples apart (the i-th of each channel at 1,200 i + U(0, 600) samples), each after the undershoot of the one before has ended, recommended settings | as above | missed. Worst over seeds 1 to 16 by height: 0.0637 to 0.4539 under 400 counts, 0.0498 to 0.2240 at 400 to 700, 0.0416 to 0.0778 at 700 to 2,000, 0.0324 to 0.0394 from 2,000. 15 to 28 of 320 events a run (4.7 to 8.8 %, up to 271 counts) NO_CFD. Walk at most 0.0175 | `make test TEST=cfd_reference_spaced_tuned SEED=n`, n = 1 to 16 |
+| Timing, the pulses 600 to 1,800 samples apart at the reset settings (CFD_DELAY 4, CFD_ARM 512) | as above | missed. Worst over seeds 1 to 16 by height: 0.0257 to 0.0801 under 400 counts (5 to 14 timed events a run), 0.0493 to 0.2250 at 400 to 700, 0.0435 to 0.1039 at 700 to 2,000, 0.0317 to 0.0418 from 2,000. 32 to 59 of 320 events a run (10.0 to 18.4 %, up to 362 counts) NO_CFD. Walk at most 0.0144 | `make test TEST=cfd_reference_spaced SEED=n`, n = 1 to 16 |
 | Timing, the same pulses 1,200 samples apart on each channel (with 50 samples between channels), so that the baseline has settled before every pulse, recommended settings | as above | missed. Worst over seeds 1 to 4 by height: 0.0787 to 0.1001 under 400 counts, 0.0502 to 0.0673 at 400 to 700, 0.0411 to 0.0577 at 700 to 2,000, 0.0333 to 0.0385 from 2,000. 16 to 22 of 320 events a run (5.0 to 6.9 %, up to 264 counts) NO_CFD. Walk at most 0.0118 | `make test TEST=cfd_reference_shape_tuned SEED=n`, n = 1 to 4 |
 | Timing, the pulses 1,200 samples apart at the reset settings | as above | missed. Worst over seeds 1 to 4 by height: 0.0720 to 0.0822 under 400 counts (7 to 9 timed events a run), 0.0452 to 0.0934 at 400 to 700, 0.0407 to 0.0661 at 700 to 2,000, 0.0316 to 0.0374 from 2,000. 41 to 50 of 320 events a run (12.8 to 15.6 %, up to 354 counts) NO_CFD. Walk at most 0.0113 | `make test TEST=cfd_reference_shape SEED=n`, n = 1 to 4 |
 | Timing, the testbench's double-exponential pulses (150 ns rise constant) of 200 to 15,000 counts at random sub-sample arrivals, no noise | as above | missed on some seeds (see Known issues). Reset settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Every event timed, walk at most 0.0054, rms 0.019 on every run | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
@@ -262,12 +262,12 @@ before.
   from 2,000 counts. 6.3 to 7.2 % of the events get no sub-sample time
   (NO_CFD, up to 462 counts), and the walk is 0.70 to 1.28 sample. With
   every pulse 600 to 1,800 samples apart, after the undershoot before it
-  (`make test TEST=cfd_reference_spaced_tuned SEED=n`, n = 1 to 6), the
-  worst is 0.4539 sample under 400 counts and 0.2240 at 400 to 700 counts,
-  and every event of 700 counts and more stays within 1/16 sample on all six
-  seeds. Only far apart, on a settled baseline, does the worst stay at 0.1001
-  sample. Every event time is the one that the specification's arithmetic
-  gives, so the specified algorithm falls short, not its RTL.
+  (`make test TEST=cfd_reference_spaced_tuned SEED=n`, n = 1 to 16), the
+  worst is 0.4539 sample under 400 counts, 0.2240 at 400 to 700 counts and
+  0.0778 at 700 to 2,000 counts. Only far apart, on a settled baseline, does
+  the worst stay at 0.1001 sample. Every event time is the one that the
+  specification's arithmetic gives, so the specified algorithm falls short,
+  not its RTL.
 
   The tag moves by `34|c|/A` samples when `y` sits `c` counts off under a
   pulse of height `A`, because the offset moves `b` by `16c` (F = 4, S = 2)
@@ -297,7 +297,7 @@ before.
   We recommend CFD_DELAY 3 and CFD_ARM 256 for such pulses. They leave
   fewer than half as many events without a sub-sample time and have the
   lower worst deviation at 700 to 2,000 counts (0.0577 against 0.0661 far
-  apart, 0.0515 against 0.1039 at 600 to 1,800 samples), and from 2,000
+  apart, 0.0778 against 0.1039 at 600 to 1,800 samples), and from 2,000
   counts the two settings are alike. The price is a higher worst deviation
   under 400 counts, where they time pulses that the reset values leave
   without a sub-sample time. The reset values stay as they are in this
@@ -305,7 +305,7 @@ before.
   pulses the reset values miss on seeds 4, 7, 9 and 10 (worst 0.0674) and the
   tuned values on seeds 2 and 10 (worst 0.0647), one event on a pulse of 204
   to 274 counts in each. The 24 failing timing runs of `dv/tests/ci.list`, and
-  seeds 5 and 6 of the spaced tests and 3 and 4 of the Poisson test, are
+  seeds 5 to 16 of the spaced tests and 3 and 4 of the Poisson test, are
   listed in `dv/tests/known_issues.list` against their check `cfd_timing`
   (the Poisson runs against `cfd_timing` and `cfd_walk` together), so any
   other failure of them fails `make test`.
