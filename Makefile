@@ -17,7 +17,8 @@
 #   - A test passes when every step exits 0 and the simulation log holds a line
 #     that begins with "TEST PASSED".
 #   - dv/tests/known_issues.list ("name seed checks reason") names failures that
-#     are reported but do not fail make test. The check of a top-level test
+#     are reported but do not fail a list run of make test. A single run still
+#     exits 1 and prints the row after its result. The check of a top-level test
 #     prints "CHECK PASSED name" or "CHECK FAILED name: n failures" for each of
 #     its checks and ends with "CHECKS ENDED: r run, f failed". A listed run
 #     counts as a known issue only when its check step failed and the failed

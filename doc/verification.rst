@@ -279,6 +279,7 @@ Each unit test lives in ``dv/unit/<unit>/`` with a ``files.f``, an optional
        start and judged with the new prescale from an ARM in the first three
        cycles, the captured and missed counts, at least one open dropped by
        the prescale and at least 8 opens accepted
+     - the model of ``unit_snap``
    * - ``unit_snap_prescale_random``
      - the ``unit_snap`` testbench built with a case of its own in the same
        way: 400 rounds of new active prescales (1 to 40), modes and trigger
@@ -1423,7 +1424,9 @@ exponential, and crosses zero about a third as steeply (0.47 times the
 height a sample against about 1.5), by the shapes' own arithmetic. Pulses
 under about 360 counts therefore never arm at CFD_ARM 512 (about 270 at
 CFD_DELAY 3 and CFD_ARM 256), and the ADC's rounding moves the interpolated
-crossing of a pulse of a few hundred counts by up to 0.1 sample.
+crossing of a pulse of a few hundred counts by about a tenth of a sample
+(0.1210 at 410 counts in seed 11 of ``cfd_reference_spaced``, 1,023 samples
+after the pulse before, with ``y`` at 0).
 
 .. list-table:: Timing of pulses of the reference document's shape (target 0.0625, 320 pulses a run)
    :header-rows: 1
@@ -1808,8 +1811,10 @@ At the reset values the worst event of 400 to 700 counts reaches 0.2250
 sample and that of 700 to 2,000 counts 0.1039 (seed 5). With CFD_DELAY 3 and
 CFD_ARM 256 the worst under 400 counts reaches 0.4539, at 400 to 700 counts
 0.2240 and at 700 to 2,000 counts 0.0778 (seed 12). NO_CFD events reach 362
-counts at the reset values and 271 tuned. In the worst event of eight of the
-16 tuned runs ``y`` reads 1 to 3 counts off zero before the pulse (below
+counts at the reset values and 271 tuned. ``y`` and the spacing of these
+worst events were read with a copy of the timing check that prints them,
+which no make target runs. In the worst event of eight of the 16 tuned runs
+``y`` reads 1 to 3 counts off zero before the pulse (below
 zero in seven of them), which comes 662 to 735 samples after the one before.
 In the other eight (0.0637 to 0.0967 sample) ``y`` reads 0 and the pulse
 comes 1,085 to 1,537 samples after the one before, on a settled baseline,

@@ -273,7 +273,7 @@ before.
   pulse of height `A`, because the offset moves `b` by `16c` (F = 4, S = 2)
   while on the straight edge `b` rises by only `16A/34` a sample. The pulse
   before leaves such an offset: its undershoot, hundreds of counts deep on
-  large pulses, and a baseline a few counts high where the first samples of
+  large pulses, and a baseline a few counts off where the first samples of
   its edge entered the baseline's block average before its rise run gated
   it. In the worst event of seed 4 of `cfd_reference_spaced_tuned` that
   block, from a 281-count pulse, is still among the eight averaged 735
@@ -282,7 +282,8 @@ before.
   `cfd_reference_poisson_tuned` has `y` at -377 under a 331-count pulse on
   the undershoot of an 11,922-count one 331 samples earlier, and comes 27.7
   samples late. On a settled baseline the ADC's rounding alone moves the
-  crossing of a pulse of a few hundred counts by up to 0.1 sample, and the
+  crossing of a pulse of a few hundred counts by about a tenth of a sample
+  (0.1210 at 410 counts in seed 11 of `cfd_reference_spaced`), and the
   smallest pulses never bring `b` below -CFD_ARM.
 
   No event of the Poisson runs is flagged piled up. A pulse of this shape of
