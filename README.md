@@ -435,21 +435,26 @@ before.
 - A commit restart raised in the cycle of the lock rise goes to the trigger
   at once, as any commit restart does. No test times a take to that cycle,
   so this case is reasoned and not run.
-- When a relock cuts the last sample period `D` of the old grid to one or two
-  cycles, the snapshot unit places an arming or a SNAP_FORCE of the next
-  cycles one period early. For an arming or a FORCE write in M(D) + 2, which
-  lies in `D + 1`, the specification gives the fill start `a` (the first
-  period with M(a) >= X + 1) and the FORCE's reference `r` (the first period
-  with M(r) >= w + 2) as `D + 2`, and the RTL gives `D + 1`, as if `D` had
-  kept its four cycles. `make test TEST=snap_cut_period_arm SEED=1` shows
-  both and is listed against its `stream` check. The opens decided in
-  `D + 1` are numbered afresh instead of from the earlier fill start, so
-  SNAP_MISSED reads 6 where 7 is due (`D` of one cycle) and 12 where 14 is
-  due (`D` of two cycles), and the FORCE's packet carries the time code
-  0x38A1 where 0x38A2 is due and starts two samples early. By the same rule
-  the end of a SINGLE record in such a cycle is probably seen one period
-  early, so a kept candidate of `D + 1` would be ignored instead of missed.
-  That last case is reasoned only.
+- A relock that cuts the last sample period `D` of the old grid leaves three
+  snapshot cases where the RTL departs from the specification. They were
+  found by reading the RTL and are not run.
+  With `D` of one cycle, the decision of `D + 1` takes the first pairs and
+  ready flags that its open candidates had in `D`, worked out with the PRE
+  of an arming up to M(D) + 2, while its parity and PRE used come from
+  `D + 1`. A kept open of `D + 1` with `r - PRE` even can then start its
+  record two samples early under a header that gives PRE as the PRE used,
+  and its ready rule can be judged wrongly.
+  A burst in the cycles M(D) + k to M(D) + 3 after a cut to `k` cycles is
+  decided in `D`, so a burst record's reference time is one sample period
+  below the time of the burst packet, which the time base gives as `D + 1`.
+  An open of the old grid still in flight when `D` is cut, on a slot that
+  the cut period no longer decides, is decided one period later than the
+  specification gives, with a reference one sample later.
+- Before the first lock no sample period has started, and the snapshot unit
+  places an arming, a FORCE or the end of a SINGLE record made then in
+  period 1, where the specification gives period 0. With PRE 0 an ARM and a
+  FORCE before the lock give a FORCE that is missed instead of accepted.
+  This is reasoned from the RTL and not run.
 - A relock restarts the baseline and shaper of the channels on slot `c - 1`
   (`c` the length of the last old period) at sample `N0 - 1`, and drops the
   baseline block result due there, as the specification says. The model
