@@ -1168,6 +1168,70 @@ def check_cut_period_arm(run, expected, failures):
 NUM_SLOTS = 4
 
 
+SOURCE_OPEN = 0
+# samples by which the suspect even start would move a record's first sample
+EARLY_START = 2
+
+
+def check_cut_one_cycle_open(run, expected, failures):
+    """Every round's trigger channel has a kept, ready open decided in D + 1 after a relock that
+    cuts old period D to one cycle, and the records meet both parities of P(r) - PRE. The first
+    word of each record must be specified and differ from the word two samples earlier, so that
+    a record that starts two samples early cannot pass the stream check."""
+    if expected is None:
+        failures.error("no model prediction, so the cut periods and the records are unknown")
+        return
+    snapshots = importlib.import_module("hdq_model.snapshots")
+    never = importlib.import_module("hdq_model.channel").NEVER
+    epoch = last_epoch(expected)
+    timeline = epoch.timeline
+    if epoch.scale.loads:
+        failures.error("the run loads TIME_SET, so the ring count is not the sample index")
+        return
+    rounds = int(run.params["rounds"])
+    cut = set()
+    for start, edge in timeline.segments[1:]:
+        period = start - 1
+        length = edge - int(timeline.edge_of(period))
+        print(f"cut one cycle open: the relock ends old period {period} after {length} cycles")
+        if length == 1:
+            cut.add(period)
+    if len(cut) != rounds:
+        failures.error(f"{len(cut)} periods cut to one cycle in {rounds} rounds")
+    channels = [int(run.params[f"channel_{index}"]) for index in range(rounds)]
+    reached = {}
+    for record in epoch.snapshots.records:
+        candidate = record.candidate
+        if candidate.source != SOURCE_OPEN or candidate.decision - 1 not in cut:
+            continue
+        settings = record.settings
+        parity = "even" if (candidate.reference - settings.pre) % 2 == 0 else "odd"
+        channel = candidate.channel
+        packet = record.packets[0] if record.packets else None
+        print(f"cut one cycle open: channel {channel} (lane {channel // NUM_SLOTS}, slot {channel % NUM_SLOTS}) "
+              f"opens at {candidate.reference}, decided in {candidate.decision} = D + 1, PRE {settings.pre}, "
+              f"P(r) - PRE {parity}, PRE used {record.pre_used}, first sample {record.first}")
+        if record.dropped != never or packet is None or packet.channel != channel:
+            failures.error(f"the record of the open of channel {channel} decided in {candidate.decision} "
+                           f"is dropped or not of its own channel")
+            continue
+        word = pk.WAVE_HEAD_WORDS
+        early = snapshots.sample_words(epoch.channels[channel], settings.tap, record.first - EARLY_START,
+                                       record.first - EARLY_START + 1, None)
+        if word in packet.open_words or packet.words[word] == early[0] | early[1] << 16:
+            failures.error(f"the first word of the record of channel {channel} decided in {candidate.decision} "
+                           f"would not show a start {EARLY_START} samples early")
+            continue
+        reached.setdefault(channel, set()).add(parity)
+    for channel in channels:
+        if channel not in reached:
+            failures.error(f"no kept, ready open of channel {channel} decided in D + 1 of a one-cycle D")
+    parities = set().union(*reached.values()) if reached else set()
+    for parity in ("even", "odd"):
+        if parity not in parities:
+            failures.error(f"no kept, ready open decided in D + 1 of a one-cycle D with P(r) - PRE {parity}")
+
+
 def check_live_boundary(run, expected, failures):
     """On every slot, some channel is dead at a boundary's last sample and live
     at its first, and another the reverse, by the model's live flags.
@@ -1437,6 +1501,7 @@ TARGETS = {
     "snap_prescale_random": ("prescale_random",),
     "snap_rearm_settings": ("rearm_settings",),
     "snap_cut_period_arm": ("cut_period_arm",),
+    "snap_cut_one_cycle_open": ("cut_one_cycle_open",),
 }
 
 
@@ -1466,6 +1531,7 @@ TARGET_CHECKS = {
     "prescale_random": lambda run, expected, failures: check_prescale_random(run, expected, failures),
     "rearm_settings": lambda run, expected, failures: check_rearm_settings(run, expected, failures),
     "cut_period_arm": lambda run, expected, failures: check_cut_period_arm(run, expected, failures),
+    "cut_one_cycle_open": lambda run, expected, failures: check_cut_one_cycle_open(run, expected, failures),
     "time_now": lambda run, expected, failures: check_time_now(run, expected, failures),
 }
 for _case in SPECTRA_CASES:

@@ -481,20 +481,23 @@ SNAP_RELOCKS = ((1, 3, 1, 2, 1), (3, 2, 3, 3, 3))
 # D - 1, slots 1 and 2 in D and slot 3 in D + 1
 SNAP_OPEN_BEFORE = (7, 6, 6, 5)
 SNAP_RELOCK_SPACING = 4000
+# samples from a round's start to the REALIGN period D - 1
+SNAP_RELOCK_AT = 1500
 SNAP_SQUARE = 3
 
 
-def _relock_round(plan, first, index, locked, actual, phase, cycles):
-    """Squares of one relock round on all 16 channels, opening so that their
-    decisions fall in D - 1, D and D + 1; returns the REALIGN period and edge."""
-    start = first + SNAP_RELOCK_SPACING * index
-    act_period = start + 1500
+def _relock_round(plan, first, index, locked, actual, phase, cycles, open_before=SNAP_OPEN_BEFORE, shift=0):
+    """Squares of one relock round on all 16 channels, opening `open_before`
+    samples before D (by slot), so by default decided in D - 1, D and D + 1;
+    `shift` moves the round by whole samples. Returns the REALIGN period and edge."""
+    start = first + SNAP_RELOCK_SPACING * index + shift
+    act_period = start + SNAP_RELOCK_AT
     decided = act_period + 1
     act = CYCLES_PER_SAMPLE * act_period + locked
     assert act % CYCLES_PER_SAMPLE == phase
     assert (actual - locked) % CYCLES_PER_SAMPLE == cycles
     for lane in range(4):
-        for slot, before in enumerate(SNAP_OPEN_BEFORE):
+        for slot, before in enumerate(open_before):
             period, source = _appearing(decided - before, slot, locked, actual)
             _square(plan, 4 * lane + source, period, SNAP_SQUARE)
     return act_period, act
@@ -546,6 +549,63 @@ def snap_cut_period_arm(seed):
         for lane in range(4):
             plan.params[f"skew_{index}_{lane}"] = actual
     plan.params.update({"rounds": len(SNAP_CUT_ARMS), "gap_cycles": RELOCK_GAP})
+    return plan
+
+
+# Kept, ready opens decided in D + 1 after a relock that cuts old period D to
+# one cycle. Per round: the lane and slot of the one trigger channel, which is
+# also the one capture channel, and SNAP_PRE. The skews step by one cycle a
+# round (0 to 1, 1 to 2, ...), so D always lasts one cycle and the REALIGN
+# phase takes every value. Rounds 0 to 3 run on the diagonal of lanes and
+# slots with P(r) - PRE even, and rounds 4 to 7 on the other diagonal with it
+# odd, so every lane, every slot and both PRE values meet both parities.
+SNAP_CUT_OPENS = ((0, 0, 4), (1, 1, 5), (2, 2, 4), (3, 3, 5), (0, 3, 4), (1, 2, 5), (2, 1, 4), (3, 0, 5))
+# every channel opens 5 samples before D, so with RISE_QUAL 1 every open is
+# decided in D + 1, the first period of the new grid
+SNAP_CUT_OPEN_BEFORE = (5, 5, 5, 5)
+SNAP_CUT_LENGTH = 64
+# A ramp on the trigger channel over the samples up to r - 2 makes the first
+# word of each record differ from the word two samples earlier. Its top of
+# 40 counts stays far under THR_HI.
+SNAP_CUT_RAMP = 10
+SNAP_CUT_RAMP_STEP = 4
+
+
+def snap_cut_one_cycle_open(seed):
+    # FIXED mode with RISE_QUAL 1 and SINGLE records armed 400 samples before
+    # each relock, with nothing else on the trigger channel, so its open at
+    # r = D - 5 is kept and ready (f = r - PRE used, far after the fill
+    # start) and decided in D + 1. REALIGN acts in the first cycle of old
+    # period D - 1 and the new skew is one cycle later, so D lasts one cycle.
+    #
+    # Sample n is file period n + LOCK_PERIOD up to the first relock. A relock
+    # that delays the lanes from skew s to s + 1 gives D and D + 1 the same
+    # file period, so every later sample index is one higher, while one from
+    # skew 3 to 0 does not. The shift of each round by a sample sets the
+    # parity of P(r) - PRE on the sample index, which is the ring count here.
+    first = FIRST_PULSE + 1000
+    rounds = len(SNAP_CUT_OPENS)
+    plan = Plan(first + SNAP_RELOCK_SPACING * rounds + 2000, skew=(0, 0, 0, 0))
+    repeated = 0
+    for index, (lane, slot, pre) in enumerate(SNAP_CUT_OPENS):
+        locked, actual = index % 4, (index + 1) % 4
+        odd = int(index >= rounds // 2)
+        unshifted = first + SNAP_RELOCK_SPACING * index + SNAP_RELOCK_AT + 1 - SNAP_CUT_OPEN_BEFORE[slot]
+        shift = (unshifted - LOCK_PERIOD + repeated - pre - odd) % 2
+        act_period, act = _relock_round(plan, first, index, locked, actual, locked, 1,
+                                        open_before=SNAP_CUT_OPEN_BEFORE, shift=shift)
+        reference = unshifted + shift
+        for step in range(SNAP_CUT_RAMP):
+            sample = reference - 1 - SNAP_CUT_RAMP + step
+            period, source = _appearing(sample, slot, locked, actual)
+            plan.step(4 * lane + source, period, period + 1, SNAP_CUT_RAMP_STEP * (step + 1))
+        plan.params.update({f"channel_{index}": 4 * lane + slot, f"pre_{index}": pre,
+                            f"arm_at_{index}": act_period - 400,
+                            f"gap_at_{index}": CYCLES_PER_SAMPLE * (act_period - 30) + 1, f"act_{index}": act})
+        for each in range(4):
+            plan.params[f"skew_{index}_{each}"] = actual
+        repeated += int(actual > locked)
+    plan.params.update({"rounds": rounds, "gap_cycles": RELOCK_GAP, "length": SNAP_CUT_LENGTH})
     return plan
 
 

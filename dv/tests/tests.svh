@@ -107,6 +107,7 @@ localparam longint SamplesPerMs = 112_500;
 `include "snap_prescale_numbering.svh"
 `include "snap_prescale_random.svh"
 `include "snap_cut_period_arm.svh"
+`include "snap_cut_one_cycle_open.svh"
 `include "snap_rearm_settings.svh"
 
 // Each test runs in its own process, which keeps every procedure a separate
@@ -238,6 +239,7 @@ bit test_claimed;
 `HDQ_TEST(snap_prescale_numbering, snap_prescale_numbering)
 `HDQ_TEST(snap_prescale_random, snap_prescale_random)
 `HDQ_TEST(snap_cut_period_arm, snap_cut_period_arm)
+`HDQ_TEST(snap_cut_one_cycle_open, snap_cut_one_cycle_open)
 `HDQ_TEST(snap_rearm_settings, snap_rearm_settings)
 `HDQ_TEST(fairness_quarter_snapshots, fairness_quarter)
 
