@@ -640,6 +640,23 @@ gate level.
        and SNAP_CAPTURES after each round and every packet against the
        model. A known issue on ``stream`` (see Known issues in the README)
      - an arming and a FORCE in a period cut by a relock
+   * - ``snap_cut_one_cycle_open``
+     - the relocks of ``snap_realign_short_period`` with every channel
+       opening five samples before ``D``, so that its open is decided in
+       ``D + 1``, and the skews one cycle later each round, so that ``D``
+       always lasts one cycle. SINGLE on the RAW tap, SNAP_PRESCALE 1 and
+       LENGTH 64, armed 400 samples before each relock, with one trigger
+       channel a round that is also the only capture channel, and a ramp on
+       it before its open. Eight rounds on the two diagonals of lanes and
+       slots, PRE 4 and 5, and ``P(r) - PRE`` even in the first four and
+       odd in the last four
+     - a kept, ready open decided in ``D + 1`` of a one-cycle ``D`` on
+       every round's channel and in both parities, each record's first word
+       specified and unlike the word two samples earlier
+       (``cut_one_cycle_open``), SNAP_MISSED and SNAP_CAPTURES after each
+       round and every packet against the model. A known issue on
+       ``stream`` (see Known issues in the README)
+     - an open decided right after a period cut to one cycle
    * - ``snap_budget_zero_mid_packet``
      - WAVE_BUDGET 450, a four-packet record, WAVE_BUDGET 0 committed in
        packet 0

@@ -449,6 +449,23 @@ before.
   the end of a SINGLE record in such a cycle is probably seen one period
   early, so a kept candidate of `D + 1` would be ignored instead of missed.
   That last case is reasoned only.
+- A kept, ready open decided in `D + 1` after a relock that cuts `D` to one
+  cycle gets a record that starts two samples early when `P(r) - PRE` is
+  even. Its header carries the right reference time and PRE used = PRE, but
+  every sample word holds the two samples before those that the
+  specification gives, and the packet goes out a cycle before the earliest
+  ready cycle. With `P(r) - PRE` odd the record is right. After the first
+  relock since reset the record starts 12 samples early instead, in either
+  parity. `make test TEST=snap_cut_one_cycle_open SEED=1` shows both and is
+  listed against its `stream` check: record 0 (channel 0, reference 6,490)
+  has word 4 0x03EB0000 where 0x040B0404 is due, and records 1 to 3 start two
+  samples early (record 1, channel 5, word 4 0x04000402 where 0x04050408 is
+  due). In variants of the test that were run once and not kept, the
+  12-sample start stayed on the first relock whichever channel it recorded,
+  with other skews, without random initial state and after an earlier FORCE
+  record, and with the first round left unarmed the next relock gave the
+  two-sample start. The ready rule was not tried at its limit (`f = a`) in
+  this case.
 - A relock restarts the baseline and shaper of the channels on slot `c - 1`
   (`c` the length of the last old period) at sample `N0 - 1`, and drops the
   baseline block result due there, as the specification says. The model
