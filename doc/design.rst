@@ -1295,7 +1295,10 @@ prescale, which the next decision loads, and under the active prescale, which
 the next arming takes. All three see the same opens and restart at a fill
 start. Example: with prescale 1 one open has been counted, a COMMIT makes the
 prescale 3 and an ARM comes in ``M(D)``. Decision ``D`` loads a count of 2
-still to go, so the open of ``D`` (number 2) is dropped.
+still to go, so the open of ``D`` (number 2) is dropped. Every count but the
+decision's own, including those of a new prescale below, takes the number of
+a step's opens from a register loaded a cycle ahead from the opens that the
+decision holds or is loading, so it does not wait for the step's lane select.
 
 A COMMIT that changes the active prescale to N needs the count of the opens
 since the fill start modulo N, and that count can be far larger than N. We

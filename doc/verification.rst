@@ -2432,7 +2432,7 @@ statement, for a cover task).
        (after an ARM or ABORT, until the packet on the stream has ended), no
        word of the record is written, and the ring is read only in that
        span. A packet that has started never runs dry. The record control's
-       three checks of ``snap_prescale`` hold as well (seven assertions in
+       four checks of ``snap_prescale`` hold as well (eight assertions in
        all).
      - ring of 32 samples a capture channel (16 words), settings free within
        the COMMIT rules scaled to that ring (LENGTH up to 32, PRE up to 8,
@@ -2454,13 +2454,16 @@ statement, for a cover task).
        the reset values of the prescale count and the armed prescale are never
        read. The latest arming reaches its fill start at the first tap start
        after it when it falls in a tap-start cycle and at the second
-       otherwise, with the mode it took.
+       otherwise, with the mode it took. The number of opens that the
+       prescale counts take, registered a cycle ahead, is that of the
+       decision step in every cycle.
      - ``hdq_snap_record`` with ``hdq_snap_decide`` at full size, reset in the
        first cycle only, every input free
      - abc pdr, unbounded
      - 7 s
-     - the assertions ``a_left_loaded``, ``a_prescale_loaded`` and
-       ``a_fill_in_time`` (the fill start, not its mode) in every simulation
+     - the assertions ``a_left_loaded``, ``a_prescale_loaded``,
+       ``a_fill_in_time`` (the fill start, not its mode) and
+       ``a_counted_ahead`` in every simulation
    * - ``burst_count`` ``prove``
      - Every feed report is counted exactly once, in the bin of the cycle in
        which the port samples it: each bin record (counts, saturation flags,

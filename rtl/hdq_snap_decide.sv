@@ -392,6 +392,48 @@ module hdq_snap_decide
     end
   end
 
+  // Opens of the next step, counted a cycle ahead from what the decision holds or loads, so
+  // that the prescale counts below start from a flop and not from the step's lane select
+  function automatic logic [PlaceWidth-1:0] opens_of(input logic [NUM_SLOTS-1:0] valid);
+    logic [PlaceWidth-1:0] total;
+    total = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      total = total + PlaceWidth'(valid[slot]);
+    end
+    return total;
+  endfunction
+
+  logic [PlaceWidth-1:0] counted_opens;
+  logic [PlaceWidth-1:0] counted_opens_next;
+  logic [SLOT_WIDTH-1:0] step_following;
+
+  assign step_following = decide_step + 1'b1;
+
+  always_comb begin
+    logic [ Channels-1:0] load_open;
+    logic [NUM_SLOTS-1:0] lane_open;
+    load_open = held.valid & trig_mask;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      lane_open[slot] = tap_start ? load_open[slot] :
+          decide_open[32'(step_following)*NUM_SLOTS+slot];
+    end
+    if (tap_start) begin
+      counted_opens_next = counting_at_load ? opens_of(lane_open) : '0;
+    end else if (decide && counting && decide_step != SLOT_WIDTH'(NUM_SLOTS - 1)) begin
+      counted_opens_next = opens_of(lane_open);
+    end else begin
+      counted_opens_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_opens <= '0;
+    end else begin
+      counted_opens <= counted_opens_next;
+    end
+  end
+
   // The numbering runs from the fill start to the next one, and a decision before that fill
   // start takes the prescale of a later arming. So we keep the count under the armed prescale,
   // which the next decision loads, and under the active prescale, which an arming takes.
@@ -407,7 +449,7 @@ module hdq_snap_decide
   logic [PrescaleWidth-1:0] change_left;
   logic [PrescaleWidth-1:0] change_divisor;
 
-  assign counted = (decide && counting) ? PrescaleWidth'(opens_now) : '0;
+  assign counted = PrescaleWidth'(counted_opens);
   assign active_divisor_now = divisor_of(prescale_active);
   assign active_change = active_divisor_now != active_divisor;
 
@@ -692,6 +734,11 @@ module hdq_snap_decide
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(step_accept))
   else $error("hdq_snap_decide: %b accepted in one step", step_accept);
 
+  a_counted_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counted == ((decide && counting) ? PrescaleWidth'(opens_now) : '0))
+  else $error("hdq_snap_decide: %0d opens counted ahead for a step of %0d", counted, opens_now);
+
   // The prescale count is loaded at a fill start before any decision counts, so its reset
   // value is never read
   logic left_loaded;
@@ -735,6 +782,9 @@ module hdq_snap_decide
   always_comb begin
     if (rst_n && decide && counting) begin
       assert (formal_left_loaded);
+    end
+    if (rst_n) begin
+      assert (counted == ((decide && counting) ? PrescaleWidth'(opens_now) : '0));
     end
   end
 `endif
