@@ -95,7 +95,14 @@ module hdq_snap_decide
   logic      [Channels-1:0]                 collect_valid;
   logic      [Channels-1:0][QUAL_WIDTH-1:0] collect_lag;
   logic      [   Width-1:0]                 collect_qualify;
+  logic      [Channels-1:0][     Width-1:0] collect_sample;
   open_set_t                                held;
+
+  always_comb begin
+    for (int channel = 0; channel < Channels; channel++) begin
+      collect_sample[channel] = collect_qualify - Width'(collect_lag[channel]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,9 +116,7 @@ module hdq_snap_decide
         collect_qualify <= count - Width'(3);
         held.valid      <= collect_valid;
         held.lag        <= collect_lag;
-        for (int channel = 0; channel < Channels; channel++) begin
-          held.sample[channel] <= collect_qualify - Width'(collect_lag[channel]);
-        end
+        held.sample     <= collect_sample;
       end
       for (int lane = 0; lane < LANES; lane++) begin
         if (open[lane].valid) begin
@@ -131,15 +136,18 @@ module hdq_snap_decide
   endfunction
 
   // First pairs of the held opens, worked out ahead so that the load only has to compare
-  // them with the fill start. An arming takes its PRE at once.
+  // them with the fill start. An arming takes its PRE at once. At a tap_start we take the
+  // samples that held is loaded with, because a period that a relock cuts to one cycle
+  // brings the next load in the very next cycle.
   logic [Channels-1:0][PairWidth-1:0] held_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_start <= '0;
-    end else if (!tap_start) begin
+    end else begin
       for (int channel = 0; channel < Channels; channel++) begin
-        held_start[channel] <= start_pair(held.sample[channel], pre_now);
+        held_start[channel] <=
+            start_pair(tap_start ? collect_sample[channel] : held.sample[channel], pre_now);
       end
     end
   end
@@ -683,6 +691,19 @@ module hdq_snap_decide
       accept |-> armed && !taken && (step_accept & ~step_kept) == '0 &&
       longint'(Width'(decide_period - {accept_first_pair, 1'b0})) <= armed_periods)
   else $error("hdq_snap_decide: candidate accepted against the ready rule");
+
+  // Every load takes first pairs worked out from its own held samples and PRE
+  logic [Channels-1:0][PairWidth-1:0] held_start_due;
+
+  always_comb begin
+    for (int channel = 0; channel < Channels; channel++) begin
+      held_start_due[channel] = start_pair(held.sample[channel], pre);
+    end
+  end
+
+  a_held_start_current :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_start |-> held_start == held_start_due)
+  else $error("hdq_snap_decide: a load took first pairs of an earlier held set or PRE");
 
   a_one_accept :
   assert property (@(posedge clk) disable iff (!rst_n) decide && taken |-> !accepted)
