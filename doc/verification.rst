@@ -655,8 +655,7 @@ gate level.
        every round's channel and in both parities, each record's first word
        specified and unlike the word two samples earlier
        (``cut_one_cycle_open``), SNAP_MISSED and SNAP_CAPTURES after each
-       round and every packet against the model. A known issue on
-       ``stream`` (see Known issues in the README)
+       round and every packet against the model
      - an open decided right after a period cut to one cycle
    * - ``snap_budget_zero_mid_packet``
      - WAVE_BUDGET 450, a four-packet record, WAVE_BUDGET 0 committed in

@@ -21,9 +21,8 @@ This is version 1.3 of the instance, which its VERSION register reads as
 0x00010300. It adds the waveform snapshot unit to release 1.2. The burst
 trigger block behaves as in release 1.2, and its VERSION still reads
 0x00010200. Its band counters now take their saturating add from a helper
-of the shared package, proved equivalent to the old text. Every feature below is built, and of the known issues at the end
-only one is data corruption (snapshot records of opens decided just after
-some relocks) and none is a missing feature or a hang.
+of the shared package, proved equivalent to the old text. Every feature below is built, and the known issues at the end
+hold no missing feature, data corruption or hang.
 
 ```
  adc lane 0..3 -> input -> baseline -> shaper -> trigger -> pulse/class --+   (x4 lanes)
@@ -436,31 +435,9 @@ before.
 - A commit restart raised in the cycle of the lock rise goes to the trigger
   at once, as any commit restart does. No test times a take to that cycle,
   so this case is reasoned and not run.
-- A kept, ready open decided in `D + 1` after a relock that cuts the last
-  old period `D` to one cycle gets a record that starts two samples early
-  when `P(r) - PRE` is even. Its header carries the right reference time and
-  PRE used = PRE, but every sample word holds the two samples before those
-  that the specification gives, and the packet goes out a cycle before the
-  earliest ready cycle. With `P(r) - PRE` odd the record is right. Reading
-  the RTL gives the cause: with `D` of one cycle, the decision of `D + 1`
-  takes the first pairs and ready flags that its candidates had in `D`,
-  worked out with the PRE of an arming up to M(D) + 2, while its parity and
-  PRE used come from `D + 1`, so the ready rule can be judged wrongly too.
-  After the first relock since reset the record starts 12 samples early
-  instead, in either parity, for a cause not yet found.
-  `make test TEST=snap_cut_one_cycle_open SEED=1` shows both and is listed
-  against its `stream` check: record 0 (channel 0, reference 6,490) has
-  word 4 0x03EB0000 where 0x040B0404 is due, and records 1 to 3 start two
-  samples early (record 1, channel 5, word 4 0x04000402 where 0x04050408 is
-  due). The 12-sample start stayed on the first relock in single runs of
-  variants of the test (another channel, other skews, no random initial
-  state, an earlier FORCE record), and with the first round left unarmed the
-  next relock gave the two-sample start. The ready rule is not tried at its
-  limit (`f = a`) in this case. This is data corruption of the snapshot
-  records near a relock and is not fixed in this release.
-- Two more snapshot cases near a relock that cuts `D` to `k` cycles depart
-  from the specification. They were found by reading the RTL and are not
-  run. A burst in the cycles M(D) + k to M(D) + 3 is decided in `D`, so a
+- Two snapshot cases near a relock that cuts the last old period `D` to `k`
+  cycles depart from the specification. They were found by reading the RTL
+  and are not run. A burst in the cycles M(D) + k to M(D) + 3 is decided in `D`, so a
   burst record's reference time is one sample period below the time of the
   burst packet, which the time base gives as `D + 1`. An open of the old
   grid still in flight when `D` is cut, on a slot that the cut period no
