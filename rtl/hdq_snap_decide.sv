@@ -79,11 +79,6 @@ module hdq_snap_decide
     return difference[Width-1];
   endfunction
 
-  function automatic logic from_fill(input logic [Width-1:0] sample, input logic [Width-1:0] start,
-                                     input logic old);
-    return old || !negative(sample - start);
-  endfunction
-
   // Opens, collected over the period in which they arrive and decided two periods later. Every
   // open of one period qualified at the same sample, four periods before.
   typedef struct packed {
@@ -198,6 +193,7 @@ module hdq_snap_decide
   logic [      Channels-1:0]                decide_open;
   logic [      Channels-1:0][PairWidth-1:0] decide_start;
   logic [      Channels-1:0]                decide_ready;
+  logic [               1:0]                decide_first_ready;
   logic [      Channels-1:0][QUAL_WIDTH-1:0] decide_lag;
   logic [      Channels-1:0]                decide_odd;
   logic [    TIME_WIDTH-1:0]                decide_time;
@@ -219,6 +215,7 @@ module hdq_snap_decide
       decide_open         <= '0;
       decide_start        <= '0;
       decide_ready        <= '0;
+      decide_first_ready  <= '0;
       decide_lag          <= '0;
       decide_odd          <= '0;
       decide_time         <= '0;
@@ -243,6 +240,9 @@ module hdq_snap_decide
         decide_pre          <= pre;
         decide_pre_plus     <= pre_plus_one;
         decide_counting     <= counting_at_load;
+        // FORCE and burst are decided next cycle, when fill_start has become fill_start_next
+        decide_first_ready  <= {!negative({start_pair(count, pre), 1'b0} - fill_start_next),
+                                !negative({start_pair(count + 1'b1, pre), 1'b0} - fill_start_next)};
         for (int channel = 0; channel < Channels; channel++) begin
           decide_start[channel] <= held_start[channel];
           decide_ready[channel] <= fill_old_next ||
@@ -346,8 +346,8 @@ module hdq_snap_decide
   always_comb begin
     logic free_here;
     free_here = free;
-    step_ready[0] = from_fill({step_start[0], 1'b0}, fill_start, fill_old);
-    step_ready[1] = from_fill({step_start[1], 1'b0}, fill_start, fill_old);
+    step_ready[0] = fill_old || decide_first_ready[0];
+    step_ready[1] = fill_old || decide_first_ready[1];
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       step_ready[2+slot] = step_open_ready[slot];
     end
@@ -684,6 +684,14 @@ module hdq_snap_decide
       longint'(Width'(decide_period - {accept_first_pair, 1'b0})) <= armed_periods)
   else $error("hdq_snap_decide: candidate accepted against the ready rule");
 
+  // FORCE and burst readiness, registered at the load, against the fill start of the step
+  a_first_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide && decide_step == '0 |->
+      decide_first_ready[0] == !negative({decide_period_start, 1'b0} - fill_start) &&
+      decide_first_ready[1] == !negative({decide_burst_start, 1'b0} - fill_start))
+  else $error("hdq_snap_decide: FORCE or burst readiness differs from the fill start");
+
   a_one_accept :
   assert property (@(posedge clk) disable iff (!rst_n) decide && taken |-> !accepted)
   else $error("hdq_snap_decide: two candidates accepted in one decision");
@@ -735,6 +743,13 @@ module hdq_snap_decide
   always_comb begin
     if (rst_n && decide && counting) begin
       assert (formal_left_loaded);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && decide && decide_step == '0) begin
+      assert (decide_first_ready[0] == !negative({decide_period_start, 1'b0} - fill_start));
+      assert (decide_first_ready[1] == !negative({decide_burst_start, 1'b0} - fill_start));
     end
   end
 `endif
