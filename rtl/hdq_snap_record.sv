@@ -336,6 +336,11 @@ module hdq_snap_record
       time_wait         <= 1'b0;
       time_low          <= '0;
     end else begin
+      // Candidates are accepted only while armed, so the last pair loads without waiting for
+      // the acceptance and its wide enable
+      if (state == STATE_FILLING && !record_last_valid) begin
+        record_last <= record_first + PairWidth'(length >> 1) - 1'b1;
+      end
       if (accept) begin
         record_first      <= accept_first;
         record_last_valid <= 1'b0;
@@ -350,7 +355,6 @@ module hdq_snap_record
         time_wait         <= 1'b1;
       end else begin
         if (state == STATE_FILLING && !record_last_valid) begin
-          record_last       <= record_first + PairWidth'(length >> 1) - 1'b1;
           record_last_valid <= 1'b1;
         end
         // Reference time, the decision's time less the distance back to the reference: the
@@ -560,6 +564,10 @@ module hdq_snap_record
       state inside {STATE_FROZEN, STATE_SENDING} |-> !pair_write)
   else $error("hdq_snap_record: ring write allowed while the record is frozen");
 
+  a_accept_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> state == STATE_ARMED)
+  else $error("hdq_snap_record: a candidate accepted outside the armed state");
+
   a_readout_owner :
   assert property (@(posedge clk) disable iff (!rst_n) readout_busy |-> state == STATE_SENDING)
   else $error("hdq_snap_record: readout outside the sending state");
@@ -601,6 +609,12 @@ module hdq_snap_record
 `endif
 
 `ifdef FORMAL
+  always_comb begin
+    if (rst_n && accept) begin
+      assert (state == STATE_ARMED);
+    end
+  end
+
   logic formal_prescale_loaded;
 
   always_ff @(posedge clk or negedge rst_n) begin
