@@ -1281,7 +1281,14 @@ takes the opens of lane ``k``, and step 0 takes the FORCE and the bursts
 ahead of them, which is the specification's order. Each step applies the
 prescale count and the ready rule, and at most one candidate of the period
 is accepted. The decision uses the settings of an arming up to two cycles
-into the period, and an arming after that reaches the next decision. A
+into the period, and an arming after that reaches the next decision. The
+ready rule only compares first pairs with the fill start at the load: each
+held open's first pair is worked out a cycle ahead (at a tap start from the
+samples being held, because after a period cut to one cycle the next load
+follows at once), and those of the FORCE and the bursts are compared with
+the fill start at the load and kept as two flags for step 0. The record
+registers take the accepted candidate, and the record's last pair loads a
+cycle later from the filling state alone, off the acceptance's enable. A
 relock that cuts the period short ends the decision at the next tap start.
 The steps done so far are reported, and the opens of the lanes still to come
 are not decided, as the specification states.

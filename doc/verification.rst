@@ -2614,8 +2614,7 @@ statement, for a cover task).
        (after an ARM or ABORT, until the packet on the stream has ended), no
        word of the record is written, and the ring is read only in that
        span. A packet that has started never runs dry. The record control's
-       four checks of ``snap_prescale`` hold as well (eight assertions in
-       all).
+       checks of ``snap_prescale`` hold as well (11 assertions in all).
      - ring of 32 samples a capture channel (16 words), settings free within
        the COMMIT rules scaled to that ring (LENGTH up to 32, PRE up to 8,
        prescale from 1), open lags of 0 to 2 samples, free commands, tap
@@ -2638,14 +2637,18 @@ statement, for a cover task).
        after it when it falls in a tap-start cycle and at the second
        otherwise, with the mode it took. The number of opens that the
        prescale counts take, registered a cycle ahead, is that of the
-       decision step in every cycle.
+       decision step in every cycle. The readiness of the FORCE and burst
+       candidates, registered at the decision's load, equals their compare
+       with the fill start in the step that decides them, and a candidate is
+       accepted only while the unit is armed.
      - ``hdq_snap_record`` with ``hdq_snap_decide`` at full size, reset in the
        first cycle only, every input free
      - abc pdr, unbounded
      - 7 s
      - the assertions ``a_left_loaded``, ``a_prescale_loaded``,
-       ``a_fill_in_time`` (the fill start, not its mode) and
-       ``a_counted_ahead`` in every simulation
+       ``a_fill_in_time`` (the fill start, not its mode),
+       ``a_counted_ahead``, ``a_first_ready`` and ``a_accept_armed`` in
+       every simulation
    * - ``burst_count`` ``prove``
      - Every feed report is counted exactly once, in the bin of the cycle in
        which the port samples it: each bin record (counts, saturation flags,
