@@ -45,6 +45,13 @@ module hdq_sched_credit #(
   logic [     WIDTH-1:0] count_taken_up;
   logic                  at_cap;
   logic                  over_cap;
+  logic                  clamped;
+  logic                  keep_cap;
+  logic                  keep_count;
+  logic                  keep_count_up;
+  logic                  pay_cap;
+  logic                  pay_count;
+  logic                  pay_count_up;
   logic                  can_pay;
   logic                  can_pay_with_gain;
 
@@ -53,7 +60,7 @@ module hdq_sched_credit #(
 
   assign accumulated = accumulator + AccumWidth'(budget);
 
-  // Every candidate is worked out from registers, and the late gain and take only select.
+  // Every candidate is worked out from registers, and the gain and take only select.
   // A lowered cap can leave the count above it for a cycle, so the count is read as if
   // clamped, and a gain that arrives at the cap is lost even when a packet takes credits.
   assign count_up = count + WIDTH'(1);
@@ -63,16 +70,21 @@ module hdq_sched_credit #(
   assign at_cap = count >= cap;
   assign over_cap = count > cap;
 
-  always_comb begin
-    unique case ({
-      gain, take
-    })
-      2'b10:   count_next = at_cap ? cap : count_up;
-      2'b01:   count_next = over_cap ? cap_taken : count_taken;
-      2'b11:   count_next = at_cap ? cap_taken : count_taken_up;
-      default: count_next = over_cap ? cap : count;
-    endcase
-  end
+  // One-hot picks of the next count
+  assign clamped = gain ? at_cap : over_cap;
+  assign keep_cap = !take && clamped;
+  assign keep_count = !take && !clamped && !gain;
+  assign keep_count_up = !take && !clamped && gain;
+  assign pay_cap = take && clamped;
+  assign pay_count = take && !clamped && !gain;
+  assign pay_count_up = take && !clamped && gain;
+
+  // The take comes late from the stream's tready. The picks are masks rather than a choice,
+  // so that synthesis cannot fold the take or the clamp into the operands of one shared sum,
+  // which would put the whole carry chain behind the port.
+  assign count_next = ({WIDTH{keep_cap}} & cap) | ({WIDTH{keep_count}} & count) |
+      ({WIDTH{keep_count_up}} & count_up) | ({WIDTH{pay_cap}} & cap_taken) |
+      ({WIDTH{pay_count}} & count_taken) | ({WIDTH{pay_count_up}} & count_taken_up);
 
   // A credit earned in one cycle can be spent from the next
   assign can_pay = count >= need;
