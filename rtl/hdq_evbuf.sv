@@ -60,6 +60,9 @@ module hdq_evbuf
   logic [    CHANNELS-1:0][ AddrWidth-1:0] head;
   logic [    CHANNELS-1:0][ AddrWidth-1:0] tail;
   logic [    CHANNELS-1:0][CountWidth-1:0] count;
+  logic [    CHANNELS-1:0][CountWidth-1:0] count_next;
+  logic [    CHANNELS-1:0]                 count_nonzero;
+  logic [    CHANNELS-1:0]                 count_several;
 
   // Slots
   logic [ChannelWidth-1:0]                 enq_channel;
@@ -83,13 +86,14 @@ module hdq_evbuf
   logic [AddrCodeWidth-1:0] link_wdata, link_rdata;
   logic free_ce, free_we;
   logic [AddrWidth-1:0] free_addr;
-  logic [AddrWidth-1:0] free_push_addr;
   logic [AddrCodeWidth-1:0] free_wdata, free_rdata;
+  logic [AddrCodeWidth-1:0] rebuild_code;
+  logic [CHANNELS-1:0][AddrCodeWidth-1:0] head_code;
 
   // Decoded read data
   logic [EventWidth-1:0] read_event;
-  logic [ AddrWidth-1:0] link_next;
-  logic [ AddrWidth-1:0] free_head;
+  logic [AddrWidth-1:0] link_next;
+  logic [AddrWidth-1:0] free_head;
   logic data_single, data_double;
   logic link_single, link_double;
   logic free_single, free_double;
@@ -111,8 +115,13 @@ module hdq_evbuf
   assign deq_fire = deq_req.valid && deq_ready;
 
   // The last entry of a list has no next pointer written, so its link word is never read
-  assign enq_linked = count[enq_channel] != '0;
-  assign deq_linked = count[deq_channel] > CountWidth'(1);
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_count_flags
+    assign count_nonzero[channel] = count[channel] != '0;
+    assign count_several[channel] = count[channel] > CountWidth'(1);
+  end
+
+  assign enq_linked = count_nonzero[enq_channel];
+  assign deq_linked = count_several[deq_channel];
 
   assign prefetch = ready && !odd_cycle && free_stored != '0 && (!next_valid || enq_fire) && !flush;
 
@@ -183,14 +192,26 @@ module hdq_evbuf
   );
 
   // Free RAM: rebuild writes, dequeue pushes, enqueue slot prefetches
-  assign free_push_addr = rebuilding ? rebuild_addr : head[deq_channel];
-
+  //
+  // The dequeue channel comes late from the scheduler's poll, so every head is encoded
+  // beforehand and the channel only picks a code word.
   hdq_secded_enc #(
       .DATA_WIDTH(AddrWidth)
   ) u_free_enc (
-      .data(free_push_addr),
-      .code(free_wdata)
+      .data(rebuild_addr),
+      .code(rebuild_code)
   );
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_head_code
+    hdq_secded_enc #(
+        .DATA_WIDTH(AddrWidth)
+    ) u_head_enc (
+        .data(head[channel]),
+        .code(head_code[channel])
+    );
+  end
+
+  assign free_wdata = rebuilding ? rebuild_code : head_code[deq_channel];
 
   assign free_ce = rebuilding || deq_fire || prefetch;
   assign free_we = rebuilding || deq_fire;
@@ -287,25 +308,49 @@ module hdq_evbuf
   // Lists
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head  <= '0;
-      tail  <= '0;
-      count <= '0;
-    end else if (restart) begin
-      count <= '0;
-    end else begin
+      head <= '0;
+      tail <= '0;
+    end else if (!restart) begin
       if (read_valid && read_linked) begin
         head[read_channel] <= link_next;
       end
       if (enq_fire) begin
-        tail[enq_channel]  <= next_addr;
-        count[enq_channel] <= count[enq_channel] + CountWidth'(1);
+        tail[enq_channel] <= next_addr;
         if (!enq_linked) begin
           head[enq_channel] <= next_addr;
         end
       end
-      if (deq_fire) begin
-        count[deq_channel] <= count[deq_channel] - CountWidth'(1);
-      end
+    end
+  end
+
+  // List counts
+  //
+  // Each count works out its step from its own register, and the late request channels
+  // only pick it through masks, so that no carry chain waits on the scheduler. A dequeue
+  // of the channel wins over an enqueue in the same cycle.
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_count
+    logic [CountWidth-1:0] count_up;
+    logic [CountWidth-1:0] count_down;
+    logic                  step_down;
+    logic                  step_up;
+    logic                  stay;
+
+    assign count_up = count[channel] + CountWidth'(1);
+    assign count_down = count[channel] - CountWidth'(1);
+    assign step_down = deq_fire && deq_channel == ChannelWidth'(channel);
+    assign step_up = enq_fire && enq_channel == ChannelWidth'(channel) && !step_down;
+    assign stay = !step_down && !step_up;
+    assign count_next[channel] = ({CountWidth{step_up}} & count_up) |
+        ({CountWidth{step_down}} & count_down) | ({CountWidth{stay}} & count[channel]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count <= '0;
+    end else if (restart) begin
+      count <= '0;
+    end else begin
+      count <= count_next;
     end
   end
 
