@@ -54,8 +54,15 @@ module hdq_sched_admit
   localparam int unsigned VerdictWidth = LevelWidth + 1;
   localparam int unsigned SlotWidth = $clog2(ChannelsPerLane);
   localparam int unsigned MarginWidth = CountWidth + 2;
-  localparam int unsigned SumRows = CHANNELS + 2;
+  localparam int unsigned MarginRows = CHANNELS + 2;
+  localparam int unsigned SumRows = CHANNELS + 3;
+  localparam int unsigned PrefixWidth = (VerdictWidth + 1 > MarginWidth) ? VerdictWidth + 1 :
+      MarginWidth;
   localparam int unsigned MaxCsaLevels = 8;
+  localparam int MarginFloor = -5;
+  localparam int unsigned MarginLevels = 16;
+  localparam int GapFloor = -6;
+  localparam int unsigned GapLevels = 8;
   localparam logic [LfsrWidth-1:0] LfsrTaps = 16'hB400;
   localparam logic [LfsrWidth-1:0] SeedStride = 16'h1111;
 
@@ -78,6 +85,98 @@ module hdq_sched_admit
     logic [KeyWidth-1:0] key;
     key = KeyWidth'({1'b0, draw} + 9'd1) << shift;
     return LevelWidth'(key[KeyWidth-1:8]) + LevelWidth'(key[7:0] != '0);
+  endfunction
+
+  // Carry out of every bit of a + b, by a Kogge-Stone prefix tree. Synthesis builds a ripple
+  // carry for a plain add or compare, which is too slow on the decision and margin paths.
+  function automatic logic [PrefixWidth-1:0] carries(input logic [PrefixWidth-1:0] a,
+                                                     input logic [PrefixWidth-1:0] b);
+    logic [PrefixWidth-1:0] generate_bits;
+    logic [PrefixWidth-1:0] propagate_bits;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int level = 0; level < $clog2(PrefixWidth); level++) begin
+      logic [PrefixWidth-1:0] group_generate;
+      logic [PrefixWidth-1:0] group_propagate;
+      int span;
+      span = 1 << level;
+      group_generate = generate_bits;
+      group_propagate = propagate_bits;
+      for (int bit_index = span; bit_index < PrefixWidth; bit_index++) begin
+        group_generate[bit_index] = generate_bits[bit_index] ||
+            (propagate_bits[bit_index] && generate_bits[bit_index-span]);
+        group_propagate[bit_index] = propagate_bits[bit_index] &&
+            propagate_bits[bit_index-span];
+      end
+      generate_bits  = group_generate;
+      propagate_bits = group_propagate;
+    end
+    return generate_bits;
+  endfunction
+
+  function automatic logic [PrefixWidth-1:0] fast_add(input logic [PrefixWidth-1:0] a,
+                                                      input logic [PrefixWidth-1:0] b);
+    return a ^ b ^ (carries(a, b) << 1);
+  endfunction
+
+  function automatic logic [PrefixWidth-1:0] fast_add3(input logic [PrefixWidth-1:0] a,
+                                                       input logic [PrefixWidth-1:0] b,
+                                                       input logic [PrefixWidth-1:0] c);
+    return fast_add(a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1);
+  endfunction
+
+  // Whether a + b > bound in bits 0 to top, for signed values whose sum does not overflow
+  // there: the sign of a + b + ~bound, from one rank of 3:2 compressors and the carry into the
+  // top bit
+  function automatic logic sum_above(input logic [PrefixWidth-1:0] a,
+                                     input logic [PrefixWidth-1:0] b,
+                                     input logic [PrefixWidth-1:0] bound, input int top);
+    logic [PrefixWidth-1:0] third;
+    logic [PrefixWidth-1:0] sum;
+    logic [PrefixWidth-1:0] carry;
+    third = ~bound;
+    sum   = a ^ b ^ third;
+    carry = ((a & b) | (a & third) | (b & third)) << 1;
+    return !(sum[top] ^ carry[top] ^ carries(sum, carry)[top-1]);
+  endfunction
+
+  // Two rows with the sum of the first count rows, by 3:2 compressors a level at a time
+  function automatic logic [1:0][MarginWidth-1:0] compress(
+      input logic [MarginWidth-1:0] rows_in[SumRows], input int rows_used);
+    logic [MarginWidth-1:0] rows[SumRows];
+    logic [MarginWidth-1:0] reduced[SumRows];
+    int count;
+    rows  = rows_in;
+    count = rows_used;
+    for (int level = 0; level < MaxCsaLevels; level++) begin
+      int groups;
+      int next;
+      groups  = (count > 2) ? count / 3 : 0;
+      next    = 0;
+      reduced = '{default: '0};
+      for (int group = 0; group < SumRows / 3; group++) begin
+        if (group < groups) begin
+          logic [MarginWidth-1:0] a;
+          logic [MarginWidth-1:0] b;
+          logic [MarginWidth-1:0] c;
+          a = rows[3*group];
+          b = rows[3*group+1];
+          c = rows[3*group+2];
+          reduced[next] = a ^ b ^ c;
+          reduced[next+1] = ((a & b) | (a & c) | (b & c)) << 1;
+          next += 2;
+        end
+      end
+      for (int row = 0; row < SumRows; row++) begin
+        if (row >= 3 * groups && row < count) begin
+          reduced[next] = rows[row];
+          next++;
+        end
+      end
+      rows  = reduced;
+      count = next;
+    end
+    return {rows[1], rows[0]};
   endfunction
 
   // Registered reports
@@ -110,8 +209,14 @@ module hdq_sched_admit
   // Decision
   logic                                            accepting;
   logic signed [MarginWidth-1:0]                   margin;
+  logic        [      Lanes-1:0]                   unmet_lane;
   logic        [            2:0]                   unmet_admitted;
   logic signed [            4:0]                   margin_correction;
+  logic        [   MarginLevels-1:0]               margin_over;
+  logic        [            3:0]                   margin_shift;
+  logic        [    2*Lanes-1:0]                   margin_shifted;
+  logic        [      Lanes-1:0]                   margin_above;
+  logic        [      Lanes-1:0]                   free_above;
   logic        [ CountWidth-1:0]                   free_now;
   logic        [      Lanes-1:0]                   under_reserve;
   logic        [      Lanes-1:0]                   random_drop;
@@ -125,11 +230,17 @@ module hdq_sched_admit
   logic        [   CHANNELS-1:0]                   drop_hit;
   logic        [   CHANNELS-1:0][             1:0] drained;
   logic        [   CHANNELS-1:0][             1:0] lost;
+  logic        [   CHANNELS-1:0][             1:0] lost_kept;
   logic        [   CHANNELS-1:0][  CountWidth-1:0] base;
   logic signed [ExcessWidth-1:0]                   gap               [CHANNELS];
+  logic        [   CHANNELS-1:0][   GapLevels-1:0] gap_over;
+  logic        [   CHANNELS-1:0][             2:0] excess_over;
   logic        [   CHANNELS-1:0]                   gap_open;
   logic        [   CHANNELS-1:0][ReserveWidth-1:0] next_unmet;
   logic        [   CHANNELS-1:0]                   sent_unmet;
+  logic        [            5:0]                   drained_flush;
+  logic        [            2:0]                   drained_report;
+  logic        [ CountWidth-1:0]                   drained_total;
   logic        [ CountWidth-1:0]                   next_free;
   logic        [MarginWidth-1:0]                   next_margin_sum;
   logic        [MarginWidth-1:0]                   next_margin_carry;
@@ -176,19 +287,50 @@ module hdq_sched_admit
     end
   end
 
-  assign free_now = free_base + CountWidth'(free_sent) - CountWidth'(free_sub);
+  assign free_now = CountWidth'(fast_add3(
+      PrefixWidth'(free_base), ~PrefixWidth'(free_sub), PrefixWidth'({free_sent, !free_sent})
+  ));
 
   // Free entries less the unmet reserve of the whole buffer. The sum over channels was made
   // last cycle, and only its two rows and the one-bit corrections are added here.
   always_comb begin
     unmet_admitted = '0;
-    for (int channel = 0; channel < CHANNELS; channel++) begin
-      unmet_admitted += 3'(unmet_sub[channel]);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      unmet_lane[lane] = |unmet_sub[lane*ChannelsPerLane+:ChannelsPerLane];
+      unmet_admitted += 3'(unmet_lane[lane]);
     end
   end
 
   assign margin_correction = 5'(unmet_admitted) + 5'(margin_sent) - 5'(free_sub);
   assign margin = margin_sum + margin_carry + MarginWidth'(margin_correction);
+
+  // Margin above each count of earlier admissions. The two rows are compared with every
+  // threshold the correction can move them to, and the correction only picks a result, so no
+  // add follows the popcount. The rows hold free less unmet, far from the ends of their range.
+  always_comb begin
+    for (int level = 0; level < MarginLevels; level++) begin
+      margin_over[level] = sum_above(
+          PrefixWidth'(margin_sum),
+          PrefixWidth'(margin_carry),
+          PrefixWidth'(MarginFloor + level),
+          MarginWidth - 1
+      );
+    end
+
+    // The registered admission count and the sent flag pick first, the unmet count last
+    margin_shift = 4'(free_sub) + 4'(!margin_sent);
+    for (int index = 0; index < 2 * Lanes; index++) begin
+      margin_shifted[index] = margin_over[4'(index)+margin_shift];
+    end
+    for (int above = 0; above < Lanes; above++) begin
+      margin_above[above] = 1'b0;
+      for (int unmet = 0; unmet <= Lanes; unmet++) begin
+        margin_above[above] |= unmet_admitted == 3'(unmet) &&
+            margin_shifted[above-unmet+Lanes];
+      end
+      free_above[above] = 32'(free_now) > above;
+    end
+  end
 
   assign accepting = buffer_ready && !busy && !purge;
 
@@ -197,11 +339,9 @@ module hdq_sched_admit
   // above zero.
   always_comb begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      logic signed [VerdictWidth-1:0] excess;
-      excess = VerdictWidth'(excess_base[channel]) + VerdictWidth'(excess_add[channel]) -
-          VerdictWidth'(excess_sub[channel]);
       reserve_left[channel] = !unmet_zero[channel] && !(unmet_sub[channel] && unmet_one[channel]);
-      over_threshold[channel] = excess >= $signed({1'b0, drop_threshold[channel]});
+      over_threshold[channel] = excess_over[channel][2'd1-2'(excess_add[channel])+
+          2'(excess_sub[channel])];
     end
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [ChannelsPerLane-1:0] lane_reserve_left;
@@ -216,24 +356,45 @@ module hdq_sched_admit
   end
 
   // Lane order: an earlier admission under reserve leaves free minus unmet as it was, any
-  // other admission takes one from it
+  // other admission takes one from it. Each lane has a verdict ready for every pattern of
+  // earlier admissions, and those admissions pick one, the latest lane last.
   always_comb begin
-    int unsigned taken;
-    int unsigned above_reserve;
-    taken = 0;
-    above_reserve = 0;
+    logic [Lanes-1:0] chosen;
+    chosen = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      admit[lane] = in_valid[lane] && accepting && !random_drop[lane] &&
-          32'(free_now) > taken && (under_reserve[lane] ||
-          margin > $signed(MarginWidth'(above_reserve)));
-      if (admit[lane]) begin
-        taken++;
-        if (!under_reserve[lane]) begin
-          above_reserve++;
+      logic [2**(Lanes-1)-1:0] choice;
+      choice = '0;
+      for (int pattern = 0; pattern < (1 << lane); pattern++) begin
+        int taken;
+        int above_reserve;
+        taken = 0;
+        above_reserve = 0;
+        for (int earlier = 0; earlier < lane; earlier++) begin
+          if (pattern[earlier]) begin
+            taken++;
+            if (!under_reserve[earlier]) begin
+              above_reserve++;
+            end
+          end
+        end
+        choice[pattern] = free_above[taken] &&
+            (under_reserve[lane] || margin_above[above_reserve]);
+      end
+      for (int earlier = 0; earlier < lane; earlier++) begin
+        for (int pattern = 0; pattern < (1 << (lane - earlier - 1)); pattern++) begin
+          choice[pattern] = chosen[earlier] ? choice[2*pattern+1] : choice[2*pattern];
         end
       end
+      chosen[lane] = in_valid[lane] && accepting && !random_drop[lane] && choice[0];
     end
-    admitted_total = 3'(taken);
+    admit = chosen;
+  end
+
+  always_comb begin
+    admitted_total = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      admitted_total += 3'(admit[lane]);
+    end
   end
 
   // Buffer image with type and instance ID left for the serializer
@@ -247,10 +408,11 @@ module hdq_sched_admit
 
   // Per-channel moves other than admission
   always_comb begin
-    next_free   = free_now + CountWidth'(drop_valid);
+    drained_flush  = '0;
+    drained_report = '0;
     pending_any = 1'b0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      logic [ExcessWidth-1:0] removed;
+      logic [2:0] removed;
       logic lane_admit;
       lane_admit = admit[channel/ChannelsPerLane];
       admitted[channel] = hit[channel] && lane_admit;
@@ -266,22 +428,72 @@ module hdq_sched_admit
           drained[channel] = 2'(pending[channel]);
         end
       end
-      lost[channel] = 2'(hit[channel] && !lane_admit) + 2'(drop_hit[channel]) + drained[channel];
+      // Losses other than a refusal are known before the decision
+      lost_kept[channel] = 2'(drop_hit[channel]) + drained[channel];
+      lost[channel] = (hit[channel] && !lane_admit) ? lost_kept[channel] + 2'd1 :
+          lost_kept[channel];
 
       // Reserve gap as one three-input sum from the registers
-      removed = ExcessWidth'(drained[channel]) + ExcessWidth'(drop_hit[channel]) +
-          ExcessWidth'(resident_sub[channel]) - ExcessWidth'(resident_add[channel]);
+      removed = 3'(drained[channel]) + 3'(drop_hit[channel]) + 3'(resident_sub[channel]) -
+          3'(resident_add[channel]);
       base[channel] = resident[channel] - CountWidth'(drained[channel]) -
           CountWidth'(drop_hit[channel]);
-      gap[channel] = $signed(ExcessWidth'(min_reserve)) -
-          $signed(ExcessWidth'(resident_base[channel])) + $signed(removed);
-      gap_open[channel] = gap[channel] > 0;
+      gap[channel] = ExcessWidth'(fast_add3(
+          PrefixWidth'(min_reserve),
+          ~PrefixWidth'(resident_base[channel]),
+          PrefixWidth'(drained[channel]) + PrefixWidth'(drop_hit[channel]) +
+              PrefixWidth'(resident_sub[channel]) + PrefixWidth'(!resident_add[channel])
+      ));
+
+      gap_open[channel] = gap_over[channel][3'(-GapFloor)-3'(removed)];
       next_unmet[channel] = gap_open[channel] ? ReserveWidth'(gap[channel]) : '0;
 
       // A sent event takes one more from a channel at or below its reserve
-      sent_unmet[channel] = sent_hit[channel] && !gap[channel][ExcessWidth-1];
-      next_free += CountWidth'(drained[channel]);
+      sent_unmet[channel] = sent_hit[channel] && gap_over[channel][3'(-GapFloor-1)-3'(removed)];
+      drained_flush += 6'(pending[channel] >= CountWidth'(3) ? CountWidth'(3) : pending[channel]);
       pending_any |= pending[channel] != '0;
+    end
+
+    // A channel with three or more pending drains one less beside a report. We sum the drains
+    // from the registers alone and take the reports off apart, so the report flags reach only a
+    // four-lane count. Every lane decodes exactly one channel, so it has at most one report.
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic lane_report;
+      lane_report = 1'b0;
+      for (int slot = 0; slot < ChannelsPerLane; slot++) begin
+        int channel;
+        channel = lane * ChannelsPerLane + slot;
+        lane_report |= hit[channel] && pending[channel] >= CountWidth'(3);
+      end
+      drained_report += 3'(lane_report);
+    end
+    drained_total = CountWidth'(drop_valid) +
+        (busy ? CountWidth'(drained_flush) - CountWidth'(drained_report) : '0);
+    next_free = CountWidth'(fast_add(PrefixWidth'(free_now), PrefixWidth'(drained_total)));
+  end
+
+  // The sign of the gap comes from the reserve less the registered count, compared with each
+  // small value that the removals can take, so it does not wait for the gap's carry
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_gap
+    always_comb begin
+      for (int level = 0; level < GapLevels; level++) begin
+        gap_over[channel][level] = sum_above(
+            PrefixWidth'(min_reserve),
+            ~PrefixWidth'(resident_base[channel]),
+            PrefixWidth'(GapFloor + level - 1),
+            PrefixWidth - 1
+        );
+      end
+
+      // Excess over the drop threshold, less one, for each correction
+      for (int level = 0; level < 3; level++) begin
+        excess_over[channel][level] = sum_above(
+            PrefixWidth'(excess_base[channel]),
+            ~PrefixWidth'(drop_threshold[channel]),
+            PrefixWidth'(level - 3),
+            PrefixWidth - 1
+        );
+      end
     end
   end
 
@@ -289,44 +501,16 @@ module hdq_sched_admit
   // propagate add is left to the decision cycle, where it runs beside the drop verdicts.
   always_comb begin
     logic [MarginWidth-1:0] rows[SumRows];
-    logic [MarginWidth-1:0] reduced[SumRows];
-    int count;
+    logic [1:0][MarginWidth-1:0] reduced;
+    rows = '{default: '0};
     rows[0] = MarginWidth'(next_free);
     rows[1] = MarginWidth'(CHANNELS);
     for (int channel = 0; channel < CHANNELS; channel++) begin
       rows[channel+2] = ~MarginWidth'(next_unmet[channel]);
     end
-    count = SumRows;
-    for (int level = 0; level < MaxCsaLevels; level++) begin
-      int groups;
-      int next;
-      groups  = (count > 2) ? count / 3 : 0;
-      next    = 0;
-      reduced = '{default: '0};
-      for (int group = 0; group < SumRows / 3; group++) begin
-        if (group < groups) begin
-          logic [MarginWidth-1:0] a;
-          logic [MarginWidth-1:0] b;
-          logic [MarginWidth-1:0] c;
-          a = rows[3*group];
-          b = rows[3*group+1];
-          c = rows[3*group+2];
-          reduced[next] = a ^ b ^ c;
-          reduced[next+1] = ((a & b) | (a & c) | (b & c)) << 1;
-          next += 2;
-        end
-      end
-      for (int row = 0; row < SumRows; row++) begin
-        if (row >= 3 * groups && row < count) begin
-          reduced[next] = rows[row];
-          next++;
-        end
-      end
-      rows  = reduced;
-      count = next;
-    end
-    next_margin_sum   = rows[0];
-    next_margin_carry = rows[1];
+    reduced = compress(rows, MarginRows);
+    next_margin_sum = reduced[0];
+    next_margin_carry = reduced[1];
   end
 
   assign reseed = lfsr_seed != seed_seen;
@@ -468,6 +652,10 @@ module hdq_sched_admit
       (in_valid[2] -> 32'(in_channel[2]) / ChannelsPerLane == 2) &&
       (in_valid[3] -> 32'(in_channel[3]) / ChannelsPerLane == 3))
   else $error("hdq_sched_admit: a report on the lane of another channel");
+  a_one_report_per_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(hit[3:0]) && $onehot0(hit[7:4]) && $onehot0(hit[11:8]) && $onehot0(hit[15:12]))
+  else $error("hdq_sched_admit: two reports on one lane");
   a_free_matches :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_now) + resident_total == ENTRIES)
   else $error("hdq_sched_admit: free count differs from the residents");
