@@ -498,17 +498,20 @@ module hdq_sched_admit
   end
 
   // Free entries less every unmet reserve, reduced by 3:2 compressors to two rows. The carry
-  // propagate add is left to the decision cycle, where it runs beside the drop verdicts.
+  // propagate add is left to the decision cycle, where it runs beside the drop verdicts. The
+  // drains enter as a row of their own, placed last so that it joins the tree a few levels
+  // down, and never wait for the add that makes next_free.
   always_comb begin
     logic [MarginWidth-1:0] rows[SumRows];
     logic [1:0][MarginWidth-1:0] reduced;
     rows = '{default: '0};
-    rows[0] = MarginWidth'(next_free);
+    rows[0] = MarginWidth'(free_now);
     rows[1] = MarginWidth'(CHANNELS);
     for (int channel = 0; channel < CHANNELS; channel++) begin
       rows[channel+2] = ~MarginWidth'(next_unmet[channel]);
     end
-    reduced = compress(rows, MarginRows);
+    rows[MarginRows] = MarginWidth'(drained_total);
+    reduced = compress(rows, MarginRows + 1);
     next_margin_sum = reduced[0];
     next_margin_carry = reduced[1];
   end
