@@ -895,7 +895,9 @@ Event buffer (``hdq_evbuf``)
 The buffer holds 4,096 events of 64 bits, one linked list a channel, in three
 one-port RAMs: data (4,096 x 72), link (4,096 x 18, the next address with its
 code) and free (4,096 x 18, a circular FIFO of free addresses). Head, tail
-and count of each list are flops.
+and count of each list are flops. Each count works out its own increment and
+decrement, and each head its code word, ahead of the request, so the late
+enqueue and dequeue channels only pick a result.
 
 Two-cycle frame
 ~~~~~~~~~~~~~~~
@@ -985,6 +987,16 @@ its channel that reaches admission and is reseeded with
 changes. The counter increments (FLUX, LOST up to 3, SENT, class and pile-up)
 leave registered one cycle after the decision.
 
+The decision is the instance's tightest logic, so nothing after the reports
+arrive waits for a carry chain. ``margin`` is kept as two rows from a tree of
+3:2 compressors, with the drains as a row of their own that joins the tree a
+few levels down. Each ``margin > k`` for the earlier admissions ``k`` is
+compared from the two rows against every threshold the one-bit corrections
+can shift it to, and the corrections only pick a result. Each lane has a
+verdict ready for every pattern of earlier admissions, and the earlier lanes'
+verdicts pick it. Synthesis builds plain adds and compares here as ripple
+chains, so the module writes its adds and compares with a prefix carry.
+
 An admitted event enters its lane's staging FIFO (16 entries of flops) one
 cycle later. Enqueue takes the FIFO heads round robin in the buffer's even
 cycles. The depth follows from ``NORMAL_DEADTIME`` being at least 16 samples:
@@ -1043,7 +1055,8 @@ credits in the cycle its header is loaded, so a packet that has started never
 waits for the budget, even when ``LINK_BUDGET`` drops to 0 under it. The
 next-count candidates and the "can pay"
 flags come from registers, and the gain and take of the cycle only select
-among them, to keep the compare off the ``tready`` path. Budgets and caps are
+among them through one-hot masks, to keep the compare and the adder off the
+``tready`` path. Budgets and caps are
 copied from the configuration only at a packet boundary. The waveform word
 count is a register of the snapshot unit's FIFO head, so the compare against
 a count that varies costs one 16-bit subtract, as the fixed ones do.
