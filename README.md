@@ -185,8 +185,8 @@ figures come from the `.ci/run` given below.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Area of the instance, cells plus macros | at most 0.2 mm² | 0.1351 mm² (72,613 µm² logic, 62,519 µm² macros, 447,142 cells) | `make synth` |
-| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +45 ps by the layout estimate, -22 ps with ideal clocks (see Known issues), both after the constraints' 50 ps setup uncertainty | `make synth` |
+| Area of the instance, cells plus macros | at most 0.2 mm² | 0.1355 mm² (72,934 µm² logic, 62,519 µm² macros, 452,376 cells) | `make synth` |
+| Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +88 ps by the layout estimate, +44 ps with ideal clocks, both after the constraints' 50 ps setup uncertainty | `make synth` |
 | Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets and 0 router DRC violations. Setup +99.3 ps (WC) and +754.8 ps (BC), hold +32.7 ps (WC) and +8.2 ps (BC), all after a clock uncertainty of 50 ps for setup and 20 ps for hold, with every input driven by a BUFx4 and every output loaded with 4 fF. 513,343 standard cells after repair (fill cells not counted) on a 440 µm square die, 74 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 21 macros compared at their pins | `make pnr` |
 | Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | snap_force_raw passes bit-exact with the model (20 waveform packets), tvalid, tlast, pready, pslverr, irq and the burst feed's live and lane valid bits known on all 30,611 edges after reset. snap_prescale_numbering also passes on the netlist, outputs known on 184,690 edges | `make test GATE=1 TEST=snap_force_raw SEED=122`, `make test GATE=1 TEST=snap_prescale_numbering SEED=136` |
 | Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,511 µm² logic, no macros, 43,640 cells) | `make synth TOP=hdq_burst` |
@@ -368,20 +368,12 @@ before.
   it back. The uncertainty, the BUFx4 driving cell and
   the 4 fF loads are the project's own estimate of what the ASIC gives the
   instance's ports, and the ASIC's own figures must replace them.
-- The instance misses the clock with ideal clocks after synthesis, by 22 ps
-  after the 50 ps setup uncertainty (`make synth`). The worst path runs from
-  the snapshot unit's fill start to its record end (`record_last` in
-  `hdq_snap_record`) through an enable net of 115 loads that synthesis leaves
-  to layout repair, and the next, at -10 ps, from the decision step through
-  the count of its opens into the prescale count's combine candidates. The
-  layout estimate of the same run gives +45 ps, and layout leaves +99.3 ps at
-  WC, so no path fails after layout. The prescale count's combine was the
-  worst path at -72 ps until its candidates were registered a cycle ahead.
-  Two earlier attempts at the paths that synthesis put first (the baseline's
-  staged block start and the admission thresholds, then the snapshot
-  prescale count) moved the figure from -47 ps to -9 ps, and later releases
-  left it at -13 ps. Synthesis spends any slack it finds on area, so an RTL
-  change on one path moves the figure to the next.
+- Synthesis moves the ideal-clock slack of paths that an RTL change does not
+  touch by up to about 100 ps, because it spends the slack it finds on area.
+  On this RTL the worst path after synthesis has +44 ps (`make synth`), from
+  the admission unit's pending loss counts into its margin rows, and the
+  next are the event buffer's check bits (+71 ps) and the spectra's live time
+  (+75 ps). A later change elsewhere can bring one of them back under zero.
 - The burst proofs leave free the test verdicts, the averages, the latches
   and the record, and prove the windows at levels 0 to 3 only. They rest on
   assumptions about when settings change (at a boundary or while disabled)
