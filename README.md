@@ -187,7 +187,7 @@ figures come from the `.ci/run` given below.
 |---|---|---|---|
 | Area of the instance, cells plus macros | at most 0.2 mm² | 0.1355 mm² (72,934 µm² logic, 62,519 µm² macros, 452,376 cells) | `make synth` |
 | Clock of the instance, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +88 ps by the layout estimate, +44 ps with ideal clocks, both after the constraints' 50 ps setup uncertainty | `make synth` |
-| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets and 0 router DRC violations. Setup +99.3 ps (WC) and +754.8 ps (BC), hold +32.7 ps (WC) and +8.2 ps (BC), all after a clock uncertainty of 50 ps for setup and 20 ps for hold, with every input driven by a BUFx4 and every output loaded with 4 fF. 513,343 standard cells after repair (fill cells not counted) on a 440 µm square die, 74 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 21 macros compared at their pins | `make pnr` |
+| Layout of the whole instance, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | 0 unrouted nets and 0 router DRC violations. Setup +223.1 ps (WC) and +757.0 ps (BC), hold +27.7 ps (WC) and +8.2 ps (BC), all after a clock uncertainty of 50 ps for setup and 20 ps for hold, with every input driven by a BUFx4 and every output loaded with 4 fF. 515,000 standard cells after repair (fill cells not counted) on a 440 µm square die, 74 % of the core. Routed netlist proved equivalent to the RTL, with the RTL's open values left free and the 21 macros compared at their pins | `make pnr` |
 | Instance's synthesized netlist from unknown values | one top-level test passes, control outputs known after reset | snap_force_raw passes bit-exact with the model (20 waveform packets), tvalid, tlast, pready, pslverr, irq and the burst feed's live and lane valid bits known on all 30,611 edges after reset. snap_prescale_numbering also passes on the netlist, outputs known on 184,690 edges | `make test GATE=1 TEST=snap_force_raw SEED=122`, `make test GATE=1 TEST=snap_prescale_numbering SEED=136` |
 | Area of the burst trigger block | none set (the 0.2 mm² target is the instance's) | 0.0075 mm² (7,511 µm² logic, no macros, 43,640 cells) | `make synth TOP=hdq_burst` |
 | Clock of the burst trigger block, slow corner, after synthesis | 450 MHz (2.222 ns) | setup slack +28 ps by the layout estimate, +147 ps with ideal clocks, both after the 50 ps setup uncertainty | `make synth TOP=hdq_burst` |
