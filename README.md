@@ -429,9 +429,9 @@ before.
   so this case is reasoned and not run.
 - Two snapshot cases near a relock that cuts the last old period `D` to `k`
   cycles depart from the specification. They were found by reading the RTL
-  and are not run. A burst in the cycles M(D) + k to M(D) + 3 is decided in `D`, so a
-  burst record's reference time is one sample period below the time of the
-  burst packet, which the time base gives as `D + 1`. An open of the old
+  and are not run. A burst in the cycles M(D) + k to M(D) + 3 is decided in
+  `D`, so a burst record's reference time is one sample period below the
+  time of the burst packet, which the time base gives as `D + 1`. An open of the old
   grid still in flight when `D` is cut, on a slot that the cut period no
   longer decides, is decided one period later than the specification gives,
   with a reference one sample later.
