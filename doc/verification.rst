@@ -3657,12 +3657,13 @@ The measured figures are in the README, produced by ``make test``,
 CI time
 -------
 
-The last full run went on a clean clone of commit 83cf014 with ``HOME``
+The last full run went on a clean clone of commit f7dada2 with ``HOME``
 unset, held to six cores of the 8-core machine
 (``taskset -c 2-7 env -u HOME CI=true bash .ci/run``), while a second run of
-the same commit held the other two (``taskset -c 0,1``). Both ran beside
-each other for all but the first ten minutes of the two-core run, so each
-was slowed by the other's memory traffic, and no 8-core figure was measured.
+the same commit held the other two (``taskset -c 0,1``). The two-core run
+started four minutes after the six-core one and ran beside it until that
+ended, so each was slowed by the other's memory traffic, and no 8-core figure
+was measured.
 
 .. list-table::
    :header-rows: 1
@@ -3677,41 +3678,41 @@ was slowed by the other's memory traffic, and no 8-core figure was measured.
      - 0.1
    * - lint
      - PASS
-     - 0.4
-     - 0.4
+     - 0.6
+     - 0.5
    * - elab
      - PASS
-     - 0.0
+     - 0.1
      - 0.0
    * - model-test
      - PASS
      - 0.3
      - 0.3
-   * - test (194 runs: 169 passed, 25 known issues)
+   * - test (195 runs: 171 passed, 24 known issues)
      - PASS
-     - 25.0
-     - 50.7
-   * - coverage (66 runs, their Verilator builds included)
+     - 24.9
+     - 50.6
+   * - coverage (67 runs, their Verilator builds included)
      - PASS
-     - 43.7
-     - 119.8
+     - 22.5
+     - 85.0
    * - formal (28 tasks)
      - PASS
-     - 19.6
-     - 10.8
+     - 19.8
+     - 12.3
    * - mutants (61 rows)
      - PASS
-     - 1.4
-     - 3.1
+     - 6.3
+     - 8.1
    * - all steps
      -
-     - 45.0
-     - 185.3
+     - 31.4
+     - 156.9
 
-The run held to two cores passed every step in 74.6 minutes with 147.9
-minutes of processor time, against the aim of 60: the tests took 72.2
-minutes wall and 53.6 processor minutes, coverage 42.6 and 79.5, the proofs
-58.2 and 11.0, and the faults 3.2 processor minutes. The figures below this
+The run held to two cores passed every step in 76.4 minutes with 146.8
+minutes of processor time, against the aim of 60: the tests took 69.0
+minutes wall and 46.1 processor minutes, coverage 42.9 and 81.3, the proofs
+57.5 and 10.1, and the faults 8.4 processor minutes. The figures below this
 point are from earlier runs.
 
 ``.ci/run`` starts the README's test command, lint, elab, the model's

@@ -207,40 +207,39 @@ figures come from the `.ci/run` given below.
 | Timing, the pulses 1,200 samples apart at the reset settings | as above | missed. Worst over seeds 1 to 4 by height: 0.0720 to 0.0822 under 400 counts (7 to 9 timed events a run), 0.0452 to 0.0934 at 400 to 700, 0.0407 to 0.0661 at 700 to 2,000, 0.0316 to 0.0374 from 2,000. 41 to 50 of 320 events a run (12.8 to 15.6 %, up to 354 counts) NO_CFD. Walk at most 0.0113 | `make test TEST=cfd_reference_shape SEED=n`, n = 1 to 4 |
 | Timing, the testbench's double-exponential pulses (150 ns rise constant) of 200 to 15,000 counts at random sub-sample arrivals, no noise | as above | missed on some seeds (see Known issues). Reset settings over seeds 1 to 12 and 62: worst 0.0551 to 0.0674, met on 9 of 13 seeds. CFD_DELAY 3 and CFD_ARM 256: worst 0.0490 to 0.0647, met on 11 of 13. Every event timed, walk at most 0.0054, rms 0.019 on every run | `make test TEST=cfd_subsample SEED=n`, `make test TEST=cfd_subsample_tuned SEED=n` |
 | Timing with 2-count noise | reported | rms 0.045 sample against the arrivals, bit-exact with the model | `make test TEST=cfd_subsample_noisy SEED=63` |
-| Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | 169 passed and 25 known issues (the timing runs and `snap_cut_period_arm` of Known issues, each failing only the checks its row names) of 194 runs | `make test` |
+| Tests of the CI list (top-level, burst trigger block, four instances, unit and proof harness runs) | all pass | 171 passed and 24 known issues (the timing runs of Known issues, each failing only the checks its row names) of 195 runs | `make test` |
 | Proofs (event buffer at 4 and 8 entries, scheduler at 4, 8 and 16 channels, time base, classifier hold-off, pairing, spectra, burst counting, windows, hold-off and pass bound, snapshot unit on a small ring) | all pass, unbounded where the block has it | 28 tasks passed, unbounded or bounded as `doc/verification.rst` states for each | `make formal` |
 | Planted faults, one-line deliberate test bugs | every one caught or proved equivalent, at most two waived | 61 rows: 54 killed, 5 proved equivalent (m027, m066, m067, m069, m070), 2 waived (m025, m061) | `make mutants` |
-| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.7 % of lines (5,720 of 5,738) and 99.2 % of branches (1,903 of 1,919), 366 of 369 cover points and bins, the other 3 listed as unreached with their reason | `make coverage` |
+| Line and branch coverage, functional coverage | 90 % of lines and branches, every cover point reached | 99.7 % of lines (5,841 of 5,859) and 99.2 % of branches (1,907 of 1,922), 366 of 369 cover points and bins, the other 3 listed as unreached with their reason | `make coverage` |
 
-`.ci/run` on a clean clone of commit 83cf014 with HOME unset, held to six
-cores of the 8-core machine (`taskset -c 2-7`), passed every step in 45.0
-minutes with 185.3 minutes of processor time, while a second run of the same
+`.ci/run` on a clean clone of commit f7dada2 with HOME unset, held to six
+cores of the 8-core machine (`taskset -c 2-7`), passed every step in 31.4
+minutes with 156.9 minutes of processor time, while a second run of the same
 commit held the other two cores (under Known issues). The later commits
-change documents only. The burst trigger block's synthesis, layout and
-gate-level figures were measured again on that commit and came out as
-before.
+change documents only. The burst trigger block's RTL and shared package are
+as in its last layout, so its figures stand.
 
 | Step (`taskset -c 2-7 env -u HOME CI=true bash .ci/run`) | Result | Wall (min) | Processor (min) |
 |---|---|---|---|
 | readme | PASS | 0.1 | 0.1 |
-| lint | PASS | 0.4 | 0.4 |
-| elab | PASS | 0.0 | 0.0 |
+| lint | PASS | 0.6 | 0.5 |
+| elab | PASS | 0.1 | 0.0 |
 | model-test | PASS | 0.3 | 0.3 |
-| test (194 runs) | PASS | 25.0 | 50.7 |
-| coverage (66 runs) | PASS | 43.7 | 119.8 |
-| formal (28 tasks) | PASS | 19.6 | 10.8 |
-| mutants (61 rows) | PASS | 1.4 | 3.1 |
-| all steps, six cores | | 45.0 | 185.3 |
+| test (195 runs) | PASS | 24.9 | 50.6 |
+| coverage (67 runs) | PASS | 22.5 | 85.0 |
+| formal (28 tasks) | PASS | 19.8 | 12.3 |
+| mutants (61 rows) | PASS | 6.3 | 8.1 |
+| all steps, six cores | | 31.4 | 156.9 |
 
 ## Known issues
 
 - `.ci/run` misses the aim of at most 60 minutes on 2 cores. The run of
-  commit 83cf014 held to two cores (`taskset -c 0,1`, beside the six-core
-  run for all but its first ten minutes) passed every step in 74.6 minutes
-  with 147.9 minutes of processor time: the test step 72.2 minutes wall and
-  53.6 processor minutes, coverage 42.6 and 79.5, proofs 58.2 and 11.0, and
-  faults 3.2 processor minutes. At two cores the processor time alone needs
-  74 minutes, so the aim needs the runs themselves shorter, not a better
+  commit f7dada2 held to two cores (`taskset -c 0,1`, beside the six-core
+  run for its first half hour) passed every step in 76.4 minutes with 146.8
+  minutes of processor time: the test step 69.0 minutes wall and 46.1
+  processor minutes, coverage 42.9 and 81.3, proofs 57.5 and 10.1, and
+  faults 8.4 processor minutes. At two cores the processor time alone needs
+  73 minutes, so the aim needs the runs themselves shorter, not a better
   packing. Two earlier attempts went after the cost: the first took the
   testbench out of Verilator's line coverage, flipped the settings copies
   with nonblocking writes and compiled the burst coroutines at -O0; the
