@@ -54,7 +54,6 @@ module hdq_sched_admit
   localparam int unsigned VerdictWidth = LevelWidth + 1;
   localparam int unsigned SlotWidth = $clog2(ChannelsPerLane);
   localparam int unsigned MarginWidth = CountWidth + 2;
-  localparam int unsigned MarginRows = CHANNELS + 2;
   localparam int unsigned SumRows = CHANNELS + 3;
   localparam int unsigned PrefixWidth = (VerdictWidth + 1 > MarginWidth) ? VerdictWidth + 1 :
       MarginWidth;
@@ -140,14 +139,14 @@ module hdq_sched_admit
     return !(sum[top] ^ carry[top] ^ carries(sum, carry)[top-1]);
   endfunction
 
-  // Two rows with the sum of the first count rows, by 3:2 compressors a level at a time
+  // Two rows with the sum of all rows, by 3:2 compressors a level at a time
   function automatic logic [1:0][MarginWidth-1:0] compress(
-      input logic [MarginWidth-1:0] rows_in[SumRows], input int rows_used);
+      input logic [MarginWidth-1:0] rows_in[SumRows]);
     logic [MarginWidth-1:0] rows[SumRows];
     logic [MarginWidth-1:0] reduced[SumRows];
     int count;
     rows  = rows_in;
-    count = rows_used;
+    count = SumRows;
     for (int level = 0; level < MaxCsaLevels; level++) begin
       int groups;
       int next;
@@ -208,10 +207,8 @@ module hdq_sched_admit
 
   // Decision
   logic                                            accepting;
-  logic signed [MarginWidth-1:0]                   margin;
   logic        [      Lanes-1:0]                   unmet_lane;
   logic        [            2:0]                   unmet_admitted;
-  logic signed [            4:0]                   margin_correction;
   logic        [   MarginLevels-1:0]               margin_over;
   logic        [            3:0]                   margin_shift;
   logic        [    2*Lanes-1:0]                   margin_shifted;
@@ -291,8 +288,8 @@ module hdq_sched_admit
       PrefixWidth'(free_base), ~PrefixWidth'(free_sub), PrefixWidth'({free_sent, !free_sent})
   ));
 
-  // Free entries less the unmet reserve of the whole buffer. The sum over channels was made
-  // last cycle, and only its two rows and the one-bit corrections are added here.
+  // Admissions under reserve, one a lane at most. Free entries less the unmet reserve of the
+  // whole buffer was summed last cycle as two rows, and this count is one of its corrections.
   always_comb begin
     unmet_admitted = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -300,9 +297,6 @@ module hdq_sched_admit
       unmet_admitted += 3'(unmet_lane[lane]);
     end
   end
-
-  assign margin_correction = 5'(unmet_admitted) + 5'(margin_sent) - 5'(free_sub);
-  assign margin = margin_sum + margin_carry + MarginWidth'(margin_correction);
 
   // Margin above each count of earlier admissions. The two rows are compared with every
   // threshold the correction can move them to, and the correction only picks a result, so no
@@ -504,14 +498,13 @@ module hdq_sched_admit
   always_comb begin
     logic [MarginWidth-1:0] rows[SumRows];
     logic [1:0][MarginWidth-1:0] reduced;
-    rows = '{default: '0};
     rows[0] = MarginWidth'(free_now);
     rows[1] = MarginWidth'(CHANNELS);
     for (int channel = 0; channel < CHANNELS; channel++) begin
       rows[channel+2] = ~MarginWidth'(next_unmet[channel]);
     end
-    rows[MarginRows] = MarginWidth'(drained_total);
-    reduced = compress(rows, MarginRows + 1);
+    rows[SumRows-1] = MarginWidth'(drained_total);
+    reduced = compress(rows);
     next_margin_sum = reduced[0];
     next_margin_carry = reduced[1];
   end
@@ -615,6 +608,14 @@ module hdq_sched_admit
   // Reference unmet reserve and margin, summed the long way
   logic [CHANNELS-1:0][ReserveWidth-1:0] unmet_reference;
   logic signed [MarginWidth-1:0] margin_reference;
+
+  // The margin that the decision's compares stand for, from the two rows and the corrections
+  logic signed [            4:0] margin_correction;
+  logic signed [MarginWidth-1:0] margin;
+
+  assign margin_correction = 5'(unmet_admitted) + 5'(margin_sent) - 5'(free_sub);
+  assign margin = margin_sum + margin_carry + MarginWidth'(margin_correction);
+
   logic [31:0] resident_total;
   logic flags_match;
 
