@@ -216,7 +216,10 @@ figures come from the `.ci/run` given below.
 cores of the 8-core machine (`taskset -c 2-7`), passed every step in 31.4
 minutes with 156.9 minutes of processor time, while a second run of the same
 commit held the other two cores (under Known issues). The later commits
-change documents only. The burst trigger block's RTL and shared package are
+change documents, and one moves the admission unit's unused margin add
+beside the assertion that reads it. Synthesis of that commit writes the
+same netlist as the one laid out, and the 25 scheduler and link runs pass on
+it. The burst trigger block's RTL and shared package are
 as in its last layout, so its figures stand.
 
 | Step (`taskset -c 2-7 env -u HOME CI=true bash .ci/run`) | Result | Wall (min) | Processor (min) |
